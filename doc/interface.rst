@@ -1,0 +1,635 @@
+Mountaintop-CONC interface specification
+========================================
+
+Mountaintop-CONC takes twelve input link words of one bunch crossing, aligns and
+calibrates the 48 trigger cells they carry, and sends one output frame per
+crossing on up to MAX_LINKS output links. The core runs on one 520 MHz clock,
+so a 40 MHz crossing owns a slot of 13 cycles. Every crossing travels as a
+token down a fixed pipeline and its frame leaves exactly L = 64 cycles after the
+strobe that brought it in, in every mode and after every reset or realignment.
+
+This document says what is seen at the ports and registers, fully enough to
+verify the block from. The shared constants named here in capitals live in
+``rtl/include/mt_defs.vh`` and in the register header
+``sw/include/mt_conc_regs.h``.
+
+Parameters
+----------
+
+=========== ========= ======= ==================================================
+Parameter   Range     Default Meaning
+=========== ========= ======= ==================================================
+MAX_LINKS   4 to 14   13      output links built; 1 to MAX_LINKS are enabled
+ACC_W       14 to 24  16      signed width of the convolution and dense sums
+BUF_DEPTH   4 to 16   12      payload buffer depth, in crossings of drain
+=========== ========= ======= ==================================================
+
+Every sum of this release fits 14 signed bits, so every ACC_W in range gives
+the same outputs.
+
+Ports
+-----
+
+============== ===== ============== ===============================================
+Port           Dir   Width          Use
+============== ===== ============== ===============================================
+clk            in    1              core clock, 520 MHz
+rst_n          in    1              chip reset, active low, asynchronous assertion
+s_link_data    in    12 x 32        input link words, link j in bits 32j+31:32j
+s_link_strobe  in    1              crossing strobe, one cycle in every 13
+s_fast_cmd     in    8              fast-command word
+i2c_scl        in    1              I2C clock, asynchronous to clk
+i2c_sda_in     in    1              I2C data as seen on the pin
+i2c_sda_oe     out   1              pulls SDA low while high (open drain)
+i2c_addr       in    3              low bits of the I2C target address, static
+m_link_data    out   MAX_LINKS x 32 output words, link k in bits 32k+31:32k
+m_link_strobe  out   1              first cycle of each output frame
+============== ===== ============== ===============================================
+
+Timing at the ports
+~~~~~~~~~~~~~~~~~~~
+
+s_link_data and s_fast_cmd are sampled only in a cycle with s_link_strobe high.
+Outside such a cycle their value is never used.
+
+Cycle numbers below count from the strobe cycle of a crossing, which is cycle 0
+of its token. m_link_strobe is high in cycle L = 64 for one cycle, and
+m_link_data holds that crossing's frame from cycle 64 to cycle 76, that is,
+until the next frame replaces it. Before the first frame after reset,
+m_link_data is zero and m_link_strobe low.
+
+Reset
+~~~~~
+
+rst_n is asserted asynchronously and released through a synchronizer built of
+three voted two-flop chains. The core leaves reset on the second rising edge of
+clk that samples rst_n high; call the cycle after that edge the first cycle
+after reset. Every other flop of the block is reset synchronously, so nothing
+depends on its state at power-up.
+
+A reset returns every register to the reset value given in the register map,
+unlocks the slot phase and all links, clears all counters, drops an armed
+commit, and idles the I2C target. While the core is in reset, strobes are
+ignored, the I2C target does not acknowledge and i2c_sda_oe is low. A strobe
+or an I2C START in the first cycle after reset is taken like any later one.
+There is one clock domain, so this reset is the only one.
+
+Input words and alignment
+-------------------------
+
+Each input link delivers a 32-bit word per crossing, received most significant
+bit first. An aligned word holds:
+
+========= ============================================================
+Bits      Content
+========= ============================================================
+31        alignment marker, 1 in every header
+30:28     tag, the three low bits of the front end's crossing number
+27:21     charge code of cell 4j
+20:14     charge code of cell 4j+1
+13:7      charge code of cell 4j+2
+6:0       charge code of cell 4j+3
+========= ============================================================
+
+A charge code is {e[3:0], m[2:0]}. Its value is m when e is 0 and
+(8 + m) << (e - 1) otherwise, so at most 245,760.
+
+The deserializer word boundary may be off by any of 32 bit positions. The port
+contract is that crossing n's word always ends in the deserializer word
+presented with strobe n. With cur the word of this strobe and prev the word of
+the previous one, the word at offset k (0 to 31) is bits 31+k:k of the 64-bit
+value {prev, cur}. Offset 0 selects cur whole.
+
+Qualifying offsets
+~~~~~~~~~~~~~~~~~~
+
+Every crossing, each link is searched at all 32 offsets. Offset k qualifies on a
+crossing when the word at offset k has its marker set and its tag follows the
+tag of the word at offset k one crossing earlier. A tag t follows t' when
+t = (t' + 1) mod 8, or when t = 0 and t' = 3 (the front end's counter wraps
+from 3563 to 0). Any other pair fails, so a steady pattern never qualifies.
+
+Lock and loss
+~~~~~~~~~~~~~
+
+Each link has a lock flag, a lock offset, a loss count and one run counter per
+offset (0 to 7, saturating). LOCK_N (1 to 7) and LOSS_N (2 to 7) are
+configuration fields.
+
+While a link is not locked, each crossing sets the run counter of every offset
+that qualifies to one more than before, and that of every other offset to 0.
+If one or more run counters then reach LOCK_N, the link locks to the lowest such
+offset, clears its loss count and its run counters, and this crossing is
+already delivered from the new offset.
+
+While a link is locked, the header at the lock offset is checked. If it
+qualifies the loss count is cleared. If it fails the loss count goes up by one,
+and when it reaches LOSS_N the lock is dropped in this crossing. The run
+counters are held at zero during lock, so a dropped lock starts a new search
+from the next crossing.
+
+A link whose words are clean at one offset from crossing c0 on is therefore
+locked no later than crossing c0 + LOCK_N, within LOCK_N + 2 crossings of the
+start of clean words, unless a lower offset qualifies LOCK_N times first. A
+crossing reset off the counter wrap breaks the tag sequence, so it costs a
+locked link one loss count and restarts the runs of a searching link.
+
+An input link reset fast command unlocks every link and clears every run
+counter before the qualification of the crossing that carries it, so that
+crossing already counts as the first of a new search.
+
+Cells and the link error flag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link delivers its four codes only when it is enabled in LINK_ENABLE, locked
+after this crossing's lock decision, and its header at the lock offset
+qualifies on this crossing. In every other case the link gives four zero codes.
+An enabled link that does not deliver sets the frame's link error flag. This
+includes a locked link whose header fails, so a link that goes dead is flagged
+from its first bad crossing, not only once LOSS_N failures have dropped it.
+A link disabled in LINK_ENABLE is searched and locked as usual (LINK_LOCKED
+shows it) but always gives zero codes and never sets the flag. The eleven
+other links are unaffected by the state of one link.
+
+The time base also checks the tag of each delivering link against the local
+crossing number n: the expected tag is ((n - TAG_OFFSET) mod 3564) mod 8. A
+mismatch sets the frame's link error flag and is counted once per crossing in
+TAG_MISMATCH_COUNT. The cells are still delivered and the lock is kept.
+
+A crossing without a strobe at its phase 0 (see below) is processed with all
+twelve input words taken as zero, so every locked link fails its header on it.
+
+Time base
+---------
+
+The slot phase counter runs from 0 to 12. It is unlocked after reset and runs
+freely, reading 0 in the first cycle after reset, until the first strobe
+after reset locks it: the strobe cycle becomes phase 0 and the counter
+runs on. A token is started at every later phase 0, so the first crossing
+processed after reset is the one of the second strobe. Each token starts one
+crossing: its link words and fast command are sampled in that cycle if
+s_link_strobe is high.
+
+A slot with a strobe error is flagged in the frame's strobe error flag and
+counted in STROBE_ERR_COUNT, once for each error. The errors are:
+
+* no strobe at phase 0: counted once, and the crossing is processed with zero
+  words and an idle fast command;
+* a strobe at any phase other than 0: counted once per such strobe, and the
+  crossing whose slot it falls in is flagged. Its data and fast command are
+  not used.
+
+Relock
+~~~~~~
+
+The counter keeps its rhythm through strobe errors, so frames keep leaving one
+per token. It relocks only when, in four consecutive slots, no strobe came at
+phase 0 and exactly one strobe came, at the same phase q in each. The fourth
+such strobe becomes phase 0. It starts no token; the next token starts 13
+cycles later, at the new phase 0. A doubled strobe (one at phase 0 and one
+elsewhere in every slot) therefore never relocks.
+
+Every token in flight at a relock is flagged with the strobe error. Nothing is
+restarted and no token is added or removed, so the latency of every later
+crossing is L as before. When q is 1 to 6 the strobe came late, and the next
+token takes the next crossing number. When q is 7 to 12 the strobe came early,
+one input crossing was passed over, and the next token's crossing number is
+two more than the last one.
+
+Crossing and orbit counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each token takes a crossing number from 0 to 3563: one more than the previous
+token's, modulo 3564 (two more after an early relock). The first token after
+reset is crossing 0. Each time a token's crossing number is 0, the orbit counter
+goes up by one (modulo 256), except for the first token after reset, which
+leaves it at 0.
+
+Fast commands
+~~~~~~~~~~~~~
+
+The fast-command word sampled with a token's strobe is decoded as follows. The
+codes are at Hamming distance 4 from each other, so a single bit error is never
+read as another command.
+
+=================== ====== ====================================================
+Command             Code   Effect, on the crossing that carries it
+=================== ====== ====================================================
+idle                0x00   none
+crossing reset      0x0F   this crossing is number 0; off the wrap it is counted
+orbit reset         0xF0   the orbit counter is 0 in this crossing
+input link reset    0x33   every link restarts its search with this crossing
+output link reset   0xCC   this frame and the next TRAIN_COUNT - 1 are training
+=================== ====== ====================================================
+
+Any other word is invalid: it is counted in FCMD_INVALID_COUNT and ignored. A
+crossing reset is off the wrap when the previous token's crossing number was not
+3563; it is then counted in OFF_WRAP_COUNT. The crossing reset does not change
+the orbit counter except through the rule above (a crossing numbered 0 counts
+one orbit). An orbit reset sets the orbit counter to 0 for this crossing.
+
+Number formats and datapath steps
+---------------------------------
+
+All steps below are exact integer steps. The reference model reproduces them
+bit for bit.
+
+Cell map
+~~~~~~~~
+
+Link j carries cells 4j to 4j+3. Cell i sits in plane i / 16, row
+(i mod 16) / 4 and column i mod 4 of the encoder's three 4x4 planes.
+
+Calibration
+~~~~~~~~~~~
+
+Each cell i has an 11-bit gain G_i with 10 fraction bits. Its calibrated
+energy is E_i = floor(value_i x G_i / 1024), at most 491,280 (19 bits), where
+value_i is the value of its charge code. The module sum is S = sum of E_i, at
+most 23,581,440 (25 bits).
+
+Normalizer
+~~~~~~~~~~
+
+If S = 0, every fraction F_i is 0 and the frame's zero-sum flag is set. The
+latents of that crossing are then 0, since every sum below is 0.
+
+Otherwise let p be the position of the leading one of S (2^p <= S < 2^(p+1)).
+The reciprocal is R = floor(2^(p+12) / S), a 13-bit value from 2049 to 4096.
+Each energy is cut to its top bits relative to p, with s = max(p - 11, 0) and
+C_i = floor(E_i / 2^s), below 2^12. The fraction is
+
+    F_i = min(255, floor((C_i x R + 2^(t-1)) / 2^t)),  t = p - s + 4
+
+which approximates E_i x 256 / S rounded to nearest, saturated at 255.
+
+For example, with four cells of energy 1000 and the rest zero, S = 4000,
+p = 11, R = floor(2^23 / 4000) = 2097, s = 0, t = 15, and each of the four
+fractions is floor((1000 x 2097 + 16384) / 32768) = 64.
+
+Convolution
+~~~~~~~~~~~
+
+The input x[c][r][q] is the fraction of the cell in plane c, row r, column q.
+Each of the 8 filters f has 27 ternary weights W[f][c][kr][kq]. For the output
+position (orow, ocol), both 0 or 1 (stride 2, padding 1):
+
+    A[f][orow][ocol] = sum over c, kr, kq of W[f][c][kr][kq] x x[c][2 orow - 1 + kr][2 ocol - 1 + kq]
+
+where a term whose row or column falls outside 0 to 3 is zero. Then
+
+    act = min(255, floor((max(A, 0) + h) / 2^sh)),  h = 2^(sh-1) if sh > 0, else 0
+
+with sh = CONV_SHIFT[f] (0 to 15), that is ReLU, a right shift with round half
+up, and saturation. The activation index is a = 4f + 2 orow + ocol.
+
+Dense and quantizer
+~~~~~~~~~~~~~~~~~~~
+
+Each latent j (0 to 15) has 32 ternary weights D[j][a]:
+
+    B_j = sum over a of D[j][a] x act[a]
+    Q_j = max(B_j, 0) x SCALE[j]
+    latent_j = min(2^LW - 1, floor((Q_j + h) / 2^sh)),  h = 2^(sh-1) if sh > 0, else 0
+
+with SCALE[j] from 0 to 15, sh = DENSE_SHIFT[j] from 0 to 15 and LW =
+LATENT_WIDTH from 3 to 9.
+
+Ternary weights
+~~~~~~~~~~~~~~~
+
+A weight is two bits: 00 is 0, 01 is +1, 11 is -1 and 10 is 0.
+
+Energy codes
+~~~~~~~~~~~~
+
+Energies in payloads are sent as 7-bit codes of the charge-code format. For an
+energy E below 8 the code is E. Otherwise, with b the position of the leading
+one of E, e = b - 2 and m = floor(E / 2^(b-3)) - 8, the code is {e, m}; when e
+exceeds 15 the code saturates to 0x7F. The module sum and the super-trigger-cell
+sums use the same rule with a 5-bit exponent (8-bit code), which never
+saturates.
+
+Frame
+-----
+
+A frame is MAX_LINKS x 32 bits. Frame bit b is bit b mod 32 of the word of
+output link b / 32. A field of width w that starts at bit s occupies frame bits
+s to s + w - 1, with its least significant bit at s.
+
+================ ====== =====================================================
+Field kind       Width  Content
+================ ====== =====================================================
+header           8      HEADER register
+crossing tag     12     crossing number of the frame's crossing
+mode             3      MODE of the packer's active copy
+error flags      4      bit 0 link error, 1 zero sum, 2 truncation, 3 strobe
+module sum       8      module sum S as an 8-bit energy code
+record pointer   9      see the threshold-sum mode
+payload          P      the mode's payload, zero above its width
+================ ====== =====================================================
+
+Each field kind has a start bit and an enable in the packing table, and P is
+the payload capacity. The payload field always spans P bits. The mode's payload
+of width W sits in its low W bits and the other P - W bits are zero.
+
+Every bit of an enabled link (link k below OUT_LINKS) that no enabled field
+covers carries bit b mod 32 of IDLE_WORD, and every word of a link from
+OUT_LINKS up carries IDLE_WORD.
+
+Training frames carry TRAIN_WORD on every link below OUT_LINKS and IDLE_WORD
+on the others. An output link reset fast command makes the frame of its own
+crossing and of the next TRAIN_COUNT - 1 crossings training frames (none when
+TRAIN_COUNT is 0). A second output link reset restarts the count. Frames still
+leave one per crossing, with m_link_strobe.
+
+The truncation flag is 0 in the encoder mode.
+
+Payloads
+~~~~~~~~
+
+================= ============= ===============================================
+Mode (MODE)       Width W       Content
+================= ============= ===============================================
+encoder (0)       16 x LW       latent j at bits j LW to j LW + LW - 1
+threshold-sum (1) P             next P bits of the record stream
+best-choice (2)   13 x N        pair r at 13r: address (6 bits), then code (7)
+super cell (3)    120           sum k at 10k: 8-bit code, then position (2)
+repeater (4)      336           input code of cell i at 7i
+================= ============= ===============================================
+
+Best-choice sends the N cells (N = BC_N, 1 to 16) of highest energy in
+descending order, ties to the lower address, with each energy as its 7-bit code.
+
+The super-trigger-cell sums group k (0 to 11) in plane k / 4 covers rows
+2 ((k mod 4) / 2) and the one after, and columns 2 (k mod 2) and the one after.
+The position is 2 dr + dc of its largest cell within the group, ties to the
+lower position.
+
+The repeater sends the 48 input codes as delivered by the aligner (zero for a
+link that does not deliver).
+
+Threshold-sum records
+~~~~~~~~~~~~~~~~~~~~~
+
+Cell i is selected when E_i >= THRESHOLD[i]. One record per crossing is written
+to the payload buffer, as a bit stream, least significant bit first:
+
+========= ====== ============================================================
+Bits      Width  Content
+========= ====== ============================================================
+0 to 11   12     crossing number of the record's crossing
+12 to 17  6      cell count
+18        1      truncation flag of this record
+19        1      link error flag of this record's crossing
+20        1      strobe error flag of this record's crossing
+21 to 68  48     address map, bit 21 + i for cell i
+69 on     7 each energy codes of the cells in the map, ascending address
+========= ====== ============================================================
+
+An empty record is 69 bits. Each frame takes the next P bits of the stream into
+its payload field, with zero fill where fewer bits are waiting. The record
+pointer field gives the bit of the payload field at which the first record that
+starts in this frame starts, or 0x1FF where none starts in it.
+
+The buffer accepts at most BUF_DEPTH x P bits. A record that does not fit the
+free space, after this slot's drain, is cut after as many cells, in ascending
+address order, as fit; its map and count are cut to match and both its own and
+the frame's truncation flag are set. The frame's truncation flag is set in the
+frame that drains the slot in which the record was cut. A record with no cells
+always fits, so no crossing is dropped.
+
+The queued records are discarded, and the truncation flag is set in the first
+data frame after, on each of: a commit that leaves the threshold-sum mode, a
+commit in this mode that changes P or the table, and an output link reset.
+
+This mode and the best-choice, super-trigger-cell and repeater modes are not in
+this release (see the README's known issues); the commit check rejects them.
+
+Packing table check
+~~~~~~~~~~~~~~~~~~~
+
+A table and mode setting is valid when all of these hold:
+
+* MODE is a mode that the release provides;
+* LATENT_WIDTH is 3 to 9, BC_N 1 to 16, OUT_LINKS 1 to MAX_LINKS,
+  LOCK_N 1 to 7 and LOSS_N 2 to 7;
+* no two enabled fields share a bit;
+* every enabled field ends inside the enabled links (s + w <= 32 OUT_LINKS);
+* the payload field is enabled and the mode's payload width W is at most P;
+  in threshold-sum mode the record pointer is enabled and P is at least 69.
+
+CHECK_STATUS shows the live result for the shadow copy.
+
+Registers
+---------
+
+The I2C target answers at the 7-bit address {1100, i2c_addr}. Registers are
+8 bits wide at 16-bit addresses. A multi-byte field sits least significant
+byte first. Unused bits read 0 and ignore writes. Reads of an unmapped address
+give 0, and writes to it or to a read-only register are acknowledged and have
+no effect.
+
+Status and control
+~~~~~~~~~~~~~~~~~~
+
+======= ========================= ==== ===== ==================================
+Address Name                      Type Reset Content
+======= ========================= ==== ===== ==================================
+0x0000  ID                        RO   0x4D  block identifier
+0x0001  REVISION                  RO   0x01  register map revision
+0x0002  MAX_LINKS                 RO   par.  build parameter
+0x0003  BUF_DEPTH                 RO   par.  build parameter
+0x0004  ACC_W                     RO   par.  build parameter
+0x0010  COMMIT_CTRL               WO   0     bit 0 arm, bit 1 cancel
+0x0011  COMMIT_TARGET_LO          RW   0x00  target crossing bits 7:0
+0x0012  COMMIT_TARGET_HI          RW   0x00  target crossing bits 11:8 in 3:0
+0x0013  COMMIT_STATUS             RO   0x00  see below
+0x0014  CHECK_STATUS              RO   live  see below
+0x0018  COUNTER_CLEAR             WO   0     one bit per counter, see below
+0x0019  STROBE_ERR_COUNT          RO   0     strobe errors
+0x001A  FCMD_INVALID_COUNT        RO   0     invalid fast-command words
+0x001B  OFF_WRAP_COUNT            RO   0     crossing resets off the wrap
+0x001C  TAG_MISMATCH_COUNT        RO   0     crossings with a tag mismatch
+0x001D  UPSET_CONFIG_COUNT        RO   0     corrected configuration upsets
+0x001E  UPSET_CONTROL_COUNT       RO   0     corrected control-state upsets
+0x0020  LINK_LOCKED_LO            RO   0     lock flags of links 7:0
+0x0021  LINK_LOCKED_HI            RO   0     lock flags of links 11:8 in 3:0
+0x0022  ORBIT_COUNT               RO   0     orbit counter
+0x0023  TIME_STATUS               RO   0     bit 0: slot phase locked
+======= ========================= ==== ===== ==================================
+
+The counters are 8 bits and saturate at 255. Writing 1 to a bit of
+COUNTER_CLEAR clears its counter: bit 0 STROBE_ERR_COUNT, 1 FCMD_INVALID_COUNT,
+2 OFF_WRAP_COUNT, 3 TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5
+UPSET_CONTROL_COUNT. An event in the cycle of the clear is lost.
+
+COMMIT_STATUS bits: 0 armed, 1 done, 2 cancelled, 3 rejected (target), 4
+rejected (check), 5 window open. Bits 1 to 4 are sticky and cleared by the next
+arm.
+
+CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
+setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
+links, 4 payload rule broken.
+
+Configuration
+~~~~~~~~~~~~~
+
+Every configuration field exists as a shadow copy, which I2C reads and writes,
+and one active copy per unit that reads it, which only a commit changes. The
+group column names the active copies.
+
+======= =================== ========= =================== ======================
+Address Name                Bits      Reset               Group
+======= =================== ========= =================== ======================
+0x0100  MODE                2:0       0 (encoder)         pack
+0x0101  LATENT_WIDTH        3:0       5                   dense, pack
+0x0102  BC_N                4:0       16                  select, pack
+0x0103  OUT_LINKS           3:0       4                   pack
+0x0104  LINK_ENABLE_LO      7:0       0xFF                align
+0x0105  LINK_ENABLE_HI      3:0       0xF                 align
+0x0106  LOCK_N              2:0       3                   align
+0x0107  LOSS_N              2:0       4                   align
+0x0108  TAG_OFFSET          3:0       0                   tag
+0x0109  TRAIN_COUNT         7:0       4                   pack
+0x010A  HEADER              7:0       0xA5                pack
+0x010C  IDLE_WORD           4 bytes   0x00000000          pack
+0x0110  TRAIN_WORD          4 bytes   0xAAAAAAAA          pack
+0x0120  FIELD table         7 x 2     see below           pack
+0x012E  PAYLOAD_CAP         2 bytes   80                  pack
+0x0200  GAIN[i]             2 bytes   1024                calib
+0x0300  THRESHOLD[i]        2 bytes   4095                select
+0x0400  CONV_WEIGHT         54 bytes  0                   conv
+0x0440  CONV_SHIFT[f]       3:0       0                   conv
+0x0500  DENSE_WEIGHT        128 bytes 0                   dense
+0x0580  DENSE_SCALE[j]      3:0       1                   dense
+0x0590  DENSE_SHIFT[j]      3:0       0                   dense
+======= =================== ========= =================== ======================
+
+GAIN[i] is at 0x0200 + 2i (bits 7:0) and 0x0201 + 2i (bits 10:8 in 2:0).
+THRESHOLD[i] is at 0x0300 + 2i and 0x0301 + 2i (bits 11:8 in 3:0).
+PAYLOAD_CAP holds P in bits 7:0 of 0x012E and bit 8 in bit 0 of 0x012F.
+
+The field table has two bytes per field kind k (0 header, 1 crossing tag,
+2 mode, 3 error flags, 4 module sum, 5 record pointer, 6 payload) at
+0x0120 + 2k: the low byte holds start bits 7:0, and the high byte holds start
+bit 8 in bit 0 and the enable in bit 7. The reset table is:
+
+=============== ===== =======
+Field           Start Enabled
+=============== ===== =======
+header          0     yes
+crossing tag    8     yes
+mode            20    yes
+error flags     23    yes
+module sum      27    yes
+record pointer  0     no
+payload         35    yes
+=============== ===== =======
+
+With P = 80, OUT_LINKS = 4 and LATENT_WIDTH = 5 this table is valid for every
+MAX_LINKS.
+
+Weights are packed four to a byte: weight w of a block sits in byte w / 4 at
+bits 2 (w mod 4) + 1 and 2 (w mod 4). Convolution weight
+W[f][c][kr][kq] has index w = ((3f + c) x 3 + kr) x 3 + kq. Dense weight
+D[j][a] has index w = 32j + a. CONV_SHIFT[f] is at 0x0440 + f, DENSE_SCALE[j] at
+0x0580 + j and DENSE_SHIFT[j] at 0x0590 + j.
+
+Commit
+------
+
+A commit copies the shadow into the active copies at a programmed crossing,
+all units together from that crossing's point of view. Software writes the
+shadow, writes the target crossing number to COMMIT_TARGET, and writes 1 to the
+arm bit of COMMIT_CTRL.
+
+* An arm with a target of 3564 or more is rejected at once (rejected target)
+  and nothing is armed.
+* Otherwise the commit is armed. It fires on the first token after the arm
+  whose crossing number equals the target, however the counter gets there.
+  A crossing reset that jumps over the target therefore delays the commit to
+  the next time the counter reaches it.
+* When the target token starts (its cycle 0), the shadow is checked as
+  described above. If the check fails the commit is rejected (rejected check),
+  and no active copy changes.
+* If it passes, the window opens. Each unit's group is copied from the shadow
+  as the target token reaches it, so that crossing and every later one use the
+  new values in every unit, and no crossing sees a mix. The groups are copied
+  for use from these cycles of the target token: align 2, tag 4, calib 4,
+  select 19, conv 37, dense 49, pack 58. The window closes after the pack group
+  is copied, and done is set.
+* Writing the cancel bit drops an armed commit and sets cancelled. A cancel
+  with nothing armed has no effect.
+* An arm always drops any commit already armed first, so a second arm replaces
+  the target without setting cancelled. Arm and cancel written together
+  act as a cancel.
+
+Register writes and the window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register write, to the shadow or to a control register, is applied only in
+a cycle at slot phase 3 to 9 that is outside a commit window. A write that
+arrives at another time is held and applied at the first such cycle, in order.
+The window runs from cycle 0 to cycle 57 of the target token, so a write that
+meets it lands in the shadow after the pack group has been copied and is not
+part of the commit. Writes of COMMIT_CTRL are held the same way, so an arm or a
+cancel never meets an open window. The I2C timing minimum below allows at most
+one write to wait at a time. Reads see the registers as they are, without a
+held write.
+
+A commit and a fast command on the target crossing both take effect on it. For
+example, an output link reset on the target crossing starts training with the
+new TRAIN_WORD and TRAIN_COUNT.
+
+I2C target
+----------
+
+The target accepts:
+
+* a write: START, address with R/W = 0, register address high byte, low byte,
+  then any number of data bytes written to consecutive addresses, STOP;
+* a read: START, address with R/W = 0, register address high and low byte,
+  repeated START, address with R/W = 1, then data bytes from consecutive
+  addresses until the controller answers NACK, STOP;
+* a current-address read: START, address with R/W = 1, data bytes from the
+  address after the last one accessed.
+
+The register address wraps from 0xFFFF to 0x0000. The target acknowledges its
+own address, both register address bytes and every data byte written. A
+different device address is not acknowledged and the target waits for the
+next START. A START or STOP in the middle of a byte abandons that byte.
+
+SCL and SDA are sampled in clk through two-flop synchronizers and a glitch
+filter that ignores pulses shorter than 3 cycles. The target works when:
+
+* SCL high and low phases each last at least 16 clk cycles;
+* SDA changes at least 4 cycles after SCL falls and at least 4 cycles before
+  SCL rises, except for START and STOP;
+* in START and STOP, SDA changes at least 8 cycles after SCL rises and at least
+  8 cycles before SCL falls.
+
+The target changes i2c_sda_oe within 8 cycles after SCL falls at the pin.
+Timing inside the block is fixed so that a testbench can predict every
+access. With c the cycle in which SCL rises at the pin for the last bit of a
+data byte written, the write is presented to the register bank in cycle c + 6,
+and applied then or held as described under the commit. With c the cycle in
+which SCL falls at the pin at the end of the acknowledge bit before a byte to
+be read (the address acknowledge or the previous data acknowledge), the byte is
+taken from the register in cycle c + 6.
+
+Radiation hardening
+-------------------
+
+Every configuration bit, shadow and active, is an upset-hardened cell that
+corrects a flip of one of its three copies within a cycle. Control state (slot
+phase and strobe state, token line, crossing and orbit counters, aligner lock
+state and run counters, commit machine, I2C target state, counters) is held in
+three voted copies, each refreshed from the vote every cycle. A single flip in
+any of these never reaches an output. Each corrected flip is counted: once per
+cycle with any configuration mismatch in UPSET_CONFIG_COUNT, and once per cycle
+with any control-state mismatch in UPSET_CONTROL_COUNT.
+
+Datapath registers are not protected. Each holds one crossing's data and is
+overwritten within two crossings, so an upset there can spoil at most the
+current and the next crossing.

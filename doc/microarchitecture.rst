@@ -1,0 +1,222 @@
+Mountaintop-CONC microarchitecture
+==================================
+
+The block is one time-triggered pipeline. The time base starts a token at
+phase 0 of every slot and shifts it down a triplicated delay line, one position
+per cycle, from position 0 (the strobe cycle) to position L = 64, where the
+packer raises m_link_strobe. Every unit acts on the token at fixed positions of
+that line. Nothing waits on anything, so one frame per crossing at a fixed
+latency follows from the structure.
+
+A unit's result for a crossing is valid from its stated position for 13 cycles,
+until the next crossing's result replaces it. Tokens are never closer than 13
+cycles (after a relock they are further apart), so a consumer may read a result
+in any cycle of that window. Where a result has to wait for a later consumer,
+the producing unit re-registers it at token positions 13 apart.
+
+Schedule
+--------
+
+=================================== ========== =========== ====================
+Step                                Unit       Positions   Result valid from
+=================================== ========== =========== ====================
+capture of link words and command   aligner,   0           1
+                                    time base
+offset search, lock, cell select    aligner    1 to 3      4 (MT_TP_CELLS)
+tag check, link error into the line time base  4           5
+expansion and calibration, 12 issues calib     4 to 18     19 (MT_TP_ENERGY)
+module sum, leading one, reciprocal normalizer 19 to 29
+48 fraction multiplies              normalizer 30 to 36    37 (MT_TP_FRAC)
+convolution                         conv       37 to 48    49 (MT_TP_ACT)
+dense, scale, shift, saturation     dense      49 to 57    58 (MT_TP_LATENT)
+field placement and output register packer     58 to 63    64 (MT_L)
+=================================== ========== =========== ====================
+
+Configuration groups are copied for use from the positions in the
+specification's commit section. The copy for position P is loaded at the end
+of the cycle in which the commit token is at position P - 1, from
+``tok_commit[P-1]``.
+
+Unit interfaces
+---------------
+
+Every unit has ``clk`` and ``rst_n`` (the synchronized, voted reset). Vectors of
+repeated items are flat, item i in bits ``W*i+W-1 : W*i``. Each unit with
+triplicated state has an ``upset`` output, high in a cycle in which any of its
+copies disagree.
+
+Time base (mt_time_base)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+s_link_strobe           in  1        crossing strobe
+s_fast_cmd              in  8        fast-command word
+cfg_tag_offset          in  4        tag group
+link_deliver            in  12       from the aligner, valid from position 4
+link_tag                in  36       from the aligner, valid from position 4
+link_error              in  12       from the aligner, valid from position 4
+commit_fire             in  1        from the radiation unit, in cycle 0
+tok_valid               out L+1      token at position p; bit 0 is phase 0
+                                     of a locked slot
+tok_commit              out L+1      commit token at position p
+tok_crossing_reset      out 1        cycle 0 of a token whose command is a
+                                     crossing reset (combinational)
+cnum_next               out 12       number the next token takes without a
+                                     crossing reset, stable from phase 1
+align_restart           out 1        token at position 2 carries an input
+                                     link reset
+pack_strobe_err         out 1        line bits seen at position 58
+pack_link_err           out 1
+pack_train              out 1        token at 58 carries an output link reset
+crossing_number         out 12       valid from position 58
+phase                   out 4        slot phase (free-running while unlocked)
+phase_locked            out 1
+orbit_count             out 8
+ev_strobe_err           out 1        one-cycle pulse per strobe error
+ev_fcmd_invalid         out 1        one-cycle pulse per invalid word
+ev_off_wrap             out 1        one-cycle pulse per off-wrap reset
+ev_tag_mismatch         out 1        one-cycle pulse per mismatching crossing
+upset                   out 1
+======================= === ======== ===========================================
+
+Link aligner (mt_link_aligner)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+s_link_data             in  384      link words
+s_link_strobe           in  1        words are taken when tok_valid[0] and this
+tok_valid               in  L+1
+align_restart           in  1
+cfg_link_enable         in  12       align group
+cfg_lock_n              in  3
+cfg_loss_n              in  3
+cell_code               out 336      cell i at 7i, valid from position 4
+link_deliver            out 12       valid from position 4
+link_error              out 12       enabled and not delivering
+link_tag                out 36       tag at the lock offset
+link_locked             out 12       live lock flags
+upset                   out 1
+======================= === ======== ===========================================
+
+Unpacker and calibration (mt_unpack_calib)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+cell_code               in  336      valid from position 4
+cfg_gain                in  528      calib group, gain i at 11i
+energy                  out 912      cell i at 19i, valid from position 19
+sum_save                out 25       module sum in carry-save form, valid from
+sum_carry               out 25       position 19: S = sum_save + sum_carry
+======================= === ======== ===========================================
+
+Normalizer (mt_normalizer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+energy                  in  912      valid from position 19
+sum_save, sum_carry     in  25 each  valid from position 19
+fraction                out 384      cell i at 8i, valid from position 37
+module_sum              out 25       valid from position 58
+zero_sum                out 1        valid from position 58
+======================= === ======== ===========================================
+
+Convolution engine (mt_conv_engine)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+fraction                in  384      valid from position 37
+cfg_conv_weight         in  432      conv group, weight w at 2w
+cfg_conv_shift          in  32       filter f at 4f
+activation              out 256      activation a at 8a, valid from position 49
+======================= === ======== ===========================================
+
+Parameter ACC_W sets the signed width of the sums.
+
+Dense and quantizer (mt_dense_quant)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+activation              in  256      valid from position 49
+cfg_dense_weight        in  1024     dense group, weight w at 2w
+cfg_dense_scale         in  64       latent j at 4j
+cfg_dense_shift         in  64       latent j at 4j
+cfg_latent_width        in  4        dense copy of LATENT_WIDTH
+latent                  out 144      latent j at 9j, zero above LW, valid from
+                                     position 58
+======================= === ======== ===========================================
+
+Parameter ACC_W sets the signed width of the sums.
+
+Packer and framer (mt_packer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ============ =======================================
+Port                    Dir Width        Use
+======================= === ============ =======================================
+tok_valid               in  L+1
+pack_strobe_err         in  1            seen with tok_valid[58]
+pack_link_err           in  1
+pack_train              in  1
+crossing_number         in  12           valid from position 58
+module_sum              in  25           valid from position 58
+zero_sum                in  1            valid from position 58
+latent                  in  144          valid from position 58
+cfg_mode                in  3            pack group
+cfg_latent_width        in  4
+cfg_bc_n                in  5
+cfg_out_links           in  4
+cfg_train_count         in  8
+cfg_header              in  8
+cfg_idle_word           in  32
+cfg_train_word          in  32
+cfg_field_start         in  63           field kind k at 9k
+cfg_field_enable        in  7
+cfg_payload_cap         in  9
+m_link_data             out MAX_LINKS*32 frame, valid from position 64
+m_link_strobe           out 1            high at position 64
+upset                   out 1
+======================= === ============ =======================================
+
+Configuration and radiation unit (mt_cfg_rad)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+i2c_scl, i2c_sda_in     in  1 each   I2C pins
+i2c_addr                in  3
+i2c_sda_oe              out 1
+tok_valid, tok_commit   in  L+1 each
+phase                   in  4        writes are applied at phase 3 to 9 only
+cnum_next               in  12
+tok_crossing_reset      in  1
+commit_fire             out 1        combinational, in cycle 0 of the target
+ev_strobe_err           in  1        counter events
+ev_fcmd_invalid         in  1
+ev_off_wrap             in  1
+ev_tag_mismatch         in  1
+link_locked             in  12       status
+phase_locked            in  1
+orbit_count             in  8
+upset_control           in  3        upset outputs of time base, aligner,
+                                     packer
+cfg_*                   out          every active copy listed above
+======================= === ======== ===========================================
+
+Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.

@@ -1,0 +1,231 @@
+// Shared widths, field positions, token positions and register map
+`ifndef MT_DEFS_VH
+`define MT_DEFS_VH
+
+// Crossing and link geometry
+`define MT_SLOT_CYCLES 13
+`define MT_IN_LINKS 12
+`define MT_LINK_W 32
+`define MT_CELLS 48
+`define MT_CELLS_PER_LINK 4
+`define MT_CODE_W 7
+`define MT_EXP_W 4
+`define MT_MANT_W 3
+`define MT_HDR_W 4
+`define MT_TAG_W 3
+`define MT_OFFSETS 32
+`define MT_OFFSET_W 5
+`define MT_RUN_W 3
+`define MT_LOSS_W 3
+`define MT_CROSSINGS 3564
+`define MT_CNUM_W 12
+`define MT_ORBIT_W 8
+`define MT_FCMD_W 8
+
+// Number formats
+`define MT_GAIN_W 11
+`define MT_GAIN_FRAC 10
+`define MT_ENERGY_W 19
+`define MT_SUM_W 25
+`define MT_RECIP_W 13
+`define MT_RECIP_FRAC 12
+`define MT_CUT_W 12
+`define MT_FRAC_W 8
+`define MT_ACT_W 8
+`define MT_LATENT_MAX_W 9
+`define MT_LW_W 4
+`define MT_LW_MIN 3
+`define MT_LW_MAX 9
+`define MT_SHIFT_W 4
+`define MT_SCALE_W 4
+`define MT_WEIGHT_W 2
+`define MT_ECODE_W 7
+`define MT_SCODE_W 8
+`define MT_THRESH_W 12
+
+// Encoder geometry
+`define MT_PLANES 3
+`define MT_PLANE_DIM 4
+`define MT_FILTERS 8
+`define MT_KERNEL 3
+`define MT_OUT_POS 4
+`define MT_ACTS 32
+`define MT_LATENTS 16
+`define MT_CONV_WEIGHTS 216
+`define MT_DENSE_WEIGHTS 512
+
+// Ternary weight codes
+`define MT_W_ZERO 2'b00
+`define MT_W_PLUS 2'b01
+`define MT_W_MINUS 2'b11
+`define MT_W_ZERO_ALT 2'b10
+
+// Token positions: cycles after the strobe cycle (position 0)
+`define MT_TP_CAPTURE 0
+`define MT_TP_ALIGN 1
+`define MT_TP_ALIGN_CFG 2
+`define MT_TP_CELLS 4
+`define MT_TP_TAG_CFG 4
+`define MT_TP_CALIB 4
+`define MT_TP_LINK_ERR 5
+`define MT_TP_STROBE_ERR 13
+`define MT_TP_ENERGY 19
+`define MT_TP_SELECT 19
+`define MT_TP_FRAC 37
+`define MT_TP_CONV 37
+`define MT_TP_ACT 49
+`define MT_TP_DENSE 49
+`define MT_TP_LATENT 58
+`define MT_TP_PACK 58
+`define MT_L 64
+
+// Fast-command codes (pairwise Hamming distance 4)
+`define MT_FCMD_IDLE 8'h00
+`define MT_FCMD_CROSSING_RESET 8'h0F
+`define MT_FCMD_ORBIT_RESET 8'hF0
+`define MT_FCMD_IN_LINK_RESET 8'h33
+`define MT_FCMD_OUT_LINK_RESET 8'hCC
+
+// Modes
+`define MT_MODE_W 3
+`define MT_MODE_ENCODER 3'd0
+`define MT_MODE_THRESHOLD 3'd1
+`define MT_MODE_BEST_CHOICE 3'd2
+`define MT_MODE_STC 3'd3
+`define MT_MODE_REPEATER 3'd4
+
+// Packing table: field kinds and widths
+`define MT_FIELDS 7
+`define MT_FIELD_HEADER 0
+`define MT_FIELD_TAG 1
+`define MT_FIELD_MODE 2
+`define MT_FIELD_FLAGS 3
+`define MT_FIELD_SUM 4
+`define MT_FIELD_POINTER 5
+`define MT_FIELD_PAYLOAD 6
+`define MT_START_W 9
+`define MT_HEADER_W 8
+`define MT_FLAGS_W 4
+`define MT_POINTER_W 9
+`define MT_POINTER_NONE 9'h1FF
+
+// Error flag bits
+`define MT_FLAG_LINK 0
+`define MT_FLAG_ZERO_SUM 1
+`define MT_FLAG_TRUNC 2
+`define MT_FLAG_STROBE 3
+
+// Threshold-sum record
+`define MT_REC_COUNT_W 6
+`define MT_REC_HDR_W 21
+`define MT_REC_EMPTY_W 69
+
+// I2C
+`define MT_I2C_BASE 4'b1100
+`define MT_I2C_MIN_PHASE 16
+
+// Register map: status and control
+`define MT_REG_ID 16'h0000
+`define MT_REG_REVISION 16'h0001
+`define MT_REG_MAX_LINKS 16'h0002
+`define MT_REG_BUF_DEPTH 16'h0003
+`define MT_REG_ACC_W 16'h0004
+`define MT_REG_COMMIT_CTRL 16'h0010
+`define MT_REG_COMMIT_TARGET_LO 16'h0011
+`define MT_REG_COMMIT_TARGET_HI 16'h0012
+`define MT_REG_COMMIT_STATUS 16'h0013
+`define MT_REG_CHECK_STATUS 16'h0014
+`define MT_REG_COUNTER_CLEAR 16'h0018
+`define MT_REG_STROBE_ERR_COUNT 16'h0019
+`define MT_REG_FCMD_INVALID_COUNT 16'h001A
+`define MT_REG_OFF_WRAP_COUNT 16'h001B
+`define MT_REG_TAG_MISMATCH_COUNT 16'h001C
+`define MT_REG_UPSET_CONFIG_COUNT 16'h001D
+`define MT_REG_UPSET_CONTROL_COUNT 16'h001E
+`define MT_REG_LINK_LOCKED_LO 16'h0020
+`define MT_REG_LINK_LOCKED_HI 16'h0021
+`define MT_REG_ORBIT_COUNT 16'h0022
+`define MT_REG_TIME_STATUS 16'h0023
+
+// Register map: configuration
+`define MT_REG_MODE 16'h0100
+`define MT_REG_LATENT_WIDTH 16'h0101
+`define MT_REG_BC_N 16'h0102
+`define MT_REG_OUT_LINKS 16'h0103
+`define MT_REG_LINK_ENABLE_LO 16'h0104
+`define MT_REG_LINK_ENABLE_HI 16'h0105
+`define MT_REG_LOCK_N 16'h0106
+`define MT_REG_LOSS_N 16'h0107
+`define MT_REG_TAG_OFFSET 16'h0108
+`define MT_REG_TRAIN_COUNT 16'h0109
+`define MT_REG_HEADER 16'h010A
+`define MT_REG_IDLE_WORD 16'h010C
+`define MT_REG_TRAIN_WORD 16'h0110
+`define MT_REG_FIELD_BASE 16'h0120
+`define MT_REG_PAYLOAD_CAP 16'h012E
+`define MT_REG_GAIN_BASE 16'h0200
+`define MT_REG_THRESH_BASE 16'h0300
+`define MT_REG_CONV_WEIGHT_BASE 16'h0400
+`define MT_REG_CONV_SHIFT_BASE 16'h0440
+`define MT_REG_DENSE_WEIGHT_BASE 16'h0500
+`define MT_REG_DENSE_SCALE_BASE 16'h0580
+`define MT_REG_DENSE_SHIFT_BASE 16'h0590
+
+// Fixed register values
+`define MT_ID_VALUE 8'h4D
+`define MT_REVISION_VALUE 8'h01
+
+// Commit control and status bits
+`define MT_COMMIT_ARM 0
+`define MT_COMMIT_CANCEL 1
+`define MT_STATUS_ARMED 0
+`define MT_STATUS_DONE 1
+`define MT_STATUS_CANCELLED 2
+`define MT_STATUS_REJECTED_TARGET 3
+`define MT_STATUS_REJECTED_CHECK 4
+`define MT_STATUS_WINDOW 5
+
+// Check status bits
+`define MT_CHECK_MODE 0
+`define MT_CHECK_SETTING 1
+`define MT_CHECK_OVERLAP 2
+`define MT_CHECK_OUTSIDE 3
+`define MT_CHECK_PAYLOAD 4
+
+// Counter clear bits
+`define MT_CLEAR_STROBE_ERR 0
+`define MT_CLEAR_FCMD_INVALID 1
+`define MT_CLEAR_OFF_WRAP 2
+`define MT_CLEAR_TAG_MISMATCH 3
+`define MT_CLEAR_UPSET_CONFIG 4
+`define MT_CLEAR_UPSET_CONTROL 5
+
+// Reset values
+`define MT_RST_MODE 3'd0
+`define MT_RST_LATENT_WIDTH 4'd5
+`define MT_RST_BC_N 5'd16
+`define MT_RST_OUT_LINKS 4'd4
+`define MT_RST_LINK_ENABLE 12'hFFF
+`define MT_RST_LOCK_N 3'd3
+`define MT_RST_LOSS_N 3'd4
+`define MT_RST_TAG_OFFSET 4'd0
+`define MT_RST_TRAIN_COUNT 8'd4
+`define MT_RST_HEADER 8'hA5
+`define MT_RST_IDLE_WORD 32'h0000_0000
+`define MT_RST_TRAIN_WORD 32'hAAAA_AAAA
+`define MT_RST_GAIN 11'd1024
+`define MT_RST_THRESH 12'hFFF
+`define MT_RST_CONV_SHIFT 4'd0
+`define MT_RST_DENSE_SCALE 4'd1
+`define MT_RST_DENSE_SHIFT 4'd0
+`define MT_RST_PAYLOAD_CAP 9'd80
+`define MT_RST_START_HEADER 9'd0
+`define MT_RST_START_TAG 9'd8
+`define MT_RST_START_MODE 9'd20
+`define MT_RST_START_FLAGS 9'd23
+`define MT_RST_START_SUM 9'd27
+`define MT_RST_START_POINTER 9'd0
+`define MT_RST_START_PAYLOAD 9'd35
+`define MT_RST_FIELD_ENABLE 7'b1011111
+
+`endif
