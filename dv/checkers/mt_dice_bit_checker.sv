@@ -1,0 +1,58 @@
+// Bound checker for mt_dice_bit: vote, mismatch, write and single-upset repair.
+module mt_dice_bit_checker #(
+    parameter bit RESET_VALUE = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic we,
+    input logic d,
+    input logic q,
+    input logic mismatch,
+    input logic copy_a,
+    input logic copy_b,
+    input logic copy_c
+);
+
+  logic vote;
+  logic differ;
+
+  assign vote   = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
+  assign differ = (copy_a !== copy_b) || (copy_a !== copy_c);
+
+  a_q_is_majority :
+  assert property (@(posedge clk) q === vote);
+
+  a_mismatch_means_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> differ);
+
+  a_differ_means_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) differ |-> mismatch);
+
+  a_reset_value :
+  assert property (@(posedge clk) !rst_n |=> (q == RESET_VALUE) && !mismatch);
+
+  a_write :
+  assert property (@(posedge clk) disable iff (!rst_n) we |=> q == $past(d));
+
+  // Single-upset model: a disagreement is repaired by the next edge and never moves q.
+  a_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch |=> !mismatch);
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !we |=> q == $past(q));
+
+endmodule
+
+bind mt_dice_bit mt_dice_bit_checker #(
+    .RESET_VALUE(RESET_VALUE)
+) u_mt_dice_bit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .we(we),
+    .d(d),
+    .q(q),
+    .mismatch(mismatch),
+    .copy_a(copy_a_reg),
+    .copy_b(copy_b_reg),
+    .copy_c(copy_c_reg)
+);

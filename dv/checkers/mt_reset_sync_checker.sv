@@ -1,0 +1,61 @@
+// Bound checker for mt_reset_sync: vote, mismatch, asynchronous assertion, release on the 2nd edge.
+module mt_reset_sync_checker (
+    input logic clk,
+    input logic rst_n_async,
+    input logic rst_n_sync,
+    input logic mismatch,
+    input logic chain_a,
+    input logic chain_b,
+    input logic chain_c
+);
+
+  logic vote;
+  logic differ;
+
+  assign vote   = (chain_a & chain_b) | (chain_a & chain_c) | (chain_b & chain_c);
+  assign differ = (chain_a !== chain_b) || (chain_a !== chain_c);
+
+  a_out_is_majority :
+  assert property (@(posedge clk) rst_n_sync === vote);
+
+  a_mismatch_means_differ :
+  assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |-> differ);
+
+  a_differ_means_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n_async) differ |-> mismatch);
+
+  a_async_assert :
+  assert property (@(posedge clk) !rst_n_async |-> !rst_n_sync && !mismatch);
+
+  // Released only after two edges sampled rst_n_async high, and always by the edge after those two.
+  a_release_not_early :
+  assert property (@(posedge clk) $rose(
+      rst_n_sync
+  ) |-> $past(
+      rst_n_async, 1
+  ) && $past(
+      rst_n_async, 2
+  ));
+
+  a_release_not_late :
+  assert property (@(posedge clk) $past(
+      rst_n_async, 1
+  ) && $past(
+      rst_n_async, 2
+  ) && rst_n_async |-> rst_n_sync);
+
+  // Single-upset model: a disagreement is repaired by the next edge.
+  a_repair :
+  assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |=> !mismatch);
+
+endmodule
+
+bind mt_reset_sync mt_reset_sync_checker u_mt_reset_sync_checker (
+    .clk(clk),
+    .rst_n_async(rst_n_async),
+    .rst_n_sync(rst_n_sync),
+    .mismatch(mismatch),
+    .chain_a(chain_a_sync_reg),
+    .chain_b(chain_b_sync_reg),
+    .chain_c(chain_c_sync_reg)
+);

@@ -1,0 +1,28 @@
+// Bound checker for mt_sync: two-edge latency and reset value.
+module mt_sync_checker #(
+    parameter int WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [WIDTH-1:0] d,
+    input logic [WIDTH-1:0] q
+);
+
+  a_reset_value :
+  assert property (@(posedge clk) !rst_n |=> q == RESET_VALUE);
+
+  a_two_edges :
+  assert property (@(posedge clk) $past(rst_n, 1) && $past(rst_n, 2) |-> q == $past(d, 2));
+
+endmodule
+
+bind mt_sync mt_sync_checker #(
+    .WIDTH(WIDTH),
+    .RESET_VALUE(RESET_VALUE)
+) u_mt_sync_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .d(d),
+    .q(q)
+);

@@ -1,0 +1,60 @@
+// Bound checker for mt_tmr_reg: bitwise vote, mismatch, load and single-upset repair.
+module mt_tmr_reg_checker #(
+    parameter int WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             en,
+    input logic [WIDTH-1:0] d,
+    input logic [WIDTH-1:0] q,
+    input logic             mismatch,
+    input logic [WIDTH-1:0] copy_a,
+    input logic [WIDTH-1:0] copy_b,
+    input logic [WIDTH-1:0] copy_c
+);
+
+  logic [WIDTH-1:0] vote;
+  logic             differ;
+
+  assign vote   = (copy_a & copy_b) | (copy_a & copy_c) | (copy_b & copy_c);
+  assign differ = (copy_a !== copy_b) || (copy_a !== copy_c);
+
+  a_q_is_majority :
+  assert property (@(posedge clk) q === vote);
+
+  a_mismatch_means_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> differ);
+
+  a_differ_means_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) differ |-> mismatch);
+
+  a_reset_value :
+  assert property (@(posedge clk) !rst_n |=> (q == RESET_VALUE) && !mismatch);
+
+  a_load :
+  assert property (@(posedge clk) disable iff (!rst_n) en |=> q == $past(d));
+
+  // Single-upset model: a disagreement is repaired by the next edge and never moves q.
+  a_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch |=> !mismatch);
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !en |=> q == $past(q));
+
+endmodule
+
+bind mt_tmr_reg mt_tmr_reg_checker #(
+    .WIDTH(WIDTH),
+    .RESET_VALUE(RESET_VALUE)
+) u_mt_tmr_reg_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .en(en),
+    .d(d),
+    .q(q),
+    .mismatch(mismatch),
+    .copy_a(copy_a_reg),
+    .copy_b(copy_b_reg),
+    .copy_c(copy_c_reg)
+);

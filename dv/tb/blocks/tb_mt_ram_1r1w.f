@@ -1,0 +1,3 @@
+rtl/mt_ram_1r1w.v
+dv/checkers/mt_ram_1r1w_checker.sv
+dv/tb/blocks/tb_mt_ram_1r1w.sv

@@ -1,0 +1,117 @@
+// Self-checking test of mt_ram_1r1w: random reads and writes against a model, with many
+// read-during-write collisions, on the default 64x64 and on a 32x256 (8,192-bit) instance.
+module tb_mt_ram_1r1w;
+
+  localparam int CYCLES = 6000;
+  localparam int S_WIDTH = 64;
+  localparam int S_DEPTH = 64;
+  localparam int S_ADDR_W = $clog2(S_DEPTH);
+  localparam int B_WIDTH = 32;
+  localparam int B_DEPTH = 256;
+  localparam int B_ADDR_W = $clog2(B_DEPTH);
+
+  logic clk = 1'b0;
+  int   errors = 0;
+  int   collisions = 0;
+
+  logic                s_wr_en = 1'b0;
+  logic [S_ADDR_W-1:0] s_wr_addr = '0;
+  logic [ S_WIDTH-1:0] s_wr_data = '0;
+  logic                s_rd_en = 1'b0;
+  logic [S_ADDR_W-1:0] s_rd_addr = '0;
+  wire  [ S_WIDTH-1:0] s_rd_data;
+  logic [ S_WIDTH-1:0] s_model      [S_DEPTH];
+  logic [ S_WIDTH-1:0] s_expect;
+
+  logic                b_wr_en = 1'b0;
+  logic [B_ADDR_W-1:0] b_wr_addr = '0;
+  logic [ B_WIDTH-1:0] b_wr_data = '0;
+  logic                b_rd_en = 1'b0;
+  logic [B_ADDR_W-1:0] b_rd_addr = '0;
+  wire  [ B_WIDTH-1:0] b_rd_data;
+  logic [ B_WIDTH-1:0] b_model      [B_DEPTH];
+  logic [ B_WIDTH-1:0] b_expect;
+
+  mt_ram_1r1w dut_default (
+      .clk(clk),
+      .s_wr_en(s_wr_en),
+      .s_wr_addr(s_wr_addr),
+      .s_wr_data(s_wr_data),
+      .s_rd_en(s_rd_en),
+      .s_rd_addr(s_rd_addr),
+      .m_rd_data(s_rd_data)
+  );
+
+  mt_ram_1r1w #(
+      .WIDTH(B_WIDTH),
+      .DEPTH(B_DEPTH)
+  ) dut_big (
+      .clk(clk),
+      .s_wr_en(b_wr_en),
+      .s_wr_addr(b_wr_addr),
+      .s_wr_data(b_wr_data),
+      .s_rd_en(b_rd_en),
+      .s_rd_addr(b_rd_addr),
+      .m_rd_data(b_rd_data)
+  );
+
+  always #5 clk = ~clk;
+
+  // Model: read before write in the same edge, so a collision returns the old word.
+  always @(posedge clk) begin
+    if (s_rd_en) s_expect <= s_model[s_rd_addr];
+    if (s_wr_en) s_model[s_wr_addr] <= s_wr_data;
+    if (b_rd_en) b_expect <= b_model[b_rd_addr];
+    if (b_wr_en) b_model[b_wr_addr] <= b_wr_data;
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("tb_mt_ram_1r1w: %s (t=%0t)", msg, $time);
+  endtask
+
+  initial begin
+    // Fill both memories so every later read has a known word.
+    for (int a = 0; a < B_DEPTH; a++) begin
+      @(negedge clk);
+      s_wr_en = (a < S_DEPTH);
+      s_wr_addr = S_ADDR_W'(a);
+      s_wr_data = {$urandom(), $urandom()};
+      b_wr_en = 1'b1;
+      b_wr_addr = B_ADDR_W'(a);
+      b_wr_data = $urandom();
+    end
+    for (int i = 0; i < CYCLES; i++) begin
+      @(negedge clk);
+      if (s_rd_data !== s_expect) fail($sformatf("64x64: read %h, expected %h", s_rd_data, s_expect));
+      if (b_rd_data !== b_expect) fail($sformatf("32x256: read %h, expected %h", b_rd_data, b_expect));
+      s_wr_en = ($urandom_range(0, 1) == 0);
+      s_wr_data = {$urandom(), $urandom()};
+      s_rd_en = ($urandom_range(0, 3) != 0);
+      b_wr_en = ($urandom_range(0, 1) == 0);
+      b_wr_data = $urandom();
+      b_rd_en = ($urandom_range(0, 3) != 0);
+      // A third of the cycles read the address being written (read-during-write).
+      if ($urandom_range(0, 2) == 0) begin
+        s_wr_addr = S_ADDR_W'($urandom());
+        s_rd_addr = s_wr_addr;
+        b_wr_addr = B_ADDR_W'($urandom());
+        b_rd_addr = b_wr_addr;
+        if (s_wr_en && s_rd_en) collisions++;
+      end else begin
+        s_wr_addr = S_ADDR_W'($urandom());
+        s_rd_addr = S_ADDR_W'($urandom());
+        b_wr_addr = B_ADDR_W'($urandom());
+        b_rd_addr = B_ADDR_W'($urandom());
+      end
+    end
+    @(negedge clk);
+    if (collisions == 0) fail("no read-during-write was exercised");
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_mt_ram_1r1w: %0d errors", errors);
+    end
+    $display("PASS tb_mt_ram_1r1w");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/mt_reset_sync.v
+dv/checkers/mt_reset_sync_checker.sv
+dv/tb/blocks/tb_mt_reset_sync.sv

@@ -1,0 +1,64 @@
+// One-read one-write RAM, one cycle read latency; m_rd_data holds while s_rd_en is low.
+// Read-during-write to the same address returns the old data.
+// Above MACRO_MIN_BITS, and only when MT_RAM_MACRO is defined, a platform macro replaces the array.
+module mt_ram_1r1w #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 64
+) (
+    input  wire                     clk,
+    input  wire                     s_wr_en,
+    input  wire [$clog2(DEPTH)-1:0] s_wr_addr,
+    input  wire [        WIDTH-1:0] s_wr_data,
+    input  wire                     s_rd_en,
+    input  wire [$clog2(DEPTH)-1:0] s_rd_addr,
+    output wire [        WIDTH-1:0] m_rd_data
+);
+
+`ifdef MT_RAM_MACRO
+  localparam MACRO_ENABLED = 1;
+`ifndef MT_RAM_MACRO_MODULE
+  `define MT_RAM_MACRO_MODULE fakeram_1r1w_macro
+`endif
+`else
+  localparam MACRO_ENABLED = 0;
+`endif
+  localparam MACRO_MIN_BITS = 4096;
+  localparam USE_MACRO = MACRO_ENABLED && (WIDTH * DEPTH > MACRO_MIN_BITS);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef MT_RAM_MACRO
+      `MT_RAM_MACRO_MODULE #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_macro (
+          .clk(clk),
+          .wr_en(s_wr_en),
+          .wr_addr(s_wr_addr),
+          .wr_data(s_wr_data),
+          .rd_en(s_rd_en),
+          .rd_addr(s_rd_addr),
+          .rd_data(m_rd_data)
+      );
+`endif
+    end else begin : g_array
+      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+
+      assign m_rd_data = rd_data_reg;
+
+      always @(posedge clk) begin
+        if (s_wr_en) begin
+          mem_reg[s_wr_addr] <= s_wr_data;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s_rd_en) begin
+          rd_data_reg <= mem_reg[s_rd_addr];
+        end
+      end
+    end
+  endgenerate
+
+endmodule
