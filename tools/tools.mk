@@ -1,0 +1,14 @@
+# Commands of the team's tools. Everything that names them stays in this folder.
+
+# Simulator: compile and run in one step, exit status 1 on $error, $fatal or a failed assertion
+SIM_RUN := poppy sim
+SIM_INCDIR = +incdir+$(1)
+SIM_TOP = --top $(1)
+SIM_SEED = --seed $(1)
+SIM_PARAM = -G $(1)=$(2)
+SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+
+# Synthesis lint: refuses latches, combinational loops, undriven and multiply driven nets
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
+
+TOOLS_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
