@@ -1,0 +1,84 @@
+# Mountaintop-CONC: lint, test and synthesis-lint of the block
+SHELL := /bin/bash
+include tools/tools.mk
+
+BUILD ?= build
+PYTHON ?= python3
+RTL_INC := rtl/include
+RTL_F := rtl/mt_conc.f
+RESULTS := $(BUILD)/results.txt
+
+# Build parameter sets that every shipped build is linted at
+PARAM_SETS := "" "MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4" "MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16"
+
+BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
+UNIT_TESTS :=
+TOP_TESTS :=
+# Tests that fail today; each is listed in the README's known issues
+KNOWN_FAIL :=
+
+.PHONY: all lint test elab clean test-blocks test-units test-model test-top test-header summary
+
+all: lint test elab
+
+lint:
+	@set -e; for set in $(PARAM_SETS); do \
+	  vparams=""; sparams=""; for p in $$set; do vparams="$$vparams -G$$p"; sparams="$$sparams -G $$p"; done; \
+	  echo "lint mt_conc $${set:-defaults}"; \
+	  verilator --lint-only -Wall -I$(RTL_INC) -f $(RTL_F) --top-module mt_conc $$vparams; \
+	  slang --quiet -I $(RTL_INC) -f $(RTL_F) --top mt_conc $$sparams; \
+	done
+
+elab: $(BUILD)
+	$(call ELAB_CHECK,mt_conc,$(RTL_INC)) -f $(RTL_F) > $(BUILD)/elab.log 2>&1 || { cat $(BUILD)/elab.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab.log
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+# One line per test in $(RESULTS): PASS or FAIL and the name
+define record
+	@if $(2) > $(BUILD)/$(1).log 2>&1 && grep -q "^PASS" $(BUILD)/$(1).log; then \
+	  echo "PASS $(1)" | tee -a $(RESULTS); \
+	else \
+	  echo "FAIL $(1) (log: $(BUILD)/$(1).log)" | tee -a $(RESULTS); tail -n 20 $(BUILD)/$(1).log; \
+	fi
+endef
+
+test: $(BUILD)
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory test-header test-model test-blocks test-units test-top
+	@$(MAKE) --no-print-directory summary
+
+test-header: $(BUILD)
+	$(call record,register_header,$(PYTHON) dv/tests/check_regs_header.py)
+
+test-model: $(BUILD)
+	$(call record,model,$(PYTHON) -m pytest -q dv/model/tests && echo PASS model)
+
+test-blocks: $(addprefix block-,$(BLOCK_TESTS))
+test-units: $(addprefix unit-,$(UNIT_TESTS))
+test-top: $(addprefix top-,$(TOP_TESTS))
+
+block-%: $(BUILD)
+	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
+
+unit-%: $(BUILD)
+	$(call record,$*,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
+
+top-%: $(BUILD)
+	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --build $(BUILD)/top --sim-cmd "$(SIM_RUN)")
+
+summary:
+	@passed=$$(grep -c '^PASS' $(RESULTS) || true); failed=0; known=0; \
+	while read -r verdict name rest; do \
+	  [ "$$verdict" = FAIL ] || continue; \
+	  if [[ " $(KNOWN_FAIL) " == *" $$name "* ]]; then known=$$((known+1)); echo "known issue: $$name"; \
+	  else failed=$$((failed+1)); fi; \
+	done < $(RESULTS); \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$known -eq 0 ] || echo "$$known failing tests are listed known issues"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
