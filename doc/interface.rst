@@ -179,6 +179,9 @@ counted in STROBE_ERR_COUNT, once for each error. The errors are:
   crossing whose slot it falls in is flagged. Its data and fast command are
   not used.
 
+The slot that starts at a locking or relocking strobe owns no token. A strobe
+at another phase of that slot is counted but flags no crossing.
+
 Relock
 ~~~~~~
 
@@ -189,9 +192,10 @@ such strobe becomes phase 0. It starts no token; the next token starts 13
 cycles later, at the new phase 0. A doubled strobe (one at phase 0 and one
 elsewhere in every slot) therefore never relocks.
 
-Every token in flight at a relock is flagged with the strobe error. Nothing is
-restarted and no token is added or removed, so the latency of every later
-crossing is L as before. When q is 1 to 6 the strobe came late, and the next
+Every token in flight at a relock is flagged with the strobe error, except the
+tokens at cycles 58 to 64, whose flags the packer has already taken (their data
+was captured before the strobe moved). Nothing is restarted and no token is
+added or removed, so the latency of every later crossing is L as before. When q is 1 to 6 the strobe came late, and the next
 token takes the next crossing number. When q is 7 to 12 the strobe came early,
 one input crossing was passed over, and the next token's crossing number is
 two more than the last one.
@@ -224,7 +228,8 @@ output link reset   0xCC   this frame and the next TRAIN_COUNT - 1 are training
 
 Any other word is invalid: it is counted in FCMD_INVALID_COUNT and ignored. A
 crossing reset is off the wrap when the previous token's crossing number was not
-3563; it is then counted in OFF_WRAP_COUNT. The crossing reset does not change
+3563, and is then counted in OFF_WRAP_COUNT. A crossing reset on the first token
+after reset is not counted. The crossing reset does not change
 the orbit counter except through the rule above (a crossing numbered 0 counts
 one orbit). An orbit reset sets the orbit counter to 0 for this crossing.
 
