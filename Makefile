@@ -12,7 +12,7 @@ RESULTS := $(BUILD)/results.txt
 PARAM_SETS := "" "MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4" "MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16"
 
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
-UNIT_TESTS := tb_mt_time_base
+UNIT_TESTS := tb_mt_time_base tb_mt_unpack_calib tb_mt_normalizer
 TOP_TESTS :=
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=

@@ -260,7 +260,7 @@ If S = 0, every fraction F_i is 0 and the frame's zero-sum flag is set. The
 latents of that crossing are then 0, since every sum below is 0.
 
 Otherwise let p be the position of the leading one of S (2^p <= S < 2^(p+1)).
-The reciprocal is R = floor(2^(p+12) / S), a 13-bit value from 2049 to 4096.
+The reciprocal is R = floor(2^(p+12) / S), a 13-bit value from 2048 to 4096.
 Each energy is cut to its top bits relative to p, with s = max(p - 11, 0) and
 C_i = floor(E_i / 2^s), below 2^12. The fraction is
 

@@ -1,0 +1,4 @@
+rtl/mt_reciprocal.v
+rtl/mt_normalizer.v
+dv/checkers/mt_normalizer_checker.sv
+dv/tb/units/tb_mt_normalizer.sv

@@ -1,0 +1,3 @@
+rtl/mt_unpack_calib.v
+dv/checkers/mt_unpack_calib_checker.sv
+dv/tb/units/tb_mt_unpack_calib.sv
