@@ -1,0 +1,167 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, in three passes: ordinary operation, limits and
+errors, and the budgets. A second review of the plan added the cases R1 to R5.
+Each row gives the failing case, its severity, the fix that the design carries
+and the test or run that covers it. Test names are those of ``make test``
+(``top_*`` are top-level tests, ``tb_*`` unit and block testbenches).
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A steady pedestal code puts marker 1 and tag 0 at a fixed offset on
+       every crossing, so with "tag 0 always follows" the aligner could lock
+       to payload and send shifted cells.
+     - high
+     - A tag follows only if it is one more modulo 8, or 0 after 3. Lower
+       offset wins a tie. The lock bound counts from clean words or the last
+       off-wrap crossing reset. LOSS_N is at least 2.
+     - tb_aligner (steady patterns never lock, lock bound at all 32 offsets,
+       tie), top_crossing_reset_off_wrap
+   * - 2
+     - Threshold-sum with 800 bits queued and a commit that shrinks P from
+       320 to 64: even an empty record no longer fits.
+     - high
+     - A commit in threshold-sum mode that changes P or the table discards
+       the queue and flags truncation in the first new frame.
+     - Not built yet: the payload buffer is a later unit. The rule is in the
+       specification ("Threshold-sum records").
+   * - 3
+     - Strobes at phases 0 and 6 every slot relocked the time base back and
+       forth and no frame ever left.
+     - high
+     - Relock only after four slots with the strobe at one new phase and none
+       at the locked phase. A relock moves the phase, restarts nothing and
+       flags the tokens in flight.
+     - top_strobe_doubled, top_relock, tb_mt_time_base
+   * - 4
+     - A relock inside a commit window left later units on old values, and a
+       target of 3700 never matched, holding writes for ever.
+     - high
+     - No restart on relock. Targets of 3564 or more are rejected at arming,
+       an armed commit can be cancelled, and the window closes after the
+       packer has copied.
+     - top_target_3564, top_cancel, top_write_in_window, top_commit_live,
+       tb_mt_cfg_rad
+   * - 5
+     - Mode or P carried down the pipeline in unprotected flops: one flip
+       could fake a mode exit or overrun a field.
+     - high
+     - A field read by several units is kept as one active copy per reading
+       unit, every bit an upset-hardened cell.
+     - top_commit_live (every group changes on the target crossing). The
+       upset injection campaign is not built yet.
+   * - 6
+     - A 17-bit reciprocal by radix-2 needs 15 or more stages, so L reaches 68.
+     - high
+     - A 13-bit reciprocal with 12 fraction bits by a radix-4 recurrence, 3S
+       formed once, module sum kept in carry-save form during calibration.
+     - tb_mt_normalizer, top_encoder_long. Timing is not yet measured
+       (synthesis at 520 MHz is a later step).
+   * - 7
+     - Two 23 to 25-bit carry-propagate adds in one stage take about 2.0 ns
+       against 1.92 ns.
+     - medium
+     - Two carry-propagate adds share a stage only up to 16 bits. Wider sums
+       use carry-save compression with one carry-propagate add per stage.
+     - By construction in the calibration and normalizer. Timing is not yet
+       measured.
+   * - 8
+     - After an input link reset, a record with count 0 leaves in a later
+       frame whose link error flag is clear, so the back end reads "nothing
+       above threshold" from a clean frame.
+     - high
+     - Each record header carries its own crossing's link and strobe error
+       flags.
+     - Not built yet: the threshold-sum selector is a later unit. The record
+       format is in the specification.
+   * - 9
+     - An output link reset with 600 bits queued drains the buffer under the
+       training words, losing records without a flag.
+     - high
+     - An output link reset discards the queue and flags truncation in the
+       first data frame after training.
+     - Training itself: top_out_link_reset. The buffer part is not built yet.
+   * - 10
+     - The record pointer had no place in the table, so nothing placed it and
+       the check never tested it.
+     - medium
+     - The record pointer is its own field kind with a start bit, required in
+       threshold-sum mode and covered by the table check.
+     - The field and the check rule are in the specification and the
+       configuration unit. The mode itself is not built yet.
+   * - n1
+     - The dense product with the 4-bit scale needs ACC_W + 4 bits.
+     - low
+     - The dense unit sizes the product so.
+     - tb_mt_dense_quant at ACC_W 14, 16 and 24, top_params
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The three copies of a triplicated register share clock, reset, enable
+       and voted input, so synthesis may merge them into one flop and the
+       voter into a wire, while every RTL-level check still passes.
+     - high
+     - Every copy register carries keep and dont_touch attributes and the
+       hardened modules keep their hierarchy, so each copy also keeps its own
+       next-state gates.
+     - A synthesis of the hardened register at four bits keeps twelve flops
+       (without the attributes it keeps four). A count of copies in the
+       routed netlist and injections on that netlist are not built yet.
+   * - R2
+     - One flip in the reset synchronizer's last flop resets every copy of
+       every protected register at once.
+     - high
+     - Three independent two-flop chains with a majority vote on their
+       outputs.
+     - tb_mt_reset_sync (a forced flip of any chain never asserts the core
+       reset)
+   * - R3
+     - A locked link that goes dead with all-zero words, at a crossing whose
+       expected tag is 0, leaves zero cells with no flag until LOSS_N
+       failures have dropped the lock.
+     - high
+     - A locked link whose header fails on a crossing delivers zero cells and
+       sets the link error flag on that crossing, whether or not it is still
+       locked.
+     - tb_aligner (dead link flagged from its first bad crossing),
+       top_link_loss
+   * - R4
+     - A relock made the relocking strobe's cycle phase 0 and started a token
+       one cycle after the old one, so two tokens travelled one cycle apart.
+     - high
+     - The locking or relocking strobe starts no token. The next token starts
+       13 cycles later, and after an early strobe (phase 7 to 12) the next
+       crossing number is two more than the last.
+     - tb_mt_time_base (late and early relock), top_relock
+   * - R5
+     - Whether offset 0 selects the current or the previous deserializer word
+       was open. Taking the previous word adds a slot to the latency.
+     - medium
+     - The port contract says crossing n's word always ends in the
+       deserializer word of strobe n, and offset 0 selects that word whole.
+       L is 64.
+     - tb_aligner (all 32 offsets), top_encoder_long (latency measured)
