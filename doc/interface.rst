@@ -96,9 +96,11 @@ A charge code is {e[3:0], m[2:0]}. Its value is m when e is 0 and
 
 The deserializer word boundary may be off by any of 32 bit positions. The port
 contract is that crossing n's word always ends in the deserializer word
-presented with strobe n. With cur the word of this strobe and prev the word of
-the previous one, the word at offset k (0 to 31) is bits 31+k:k of the 64-bit
-value {prev, cur}. Offset 0 selects cur whole.
+presented with strobe n. With cur the word captured for this crossing's token
+and prev the word captured for the previous token, the word at offset k (0 to
+31) is bits 31+k:k of the 64-bit value {prev, cur}. Offset 0 selects cur
+whole. Words are captured only when a token starts (a strobe that locks or
+relocks the phase starts none), and the captured words are zero after reset.
 
 Qualifying offsets
 ~~~~~~~~~~~~~~~~~~
@@ -213,8 +215,8 @@ Fast commands
 ~~~~~~~~~~~~~
 
 The fast-command word sampled with a token's strobe is decoded as follows. The
-codes are at Hamming distance 4 from each other, so a single bit error is never
-read as another command.
+codes are at Hamming distance 4 or more from each other, so a single bit error
+is never read as another command.
 
 =================== ====== ====================================================
 Command             Code   Effect, on the crossing that carries it

@@ -22,8 +22,8 @@ A test runs in three steps, all from ``make test``:
 Stimulus file
 -------------
 
-One record per line, in cycle order, ``#`` starts a comment. Numbers are
-decimal except where hex is stated. Cycle c is the c-th clock cycle of the
+One record per line, in cycle order, ``#`` starts a comment. FCMD and the
+link words are hex, every other number is decimal. Cycle c is the c-th clock cycle of the
 run, counted from 0. Inputs given for cycle c are sampled at the rising edge
 that ends it, and outputs seen in cycle c are those sampled at that edge.
 
@@ -52,7 +52,7 @@ Record                                           Meaning
 ================================================ ===================================
 ``frame C W0 ... Wn``                            m_link_strobe high in cycle C, with
                                                  MAX_LINKS words (hex)
-``read C ADDR DATA``                             the byte the read at C returns (hex)
+``read C ADDR DATA``                             the byte the read at C returns, DATA hex
 ``note TEXT``                                    ignored by the scoreboard
 ================================================ ===================================
 
