@@ -1,0 +1,137 @@
+`include "mt_defs.vh"
+
+// Invariants of the link aligner
+module mt_link_aligner_checker (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [                   `MT_L:0] tok_valid,
+    input logic                              align_restart,
+    input logic [          `MT_IN_LINKS-1:0] cfg_link_enable,
+    input logic [            `MT_LOSS_W-1:0] cfg_loss_n,
+    input logic [  `MT_CELLS*`MT_CODE_W-1:0] cell_code,
+    input logic [          `MT_IN_LINKS-1:0] link_deliver,
+    input logic [          `MT_IN_LINKS-1:0] link_error,
+    input logic [`MT_IN_LINKS*`MT_TAG_W-1:0] link_tag,
+    input logic [          `MT_IN_LINKS-1:0] link_locked
+);
+
+  localparam int LINKS = `MT_IN_LINKS;
+  localparam int CELLS_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
+  localparam int OFFSETS = `MT_OFFSETS;
+  localparam int RUN_W = `MT_RUN_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Environment
+  a_restart_at_decision :
+  assert property (align_restart |-> tok_valid[`MT_TP_ALIGN_CFG])
+  else $error("align_restart outside token position 2");
+
+  // Outputs move only when a crossing's result is loaded
+  a_outputs_hold :
+  assert property (!tok_valid[`MT_TP_CELLS] |-> $stable(
+      {cell_code, link_deliver, link_error, link_tag}
+  ))
+  else $error("aligner outputs changed outside token position 4");
+
+  a_locked_moves_at_decision :
+  assert property (!tok_valid[`MT_TP_ALIGN_CFG+1] |-> $stable(link_locked))
+  else $error("link_locked changed outside the lock decision");
+
+  for (genvar link = 0; link < LINKS; link++) begin : g_check
+    logic                     deliver;
+    logic                     error;
+    logic                     enable;
+    logic                     locked;
+    logic [      CELLS_W-1:0] cells;
+    logic [ `MT_OFFSET_W-1:0] offset;
+    logic [   `MT_LOSS_W-1:0] loss;
+    logic [OFFSETS*RUN_W-1:0] runs;
+
+    assign deliver = link_deliver[link];
+    assign error   = link_error[link];
+    assign enable  = cfg_link_enable[link];
+    assign locked  = link_locked[link];
+    assign cells   = cell_code[link*CELLS_W+:CELLS_W];
+    assign offset  = g_link[link].u_lock.lock_offset;
+    assign loss    = g_link[link].u_lock.loss_count;
+    assign runs    = g_link[link].u_lock.run_counts;
+
+    // Delivery and the error flag
+    a_deliver_needs_lock :
+    assert property (tok_valid[`MT_TP_CELLS] && deliver |-> locked && enable)
+    else $error("link %0d delivers while unlocked or disabled", link);
+
+    a_error_rule :
+    assert property (tok_valid[`MT_TP_CELLS] |-> error == (enable && !deliver))
+    else $error("link %0d error flag is not enabled and not delivering", link);
+
+    a_disabled_silent :
+    assert property (tok_valid[`MT_TP_CELLS] && !enable |-> !deliver && !error)
+    else $error("disabled link %0d delivers or flags", link);
+
+    a_cells_zero :
+    assert property (!deliver |-> cells == '0)
+    else $error("link %0d gives nonzero cells without delivering", link);
+
+    // Lock state
+    // The offset may also move while the flag stays high, when a restart
+    // meets a link that relocks on the same crossing (LOCK_N of 1). We keep
+    // the previous values in our own flops rather than use $past, which one
+    // of our simulators samples a cycle late for these internal signals.
+    logic [`MT_OFFSET_W-1:0] offset_before;
+    logic                    locked_before;
+    logic                    decided;
+    logic                    restarted;
+
+    always_ff @(posedge clk) begin
+      offset_before <= offset;
+      locked_before <= locked;
+      decided       <= tok_valid[`MT_TP_ALIGN_CFG];
+      restarted     <= align_restart;
+    end
+
+    a_offset_moves_on_lock :
+    assert property (offset != offset_before |-> decided && locked && (!locked_before || restarted))
+    else $error("link %0d lock offset changed outside a new lock", link);
+
+    a_runs_zero_while_locked :
+    assert property (locked |-> runs == '0)
+    else $error("link %0d run counters nonzero during lock", link);
+
+    a_loss_zero_while_searching :
+    assert property (!locked |-> loss == '0)
+    else $error("link %0d loss count nonzero while searching", link);
+
+    a_loss_below_limit :
+    assert property (tok_valid[`MT_TP_ALIGN_CFG+1] && locked |-> loss == '0 || loss < cfg_loss_n)
+    else $error("link %0d kept its lock with the loss count at LOSS_N", link);
+
+    c_lock :
+    cover property (!locked ##1 locked);
+    c_drop :
+    cover property (locked ##1 !locked);
+    c_deliver :
+    cover property (tok_valid[`MT_TP_CELLS] && deliver);
+    c_locked_fail :
+    cover property (tok_valid[`MT_TP_CELLS] && locked && enable && error);
+  end
+
+endmodule
+
+bind mt_link_aligner mt_link_aligner_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tok_valid      (tok_valid),
+    .align_restart  (align_restart),
+    .cfg_link_enable(cfg_link_enable),
+    .cfg_loss_n     (cfg_loss_n),
+    .cell_code      (cell_code),
+    .link_deliver   (link_deliver),
+    .link_error     (link_error),
+    .link_tag       (link_tag),
+    .link_locked    (link_locked)
+);

@@ -1,0 +1,563 @@
+`include "mt_defs.vh"
+
+// Unit testbench of the link aligner
+module tb_mt_link_aligner;
+
+  localparam int LINKS = `MT_IN_LINKS;
+  localparam int L = `MT_L;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int OFFSETS = `MT_OFFSETS;
+  localparam int CODE_W = `MT_CODE_W;
+  localparam int CELLS_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
+  localparam int TAG_W = `MT_TAG_W;
+  localparam int CROSSINGS = `MT_CROSSINGS;
+  localparam int NEVER = 1 << 30;
+  localparam int RANDOM_CROSSINGS = 3000;
+
+  typedef struct {
+    logic [LINKS*CELLS_W-1:0] cells;
+    logic [LINKS-1:0]         deliver;
+    logic [LINKS-1:0]         error;
+    logic [LINKS*TAG_W-1:0]   tag;
+    logic [LINKS-1:0]         locked;
+  } result_t;
+
+  // Design under test
+  logic                        clk;
+  logic                        rst_n;
+  logic [        LINKS*32-1:0] s_link_data;
+  logic                        s_link_strobe;
+  logic [                 L:0] tok_valid;
+  logic                        align_restart;
+  logic [           LINKS-1:0] cfg_link_enable;
+  logic [       `MT_RUN_W-1:0] cfg_lock_n;
+  logic [      `MT_LOSS_W-1:0] cfg_loss_n;
+  wire  [`MT_CELLS*CODE_W-1:0] cell_code;
+  wire  [           LINKS-1:0] link_deliver;
+  wire  [           LINKS-1:0] link_error;
+  wire  [     LINKS*TAG_W-1:0] link_tag;
+  wire  [           LINKS-1:0] link_locked;
+  wire                         upset;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  mt_link_aligner u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_link_data    (s_link_data),
+      .s_link_strobe  (s_link_strobe),
+      .tok_valid      (tok_valid),
+      .align_restart  (align_restart),
+      .cfg_link_enable(cfg_link_enable),
+      .cfg_lock_n     (cfg_lock_n),
+      .cfg_loss_n     (cfg_loss_n),
+      .cell_code      (cell_code),
+      .link_deliver   (link_deliver),
+      .link_error     (link_error),
+      .link_tag       (link_tag),
+      .link_locked    (link_locked),
+      .upset          (upset)
+  );
+
+  // Stimulus generator
+  // Our own generator keeps the stimulus the same in every simulator.
+  int unsigned rng_state = 32'h2545_F491;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    return rand32() % limit;
+  endfunction
+
+  function automatic bit chance(int unsigned per_mille);
+    return rand_below(1000) < per_mille;
+  endfunction
+
+  // Link streams, in aligned words, one crossing ahead of the words sent
+  int               crossing_index;
+  int               front_end_cnum;
+  logic [     31:0] aligned_now      [LINKS];
+  logic [     31:0] aligned_ahead    [LINKS];
+  int               stream_offset    [LINKS];
+  int               dead_from        [LINKS];
+  int               dead_until       [LINKS];
+  int               corrupt_rate;
+  int               jump_rate;
+  int               garbage_rate;
+  int               offset_move_rate;
+  int               stray_rate;
+
+  // Settings of the next crossing
+  bit               next_strobe;
+  bit               next_restart;
+  logic [LINKS-1:0] next_enable;
+  int               next_lock_n;
+  int               next_loss_n;
+
+  function automatic logic [31:0] make_aligned(int link, int index);
+    logic [31:0] word;
+    if (index >= dead_from[link] && index < dead_until[link]) begin
+      return 32'h0;
+    end
+    word = {1'b1, 3'(front_end_cnum), 28'(rand32())};
+    if (chance(corrupt_rate)) begin
+      word[31] = 1'b0;
+    end
+    if (chance(corrupt_rate)) begin
+      word[30:28] = word[30:28] + 3'(1 + rand_below(7));
+    end
+    return word;
+  endfunction
+
+  // Reference model
+  logic [31:0] ref_cur              [  LINKS];
+  logic [31:0] ref_prev             [  LINKS];
+  logic [31:0] ref_prev2            [  LINKS];
+  bit          ref_locked           [  LINKS];
+  int          ref_offset           [  LINKS];
+  int          ref_loss             [  LINKS];
+  int          ref_run              [  LINKS] [OFFSETS];
+
+  int          locks_at_offset      [OFFSETS];
+  int          lock_count;
+  int          drop_count;
+  int          deliver_count;
+  int          locked_fail_count;
+  int          restart_relock_count;
+
+  function automatic logic [31:0] window_of(logic [31:0] older, logic [31:0] newer, int offset);
+    logic [63:0] joined;
+    joined = {older, newer};
+    return joined[offset+:32];
+  endfunction
+
+  function automatic bit tag_follows(logic [2:0] tag, logic [2:0] earlier);
+    return (tag == 3'(earlier + 3'd1)) || (tag == 3'd0 && earlier == 3'd3);
+  endfunction
+
+  function automatic void ref_reset();
+    for (int link = 0; link < LINKS; link++) begin
+      ref_cur[link]    = '0;
+      ref_prev[link]   = '0;
+      ref_prev2[link]  = '0;
+      ref_locked[link] = 1'b0;
+      ref_offset[link] = 0;
+      ref_loss[link]   = 0;
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        ref_run[link][offset] = 0;
+      end
+    end
+  endfunction
+
+  function automatic result_t ref_crossing(logic [31:0] words[LINKS], bit strobe, bit restart,
+                                           logic [LINKS-1:0] enable, int lock_n, int loss_n);
+    result_t result;
+    result = '{default: '0};
+    for (int link = 0; link < LINKS; link++) begin
+      bit          qualifies  [OFFSETS];
+      bit          was_locked;
+      bit          header_ok;
+      logic [31:0] word;
+
+      ref_prev2[link] = ref_prev[link];
+      ref_prev[link]  = ref_cur[link];
+      ref_cur[link]   = words[link];
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        logic [31:0] now;
+        logic [31:0] earlier;
+        now = window_of(ref_prev[link], ref_cur[link], offset);
+        earlier = window_of(ref_prev2[link], ref_prev[link], offset);
+        // Every header fails on a crossing without a strobe.
+        qualifies[offset] = strobe && now[31] && tag_follows(now[30:28], earlier[30:28]);
+      end
+
+      was_locked = ref_locked[link];
+      if (restart) begin
+        ref_locked[link] = 1'b0;
+        for (int offset = 0; offset < OFFSETS; offset++) begin
+          ref_run[link][offset] = 0;
+        end
+      end
+
+      if (!ref_locked[link]) begin
+        for (int offset = 0; offset < OFFSETS; offset++) begin
+          if (qualifies[offset]) begin
+            ref_run[link][offset] = (ref_run[link][offset] == 7) ? 7 : ref_run[link][offset] + 1;
+          end else begin
+            ref_run[link][offset] = 0;
+          end
+        end
+        for (int offset = 0; offset < OFFSETS; offset++) begin
+          if (!ref_locked[link] && ref_run[link][offset] >= lock_n) begin
+            ref_locked[link] = 1'b1;
+            ref_offset[link] = offset;
+            ref_loss[link]   = 0;
+          end
+        end
+        if (ref_locked[link]) begin
+          for (int offset = 0; offset < OFFSETS; offset++) begin
+            ref_run[link][offset] = 0;
+          end
+          lock_count++;
+          locks_at_offset[ref_offset[link]]++;
+          if (was_locked) begin
+            restart_relock_count++;
+          end
+        end
+      end else if (qualifies[ref_offset[link]]) begin
+        ref_loss[link] = 0;
+      end else begin
+        ref_loss[link]++;
+        if (ref_loss[link] >= loss_n) begin
+          ref_locked[link] = 1'b0;
+          drop_count++;
+        end
+      end
+
+      header_ok = ref_locked[link] && qualifies[ref_offset[link]];
+      word = window_of(ref_prev[link], ref_cur[link], ref_offset[link]);
+      result.locked[link] = ref_locked[link];
+      result.deliver[link] = enable[link] && header_ok;
+      result.error[link] = enable[link] && !result.deliver[link];
+      result.tag[link*TAG_W+:TAG_W] = word[30:28];
+      if (result.deliver[link]) begin
+        for (int code = 0; code < 4; code++) begin
+          result.cells[link*CELLS_W+code*CODE_W+:CODE_W] = word[27-code*CODE_W-:CODE_W];
+        end
+        deliver_count++;
+      end
+      if (ref_locked[link] && enable[link] && !header_ok) begin
+        locked_fail_count++;
+      end
+    end
+    return result;
+  endfunction
+
+  // Output checks
+  result_t        expected;
+  logic    [31:0] sent     [LINKS];
+  int             errors;
+
+  function automatic void compare(string where);
+    for (int link = 0; link < LINKS; link++) begin
+      if (link_deliver[link] !== expected.deliver[link] ||
+          link_error[link] !== expected.error[link] ||
+          cell_code[link*CELLS_W+:CELLS_W] !== expected.cells[link*CELLS_W+:CELLS_W] ||
+          (expected.deliver[link] &&
+           link_tag[link*TAG_W+:TAG_W] !== expected.tag[link*TAG_W+:TAG_W])) begin
+        $error(
+            "%s crossing %0d link %0d: deliver %b error %b tag %0d cells %h, expected %b %b %0d %h",
+            where, crossing_index, link, link_deliver[link], link_error[link],
+            link_tag[link*TAG_W+:TAG_W], cell_code[link*CELLS_W+:CELLS_W], expected.deliver[link],
+            expected.error[link], expected.tag[link*TAG_W+:TAG_W],
+            expected.cells[link*CELLS_W+:CELLS_W]);
+        errors++;
+      end
+    end
+  endfunction
+
+  logic [LINKS-1:0] expected_locked;
+
+  function automatic void compare_locked(string where);
+    if (link_locked !== expected_locked) begin
+      $error("%s crossing %0d: link_locked %b, expected %b", where, crossing_index, link_locked,
+             expected_locked);
+      errors++;
+    end
+  endfunction
+
+  // One token, from position 0 to the next token's start
+  task automatic run_crossing(int gap = SLOT);
+    logic    [31:0] words  [LINKS];
+    logic    [31:0] taken  [LINKS];
+    result_t        result;
+
+    if (chance(jump_rate)) begin
+      front_end_cnum = rand_below(CROSSINGS);
+    end else begin
+      front_end_cnum = (front_end_cnum + 1) % CROSSINGS;
+    end
+    for (int link = 0; link < LINKS; link++) begin
+      if (chance(offset_move_rate)) begin
+        stream_offset[link] = rand_below(OFFSETS);
+      end
+      aligned_ahead[link] = make_aligned(link, crossing_index + 1);
+      words[link] = 32'({aligned_now[link], aligned_ahead[link]} >> (32 - stream_offset[link]));
+      if (chance(garbage_rate)) begin
+        words[link] = rand32();
+      end
+      taken[link] = next_strobe ? words[link] : 32'h0;
+    end
+    result = ref_crossing(taken, next_strobe, next_restart, next_enable, next_lock_n, next_loss_n);
+
+    for (int cycle = 0; cycle < gap; cycle++) begin
+      @(negedge clk);
+      tok_valid = {tok_valid[L-1:0], cycle == 0};
+      align_restart = 1'b0;
+      if (cycle == 0) begin
+        s_link_strobe = next_strobe;
+        for (int link = 0; link < LINKS; link++) begin
+          s_link_data[link*32+:32] = words[link];
+        end
+      end else begin
+        s_link_strobe = chance(stray_rate);
+        for (int link = 0; link < LINKS; link++) begin
+          s_link_data[link*32+:32] = rand32();
+        end
+      end
+      if (cycle == 2) begin
+        align_restart   = next_restart;
+        cfg_link_enable = next_enable;
+        cfg_lock_n      = 3'(next_lock_n);
+        cfg_loss_n      = 3'(next_loss_n);
+      end
+      if (cycle == 3) begin
+        expected_locked = result.locked;
+      end
+      if (cycle == 4) begin
+        expected = result;
+        for (int link = 0; link < LINKS; link++) begin
+          sent[link] = aligned_now[link];
+        end
+      end
+      compare("output");
+      compare_locked("lock");
+      if (upset !== 1'b0) begin
+        $error("crossing %0d: upset without a flipped copy", crossing_index);
+        errors++;
+      end
+    end
+
+    for (int link = 0; link < LINKS; link++) begin
+      aligned_now[link] = aligned_ahead[link];
+    end
+    crossing_index++;
+    next_strobe  = 1'b1;
+    next_restart = 1'b0;
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    tok_valid = '0;
+    align_restart = 1'b0;
+    s_link_strobe = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    ref_reset();
+    expected = '{default: '0};
+    expected_locked = '0;
+    compare("reset");
+    compare_locked("reset");
+  endtask
+
+  task automatic expect_bit(bit actual, bit wanted, string what, int link);
+    if (actual !== wanted) begin
+      $error("crossing %0d link %0d: %s is %b, expected %b", crossing_index - 1, link, what,
+             actual, wanted);
+      errors++;
+    end
+  endtask
+
+  // Directed cases and the random run
+  localparam int DEAD_LINK = 11;
+  localparam int DISABLED_LINK = 10;
+  localparam int DEAD_START = 12;
+  localparam int RESTART_AT = 30;
+  localparam int MISSING_AT = 40;
+
+  int first_lock  [LINKS];
+  int dying_link;
+  int offsets_used[LINKS] = '{0, 31, 1, 7, 13, 16, 22, 30, 5, 9, 3, 27};
+
+  initial begin
+    errors = 0;
+    rst_n = 1'b0;
+    tok_valid = '0;
+    align_restart = 1'b0;
+    s_link_strobe = 1'b0;
+    s_link_data = '0;
+    cfg_link_enable = '1;
+    cfg_lock_n = 3'd3;
+    cfg_loss_n = 3'd4;
+    crossing_index = 0;
+    front_end_cnum = CROSSINGS - 6;
+    corrupt_rate = 0;
+    jump_rate = 0;
+    garbage_rate = 0;
+    offset_move_rate = 0;
+    stray_rate = 0;
+    next_strobe = 1'b1;
+    next_restart = 1'b0;
+    next_enable = '1;
+    next_enable[DISABLED_LINK] = 1'b0;
+    next_lock_n = 3;
+    next_loss_n = 4;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      locks_at_offset[offset] = 0;
+    end
+    lock_count = 0;
+    drop_count = 0;
+    deliver_count = 0;
+    locked_fail_count = 0;
+    restart_relock_count = 0;
+    for (int link = 0; link < LINKS; link++) begin
+      stream_offset[link] = offsets_used[link];
+      dead_from[link] = NEVER;
+      dead_until[link] = NEVER;
+      first_lock[link] = -1;
+    end
+    dead_from[DEAD_LINK]  = DEAD_START;
+    dead_until[DEAD_LINK] = DEAD_START + 8;
+    apply_reset();
+    for (int link = 0; link < LINKS; link++) begin
+      aligned_now[link] = make_aligned(link, 0);
+    end
+
+    // Lock from clean words, and a link that goes dead
+    for (int index = 0; index < RESTART_AT; index++) begin
+      run_crossing();
+      for (int link = 0; link < LINKS; link++) begin
+        if (first_lock[link] < 0 && link_locked[link]) begin
+          first_lock[link] = index;
+        end
+        if (link != DEAD_LINK && first_lock[link] >= 0) begin
+          expect_bit(link_locked[link], 1'b1, "lock of a clean link", link);
+          if (link != DISABLED_LINK) begin
+            expect_bit(link_deliver[link], 1'b1, "delivery of a clean link", link);
+            if (cell_code[link*CELLS_W+:CELLS_W] !== {
+                    sent[link][6:0], sent[link][13:7], sent[link][20:14], sent[link][27:21]
+                } || link_tag[link*TAG_W+:TAG_W] !== sent[link][30:28]) begin
+              $error("crossing %0d link %0d: cells %h tag %0d, sent word %h", index, link,
+                     cell_code[link*CELLS_W+:CELLS_W], link_tag[link*TAG_W+:TAG_W], sent[link]);
+              errors++;
+            end
+          end
+        end
+        if (link == DISABLED_LINK) begin
+          expect_bit(link_deliver[link], 1'b0, "delivery of the disabled link", link);
+          expect_bit(link_error[link], 1'b0, "error of the disabled link", link);
+        end
+        if (link == DEAD_LINK && index >= DEAD_START && index < DEAD_START + 8) begin
+          expect_bit(link_deliver[link], 1'b0, "delivery of the dead link", link);
+          expect_bit(link_error[link], 1'b1, "error of the dead link", link);
+          expect_bit(link_locked[link], index < DEAD_START + next_loss_n - 1,
+                     "lock of the dead link", link);
+        end
+      end
+    end
+    for (int link = 0; link < LINKS; link++) begin
+      if (first_lock[link] < 0 || first_lock[link] > next_lock_n + 1) begin
+        $error("link %0d locked at crossing %0d, not within LOCK_N + 2 crossings", link,
+               first_lock[link]);
+        errors++;
+      end
+    end
+    if (!link_locked[DEAD_LINK]) begin
+      $error("dead link did not relock after its words came back");
+      errors++;
+    end
+
+    // Input link reset: this crossing is the first of the new search
+    next_restart = 1'b1;
+    for (int index = 0; index < next_lock_n; index++) begin
+      run_crossing();
+      for (int link = 0; link < LINKS; link++) begin
+        expect_bit(link_locked[link], index == next_lock_n - 1, "lock after a restart", link);
+        expect_bit(link_error[link], link != DISABLED_LINK && index < next_lock_n - 1,
+                   "error after a restart", link);
+      end
+    end
+
+    // A crossing without a strobe fails every header
+    while (crossing_index < MISSING_AT) begin
+      run_crossing();
+    end
+    next_strobe = 1'b0;
+    run_crossing();
+    for (int link = 0; link < LINKS; link++) begin
+      expect_bit(link_locked[link], 1'b1, "lock on a missing strobe", link);
+      expect_bit(link_error[link], link != DISABLED_LINK, "error on a missing strobe", link);
+    end
+    repeat (6) run_crossing();
+
+    // A flipped copy of the lock state is reported and voted away
+    // Writes into the register copies make the Verilator build very slow, so
+    // we leave this case to the other simulator.
+`ifndef VERILATOR
+    u_dut.g_link[3].u_lock.u_lock_flag.copy_b_reg = ~u_dut.g_link[3].u_lock.u_lock_flag.copy_b_reg;
+    #0;
+    expect_bit(upset, 1'b1, "upset for a flipped lock flag", 3);
+    run_crossing();
+    expect_bit(link_locked[3], 1'b1, "lock after a flipped copy", 3);
+    u_dut.g_link[5].u_lock.u_run_counts.copy_c_reg[40] = 1'b1;
+    #0;
+    expect_bit(upset, 1'b1, "upset for a flipped run counter", 5);
+    run_crossing();
+`endif
+
+    // A restart with LOCK_N of 1 relocks in the same crossing
+    next_lock_n = 1;
+    run_crossing();
+    next_restart = 1'b1;
+    run_crossing();
+    for (int link = 0; link < LINKS; link++) begin
+      expect_bit(link_locked[link], 1'b1, "lock through a restart with LOCK_N 1", link);
+      expect_bit(link_error[link], 1'b0, "error through a restart with LOCK_N 1", link);
+    end
+
+    // Random run
+    corrupt_rate = 15;
+    jump_rate = 5;
+    garbage_rate = 10;
+    offset_move_rate = 3;
+    stray_rate = 20;
+    for (int index = 0; index < RANDOM_CROSSINGS; index++) begin
+      if (chance(20)) begin
+        next_strobe = 1'b0;
+      end
+      if (chance(20)) begin
+        next_restart = 1'b1;
+      end
+      if (chance(15)) begin
+        next_lock_n = 1 + rand_below(7);
+        next_loss_n = 2 + rand_below(6);
+      end
+      if (chance(10)) begin
+        next_enable = LINKS'(rand32());
+      end
+      if (chance(25)) begin
+        dying_link = rand_below(LINKS);
+        dead_from[dying_link] = crossing_index + 1;
+        dead_until[dying_link] = crossing_index + 1 + rand_below(10);
+      end
+      if (index == RANDOM_CROSSINGS / 2) begin
+        apply_reset();
+      end
+      run_crossing(chance(50) ? SLOT + 1 + rand_below(8) : SLOT);
+    end
+
+    if (lock_count < 50 || drop_count < 20 || deliver_count < 1000 || locked_fail_count < 50 ||
+        restart_relock_count < 1 || locks_at_offset[0] < 1 || locks_at_offset[OFFSETS-1] < 1) begin
+      $error("weak run: %0d locks, %0d drops, %0d deliveries, %0d failed headers, %0d relocks",
+             lock_count, drop_count, deliver_count, locked_fail_count, restart_relock_count);
+      errors++;
+    end
+    $display("%0d crossings: %0d locks, %0d drops, %0d deliveries, %0d failed headers",
+             crossing_index, lock_count, drop_count, deliver_count, locked_fail_count);
+    if (errors != 0) begin
+      $fatal(1, "tb_mt_link_aligner: %0d errors", errors);
+    end
+    $display("PASS tb_mt_link_aligner");
+    $finish;
+  end
+
+endmodule

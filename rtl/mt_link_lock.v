@@ -1,0 +1,298 @@
+`include "mt_defs.vh"
+
+// Alignment of one input link. We keep the last three words, qualify all 32
+// offsets at token position 1, step the lock machine once per crossing at
+// position 2, and register the four codes at the lock offset at the end of
+// position 3. The lock state and the run counters are triplicated.
+module mt_link_lock (
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     capture_step,
+    input  wire                                     qualify_step,
+    input  wire                                     decide_step,
+    input  wire                                     select_step,
+    input  wire                                     strobe,
+    input  wire [                   `MT_LINK_W-1:0] link_data,
+    input  wire                                     restart,
+    input  wire                                     enable,
+    input  wire [                    `MT_RUN_W-1:0] lock_n,
+    input  wire [                   `MT_LOSS_W-1:0] loss_n,
+    output wire [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells,
+    output wire                                     deliver,
+    output wire                                     error,
+    output wire [                    `MT_TAG_W-1:0] tag,
+    output wire                                     locked,
+    output wire                                     upset
+);
+
+  localparam WORD_W = `MT_LINK_W;
+  localparam PAIR_W = 2 * `MT_LINK_W;
+  localparam OFFSETS = `MT_OFFSETS;
+  localparam OFFSET_W = `MT_OFFSET_W;
+  localparam RUN_W = `MT_RUN_W;
+  localparam RUNS_W = `MT_OFFSETS * `MT_RUN_W;
+  localparam LOSS_W = `MT_LOSS_W;
+  localparam TAG_W = `MT_TAG_W;
+  localparam CODE_W = `MT_CODE_W;
+  localparam CODES = `MT_CELLS_PER_LINK;
+  localparam CELLS_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
+  localparam MARKER_BIT = 31;
+  localparam TAG_LO = 28;
+  localparam ALIGNED_W = TAG_LO + TAG_W;
+  localparam PREV2_W = TAG_LO + TAG_W - 1;
+  localparam PRIOR_W = OFFSETS + TAG_W - 1;
+  localparam [TAG_W-1:0] TAG_STEP = 1;
+  localparam [TAG_W-1:0] TAG_WRAP_FROM = 3;
+  localparam [TAG_W-1:0] TAG_WRAP_TO = 0;
+  localparam [RUN_W-1:0] RUN_STEP = 1;
+  localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
+  localparam [LOSS_W:0] LOSS_STEP = 1;
+
+  // Word capture
+  reg                strobe_reg;
+  reg  [ WORD_W-1:0] cur_reg;
+  reg  [ WORD_W-1:0] prev_reg;
+  reg  [PREV2_W-1:0] prev2_reg;
+
+  wire [ PAIR_W-1:0] pair;
+  wire [PRIOR_W-1:0] prior_tags;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_reg <= 1'b0;
+      cur_reg <= {WORD_W{1'b0}};
+      prev_reg <= {WORD_W{1'b0}};
+      prev2_reg <= {PREV2_W{1'b0}};
+    end else if (capture_step) begin
+      strobe_reg <= strobe;
+      cur_reg <= strobe ? link_data : {WORD_W{1'b0}};
+      prev_reg <= cur_reg;
+      prev2_reg <= prev_reg[PREV2_W-1:0];
+    end
+  end
+
+  assign pair       = {prev_reg, cur_reg};
+  assign prior_tags = {prev2_reg, prev_reg[WORD_W-1:TAG_LO]};
+
+  // Offset qualification
+  // A crossing without a strobe fails at every offset. The zero word alone
+  // would not do it, because from offset 4 up the header lies in the
+  // previous word.
+  wire [OFFSETS-1:0] qualify;
+  reg  [OFFSETS-1:0] qualify_reg;
+
+  genvar offset;
+  generate
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_offset
+      wire             marker;
+      wire [TAG_W-1:0] tag_now;
+      wire [TAG_W-1:0] tag_before;
+      wire             follows;
+
+      assign marker = pair[offset+MARKER_BIT];
+      assign tag_now = pair[offset+TAG_LO+:TAG_W];
+      assign tag_before = prior_tags[offset+:TAG_W];
+      assign follows = (tag_now == tag_before + TAG_STEP) |
+          ((tag_now == TAG_WRAP_TO) & (tag_before == TAG_WRAP_FROM));
+      assign qualify[offset] = strobe_reg & marker & follows;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qualify_reg <= {OFFSETS{1'b0}};
+    end else if (qualify_step) begin
+      qualify_reg <= qualify;
+    end
+  end
+
+  // Lock state
+  wire                lock_flag;
+  wire [OFFSET_W-1:0] lock_offset;
+  wire [  LOSS_W-1:0] loss_count;
+  wire [  RUNS_W-1:0] run_counts;
+  reg                 lock_flag_next;
+  reg  [OFFSET_W-1:0] lock_offset_next;
+  reg  [  LOSS_W-1:0] loss_count_next;
+  reg  [  RUNS_W-1:0] run_counts_next;
+  wire                lock_flag_mismatch;
+  wire                lock_offset_mismatch;
+  wire                loss_count_mismatch;
+  wire                run_counts_mismatch;
+
+  mt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_lock_flag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (lock_flag_next),
+      .q       (lock_flag),
+      .mismatch(lock_flag_mismatch)
+  );
+
+  mt_tmr_reg #(
+      .WIDTH      (OFFSET_W),
+      .RESET_VALUE({OFFSET_W{1'b0}})
+  ) u_lock_offset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (lock_offset_next),
+      .q       (lock_offset),
+      .mismatch(lock_offset_mismatch)
+  );
+
+  mt_tmr_reg #(
+      .WIDTH      (LOSS_W),
+      .RESET_VALUE({LOSS_W{1'b0}})
+  ) u_loss_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (loss_count_next),
+      .q       (loss_count),
+      .mismatch(loss_count_mismatch)
+  );
+
+  mt_tmr_reg #(
+      .WIDTH      (RUNS_W),
+      .RESET_VALUE({RUNS_W{1'b0}})
+  ) u_run_counts (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (run_counts_next),
+      .q       (run_counts),
+      .mismatch(run_counts_mismatch)
+  );
+
+  assign upset = lock_flag_mismatch | lock_offset_mismatch | loss_count_mismatch |
+      run_counts_mismatch;
+
+  // Run counters and lock candidates
+  // An input link reset clears the runs before this crossing is counted.
+  wire [ RUNS_W-1:0] run_counts_search;
+  wire [OFFSETS-1:0] reach;
+
+  generate
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_run
+      wire [RUN_W-1:0] run_before;
+      wire [RUN_W-1:0] run_step;
+
+      assign run_before = restart ? {RUN_W{1'b0}} : run_counts[offset*RUN_W+:RUN_W];
+      assign run_step = (run_before == RUN_MAX) ? RUN_MAX : run_before + RUN_STEP;
+      assign run_counts_search[offset*RUN_W+:RUN_W] = qualify_reg[offset] ? run_step :
+          {RUN_W{1'b0}};
+      assign reach[offset] = qualify_reg[offset] & (run_step >= lock_n);
+    end
+  endgenerate
+
+  // Lowest reaching offset
+  // We halve the candidate vector once per index bit, from the top bit down,
+  // which keeps the encoder at five mux levels instead of a 32-deep chain.
+  // The 2^(l+1) candidates left at level l sit from bit 2^(l+1) - 2 up.
+  wire [2*OFFSETS-3:0] narrowed;
+  wire [OFFSET_W-1:0] pick;
+  wire found;
+
+  assign narrowed[2*OFFSETS-3-:OFFSETS] = reach;
+
+  genvar level;
+  generate
+    for (level = 0; level < OFFSET_W; level = level + 1) begin : g_pick
+      localparam HALF = 1 << level;
+      localparam BASE = 2 * HALF - 2;
+
+      wire [HALF-1:0] lower;
+
+      assign lower = narrowed[BASE+:HALF];
+      assign pick[level] = ~|lower;
+      if (level > 0) begin : g_narrow
+        wire [HALF-1:0] upper;
+
+        assign upper = narrowed[BASE+HALF+:HALF];
+        assign narrowed[HALF-2+:HALF] = pick[level] ? upper : lower;
+      end
+    end
+  endgenerate
+
+  // The last pair holds a candidate whenever any offset reached.
+  assign found = |narrowed[1:0];
+
+  // Header check at the lock offset
+  wire            header_ok;
+  wire [LOSS_W:0] loss_step;
+  wire            loss_limit;
+  wire            searching;
+
+  assign header_ok  = qualify_reg[lock_offset];
+  assign loss_step  = {1'b0, loss_count} + LOSS_STEP;
+  assign loss_limit = loss_step >= {1'b0, loss_n};
+  assign searching  = ~lock_flag | restart;
+
+  // Lock decision
+  always @(*) begin
+    lock_flag_next   = lock_flag;
+    lock_offset_next = lock_offset;
+    loss_count_next  = {LOSS_W{1'b0}};
+    run_counts_next  = {RUNS_W{1'b0}};
+    if (searching) begin
+      if (found) begin
+        lock_flag_next   = 1'b1;
+        lock_offset_next = pick;
+      end else begin
+        lock_flag_next  = 1'b0;
+        run_counts_next = run_counts_search;
+      end
+    end else if (!header_ok) begin
+      if (loss_limit) begin
+        lock_flag_next = 1'b0;
+      end else begin
+        loss_count_next = loss_step[LOSS_W-1:0];
+      end
+    end
+  end
+
+  // Code selection at the lock offset
+  wire [ALIGNED_W-1:0] aligned;
+  wire [  CELLS_W-1:0] codes;
+  wire                 deliver_next;
+  reg  [  CELLS_W-1:0] cells_reg;
+  reg                  deliver_reg;
+  reg                  error_reg;
+  reg  [    TAG_W-1:0] tag_reg;
+
+  assign aligned = pair[{1'b0, lock_offset}+:ALIGNED_W];
+
+  genvar code;
+  generate
+    for (code = 0; code < CODES; code = code + 1) begin : g_code
+      assign codes[code*CODE_W+:CODE_W] = aligned[(CODES-1-code)*CODE_W+:CODE_W];
+    end
+  endgenerate
+
+  assign deliver_next = enable & lock_flag & header_ok;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cells_reg   <= {CELLS_W{1'b0}};
+      deliver_reg <= 1'b0;
+      error_reg   <= 1'b0;
+      tag_reg     <= {TAG_W{1'b0}};
+    end else if (select_step) begin
+      cells_reg   <= deliver_next ? codes : {CELLS_W{1'b0}};
+      deliver_reg <= deliver_next;
+      error_reg   <= enable & ~deliver_next;
+      tag_reg     <= aligned[TAG_LO+:TAG_W];
+    end
+  end
+
+  assign cells   = cells_reg;
+  assign deliver = deliver_reg;
+  assign error   = error_reg;
+  assign tag     = tag_reg;
+  assign locked  = lock_flag;
+
+endmodule
