@@ -1,0 +1,6 @@
+rtl/mt_tmr_reg.v
+rtl/mt_field_place.v
+rtl/mt_field_cover.v
+rtl/mt_packer.v
+dv/checkers/mt_packer_checker.sv
+dv/tb/units/tb_mt_packer.sv

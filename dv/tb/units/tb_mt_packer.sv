@@ -1,0 +1,570 @@
+// Unit testbench of the packer and framer
+`include "mt_defs.vh"
+
+module tb_mt_packer;
+
+  parameter int MAX_LINKS = 13;
+  parameter int SEED = 1;
+  parameter int RANDOM_TOKENS = 800;
+
+  localparam int L = `MT_L;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int LINE = L + SLOT;
+  localparam int PACK_POS = `MT_TP_PACK;
+  localparam int LINK_W = `MT_LINK_W;
+  localparam int FRAME_W = MAX_LINKS * LINK_W;
+  localparam int FIELDS = `MT_FIELDS;
+  localparam int START_W = `MT_START_W;
+  localparam int LATENTS = `MT_LATENTS;
+  localparam int LATENT_W = `MT_LATENT_MAX_W;
+  localparam int LATENT_BITS = LATENTS * LATENT_W;
+  localparam int SUM_MAX = 23_581_440;
+  localparam int CROSSINGS = `MT_CROSSINGS;
+  localparam int MAX_GAP = 25;
+
+  typedef logic [FRAME_W-1:0] frame_t;
+
+  typedef struct packed {
+    logic [2:0]                mode;
+    logic [3:0]                latent_width;
+    logic [4:0]                bc_n;
+    logic [3:0]                out_links;
+    logic [7:0]                train_count;
+    logic [7:0]                header;
+    logic [31:0]               idle_word;
+    logic [31:0]               train_word;
+    logic [FIELDS*START_W-1:0] field_start;
+    logic [FIELDS-1:0]         field_enable;
+    logic [8:0]                payload_cap;
+    logic                      strobe_err;
+    logic                      link_err;
+    logic                      train;
+    logic [11:0]               crossing;
+    logic [24:0]               module_sum;
+    logic                      zero_sum;
+    logic [LATENT_BITS-1:0]    latent;
+  } stimulus_t;
+
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           start = 1'b0;
+  logic      [            LINE:0] line_reg = '0;
+  logic                           pack_strobe_err = 1'b0;
+  logic                           pack_link_err = 1'b0;
+  logic                           pack_train = 1'b0;
+  logic      [              11:0] crossing_number = '0;
+  logic      [              24:0] module_sum = '0;
+  logic                           zero_sum = 1'b0;
+  logic      [   LATENT_BITS-1:0] latent = '0;
+  logic      [               2:0] cfg_mode = '0;
+  logic      [               3:0] cfg_latent_width = 4'd5;
+  logic      [               4:0] cfg_bc_n = 5'd16;
+  logic      [               3:0] cfg_out_links = 4'd4;
+  logic      [               7:0] cfg_train_count = 8'd4;
+  logic      [               7:0] cfg_header = 8'hA5;
+  logic      [              31:0] cfg_idle_word = '0;
+  logic      [              31:0] cfg_train_word = 32'hAAAA_AAAA;
+  logic      [FIELDS*START_W-1:0] cfg_field_start = '0;
+  logic      [        FIELDS-1:0] cfg_field_enable = '0;
+  logic      [               8:0] cfg_payload_cap = 9'd80;
+  frame_t                         m_link_data;
+  logic                           m_link_strobe;
+  logic                           upset;
+
+  stimulus_t                      pending                        [$];
+  frame_t                         expected                       [$];
+  frame_t                         current;
+  bit                             framed = 1'b0;
+  int                             tokens_total;
+  int                             tokens_sent = 0;
+  int                             train_end = 0;
+  int                             frames_checked = 0;
+  int                             cycles_checked = 0;
+  int                             training_frames = 0;
+  int                             tables = 0;
+  int                             errors = 0;
+
+  always #1 clk = ~clk;
+
+  mt_packer #(
+      .MAX_LINKS(MAX_LINKS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tok_valid       (line_reg[L:0]),
+      .pack_strobe_err (pack_strobe_err),
+      .pack_link_err   (pack_link_err),
+      .pack_train      (pack_train),
+      .crossing_number (crossing_number),
+      .module_sum      (module_sum),
+      .zero_sum        (zero_sum),
+      .latent          (latent),
+      .cfg_mode        (cfg_mode),
+      .cfg_latent_width(cfg_latent_width),
+      .cfg_bc_n        (cfg_bc_n),
+      .cfg_out_links   (cfg_out_links),
+      .cfg_train_count (cfg_train_count),
+      .cfg_header      (cfg_header),
+      .cfg_idle_word   (cfg_idle_word),
+      .cfg_train_word  (cfg_train_word),
+      .cfg_field_start (cfg_field_start),
+      .cfg_field_enable(cfg_field_enable),
+      .cfg_payload_cap (cfg_payload_cap),
+      .m_link_data     (m_link_data),
+      .m_link_strobe   (m_link_strobe),
+      .upset           (upset)
+  );
+
+  // Reference frame builder
+
+  function automatic logic [7:0] energy_code(input int energy);
+    int lead = 0;
+    if (energy < 8) return 8'(energy);
+    while ((energy >> (lead + 1)) != 0) lead++;
+    return 8'(((lead - 2) << 3) | ((energy >> (lead - 3)) - 8));
+  endfunction
+
+  function automatic int field_width(input stimulus_t s, input int kind);
+    case (kind)
+      0: return 8;
+      1: return 12;
+      2: return 3;
+      3: return 4;
+      4: return 8;
+      5: return 9;
+      default: return int'(s.payload_cap);
+    endcase
+  endfunction
+
+  function automatic bit field_bit(input stimulus_t s, input int kind, input int i);
+    int lw = int'(s.latent_width);
+    logic [7:0] code;
+    logic [3:0] flags;
+    code  = energy_code(int'(s.module_sum));
+    flags = {s.strobe_err, 1'b0, s.zero_sum, s.link_err};
+    case (kind)
+      0: return s.header[i];
+      1: return s.crossing[i];
+      2: return s.mode[i];
+      3: return flags[i];
+      4: return code[i];
+      5: return 1'b1;
+      default: begin
+        if (i >= LATENTS * lw) return 1'b0;
+        return s.latent[(i/lw)*LATENT_W+(i%lw)];
+      end
+    endcase
+  endfunction
+
+  function automatic frame_t reference(input stimulus_t s, input bit training);
+    frame_t frame = '0;
+    bit covered[FRAME_W];
+    for (int b = 0; b < FRAME_W; b++) covered[b] = 1'b0;
+    for (int kind = 0; kind < FIELDS; kind++) begin
+      int first = int'(s.field_start[kind*START_W+:START_W]);
+      if (!s.field_enable[kind]) continue;
+      for (int i = 0; i < field_width(s, kind); i++) begin
+        int b = first + i;
+        if (b >= 32 * int'(s.out_links) || covered[b]) begin
+          $fatal(1, "test table invalid: field %0d bit %0d", kind, b);
+        end
+        covered[b] = 1'b1;
+        frame[b]   = field_bit(s, kind, i);
+      end
+    end
+    for (int b = 0; b < FRAME_W; b++) begin
+      bit enabled_link = (b / 32) < int'(s.out_links);
+      if (training) frame[b] = enabled_link ? s.train_word[b%32] : s.idle_word[b%32];
+      else if (!covered[b]) frame[b] = s.idle_word[b%32];
+    end
+    return frame;
+  endfunction
+
+  // Stimulus helpers
+
+  function automatic void random_table(inout stimulus_t s);
+    int small_width[6] = '{8, 12, 3, 4, 8, 9};
+    int lw_max = (2 * MAX_LINKS < 9) ? 2 * MAX_LINKS : 9;
+    int lw = $urandom_range(3, lw_max);
+    int payload_w = 16 * lw;
+    int out = $urandom_range((payload_w + 31) / 32, MAX_LINKS);
+    int capacity = 32 * out;
+    int used = payload_w;
+    int cap_max;
+    int cap;
+    int free_bits;
+    int order[$];
+    int gap[$];
+    int position = 0;
+    int style;
+
+    s.mode = 3'd0;
+    s.latent_width = 4'(lw);
+    s.bc_n = 5'($urandom_range(1, 16));
+    s.out_links = 4'(out);
+    case ($urandom_range(
+        0, 7
+    ))
+      0, 1: s.train_count = 8'd0;
+      2, 3: s.train_count = 8'd1;
+      4, 5, 6: s.train_count = 8'd3;
+      default: s.train_count = 8'($urandom_range(2, 6));
+    endcase
+    s.header = 8'($urandom);
+    s.idle_word = $urandom;
+    s.train_word = $urandom;
+    for (int kind = 0; kind < FIELDS; kind++) begin
+      s.field_start[kind*START_W+:START_W] = 9'($urandom);
+    end
+
+    // Enabled fields, payload always
+    s.field_enable = '0;
+    s.field_enable[6] = 1'b1;
+    order.push_back(6);
+    for (int kind = 0; kind < 6; kind++) begin
+      if ($urandom_range(0, 3) != 0 && used + small_width[kind] <= capacity) begin
+        s.field_enable[kind] = 1'b1;
+        used += small_width[kind];
+        order.push_back(kind);
+      end
+    end
+
+    // Payload capacity from W to what is left
+    cap_max = capacity - (used - payload_w);
+    if (cap_max > 511) cap_max = 511;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: cap = payload_w;
+      1: cap = cap_max;
+      default: cap = $urandom_range(payload_w, cap_max);
+    endcase
+    s.payload_cap = 9'(cap);
+    free_bits = capacity - (used - payload_w) - cap;
+
+    // Random order, free bits spread over the gaps
+    for (int i = order.size() - 1; i > 0; i--) begin
+      int j = $urandom_range(0, i);
+      int swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    for (int i = 0; i <= order.size(); i++) gap.push_back(0);
+    style = $urandom_range(0, 3);
+    for (int i = 0; i < free_bits; i++) begin
+      case (style)
+        0: gap[order.size()]++;
+        1: gap[0]++;
+        default: gap[$urandom_range(0, order.size())]++;
+      endcase
+    end
+    for (int i = 0; i < order.size(); i++) begin
+      position += gap[i];
+      s.field_start[order[i]*START_W+:START_W] = 9'(position);
+      position += field_width(s, order[i]);
+    end
+  endfunction
+
+  function automatic void random_crossing(inout stimulus_t s);
+    int lw = int'(s.latent_width);
+    int top = (1 << lw) - 1;
+    int sum;
+    int style;
+
+    s.strobe_err = ($urandom_range(0, 5) == 0);
+    s.link_err   = ($urandom_range(0, 3) == 0);
+    s.crossing   = 12'($urandom_range(0, CROSSINGS - 1));
+    case ($urandom_range(
+        0, 7
+    ))
+      0: sum = 0;
+      1: sum = SUM_MAX;
+      2: sum = $urandom_range(1, 15);
+      3: sum = 1 << $urandom_range(0, 24);
+      4: sum = int'($urandom_range(0, SUM_MAX) >> $urandom_range(0, 24));
+      default: sum = $urandom_range(0, SUM_MAX);
+    endcase
+    s.module_sum = 25'(sum);
+    s.zero_sum = ($urandom_range(0, 15) == 0) ? 1'($urandom) : (sum == 0);
+
+    style = $urandom_range(0, 5);
+    s.latent = '0;
+    for (int j = 0; j < LATENTS; j++) begin
+      case (style)
+        0: s.latent[j*LATENT_W+:LATENT_W] = '0;
+        1: s.latent[j*LATENT_W+:LATENT_W] = 9'(top);
+        default: s.latent[j*LATENT_W+:LATENT_W] = 9'($urandom_range(0, top));
+      endcase
+    end
+  endfunction
+
+  function automatic stimulus_t reset_table();
+    stimulus_t s = '0;
+    s.mode = `MT_RST_MODE;
+    s.latent_width = `MT_RST_LATENT_WIDTH;
+    s.bc_n = `MT_RST_BC_N;
+    s.out_links = `MT_RST_OUT_LINKS;
+    s.train_count = `MT_RST_TRAIN_COUNT;
+    s.header = `MT_RST_HEADER;
+    s.idle_word = 32'hFFFF_FFFF;
+    s.train_word = `MT_RST_TRAIN_WORD;
+    s.field_start = {
+      `MT_RST_START_PAYLOAD,
+      `MT_RST_START_POINTER,
+      `MT_RST_START_SUM,
+      `MT_RST_START_FLAGS,
+      `MT_RST_START_MODE,
+      `MT_RST_START_TAG,
+      `MT_RST_START_HEADER
+    };
+    s.field_enable = `MT_RST_FIELD_ENABLE;
+    s.payload_cap = `MT_RST_PAYLOAD_CAP;
+    return s;
+  endfunction
+
+  // Hand-worked values guard the reference itself.
+  task automatic expect_code(input int energy, input logic [7:0] code);
+    if (energy_code(energy) !== code) begin
+      $fatal(1, "reference code of %0d is %02h, hand value %02h", energy, energy_code(energy),
+             code);
+    end
+  endtask
+
+  task automatic expect_word(input frame_t frame, input int link, input logic [31:0] word,
+                             input string what);
+    if (frame[link*LINK_W+:LINK_W] !== word) begin
+      $fatal(1, "reference word %0d of %s is %08h, hand value %08h", link, what,
+             frame[link*LINK_W+:LINK_W], word);
+    end
+  endtask
+
+  task automatic add_directed();
+    stimulus_t s;
+    frame_t frame;
+
+    expect_code(0, 8'h00);
+    expect_code(7, 8'h07);
+    expect_code(8, 8'h08);
+    expect_code(15, 8'h0F);
+    expect_code(1000, 8'h3F);
+    expect_code(SUM_MAX, 8'hB3);
+
+    // Reset table with idle ones: tag 0x123, link error, S = 1000, latent 0 at 31
+    s = reset_table();
+    s.crossing = 12'h123;
+    s.link_err = 1'b1;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF881_23A5, "reset table");
+    expect_word(frame, 1, 32'h0000_00F9, "reset table");
+    expect_word(frame, 2, 32'h0000_0000, "reset table");
+    expect_word(frame, 3, 32'hFFF8_0000, "reset table");
+    for (int link = 4; link < MAX_LINKS; link++) expect_word(frame, link, '1, "reset table");
+    frame = reference(s, 1'b1);
+    for (int link = 0; link < 4; link++) expect_word(frame, link, 32'hAAAA_AAAA, "training");
+    for (int link = 4; link < MAX_LINKS; link++) expect_word(frame, link, '1, "training");
+    pending.push_back(s);
+
+    // Largest and zero sums, every flag
+    s.module_sum = 25'(SUM_MAX);
+    s.strobe_err = 1'b1;
+    s.zero_sum = 1'b0;
+    s.latent = '1;
+    for (int j = 0; j < LATENTS; j++) s.latent[j*LATENT_W+5+:4] = '0;
+    pending.push_back(s);
+    s.module_sum = '0;
+    s.zero_sum   = 1'b1;
+    s.link_err   = 1'b0;
+    pending.push_back(s);
+
+    // Training runs of 3, 1 and 0 frames, and a restart
+    s.train_count = 8'd3;
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    repeat (3) pending.push_back(s);
+    s.train_count = 8'd1;
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    repeat (2) pending.push_back(s);
+    s.train_count = 8'd0;
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    pending.push_back(s);
+    s.train_count = 8'd3;
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    pending.push_back(s);
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    repeat (4) pending.push_back(s);
+  endtask
+
+  task automatic add_random(input int count);
+    stimulus_t s;
+    s = reset_table();
+    for (int n = 0; n < count; n++) begin
+      if (n == 0 || $urandom_range(0, 3) == 0) begin
+        random_table(s);
+        tables++;
+      end
+      random_crossing(s);
+      s.train = ($urandom_range(0, 15) == 0);
+      pending.push_back(s);
+    end
+  endtask
+
+  // Token line, as the time base shifts it
+  always @(posedge clk) begin
+    if (!rst_n) line_reg <= '0;
+    else line_reg <= {line_reg[LINE-1:0], start};
+  end
+
+  // Values and the pack group for each token from position 58; noise outside the window
+  always @(posedge clk) begin
+    if (line_reg[PACK_POS-1]) begin
+      stimulus_t s;
+      bit training;
+      s = pending.pop_front();
+      cfg_mode <= s.mode;
+      cfg_latent_width <= s.latent_width;
+      cfg_bc_n <= s.bc_n;
+      cfg_out_links <= s.out_links;
+      cfg_train_count <= s.train_count;
+      cfg_header <= s.header;
+      cfg_idle_word <= s.idle_word;
+      cfg_train_word <= s.train_word;
+      cfg_field_start <= s.field_start;
+      cfg_field_enable <= s.field_enable;
+      cfg_payload_cap <= s.payload_cap;
+      pack_strobe_err <= s.strobe_err;
+      pack_link_err <= s.link_err;
+      pack_train <= s.train;
+      crossing_number <= s.crossing;
+      module_sum <= s.module_sum;
+      zero_sum <= s.zero_sum;
+      latent <= s.latent;
+      if (s.train) train_end = tokens_sent + int'(s.train_count);
+      training = tokens_sent < train_end;
+      if (training) training_frames++;
+      expected.push_back(reference(s, training));
+      tokens_sent++;
+    end else begin
+      pack_strobe_err <= 1'($urandom);
+      pack_link_err <= 1'($urandom);
+      pack_train <= 1'($urandom);
+      if (!(|line_reg[PACK_POS+SLOT-2:PACK_POS])) begin
+        crossing_number <= 12'($urandom);
+        module_sum <= 25'($urandom);
+        zero_sum <= 1'($urandom);
+        for (int j = 0; j < LATENTS; j++) latent[j*LATENT_W+:LATENT_W] <= 9'($urandom);
+      end
+    end
+  end
+
+  // Every cycle: the strobe at 64 and the frame held until the next one
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      framed = 1'b0;
+    end else begin
+      frame_t want;
+      if (m_link_strobe !== line_reg[L]) begin
+        errors++;
+        $error("m_link_strobe %b with the token at 64 %b", m_link_strobe, line_reg[L]);
+      end
+      if (line_reg[L]) begin
+        if (expected.size() == 0) $fatal(1, "frame strobe with no expected frame");
+        current = expected.pop_front();
+        framed  = 1'b1;
+        frames_checked++;
+      end
+      want = framed ? current : '0;
+      if (m_link_data !== want) begin
+        errors++;
+        if (errors <= 10) begin
+          for (int link = 0; link < MAX_LINKS; link++) begin
+            if (m_link_data[link*LINK_W+:LINK_W] !== want[link*LINK_W+:LINK_W]) begin
+              $error("frame %0d link %0d: got %08h, expected %08h", frames_checked, link,
+                     m_link_data[link*LINK_W+:LINK_W], want[link*LINK_W+:LINK_W]);
+            end
+          end
+        end
+      end
+      if (upset !== 1'b0) begin
+        errors++;
+        $error("upset raised without an injected flip");
+      end
+      cycles_checked++;
+    end
+  end
+
+  task automatic send_tokens(input int count);
+    int gap;
+    for (int n = 0; n < count; n++) begin
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      gap = ($urandom_range(0, 3) == 0) ? $urandom_range(SLOT + 1, MAX_GAP) : SLOT;
+      repeat (gap - 1) @(posedge clk);
+    end
+  endtask
+
+  // Reset with the line empty: the output clears and a training run is dropped
+  task automatic reset_between();
+    wait (line_reg == '0);
+    @(posedge clk);
+    if (!framed) $fatal(1, "no frame before the reset");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    train_end = tokens_sent;
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    if (m_link_data !== '0) $fatal(1, "m_link_data not cleared by reset");
+  endtask
+
+  initial begin
+    int directed;
+    void'($urandom(SEED));
+    add_directed();
+    directed = pending.size();
+
+    // Second half of a training run that a reset cuts short
+    begin
+      stimulus_t s;
+      s = reset_table();
+      s.train_count = 8'd3;
+      s.train = 1'b1;
+      pending.push_back(s);
+      s.train = 1'b0;
+      repeat (3) pending.push_back(s);
+    end
+    add_random(RANDOM_TOKENS);
+    tokens_total = pending.size();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    send_tokens(directed + 1);
+    reset_between();
+    send_tokens(tokens_total - directed - 1);
+    repeat (LINE + 2) @(posedge clk);
+
+    if (frames_checked != tokens_total || expected.size() != 0 || pending.size() != 0) begin
+      $fatal(1, "checked %0d of %0d frames", frames_checked, tokens_total);
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d mismatching cycles", errors);
+    end
+    $display("MAX_LINKS %0d: %0d frames in %0d cycles, %0d tables, %0d training frames", MAX_LINKS,
+             frames_checked, cycles_checked, tables, training_frames);
+    $display("PASS tb_mt_packer");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,343 @@
+// Output packer and framer. At position 58 we take the crossing's values and turn them into the
+// seven field values, then each field goes through its own log shifter to its start bit, three
+// shift bits per cycle at positions 59 to 61, and the placed fields are ORed. At 62 the coverage
+// mask of the enabled fields is formed from the table, and at 63 the uncovered bits take the idle
+// word (or the whole frame the training word) on their way into the output register.
+`include "mt_defs.vh"
+
+module mt_packer #(
+    parameter MAX_LINKS = 13
+) (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only positions 58 to 64 are used here
+    input  wire [                         `MT_L:0] tok_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                                    pack_strobe_err,
+    input  wire                                    pack_link_err,
+    input  wire                                    pack_train,
+    input  wire [                  `MT_CNUM_W-1:0] crossing_number,
+    input  wire [                   `MT_SUM_W-1:0] module_sum,
+    input  wire                                    zero_sum,
+    input  wire [`MT_LATENTS*`MT_LATENT_MAX_W-1:0] latent,
+    input  wire [                  `MT_MODE_W-1:0] cfg_mode,
+    input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
+    /* verilator lint_off UNUSEDSIGNAL */  // no best-choice payload in this release
+    input  wire [                             4:0] cfg_bc_n,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                             3:0] cfg_out_links,
+    input  wire [                             7:0] cfg_train_count,
+    input  wire [                `MT_HEADER_W-1:0] cfg_header,
+    input  wire [                  `MT_LINK_W-1:0] cfg_idle_word,
+    input  wire [                  `MT_LINK_W-1:0] cfg_train_word,
+    input  wire [      `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
+    input  wire [                  `MT_FIELDS-1:0] cfg_field_enable,
+    input  wire [                 `MT_START_W-1:0] cfg_payload_cap,
+    output wire [        MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
+    output wire                                    m_link_strobe,
+    output wire                                    upset
+);
+
+  localparam L = `MT_L;
+  localparam LINK_W = `MT_LINK_W;
+  localparam FRAME_W = MAX_LINKS * LINK_W;
+  localparam FIELDS = `MT_FIELDS;
+  localparam START_W = `MT_START_W;
+  localparam OUT_LINKS_W = 4;
+  localparam TRAIN_COUNT_W = 8;
+  localparam TAG_W = `MT_CNUM_W;
+  localparam FLAGS_W = `MT_FLAGS_W;
+  localparam SUM_W = `MT_SUM_W;
+  localparam MANT_W = `MT_MANT_W;
+  localparam SCODE_W = `MT_SCODE_W;
+  localparam EXP_W = SCODE_W - MANT_W;
+  localparam LATENTS = `MT_LATENTS;
+  localparam LATENT_W = `MT_LATENT_MAX_W;
+  localparam LW_W = `MT_LW_W;
+  localparam LW_MIN = `MT_LW_MIN;
+  localparam LW_MAX = `MT_LW_MAX;
+  localparam LW_CHOICES = LW_MAX - LW_MIN + 1;
+  localparam [`MT_POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+
+  // Payload vector, cut to the frame because a four-link frame holds at most 128 of its bits
+  localparam PAYLOAD_W = LATENTS * LATENT_W;
+  localparam PLACED_PAYLOAD_W = PAYLOAD_W < FRAME_W ? PAYLOAD_W : FRAME_W;
+
+  // Token positions
+  localparam VALUE_POS = `MT_TP_PACK;
+  localparam LOW_POS = VALUE_POS + 1;
+  localparam MID_POS = VALUE_POS + 2;
+  localparam PLACE_POS = VALUE_POS + 3;
+  localparam COVER_POS = VALUE_POS + 4;
+  localparam OUT_POS = L - 1;
+
+  function integer field_width;
+    input integer kind;
+    begin
+      case (kind)
+        `MT_FIELD_HEADER:  field_width = `MT_HEADER_W;
+        `MT_FIELD_TAG:     field_width = `MT_CNUM_W;
+        `MT_FIELD_MODE:    field_width = `MT_MODE_W;
+        `MT_FIELD_FLAGS:   field_width = `MT_FLAGS_W;
+        `MT_FIELD_SUM:     field_width = `MT_SCODE_W;
+        `MT_FIELD_POINTER: field_width = `MT_POINTER_W;
+        default:           field_width = PLACED_PAYLOAD_W;
+      endcase
+    end
+  endfunction
+
+  function integer field_offset;
+    input integer kind;
+    integer lower;
+    begin
+      field_offset = 0;
+      for (lower = 0; lower < kind; lower = lower + 1) begin
+        field_offset = field_offset + field_width(lower);
+      end
+    end
+  endfunction
+
+  localparam VALUES_W = field_offset(FIELDS);
+
+  // Training run
+  wire [TRAIN_COUNT_W-1:0] train_left;
+  wire [TRAIN_COUNT_W-1:0] train_owed;
+  wire [TRAIN_COUNT_W-1:0] train_left_next;
+  wire                     train_frame_next;
+
+  // A new output link reset restarts the run with the count of its own crossing. A commit
+  // during a run changes the training word of the frames still owed but not their number.
+  assign train_owed = pack_train ? cfg_train_count : train_left;
+  assign train_frame_next = |train_owed;
+  assign train_left_next = train_frame_next ? train_owed - 1'b1 : {TRAIN_COUNT_W{1'b0}};
+
+  mt_tmr_reg #(
+      .WIDTH      (TRAIN_COUNT_W),
+      .RESET_VALUE({TRAIN_COUNT_W{1'b0}})
+  ) u_train_left (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (tok_valid[VALUE_POS]),
+      .d       (train_left_next),
+      .q       (train_left),
+      .mismatch(upset)
+  );
+
+  // Module sum energy code
+  wire    [(SUM_W-MANT_W)*SCODE_W-1:0] sum_term;
+  wire                                 sum_below_eight;
+  reg     [               SCODE_W-1:0] sum_code_next;
+  integer                              term;
+
+  assign sum_below_eight = ~|module_sum[SUM_W-1:MANT_W];
+
+  genvar position;
+  generate
+    for (position = MANT_W; position < SUM_W; position = position + 1) begin : g_lead
+      localparam [EXP_W-1:0] EXPONENT = position - (MANT_W - 1);
+      wire lead;
+
+      if (position == SUM_W - 1) begin : g_top
+        assign lead = module_sum[position];
+      end else begin : g_below_top
+        assign lead = module_sum[position] & ~|module_sum[SUM_W-1:position+1];
+      end
+      assign sum_term[(position-MANT_W)*SCODE_W+:SCODE_W] =
+          {SCODE_W{lead}} & {EXPONENT, module_sum[position-1-:MANT_W]};
+    end
+  endgenerate
+
+  always @(*) begin
+    sum_code_next = {SCODE_W{1'b0}};
+    sum_code_next[MANT_W-1:0] = module_sum[MANT_W-1:0] & {MANT_W{sum_below_eight}};
+    for (term = 0; term < SUM_W - MANT_W; term = term + 1) begin
+      sum_code_next = sum_code_next | sum_term[term*SCODE_W+:SCODE_W];
+    end
+  end
+
+  // Latents side by side at LW bits each
+  wire    [LW_CHOICES*PAYLOAD_W-1:0] payload_by_width;
+  /* verilator lint_off UNUSEDSIGNAL */  // a four-link frame never places the top 16 bits
+  reg     [           PAYLOAD_W-1:0] payload_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                            choice;
+
+  genvar width;
+  genvar index;
+  generate
+    for (width = LW_MIN; width <= LW_MAX; width = width + 1) begin : g_width
+      localparam [LW_W-1:0] WIDTH_CODE = width;
+      localparam USED_W = LATENTS * width;
+      wire [PAYLOAD_W-1:0] packed_latents;
+
+      for (index = 0; index < LATENTS; index = index + 1) begin : g_latent
+        assign packed_latents[index*width+:width] = latent[index*LATENT_W+:width];
+      end
+      if (USED_W < PAYLOAD_W) begin : g_fill
+        assign packed_latents[PAYLOAD_W-1:USED_W] = {(PAYLOAD_W - USED_W) {1'b0}};
+      end
+
+      assign payload_by_width[(width-LW_MIN)*PAYLOAD_W+:PAYLOAD_W] =
+          {PAYLOAD_W{cfg_latent_width == WIDTH_CODE}} & packed_latents;
+    end
+  endgenerate
+
+  always @(*) begin
+    payload_next = {PAYLOAD_W{1'b0}};
+    for (choice = 0; choice < LW_CHOICES; choice = choice + 1) begin
+      payload_next = payload_next | payload_by_width[choice*PAYLOAD_W+:PAYLOAD_W];
+    end
+  end
+
+  // Value stage
+  reg [           TAG_W-1:0] tag_reg;
+  reg                        link_err_reg;
+  reg                        zero_sum_reg;
+  reg                        strobe_err_reg;
+  reg                        train_frame_reg;
+  reg [         SCODE_W-1:0] sum_code_reg;
+  reg [PLACED_PAYLOAD_W-1:0] payload_reg;
+
+  always @(posedge clk) begin
+    if (tok_valid[VALUE_POS]) begin
+      tag_reg         <= crossing_number;
+      link_err_reg    <= pack_link_err;
+      zero_sum_reg    <= zero_sum;
+      strobe_err_reg  <= pack_strobe_err;
+      train_frame_reg <= train_frame_next;
+      sum_code_reg    <= sum_code_next;
+      payload_reg     <= payload_next[PLACED_PAYLOAD_W-1:0];
+    end
+  end
+
+  // Error flags
+  wire [FLAGS_W-1:0] flags;
+
+  assign flags[`MT_FLAG_LINK] = link_err_reg;
+  assign flags[`MT_FLAG_ZERO_SUM] = zero_sum_reg;
+  assign flags[`MT_FLAG_TRUNC] = 1'b0;
+  assign flags[`MT_FLAG_STROBE] = strobe_err_reg;
+
+  // Field values, kind 0 in the low bits
+  wire [VALUES_W-1:0] field_value;
+
+  assign field_value = {
+    payload_reg, POINTER_NONE, sum_code_reg, flags, cfg_mode, tag_reg, cfg_header
+  };
+
+  // Placement and coverage of each field
+  //
+  // The shifters and the coverage read the start bits straight from the active copy. The pack
+  // group is copied only at position 58 of a commit token, and the previous token has left
+  // position 63 by then, so the table never changes under a frame in flight.
+  wire [FIELDS*FRAME_W-1:0] field_placed;
+  wire [FIELDS*FRAME_W-1:0] field_cover;
+
+  genvar kind;
+  generate
+    for (kind = 0; kind < FIELDS; kind = kind + 1) begin : g_field
+      localparam VALUE_W = field_width(kind);
+      localparam OFFSET = field_offset(kind);
+      localparam [START_W-1:0] FIXED_WIDTH = VALUE_W[START_W-1:0];
+      wire               enable;
+      wire [VALUE_W-1:0] enabled_value;
+      wire [START_W-1:0] cover_width;
+
+      assign enable = cfg_field_enable[kind];
+      assign enabled_value = field_value[OFFSET+:VALUE_W] & {VALUE_W{enable}};
+
+      mt_field_place #(
+          .VALUE_W(VALUE_W),
+          .FRAME_W(FRAME_W)
+      ) u_place (
+          .clk     (clk),
+          .low_load(tok_valid[LOW_POS]),
+          .mid_load(tok_valid[MID_POS]),
+          .value   (enabled_value),
+          .start   (cfg_field_start[kind*START_W+:START_W]),
+          .placed  (field_placed[kind*FRAME_W+:FRAME_W])
+      );
+
+      if (kind == `MT_FIELD_PAYLOAD) begin : g_payload_width
+        assign cover_width = cfg_payload_cap;
+      end else begin : g_fixed_width
+        assign cover_width = FIXED_WIDTH;
+      end
+
+      mt_field_cover #(
+          .MAX_LINKS(MAX_LINKS)
+      ) u_cover (
+          .enable (enable),
+          .start  (cfg_field_start[kind*START_W+:START_W]),
+          .width  (cover_width),
+          .covered(field_cover[kind*FRAME_W+:FRAME_W])
+      );
+    end
+  endgenerate
+
+  // Placed fields and coverage mask
+  reg     [FRAME_W-1:0] placed_next;
+  reg     [FRAME_W-1:0] placed_reg;
+  reg     [FRAME_W-1:0] cover_next;
+  reg     [FRAME_W-1:0] cover_reg;
+  integer               field;
+
+  always @(*) begin
+    placed_next = {FRAME_W{1'b0}};
+    cover_next  = {FRAME_W{1'b0}};
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      placed_next = placed_next | field_placed[field*FRAME_W+:FRAME_W];
+      cover_next  = cover_next | field_cover[field*FRAME_W+:FRAME_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_valid[PLACE_POS]) begin
+      placed_reg <= placed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_valid[COVER_POS]) begin
+      cover_reg <= cover_next;
+    end
+  end
+
+  // Idle and training fill
+  wire [FRAME_W-1:0] idle_frame;
+  wire [FRAME_W-1:0] train_frame;
+  wire [FRAME_W-1:0] data_frame;
+  wire [FRAME_W-1:0] frame_next;
+
+  genvar link;
+  generate
+    for (link = 0; link < MAX_LINKS; link = link + 1) begin : g_link
+      localparam [OUT_LINKS_W-1:0] LINK_INDEX = link;
+
+      assign idle_frame[link*LINK_W+:LINK_W] = cfg_idle_word;
+      assign train_frame[link*LINK_W+:LINK_W] =
+          (LINK_INDEX < cfg_out_links) ? cfg_train_word : cfg_idle_word;
+    end
+  endgenerate
+
+  assign data_frame = placed_reg | (idle_frame & ~cover_reg);
+  assign frame_next = train_frame_reg ? train_frame : data_frame;
+
+  // Output register
+  reg [FRAME_W-1:0] link_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_data_reg <= {FRAME_W{1'b0}};
+    end else if (tok_valid[OUT_POS]) begin
+      link_data_reg <= frame_next;
+    end
+  end
+
+  assign m_link_data   = link_data_reg;
+
+  // The strobe is the voted token line itself, not a flop of ours, so a single upset can
+  // neither drop a frame strobe nor add one.
+  assign m_link_strobe = tok_valid[L];
+
+endmodule
