@@ -12,7 +12,7 @@ RESULTS := $(BUILD)/results.txt
 PARAM_SETS := "" "MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4" "MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16"
 
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
-UNIT_TESTS := tb_mt_time_base tb_mt_unpack_calib tb_mt_normalizer
+UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_packer
 TOP_TESTS :=
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
@@ -38,7 +38,7 @@ $(BUILD):
 
 # One line per test in $(RESULTS): PASS or FAIL and the name
 define record
-	@if $(2) > $(BUILD)/$(1).log 2>&1 && grep -q "^PASS" $(BUILD)/$(1).log; then \
+	@if ( $(2) ) > $(BUILD)/$(1).log 2>&1 && grep -q "^PASS" $(BUILD)/$(1).log; then \
 	  echo "PASS $(1)" | tee -a $(RESULTS); \
 	else \
 	  echo "FAIL $(1) (log: $(BUILD)/$(1).log)" | tee -a $(RESULTS); tail -n 20 $(BUILD)/$(1).log; \
@@ -54,7 +54,7 @@ test-header: $(BUILD)
 	$(call record,register_header,$(PYTHON) dv/tests/check_regs_header.py)
 
 test-model: $(BUILD)
-	$(call record,model,$(PYTHON) -m pytest -q dv/model/tests && echo PASS model)
+	$(call record,model,PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest dv/model/tests && echo PASS model)
 
 test-blocks: $(addprefix block-,$(BLOCK_TESTS))
 test-units: $(addprefix unit-,$(UNIT_TESTS))

@@ -69,7 +69,8 @@ depends on its state at power-up.
 
 A reset returns every register to the reset value given in the register map,
 unlocks the slot phase and all links, clears all counters, drops an armed
-commit, and idles the I2C target. While the core is in reset, strobes are
+commit, and idles the I2C target. Every flop is reset on a clock edge, so the
+outputs are known from the second rising edge of clk after rst_n falls. While the core is in reset, strobes are
 ignored, the I2C target does not acknowledge and i2c_sda_oe is low. A strobe
 or an I2C START in the first cycle after reset is taken like any later one.
 There is one clock domain, so this reset is the only one.
@@ -159,7 +160,9 @@ mismatch sets the frame's link error flag and is counted once per crossing in
 TAG_MISMATCH_COUNT. The cells are still delivered and the lock is kept.
 
 A crossing without a strobe at its phase 0 (see below) is processed with all
-twelve input words taken as zero, so every locked link fails its header on it.
+twelve input words taken as zero, and no offset qualifies on it, so no link
+delivers and every locked link counts one failure. The zero words are its
+captured words, so the next crossing compares its tags with them.
 
 Time base
 ---------
@@ -347,8 +350,10 @@ OUT_LINKS up carries IDLE_WORD.
 Training frames carry TRAIN_WORD on every link below OUT_LINKS and IDLE_WORD
 on the others. An output link reset fast command makes the frame of its own
 crossing and of the next TRAIN_COUNT - 1 crossings training frames (none when
-TRAIN_COUNT is 0). A second output link reset restarts the count. Frames still
-leave one per crossing, with m_link_strobe.
+TRAIN_COUNT is 0). A second output link reset restarts the count. The number of training frames
+is the TRAIN_COUNT in effect for the crossing that carries the reset, even if a
+commit changes it during training. Frames still leave one per crossing, with
+m_link_strobe.
 
 The truncation flag is 0 in the encoder mode.
 
