@@ -17,7 +17,7 @@ TOP_TESTS :=
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 
-.PHONY: all lint test elab clean test-blocks test-units test-model test-top test-header summary
+.PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary
 
 all: lint test elab
 
@@ -47,7 +47,7 @@ endef
 
 test: $(BUILD)
 	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory test-header test-model test-blocks test-units test-top
+	@$(MAKE) --no-print-directory test-header test-model test-blocks test-units test-aligner test-top
 	@$(MAKE) --no-print-directory summary
 
 test-header: $(BUILD)
@@ -55,6 +55,9 @@ test-header: $(BUILD)
 
 test-model: $(BUILD)
 	$(call record,model,PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest dv/model/tests && echo PASS model)
+
+test-aligner: $(BUILD)
+	$(call record,tb_aligner,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/aligner/tb_aligner.f $(call SIM_TOP,tb_aligner) $(call SIM_SEED,1))
 
 test-blocks: $(addprefix block-,$(BLOCK_TESTS))
 test-units: $(addprefix unit-,$(UNIT_TESTS))

@@ -162,7 +162,10 @@ TAG_MISMATCH_COUNT. The cells are still delivered and the lock is kept.
 A crossing without a strobe at its phase 0 (see below) is processed with all
 twelve input words taken as zero, and no offset qualifies on it, so no link
 delivers and every locked link counts one failure. The zero words are its
-captured words, so the next crossing compares its tags with them.
+captured words, so the next two crossings can fail too (their windows and the
+tags they follow reach back into the zero words). One missing strobe can
+therefore cost a locked link up to three failures, and LOSS_N should be 4 or
+more where strobes may be lost.
 
 Time base
 ---------

@@ -1,0 +1,131 @@
+"""Input link aligner: offset search, lock and loss, cells, link error and tag check."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import constants as k
+
+WORD_MASK = np.uint64(0xFFFFFFFF)
+CHUNK = 2048
+
+
+@dataclass
+class Alignment:
+    codes: np.ndarray        # [N, 48] charge codes delivered
+    link_error: np.ndarray   # [N] frame link error flag
+    tag_mismatch: np.ndarray  # [N] a delivering link had the wrong tag
+    locked: list             # [N] lock flags after the crossing, bit j for link j
+    delivering: list         # [N] delivering links, bit j for link j
+
+
+def follows(tag, before):
+    return (tag == (before + 1) % 8) | ((tag == 0) & (before == 3))
+
+
+def qualify(before_previous, previous, current):
+    """Bit k of each [N, 12] result: offset k qualifies on that crossing."""
+    shifts = np.arange(k.OFFSETS, dtype=np.uint64)
+    weights = np.left_shift(np.uint64(1), shifts)
+    masks = np.zeros(current.shape, dtype=np.uint64)
+    for first in range(0, len(current), CHUNK):
+        rows = slice(first, first + CHUNK)
+        now = ((previous[rows] << np.uint64(32)) | current[rows])[..., None] >> shifts
+        then = ((before_previous[rows] << np.uint64(32)) | previous[rows])[..., None] >> shifts
+        marker = (now >> np.uint64(31)) & np.uint64(1)
+        tag = (now >> np.uint64(28)) & np.uint64(7)
+        tag_before = (then >> np.uint64(28)) & np.uint64(7)
+        hit = (marker == 1) & follows(tag, tag_before)
+        masks[rows] = (hit * weights).sum(axis=-1, dtype=np.uint64)
+    return masks
+
+
+def lowest_runs(masks):
+    """For each crossing, link and run length m (1 to 7), the lowest offset whose run reaches m."""
+    count = len(masks)
+    shifts = np.arange(k.OFFSETS, dtype=np.uint64)
+    runs = np.zeros((count, k.IN_LINKS, k.OFFSETS), dtype=np.int8)
+    run = np.zeros((k.IN_LINKS, k.OFFSETS), dtype=np.int8)
+    for first in range(0, count, CHUNK):
+        bits = ((masks[first:first + CHUNK, :, None] >> shifts) & np.uint64(1)).astype(bool)
+        for n, row in enumerate(bits, start=first):
+            run = np.where(row, np.minimum(run + 1, k.RUN_MAX), 0).astype(np.int8)
+            runs[n] = run
+    lowest = np.full((count, k.IN_LINKS, k.RUN_MAX + 1), -1, dtype=np.int64)
+    for length in range(1, k.RUN_MAX + 1):
+        reached = runs >= length
+        lowest[:, :, length] = np.where(reached.any(axis=2), reached.argmax(axis=2), -1)
+    return lowest
+
+
+def align(tokens):
+    count = len(tokens)
+    current = np.array([token.words for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
+    previous = np.array([token.previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
+    before = np.array([token.before_previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
+    masks = qualify(before, previous, current)
+    # No offset qualifies on a crossing without its strobe
+    missing = np.array([getattr(token, "missing_strobe", False) for token in tokens], dtype=bool)
+    masks[missing] = 0
+    lowest = lowest_runs(masks).tolist()
+    masks = masks.tolist()
+
+    locked = [False] * k.IN_LINKS
+    offset = [0] * k.IN_LINKS
+    loss = [0] * k.IN_LINKS
+    search_start = [0] * k.IN_LINKS
+    offsets = np.zeros((count, k.IN_LINKS), dtype=np.uint64)
+    locked_flags = []
+    delivering = []
+    link_error = np.zeros(count, dtype=bool)
+
+    for n, token in enumerate(tokens):
+        config = token.config
+        if token.command == k.FCMD_IN_LINK_RESET:
+            locked = [False] * k.IN_LINKS
+            search_start = [n] * k.IN_LINKS
+        flags = 0
+        deliver = 0
+        for j in range(k.IN_LINKS):
+            mask = masks[n][j]
+            if locked[j]:
+                if mask >> offset[j] & 1:
+                    loss[j] = 0
+                else:
+                    loss[j] += 1
+                    if loss[j] >= config.loss_n:
+                        locked[j] = False
+                        search_start[j] = n + 1
+            elif n - search_start[j] + 1 >= config.lock_n:
+                found = lowest[n][j][config.lock_n]
+                if found >= 0:
+                    locked[j] = True
+                    offset[j] = found
+                    loss[j] = 0
+            enabled = config.link_enable >> j & 1
+            if locked[j]:
+                flags |= 1 << j
+                if enabled and mask >> offset[j] & 1:
+                    deliver |= 1 << j
+            if enabled and not deliver >> j & 1:
+                link_error[n] = True
+            offsets[n, j] = offset[j]
+        locked_flags.append(flags)
+        delivering.append(deliver)
+
+    words = ((previous << np.uint64(32)) | current) >> offsets & WORD_MASK
+    deliver_bits = np.array(
+        [[d >> j & 1 for j in range(k.IN_LINKS)] for d in delivering], dtype=bool
+    ).reshape(count, k.IN_LINKS)
+    words = np.where(deliver_bits, words, np.uint64(0)).astype(np.int64)
+
+    shifts = np.array([21, 14, 7, 0], dtype=np.int64)
+    codes = ((words[..., None] >> shifts) & 0x7F).reshape(count, k.CELLS)
+
+    crossings = np.array([token.crossing for token in tokens], dtype=np.int64)
+    tag_offsets = np.array([token.config.tag_offset for token in tokens], dtype=np.int64)
+    expected = ((crossings - tag_offsets) % k.CROSSINGS) % 8
+    tags = (words >> 28) & 7
+    mismatch = (deliver_bits & (tags != expected[:, None])).any(axis=1)
+    link_error |= mismatch
+    return Alignment(codes, link_error, mismatch, locked_flags, delivering)

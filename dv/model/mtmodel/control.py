@@ -1,0 +1,404 @@
+"""Cycle-level control: reset, time base, fast commands, register writes, commit."""
+
+from dataclasses import dataclass, field
+
+from . import constants as k
+from .registers import CONFIG_LAYOUT, CONFIG_RESET, CONTROL_LAYOUT, RESET_CONFIG, check_table, decode_config
+from .stimulus import ModelError
+from .timeline import Counter, Timeline
+
+ZERO_WORDS = (0,) * k.IN_LINKS
+
+# Cycles after its cause within which a status register or counter may change
+STATUS_SLACK = 16
+# A read closer than this to a change of its register is refused
+READ_MARGIN = 2
+# Cycles after a slot-phase jump in which the old and the new phase both stay possible
+JUMP_CYCLES = 3
+# Cycle of a token at which the packer takes its flags
+PACK_FLAGS_CYCLE = 58
+
+
+@dataclass(eq=False)
+class Token:
+    cycle: int
+    crossing: int
+    words: tuple
+    previous: tuple
+    before_previous: tuple
+    command: int
+    config: object
+    strobe_error: bool = False
+    missing_strobe: bool = False
+
+    @property
+    def frame_cycle(self):
+        return self.cycle + k.LATENCY
+
+
+@dataclass(eq=False)
+class Segment:
+    start: int
+    end: int = None
+    tokens: list = field(default_factory=list)
+    history: list = field(default_factory=lambda: [ZERO_WORDS, ZERO_WORDS])
+
+
+@dataclass(eq=False)
+class Slot:
+    token: object
+    phase_zero: bool
+    phases: list = field(default_factory=list)
+
+
+class Control:
+    def __init__(self, stimulus):
+        self.stimulus = stimulus
+        self.max_links = stimulus.max_links
+        self.end = stimulus.end.cycle
+        self.segments = []
+        self.notes = []
+        self.timelines = {}
+        for address in list(CONFIG_LAYOUT) + list(CONTROL_LAYOUT):
+            self.timelines[address] = Timeline(f"register 0x{address:04X}")
+        for address, name in (
+            (k.REG_COMMIT_STATUS, "COMMIT_STATUS"),
+            (k.REG_CHECK_STATUS, "CHECK_STATUS"),
+            (k.REG_LINK_LOCKED_LO, "LINK_LOCKED_LO"),
+            (k.REG_LINK_LOCKED_HI, "LINK_LOCKED_HI"),
+            (k.REG_ORBIT_COUNT, "ORBIT_COUNT"),
+            (k.REG_TIME_STATUS, "TIME_STATUS"),
+        ):
+            self.timelines[address] = Timeline(name)
+        self.counters = [Counter(name, k.COUNTER_MAX) for name in k.COUNTER_NAMES]
+        self.active = self._active_cycles()
+        self.segment = None
+
+    # Reset
+
+    def _active_cycles(self):
+        """Per cycle, whether the core is out of reset (None before the first reset)."""
+        horizon = self.end + k.I2C_DELAY + 2
+        low = bytearray(horizon)
+        for record in self.stimulus.resets:
+            first, after = record.values
+            for cycle in range(first, min(after, horizon)):
+                low[cycle] = 1
+        active = [None] * horizon
+        seen = False
+        for cycle in range(horizon):
+            if low[cycle]:
+                seen = True
+            if seen:
+                recent = low[max(cycle - 2, 0):cycle + 1]
+                active[cycle] = not any(recent)
+        return active
+
+    def _enter_reset(self, cycle):
+        if self.segment is not None:
+            self.segment.end = cycle
+            self.segment = None
+        self.pending = []
+        for timeline in self.timelines.values():
+            timeline.clip(cycle)
+        for counter in self.counters:
+            counter.clip(cycle)
+        for address, timeline in self.timelines.items():
+            if address in CONFIG_LAYOUT:
+                timeline.set(cycle, cycle, CONFIG_RESET[address])
+            elif address == k.REG_CHECK_STATUS:
+                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links))
+            else:
+                timeline.set(cycle, cycle, 0)
+        for counter in self.counters:
+            counter.clear(cycle, True)
+
+    def _leave_reset(self, cycle):
+        self.segment = Segment(cycle)
+        self.segments.append(self.segment)
+        self.phase = 0
+        self.locked = False
+        self.jump = None
+        self.slot = None
+        self.slot_history = []
+        self.skip_crossing = False
+        self.last_crossing = None
+        self.orbit = 0
+        self.shadow = dict(CONFIG_RESET)
+        self.target = 0
+        self.check = check_table(self.shadow, self.max_links)
+        self.configuration = RESET_CONFIG
+        self.generation = 0
+        self.armed = False
+        self.target_record = None
+        self.window_start = None
+        self.sticky = 0
+        self.pending = []
+        self.last_apply = None
+
+    # Time base
+
+    def _count(self, index, cycle):
+        last = cycle + STATUS_SLACK
+        if self.segment.end is not None:
+            last = min(last, self.segment.end - 1)
+        self.counters[index].event(cycle, last)
+
+    def _lock(self, cycle, record):
+        self.locked = True
+        self.jump = (cycle, self.phase)
+        self.phase = 0
+        self.slot = Slot(None, True)
+        self.slot_history = []
+        self.timelines[k.REG_TIME_STATUS].set(cycle, cycle + STATUS_SLACK, 1)
+
+    def _close_slot(self):
+        slot = self.slot
+        single = slot.phases[0] if len(slot.phases) == 1 and not slot.phase_zero else None
+        self.slot_history = (self.slot_history + [single])[-3:]
+
+    def _stray_strobe(self, cycle, record, phase):
+        slot = self.slot
+        relock = (
+            not slot.phase_zero
+            and not slot.phases
+            and len(self.slot_history) == 3
+            and all(single == phase for single in self.slot_history)
+        )
+        self._count(0, cycle)
+        if not relock:
+            slot.phases.append(phase)
+            if slot.token is not None:
+                slot.token.strobe_error = True
+            return
+
+        # Tokens from cycle 58 on have had their flags taken by the packer
+        for token in reversed(self.segment.tokens):
+            position = cycle - token.cycle
+            if position > k.LATENCY:
+                break
+            if position < PACK_FLAGS_CYCLE:
+                token.strobe_error = True
+        self.jump = (cycle, phase)
+        self.phase = 0
+        self.slot = Slot(None, True)
+        self.slot_history = []
+        self.skip_crossing = phase >= 7
+        self.notes.append(f"relock at cycle {cycle}, strobe {'early' if phase >= 7 else 'late'} by "
+                          f"{k.SLOT_CYCLES - phase if phase >= 7 else phase} cycles")
+
+    def _start_token(self, cycle, record):
+        segment = self.segment
+        first = not segment.tokens
+        if record is None:
+            words, fcmd = ZERO_WORDS, k.FCMD_IDLE
+            self._count(0, cycle)
+        else:
+            fcmd, words = record.values
+        command = fcmd
+        if fcmd not in k.FCMD_CODES:
+            command = k.FCMD_IDLE
+            self._count(1, cycle)
+
+        if first:
+            crossing = 0
+        else:
+            step = 2 if self.skip_crossing else 1
+            crossing = (self.last_crossing + step) % k.CROSSINGS
+        self.skip_crossing = False
+        if command == k.FCMD_CROSSING_RESET:
+            if not first and self.last_crossing != k.CROSSINGS - 1:
+                self._count(2, cycle)
+            crossing = 0
+        self.last_crossing = crossing
+
+        orbit = self.orbit
+        if command == k.FCMD_ORBIT_RESET:
+            orbit = 0
+        elif crossing == 0 and not first:
+            orbit = (orbit + 1) % k.ORBITS
+        if orbit != self.orbit or first:
+            self.timelines[k.REG_ORBIT_COUNT].set(cycle, cycle + STATUS_SLACK, orbit)
+        self.orbit = orbit
+
+        if self.armed:
+            latched = crossing == self.armed_target
+            if latched != (crossing == self.target):
+                raise ModelError(
+                    self.target_record,
+                    f"crossing {crossing} (cycle {cycle}) meets either the armed target "
+                    f"{self.armed_target} or "
+                    f"COMMIT_TARGET {self.target}, rewritten since the arm; which one counts is open",
+                )
+            if latched:
+                self._fire(cycle)
+
+        token = Token(
+            cycle=cycle,
+            crossing=crossing,
+            words=words,
+            previous=segment.history[-1],
+            before_previous=segment.history[-2],
+            command=command,
+            config=self.configuration,
+            strobe_error=record is None,
+            missing_strobe=record is None,
+        )
+        segment.history.append(words)
+        segment.tokens.append(token)
+        self.slot = Slot(token, record is not None)
+
+    # Commit
+
+    def _status(self):
+        value = self.sticky
+        if self.armed:
+            value |= 1 << k.STATUS_ARMED
+        if self.window_start is not None:
+            value |= 1 << k.STATUS_WINDOW
+        return value
+
+    def _log_status(self, cycle):
+        self.timelines[k.REG_COMMIT_STATUS].set(cycle, cycle + STATUS_SLACK, self._status())
+
+    def _fire(self, cycle):
+        if self.last_apply is not None and cycle - self.last_apply[0] <= READ_MARGIN:
+            raise ModelError(
+                self.last_apply[1],
+                f"write lands within {READ_MARGIN} cycles of the commit decision in cycle {cycle}",
+            )
+        self.armed = False
+        if check_table(self.shadow, self.max_links):
+            self.sticky |= 1 << k.STATUS_REJECTED_CHECK
+        else:
+            self.generation += 1
+            self.configuration = decode_config(self.shadow, self.generation)
+            self.window_start = cycle
+            self.notes.append(f"commit {self.generation} on crossing {self.armed_target} at cycle {cycle}")
+        self._log_status(cycle)
+
+    def _window_open(self, cycle):
+        return self.window_start is not None and cycle <= self.window_start + k.WINDOW_LAST
+
+    def _commit_control(self, cycle, data):
+        if data & k.COMMIT_CANCEL:
+            if self.armed:
+                self.armed = False
+                self.sticky |= 1 << k.STATUS_CANCELLED
+        elif data & k.COMMIT_ARM:
+            self.sticky = 0
+            self.armed = False
+            if self.target >= k.CROSSINGS:
+                self.sticky |= 1 << k.STATUS_REJECTED_TARGET
+            else:
+                self.armed = True
+                self.armed_target = self.target
+        self._log_status(cycle)
+
+    # Register writes
+
+    def _allowed(self, cycle, phase):
+        return k.WRITE_PHASE_FIRST <= phase <= k.WRITE_PHASE_LAST and not self._window_open(cycle)
+
+    def _apply(self, cycle, record):
+        address, data = record.values
+        self.last_apply = (cycle, record)
+        if address in CONFIG_LAYOUT:
+            mask, _ = CONFIG_LAYOUT[address]
+            self.shadow[address] = data & mask
+            self.timelines[address].set(cycle, cycle, data & mask)
+            check = check_table(self.shadow, self.max_links)
+            if check != self.check:
+                self.check = check
+                self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)
+        elif address in CONTROL_LAYOUT:
+            value = data & CONTROL_LAYOUT[address]
+            self.target_record = record
+            self.timelines[address].set(cycle, cycle, value)
+            low = self.timelines[k.REG_COMMIT_TARGET_LO].changes[-1][2]
+            high = self.timelines[k.REG_COMMIT_TARGET_HI].changes[-1][2]
+            self.target = low | (high << 8)
+        elif address == k.REG_COMMIT_CTRL:
+            self._commit_control(cycle, data)
+        elif address == k.REG_COUNTER_CLEAR:
+            for bit, counter in enumerate(self.counters):
+                if data >> bit & 1:
+                    counter.clear(cycle, False)
+
+    def _writes(self, cycle):
+        if not self.pending:
+            return
+        allowed = self._allowed(cycle, self.phase)
+        if self.jump is not None and 0 <= cycle - self.jump[0] < JUMP_CYCLES:
+            jump_cycle, old_phase = self.jump
+            old = (old_phase + cycle - jump_cycle) % k.SLOT_CYCLES
+            if self._allowed(cycle, old) != allowed:
+                raise ModelError(
+                    self.pending[0],
+                    f"write waits across the slot-phase jump of cycle {jump_cycle} (lock or relock); "
+                    "whether it lands before or after the jump is open",
+                )
+        if allowed:
+            for record in self.pending:
+                self._apply(cycle, record)
+            self.pending = []
+
+    # Main loop
+
+    def run(self):
+        strobes = self.stimulus.strobes
+        writes = self.stimulus.writes
+        active = self.active
+        was_active = False
+        for cycle in range(self.end + 1):
+            state = active[cycle]
+            if state is None:
+                if cycle in strobes:
+                    self.notes.append(f"strobe at cycle {cycle} before the first reset ignored")
+                if cycle in writes:
+                    self._outside_reset(writes[cycle])
+                continue
+            if not state:
+                if was_active or cycle == 0 or active[cycle - 1] is None:
+                    self._enter_reset(cycle)
+                if cycle in writes:
+                    self._outside_reset(writes[cycle])
+                was_active = False
+                continue
+            if not was_active:
+                self._leave_reset(cycle)
+                was_active = True
+            self._cycle(cycle, strobes.get(cycle), writes.get(cycle))
+        if self.segment is not None:
+            self.segment.end = self.end + 1
+        return self
+
+    def _outside_reset(self, record):
+        self.notes.append(f"I2C byte of cycle {record.cycle} reaches the core in reset, ignored")
+
+    def _cycle(self, cycle, strobe, write):
+        phase = self.phase
+        if self.locked:
+            if phase == 0:
+                self._close_slot()
+                self._start_token(cycle, strobe)
+            elif strobe is not None:
+                self._stray_strobe(cycle, strobe, phase)
+        elif strobe is not None:
+            self._lock(cycle, strobe)
+
+        if self.window_start is not None and cycle == self.window_start + k.GROUP_CYCLES["pack"]:
+            self.window_start = None
+            self.sticky |= 1 << k.STATUS_DONE
+            self._log_status(cycle)
+
+        if write is not None:
+            first = write.cycle
+            if not all(self.active[c] for c in range(first, cycle + 1) if c >= 0):
+                raise ModelError(write, "I2C byte overlaps a reset release; the target state is open")
+            if self.pending:
+                raise ModelError(write, "second register write while one is still held")
+            self.pending.append(write)
+        self._writes(cycle)
+
+        self.phase = (self.phase + 1) % k.SLOT_CYCLES

@@ -1,0 +1,125 @@
+"""Top level: stimulus records in, expected frames and reads out."""
+
+import numpy as np
+
+from . import constants as k
+from .aligner import align
+from .control import READ_MARGIN, STATUS_SLACK, Control
+from .datapath import encode, energy_codes
+from .packer import pack, training_frames
+from .stimulus import ModelError, parse
+
+
+def _encode_segment(tokens, alignment):
+    count = len(tokens)
+    latents = np.zeros((count, 16), dtype=np.int64)
+    totals = np.zeros(count, dtype=np.int64)
+    zero = np.zeros(count, dtype=bool)
+    groups = {}
+    for n, token in enumerate(tokens):
+        groups.setdefault(id(token.config), []).append(n)
+    for rows in groups.values():
+        config = tokens[rows[0]].config
+        rows = np.array(rows)
+        latents[rows], totals[rows], zero[rows] = encode(
+            alignment.codes[rows],
+            config.gains,
+            config.conv_weights,
+            config.conv_shifts,
+            config.dense_weights,
+            config.dense_scales,
+            config.dense_shifts,
+            config.latent_width,
+        )
+    return latents, totals, zero
+
+
+def _segment_frames(control, segment):
+    tokens = segment.tokens
+    if not tokens:
+        return []
+    alignment = align(tokens)
+
+    locked_before = None
+    for token, flags, mismatch in zip(tokens, alignment.locked, alignment.tag_mismatch):
+        last = min(token.cycle + STATUS_SLACK, segment.end - 1)
+        if flags != locked_before:
+            control.timelines[k.REG_LINK_LOCKED_LO].set(token.cycle, last, flags & 0xFF)
+            control.timelines[k.REG_LINK_LOCKED_HI].set(token.cycle, last, flags >> 8)
+            locked_before = flags
+        if mismatch:
+            control.counters[3].event(token.cycle, last)
+
+    latents, totals, zero = _encode_segment(tokens, alignment)
+    sum_codes = energy_codes(totals, exponent_bits=5)
+    training = training_frames(tokens)
+    frames = []
+    for n, token in enumerate(tokens):
+        if token.frame_cycle >= segment.end or token.frame_cycle > control.end:
+            continue
+        words = pack(
+            token,
+            control.max_links,
+            int(alignment.link_error[n]),
+            int(zero[n]),
+            int(sum_codes[n]),
+            latents[n],
+            training[n],
+        )
+        text = " ".join(f"{word:08x}" for word in words)
+        frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
+    return frames
+
+
+def read_register(control, address, cycle, record):
+    stimulus = control.stimulus
+    fixed = {
+        k.REG_ID: k.ID_VALUE,
+        k.REG_REVISION: k.REVISION_VALUE,
+        k.REG_MAX_LINKS: stimulus.parameters["MAX_LINKS"],
+        k.REG_BUF_DEPTH: stimulus.parameters["BUF_DEPTH"],
+        k.REG_ACC_W: stimulus.parameters["ACC_W"],
+    }
+    if address in fixed:
+        return fixed[address]
+    if address in k.COUNTER_ADDRESSES:
+        return control.counters[k.COUNTER_ADDRESSES[address]].value_at(cycle, READ_MARGIN, record)
+    if address in control.timelines:
+        return control.timelines[address].value_at(cycle, READ_MARGIN, record)
+    return 0
+
+
+def _reads(control):
+    lines = []
+    for record in control.stimulus.reads:
+        address, address_text = record.values
+        cycle = record.cycle + k.I2C_DELAY
+        if cycle > control.end:
+            control.notes.append(f"read of cycle {record.cycle} ends after the run, not modelled")
+            continue
+        if not all(control.active[c] for c in range(record.cycle, cycle + READ_MARGIN + 1)):
+            raise ModelError(record, "I2C read in or next to a reset; the target's answer is open")
+        value = read_register(control, address, cycle, record)
+        lines.append((record.cycle, f"read {record.cycle} {address_text} {value:02x}"))
+    return lines
+
+
+def run(stimulus):
+    control = Control(stimulus).run()
+    records = []
+    for segment in control.segments:
+        records.extend(_segment_frames(control, segment))
+    records.extend(_reads(control))
+    records.sort(key=lambda record: record[0])
+    parameters = " ".join(f"{name}={value}" for name, value in stimulus.parameters.items())
+    header = [f"note mtmodel {parameters}"] + [f"note {note}" for note in control.notes]
+    return header + [text for _, text in records]
+
+
+def run_lines(lines):
+    return run(parse(lines))
+
+
+def run_file(path):
+    with open(path) as handle:
+        return run_lines(handle)

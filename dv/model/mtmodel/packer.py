@@ -1,0 +1,62 @@
+"""Output frame: packing table, training frames and the encoder payload."""
+
+from . import constants as k
+
+
+def training_frames(tokens):
+    """Per token, whether its frame is a training frame."""
+    remaining = 0
+    training = []
+    for token in tokens:
+        if token.command == k.FCMD_OUT_LINK_RESET:
+            remaining = token.config.train_count
+        training.append(remaining > 0)
+        if remaining:
+            remaining -= 1
+    return training
+
+
+def encoder_payload(latents, latent_width):
+    payload = 0
+    for j, latent in enumerate(latents):
+        payload |= int(latent) << (j * latent_width)
+    return payload
+
+
+def frame_words(config, max_links, fields, training):
+    """fields maps a field kind to its value; the table of config places them."""
+    idle = config.idle_word
+    if training:
+        return [config.train_word if link < config.out_links else idle for link in range(max_links)]
+
+    frame = 0
+    for link in range(max_links):
+        frame |= idle << (32 * link)
+    for kind, (start, enabled) in enumerate(config.fields):
+        if not enabled:
+            continue
+        width = config.payload_cap if kind == k.FIELD_PAYLOAD else k.FIELD_WIDTHS[kind]
+        if start + width > 32 * min(config.out_links, max_links):
+            raise AssertionError(f"field {kind} outside the enabled links in an active table")
+        mask = ((1 << width) - 1) << start
+        frame = (frame & ~mask) | ((fields[kind] << start) & mask)
+    return [(frame >> (32 * link)) & 0xFFFFFFFF for link in range(max_links)]
+
+
+def pack(token, max_links, link_error, zero_sum, sum_code, latents, training):
+    config = token.config
+    flags = (
+        (link_error << k.FLAG_LINK)
+        | (zero_sum << k.FLAG_ZERO_SUM)
+        | (int(token.strobe_error) << k.FLAG_STROBE)
+    )
+    fields = {
+        k.FIELD_HEADER: config.header,
+        k.FIELD_TAG: token.crossing,
+        k.FIELD_MODE: config.mode,
+        k.FIELD_FLAGS: flags,
+        k.FIELD_SUM: sum_code,
+        k.FIELD_POINTER: k.POINTER_NONE,
+        k.FIELD_PAYLOAD: encoder_payload(latents, config.latent_width),
+    }
+    return frame_words(config, max_links, fields, training)

@@ -1,0 +1,157 @@
+from dataclasses import replace
+from types import SimpleNamespace
+
+import pytest
+
+from bench import deserialize, header
+from mtmodel.aligner import align, follows
+from mtmodel.constants import FCMD_IDLE, FCMD_IN_LINK_RESET
+from mtmodel.registers import RESET_CONFIG
+
+CODES = (1, 2, 3, 4)
+ZERO = (0,) * 12
+LINK_0 = replace(RESET_CONFIG, link_enable=1)
+
+
+def run(link_words, config=RESET_CONFIG, commands=None, crossings=None):
+    """link_words[j] lists the deserializer words of link j, one per crossing; other links send 0."""
+    count = max(len(words) for words in link_words.values())
+    history = [ZERO, ZERO]
+    tokens = []
+    for n in range(count):
+        words = tuple(link_words.get(j, [0] * count)[n] for j in range(12))
+        tokens.append(
+            SimpleNamespace(
+                words=words,
+                previous=history[-1],
+                before_previous=history[-2],
+                config=config,
+                command=(commands or {}).get(n, FCMD_IDLE),
+                crossing=crossings[n] if crossings else n,
+            )
+        )
+        history.append(words)
+    return align(tokens)
+
+
+def clean(count, start, first_tag, offset, dead_from=None):
+    """Aligned headers from crossing start on, tags counting up from first_tag."""
+    aligned = []
+    for n in range(count):
+        if n < start or (dead_from is not None and n >= dead_from):
+            aligned.append(0)
+        else:
+            aligned.append(header(first_tag + n - start, CODES))
+    return deserialize(aligned, offset)
+
+
+def first_locked(result, link=0):
+    return next(n for n, flags in enumerate(result.locked) if flags >> link & 1)
+
+
+def test_tag_order():
+    assert follows(1, 0) and follows(0, 7) and follows(0, 3)
+    assert not follows(0, 2) and not follows(5, 5) and not follows(4, 2)
+
+
+@pytest.mark.parametrize("offset", [0, 1, 17, 31])
+def test_lock_within_lock_n_plus_two(offset):
+    # Clean from crossing 3 with tag 5. Crossing 3 cannot qualify (the word before it is
+    # empty, tag 0), crossings 4, 5 and 6 do, so the run reaches LOCK_N = 3 on crossing 6.
+    result = run({0: clean(12, 3, 5, offset)})
+    assert first_locked(result) == 3 + 3
+    assert first_locked(result) - 3 + 1 <= 3 + 2
+    assert all(flags & 1 for flags in result.locked[6:])
+    # delivered from the lock crossing on, at this offset
+    assert result.codes[6, 0:4].tolist() == list(CODES)
+    assert result.codes[5, 0:4].tolist() == [0, 0, 0, 0]
+    assert result.delivering[6] & 1
+
+
+@pytest.mark.parametrize("lock_n", [1, 2, 7])
+def test_lock_n(lock_n):
+    config = replace(RESET_CONFIG, lock_n=lock_n)
+    result = run({3: clean(16, 2, 6, 9)}, config)
+    # first qualifying crossing is 3, so the run reaches LOCK_N on crossing 2 + LOCK_N
+    assert first_locked(result, 3) == 2 + lock_n
+
+
+def test_first_crossing_may_qualify():
+    # Tag 1 follows the empty word's tag 0, so crossing 3 already qualifies: lock on 5
+    result = run({0: clean(10, 3, 1, 0)})
+    assert first_locked(result) == 5
+
+
+def test_pedestal_never_locks():
+    word = header(2, (9, 9, 9, 9))
+    result = run({0: [word] * 60})
+    assert not any(flags & 1 for flags in result.locked)
+    assert result.link_error.all()
+    assert result.codes.sum() == 0
+
+
+def test_lowest_offset_wins():
+    # The same clean headers seen at offsets 4 and 20 on two links; each locks to its own.
+    result = run({0: clean(10, 0, 2, 20), 1: clean(10, 0, 2, 4)})
+    assert first_locked(result, 0) == first_locked(result, 1)
+
+
+def test_loss_after_loss_n():
+    # Clean from crossing 2 with tags equal to the crossing numbers; tag 2 does not follow
+    # the empty word, so crossings 3, 4, 5 qualify and the link locks on 5. Dead from 10.
+    result = run({0: clean(20, 2, 2, 3, dead_from=10)}, LINK_0)
+    assert first_locked(result) == 5
+    # LOSS_N = 4: failures on 10, 11, 12 keep the lock, the fourth on 13 drops it
+    assert [result.locked[n] & 1 for n in range(9, 15)] == [1, 1, 1, 1, 0, 0]
+    # flagged from the first bad crossing, with zero codes
+    assert not result.link_error[9]
+    assert result.link_error[10] and result.link_error[11]
+    assert result.codes[10, 0:4].tolist() == [0, 0, 0, 0]
+
+
+def test_single_bad_crossing_keeps_lock():
+    words = clean(20, 0, 0, 0)
+    words[8] = header(7, CODES)  # wrong tag on crossing 8 only
+    result = run({0: words}, LINK_0)
+    assert all(result.locked[n] & 1 for n in range(3, 20))
+    # crossing 8 fails, and crossing 9 fails too because its tag does not follow tag 7
+    assert result.link_error[8] and result.link_error[9]
+    assert not result.link_error[7] and not result.link_error[10]
+
+
+def test_input_link_reset_restarts_search():
+    result = run({0: clean(16, 0, 0, 0)}, LINK_0, commands={8: FCMD_IN_LINK_RESET})
+    assert result.locked[7] & 1
+    # crossing 8 is the first of the new search, so it locks on crossing 10
+    assert [result.locked[n] & 1 for n in range(8, 12)] == [0, 0, 1, 1]
+    assert result.link_error[8] and result.link_error[9] and not result.link_error[10]
+
+
+def test_disabled_link_locks_but_stays_quiet():
+    config = replace(RESET_CONFIG, link_enable=0x001)
+    result = run({0: clean(10, 0, 0, 0), 5: clean(10, 0, 0, 0)}, config)
+    assert result.locked[9] == 0b100001
+    assert result.delivering[9] == 0b000001
+    assert result.codes[9, 20:24].tolist() == [0, 0, 0, 0]
+    assert not result.link_error[9]
+
+
+def test_tag_check_and_offset():
+    # Lock from tag 0 on crossing 0; the local crossing numbers run 4 ahead of the tags.
+    words = clean(12, 0, 0, 0)
+    result = run({0: words}, LINK_0, crossings=[n + 4 for n in range(12)])
+    assert result.tag_mismatch[5] and result.link_error[5]
+    assert result.codes[5, 0:4].tolist() == list(CODES)
+    # TAG_OFFSET 4: expected tag ((n - 4) mod 3564) mod 8 matches again
+    config = replace(RESET_CONFIG, link_enable=1, tag_offset=4)
+    result = run({0: words}, config, crossings=[n + 4 for n in range(12)])
+    assert not result.tag_mismatch[3:].any()
+    assert not result.link_error[3:].any()
+
+
+def test_tag_wrap_of_front_end():
+    # Front-end counter 3561, 3562, 3563, 0, 1: tags 1, 2, 3, 0, 1 still qualify.
+    aligned = [header(tag, CODES) for tag in (1, 2, 3, 0, 1, 2, 3, 4)]
+    result = run({0: deserialize(aligned, 0)}, replace(RESET_CONFIG, lock_n=4))
+    # the tag 1 of crossing 0 follows the empty word's 0: runs 1, 2, 3, 4
+    assert first_locked(result) == 3

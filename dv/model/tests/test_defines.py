@@ -1,0 +1,87 @@
+"""The model's constants against the shared RTL header."""
+
+import re
+from pathlib import Path
+
+import pytest
+
+from mtmodel import constants as k
+from mtmodel.registers import RESET_CONFIG, RESET_FIELD_ENABLES, RESET_FIELD_STARTS
+
+DEFS = Path(__file__).resolve().parents[3] / "rtl/include/mt_defs.vh"
+
+
+def defines():
+    values = {}
+    for line in DEFS.read_text().splitlines():
+        match = re.match(r"`define\s+(\w+)\s+(\S+)", line)
+        if not match:
+            continue
+        text = match.group(2).replace("_", "")
+        sized = re.fullmatch(r"(\d+)?'([bdh])([0-9a-fA-F]+)", text)
+        if sized:
+            values[match.group(1)] = int(sized.group(3), {"b": 2, "d": 10, "h": 16}[sized.group(2)])
+        elif text.isdigit():
+            values[match.group(1)] = int(text)
+    return values
+
+
+@pytest.fixture(scope="module")
+def rtl():
+    return defines()
+
+
+def test_geometry_and_timing(rtl):
+    assert rtl["MT_SLOT_CYCLES"] == k.SLOT_CYCLES
+    assert rtl["MT_L"] == k.LATENCY
+    assert rtl["MT_CROSSINGS"] == k.CROSSINGS
+    assert rtl["MT_IN_LINKS"] == k.IN_LINKS
+    assert rtl["MT_CELLS"] == k.CELLS
+    positions = {
+        "align": "MT_TP_ALIGN_CFG",
+        "tag": "MT_TP_TAG_CFG",
+        "calib": "MT_TP_CALIB",
+        "select": "MT_TP_SELECT",
+        "conv": "MT_TP_CONV",
+        "dense": "MT_TP_DENSE",
+        "pack": "MT_TP_PACK",
+    }
+    for group, name in positions.items():
+        assert rtl[name] == k.GROUP_CYCLES[group], group
+
+
+def test_fast_commands(rtl):
+    assert rtl["MT_FCMD_IDLE"] == k.FCMD_IDLE
+    assert rtl["MT_FCMD_CROSSING_RESET"] == k.FCMD_CROSSING_RESET
+    assert rtl["MT_FCMD_ORBIT_RESET"] == k.FCMD_ORBIT_RESET
+    assert rtl["MT_FCMD_IN_LINK_RESET"] == k.FCMD_IN_LINK_RESET
+    assert rtl["MT_FCMD_OUT_LINK_RESET"] == k.FCMD_OUT_LINK_RESET
+
+
+def test_register_addresses(rtl):
+    names = [name for name in rtl if name.startswith("MT_REG_")]
+    assert len(names) > 30
+    for name in names:
+        model_name = "REG_" + name[len("MT_REG_"):]
+        assert getattr(k, model_name) == rtl[name], name
+
+
+def test_reset_values(rtl):
+    assert rtl["MT_RST_LATENT_WIDTH"] == RESET_CONFIG.latent_width
+    assert rtl["MT_RST_BC_N"] == RESET_CONFIG.bc_n
+    assert rtl["MT_RST_OUT_LINKS"] == RESET_CONFIG.out_links
+    assert rtl["MT_RST_LINK_ENABLE"] == RESET_CONFIG.link_enable
+    assert rtl["MT_RST_LOCK_N"] == RESET_CONFIG.lock_n
+    assert rtl["MT_RST_LOSS_N"] == RESET_CONFIG.loss_n
+    assert rtl["MT_RST_TRAIN_COUNT"] == RESET_CONFIG.train_count
+    assert rtl["MT_RST_HEADER"] == RESET_CONFIG.header
+    assert rtl["MT_RST_IDLE_WORD"] == RESET_CONFIG.idle_word
+    assert rtl["MT_RST_TRAIN_WORD"] == RESET_CONFIG.train_word
+    assert rtl["MT_RST_PAYLOAD_CAP"] == RESET_CONFIG.payload_cap
+    assert (RESET_CONFIG.gains == rtl["MT_RST_GAIN"]).all()
+    assert (RESET_CONFIG.thresholds == rtl["MT_RST_THRESH"]).all()
+    assert (RESET_CONFIG.dense_scales == rtl["MT_RST_DENSE_SCALE"]).all()
+    starts = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD"]
+    assert [rtl[f"MT_RST_START_{name}"] for name in starts] == list(RESET_FIELD_STARTS)
+    enables = rtl["MT_RST_FIELD_ENABLE"]
+    assert [enables >> kind & 1 for kind in range(7)] == list(RESET_FIELD_ENABLES)

@@ -1,0 +1,552 @@
+// Link aligner testbench with its own model of the alignment rules
+module tb_aligner;
+
+  localparam int LINKS = 12;
+  localparam int OFFSETS = 32;
+  localparam int SLOT = 13;
+  localparam int WRAP = 3564;
+  localparam int MAX_CROSSINGS = 64;
+  localparam int MAX_TRIES = 400;
+  localparam int MAX_REPORTS = 40;
+
+  // plan states of a link after its lock decision
+  localparam int ANY = 0;
+  localparam int DARK = 1;
+  localparam int HOLD = 2;
+  localparam int DELIVER = 3;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic [383:0] s_link_data = '0;
+  logic         s_link_strobe = 1'b0;
+  logic [64:0]  tok_valid = '0;
+  logic         align_restart = 1'b0;
+  logic [11:0]  cfg_link_enable = '1;
+  logic [2:0]   cfg_lock_n = 3'd7;
+  logic [2:0]   cfg_loss_n = 3'd7;
+  wire  [335:0] cell_code;
+  wire  [11:0]  link_deliver;
+  wire  [11:0]  link_error;
+  wire  [35:0]  link_tag;
+  wire  [11:0]  link_locked;
+  wire          upset;
+
+  mt_link_aligner dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_link_data(s_link_data),
+      .s_link_strobe(s_link_strobe),
+      .tok_valid(tok_valid),
+      .align_restart(align_restart),
+      .cfg_link_enable(cfg_link_enable),
+      .cfg_lock_n(cfg_lock_n),
+      .cfg_loss_n(cfg_loss_n),
+      .cell_code(cell_code),
+      .link_deliver(link_deliver),
+      .link_error(link_error),
+      .link_tag(link_tag),
+      .link_locked(link_locked),
+      .upset(upset)
+  );
+
+  always #5 clk = ~clk;
+
+  // plan of one case
+  string       case_name;
+  int          case_seed;
+  int          case_lock;
+  int          case_loss;
+  int          crossings;
+  logic [31:0] front_word[MAX_CROSSINGS+1][LINKS];
+  int          cut[MAX_CROSSINGS][LINKS];
+  logic [31:0] link_word[MAX_CROSSINGS][LINKS];
+  int          want[MAX_CROSSINGS][LINKS];
+  logic [31:0] want_word[MAX_CROSSINGS][LINKS];
+  bit          strobe_on[MAX_CROSSINGS];
+  bit          restart[MAX_CROSSINGS];
+  int          spacing[MAX_CROSSINGS];
+  logic [11:0] enable[MAX_CROSSINGS];
+  int          lock_n[MAX_CROSSINGS];
+  int          loss_n[MAX_CROSSINGS];
+
+  // model results
+  bit          model_locked[MAX_CROSSINGS][LINKS];
+  bit          model_deliver[MAX_CROSSINGS][LINKS];
+  logic [31:0] model_word[MAX_CROSSINGS][LINKS];
+
+  // unit outputs seen at position 4
+  logic [11:0]  got_locked[MAX_CROSSINGS];
+  logic [11:0]  got_deliver[MAX_CROSSINGS];
+  logic [11:0]  got_error[MAX_CROSSINGS];
+  logic [335:0] got_cells[MAX_CROSSINGS];
+  logic [35:0]  got_tag[MAX_CROSSINGS];
+
+  int errors = 0;
+
+  function automatic bit follows(input logic [2:0] tag, input logic [2:0] last);
+    return tag == 3'(last + 3'd1) || (tag == 3'd0 && last == 3'd3);
+  endfunction
+
+  // Word order is code 0 first, cell order is code 0 lowest.
+  function automatic logic [27:0] swap_codes(input logic [27:0] codes);
+    return {codes[6:0], codes[13:7], codes[20:14], codes[27:21]};
+  endfunction
+
+  task automatic fail(input int n, input int j, input string what);
+    errors++;
+    if (errors <= MAX_REPORTS)
+      $error("case %s seed %0d crossing %0d link %0d: %s", case_name, case_seed, n, j, what);
+  endtask
+
+  // Alignment model
+
+  function automatic void model_link(input int j);
+    logic [31:0] prev;
+    logic [63:0] window;
+    logic [31:0] word[OFFSETS];
+    logic [2:0]  last[OFFSETS];
+    bit          pass[OFFSETS];
+    int          run[OFFSETS];
+    bit          locked;
+    int          offset;
+    int          loss;
+    int          hit;
+
+    prev = '0;
+    locked = 0;
+    offset = 0;
+    loss = 0;
+    for (int k = 0; k < OFFSETS; k++) begin
+      last[k] = '0;
+      run[k] = 0;
+    end
+
+    for (int n = 0; n < crossings; n++) begin
+      // Zero the whole window on a missing strobe, not only cur, because every
+      // locked link must fail its header on that crossing at any offset.
+      window = strobe_on[n] ? {prev, link_word[n][j]} : '0;
+      for (int k = 0; k < OFFSETS; k++) begin
+        word[k] = window[k+:32];
+        pass[k] = word[k][31] && follows(word[k][30:28], last[k]);
+      end
+
+      if (restart[n]) begin
+        locked = 0;
+        for (int k = 0; k < OFFSETS; k++) run[k] = 0;
+      end
+
+      if (!locked) begin
+        hit = -1;
+        for (int k = OFFSETS - 1; k >= 0; k--) begin
+          run[k] = pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
+          if (run[k] >= lock_n[n]) hit = k;
+        end
+        if (hit >= 0) begin
+          locked = 1;
+          offset = hit;
+          loss = 0;
+          for (int k = 0; k < OFFSETS; k++) run[k] = 0;
+        end
+      end else if (pass[offset]) begin
+        loss = 0;
+      end else begin
+        loss++;
+        if (loss >= loss_n[n]) locked = 0;
+      end
+
+      model_locked[n][j] = locked;
+      model_deliver[n][j] = locked && pass[offset] && enable[n][j];
+      model_word[n][j] = word[offset];
+      for (int k = 0; k < OFFSETS; k++) last[k] = word[k][30:28];
+      prev = window[31:0];
+    end
+  endfunction
+
+  function automatic bit fits(input int state, input logic [31:0] expected, input bit locked,
+                              input bit deliver, input logic [31:0] word);
+    case (state)
+      DARK: return !locked && !deliver;
+      HOLD: return locked && !deliver;
+      DELIVER: return locked && deliver && word[30:0] == expected[30:0];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Cut the front end's stream and accept it only if the model follows the plan.
+  function automatic bit settled(input int j);
+    logic [63:0] pair;
+    for (int n = 0; n < crossings; n++) begin
+      pair = {front_word[n][j], front_word[n+1][j]} << cut[n][j];
+      link_word[n][j] = pair[63:32];
+    end
+    model_link(j);
+    for (int n = 0; n < crossings; n++)
+      if (!fits(want[n][j], want_word[n][j], model_locked[n][j], model_deliver[n][j], model_word[n][j]))
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Stream and plan helpers
+
+  task automatic clear_link(input int j);
+    for (int n = 0; n <= MAX_CROSSINGS; n++) front_word[n][j] = '0;
+    for (int n = 0; n < MAX_CROSSINGS; n++) begin
+      cut[n][j] = 0;
+      want[n][j] = ANY;
+      want_word[n][j] = '0;
+    end
+  endtask
+
+  task automatic send(input int j, input int from, input int to, inout int counter);
+    for (int n = from; n < to; n++) begin
+      front_word[n][j] = {1'b1, 3'(counter % 8), 28'($urandom())};
+      counter = (counter + 1) % WRAP;
+    end
+  endtask
+
+  task automatic send_word(input int j, input int from, input int to, input logic [31:0] word,
+                           input bit random);
+    for (int n = from; n < to; n++) front_word[n][j] = random ? $urandom() : word;
+  endtask
+
+  task automatic set_cut(input int j, input int from, input int to, input int offset);
+    for (int n = from; n < to; n++) cut[n][j] = offset;
+  endtask
+
+  task automatic plan_state(input int j, input int from, input int to, input int state);
+    for (int n = from; n < to; n++) want[n][j] = state;
+  endtask
+
+  task automatic plan_front(input int j, input int from, input int to);
+    for (int n = from; n < to; n++) begin
+      want[n][j] = DELIVER;
+      want_word[n][j] = front_word[n][j];
+    end
+  endtask
+
+  // Clean words from first on lock by first + LOCK_N.
+  task automatic plan_lock(input int j, input int first);
+    plan_state(j, 0, first, DARK);
+    plan_front(j, first + case_lock, crossings);
+  endtask
+
+  // Stimulus of each case
+
+  task automatic build_link(input int id, input int sub, input int j);
+    int          first;
+    int          counter;
+    int          offset;
+    int          shift;
+    int          second;
+    logic [31:0] word;
+
+    clear_link(j);
+    counter = $urandom_range(0, WRAP - 1);
+    offset = $urandom_range(0, OFFSETS - 1);
+    set_cut(j, 0, crossings, offset);
+
+    case (id)
+      // lock at every offset, half of the links through the counter wrap
+      1: begin
+        first = $urandom_range(3, 9);
+        if (j % 2 == 0) counter = WRAP - $urandom_range(1, case_lock + 3);
+        if (j % 2 == 1 && case_lock > 1) send_word(j, 2, first, '0, 1'b1);
+        send(j, first, crossings, counter);
+        set_cut(j, 0, crossings, (LINKS * sub + j) % OFFSETS);
+        plan_lock(j, first);
+      end
+
+      // steady words
+      2: begin
+        case (j)
+          0: word = {1'b1, 3'd0, {4{7'h01}}};
+          1: word = {1'b0, 3'd0, {4{7'h01}}};
+          2: word = '1;
+          3: word = '0;
+          default: word = $urandom() | (j % 2 == 0 ? 32'h8000_0000 : 32'h0);
+        endcase
+        send_word(j, 2, crossings, word, 1'b0);
+        plan_state(j, 0, crossings, DARK);
+      end
+
+      // A second header sequence is placed in the codes, shift bits lower.
+      3: begin
+        offset = $urandom_range(4, OFFSETS - 1);
+        shift = $urandom_range(4, offset < 28 ? offset : 28);
+        first = $urandom_range(3, 6);
+        do counter = $urandom_range(0, 3000); while (counter % 8 == 1);
+        do second = $urandom_range(0, 7); while (3'(second + first) == 3'd1);
+        send(j, first, crossings, counter);
+        for (int n = first; n < crossings; n++) begin
+          front_word[n][j][31-shift] = 1'b1;
+          front_word[n][j][30-shift-:3] = 3'(second + n);
+        end
+        set_cut(j, 0, crossings, offset);
+        plan_state(j, 0, first + case_lock, DARK);
+        for (int n = first + case_lock; n < crossings; n++) begin
+          want[n][j] = DELIVER;
+          want_word[n][j] = 32'({front_word[n][j], front_word[n+1][j]} >> (32 - shift));
+        end
+      end
+
+      // dead from 20 to 27, half of them back at a new offset
+      4: begin
+        send(j, 3, crossings, counter);
+        if (j < 6) begin
+          send_word(j, 20, 28, '0, 1'b0);
+          if (j >= 3) set_cut(j, 27, crossings, $urandom_range(0, OFFSETS - 1));
+        end
+        plan_lock(j, 3);
+        if (j < 6) begin
+          plan_state(j, 20, 20 + case_loss - 1, HOLD);
+          plan_state(j, 20 + case_loss - 1, 28, DARK);
+          plan_state(j, 28, 28 + case_lock, ANY);
+        end
+      end
+
+      // A bad tag also fails the next crossing, which follows it.
+      5: begin
+        send(j, 3, crossings, counter);
+        if (j < 4) front_word[20][j][31] = 1'b0;
+        else if (j < 8) front_word[20][j][30:28] = front_word[20][j][30:28] + 3'd3;
+        plan_lock(j, 3);
+        if (j < 4) begin
+          plan_state(j, 20, 21, HOLD);
+        end else if (j < 8 && case_loss > 2) begin
+          plan_state(j, 20, 22, HOLD);
+        end else if (j < 8) begin
+          plan_state(j, 20, 21, HOLD);
+          plan_state(j, 21, 23, DARK);
+        end
+      end
+
+      // counter jumps to 0 at 20 from a tag of 5
+      6: begin
+        if (j < 6) begin
+          counter = 8 * $urandom_range(10, 400) + 5 - 16;
+          send(j, 3, 20, counter);
+        end else begin
+          counter = 8 * $urandom_range(10, 400) + 5 - 2;
+          send(j, 17, 20, counter);
+        end
+        counter = 0;
+        send(j, 20, crossings, counter);
+        if (j < 6) begin
+          plan_lock(j, 3);
+          plan_state(j, 20, 21, HOLD);
+        end else begin
+          plan_state(j, 0, 20 + case_lock, DARK);
+          plan_front(j, 20 + case_lock, crossings);
+        end
+      end
+
+      // restart at 20, links 10 and 11 still searching then
+      7: begin
+        if (j < 10) begin
+          send(j, 3, crossings, counter);
+          plan_lock(j, 3);
+          plan_state(j, 20, 20 + case_lock - 1, DARK);
+        end else begin
+          counter = 8 * $urandom_range(10, 400) + 4;
+          send(j, 18, crossings, counter);
+          plan_state(j, 0, 20 + case_lock - 1, DARK);
+          plan_front(j, 20 + case_lock - 1, crossings);
+        end
+      end
+
+      // link 3 enabled at 30, link 7 disabled at 30, link 9 never enabled
+      8: begin
+        first = j == 9 ? 10 : 3;
+        send(j, first, crossings, counter);
+        plan_lock(j, first);
+        if (j == 3) plan_state(j, first + case_lock, 30, HOLD);
+        if (j == 7) plan_state(j, 30, crossings, HOLD);
+        if (j == 9) plan_state(j, first + case_lock, crossings, HOLD);
+      end
+
+      // no strobe at 20, offsets below 4 and above
+      9: begin
+        send(j, 3, crossings, counter);
+        set_cut(j, 0, crossings, 5 * j % OFFSETS);
+        plan_lock(j, 3);
+        plan_state(j, 20, 21, HOLD);
+        plan_state(j, 21, 23, ANY);
+      end
+
+      // link 5 dead and link 8 slipping one bit from 20 on
+      default: begin
+        send(j, 3, crossings, counter);
+        if (j == 5) send_word(j, 20, crossings, '0, 1'b0);
+        if (j == 8) set_cut(j, 20, crossings, offset < OFFSETS - 1 ? offset + 1 : offset - 1);
+        plan_lock(j, 3);
+        if (j == 5) begin
+          plan_state(j, 20, 20 + case_loss - 1, HOLD);
+          plan_state(j, 20 + case_loss - 1, crossings, DARK);
+        end
+        if (j == 8) plan_state(j, 20, 34, ANY);
+      end
+    endcase
+  endtask
+
+  // Drive and check
+
+  task automatic check_outputs(input int n, input int position);
+    logic [27:0] cells;
+    logic [2:0]  tag;
+    bit          error;
+
+    if (position == 4) begin
+      got_locked[n] = link_locked;
+      got_deliver[n] = link_deliver;
+      got_error[n] = link_error;
+      got_cells[n] = cell_code;
+      got_tag[n] = link_tag;
+    end
+
+    for (int j = 0; j < LINKS; j++) begin
+      cells = model_deliver[n][j] ? swap_codes(model_word[n][j][27:0]) : '0;
+      tag = model_word[n][j][30:28];
+      error = enable[n][j] && !model_deliver[n][j];
+      if (cell_code[28*j+:28] !== cells)
+        fail(n, j, $sformatf("position %0d cells expected %h got %h", position, cells, cell_code[28*j+:28]));
+      if (link_deliver[j] !== model_deliver[n][j])
+        fail(n, j, $sformatf("position %0d deliver expected %b got %b", position, model_deliver[n][j],
+                             link_deliver[j]));
+      if (link_error[j] !== error)
+        fail(n, j, $sformatf("position %0d error expected %b got %b", position, error, link_error[j]));
+      if (model_deliver[n][j] && link_tag[3*j+:3] !== tag)
+        fail(n, j, $sformatf("position %0d tag expected %0d got %0d", position, tag, link_tag[3*j+:3]));
+      if (position <= 14 && link_locked[j] !== model_locked[n][j])
+        fail(n, j, $sformatf("position %0d locked expected %b got %b", position, model_locked[n][j],
+                             link_locked[j]));
+    end
+    if (upset !== 1'b0) fail(n, 0, $sformatf("position %0d upset %b", position, upset));
+  endtask
+
+  // Tokens run at position 0 in their strobe cycle, cfg changes at position 2.
+  task automatic run_plan();
+    int start[MAX_CROSSINGS];
+    int position;
+
+    rst_n = 1'b0;
+    tok_valid = '0;
+    s_link_strobe = 1'b0;
+    align_restart = 1'b0;
+    cfg_link_enable = enable[0];
+    cfg_lock_n = 3'(lock_n[0]);
+    cfg_loss_n = 3'(loss_n[0]);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    start[0] = 3;
+    for (int n = 1; n < crossings; n++) start[n] = start[n-1] + spacing[n-1];
+
+    for (int cycle = 0; cycle <= start[crossings-1] + 16; cycle++) begin
+      @(posedge clk);
+      #1;
+      tok_valid = {tok_valid[63:0], 1'b0};
+      s_link_strobe = 1'b0;
+      align_restart = 1'b0;
+      for (int j = 0; j < LINKS; j++) s_link_data[32*j+:32] = $urandom();
+      for (int n = 0; n < crossings; n++) begin
+        if (cycle == start[n]) begin
+          tok_valid[0] = 1'b1;
+          s_link_strobe = strobe_on[n];
+          if (strobe_on[n]) for (int j = 0; j < LINKS; j++) s_link_data[32*j+:32] = link_word[n][j];
+        end
+        if (cycle == start[n] + 2) begin
+          align_restart = restart[n];
+          cfg_link_enable = enable[n];
+          cfg_lock_n = 3'(lock_n[n]);
+          cfg_loss_n = 3'(loss_n[n]);
+        end
+      end
+
+      @(negedge clk);
+      for (int n = 0; n < crossings; n++) begin
+        position = cycle - start[n];
+        if (position >= 4 && position <= 16) check_outputs(n, position);
+      end
+    end
+  endtask
+
+  // Scenario check of the unit's outputs against the plan table
+  task automatic check_plan();
+    logic [31:0] word;
+    bit          error;
+    for (int n = 0; n < crossings; n++)
+      for (int j = 0; j < LINKS; j++) begin
+        if (want[n][j] == ANY) continue;
+        word = {1'b1, got_tag[n][3*j+:3], swap_codes(got_cells[n][28*j+:28])};
+        error = want[n][j] != DELIVER && enable[n][j];
+        if (!fits(want[n][j], want_word[n][j], got_locked[n][j], got_deliver[n][j], word) ||
+            got_error[n][j] !== error || (want[n][j] != DELIVER && got_cells[n][28*j+:28] !== '0))
+          fail(n, j, $sformatf("plan %0d word %h, got locked %b deliver %b error %b word %h", want[n][j],
+                               want_word[n][j], got_locked[n][j], got_deliver[n][j], got_error[n][j], word));
+      end
+  endtask
+
+  task automatic run_case(input int id, input int sub, input string name, input int lock,
+                          input int loss, input int count);
+    bit done;
+    int tries;
+
+    case_name = name;
+    case_seed = 100 * id + sub;
+    case_lock = lock;
+    case_loss = loss;
+    crossings = count;
+    void'($urandom(case_seed));
+
+    // The first two crossings are zero words under LOCK_N 7, so that history
+    // left from before the reset cannot lock a link.
+    for (int n = 0; n < MAX_CROSSINGS; n++) begin
+      strobe_on[n] = 1'b1;
+      restart[n] = 1'b0;
+      spacing[n] = $urandom_range(0, 5) == 0 ? $urandom_range(SLOT + 1, SLOT + 7) : SLOT;
+      enable[n] = '1;
+      lock_n[n] = n == 0 ? 7 : lock;
+      loss_n[n] = n == 0 ? 7 : loss;
+    end
+    if (id == 7) restart[20] = 1'b1;
+    if (id == 8) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = n < 30 ? 12'hdf7 : 12'hd7f;
+    if (id == 9) strobe_on[20] = 1'b0;
+
+    for (int j = 0; j < LINKS; j++) begin
+      done = 1'b0;
+      tries = 0;
+      while (!done) begin
+        build_link(id, sub, j);
+        done = settled(j);
+        tries++;
+        if (!done && tries == MAX_TRIES) $fatal(1, "case %s link %0d: no stimulus fits the plan", name, j);
+      end
+    end
+
+    run_plan();
+    check_plan();
+    $display("case %s seed %0d done, %0d errors so far", name, case_seed, errors);
+  endtask
+
+  initial begin
+    run_case(1, 0, "lock", 1, 3, 36);
+    run_case(1, 1, "lock", 3, 3, 36);
+    run_case(1, 2, "lock", 7, 3, 36);
+    run_case(2, 0, "steady", 2, 2, 50);
+    run_case(3, 0, "two_offsets", 3, 3, 30);
+    run_case(4, 0, "loss", 2, 2, 44);
+    run_case(4, 1, "loss", 2, 4, 44);
+    run_case(5, 0, "bad_header", 2, 3, 32);
+    run_case(5, 1, "bad_header", 2, 2, 32);
+    run_case(6, 0, "crossing_reset", 4, 2, 40);
+    run_case(7, 0, "restart", 3, 3, 36);
+    run_case(8, 0, "disabled", 2, 2, 40);
+    run_case(9, 0, "no_strobe", 2, 7, 32);
+    run_case(10, 0, "isolation", 3, 3, 44);
+
+    if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
+    $display("PASS tb_aligner");
+    $finish;
+  end
+
+endmodule

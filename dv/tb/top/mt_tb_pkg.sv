@@ -1,0 +1,639 @@
+// Shared classes of the mt_conc top-level testbench
+`timescale 1ns / 1ps
+`include "mt_defs.vh"
+
+package mt_tb_pkg;
+
+  localparam int FRAME_BITS = 14 * `MT_LINK_W;
+
+  // Every stimulus stream draws from a generator of its own, seeded from the
+  // test seed. The draws then never depend on the order in which the
+  // simulator runs processes, and both passes drive the same stimulus.
+  class tb_rng;
+    local bit [63:0] state;
+
+    function new(int unsigned seed, int unsigned stream);
+      bit [63:0] z;
+      z = {seed, stream} + 64'h9E37_79B9_7F4A_7C15;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      state = z ^ (z >> 31);
+      if (state == 64'd0) state = 64'd1;
+    endfunction
+
+    function bit [31:0] next();
+      bit [63:0] product;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      product = state * 64'h2545_F491_4F6C_DD1D;
+      return product[63:32];
+    endfunction
+
+    function int range(int low, int high);
+      bit [31:0] span;
+      span = 32'(high - low + 1);
+      return low + int'(next() % span);
+    endfunction
+
+    function bit chance(int percent);
+      return int'(next() % 100) < percent;
+    endfunction
+  endclass
+
+  // Register image of one configuration
+  class mt_tb_config;
+    int        mode;
+    int        latent_width;
+    int        bc_n;
+    int        out_links;
+    bit [11:0] link_enable;
+    int        lock_n;
+    int        loss_n;
+    int        tag_offset;
+    int        train_count;
+    bit [7:0]  header;
+    bit [31:0] idle_word;
+    bit [31:0] train_word;
+    int        field_start  [`MT_FIELDS];
+    bit        field_enable [`MT_FIELDS];
+    int        payload_cap;
+    int        gain         [`MT_CELLS];
+    int        threshold    [`MT_CELLS];
+    bit [1:0]  conv_weight  [`MT_CONV_WEIGHTS];
+    int        conv_shift   [`MT_FILTERS];
+    bit [1:0]  dense_weight [`MT_DENSE_WEIGHTS];
+    int        dense_scale  [`MT_LATENTS];
+    int        dense_shift  [`MT_LATENTS];
+
+    function new();
+      set_reset();
+    endfunction
+
+    function void set_reset();
+      mode         = `MT_RST_MODE;
+      latent_width = `MT_RST_LATENT_WIDTH;
+      bc_n         = `MT_RST_BC_N;
+      out_links    = `MT_RST_OUT_LINKS;
+      link_enable  = `MT_RST_LINK_ENABLE;
+      lock_n       = `MT_RST_LOCK_N;
+      loss_n       = `MT_RST_LOSS_N;
+      tag_offset   = `MT_RST_TAG_OFFSET;
+      train_count  = `MT_RST_TRAIN_COUNT;
+      header       = `MT_RST_HEADER;
+      idle_word    = `MT_RST_IDLE_WORD;
+      train_word   = `MT_RST_TRAIN_WORD;
+      payload_cap  = `MT_RST_PAYLOAD_CAP;
+      field_start[`MT_FIELD_HEADER]  = `MT_RST_START_HEADER;
+      field_start[`MT_FIELD_TAG]     = `MT_RST_START_TAG;
+      field_start[`MT_FIELD_MODE]    = `MT_RST_START_MODE;
+      field_start[`MT_FIELD_FLAGS]   = `MT_RST_START_FLAGS;
+      field_start[`MT_FIELD_SUM]     = `MT_RST_START_SUM;
+      field_start[`MT_FIELD_POINTER] = `MT_RST_START_POINTER;
+      field_start[`MT_FIELD_PAYLOAD] = `MT_RST_START_PAYLOAD;
+      for (int k = 0; k < `MT_FIELDS; k++) field_enable[k] = `MT_RST_FIELD_ENABLE >> k;
+      foreach (gain[i]) gain[i] = `MT_RST_GAIN;
+      foreach (threshold[i]) threshold[i] = `MT_RST_THRESH;
+      foreach (conv_weight[i]) conv_weight[i] = `MT_W_ZERO;
+      foreach (conv_shift[i]) conv_shift[i] = `MT_RST_CONV_SHIFT;
+      foreach (dense_weight[i]) dense_weight[i] = `MT_W_ZERO;
+      foreach (dense_scale[i]) dense_scale[i] = `MT_RST_DENSE_SCALE;
+      foreach (dense_shift[i]) dense_shift[i] = `MT_RST_DENSE_SHIFT;
+    endfunction
+
+    function void copy_from(mt_tb_config other);
+      mode         = other.mode;
+      latent_width = other.latent_width;
+      bc_n         = other.bc_n;
+      out_links    = other.out_links;
+      link_enable  = other.link_enable;
+      lock_n       = other.lock_n;
+      loss_n       = other.loss_n;
+      tag_offset   = other.tag_offset;
+      train_count  = other.train_count;
+      header       = other.header;
+      idle_word    = other.idle_word;
+      train_word   = other.train_word;
+      payload_cap  = other.payload_cap;
+      field_start  = other.field_start;
+      field_enable = other.field_enable;
+      gain         = other.gain;
+      threshold    = other.threshold;
+      conv_weight  = other.conv_weight;
+      conv_shift   = other.conv_shift;
+      dense_weight = other.dense_weight;
+      dense_scale  = other.dense_scale;
+      dense_shift  = other.dense_shift;
+    endfunction
+
+    function int field_width(int kind);
+      case (kind)
+        `MT_FIELD_HEADER:  return `MT_HEADER_W;
+        `MT_FIELD_TAG:     return `MT_CNUM_W;
+        `MT_FIELD_MODE:    return `MT_MODE_W;
+        `MT_FIELD_FLAGS:   return `MT_FLAGS_W;
+        `MT_FIELD_SUM:     return `MT_SCODE_W;
+        `MT_FIELD_POINTER: return `MT_POINTER_W;
+        default:           return payload_cap;
+      endcase
+    endfunction
+
+    // Encoder weights, gains, shifts and scales
+    function void draw_datapath(tb_rng rng);
+      foreach (gain[i]) gain[i] = rng.chance(75) ? rng.range(700, 1400) : rng.range(0, 2047);
+      foreach (conv_weight[i]) conv_weight[i] = rng.next() & 3;
+      foreach (conv_shift[i]) conv_shift[i] = rng.range(0, 4);
+      foreach (dense_weight[i]) dense_weight[i] = rng.next() & 3;
+      foreach (dense_scale[i]) dense_scale[i] = rng.chance(90) ? rng.range(1, 15) : 0;
+      foreach (dense_shift[i]) dense_shift[i] = rng.range(2, 11);
+    endfunction
+
+    // A valid encoder table: random order, random gaps, random unused starts
+    function void draw_table(tb_rng rng, int max_links, bit keep_tag);
+      int order [$];
+      int total;
+      int min_links;
+      int slack;
+      int position;
+      int gap;
+      int lw;
+
+      mode = `MT_MODE_ENCODER;
+      for (int k = 0; k < `MT_FIELD_POINTER; k++)
+        field_enable[k] = (keep_tag && k == `MT_FIELD_TAG) || rng.chance(85);
+      field_enable[`MT_FIELD_POINTER] = 1'b0;
+      field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+
+      lw = rng.range(`MT_LW_MIN, `MT_LW_MAX);
+      forever begin
+        payload_cap = `MT_LATENTS * lw + (rng.chance(50) ? 0 : rng.range(1, 24));
+        total = 0;
+        for (int k = 0; k < `MT_FIELDS; k++) if (field_enable[k]) total += field_width(k);
+        if (total <= 32 * max_links || lw == `MT_LW_MIN) break;
+        lw--;
+      end
+      latent_width = lw;
+
+      min_links = (total + 31) / 32;
+      out_links = rng.range(min_links, (min_links < max_links) ? min_links + 1 : max_links);
+      slack = 32 * out_links - total;
+
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (field_enable[k]) order.push_back(k);
+        else field_start[k] = rng.range(0, 511);
+      end
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int j;
+        int held;
+        j = rng.range(0, i);
+        held = order[i];
+        order[i] = order[j];
+        order[j] = held;
+      end
+      position = 0;
+      foreach (order[i]) begin
+        gap = (slack > 0 && rng.chance(40)) ? rng.range(0, (slack < 12) ? slack : 12) : 0;
+        position += gap;
+        slack -= gap;
+        field_start[order[i]] = position;
+        position += field_width(order[i]);
+      end
+    endfunction
+
+    function void draw_link_settings(tb_rng rng);
+      lock_n = rng.range(1, 7);
+      loss_n = rng.range(2, 7);
+      link_enable = 12'hFFF;
+      if (rng.chance(25)) link_enable[rng.range(0, 11)] = 1'b0;
+      bc_n = rng.range(1, 16);
+    endfunction
+
+    function void draw_frame_words(tb_rng rng);
+      header      = rng.next();
+      idle_word   = rng.next();
+      train_word  = rng.next();
+      train_count = rng.range(1, 8);
+    endfunction
+
+    function void draw(tb_rng rng, int max_links, bit keep_tag);
+      draw_datapath(rng);
+      draw_table(rng, max_links, keep_tag);
+      draw_link_settings(rng);
+      draw_frame_words(rng);
+    endfunction
+
+    function int field_value(bit [FRAME_BITS-1:0] frame, int kind);
+      int value;
+      value = 0;
+      for (int b = 0; b < field_width(kind) && b < 31; b++)
+        value[b] = frame[field_start[kind] + b];
+      return value;
+    endfunction
+
+    function bit payload_zero(bit [FRAME_BITS-1:0] frame);
+      for (int b = 0; b < payload_cap; b++)
+        if (frame[field_start[`MT_FIELD_PAYLOAD] + b]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Byte at a shadow address and the bits the register holds; 0 if unmapped
+    function bit reg_byte(int address, output bit [7:0] value, output bit [7:0] used);
+      int index;
+      value = 8'h00;
+      used  = 8'hFF;
+      if (address >= `MT_REG_FIELD_BASE && address < `MT_REG_PAYLOAD_CAP) begin
+        index = (address - `MT_REG_FIELD_BASE) / 2;
+        if (address % 2 == 0) begin
+          value = 8'(field_start[index]);
+        end else begin
+          value = {field_enable[index], 6'd0, 1'(field_start[index] >> 8)};
+          used  = 8'h81;
+        end
+        return 1'b1;
+      end
+      if (address >= `MT_REG_GAIN_BASE && address < `MT_REG_GAIN_BASE + 2 * `MT_CELLS) begin
+        index = (address - `MT_REG_GAIN_BASE) / 2;
+        value = 8'(gain[index] >> (8 * (address % 2)));
+        used  = (address % 2 == 0) ? 8'hFF : 8'h07;
+        value &= used;
+        return 1'b1;
+      end
+      if (address >= `MT_REG_THRESH_BASE && address < `MT_REG_THRESH_BASE + 2 * `MT_CELLS) begin
+        index = (address - `MT_REG_THRESH_BASE) / 2;
+        value = 8'(threshold[index] >> (8 * (address % 2)));
+        used  = (address % 2 == 0) ? 8'hFF : 8'h0F;
+        value &= used;
+        return 1'b1;
+      end
+      if (address >= `MT_REG_CONV_WEIGHT_BASE && address < `MT_REG_CONV_WEIGHT_BASE + `MT_CONV_WEIGHTS / 4) begin
+        index = 4 * (address - `MT_REG_CONV_WEIGHT_BASE);
+        value = {conv_weight[index+3], conv_weight[index+2], conv_weight[index+1], conv_weight[index]};
+        return 1'b1;
+      end
+      if (address >= `MT_REG_CONV_SHIFT_BASE && address < `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS) begin
+        value = 8'(conv_shift[address-`MT_REG_CONV_SHIFT_BASE]);
+        used  = 8'h0F;
+        return 1'b1;
+      end
+      if (address >= `MT_REG_DENSE_WEIGHT_BASE && address < `MT_REG_DENSE_WEIGHT_BASE + `MT_DENSE_WEIGHTS / 4) begin
+        index = 4 * (address - `MT_REG_DENSE_WEIGHT_BASE);
+        value = {dense_weight[index+3], dense_weight[index+2], dense_weight[index+1], dense_weight[index]};
+        return 1'b1;
+      end
+      if (address >= `MT_REG_DENSE_SCALE_BASE && address < `MT_REG_DENSE_SCALE_BASE + `MT_LATENTS) begin
+        value = 8'(dense_scale[address-`MT_REG_DENSE_SCALE_BASE]);
+        used  = 8'h0F;
+        return 1'b1;
+      end
+      if (address >= `MT_REG_DENSE_SHIFT_BASE && address < `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS) begin
+        value = 8'(dense_shift[address-`MT_REG_DENSE_SHIFT_BASE]);
+        used  = 8'h0F;
+        return 1'b1;
+      end
+      if (address >= `MT_REG_IDLE_WORD && address < `MT_REG_IDLE_WORD + 4) begin
+        value = 8'(idle_word >> (8 * (address - `MT_REG_IDLE_WORD)));
+        return 1'b1;
+      end
+      if (address >= `MT_REG_TRAIN_WORD && address < `MT_REG_TRAIN_WORD + 4) begin
+        value = 8'(train_word >> (8 * (address - `MT_REG_TRAIN_WORD)));
+        return 1'b1;
+      end
+      case (address)
+        `MT_REG_MODE:           begin value = 8'(mode);              used = 8'h07; end
+        `MT_REG_LATENT_WIDTH:   begin value = 8'(latent_width);      used = 8'h0F; end
+        `MT_REG_BC_N:           begin value = 8'(bc_n);              used = 8'h1F; end
+        `MT_REG_OUT_LINKS:      begin value = 8'(out_links);         used = 8'h0F; end
+        `MT_REG_LINK_ENABLE_LO: begin value = link_enable[7:0];      used = 8'hFF; end
+        `MT_REG_LINK_ENABLE_HI: begin value = {4'd0, link_enable[11:8]}; used = 8'h0F; end
+        `MT_REG_LOCK_N:         begin value = 8'(lock_n);            used = 8'h07; end
+        `MT_REG_LOSS_N:         begin value = 8'(loss_n);            used = 8'h07; end
+        `MT_REG_TAG_OFFSET:     begin value = 8'(tag_offset);        used = 8'h0F; end
+        `MT_REG_TRAIN_COUNT:    begin value = 8'(train_count);       used = 8'hFF; end
+        `MT_REG_HEADER:         begin value = header;                used = 8'hFF; end
+        `MT_REG_PAYLOAD_CAP:    begin value = 8'(payload_cap);       used = 8'hFF; end
+        `MT_REG_PAYLOAD_CAP + 1: begin value = 8'(payload_cap >> 8); used = 8'h01; end
+        default: begin
+          used = 8'h00;
+          return 1'b0;
+        end
+      endcase
+      value &= used;
+      return 1'b1;
+    endfunction
+  endclass
+
+  typedef enum int {
+    SLOT_NORMAL,
+    SLOT_MISSING,
+    SLOT_OFF_PHASE,
+    SLOT_DOUBLED
+  } slot_kind_e;
+
+  typedef enum int {
+    LINK_ALIVE,
+    LINK_DEAD_ZERO,
+    LINK_DEAD_RANDOM
+  } link_state_e;
+
+  typedef enum int {
+    CELLS_RANDOM,
+    CELLS_SHOWER,
+    CELLS_MAX,
+    CELLS_ZERO,
+    CELLS_PEDESTAL
+  } cell_kind_e;
+
+  // Charge codes of the 48 cells of one crossing
+  class mt_cell_source;
+    cell_kind_e      kind;
+    local tb_rng     rng;
+    local bit [6:0]  pedestal [`MT_CELLS];
+
+    function new(tb_rng rng);
+      this.rng = rng;
+      kind = CELLS_RANDOM;
+      foreach (pedestal[i]) pedestal[i] = 7'(rng.range(0, 20));
+    endfunction
+
+    static function int distance(int a, int b);
+      int d_plane;
+      int d_row;
+      int d_col;
+      int d;
+      d_plane = (a / 16 > b / 16) ? a / 16 - b / 16 : b / 16 - a / 16;
+      d_row   = ((a % 16) / 4 > (b % 16) / 4) ? (a % 16) / 4 - (b % 16) / 4 : (b % 16) / 4 - (a % 16) / 4;
+      d_col   = (a % 4 > b % 4) ? a % 4 - b % 4 : b % 4 - a % 4;
+      d = d_plane;
+      if (d_row > d) d = d_row;
+      if (d_col > d) d = d_col;
+      return d;
+    endfunction
+
+    function void fill(ref bit [6:0] codes [`MT_CELLS]);
+      int peak;
+      int peak_exp;
+      int exponent;
+      case (kind)
+        CELLS_ZERO:     foreach (codes[i]) codes[i] = 7'h00;
+        CELLS_MAX:      foreach (codes[i]) codes[i] = 7'h7F;
+        CELLS_PEDESTAL: codes = pedestal;
+        CELLS_SHOWER: begin
+          peak     = rng.range(0, `MT_CELLS - 1);
+          peak_exp = rng.range(6, 15);
+          foreach (codes[i]) begin
+            exponent = peak_exp - 3 * distance(i, peak) - rng.range(0, 1);
+            if (exponent > 0) codes[i] = {4'(exponent), 3'(rng.next())};
+            else codes[i] = 7'(rng.range(0, 3));
+          end
+        end
+        default:        foreach (codes[i]) codes[i] = 7'(rng.next());
+      endcase
+    endfunction
+  endclass
+
+  typedef enum int {
+    I2C_WRITE,
+    I2C_READ,
+    I2C_READ_CURRENT,
+    I2C_PROBE
+  } i2c_kind_e;
+
+  // One I2C transaction, queued for the controller model
+  class mt_i2c_request;
+    i2c_kind_e kind;
+    int        address;
+    int        count;
+    bit [7:0]  data [$];
+    longint    last_rise_at;
+    longint    start_at;
+    longint    first_read_cycle;
+    bit        done;
+
+    function new(i2c_kind_e kind, int address, int count = 0);
+      this.kind    = kind;
+      this.address = address;
+      this.count   = count;
+      last_rise_at = -1;
+      start_at     = -1;
+      done         = 1'b0;
+    endfunction
+  endclass
+
+  // Stimulus writer (pass A), stimulus compare and scoreboard (pass B)
+  class mt_tb_log;
+    string test;
+    int    seed;
+    bit    with_dut;
+    int    max_links;
+    int    errors;
+    int    frames_checked;
+    int    reads_checked;
+    int    records;
+    string first_error;
+
+    local int                   stim_fd;
+    local int                   stim_line;
+    local bit                   stim_diverged;
+    local string                pending [$];
+    local bit [FRAME_BITS-1:0]  expected_frame [longint];
+    local int                   expected_addr [longint];
+    local bit [7:0]             expected_data [longint];
+
+    function new(string test, int seed, bit with_dut, int max_links);
+      this.test      = test;
+      this.seed      = seed;
+      this.with_dut  = with_dut;
+      this.max_links = max_links;
+      errors         = 0;
+      frames_checked = 0;
+      reads_checked  = 0;
+      records        = 0;
+      stim_line      = 0;
+      stim_diverged  = 1'b0;
+      first_error    = "";
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors == 1) first_error = text;
+      if (errors <= 30) $display("MISMATCH test %s: %s", test, text);
+    endfunction
+
+    static function void split(string line, ref string words [$]);
+      string word;
+      byte   c;
+      words.delete();
+      word = "";
+      for (int i = 0; i < line.len(); i++) begin
+        c = line.getc(i);
+        if (c == 8'd32 || c == 8'd9 || c == 8'd10 || c == 8'd13) begin
+          if (word.len() > 0) words.push_back(word);
+          word = "";
+        end else begin
+          word = {word, string'(c)};
+        end
+      end
+      if (word.len() > 0) words.push_back(word);
+    endfunction
+
+    // Next record of the pass-A stimulus file, comments skipped
+    local function string next_stim_line();
+      string line;
+      string words [$];
+      while (!$feof(stim_fd)) begin
+        line = "";
+        if ($fgets(line, stim_fd) == 0) break;
+        stim_line++;
+        split(line, words);
+        if (words.size() == 0 || words[0].getc(0) == "#") continue;
+        line = words[0];
+        for (int i = 1; i < words.size(); i++) line = {line, " ", words[i]};
+        return line;
+      end
+      return "";
+    endfunction
+
+    function bit open_stimulus(string path);
+      stim_fd = $fopen(path, with_dut ? "r" : "w");
+      if (stim_fd == 0) return 1'b0;
+      if (!with_dut) $fdisplay(stim_fd, "# mt_conc top-level test %s, seed %0d", test, seed);
+      return 1'b1;
+    endfunction
+
+    function bit load_expected(string path);
+      int                  fd;
+      int                  line_number;
+      string               line;
+      string               words [$];
+      longint              at;
+      bit [FRAME_BITS-1:0] frame;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 1'b0;
+      line_number = 0;
+      while (!$feof(fd)) begin
+        line = "";
+        if ($fgets(line, fd) == 0) break;
+        line_number++;
+        split(line, words);
+        if (words.size() == 0 || words[0].getc(0) == "#" || words[0] == "note") continue;
+        if (words[0] == "frame" && words.size() == 2 + max_links) begin
+          at = words[1].atoi();
+          frame = '0;
+          for (int k = 0; k < max_links; k++) frame[32*k+:32] = words[2+k].atohex();
+          if (expected_frame.exists(at)) error($sformatf("expected file line %0d: second frame at cycle %0d", line_number, at));
+          expected_frame[at] = frame;
+        end else if (words[0] == "read" && words.size() == 4) begin
+          at = words[1].atoi();
+          expected_addr[at] = words[2].atoi();
+          expected_data[at] = words[3].atohex();
+        end else begin
+          error($sformatf("expected file line %0d not understood: %s", line_number, line));
+        end
+      end
+      $fclose(fd);
+      return 1'b1;
+    endfunction
+
+    // Records are collected per cycle and put out in a fixed order, so that
+    // the order of processes within a cycle never shows in the file.
+    function void stim(string text);
+      pending.push_back(text);
+    endfunction
+
+    function void flush();
+      string kinds [5] = '{"param", "reset", "strobe", "i2c_write", "i2c_read"};
+      string words [$];
+      foreach (kinds[k]) begin
+        foreach (pending[i]) begin
+          split(pending[i], words);
+          if (words[0] == kinds[k]) put(pending[i]);
+        end
+      end
+      pending.delete();
+    endfunction
+
+    local function void put(string text);
+      string previous;
+      records++;
+      if (!with_dut) begin
+        $fdisplay(stim_fd, "%s", text);
+        return;
+      end
+      if (stim_diverged) return;
+      previous = next_stim_line();
+      if (previous != text) begin
+        stim_diverged = 1'b1;
+        error($sformatf("stimulus differs from pass A at its line %0d: pass A has '%s', pass B drives '%s'",
+                        stim_line, previous, text));
+      end
+    endfunction
+
+    function void check_cycle(longint at, logic strobe, logic [FRAME_BITS-1:0] frame, int crossing);
+      bit [FRAME_BITS-1:0] expected;
+      int                  shown;
+      if (strobe === 1'b0) begin
+        if (expected_frame.exists(at)) begin
+          error($sformatf("no frame at cycle %0d (crossing %0d), one is expected", at, crossing));
+          expected_frame.delete(at);
+        end
+        return;
+      end
+      // Outputs are reset synchronously, so they are known from the second edge of reset on
+      if (strobe !== 1'b1) begin
+        if (at >= 2) error($sformatf("m_link_strobe is %b at cycle %0d", strobe, at));
+        return;
+      end
+      if (!expected_frame.exists(at)) begin
+        error($sformatf("unexpected frame at cycle %0d (crossing %0d)", at, crossing));
+        return;
+      end
+      expected = expected_frame[at];
+      expected_frame.delete(at);
+      frames_checked++;
+      shown = 0;
+      for (int k = 0; k < max_links; k++) begin
+        if (frame[32*k+:32] !== expected[32*k+:32]) begin
+          if (shown < 3)
+            error($sformatf("frame at cycle %0d (crossing %0d), link %0d: expected %08h, got %08h",
+                            at, crossing, k, expected[32*k+:32], frame[32*k+:32]));
+          shown++;
+        end
+      end
+    endfunction
+
+    function void check_read(longint at, int address, logic [7:0] data);
+      if (!expected_addr.exists(at)) begin
+        error($sformatf("I2C read of %04h at cycle %0d is not in the expected file", address, at));
+        return;
+      end
+      if (expected_addr[at] != address)
+        error($sformatf("I2C read at cycle %0d: expected file has address %0d, the read was of %0d",
+                        at, expected_addr[at], address));
+      else if (data !== expected_data[at])
+        error($sformatf("I2C read of %04h at cycle %0d: expected %02h, got %02h",
+                        address, at, expected_data[at], data));
+      expected_addr.delete(at);
+      reads_checked++;
+    endfunction
+
+    function void finish(longint end_cycle);
+      string  rest;
+      longint at;
+      flush();
+      put($sformatf("end %0d", end_cycle));
+      if (!with_dut) begin
+        $fclose(stim_fd);
+      end else begin
+        rest = stim_diverged ? "" : next_stim_line();
+        if (rest != "") error($sformatf("pass A has more records than pass B drove: '%s'", rest));
+        $fclose(stim_fd);
+        if (expected_frame.first(at)) error($sformatf("expected frame at cycle %0d, past the last checked cycle", at));
+        if (expected_addr.first(at)) error($sformatf("expected read at cycle %0d was never made", at));
+        if (frames_checked == 0) error("no frame was checked");
+      end
+    endfunction
+  endclass
+
+  mt_tb_log tb_log;
+
+endpackage
