@@ -12,3 +12,7 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
 
 TOOLS_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+# Top-level test runner: the simulator command as a template, and a random start state for the block
+SIM_TEMPLATE := poppy sim -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
+SIM_DUT_RANDOM := --two-state=random:{seed} --two-state-module mt_conc
