@@ -1,0 +1,121 @@
+// Unit invariants: active copies move only at their commit positions
+`include "mt_defs.vh"
+
+module mt_cfg_rad_checker (
+    input logic           clk,
+    input logic           rst_n,
+    input logic [`MT_L:0] tok_valid,
+    input logic [`MT_L:0] tok_commit,
+    input logic           commit_fire,
+    input logic           i2c_sda_oe,
+    input logic [   17:0] align_group,
+    input logic [    3:0] tag_group,
+    input logic [  527:0] calib_group,
+    input logic [  580:0] select_group,
+    input logic [  463:0] conv_group,
+    input logic [ 1155:0] dense_group,
+    input logic [  174:0] pack_group
+);
+
+  fire_on_token :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> tok_valid[0]);
+
+  fire_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_fire |-> !(|tok_commit[`MT_TP_PACK-1:1]));
+
+  no_ack_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
+
+  align_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && align_group != $past(
+      align_group
+  ) |-> $past(
+      tok_commit[`MT_TP_ALIGN_CFG-1]
+  ));
+
+  tag_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && tag_group != $past(
+      tag_group
+  ) |-> $past(
+      tok_commit[`MT_TP_TAG_CFG-1]
+  ));
+
+  calib_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && calib_group != $past(
+      calib_group
+  ) |-> $past(
+      tok_commit[`MT_TP_CALIB-1]
+  ));
+
+  select_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && select_group != $past(
+      select_group
+  ) |-> $past(
+      tok_commit[`MT_TP_SELECT-1]
+  ));
+
+  conv_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && conv_group != $past(
+      conv_group
+  ) |-> $past(
+      tok_commit[`MT_TP_CONV-1]
+  ));
+
+  dense_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && dense_group != $past(
+      dense_group
+  ) |-> $past(
+      tok_commit[`MT_TP_DENSE-1]
+  ));
+
+  pack_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && pack_group != $past(
+      pack_group
+  ) |-> $past(
+      tok_commit[`MT_TP_PACK-1]
+  ));
+
+endmodule
+
+bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tok_valid(tok_valid),
+    .tok_commit(tok_commit),
+    .commit_fire(commit_fire),
+    .i2c_sda_oe(i2c_sda_oe),
+    .align_group({cfg_link_enable, cfg_lock_n, cfg_loss_n}),
+    .tag_group(cfg_tag_offset),
+    .calib_group(cfg_gain),
+    .select_group({cfg_threshold, cfg_select_bc_n}),
+    .conv_group({cfg_conv_weight, cfg_conv_shift}),
+    .dense_group({cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width}),
+    .pack_group({
+      cfg_mode,
+      cfg_pack_latent_width,
+      cfg_pack_bc_n,
+      cfg_out_links,
+      cfg_train_count,
+      cfg_header,
+      cfg_idle_word,
+      cfg_train_word,
+      cfg_field_start,
+      cfg_field_enable,
+      cfg_payload_cap
+    })
+);

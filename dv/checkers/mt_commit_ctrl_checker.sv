@@ -1,0 +1,66 @@
+// Commit machine invariants
+module mt_commit_ctrl_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        token_start,
+    input logic        window_hold,
+    input logic        pack_loaded,
+    input logic        check_ok,
+    input logic        ctrl_write,
+    input logic        target_lo_write,
+    input logic        target_hi_write,
+    input logic        armed_reg,
+    input logic [11:0] armed_target_reg,
+    input logic        commit_fire,
+    input logic [ 5:0] commit_status
+);
+
+  localparam int CROSSINGS = 3564;
+
+  fire_needs_arm_and_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_fire |-> token_start && armed_reg && check_ok);
+
+  one_window_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> !window_hold);
+
+  fire_disarms :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |=> !armed_reg);
+
+  no_arm_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) window_hold |-> !armed_reg);
+
+  control_writes_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_write || target_lo_write || target_hi_write |-> !window_hold && !token_start);
+
+  armed_target_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_reg |-> armed_target_reg < CROSSINGS);
+
+  done_after_pack :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_loaded |=> commit_status[1]);
+
+  window_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_status[5] == (commit_fire || window_hold));
+
+  rejected_target_not_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(commit_status[3]) |-> !armed_reg);
+
+endmodule
+
+bind mt_commit_ctrl mt_commit_ctrl_checker u_mt_commit_ctrl_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .token_start     (token_start),
+    .window_hold     (window_hold),
+    .pack_loaded     (pack_loaded),
+    .check_ok        (check_ok),
+    .ctrl_write      (ctrl_write),
+    .target_lo_write (target_lo_write),
+    .target_hi_write (target_hi_write),
+    .armed_reg       (armed_reg),
+    .armed_target_reg(armed_target_reg),
+    .commit_fire     (commit_fire),
+    .commit_status   (commit_status)
+);

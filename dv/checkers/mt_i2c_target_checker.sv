@@ -1,0 +1,76 @@
+// I2C target invariants
+module mt_i2c_target_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       i2c_sda_oe,
+    input logic [2:0] state_reg,
+    input logic [3:0] count_reg,
+    input logic       sda_oe_reg,
+    input logic       write_valid_reg,
+    input logic       read_take_reg,
+    input logic [1:0] line_reg,
+    input logic       start_cond,
+    input logic       stop_cond
+);
+
+  localparam logic [2:0] S_WRITE = 3'd4;
+  localparam logic [2:0] S_READ = 3'd5;
+
+  // Released while in reset
+  no_drive_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
+
+  state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg <= S_READ);
+
+  count_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 4'd9);
+
+  write_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |=> !write_valid_reg);
+
+  read_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) read_take_reg |=> !read_take_reg);
+
+  write_read_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_reg && read_take_reg));
+
+  write_in_write_state :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |-> state_reg == S_WRITE);
+
+  read_in_read_state :
+  assert property (@(posedge clk) disable iff (!rst_n) read_take_reg |-> state_reg == S_READ);
+
+  // A receiving target only drives SDA for its acknowledge
+  drive_only_ack_or_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sda_oe_reg |-> state_reg == S_READ || count_reg >= 4'd8);
+
+  // SDA is only moved while SCL is low, so the target never makes a START or STOP
+  drive_changes_with_scl_low :
+  assert property (@(posedge clk) disable iff (!rst_n) sda_oe_reg != $past(
+      sda_oe_reg
+  ) && $past(
+      rst_n
+  ) |-> !$past(
+      line_reg[1]
+  ));
+
+  start_stop_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_cond && stop_cond));
+
+endmodule
+
+bind mt_i2c_target mt_i2c_target_checker u_mt_i2c_target_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .i2c_sda_oe     (i2c_sda_oe),
+    .state_reg      (state_reg),
+    .count_reg      (count_reg),
+    .sda_oe_reg     (sda_oe_reg),
+    .write_valid_reg(write_valid_reg),
+    .read_take_reg  (read_take_reg),
+    .line_reg       (line_reg),
+    .start_cond     (start_cond),
+    .stop_cond      (stop_cond)
+);

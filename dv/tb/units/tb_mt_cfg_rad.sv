@@ -1,0 +1,1506 @@
+// Unit testbench of the configuration and radiation unit
+`timescale 1ns / 1ps
+
+module tb_mt_cfg_rad;
+
+  localparam int MAX_LINKS = 6;
+  localparam int BUF_DEPTH = 9;
+  localparam int ACC_W = 18;
+  localparam int L = 64;
+  localparam int SLOT = 13;
+  localparam int CROSSINGS = 3564;
+  localparam int SEED = 20261;
+  localparam int RANDOM_ACTIONS = 120;
+
+  localparam logic [2:0] I2C_LOW = 3'd5;
+  localparam logic [6:0] DEVICE = {4'b1100, I2C_LOW};
+
+  // Copy positions of the groups
+  localparam int POS_ALIGN = 2;
+  localparam int POS_TAG = 4;
+  localparam int POS_CALIB = 4;
+  localparam int POS_SELECT = 19;
+  localparam int POS_CONV = 37;
+  localparam int POS_DENSE = 49;
+  localparam int POS_PACK = 58;
+  localparam int WINDOW_LAST = 57;
+
+  // Register addresses used by name
+  localparam logic [15:0] A_COMMIT_CTRL = 16'h0010;
+  localparam logic [15:0] A_TARGET_LO = 16'h0011;
+  localparam logic [15:0] A_COMMIT_STATUS = 16'h0013;
+  localparam logic [15:0] A_CHECK_STATUS = 16'h0014;
+  localparam logic [15:0] A_COUNTER_CLEAR = 16'h0018;
+  localparam logic [15:0] A_STROBE_ERR = 16'h0019;
+  localparam logic [15:0] A_UPSET_CONFIG = 16'h001D;
+  localparam logic [15:0] A_UPSET_CONTROL = 16'h001E;
+  localparam logic [15:0] A_HEADER = 16'h010A;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  // Time base stand-in: a token every 13 cycles from the first cycle after reset
+  logic [3:0] phase;
+  logic [L:1] tok_line;
+  logic [L:1] commit_line;
+  logic [11:0] cnum_next;
+  logic xreset_request = 1'b0;
+  logic tok_start;
+  logic tok_crossing_reset;
+  logic [L:0] tok_valid;
+  logic [L:0] tok_commit;
+  logic commit_fire;
+
+  assign tok_start = rst_n && (phase == 4'd0);
+  assign tok_crossing_reset = tok_start && xreset_request;
+  assign tok_valid = {tok_line, tok_start};
+  assign tok_commit = {commit_line, commit_fire};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= 4'd0;
+      tok_line <= '0;
+      commit_line <= '0;
+      cnum_next <= 12'd0;
+    end else begin
+      phase <= (phase == SLOT - 1) ? 4'd0 : phase + 4'd1;
+      tok_line <= {tok_line[L-1:1], tok_start};
+      commit_line <= {commit_line[L-1:1], commit_fire};
+      if (tok_start) begin
+        if (tok_crossing_reset) cnum_next <= 12'd1;
+        else cnum_next <= (cnum_next == CROSSINGS - 1) ? 12'd0 : cnum_next + 12'd1;
+      end
+    end
+  end
+
+  // Other inputs
+  logic ev_strobe_err = 1'b0;
+  logic ev_fcmd_invalid = 1'b0;
+  logic ev_off_wrap = 1'b0;
+  logic ev_tag_mismatch = 1'b0;
+  logic [11:0] link_locked = 12'hA5C;
+  logic phase_locked = 1'b1;
+  logic [7:0] orbit_count = 8'h3C;
+  logic [2:0] upset_control = 3'd0;
+
+  // I2C bus: the controller drives SCL and pulls SDA, the target pulls SDA
+  logic scl_drive = 1'b1;
+  logic sda_pull = 1'b0;
+  wire i2c_sda_oe;
+  wire sda_pin = ~(sda_pull | i2c_sda_oe);
+
+  wire [11:0] cfg_link_enable;
+  wire [2:0] cfg_lock_n;
+  wire [2:0] cfg_loss_n;
+  wire [3:0] cfg_tag_offset;
+  wire [527:0] cfg_gain;
+  wire [575:0] cfg_threshold;
+  wire [4:0] cfg_select_bc_n;
+  wire [431:0] cfg_conv_weight;
+  wire [31:0] cfg_conv_shift;
+  wire [1023:0] cfg_dense_weight;
+  wire [63:0] cfg_dense_scale;
+  wire [63:0] cfg_dense_shift;
+  wire [3:0] cfg_latent_width;
+  wire [2:0] cfg_mode;
+  wire [3:0] cfg_pack_latent_width;
+  wire [4:0] cfg_pack_bc_n;
+  wire [3:0] cfg_out_links;
+  wire [7:0] cfg_train_count;
+  wire [7:0] cfg_header;
+  wire [31:0] cfg_idle_word;
+  wire [31:0] cfg_train_word;
+  wire [62:0] cfg_field_start;
+  wire [6:0] cfg_field_enable;
+  wire [8:0] cfg_payload_cap;
+  wire upset;
+
+  mt_cfg_rad #(
+      .MAX_LINKS(MAX_LINKS),
+      .BUF_DEPTH(BUF_DEPTH),
+      .ACC_W    (ACC_W)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i2c_scl              (scl_drive),
+      .i2c_sda_in           (sda_pin),
+      .i2c_addr             (I2C_LOW),
+      .i2c_sda_oe           (i2c_sda_oe),
+      .tok_valid            (tok_valid),
+      .tok_commit           (tok_commit),
+      .phase                (phase),
+      .cnum_next            (cnum_next),
+      .tok_crossing_reset   (tok_crossing_reset),
+      .commit_fire          (commit_fire),
+      .ev_strobe_err        (ev_strobe_err),
+      .ev_fcmd_invalid      (ev_fcmd_invalid),
+      .ev_off_wrap          (ev_off_wrap),
+      .ev_tag_mismatch      (ev_tag_mismatch),
+      .link_locked          (link_locked),
+      .phase_locked         (phase_locked),
+      .orbit_count          (orbit_count),
+      .upset_control        (upset_control),
+      .cfg_link_enable      (cfg_link_enable),
+      .cfg_lock_n           (cfg_lock_n),
+      .cfg_loss_n           (cfg_loss_n),
+      .cfg_tag_offset       (cfg_tag_offset),
+      .cfg_gain             (cfg_gain),
+      .cfg_threshold        (cfg_threshold),
+      .cfg_select_bc_n      (cfg_select_bc_n),
+      .cfg_conv_weight      (cfg_conv_weight),
+      .cfg_conv_shift       (cfg_conv_shift),
+      .cfg_dense_weight     (cfg_dense_weight),
+      .cfg_dense_scale      (cfg_dense_scale),
+      .cfg_dense_shift      (cfg_dense_shift),
+      .cfg_latent_width     (cfg_latent_width),
+      .cfg_mode             (cfg_mode),
+      .cfg_pack_latent_width(cfg_pack_latent_width),
+      .cfg_pack_bc_n        (cfg_pack_bc_n),
+      .cfg_out_links        (cfg_out_links),
+      .cfg_train_count      (cfg_train_count),
+      .cfg_header           (cfg_header),
+      .cfg_idle_word        (cfg_idle_word),
+      .cfg_train_word       (cfg_train_word),
+      .cfg_field_start      (cfg_field_start),
+      .cfg_field_enable     (cfg_field_enable),
+      .cfg_payload_cap      (cfg_payload_cap),
+      .upset                (upset)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference model of the register map, written from the register tables
+  // ---------------------------------------------------------------------------------------------
+
+  logic [7:0] ref_mem[0:65535];
+
+  function automatic logic is_config(input logic [15:0] a);
+    return a >= 16'h0100 && a < 16'h0600;
+  endfunction
+
+  // Implemented bits of a configuration byte
+  function automatic logic [7:0] cfg_mask(input logic [15:0] a);
+    if (a >= 16'h0120 && a <= 16'h012D) return a[0] ? 8'h81 : 8'hFF;
+    if (a >= 16'h0200 && a <= 16'h025F) return a[0] ? 8'h07 : 8'hFF;
+    if (a >= 16'h0300 && a <= 16'h035F) return a[0] ? 8'h0F : 8'hFF;
+    if (a >= 16'h0400 && a <= 16'h0435) return 8'hFF;
+    if (a >= 16'h0440 && a <= 16'h0447) return 8'h0F;
+    if (a >= 16'h0500 && a <= 16'h057F) return 8'hFF;
+    if (a >= 16'h0580 && a <= 16'h059F) return 8'h0F;
+    if (a >= 16'h010C && a <= 16'h0113) return 8'hFF;
+    case (a)
+      16'h0100: return 8'h07;
+      16'h0101: return 8'h0F;
+      16'h0102: return 8'h1F;
+      16'h0103: return 8'h0F;
+      16'h0104: return 8'hFF;
+      16'h0105: return 8'h0F;
+      16'h0106: return 8'h07;
+      16'h0107: return 8'h07;
+      16'h0108: return 8'h0F;
+      16'h0109: return 8'hFF;
+      16'h010A: return 8'hFF;
+      16'h012E: return 8'hFF;
+      16'h012F: return 8'h01;
+      default:  return 8'h00;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] cfg_reset(input logic [15:0] a);
+    int   k;
+    int   starts [7] = '{0, 8, 20, 23, 27, 0, 35};
+    logic enables[7] = '{1, 1, 1, 1, 1, 0, 1};
+    if (a >= 16'h0120 && a <= 16'h012D) begin
+      k = (a - 16'h0120) / 2;
+      return a[0] ? {enables[k], 6'd0, 1'(starts[k] >> 8)} : 8'(starts[k]);
+    end
+    if (a >= 16'h0200 && a <= 16'h025F) return a[0] ? 8'h04 : 8'h00;
+    if (a >= 16'h0300 && a <= 16'h035F) return a[0] ? 8'h0F : 8'hFF;
+    if (a >= 16'h0580 && a <= 16'h058F) return 8'h01;
+    if (a >= 16'h0110 && a <= 16'h0113) return 8'hAA;
+    case (a)
+      16'h0101: return 8'd5;
+      16'h0102: return 8'd16;
+      16'h0103: return 8'd4;
+      16'h0104: return 8'hFF;
+      16'h0105: return 8'h0F;
+      16'h0106: return 8'd3;
+      16'h0107: return 8'd4;
+      16'h0109: return 8'd4;
+      16'h010A: return 8'hA5;
+      16'h012E: return 8'd80;
+      default:  return 8'h00;
+    endcase
+  endfunction
+
+  // Field readers
+  function automatic logic [2:0] m_mode();
+    return ref_mem[16'h0100][2:0];
+  endfunction
+  function automatic logic [3:0] m_lw();
+    return ref_mem[16'h0101][3:0];
+  endfunction
+  function automatic logic [4:0] m_bc_n();
+    return ref_mem[16'h0102][4:0];
+  endfunction
+  function automatic logic [3:0] m_out_links();
+    return ref_mem[16'h0103][3:0];
+  endfunction
+  function automatic logic [8:0] m_start(input int k);
+    return {ref_mem[16'h0121+2*k][0], ref_mem[16'h0120+2*k]};
+  endfunction
+  function automatic logic m_enable(input int k);
+    return ref_mem[16'h0121+2*k][7];
+  endfunction
+  function automatic logic [8:0] m_cap();
+    return {ref_mem[16'h012F][0], ref_mem[16'h012E]};
+  endfunction
+  function automatic logic [31:0] m_word(input logic [15:0] base);
+    return {ref_mem[base+3], ref_mem[base+2], ref_mem[base+1], ref_mem[base]};
+  endfunction
+  function automatic logic [1:0] m_weight(input logic [15:0] base, input int w);
+    return 2'(ref_mem[base+w/4] >> (2 * (w % 4)));
+  endfunction
+
+  // Packing table check from the bit map of the frame
+  function automatic logic [4:0] model_check();
+    logic [4:0] status = '0;
+    logic covered[1024];
+    int widths[7];
+    int pw;
+    for (int b = 0; b < 1024; b++) covered[b] = 1'b0;
+    widths = '{8, 12, 3, 4, 8, 9, int'(m_cap())};
+    status[0] = m_mode() != 3'd0;
+    status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
+        m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
+        ref_mem[16'h0107][2:0] < 2;
+    for (int k = 0; k < 7; k++) begin
+      if (m_enable(k)) begin
+        for (int b = int'(m_start(k)); b < int'(m_start(k)) + widths[k]; b++) begin
+          if (covered[b]) status[2] = 1'b1;
+          covered[b] = 1'b1;
+        end
+        if (int'(m_start(k)) + widths[k] > 32 * int'(m_out_links())) status[3] = 1'b1;
+      end
+    end
+    case (m_mode())
+      3'd0: pw = 16 * m_lw();
+      3'd1: pw = m_cap();
+      3'd2: pw = 13 * m_bc_n();
+      3'd3: pw = 120;
+      3'd4: pw = 336;
+      default: pw = 0;
+    endcase
+    status[4] = !m_enable(6) || pw > int'(m_cap()) ||
+        (m_mode() == 3'd1 && (!m_enable(5) || m_cap() < 69));
+    return status;
+  endfunction
+
+  // Expected contents of each active group, from the shadow model
+  function automatic logic [17:0] exp_align();
+    return {
+      ref_mem[16'h0105][3:0], ref_mem[16'h0104], ref_mem[16'h0106][2:0], ref_mem[16'h0107][2:0]
+    };
+  endfunction
+  function automatic logic [3:0] exp_tag();
+    return ref_mem[16'h0108][3:0];
+  endfunction
+  function automatic logic [527:0] exp_calib();
+    logic [527:0] v;
+    for (int i = 0; i < 48; i++) v[11*i+:11] = {ref_mem[16'h0201+2*i][2:0], ref_mem[16'h0200+2*i]};
+    return v;
+  endfunction
+  function automatic logic [580:0] exp_select();
+    logic [575:0] v;
+    for (int i = 0; i < 48; i++) v[12*i+:12] = {ref_mem[16'h0301+2*i][3:0], ref_mem[16'h0300+2*i]};
+    return {v, m_bc_n()};
+  endfunction
+  function automatic logic [463:0] exp_conv();
+    logic [431:0] w;
+    logic [ 31:0] s;
+    for (int i = 0; i < 216; i++) w[2*i+:2] = m_weight(16'h0400, i);
+    for (int f = 0; f < 8; f++) s[4*f+:4] = ref_mem[16'h0440+f][3:0];
+    return {w, s};
+  endfunction
+  function automatic logic [1155:0] exp_dense();
+    logic [1023:0] w;
+    logic [  63:0] scale;
+    logic [  63:0] shift;
+    for (int i = 0; i < 512; i++) w[2*i+:2] = m_weight(16'h0500, i);
+    for (int j = 0; j < 16; j++) begin
+      scale[4*j+:4] = ref_mem[16'h0580+j][3:0];
+      shift[4*j+:4] = ref_mem[16'h0590+j][3:0];
+    end
+    return {w, scale, shift, m_lw()};
+  endfunction
+  function automatic logic [174:0] exp_pack();
+    logic [62:0] starts;
+    logic [ 6:0] enables;
+    for (int k = 0; k < 7; k++) begin
+      starts[9*k+:9] = m_start(k);
+      enables[k] = m_enable(k);
+    end
+    return {
+      m_mode(),
+      m_lw(),
+      m_bc_n(),
+      m_out_links(),
+      ref_mem[16'h0109],
+      ref_mem[16'h010A],
+      m_word(16'h010C),
+      m_word(16'h0110),
+      starts,
+      enables,
+      m_cap()
+    };
+  endfunction
+
+  // DUT views in the same layout
+  wire [17:0] dut_align = {cfg_link_enable, cfg_lock_n, cfg_loss_n};
+  wire [580:0] dut_select = {cfg_threshold, cfg_select_bc_n};
+  wire [463:0] dut_conv = {cfg_conv_weight, cfg_conv_shift};
+  wire [1155:0] dut_dense = {cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width};
+  wire [174:0] dut_pack = {
+    cfg_mode,
+    cfg_pack_latent_width,
+    cfg_pack_bc_n,
+    cfg_out_links,
+    cfg_train_count,
+    cfg_header,
+    cfg_idle_word,
+    cfg_train_word,
+    cfg_field_start,
+    cfg_field_enable,
+    cfg_payload_cap
+  };
+  wire [174:0] dut_shadow_pack = {
+    dut.shadow_mode,
+    dut.shadow_latent_width,
+    dut.shadow_bc_n,
+    dut.shadow_out_links,
+    dut.shadow_train_count,
+    dut.shadow_header,
+    dut.shadow_idle_word,
+    dut.shadow_train_word,
+    dut.shadow_field_start,
+    dut.shadow_field_enable,
+    dut.shadow_payload_cap
+  };
+  wire [17:0] dut_shadow_align = {dut.shadow_link_enable, dut.shadow_lock_n, dut.shadow_loss_n};
+
+  // Commit machine, counters and write timing of the model
+  logic [11:0] m_target;
+  logic m_armed;
+  logic [11:0] m_armed_target;
+  logic m_done, m_cancelled, m_rej_target, m_rej_check;
+  logic [L:1] m_line;
+  logic m_window;
+  logic m_fire;
+  int m_counter[6];
+
+  logic [17:0] m_align;
+  logic [3:0] m_tag;
+  logic [527:0] m_calib;
+  logic [580:0] m_select;
+  logic [463:0] m_conv;
+  logic [1155:0] m_dense;
+  logic [174:0] m_pack;
+
+  // Writes presented by the target, in order
+  int pend_cycle[$];
+  logic [15:0] pend_addr[$];
+  logic [7:0] pend_data[$];
+
+  int capture_cycle = -1;
+  logic [15:0] capture_addr;
+  logic [7:0] capture_expect;
+  logic [15:0] m_ptr = 16'h0000;
+
+  int n_fire = 0;
+  int n_reject_check = 0;
+  int n_held = 0;
+  int n_window_held = 0;
+  int n_applied = 0;
+  int n_reads = 0;
+  int n_errors = 0;
+  int last_scl_fall = 0;
+  int fire_cycle = -1;
+
+  function automatic void model_reset();
+    for (int a = 0; a < 65536; a++) ref_mem[a] = is_config(16'(a)) ? cfg_reset(16'(a)) : 8'h00;
+    m_target = '0;
+    m_armed = 1'b0;
+    m_armed_target = '0;
+    {m_done, m_cancelled, m_rej_target, m_rej_check} = '0;
+    m_line = '0;
+    for (int i = 0; i < 6; i++) m_counter[i] = 0;
+    m_align = exp_align();
+    m_tag = exp_tag();
+    m_calib = exp_calib();
+    m_select = exp_select();
+    m_conv = exp_conv();
+    m_dense = exp_dense();
+    m_pack = exp_pack();
+    m_ptr = 16'h0000;
+    pend_cycle.delete();
+    pend_addr.delete();
+    pend_data.delete();
+  endfunction
+
+  function automatic logic [7:0] model_read(input logic [15:0] a);
+    if (is_config(a)) return ref_mem[a];
+    case (a)
+      16'h0000: return 8'h4D;
+      16'h0001: return 8'h01;
+      16'h0002: return 8'(MAX_LINKS);
+      16'h0003: return 8'(BUF_DEPTH);
+      16'h0004: return 8'(ACC_W);
+      16'h0011: return m_target[7:0];
+      16'h0012: return {4'd0, m_target[11:8]};
+      16'h0013: return {2'd0, m_window, m_rej_check, m_rej_target, m_cancelled, m_done, m_armed};
+      16'h0014: return {3'd0, model_check()};
+      16'h0019, 16'h001A, 16'h001B, 16'h001C, 16'h001D, 16'h001E: return 8'(m_counter[a-16'h0019]);
+      16'h0020: return link_locked[7:0];
+      16'h0021: return {4'd0, link_locked[11:8]};
+      16'h0022: return orbit_count;
+      16'h0023: return {7'd0, phase_locked};
+      default: return 8'h00;
+    endcase
+  endfunction
+
+  function automatic void count_event(input int i);
+    if (m_counter[i] < 255) m_counter[i]++;
+  endfunction
+
+  function automatic void model_apply(input logic [15:0] a, input logic [7:0] d);
+    logic target_ok;
+    n_applied++;
+    if (is_config(a)) begin
+      ref_mem[a] = d & cfg_mask(a);
+    end else if (a == 16'h0011) begin
+      m_target[7:0] = d;
+    end else if (a == 16'h0012) begin
+      m_target[11:8] = d[3:0];
+    end else if (a == A_COMMIT_CTRL) begin
+      if (d[1]) begin
+        if (m_armed) m_cancelled = 1'b1;
+        m_armed = 1'b0;
+      end else if (d[0]) begin
+        target_ok = m_target < CROSSINGS;
+        {m_done, m_cancelled, m_rej_check} = '0;
+        m_rej_target = !target_ok;
+        m_armed = target_ok;
+        m_armed_target = m_target;
+      end
+    end else if (a == A_COUNTER_CLEAR) begin
+      for (int i = 0; i < 6; i++) if (d[i]) m_counter[i] = 0;
+    end
+  endfunction
+
+  task automatic fail(input string msg);
+    n_errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  logic in_reset = 1'b0;
+
+  // One model step per cycle, at the edge that ends it
+  always @(posedge clk) begin
+    logic hit;
+    logic check_ok;
+    logic [11:0] number;
+    logic allowed;
+    int events[6];
+    if (!rst_n) begin
+      if (!in_reset) model_reset();
+      in_reset = 1'b1;
+    end else begin
+      in_reset = 1'b0;
+
+      // Commit decision of this cycle
+      number = tok_crossing_reset ? 12'd0 : cnum_next;
+      check_ok = 1'b1;
+      hit = tok_start && m_armed && number == m_armed_target;
+      if (hit) check_ok = model_check() == 5'd0;
+      m_fire   = hit && check_ok;
+      m_window = m_fire || (|m_line[WINDOW_LAST:1]);
+      if (commit_fire !== m_fire)
+        fail($sformatf("commit_fire %b, expected %b", commit_fire, m_fire));
+      if (m_fire) begin
+        n_fire++;
+        fire_cycle = cycle;
+      end
+
+      // Outputs of this cycle
+      if (dut_align !== m_align) fail("align group");
+      if (cfg_tag_offset !== m_tag) fail("tag group");
+      if (cfg_gain !== m_calib) fail("calib group");
+      if (dut_select !== m_select) fail("select group");
+      if (dut_conv !== m_conv) fail("conv group");
+      if (dut_dense !== m_dense) fail("dense group");
+      if (dut_pack !== m_pack) fail("pack group");
+      if (dut_shadow_pack !== exp_pack()) fail("settings shadow");
+      if (dut_shadow_align !== exp_align()) fail("link shadow");
+      if (dut.shadow_tag_offset !== exp_tag()) fail("tag shadow");
+
+      // Byte taken for a read
+      if (cycle == capture_cycle) begin
+        capture_expect = model_read(capture_addr);
+        if (dut.u_i2c.read_take_reg !== 1'b1) fail("read byte not taken at c + 6");
+      end else if (dut.u_i2c.read_take_reg === 1'b1) begin
+        fail("read byte taken at an unexpected cycle");
+      end
+
+      // Byte presented by the target
+      if (dut.u_i2c.write_valid_reg === 1'b1) begin
+        if (pend_cycle.size() == 0 || pend_cycle[pend_cycle.size()-1] != cycle) begin
+          fail("write presented at an unexpected cycle");
+        end else if (dut.u_i2c.reg_addr !== pend_addr[pend_cycle.size()-1] ||
+                     dut.u_i2c.write_data !== pend_data[pend_cycle.size()-1]) begin
+          fail("write presented with wrong address or data");
+        end
+      end else if (pend_cycle.size() != 0 && pend_cycle[pend_cycle.size()-1] == cycle) begin
+        fail("write not presented at c + 6");
+      end
+
+      // Copies loaded at the end of this cycle
+      if (m_line[POS_ALIGN-1]) m_align = exp_align();
+      if (m_line[POS_TAG-1]) m_tag = exp_tag();
+      if (m_line[POS_CALIB-1]) m_calib = exp_calib();
+      if (m_line[POS_SELECT-1]) m_select = exp_select();
+      if (m_line[POS_CONV-1]) m_conv = exp_conv();
+      if (m_line[POS_DENSE-1]) m_dense = exp_dense();
+      if (m_line[POS_PACK-1]) begin
+        m_pack = exp_pack();
+        m_done = 1'b1;
+      end
+
+      if (hit) begin
+        m_armed = 1'b0;
+        if (!check_ok) begin
+          m_rej_check = 1'b1;
+          n_reject_check++;
+        end
+      end
+
+      // Events, then the write of this cycle
+      events = '{ev_strobe_err, ev_fcmd_invalid, ev_off_wrap, ev_tag_mismatch, 0, |upset_control};
+      for (int i = 0; i < 6; i++) if (events[i] != 0) count_event(i);
+
+      allowed = phase >= 3 && phase <= 9 && !m_window;
+      if (pend_cycle.size() != 0 && pend_cycle[0] <= cycle) begin
+        if (allowed) begin
+          if (pend_cycle[0] < cycle) n_held++;
+          model_apply(pend_addr[0], pend_data[0]);
+          void'(pend_cycle.pop_front());
+          void'(pend_addr.pop_front());
+          void'(pend_data.pop_front());
+        end else if (pend_cycle[0] == cycle && m_window) begin
+          n_window_held++;
+        end
+      end
+
+      m_line = {m_line[L-1:1], m_fire};
+    end
+    cycle = cycle + 1;
+  end
+
+  // SDA is moved by the target only within 8 cycles after SCL falls, and never in reset
+  logic sda_oe_last = 1'b0;
+  logic scl_last = 1'b1;
+  always @(negedge clk) begin
+    if (scl_last && !scl_drive) last_scl_fall = cycle;
+    if (!rst_n && i2c_sda_oe) fail("SDA driven in reset");
+    if (rst_n && i2c_sda_oe !== sda_oe_last) begin
+      if (scl_drive) fail("SDA moved while SCL high");
+      if (cycle - last_scl_fall > 8) fail("SDA moved more than 8 cycles after SCL fell");
+    end
+    sda_oe_last = i2c_sda_oe;
+    scl_last = scl_drive;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // I2C controller at the minimum timing
+  // ---------------------------------------------------------------------------------------------
+
+  int   last_rise;
+  int   last_ack_fall;
+  logic glitch = 1'b0;
+  event ack_fall_event;
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_until(input int c);
+    while (cycle < c) @(negedge clk);
+  endtask
+
+  // High phase of SCL; with glitch set, a 2-cycle dip on SCL and a 2-cycle pulse on SDA
+  task automatic scl_high();
+    scl_drive = 1'b1;
+    if (glitch) begin
+      wait_cycles(4);
+      scl_drive = 1'b0;
+      wait_cycles(2);
+      scl_drive = 1'b1;
+      wait_cycles(3);
+      sda_pull = ~sda_pull;
+      wait_cycles(2);
+      sda_pull = ~sda_pull;
+      wait_cycles(5);
+    end else begin
+      wait_cycles(16);
+    end
+    scl_drive = 1'b0;
+  endtask
+
+  task automatic i2c_start();
+    if (!scl_drive) begin
+      wait_cycles(4);
+      sda_pull = 1'b0;
+      wait_cycles(12);
+      scl_drive = 1'b1;
+      wait_cycles(8);
+    end
+    sda_pull = 1'b1;
+    wait_cycles(8);
+    scl_drive = 1'b0;
+  endtask
+
+  task automatic i2c_stop();
+    wait_cycles(4);
+    sda_pull = 1'b1;
+    wait_cycles(12);
+    scl_drive = 1'b1;
+    wait_cycles(8);
+    sda_pull = 1'b0;
+    wait_cycles(16);
+  endtask
+
+  // Sends a byte; for a written data byte the model is told of the write at c + 6
+  task automatic send_byte(input logic [7:0] data, input logic is_data, input int rise_at,
+                           output logic acked);
+    for (int i = 7; i >= 0; i--) begin
+      wait_cycles(4);
+      sda_pull = ~data[i];
+      wait_cycles(12);
+      if (i == 0 && rise_at > 0) begin
+        if (cycle > rise_at) fail("requested SCL rise already passed");
+        wait_until(rise_at);
+      end
+      if (i == 0) begin
+        last_rise = cycle;
+        if (is_data) begin
+          pend_cycle.push_back(cycle + 6);
+          pend_addr.push_back(m_ptr);
+          pend_data.push_back(data);
+          m_ptr = m_ptr + 16'd1;
+        end
+      end
+      scl_high();
+    end
+    wait_cycles(4);
+    sda_pull = 1'b0;
+    wait_cycles(12);
+    scl_drive = 1'b1;
+    wait_cycles(8);
+    acked = !sda_pin;
+    wait_cycles(8);
+    scl_drive = 1'b0;
+    last_ack_fall = cycle;
+    ->ack_fall_event;
+  endtask
+
+  // Sends a few bits of a byte and stops there
+  task automatic send_bits(input logic [7:0] data, input int count);
+    for (int i = 7; i > 7 - count; i--) begin
+      wait_cycles(4);
+      sda_pull = ~data[i];
+      wait_cycles(12);
+      scl_high();
+    end
+  endtask
+
+  task automatic recv_byte(input logic last, output logic [7:0] data);
+    capture_addr = m_ptr;
+    capture_cycle = last_ack_fall + 6;
+    m_ptr = m_ptr + 16'd1;
+    for (int i = 7; i >= 0; i--) begin
+      if (i == 7) begin
+        wait_cycles(4);
+        sda_pull = 1'b0;
+        wait_cycles(12);
+      end else begin
+        wait_cycles(16);
+      end
+      scl_drive = 1'b1;
+      wait_cycles(8);
+      data[i] = sda_pin;
+      wait_cycles(8);
+      scl_drive = 1'b0;
+    end
+    wait_cycles(4);
+    sda_pull = ~last;
+    wait_cycles(12);
+    scl_drive = 1'b1;
+    wait_cycles(16);
+    scl_drive = 1'b0;
+    last_ack_fall = cycle;
+    ->ack_fall_event;
+    n_reads++;
+    if (data !== capture_expect) begin
+      fail($sformatf("read %04h gave %02h, expected %02h", capture_addr, data, capture_expect));
+    end
+  endtask
+
+  logic [7:0] wbuf[256];
+  logic [7:0] rbuf[256];
+  int data_rise_at = 0;
+
+  task automatic send_address(input logic [15:0] addr);
+    logic acked;
+    send_byte({DEVICE, 1'b0}, 1'b0, 0, acked);
+    if (!acked) fail("device address not acknowledged");
+    send_byte(addr[15:8], 1'b0, 0, acked);
+    if (!acked) fail("address high byte not acknowledged");
+    send_byte(addr[7:0], 1'b0, 0, acked);
+    if (!acked) fail("address low byte not acknowledged");
+    m_ptr = addr;
+  endtask
+
+  // Write wbuf[0..n-1] from addr; data_rise_at places the last SCL rise of the first byte
+  task automatic reg_write(input logic [15:0] addr, input int n);
+    logic acked;
+    i2c_start();
+    send_address(addr);
+    for (int i = 0; i < n; i++) begin
+      send_byte(wbuf[i], 1'b1, i == 0 ? data_rise_at : 0, acked);
+      if (!acked) fail($sformatf("data byte %0d not acknowledged", i));
+    end
+    data_rise_at = 0;
+    i2c_stop();
+  endtask
+
+  task automatic reg_write1(input logic [15:0] addr, input logic [7:0] data);
+    wbuf[0] = data;
+    reg_write(addr, 1);
+  endtask
+
+  // Read n bytes from addr into rbuf, each checked against the model at its capture cycle
+  task automatic reg_read(input logic [15:0] addr, input int n);
+    logic acked;
+    i2c_start();
+    send_address(addr);
+    i2c_start();
+    send_byte({DEVICE, 1'b1}, 1'b0, 0, acked);
+    if (!acked) fail("device address for the read not acknowledged");
+    for (int i = 0; i < n; i++) recv_byte(i == n - 1, rbuf[i]);
+    i2c_stop();
+  endtask
+
+  task automatic current_read(input int n);
+    logic acked;
+    i2c_start();
+    send_byte({DEVICE, 1'b1}, 1'b0, 0, acked);
+    if (!acked) fail("device address not acknowledged");
+    for (int i = 0; i < n; i++) recv_byte(i == n - 1, rbuf[i]);
+    i2c_stop();
+  endtask
+
+  task automatic expect_byte(input int i, input logic [7:0] value, input string what);
+    if (rbuf[i] !== value) fail($sformatf("%s: read %02h, expected %02h", what, rbuf[i], value));
+  endtask
+
+  // Whole shadow against the model
+  task automatic check_shadow();
+    if ({dut.shadow_gain} !== exp_calib()) fail("gain shadow");
+    if ({dut.shadow_threshold, dut.shadow_bc_n} !== exp_select()) fail("threshold shadow");
+    if ({dut.shadow_conv_weight, dut.shadow_conv_shift} !== exp_conv()) fail("conv shadow");
+    if ({dut.shadow_dense_weight, dut.shadow_dense_scale, dut.shadow_dense_shift,
+         dut.shadow_latent_width} !== exp_dense()) begin
+      fail("dense shadow");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Time helpers
+  // ---------------------------------------------------------------------------------------------
+
+  // Phase of a future cycle, with tokens at every phase 0
+  function automatic int phase_at(input int c);
+    return (int'(phase) + c - cycle) % SLOT;
+  endfunction
+
+  // Cycle and number of the first token whose crossing number is n, after cycle c
+  function automatic int token_cycle_of(input int n, input int c);
+    int t = cycle + (SLOT - int'(phase)) % SLOT;
+    int num = cnum_next;
+    while (t <= c || num != n) begin
+      t += SLOT;
+      num = (num + 1) % CROSSINGS;
+    end
+    return t;
+  endfunction
+
+  function automatic int number_at(input int c);
+    int t = cycle + (SLOT - int'(phase)) % SLOT;
+    int num = cnum_next;
+    while (t < c) begin
+      t += SLOT;
+      num = (num + 1) % CROSSINGS;
+    end
+    return num;
+  endfunction
+
+  task automatic wait_commit_quiet();
+    wait_cycles(2 * L);
+    while (m_armed || m_window || (|m_line)) wait_cycles(SLOT);
+  endtask
+
+  task automatic write_target(input int target);
+    wbuf[0] = 8'(target);
+    wbuf[1] = 8'(target >> 8);
+    reg_write(A_TARGET_LO, 2);
+  endtask
+
+  task automatic read_status(output logic [7:0] status);
+    reg_read(A_COMMIT_STATUS, 1);
+    status = rbuf[0];
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic test_reset_no_ack();
+    logic acked;
+    rst_n = 1'b0;
+    i2c_start();
+    send_byte({DEVICE, 1'b0}, 1'b0, 0, acked);
+    if (acked) fail("target acknowledged in reset");
+    i2c_stop();
+    wait_cycles(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(30);
+  endtask
+
+  task automatic test_ids_and_unmapped();
+    reg_read(16'h0000, 5);
+    expect_byte(0, 8'h4D, "ID");
+    expect_byte(1, 8'h01, "REVISION");
+    expect_byte(2, 8'(MAX_LINKS), "MAX_LINKS");
+    expect_byte(3, 8'(BUF_DEPTH), "BUF_DEPTH");
+    expect_byte(4, 8'(ACC_W), "ACC_W");
+
+    // Continues at 0x0005
+    current_read(2);
+    expect_byte(0, 8'h00, "unmapped 0x0005");
+
+    reg_read(16'hFFFF, 2);
+    expect_byte(0, 8'h00, "unmapped 0xFFFF");
+    expect_byte(1, 8'h4D, "ID after the wrap");
+
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(16'h010B, 1);
+    expect_byte(0, 8'h00, "unmapped 0x010B");
+    reg_read(16'h0436, 1);
+    expect_byte(0, 8'h00, "unmapped 0x0436");
+    reg_read(16'h1234, 1);
+    expect_byte(0, 8'h00, "unmapped 0x1234");
+
+    reg_read(16'h0020, 4);
+    expect_byte(0, link_locked[7:0], "LINK_LOCKED_LO");
+    expect_byte(1, {4'd0, link_locked[11:8]}, "LINK_LOCKED_HI");
+    expect_byte(2, orbit_count, "ORBIT_COUNT");
+    expect_byte(3, {7'd0, phase_locked}, "TIME_STATUS");
+
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS after reset");
+    reg_read(A_HEADER, 1);
+    expect_byte(0, 8'hA5, "HEADER after reset");
+  endtask
+
+  task automatic test_read_only_ignored();
+    wbuf[0] = 8'h12;
+    wbuf[1] = 8'h34;
+    wbuf[2] = 8'h56;
+    reg_write(16'h0000, 3);
+    reg_write1(A_STROBE_ERR, 8'h77);
+    reg_write1(A_COMMIT_STATUS, 8'hFF);
+    reg_write1(16'h2000, 8'h99);
+    reg_read(16'h0000, 3);
+    expect_byte(0, 8'h4D, "ID after a write");
+    expect_byte(1, 8'h01, "REVISION after a write");
+    reg_read(A_COMMIT_STATUS, 1);
+    expect_byte(0, 8'h00, "COMMIT_STATUS after a write");
+    reg_read(16'h2000, 1);
+    expect_byte(0, 8'h00, "unmapped after a write");
+  endtask
+
+  task automatic test_register_kinds();
+    // Gains 3 and 4, with bits above the field
+    wbuf[0] = 8'h34;
+    wbuf[1] = 8'hFE;
+    wbuf[2] = 8'h78;
+    wbuf[3] = 8'h05;
+    reg_write(16'h0206, 4);
+    reg_read(16'h0206, 4);
+    expect_byte(1, 8'h06, "GAIN[3] high byte");
+    expect_byte(3, 8'h05, "GAIN[4] high byte");
+
+    // Thresholds
+    wbuf[0] = 8'h00;
+    wbuf[1] = 8'hF1;
+    reg_write(16'h035E, 2);
+    reg_read(16'h035D, 4);
+    expect_byte(2, 8'h01, "THRESHOLD[47] high byte");
+    expect_byte(3, 8'h00, "past the thresholds");
+
+    // Weights, packed four to a byte
+    wbuf[0] = 8'b11_10_01_00;
+    wbuf[1] = 8'h5A;
+    reg_write(16'h0400, 2);
+    wbuf[0] = 8'hC3;
+    reg_write(16'h0434, 2);
+    wbuf[0] = 8'h1E;
+    wbuf[1] = 8'hF7;
+    reg_write(16'h0500, 2);
+    reg_write1(16'h057F, 8'h81);
+    reg_read(16'h0433, 4);
+    reg_read(16'h057E, 3);
+
+    // Shifts and scales
+    wbuf[0] = 8'hFF;
+    wbuf[1] = 8'h09;
+    reg_write(16'h0446, 2);
+    wbuf[0] = 8'h37;
+    reg_write(16'h058F, 2);
+    reg_read(16'h0445, 4);
+    expect_byte(1, 8'h0F, "CONV_SHIFT[6]");
+    reg_read(16'h058E, 3);
+
+    // 4-byte words, table and settings
+    wbuf[0] = 8'hEF;
+    wbuf[1] = 8'hBE;
+    wbuf[2] = 8'hAD;
+    wbuf[3] = 8'hDE;
+    reg_write(16'h010C, 4);
+    reg_read(16'h010B, 6);
+    expect_byte(1, 8'hEF, "IDLE_WORD byte 0");
+    expect_byte(4, 8'hDE, "IDLE_WORD byte 3");
+    reg_read(16'h0120, 16);
+    expect_byte(3, 8'h80, "FIELD[1] high byte");
+    expect_byte(11, 8'h00, "FIELD[5] high byte");
+    expect_byte(13, 8'h80, "FIELD[6] high byte");
+    expect_byte(14, 8'd80, "PAYLOAD_CAP low byte");
+    reg_read(16'h0100, 11);
+    check_shadow();
+  endtask
+
+  task automatic test_wrong_address();
+    logic acked;
+    logic [15:0] ptr = m_ptr;
+    i2c_start();
+    send_byte({DEVICE ^ 7'h02, 1'b0}, 1'b0, 0, acked);
+    if (acked) fail("a different device address was acknowledged");
+    send_byte(8'h01, 1'b0, 0, acked);
+    if (acked) fail("byte after a foreign address acknowledged");
+    send_byte(8'h0A, 1'b0, 0, acked);
+    send_byte(8'h3C, 1'b0, 0, acked);
+    i2c_stop();
+    m_ptr = ptr;
+    reg_read(A_HEADER, 1);
+    expect_byte(0, 8'hA5, "HEADER after a foreign write");
+  endtask
+
+  // A byte cut by STOP or by a repeated START is dropped
+  task automatic test_abandoned_bytes();
+    i2c_start();
+    send_address(A_HEADER);
+    send_bits(8'h3C, 5);
+    i2c_stop();
+    i2c_start();
+    send_address(A_HEADER);
+    send_bits(8'h3C, 3);
+    i2c_start();
+    i2c_stop();
+    reg_read(A_HEADER, 1);
+    expect_byte(0, 8'hA5, "HEADER after abandoned bytes");
+  endtask
+
+  // Pulses shorter than three cycles pass unseen; a 3-cycle pulse is taken
+  task automatic test_glitch_filter();
+    glitch = 1'b1;
+    reg_write1(16'h0109, 8'h6D);
+    glitch = 1'b0;
+    reg_read(16'h0109, 1);
+    expect_byte(0, 8'h6D, "TRAIN_COUNT written through glitches");
+
+    wait_cycles(10);
+    sda_pull = 1'b1;
+    wait_cycles(2);
+    sda_pull = 1'b0;
+    wait_cycles(12);
+    if (dut.u_i2c.state_reg !== 3'd0) fail("2-cycle SDA pulse taken as START");
+    begin
+      logic seen_start = 1'b0;
+      sda_pull = 1'b1;
+      wait_cycles(3);
+      sda_pull = 1'b0;
+      for (int i = 0; i < 12; i++) begin
+        @(negedge clk);
+        if (dut.u_i2c.state_reg === 3'd1) seen_start = 1'b1;
+      end
+      if (!seen_start) fail("3-cycle SDA pulse not taken as START");
+      if (dut.u_i2c.state_reg !== 3'd0) fail("end of the 3-cycle pulse not taken as STOP");
+    end
+  endtask
+
+  // A write lands in cycle c + 6 when the phase allows it, otherwise at the next phase 3
+  task automatic test_write_timing();
+    int x;
+    int held;
+    held = n_held;
+    x = cycle + 2000;
+    while (phase_at(x + 6) != 3) x++;
+    data_rise_at = x;
+    wbuf[0] = 8'h5E;
+    reg_write(A_HEADER, 1);
+    if (n_held != held) fail("write at phase 3 was held");
+    if (dut.shadow_header !== 8'h5E) fail("write at phase 3 not applied");
+
+    x = cycle + 2000;
+    while (phase_at(x + 6) != 10) x++;
+    data_rise_at = x;
+    wbuf[0] = 8'h6F;
+    reg_write(A_HEADER, 1);
+    if (n_held != held + 1) fail("write at phase 10 was not held");
+
+    x = cycle + 2000;
+    while (phase_at(x + 6) != 9) x++;
+    data_rise_at = x;
+    wbuf[0] = 8'h70;
+    reg_write(A_HEADER, 1);
+    if (n_held != held + 1) fail("write at phase 9 was held");
+  endtask
+
+  // Capture at c + 6: an event in c + 5 is read, one in c + 6 is not
+  task automatic test_read_timing();
+    int count_before;
+    count_before = m_counter[0];
+    fork
+      reg_read(A_STROBE_ERR, 1);
+      begin
+        // Three address bytes, then the device address for the read
+        repeat (4) @(ack_fall_event);
+        wait_until(last_ack_fall + 5);
+        ev_strobe_err = 1'b1;
+        wait_cycles(2);
+        ev_strobe_err = 1'b0;
+      end
+    join
+    expect_byte(0, 8'(count_before + 1), "STROBE_ERR_COUNT at c + 6");
+    reg_read(A_STROBE_ERR, 1);
+    expect_byte(0, 8'(count_before + 2), "STROBE_ERR_COUNT later");
+  endtask
+
+  task automatic pulse(input int which, input int n);
+    for (int i = 0; i < n; i++) begin
+      case (which)
+        0: ev_strobe_err = 1'b1;
+        1: ev_fcmd_invalid = 1'b1;
+        2: ev_off_wrap = 1'b1;
+        default: ev_tag_mismatch = 1'b1;
+      endcase
+      @(negedge clk);
+      {ev_strobe_err, ev_fcmd_invalid, ev_off_wrap, ev_tag_mismatch} = 4'd0;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic test_counters();
+    int x;
+    pulse(0, 3);
+    pulse(1, 5);
+    pulse(2, 300);
+    pulse(3, 7);
+    reg_read(A_STROBE_ERR, 4);
+    expect_byte(1, 8'd5, "FCMD_INVALID_COUNT");
+    expect_byte(2, 8'd255, "OFF_WRAP_COUNT saturated");
+    expect_byte(3, 8'd7, "TAG_MISMATCH_COUNT");
+
+    // Clear two counters; an event in the clear cycle is lost
+    x = cycle + 2000;
+    while (phase_at(x + 6) != 5) x++;
+    data_rise_at = x;
+    fork
+      reg_write1(A_COUNTER_CLEAR, 8'h05);
+      begin
+        wait_until(x + 6);
+        ev_strobe_err   = 1'b1;
+        ev_fcmd_invalid = 1'b1;
+        @(negedge clk);
+        ev_strobe_err   = 1'b0;
+        ev_fcmd_invalid = 1'b0;
+      end
+    join
+    reg_read(A_STROBE_ERR, 4);
+    expect_byte(0, 8'd0, "STROBE_ERR_COUNT after the clear");
+    expect_byte(1, 8'd6, "FCMD_INVALID_COUNT kept");
+    expect_byte(2, 8'd0, "OFF_WRAP_COUNT after the clear");
+    reg_write1(A_COUNTER_CLEAR, 8'h3F);
+    reg_read(A_STROBE_ERR, 6);
+    for (int i = 0; i < 6; i++) expect_byte(i, 8'd0, "counter after clearing all");
+  endtask
+
+  // Flips of one copy are corrected and counted once a cycle
+  task automatic test_upsets();
+    logic [10:0] gain_before;
+    gain_before = cfg_gain[11*2+:11];
+
+    @(negedge clk);
+    dut.u_regs.u_gain.g_byte[5].g_used.g_bit[1].g_cell.u_bit.copy_b_reg =
+        ~dut.u_regs.u_gain.g_byte[5].g_used.g_bit[1].g_cell.u_bit.copy_b_reg;
+    count_event(4);
+    wait_cycles(5);
+    @(negedge clk);
+    dut.u_active.u_calib.g_bit[22].u_bit.copy_a_reg =
+        ~dut.u_active.u_calib.g_bit[22].u_bit.copy_a_reg;
+    dut.u_active.u_dense.g_bit[700].u_bit.copy_c_reg =
+        ~dut.u_active.u_dense.g_bit[700].u_bit.copy_c_reg;
+    count_event(4);
+    wait_cycles(5);
+    if (cfg_gain[11*2+:11] !== gain_before) fail("active gain moved by a flip");
+
+    @(negedge clk);
+    dut.u_counters.g_counter[2].u_count.copy_a_reg[3] =
+        ~dut.u_counters.g_counter[2].u_count.copy_a_reg[3];
+    count_event(5);
+    wait_cycles(5);
+    @(negedge clk);
+    dut.u_i2c.u_pointer.copy_c_reg[9] = ~dut.u_i2c.u_pointer.copy_c_reg[9];
+    count_event(5);
+    wait_cycles(5);
+    upset_control = 3'b101;
+    wait_cycles(3);
+    upset_control = 3'b000;
+    wait_cycles(5);
+
+    reg_read(A_UPSET_CONFIG, 2);
+    expect_byte(0, 8'd2, "UPSET_CONFIG_COUNT");
+    expect_byte(1, 8'd5, "UPSET_CONTROL_COUNT");
+    reg_read(16'h0204, 2);
+    reg_read(16'h001B, 1);
+    expect_byte(0, 8'd0, "OFF_WRAP_COUNT after a flip");
+    reg_write1(A_COUNTER_CLEAR, 8'h30);
+    reg_read(A_UPSET_CONFIG, 2);
+    expect_byte(0, 8'd0, "UPSET_CONFIG_COUNT cleared");
+    expect_byte(1, 8'd0, "UPSET_CONTROL_COUNT cleared");
+  endtask
+
+  // New values in every group, then a commit; each group moves exactly at its position
+  task automatic load_new_shadow(input int variant);
+    for (int i = 0; i < 8; i++) wbuf[i] = 8'(17 * i + variant);
+    reg_write(16'h0208, 8);
+    reg_write(16'h0310, 8);
+    reg_write(16'h0410, 8);
+    reg_write(16'h0441, 2);
+    reg_write(16'h0530, 8);
+    reg_write(16'h0583, 2);
+    reg_write(16'h0595, 2);
+    wbuf[0]  = 8'h00;
+    wbuf[1]  = 8'd6;
+    wbuf[2]  = 8'd11;
+    wbuf[3]  = 8'd5;
+    wbuf[4]  = 8'h3C;
+    wbuf[5]  = 8'h0A;
+    wbuf[6]  = 8'd5;
+    wbuf[7]  = 8'd6;
+    wbuf[8]  = 8'd9;
+    wbuf[9]  = 8'd2;
+    wbuf[10] = 8'(8'h30 + variant);
+    reg_write(16'h0100, 11);
+    wbuf[0] = 8'h01;
+    wbuf[1] = 8'h02;
+    wbuf[2] = 8'h03;
+    wbuf[3] = 8'h04;
+    reg_write(16'h0110, 4);
+    // Payload now 96 bits wide at bit 40
+    wbuf[0] = 8'd40;
+    wbuf[1] = 8'h80;
+    reg_write(16'h012C, 2);
+    wbuf[0] = 8'd96;
+    wbuf[1] = 8'd0;
+    reg_write(16'h012E, 2);
+  endtask
+
+  function automatic logic [1155:0] group_value(input int g);
+    case (g)
+      0: return 1156'(dut_align);
+      1: return 1156'(cfg_tag_offset);
+      2: return 1156'(cfg_gain);
+      3: return 1156'(dut_select);
+      4: return 1156'(dut_conv);
+      5: return 1156'(dut_dense);
+      default: return 1156'(dut_pack);
+    endcase
+  endfunction
+
+  function automatic logic [1155:0] shadow_group(input int g);
+    case (g)
+      0: return 1156'(exp_align());
+      1: return 1156'(exp_tag());
+      2: return 1156'(exp_calib());
+      3: return 1156'(exp_select());
+      4: return 1156'(exp_conv());
+      5: return 1156'(exp_dense());
+      default: return 1156'(exp_pack());
+    endcase
+  endfunction
+
+  task automatic arm();
+    reg_write1(A_COMMIT_CTRL, 8'h01);
+  endtask
+
+  task automatic test_commit();
+    int target;
+    int f;
+    int fires;
+    logic [7:0] status;
+    logic [1155:0] old_group[7];
+    int positions[7] = '{POS_ALIGN, POS_TAG, POS_CALIB, POS_SELECT, POS_CONV, POS_DENSE, POS_PACK};
+    load_new_shadow(1);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS of the new table");
+
+    target = number_at(cycle + 6000);
+    write_target(target);
+    arm();
+    read_status(status);
+    if (status !== 8'h01) fail($sformatf("COMMIT_STATUS %02h while armed", status));
+    f = token_cycle_of(target, cycle);
+    fires = n_fire;
+    wait_until(f);
+    old_group = '{dut_align, cfg_tag_offset, cfg_gain, dut_select, dut_conv, dut_dense, dut_pack};
+
+    // Each group holds its old value up to its position and the shadow from there on
+    for (int c = f; c <= f + POS_PACK + 1; c++) begin
+      wait_until(c);
+      for (int g = 0; g < 7; g++) begin
+        if (c < f + positions[g]) begin
+          if (group_value(g) !== old_group[g])
+            fail($sformatf("group %0d moved before its position", g));
+        end else begin
+          if (group_value(g) === old_group[g]) fail($sformatf("group %0d did not move", g));
+          if (group_value(g) !== shadow_group(g))
+            fail($sformatf("group %0d differs from the shadow", g));
+        end
+      end
+    end
+    if (n_fire != fires + 1 || fire_cycle != f) fail("commit did not fire at the target token");
+    if (cfg_header !== 8'h31) fail("pack group not copied");
+    if (cfg_payload_cap !== 9'd96) fail("payload cap not copied");
+    read_status(status);
+    if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the commit", status));
+    check_shadow();
+  endtask
+
+  task automatic test_reject_target();
+    logic [7:0] status;
+    write_target(CROSSINGS);
+    arm();
+    read_status(status);
+    if (status !== 8'h08) fail($sformatf("COMMIT_STATUS %02h after target 3564", status));
+    reg_read(A_TARGET_LO, 2);
+    expect_byte(0, 8'hEC, "COMMIT_TARGET_LO");
+    expect_byte(1, 8'h0D, "COMMIT_TARGET_HI");
+  endtask
+
+  task automatic test_reject_check();
+    int target;
+    int f;
+    logic [7:0] status;
+    // Crossing tag field moved onto the header
+    wbuf[0] = 8'd4;
+    wbuf[1] = 8'h80;
+    reg_write(16'h0122, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h04, "CHECK_STATUS with overlapping fields");
+    reg_write1(A_HEADER, 8'h44);
+    target = number_at(cycle + 4000);
+    write_target(target);
+    arm();
+    f = token_cycle_of(target, cycle);
+    wait_until(f + L + 2);
+    if (cfg_header === 8'h44) fail("rejected commit copied the header");
+    read_status(status);
+    if (status !== 8'h10) fail($sformatf("COMMIT_STATUS %02h after a failed check", status));
+    wbuf[0] = 8'd8;
+    wbuf[1] = 8'h80;
+    reg_write(16'h0122, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS restored");
+  endtask
+
+  task automatic test_cancel();
+    int target;
+    int fires;
+    logic [7:0] status;
+    fires = n_fire;
+    // Cancel with nothing armed does nothing
+    reg_write1(A_COMMIT_CTRL, 8'h02);
+    read_status(status);
+    if (status !== 8'h10) fail($sformatf("COMMIT_STATUS %02h after an idle cancel", status));
+    target = number_at(cycle + 14000);
+    write_target(target);
+    arm();
+    // A second arm replaces the target without cancelling
+    write_target((target + 1) % CROSSINGS);
+    arm();
+    read_status(status);
+    if (status !== 8'h01) fail($sformatf("COMMIT_STATUS %02h after a second arm", status));
+    // Arm and cancel together act as a cancel
+    reg_write1(A_COMMIT_CTRL, 8'h03);
+    read_status(status);
+    if (status !== 8'h04) fail($sformatf("COMMIT_STATUS %02h after a cancel", status));
+    wait_until(token_cycle_of((target + 1) % CROSSINGS, cycle) + L);
+    if (n_fire != fires) fail("cancelled commit fired");
+  endtask
+
+  // Commit on a crossing reset token, with a write that meets the window
+  task automatic test_window_write();
+    int f;
+    int x;
+    logic [7:0] status;
+    load_new_shadow(2);
+    reg_write1(A_HEADER, 8'h11);
+    // Keep the natural wrap to 0 away from this commit
+    while (token_cycle_of(0, cycle) < cycle + 8000) wait_cycles(1000);
+    write_target(0);
+    arm();
+    // Crossing reset on a token well after the write transaction has started
+    f = cycle + 1600;
+    while (phase_at(f) != 0) f++;
+    x = f + 20;
+    data_rise_at = x;
+    fork
+      reg_write1(A_HEADER, 8'h22);
+      begin
+        wait_until(f - 1);
+        @(negedge clk);
+        xreset_request = 1'b1;
+        @(negedge clk);
+        xreset_request = 1'b0;
+      end
+    join
+    if (fire_cycle != f) fail("commit on the crossing reset token did not fire");
+    if (n_window_held == 0) fail("write did not meet the window");
+    wait_until(f + L + 4);
+    if (cfg_header !== 8'h11) fail("write in the window reached the pack group");
+    if (dut.shadow_header !== 8'h22) fail("held write not applied");
+    read_status(status);
+    if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the window", status));
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Random run
+  // ---------------------------------------------------------------------------------------------
+
+  function automatic logic [15:0] random_address();
+    int pick = $urandom_range(0, 99);
+    if (pick < 15) return 16'h0200 + 16'($urandom_range(0, 95));
+    if (pick < 30) return 16'h0300 + 16'($urandom_range(0, 95));
+    if (pick < 45) return 16'h0400 + 16'($urandom_range(0, 71));
+    if (pick < 65) return 16'h0500 + 16'($urandom_range(0, 159));
+    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 47));
+    if (pick < 90) return 16'($urandom_range(0, 16'h0030));
+    return 16'($urandom_range(0, 16'hFFFF));
+  endfunction
+
+  task automatic restore_table();
+    wbuf[0] = 8'h00;
+    wbuf[1] = 8'd5;
+    wbuf[2] = 8'd16;
+    wbuf[3] = 8'd4;
+    reg_write(16'h0100, 4);
+    wbuf[0] = 8'd3;
+    wbuf[1] = 8'd4;
+    reg_write(16'h0106, 2);
+    for (int k = 0; k < 7; k++) begin
+      wbuf[2*k]   = cfg_reset(16'h0120 + 16'(2 * k));
+      wbuf[2*k+1] = cfg_reset(16'h0121 + 16'(2 * k));
+    end
+    wbuf[14] = 8'd80;
+    wbuf[15] = 8'd0;
+    reg_write(16'h0120, 16);
+  endtask
+
+  task automatic random_run();
+    logic [15:0] addr;
+    int n;
+    int pick;
+    int target;
+    for (int action = 0; action < RANDOM_ACTIONS; action++) begin
+      pick = $urandom_range(0, 99);
+      addr = random_address();
+      n = $urandom_range(1, 4);
+      if (pick < 40) begin
+        // Writes stay clear of the command registers
+        if (addr <= A_COUNTER_CLEAR && addr + 16'(n) > A_COMMIT_CTRL) addr = 16'h0019;
+        for (int i = 0; i < n; i++) wbuf[i] = 8'($urandom);
+        reg_write(addr, n);
+      end else if (pick < 75) begin
+        reg_read(addr, n);
+      end else if (pick < 80) begin
+        current_read(n);
+      end else if (pick < 85) begin
+        restore_table();
+      end else if (pick < 90) begin
+        link_locked  = 12'($urandom);
+        orbit_count  = 8'($urandom);
+        phase_locked = 1'($urandom);
+        reg_read(16'h0020, 4);
+      end else begin
+        target = number_at(cycle + 3500 + int'($urandom_range(0, 40)));
+        write_target(target);
+        arm();
+        wait_until(token_cycle_of(target, cycle) + L + 2);
+        reg_read(A_COMMIT_STATUS, 2);
+      end
+      check_shadow();
+    end
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    test_reset_no_ack();
+    test_ids_and_unmapped();
+    test_read_only_ignored();
+    test_register_kinds();
+    test_wrong_address();
+    test_abandoned_bytes();
+    test_glitch_filter();
+    test_write_timing();
+    test_read_timing();
+    test_counters();
+    test_upsets();
+    test_commit();
+    test_reject_target();
+    test_reject_check();
+    test_cancel();
+    test_window_write();
+    random_run();
+    wait_commit_quiet();
+    if (n_fire < 2 || n_reject_check < 1) fail("commit cases not reached");
+    $display("tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected",
+             n_applied, n_held, n_reads, n_fire, n_reject_check);
+    if (n_errors != 0) $fatal(1, "tb_mt_cfg_rad: %0d errors", n_errors);
+    $display("PASS tb_mt_cfg_rad");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,218 @@
+// Active configuration, one copy per reading unit. Each group loads the whole shadow of its fields
+// at the end of the cycle in which the commit token sits one position before the group's position,
+// so the target crossing and every later one see the new values from that position on.
+`include "mt_defs.vh"
+
+module mt_cfg_active (
+    input  wire           clk,
+    input  wire           rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the load positions of the seven groups are taken from the commit token line
+    input  wire [`MT_L:0] tok_commit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    2:0] shadow_mode,
+    input  wire [    3:0] shadow_latent_width,
+    input  wire [    4:0] shadow_bc_n,
+    input  wire [    3:0] shadow_out_links,
+    input  wire [   11:0] shadow_link_enable,
+    input  wire [    2:0] shadow_lock_n,
+    input  wire [    2:0] shadow_loss_n,
+    input  wire [    3:0] shadow_tag_offset,
+    input  wire [    7:0] shadow_train_count,
+    input  wire [    7:0] shadow_header,
+    input  wire [   31:0] shadow_idle_word,
+    input  wire [   31:0] shadow_train_word,
+    input  wire [   62:0] shadow_field_start,
+    input  wire [    6:0] shadow_field_enable,
+    input  wire [    8:0] shadow_payload_cap,
+    input  wire [  527:0] shadow_gain,
+    input  wire [  575:0] shadow_threshold,
+    input  wire [  431:0] shadow_conv_weight,
+    input  wire [   31:0] shadow_conv_shift,
+    input  wire [ 1023:0] shadow_dense_weight,
+    input  wire [   63:0] shadow_dense_scale,
+    input  wire [   63:0] shadow_dense_shift,
+    output wire [   11:0] cfg_link_enable,
+    output wire [    2:0] cfg_lock_n,
+    output wire [    2:0] cfg_loss_n,
+    output wire [    3:0] cfg_tag_offset,
+    output wire [  527:0] cfg_gain,
+    output wire [  575:0] cfg_threshold,
+    output wire [    4:0] cfg_select_bc_n,
+    output wire [  431:0] cfg_conv_weight,
+    output wire [   31:0] cfg_conv_shift,
+    output wire [ 1023:0] cfg_dense_weight,
+    output wire [   63:0] cfg_dense_scale,
+    output wire [   63:0] cfg_dense_shift,
+    output wire [    3:0] cfg_latent_width,
+    output wire [    2:0] cfg_mode,
+    output wire [    3:0] cfg_pack_latent_width,
+    output wire [    4:0] cfg_pack_bc_n,
+    output wire [    3:0] cfg_out_links,
+    output wire [    7:0] cfg_train_count,
+    output wire [    7:0] cfg_header,
+    output wire [   31:0] cfg_idle_word,
+    output wire [   31:0] cfg_train_word,
+    output wire [   62:0] cfg_field_start,
+    output wire [    6:0] cfg_field_enable,
+    output wire [    8:0] cfg_payload_cap,
+    output wire [    6:0] active_mismatch
+);
+
+  localparam ALIGN_W = 18;
+  localparam TAG_W = 4;
+  localparam CALIB_W = 528;
+  localparam SELECT_W = 581;
+  localparam CONV_W = 464;
+  localparam DENSE_W = 1156;
+  localparam PACK_W = 175;
+
+  localparam [ALIGN_W-1:0] ALIGN_RESET = {`MT_RST_LINK_ENABLE, `MT_RST_LOCK_N, `MT_RST_LOSS_N};
+  localparam [TAG_W-1:0] TAG_RESET = `MT_RST_TAG_OFFSET;
+  localparam [CALIB_W-1:0] CALIB_RESET = {`MT_CELLS{`MT_RST_GAIN}};
+  localparam [SELECT_W-1:0] SELECT_RESET = {{`MT_CELLS{`MT_RST_THRESH}}, `MT_RST_BC_N};
+  localparam [CONV_W-1:0] CONV_RESET = {
+    {2 * `MT_CONV_WEIGHTS{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
+  };
+  localparam [DENSE_W-1:0] DENSE_RESET = {
+    {2 * `MT_DENSE_WEIGHTS{1'b0}},
+    {`MT_LATENTS{`MT_RST_DENSE_SCALE}},
+    {`MT_LATENTS{`MT_RST_DENSE_SHIFT}},
+    `MT_RST_LATENT_WIDTH
+  };
+  localparam [PACK_W-1:0] PACK_RESET = {
+    `MT_RST_MODE,
+    `MT_RST_LATENT_WIDTH,
+    `MT_RST_BC_N,
+    `MT_RST_OUT_LINKS,
+    `MT_RST_TRAIN_COUNT,
+    `MT_RST_HEADER,
+    `MT_RST_IDLE_WORD,
+    `MT_RST_TRAIN_WORD,
+    `MT_RST_START_PAYLOAD,
+    `MT_RST_START_POINTER,
+    `MT_RST_START_SUM,
+    `MT_RST_START_FLAGS,
+    `MT_RST_START_MODE,
+    `MT_RST_START_TAG,
+    `MT_RST_START_HEADER,
+    `MT_RST_FIELD_ENABLE,
+    `MT_RST_PAYLOAD_CAP
+  };
+
+  // Link aligner
+  mt_cfg_copy #(
+      .WIDTH      (ALIGN_W),
+      .RESET_VALUE(ALIGN_RESET)
+  ) u_align (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_ALIGN_CFG-1]),
+      .d       ({shadow_link_enable, shadow_lock_n, shadow_loss_n}),
+      .q       ({cfg_link_enable, cfg_lock_n, cfg_loss_n}),
+      .mismatch(active_mismatch[0])
+  );
+
+  // Time base
+  mt_cfg_copy #(
+      .WIDTH      (TAG_W),
+      .RESET_VALUE(TAG_RESET)
+  ) u_tag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_TAG_CFG-1]),
+      .d       (shadow_tag_offset),
+      .q       (cfg_tag_offset),
+      .mismatch(active_mismatch[1])
+  );
+
+  // Calibration
+  mt_cfg_copy #(
+      .WIDTH      (CALIB_W),
+      .RESET_VALUE(CALIB_RESET)
+  ) u_calib (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_CALIB-1]),
+      .d       (shadow_gain),
+      .q       (cfg_gain),
+      .mismatch(active_mismatch[2])
+  );
+
+  // Cell selection
+  mt_cfg_copy #(
+      .WIDTH      (SELECT_W),
+      .RESET_VALUE(SELECT_RESET)
+  ) u_select (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_SELECT-1]),
+      .d       ({shadow_threshold, shadow_bc_n}),
+      .q       ({cfg_threshold, cfg_select_bc_n}),
+      .mismatch(active_mismatch[3])
+  );
+
+  // Convolution
+  mt_cfg_copy #(
+      .WIDTH      (CONV_W),
+      .RESET_VALUE(CONV_RESET)
+  ) u_conv (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_CONV-1]),
+      .d       ({shadow_conv_weight, shadow_conv_shift}),
+      .q       ({cfg_conv_weight, cfg_conv_shift}),
+      .mismatch(active_mismatch[4])
+  );
+
+  // Dense and quantizer
+  mt_cfg_copy #(
+      .WIDTH      (DENSE_W),
+      .RESET_VALUE(DENSE_RESET)
+  ) u_dense (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_DENSE-1]),
+      .d       ({shadow_dense_weight, shadow_dense_scale, shadow_dense_shift, shadow_latent_width}),
+      .q       ({cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width}),
+      .mismatch(active_mismatch[5])
+  );
+
+  // Packer
+  mt_cfg_copy #(
+      .WIDTH      (PACK_W),
+      .RESET_VALUE(PACK_RESET)
+  ) u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(tok_commit[`MT_TP_PACK-1]),
+      .d({
+        shadow_mode,
+        shadow_latent_width,
+        shadow_bc_n,
+        shadow_out_links,
+        shadow_train_count,
+        shadow_header,
+        shadow_idle_word,
+        shadow_train_word,
+        shadow_field_start,
+        shadow_field_enable,
+        shadow_payload_cap
+      }),
+      .q({
+        cfg_mode,
+        cfg_pack_latent_width,
+        cfg_pack_bc_n,
+        cfg_out_links,
+        cfg_train_count,
+        cfg_header,
+        cfg_idle_word,
+        cfg_train_word,
+        cfg_field_start,
+        cfg_field_enable,
+        cfg_payload_cap
+      }),
+      .mismatch(active_mismatch[6])
+  );
+
+endmodule

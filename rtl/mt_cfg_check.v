@@ -1,0 +1,166 @@
+// Validity check of the shadow mode settings and packing table, run every cycle in two stages.
+// The first stage forms each field's end and the pairwise overlap, range and payload tests, the
+// second reduces them to the five CHECK_STATUS bits. Writes land at phase 9 at the latest, so the
+// result is settled again by phase 12, ahead of the next token.
+`include "mt_defs.vh"
+
+module mt_cfg_check #(
+    parameter MAX_LINKS = 13
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 2:0] mode,
+    input  wire [ 3:0] latent_width,
+    input  wire [ 4:0] bc_n,
+    input  wire [ 3:0] out_links,
+    input  wire [ 2:0] lock_n,
+    input  wire [ 2:0] loss_n,
+    input  wire [62:0] field_start,
+    input  wire [ 6:0] field_enable,
+    input  wire [ 8:0] payload_cap,
+    output wire [ 4:0] check_status,
+    output wire        check_ok,
+    output wire        upset
+);
+
+  localparam FIELDS = `MT_FIELDS;
+  localparam PAIRS = FIELDS * (FIELDS - 1) / 2;
+  localparam START_W = `MT_START_W;
+  localparam END_W = START_W + 1;
+  localparam STAGE_W = PAIRS + FIELDS + 3;
+  localparam STATUS_W = 5;
+
+  localparam [END_W-1:0] WIDTH_HEADER = `MT_HEADER_W;
+  localparam [END_W-1:0] WIDTH_TAG = `MT_CNUM_W;
+  localparam [END_W-1:0] WIDTH_MODE = `MT_MODE_W;
+  localparam [END_W-1:0] WIDTH_FLAGS = `MT_FLAGS_W;
+  localparam [END_W-1:0] WIDTH_SUM = `MT_SCODE_W;
+  localparam [END_W-1:0] WIDTH_POINTER = `MT_POINTER_W;
+
+  localparam [END_W-1:0] PAYLOAD_SUPER_CELL = 10'd120;
+  localparam [END_W-1:0] PAYLOAD_REPEATER = 10'd336;
+  localparam [END_W-1:0] RECORD_EMPTY = `MT_REC_EMPTY_W;
+
+  localparam [3:0] LW_MIN = `MT_LW_MIN;
+  localparam [3:0] LW_MAX = `MT_LW_MAX;
+  localparam [4:0] BC_N_MAX = 5'd16;
+  localparam [3:0] OUT_LINKS_MAX = MAX_LINKS[3:0];
+  localparam [2:0] LOSS_N_MIN = 3'd2;
+
+  // Field extents
+  wire [FIELDS*END_W-1:0] field_width;
+  wire [FIELDS*END_W-1:0] field_end;
+  wire [      FIELDS-1:0] field_used;
+  wire [         END_W:0] link_limit;
+
+  assign field_width = {
+    {1'b0, payload_cap}, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
+  };
+  assign link_limit = {2'd0, out_links, 5'd0};
+
+  genvar field_i;
+  genvar other_i;
+  generate
+    for (field_i = 0; field_i < FIELDS; field_i = field_i + 1) begin : g_end
+      assign field_end[END_W*field_i+:END_W] =
+          {1'b0, field_start[START_W*field_i+:START_W]} + field_width[END_W*field_i+:END_W];
+      assign field_used[field_i] =
+          field_enable[field_i] & (field_width[END_W*field_i+:END_W] != {END_W{1'b0}});
+    end
+  endgenerate
+
+  // Overlap of every pair of enabled fields, a field with a zero-width payload covers no bit
+  wire [PAIRS-1:0] pair_overlap;
+
+  generate
+    for (field_i = 0; field_i < FIELDS; field_i = field_i + 1) begin : g_first
+      for (other_i = field_i + 1; other_i < FIELDS; other_i = other_i + 1) begin : g_second
+        localparam PAIR = field_i * (2 * FIELDS - field_i - 1) / 2 + other_i - field_i - 1;
+        assign pair_overlap[PAIR] = field_used[field_i] & field_used[other_i] &
+            ({1'b0, field_start[START_W*field_i+:START_W]} < field_end[END_W*other_i+:END_W]) &
+            ({1'b0, field_start[START_W*other_i+:START_W]} < field_end[END_W*field_i+:END_W]);
+      end
+    end
+  endgenerate
+
+  // Fields past the enabled links
+  wire [FIELDS-1:0] field_outside;
+
+  generate
+    for (field_i = 0; field_i < FIELDS; field_i = field_i + 1) begin : g_outside
+      assign field_outside[field_i] =
+          field_enable[field_i] & ({1'b0, field_end[END_W*field_i+:END_W]} > link_limit);
+    end
+  endgenerate
+
+  // Mode and ranges
+  wire mode_bad;
+  wire setting_bad;
+
+  assign mode_bad = (mode != `MT_MODE_ENCODER);
+  assign setting_bad = (latent_width < LW_MIN) | (latent_width > LW_MAX) |
+      (bc_n == 5'd0) | (bc_n > BC_N_MAX) |
+      (out_links == 4'd0) | (out_links > OUT_LINKS_MAX) |
+      (lock_n == 3'd0) | (loss_n < LOSS_N_MIN);
+
+  // Payload width of the mode; a code that is no mode only needs the payload field enabled
+  reg  [END_W-1:0] payload_width;
+  wire             payload_bad;
+  wire             record_bad;
+
+  always @* begin
+    case (mode)
+      `MT_MODE_ENCODER: payload_width = {2'd0, latent_width, 4'd0};
+      `MT_MODE_THRESHOLD: payload_width = {1'b0, payload_cap};
+      `MT_MODE_BEST_CHOICE: payload_width = {2'd0, bc_n, 3'd0} + {3'd0, bc_n, 2'd0} + {5'd0, bc_n};
+      `MT_MODE_STC: payload_width = PAYLOAD_SUPER_CELL;
+      `MT_MODE_REPEATER: payload_width = PAYLOAD_REPEATER;
+      default: payload_width = {END_W{1'b0}};
+    endcase
+  end
+
+  assign record_bad = (mode == `MT_MODE_THRESHOLD) &
+      (~field_enable[`MT_FIELD_POINTER] | ({1'b0, payload_cap} < RECORD_EMPTY));
+  assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] |
+      (payload_width > {1'b0, payload_cap}) | record_bad;
+
+  // Stage 1
+  wire [STAGE_W-1:0] stage_reg;
+  wire               stage_mismatch;
+
+  mt_tmr_reg #(
+      .WIDTH(STAGE_W)
+  ) u_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       ({payload_bad, setting_bad, mode_bad, field_outside, pair_overlap}),
+      .q       (stage_reg),
+      .mismatch(stage_mismatch)
+  );
+
+  // Stage 2
+  wire [STATUS_W-1:0] status_next;
+  wire                status_mismatch;
+
+  assign status_next[`MT_CHECK_MODE] = stage_reg[PAIRS+FIELDS];
+  assign status_next[`MT_CHECK_SETTING] = stage_reg[PAIRS+FIELDS+1];
+  assign status_next[`MT_CHECK_OVERLAP] = |stage_reg[PAIRS-1:0];
+  assign status_next[`MT_CHECK_OUTSIDE] = |stage_reg[PAIRS+FIELDS-1:PAIRS];
+  assign status_next[`MT_CHECK_PAYLOAD] = stage_reg[PAIRS+FIELDS+2];
+
+  mt_tmr_reg #(
+      .WIDTH(STATUS_W)
+  ) u_status (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (status_next),
+      .q       (check_status),
+      .mismatch(status_mismatch)
+  );
+
+  assign check_ok = ~|check_status;
+  assign upset = stage_mismatch | status_mismatch;
+
+endmodule

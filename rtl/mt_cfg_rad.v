@@ -1,0 +1,347 @@
+// Configuration and radiation unit: I2C target, shadow register bank, commit machine, active
+// copies for every unit, event counters and upset counting. Mismatches of the configuration
+// cells are ORed over two registered stages before they reach the counter.
+`include "mt_defs.vh"
+
+module mt_cfg_rad #(
+    parameter MAX_LINKS = 13,
+    parameter BUF_DEPTH = 12,
+    parameter ACC_W = 16
+) (
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire           i2c_scl,
+    input  wire           i2c_sda_in,
+    input  wire [    2:0] i2c_addr,
+    output wire           i2c_sda_oe,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only position 0 of the token line is needed here
+    input  wire [`MT_L:0] tok_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`MT_L:0] tok_commit,
+    input  wire [    3:0] phase,
+    input  wire [   11:0] cnum_next,
+    input  wire           tok_crossing_reset,
+    output wire           commit_fire,
+    input  wire           ev_strobe_err,
+    input  wire           ev_fcmd_invalid,
+    input  wire           ev_off_wrap,
+    input  wire           ev_tag_mismatch,
+    input  wire [   11:0] link_locked,
+    input  wire           phase_locked,
+    input  wire [    7:0] orbit_count,
+    input  wire [    3:0] upset_control,
+    output wire [   11:0] cfg_link_enable,
+    output wire [    2:0] cfg_lock_n,
+    output wire [    2:0] cfg_loss_n,
+    output wire [    3:0] cfg_tag_offset,
+    output wire [  527:0] cfg_gain,
+    output wire [  575:0] cfg_threshold,
+    output wire [    4:0] cfg_select_bc_n,
+    output wire [  431:0] cfg_conv_weight,
+    output wire [   31:0] cfg_conv_shift,
+    output wire [ 1023:0] cfg_dense_weight,
+    output wire [   63:0] cfg_dense_scale,
+    output wire [   63:0] cfg_dense_shift,
+    output wire [    3:0] cfg_latent_width,
+    output wire [    2:0] cfg_mode,
+    output wire [    3:0] cfg_pack_latent_width,
+    output wire [    4:0] cfg_pack_bc_n,
+    output wire [    3:0] cfg_out_links,
+    output wire [    7:0] cfg_train_count,
+    output wire [    7:0] cfg_header,
+    output wire [   31:0] cfg_idle_word,
+    output wire [   31:0] cfg_train_word,
+    output wire [   62:0] cfg_field_start,
+    output wire [    6:0] cfg_field_enable,
+    output wire [    8:0] cfg_payload_cap,
+    output wire           upset
+);
+
+  localparam COUNTERS = 6;
+  localparam SHADOW_BLOCKS = 5;
+  localparam ACTIVE_GROUPS = 7;
+  localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS;
+
+  // I2C target
+  wire [15:0] reg_addr;
+  wire        write_valid;
+  wire [ 7:0] write_data;
+  wire [ 7:0] read_data;
+  wire        i2c_upset;
+
+  mt_i2c_target u_i2c (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i2c_scl    (i2c_scl),
+      .i2c_sda_in (i2c_sda_in),
+      .i2c_addr   (i2c_addr),
+      .i2c_sda_oe (i2c_sda_oe),
+      .reg_addr   (reg_addr),
+      .write_valid(write_valid),
+      .write_data (write_data),
+      .read_data  (read_data),
+      .upset      (i2c_upset)
+  );
+
+  // The commit token between positions 1 and 57 holds writes back. Position 0 is phase 0,
+  // where no write is applied anyway, so commit_fire stays out of the write path.
+  wire window_hold;
+
+  assign window_hold = |tok_commit[`MT_TP_PACK-1:1];
+
+  // Register bank
+  wire                     ctrl_write;
+  wire                     target_lo_write;
+  wire                     target_hi_write;
+  wire                     clear_write;
+  wire [              7:0] apply_data;
+  wire [              5:0] commit_status;
+  wire [             11:0] commit_target;
+  wire [              4:0] check_status;
+  wire [   8*COUNTERS-1:0] counter_value;
+  wire [SHADOW_BLOCKS-1:0] shadow_mismatch;
+  wire                     regs_upset;
+
+  wire [              2:0] shadow_mode;
+  wire [              3:0] shadow_latent_width;
+  wire [              4:0] shadow_bc_n;
+  wire [              3:0] shadow_out_links;
+  wire [             11:0] shadow_link_enable;
+  wire [              2:0] shadow_lock_n;
+  wire [              2:0] shadow_loss_n;
+  wire [              3:0] shadow_tag_offset;
+  wire [              7:0] shadow_train_count;
+  wire [              7:0] shadow_header;
+  wire [             31:0] shadow_idle_word;
+  wire [             31:0] shadow_train_word;
+  wire [             62:0] shadow_field_start;
+  wire [              6:0] shadow_field_enable;
+  wire [              8:0] shadow_payload_cap;
+  wire [            527:0] shadow_gain;
+  wire [            575:0] shadow_threshold;
+  wire [            431:0] shadow_conv_weight;
+  wire [             31:0] shadow_conv_shift;
+  wire [           1023:0] shadow_dense_weight;
+  wire [             63:0] shadow_dense_scale;
+  wire [             63:0] shadow_dense_shift;
+
+  mt_cfg_regs #(
+      .MAX_LINKS(MAX_LINKS),
+      .BUF_DEPTH(BUF_DEPTH),
+      .ACC_W    (ACC_W)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_valid        (write_valid),
+      .reg_addr           (reg_addr),
+      .write_data         (write_data),
+      .read_data          (read_data),
+      .phase              (phase),
+      .window_hold        (window_hold),
+      .ctrl_write         (ctrl_write),
+      .target_lo_write    (target_lo_write),
+      .target_hi_write    (target_hi_write),
+      .clear_write        (clear_write),
+      .apply_data         (apply_data),
+      .commit_status      (commit_status),
+      .commit_target      (commit_target),
+      .check_status       (check_status),
+      .counter_value      (counter_value),
+      .link_locked        (link_locked),
+      .phase_locked       (phase_locked),
+      .orbit_count        (orbit_count),
+      .shadow_mode        (shadow_mode),
+      .shadow_latent_width(shadow_latent_width),
+      .shadow_bc_n        (shadow_bc_n),
+      .shadow_out_links   (shadow_out_links),
+      .shadow_link_enable (shadow_link_enable),
+      .shadow_lock_n      (shadow_lock_n),
+      .shadow_loss_n      (shadow_loss_n),
+      .shadow_tag_offset  (shadow_tag_offset),
+      .shadow_train_count (shadow_train_count),
+      .shadow_header      (shadow_header),
+      .shadow_idle_word   (shadow_idle_word),
+      .shadow_train_word  (shadow_train_word),
+      .shadow_field_start (shadow_field_start),
+      .shadow_field_enable(shadow_field_enable),
+      .shadow_payload_cap (shadow_payload_cap),
+      .shadow_gain        (shadow_gain),
+      .shadow_threshold   (shadow_threshold),
+      .shadow_conv_weight (shadow_conv_weight),
+      .shadow_conv_shift  (shadow_conv_shift),
+      .shadow_dense_weight(shadow_dense_weight),
+      .shadow_dense_scale (shadow_dense_scale),
+      .shadow_dense_shift (shadow_dense_shift),
+      .shadow_mismatch    (shadow_mismatch),
+      .upset              (regs_upset)
+  );
+
+  // Shadow check
+  wire check_ok;
+  wire check_upset;
+
+  mt_cfg_check #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mode        (shadow_mode),
+      .latent_width(shadow_latent_width),
+      .bc_n        (shadow_bc_n),
+      .out_links   (shadow_out_links),
+      .lock_n      (shadow_lock_n),
+      .loss_n      (shadow_loss_n),
+      .field_start (shadow_field_start),
+      .field_enable(shadow_field_enable),
+      .payload_cap (shadow_payload_cap),
+      .check_status(check_status),
+      .check_ok    (check_ok),
+      .upset       (check_upset)
+  );
+
+  // Commit machine
+  wire commit_upset;
+
+  mt_commit_ctrl u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .token_start       (tok_valid[0]),
+      .tok_crossing_reset(tok_crossing_reset),
+      .cnum_next         (cnum_next),
+      .window_hold       (window_hold),
+      .pack_loaded       (tok_commit[`MT_TP_PACK-1]),
+      .check_ok          (check_ok),
+      .ctrl_write        (ctrl_write),
+      .target_lo_write   (target_lo_write),
+      .target_hi_write   (target_hi_write),
+      .write_data        (apply_data),
+      .commit_fire       (commit_fire),
+      .commit_status     (commit_status),
+      .commit_target     (commit_target),
+      .upset             (commit_upset)
+  );
+
+  // Active copies
+  wire [ACTIVE_GROUPS-1:0] active_mismatch;
+
+  mt_cfg_active u_active (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tok_commit           (tok_commit),
+      .shadow_mode          (shadow_mode),
+      .shadow_latent_width  (shadow_latent_width),
+      .shadow_bc_n          (shadow_bc_n),
+      .shadow_out_links     (shadow_out_links),
+      .shadow_link_enable   (shadow_link_enable),
+      .shadow_lock_n        (shadow_lock_n),
+      .shadow_loss_n        (shadow_loss_n),
+      .shadow_tag_offset    (shadow_tag_offset),
+      .shadow_train_count   (shadow_train_count),
+      .shadow_header        (shadow_header),
+      .shadow_idle_word     (shadow_idle_word),
+      .shadow_train_word    (shadow_train_word),
+      .shadow_field_start   (shadow_field_start),
+      .shadow_field_enable  (shadow_field_enable),
+      .shadow_payload_cap   (shadow_payload_cap),
+      .shadow_gain          (shadow_gain),
+      .shadow_threshold     (shadow_threshold),
+      .shadow_conv_weight   (shadow_conv_weight),
+      .shadow_conv_shift    (shadow_conv_shift),
+      .shadow_dense_weight  (shadow_dense_weight),
+      .shadow_dense_scale   (shadow_dense_scale),
+      .shadow_dense_shift   (shadow_dense_shift),
+      .cfg_link_enable      (cfg_link_enable),
+      .cfg_lock_n           (cfg_lock_n),
+      .cfg_loss_n           (cfg_loss_n),
+      .cfg_tag_offset       (cfg_tag_offset),
+      .cfg_gain             (cfg_gain),
+      .cfg_threshold        (cfg_threshold),
+      .cfg_select_bc_n      (cfg_select_bc_n),
+      .cfg_conv_weight      (cfg_conv_weight),
+      .cfg_conv_shift       (cfg_conv_shift),
+      .cfg_dense_weight     (cfg_dense_weight),
+      .cfg_dense_scale      (cfg_dense_scale),
+      .cfg_dense_shift      (cfg_dense_shift),
+      .cfg_latent_width     (cfg_latent_width),
+      .cfg_mode             (cfg_mode),
+      .cfg_pack_latent_width(cfg_pack_latent_width),
+      .cfg_pack_bc_n        (cfg_pack_bc_n),
+      .cfg_out_links        (cfg_out_links),
+      .cfg_train_count      (cfg_train_count),
+      .cfg_header           (cfg_header),
+      .cfg_idle_word        (cfg_idle_word),
+      .cfg_train_word       (cfg_train_word),
+      .cfg_field_start      (cfg_field_start),
+      .cfg_field_enable     (cfg_field_enable),
+      .cfg_payload_cap      (cfg_payload_cap),
+      .active_mismatch      (active_mismatch)
+  );
+
+  // Configuration upsets, two OR stages
+  wire [CONFIG_BLOCKS-1:0] config_block_reg;
+  wire                     config_upset_reg;
+  wire                     config_block_mismatch;
+  wire                     config_upset_mismatch;
+
+  mt_tmr_reg #(
+      .WIDTH(CONFIG_BLOCKS)
+  ) u_config_block (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       ({active_mismatch, shadow_mismatch}),
+      .q       (config_block_reg),
+      .mismatch(config_block_mismatch)
+  );
+
+  mt_tmr_reg #(
+      .WIDTH(1)
+  ) u_config_upset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (|config_block_reg),
+      .q       (config_upset_reg),
+      .mismatch(config_upset_mismatch)
+  );
+
+  // Control-state upsets, this unit and the others
+  wire control_upset_reg;
+  wire control_upset_mismatch;
+  wire counters_upset;
+
+  assign upset = i2c_upset | regs_upset | check_upset | commit_upset | counters_upset |
+      config_block_mismatch | config_upset_mismatch | control_upset_mismatch;
+
+  mt_tmr_reg #(
+      .WIDTH(1)
+  ) u_control_upset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (upset | (|upset_control)),
+      .q       (control_upset_reg),
+      .mismatch(control_upset_mismatch)
+  );
+
+  // Counters, in COUNTER_CLEAR bit order
+  mt_event_counters #(
+      .COUNTERS(COUNTERS)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_pulse({
+        control_upset_reg,
+        config_upset_reg,
+        ev_tag_mismatch,
+        ev_off_wrap,
+        ev_fcmd_invalid,
+        ev_strobe_err
+      }),
+      .clear(apply_data[COUNTERS-1:0] & {COUNTERS{clear_write}}),
+      .count(counter_value),
+      .upset(counters_upset)
+  );
+
+endmodule
