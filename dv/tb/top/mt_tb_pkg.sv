@@ -568,9 +568,17 @@ package mt_tb_pkg;
       end
     endfunction
 
-    function void check_cycle(longint at, logic strobe, logic [FRAME_BITS-1:0] frame, int crossing);
+    function void check_cycle(longint at, logic strobe, logic [FRAME_BITS-1:0] frame, int crossing,
+                              bit in_reset);
       bit [FRAME_BITS-1:0] expected;
       int                  shown;
+      if (in_reset) begin
+        if (expected_frame.exists(at)) begin
+          error($sformatf("expected file has a frame at cycle %0d, while the block is in reset", at));
+          expected_frame.delete(at);
+        end
+        return;
+      end
       if (strobe === 1'b0) begin
         if (expected_frame.exists(at)) begin
           error($sformatf("no frame at cycle %0d (crossing %0d), one is expected", at, crossing));

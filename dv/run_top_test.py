@@ -1,0 +1,318 @@
+#!/usr/bin/env python3
+"""Run a top-level test of mt_conc: stimulus pass, reference model, checking pass."""
+
+import argparse
+import concurrent.futures
+import fcntl
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TB_LIST = REPO / "dv" / "tb" / "top" / "mt_conc_tb.f"
+RTL_LIST = REPO / "rtl" / "mt_conc.f"
+MODEL_DIR = REPO / "dv" / "model"
+CASES = REPO / "dv" / "tests" / "cases" / "top_tests.txt"
+TOP = "mt_conc_tb"
+DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
+
+# Verilator flow, used when no command template is given
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR|FATAL|Error|Fatal)\b|Assertion failed|MISMATCH")
+
+
+class Failure(Exception):
+    pass
+
+
+def read_file_list(path, seen=None):
+    """Sources and options of a file list, with every path made absolute."""
+    seen = seen or set()
+    if path in seen:
+        raise Failure(f"file list {path} includes itself")
+    seen.add(path)
+    entries = []
+    words = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        words.extend(shlex.split(line))
+
+    def locate(name):
+        for base in (REPO, path.parent):
+            candidate = (base / name).resolve()
+            if candidate.exists():
+                return candidate
+        raise Failure(f"{path.name}: cannot find {name}")
+
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            entries.extend(read_file_list(locate(words[index + 1]), seen))
+            index += 2
+            continue
+        if word.startswith("+incdir+"):
+            dirs = [str(locate(d)) for d in word[len("+incdir+"):].split("+") if d]
+            entries.append("+incdir+" + "+".join(dirs))
+        elif word.startswith("-I") and len(word) > 2:
+            entries.append("+incdir+" + str(locate(word[2:])))
+        elif word in ("-I", "-y", "-v"):
+            entries.append(("+incdir+" if word == "-I" else word + " ") + str(locate(words[index + 1])))
+            index += 1
+        elif word.startswith(("+", "-")):
+            entries.append(word)
+        else:
+            entries.append(str(locate(word)))
+        index += 1
+    return entries
+
+
+def sources_of(entries):
+    files = []
+    for entry in entries:
+        if entry.startswith("+incdir+"):
+            for folder in entry[len("+incdir+"):].split("+"):
+                files.extend(p for p in Path(folder).glob("*") if p.suffix in (".vh", ".svh", ".v", ".sv"))
+        elif not entry.startswith(("+", "-")):
+            files.append(Path(entry))
+    return files
+
+
+def run(command, log, cwd, timeout, env=None):
+    with open(log, "w") as out:
+        out.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+        out.flush()
+        try:
+            done = subprocess.run([str(c) for c in command], cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout, env=env)
+        except subprocess.TimeoutExpired:
+            raise Failure(f"{log.name}: timed out after {timeout} s")
+        except FileNotFoundError as missing:
+            raise Failure(f"cannot run {command[0]}: {missing}")
+    return done.returncode
+
+
+def first_error(log):
+    lines = log.read_text(errors="replace").splitlines()
+    for line in lines:
+        if line.startswith("TB RESULT FAIL"):
+            return line[len("TB RESULT FAIL "):]
+    for line in lines:
+        if ERROR_LINE.search(line):
+            return line.strip()
+    return lines[-1].strip() if lines else "empty log"
+
+
+class Runner:
+    def __init__(self, options, test, seed, params):
+        self.options = options
+        self.test = test
+        self.seed = seed
+        self.params = params
+        suffix = "".join(f"_{key.lower()}{value}" for key, value in params.items() if value != DEFAULTS[key])
+        self.name = f"{test}_{seed}{suffix}"
+        self.folder = Path(options.build).resolve() / self.name
+        self.stim = self.folder / "stim.txt"
+        self.expected = self.folder / "expected.txt"
+
+    def args_file(self, with_dut):
+        entries = [f"-G{key}={value}" for key, value in self.params.items()]
+        entries.append(f"-GWITH_DUT={with_dut}")
+        if with_dut:
+            if not RTL_LIST.exists():
+                raise Failure(f"no {RTL_LIST.relative_to(REPO)}, the block is not there yet")
+            entries += read_file_list(RTL_LIST)
+        entries += read_file_list(TB_LIST)
+        path = self.folder / f"args_{'b' if with_dut else 'a'}.f"
+        path.write_text("\n".join(entries) + "\n")
+        return path, entries
+
+    def plusargs(self, with_dut):
+        words = [f"+test={self.test}", f"+seed={self.seed}", f"+stim={self.stim}"]
+        if with_dut:
+            words.append(f"+expected={self.expected}")
+        return words
+
+    def verilator_binary(self, args, entries, with_dut):
+        build = VERILATOR_BUILD + (["--coverage-line"] if self.options.coverage and with_dut else [])
+        key = hashlib.sha1(("\n".join(build + entries)).encode()).hexdigest()[:12]
+        objects = Path(self.options.build).resolve() / "obj" / f"verilator_{key}"
+        objects.mkdir(parents=True, exist_ok=True)
+        binary = objects / f"V{TOP}"
+        with open(objects / ".lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            newest = max(p.stat().st_mtime for p in sources_of(entries) + [Path(__file__)])
+            if not binary.exists() or binary.stat().st_mtime < newest:
+                jobs = str(os.cpu_count() or 2)
+                code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", jobs],
+                           self.folder / f"build_{'b' if with_dut else 'a'}.log", self.folder,
+                           self.options.timeout)
+                if code != 0 or not binary.exists():
+                    raise Failure("Verilator build failed: " +
+                                  first_error(self.folder / f"build_{'b' if with_dut else 'a'}.log"))
+        return binary
+
+    def simulate(self, with_dut):
+        label = "pass B" if with_dut else "pass A"
+        args, entries = self.args_file(with_dut)
+        log = self.folder / f"pass_{'b' if with_dut else 'a'}.log"
+        plusargs = self.plusargs(with_dut)
+        template = self.options.sim_cmd
+        if template:
+            dut_options = self.options.sim_dut_opts if with_dut else ""
+            command = shlex.split(template.format(args=args, top=TOP, seed=self.seed,
+                                                  plusargs=" ".join(plusargs),
+                                                  dut_opts=dut_options.format(seed=self.seed)))
+        elif self.options.sim == "verilator":
+            binary = self.verilator_binary(args, entries, with_dut)
+            random_seed = self.seed if self.seed > 0 else 1
+            command = [binary] + plusargs + [f"+verilator+seed+{random_seed}", "+verilator+rand+reset+2"]
+            if self.options.coverage and with_dut:
+                command.append(f"+verilator+coverage+file+{self.folder / 'coverage.dat'}")
+        else:
+            raise Failure(f"no command for the simulator '{self.options.sim}': "
+                          "give --sim-cmd or set MT_SIM_CMD")
+        code = run(command, log, self.folder, self.options.timeout)
+        text = log.read_text(errors="replace")
+        if code != 0 or "TB RESULT PASS" not in text:
+            raise Failure(f"{label}: {first_error(log)}")
+        for line in text.splitlines():
+            if ERROR_LINE.search(line):
+                raise Failure(f"{label}: {line.strip()}")
+        return text
+
+    def check_stimulus(self):
+        """Format of the stimulus file, as the reference model will read it."""
+        last = -1
+        ended = False
+        for number, line in enumerate(self.stim.read_text().splitlines(), 1):
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if ended:
+                raise Failure(f"stimulus line {number}: record after 'end'")
+            kind = words[0]
+            sizes = {"param": 3, "reset": 3, "strobe": 15, "i2c_write": 4, "i2c_read": 3, "end": 2}
+            if kind not in sizes or len(words) != sizes[kind]:
+                raise Failure(f"stimulus line {number} not understood: {line}")
+            if kind == "param":
+                continue
+            at = int(words[1])
+            if at < last:
+                raise Failure(f"stimulus line {number}: cycle {at} before {last}")
+            last = at
+            if kind == "strobe" and not all(re.fullmatch(r"[0-9a-f]{8}", w) for w in words[3:]):
+                raise Failure(f"stimulus line {number}: a link word is not 8 hex digits")
+            ended = kind == "end"
+        if not ended:
+            raise Failure("stimulus has no 'end' record")
+
+    def reference_model(self):
+        if self.options.expected:
+            self.expected.write_bytes(Path(self.options.expected).read_bytes())
+            return
+        if not (MODEL_DIR / "mtmodel").exists():
+            raise Failure("no reference model in dv/model")
+        env = dict(os.environ, PYTHONPATH=str(MODEL_DIR))
+        code = run([sys.executable, "-m", "mtmodel", self.stim, self.expected], self.folder / "model.log",
+                   self.folder, self.options.timeout, env)
+        if code != 0 or not self.expected.exists():
+            raise Failure(f"reference model: {first_error(self.folder / 'model.log')}")
+
+    def go(self):
+        self.folder.mkdir(parents=True, exist_ok=True)
+        for stale in (self.stim, self.expected):
+            stale.unlink(missing_ok=True)
+        self.simulate(with_dut=0)
+        self.check_stimulus()
+        if self.options.until == "pass-a":
+            return "pass A only"
+        self.reference_model()
+        if self.options.until == "model":
+            return "pass A and the model only"
+        text = self.simulate(with_dut=1)
+        latency = [line for line in text.splitlines() if line.startswith("latency")]
+        return "; ".join(latency)
+
+
+def run_case(options, test, seed, params):
+    runner = Runner(options, test, seed, params)
+    started = time.time()
+    try:
+        note = runner.go()
+        return True, f"PASS {runner.name}", note, time.time() - started
+    except Failure as failure:
+        return False, f"FAIL {runner.name}: {failure}", "", time.time() - started
+
+
+def read_cases():
+    cases = []
+    for line in CASES.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        params = dict(DEFAULTS)
+        for word in words[2:]:
+            key, value = word.split("=")
+            params[key] = int(value)
+        cases.append((words[0], int(words[1]), params))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", help="test name (+test= of the testbench)")
+    parser.add_argument("--seed", type=int, help="stimulus seed")
+    parser.add_argument("--max-links", type=int, default=DEFAULTS["MAX_LINKS"])
+    parser.add_argument("--acc-w", type=int, default=DEFAULTS["ACC_W"])
+    parser.add_argument("--buf-depth", type=int, default=DEFAULTS["BUF_DEPTH"])
+    parser.add_argument("--sim", default=os.environ.get("MT_SIM", "verilator"),
+                        help="simulator name (default $MT_SIM, else verilator)")
+    parser.add_argument("--sim-cmd", default=os.environ.get("MT_SIM_CMD", ""),
+                        help="command template with {args} {top} {seed} {plusargs} {dut_opts} "
+                             "(default $MT_SIM_CMD); Verilator needs none")
+    parser.add_argument("--sim-dut-opts", default=os.environ.get("MT_SIM_DUT_OPTS", ""),
+                        help="{dut_opts} of pass B, such as a random start state, {seed} filled in "
+                             "(default $MT_SIM_DUT_OPTS)")
+    parser.add_argument("--build", default=str(REPO / "build" / "tb"), help="build folder")
+    parser.add_argument("--until", choices=["pass-a", "model", "pass-b"], default="pass-b",
+                        help="last step to run (default pass-b, the whole test)")
+    parser.add_argument("--expected", help="expected file to use instead of the reference model")
+    parser.add_argument("--coverage", action="store_true", help="Verilator line coverage in pass B")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
+    parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
+    parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
+    options = parser.parse_args()
+
+    if options.all:
+        cases = read_cases()
+    elif options.test and options.seed is not None:
+        cases = [(options.test, options.seed,
+                  {"MAX_LINKS": options.max_links, "ACC_W": options.acc_w, "BUF_DEPTH": options.buf_depth})]
+    else:
+        parser.error("give --test and --seed, or --all")
+
+    passed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = [pool.submit(run_case, options, *case) for case in cases]
+        for future in futures:
+            ok, line, note, seconds = future.result()
+            passed += ok
+            print(line, flush=True)
+            if options.all:
+                print(f"    {seconds:.0f} s {note}", flush=True)
+    if options.all:
+        print(f"{passed} passed, {len(cases) - passed} failed")
+    return 0 if passed == len(cases) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,224 @@
+// Top-level testbench of mt_conc
+`timescale 1ns / 1ps
+`include "mt_defs.vh"
+
+module mt_conc_tb #(
+    parameter int WITH_DUT  = 1,
+    parameter int MAX_LINKS = 13,
+    parameter int ACC_W     = 16,
+    parameter int BUF_DEPTH = 12
+);
+  import mt_tb_pkg::*;
+
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int L = `MT_L;
+  localparam int CROSSINGS = `MT_CROSSINGS;
+
+  // Clock and cycle numbers: cycle c ends with the rising edge that samples
+  // its inputs, and every testbench process acts at the falling edge inside it.
+  bit     clk = 1'b1;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (tb_log != null) tb_log.flush();
+    cycle <= cycle + 1;
+  end
+
+  // Ports
+  logic                          rst_n = 1'b0;
+  logic [`MT_IN_LINKS*32-1:0]    s_link_data;
+  logic                          s_link_strobe;
+  logic [`MT_FCMD_W-1:0]         s_fast_cmd;
+  bit                            i2c_scl;
+  bit                            sda_pull;
+  logic                          i2c_sda;
+  logic                          i2c_sda_oe;
+  logic [2:0]                    i2c_addr = 3'd0;
+  logic [MAX_LINKS*32-1:0]       m_link_data;
+  logic                          m_link_strobe;
+  logic                          watch_en;
+
+  assign i2c_sda = !(sda_pull || i2c_sda_oe);
+
+  mt_link_source u_source (
+      .clk        (clk),
+      .cycle      (cycle),
+      .link_data  (s_link_data),
+      .link_strobe(s_link_strobe),
+      .fast_cmd   (s_fast_cmd),
+      .watch_en   (watch_en)
+  );
+
+  mt_i2c_ctrl u_i2c (
+      .clk     (clk),
+      .cycle   (cycle),
+      .sda     (i2c_sda),
+      .scl     (i2c_scl),
+      .sda_pull(sda_pull)
+  );
+
+  if (WITH_DUT != 0) begin : g_dut
+    mt_conc #(
+        .MAX_LINKS(MAX_LINKS),
+        .ACC_W    (ACC_W),
+        .BUF_DEPTH(BUF_DEPTH)
+    ) u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_link_data  (s_link_data),
+        .s_link_strobe(s_link_strobe),
+        .s_fast_cmd   (s_fast_cmd),
+        .i2c_scl      (i2c_scl),
+        .i2c_sda_in   (i2c_sda),
+        .i2c_sda_oe   (i2c_sda_oe),
+        .i2c_addr     (i2c_addr),
+        .m_link_data  (m_link_data),
+        .m_link_strobe(m_link_strobe)
+    );
+
+    mt_conc_port_checker #(
+        .MAX_LINKS(MAX_LINKS)
+    ) u_port_checker (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_link_strobe(s_link_strobe),
+        .watch_en     (watch_en),
+        .i2c_sda_oe   (i2c_sda_oe),
+        .m_link_data  (m_link_data),
+        .m_link_strobe(m_link_strobe)
+    );
+  end else begin : g_no_dut
+    assign m_link_data   = '0;
+    assign m_link_strobe = 1'b0;
+    assign i2c_sda_oe    = 1'b0;
+  end
+
+  // Test state
+  string       test_name;
+  int unsigned seed;
+  tb_rng       rng;
+  mt_tb_config shadow;
+  mt_tb_config active;
+
+  // Direct checks on the frames, next to the scoreboard
+  longint latency_from = -1;
+  int     latency_min;
+  int     latency_max;
+  int     latency_count;
+  longint zero_from = -1;
+  longint zero_until = -1;
+  int     zero_frames = 0;
+  longint sum_from = -1;
+  longint sum_until = -1;
+  int     sum_code_expected;
+  int     sum_frames = 0;
+
+  function automatic void latency_reset();
+    latency_min   = 1 << 30;
+    latency_max   = -1;
+    latency_count = 0;
+  endfunction
+
+  function automatic void direct_checks(bit [FRAME_BITS-1:0] frame);
+    int     tag;
+    longint strobe_cycle;
+    int flags;
+    if (latency_from >= 0 && cycle >= latency_from && active.field_enable[`MT_FIELD_TAG]) begin
+      tag = active.field_value(frame, `MT_FIELD_TAG);
+      strobe_cycle = u_source.clean_strobe(tag);
+      if (strobe_cycle >= 0 && cycle - strobe_cycle < 2 * L) begin
+        if (cycle - strobe_cycle < latency_min) latency_min = cycle - strobe_cycle;
+        if (cycle - strobe_cycle > latency_max) latency_max = cycle - strobe_cycle;
+        latency_count++;
+      end
+    end
+    if (zero_from >= 0 && cycle >= zero_from && cycle < zero_until) begin
+      flags = active.field_value(frame, `MT_FIELD_FLAGS);
+      if (active.field_enable[`MT_FIELD_FLAGS] && flags[`MT_FLAG_ZERO_SUM] != 1'b1)
+        tb_log.error($sformatf("zero-sum flag clear in the frame at cycle %0d", cycle));
+      if (active.field_enable[`MT_FIELD_SUM] && active.field_value(frame, `MT_FIELD_SUM) != 0)
+        tb_log.error($sformatf("module sum not zero in the frame at cycle %0d", cycle));
+      if (!active.payload_zero(frame))
+        tb_log.error($sformatf("latents not zero in the frame at cycle %0d", cycle));
+      zero_frames++;
+    end
+    if (sum_from >= 0 && cycle >= sum_from && cycle < sum_until && active.field_enable[`MT_FIELD_SUM]) begin
+      if (active.field_value(frame, `MT_FIELD_SUM) != sum_code_expected)
+        tb_log.error($sformatf("module sum code at cycle %0d: expected %02h, got %02h", cycle, sum_code_expected,
+                               active.field_value(frame, `MT_FIELD_SUM)));
+      sum_frames++;
+    end
+  endfunction
+
+  // Scoreboard: every cycle of pass B. Flops are reset synchronously, so the
+  // outputs are open from the cycle after rst_n falls to the second cycle
+  // after it rises, and in cycle 0.
+  bit [1:0] rst_n_history = 2'b00;
+
+  always @(posedge clk) rst_n_history <= {rst_n_history[0], rst_n === 1'b1};
+
+  always @(negedge clk) begin
+    bit [FRAME_BITS-1:0] frame;
+    if (WITH_DUT != 0 && tb_log != null) begin
+      frame = '0;
+      frame[MAX_LINKS*32-1:0] = m_link_data;
+      tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), rst_n_history != 2'b11);
+      if (m_link_strobe === 1'b1 && rst_n_history == 2'b11) direct_checks(frame);
+    end
+  end
+
+  // Energy code of the module sum (5-bit exponent)
+  function automatic int sum_code(longint sum);
+    int lead;
+    if (sum < 8) return int'(sum);
+    lead = 0;
+    for (int b = 0; b < 40; b++) if (sum[b]) lead = b;
+    return ((lead - 2) << 3) | int'((sum >> (lead - 3)) - 8);
+  endfunction
+
+  `include "mt_conc_tests.svh"
+
+  mt_conc_tests tests;
+
+  initial begin
+    longint limit;
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 3_000_000;
+    begin
+      string path;
+      tb_log = new(test_name, seed, WITH_DUT != 0, MAX_LINKS);
+      if (!$value$plusargs("stim=%s", path)) path = "stim.txt";
+      if (!tb_log.open_stimulus(path)) $fatal(1, "cannot open the stimulus file %s", path);
+      if (WITH_DUT != 0) begin
+        if (!$value$plusargs("expected=%s", path)) path = "expected.txt";
+        if (!tb_log.load_expected(path)) $fatal(1, "cannot read the expected file %s", path);
+      end
+    end
+    rng = new(seed, 1);
+    shadow = new();
+    active = new();
+    latency_reset();
+    i2c_addr = 3'(rng.range(0, 7));
+    u_source.init(seed);
+    u_i2c.init(seed, i2c_addr, WITH_DUT != 0);
+    $display("test %s, seed %0d, MAX_LINKS %0d, ACC_W %0d, BUF_DEPTH %0d, %s", test_name, seed, MAX_LINKS,
+             ACC_W, BUF_DEPTH, (WITH_DUT != 0) ? "pass B (block and scoreboard)" : "pass A (stimulus)");
+    tests = new();
+    fork
+      begin
+        while (cycle < limit) @(negedge clk);
+        $fatal(1, "test %s did not finish within %0d cycles", test_name, limit);
+      end
+    join_none
+    @(negedge clk);
+    tb_log.stim($sformatf("param MAX_LINKS %0d", MAX_LINKS));
+    tb_log.stim($sformatf("param ACC_W %0d", ACC_W));
+    tb_log.stim($sformatf("param BUF_DEPTH %0d", BUF_DEPTH));
+    tests.run_test(test_name);
+    tests.end_run();
+  end
+
+endmodule

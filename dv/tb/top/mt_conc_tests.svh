@@ -1,0 +1,775 @@
+// Test sequences of mt_conc_tb, included inside the module
+
+  // Methods of a class are not inlined by Verilator, which keeps its build small.
+  class mt_conc_tests;
+
+    // Waiting
+    task wait_cycle(longint at);
+      while (cycle < at) @(negedge clk);
+    endtask
+
+    task wait_periods(int count);
+      wait_cycle(cycle + SLOT * count);
+    endtask
+
+    // Register access: the request is seen done at a rising edge, and the test
+    // goes on from the falling edge after it.
+    task i2c(mt_i2c_request request);
+      u_i2c.requests.push_back(request);
+      while (!request.done) @(posedge clk);
+      @(negedge clk);
+    endtask
+
+    task read_regs(int address, int count, longint start_at = -1);
+      mt_i2c_request request;
+      request = new(I2C_READ, address, count);
+      request.start_at = start_at;
+      i2c(request);
+    endtask
+
+    task write_bytes(int address, bit [7:0] data [$], longint last_rise_at = -1);
+      mt_i2c_request request;
+      request = new(I2C_WRITE, address);
+      request.data = data;
+      request.last_rise_at = last_rise_at;
+      i2c(request);
+    endtask
+
+    task write_reg(int address, bit [7:0] value, longint last_rise_at = -1);
+      bit [7:0] data [$];
+      data.push_back(value);
+      write_bytes(address, data, last_rise_at);
+    endtask
+
+    // Unused bits get random junk now and then, since writes must ignore them.
+    task write_block(mt_tb_config source, int first, int last);
+      bit [7:0] data [$];
+      bit [7:0] value;
+      bit [7:0] used;
+      for (int address = first; address <= last; address++) begin
+        void'(source.reg_byte(address, value, used));
+        if (rng.chance(30)) value |= 8'(rng.next()) & ~used;
+        data.push_back(value);
+      end
+      write_bytes(first, data);
+    endtask
+
+    task write_datapath(mt_tb_config next);
+      write_block(next, `MT_REG_GAIN_BASE, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1);
+      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
+      write_block(next, `MT_REG_DENSE_WEIGHT_BASE, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1);
+    endtask
+
+    task write_settings(mt_tb_config next);
+      write_block(next, `MT_REG_MODE, `MT_REG_TRAIN_WORD + 3);
+      write_block(next, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+    endtask
+
+    task write_config(mt_tb_config next);
+      for (int i = 0; i < 4; i++) next.threshold[i] = rng.range(0, 4095);
+      write_settings(next);
+      write_datapath(next);
+      write_block(next, `MT_REG_THRESH_BASE, `MT_REG_THRESH_BASE + 7);
+      shadow.copy_from(next);
+    endtask
+
+    task read_back(int count);
+      int first [5] = '{`MT_REG_MODE, `MT_REG_FIELD_BASE, `MT_REG_GAIN_BASE, `MT_REG_CONV_WEIGHT_BASE,
+                        `MT_REG_DENSE_WEIGHT_BASE};
+      int size  [5] = '{20, 16, 96, 72, 160};
+      int pick;
+      repeat (count) begin
+        pick = rng.range(0, 4);
+        read_regs(first[pick] + rng.range(0, size[pick] - 3), rng.range(1, 3));
+      end
+    endtask
+
+    task read_counters();
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 6);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 4);
+    endtask
+
+    // Commit
+    task arm(int target);
+      bit [7:0] data [$];
+      data.push_back(8'(target));
+      data.push_back(8'(target >> 8) | (rng.chance(30) ? 8'(rng.next()) & 8'hF0 : 8'h00));
+      write_bytes(`MT_REG_COMMIT_TARGET_LO, data);
+      write_reg(`MT_REG_COMMIT_CTRL, (8'h01 << `MT_COMMIT_ARM) | (rng.chance(30) ? 8'(rng.next()) & 8'hFC : 8'h00));
+    endtask
+
+    // Arm a commit of the shadow `ahead` crossings from now
+    task commit(int ahead, output longint target_period);
+      int target;
+      target = (u_source.crossing_next() + ahead) % CROSSINGS;
+      target_period = u_source.period_of_crossing(target);
+      arm(target);
+      if (cycle + 4 * SLOT > u_source.phase0_of(target_period))
+        $fatal(1, "commit to crossing %0d armed too late", target);
+    endtask
+
+    task commit_and_wait(bit applies = 1'b1, int ahead = 400);
+      longint target_period;
+      commit(ahead, target_period);
+      wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
+      if (applies) active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+    endtask
+
+    // Start of every test
+    task power_up();
+      longint release_at;
+      release_at = rng.range(6, 24);
+      u_source.plan_reset(0, release_at);
+      tb_log.stim($sformatf("reset 0 %0d", release_at));
+      u_source.start(release_at + 2 + rng.range(0, 30));
+      u_source.fcmd_plan[3] = `MT_FCMD_CROSSING_RESET;
+      wait_cycle(release_at);
+      rst_n = 1'b1;
+      wait_periods(6);
+    endtask
+
+    task bring_up(bit keep_tag = 1'b0);
+      mt_tb_config next;
+      power_up();
+      read_regs(`MT_REG_ID, 5);
+      next = new();
+      next.draw(rng, MAX_LINKS, keep_tag);
+      next.tag_offset = u_source.fe_delay;
+      write_config(next);
+      read_back(3);
+      commit_and_wait();
+      u_source.cells.kind = CELLS_SHOWER;
+    endtask
+
+    task reset_block(longint c0, longint c1);
+      u_source.plan_reset(c0, c1);
+      wait_cycle(c0);
+      rst_n = 1'b0;
+      tb_log.stim($sformatf("reset %0d %0d", c0, c1));
+      wait_cycle(c1);
+      rst_n = 1'b1;
+    endtask
+
+    function void report_latency(string what);
+      if (WITH_DUT == 0) return;
+      if (latency_count == 0) begin
+        tb_log.error($sformatf("latency %s: no frame to measure on", what));
+        return;
+      end
+      $display("latency %s: %0d frames, %0d to %0d cycles from strobe to frame", what, latency_count, latency_min,
+               latency_max);
+      if (latency_min != L || latency_max != L)
+        tb_log.error($sformatf("latency %s: %0d to %0d cycles, not %0d", what, latency_min, latency_max, L));
+    endfunction
+
+    task end_run();
+      longint last;
+      read_regs(`MT_REG_COMMIT_STATUS, 2);
+      read_counters();
+      wait_periods(8);
+      last = cycle;
+      @(posedge clk);
+      tb_log.finish(last);
+      if (tb_log.errors == 0) begin
+        $display("TB RESULT PASS test %s seed %0d: %0d records, %0d frames and %0d reads checked", test_name, seed,
+                 tb_log.records, tb_log.frames_checked, tb_log.reads_checked);
+      end else begin
+        $display("TB RESULT FAIL test %s seed %0d: %0d errors, first: %s", test_name, seed, tb_log.errors,
+                 tb_log.first_error);
+        $error("test %s failed", test_name);
+      end
+      $finish;
+    endtask
+
+    // Tests
+
+    task test_params();
+      bring_up();
+      read_back(2);
+      u_source.cells.kind = CELLS_RANDOM;
+      wait_periods(700);
+      u_source.cells.kind = CELLS_SHOWER;
+      wait_periods(700);
+    endtask
+
+    task test_encoder_long();
+      cell_kind_e kinds [4] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_SHOWER, CELLS_PEDESTAL};
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up(1'b1);
+      latency_reset();
+      latency_from = cycle;
+      repeat (40) begin
+        u_source.cells.kind = kinds[rng.range(0, 3)];
+        wait_periods(500);
+      end
+      report_latency("over 20000 crossings");
+      read_back(2);
+    endtask
+
+    task test_max_code();
+      longint sum;
+      bring_up();
+      sum = 0;
+      for (int i = 0; i < `MT_CELLS; i++) if (active.link_enable[i/4]) sum += 240 * active.gain[i];
+      sum_code_expected = sum_code(sum);
+      u_source.cells.kind = CELLS_MAX;
+      sum_from  = cycle + 3 * SLOT + L;
+      sum_until = 64'h7FFF_FFFF_FFFF;
+      wait_periods(300);
+      sum_until = cycle + L;
+      u_source.cells.kind = CELLS_SHOWER;
+      wait_periods(40);
+      if (WITH_DUT != 0 && sum_frames == 0) tb_log.error("max_code: no frame with the module sum field checked");
+    endtask
+
+    task test_zero_sum();
+      bring_up();
+      u_source.cells.kind = CELLS_ZERO;
+      zero_from  = cycle + 3 * SLOT + L;
+      zero_until = 64'h7FFF_FFFF_FFFF;
+      wait_periods(300);
+      zero_until = cycle + L;
+      u_source.cells.kind = CELLS_PEDESTAL;
+      wait_periods(100);
+      if (WITH_DUT != 0 && zero_frames == 0) tb_log.error("zero_sum: no all-zero frame checked");
+    endtask
+
+    task test_link_loss();
+      int links [$];
+      for (int j = 0; j < `MT_IN_LINKS; j++) links.insert(rng.range(0, links.size()), j);
+      bring_up();
+      wait_periods(60);
+      u_source.link_state[links[0]] = LINK_DEAD_ZERO;
+      wait_periods(30);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      u_source.link_state[links[1]] = LINK_DEAD_RANDOM;
+      wait_periods(60);
+      u_source.slip[links[2]] = (u_source.slip[links[2]] + rng.range(1, 31)) % 32;
+      wait_periods(60);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      u_source.link_state[links[0]] = LINK_ALIVE;
+      wait_periods(60);
+      u_source.link_state[links[1]] = LINK_ALIVE;
+      wait_periods(60);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+    endtask
+
+    task test_crossing_reset_off_wrap();
+      mt_tb_config next;
+      int          target;
+      longint      reset_period;
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up();
+      wait_periods(30);
+      u_source.fcmd_plan[u_source.period_next()+2] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(50);
+      u_source.fcmd_plan[u_source.period_next()+2+rng.range(0, 20)] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(50);
+      read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
+
+      // a crossing reset that jumps over an armed target delays the commit
+      next = new();
+      next.copy_from(shadow);
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      target = (u_source.crossing_next() + 400) % CROSSINGS;
+      arm(target);
+      reset_period = u_source.period_next() + 20;
+      u_source.fcmd_plan[reset_period] = `MT_FCMD_CROSSING_RESET;
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_cycle(u_source.phase0_of(reset_period + target) + L + SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
+    endtask
+
+    task test_commit_live();
+      mt_tb_config next;
+      bring_up();
+      wait_periods(20);
+      next = new();
+      next.copy_from(shadow);
+      next.draw_datapath(rng);
+      write_datapath(next);
+      shadow.copy_from(next);
+      commit_and_wait();
+      wait_periods(100);
+
+      next.draw_table(rng, MAX_LINKS, 1'b0);
+      next.draw_link_settings(rng);
+      next.draw_frame_words(rng);
+      write_settings(next);
+      shadow.copy_from(next);
+      commit_and_wait();
+      read_back(2);
+      wait_periods(100);
+    endtask
+
+    task test_bad_table();
+      mt_tb_config good;
+      mt_tb_config bad;
+      int          kinds [$];
+      int          a;
+      int          b;
+      bring_up();
+      good = new();
+      good.copy_from(shadow);
+      bad = new();
+
+      // two fields overlap
+      bad.copy_from(good);
+      for (int k = 0; k < `MT_FIELDS; k++) if (bad.field_enable[k]) kinds.insert(rng.range(0, kinds.size()), k);
+      a = kinds[0];
+      b = kinds[1];
+      bad.field_start[a] = bad.field_start[b] + rng.range(0, bad.field_width(b) - 1);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      shadow.copy_from(bad);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      commit_and_wait(1'b0);
+
+      // a field past the enabled links
+      bad.copy_from(good);
+      bad.field_start[`MT_FIELD_PAYLOAD] = 32 * bad.out_links - bad.payload_cap + rng.range(1, 8);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+
+      // payload rule: capacity below the latents, then payload disabled
+      bad.copy_from(good);
+      bad.field_start[`MT_FIELD_PAYLOAD] = good.field_start[`MT_FIELD_PAYLOAD];
+      bad.payload_cap = `MT_LATENTS * bad.latent_width - rng.range(1, 8);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      bad.copy_from(good);
+      bad.field_enable[`MT_FIELD_PAYLOAD] = 1'b0;
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      write_block(good, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+
+      // settings out of range, one at a time
+      write_reg(`MT_REG_LATENT_WIDTH, rng.chance(50) ? 8'd2 : 8'(rng.range(10, 15)));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      write_reg(`MT_REG_LATENT_WIDTH, 8'(good.latent_width));
+      write_reg(`MT_REG_BC_N, rng.chance(50) ? 8'd0 : 8'(rng.range(17, 31)));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      write_reg(`MT_REG_BC_N, 8'(good.bc_n));
+      write_reg(`MT_REG_OUT_LINKS, rng.chance(50) ? 8'd0 : 8'(rng.range(MAX_LINKS + 1, 15)));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      write_reg(`MT_REG_OUT_LINKS, 8'(good.out_links));
+      write_reg(`MT_REG_LOCK_N, 8'd0);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      write_reg(`MT_REG_LOCK_N, 8'(good.lock_n));
+      write_reg(`MT_REG_LOSS_N, 8'(rng.range(0, 1)));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      bad.copy_from(good);
+      bad.loss_n = 1;
+      shadow.copy_from(bad);
+      write_reg(`MT_REG_LOSS_N, 8'd1);
+      commit_and_wait(1'b0);
+      write_reg(`MT_REG_LOSS_N, 8'(good.loss_n));
+
+      // a mode this release does not provide
+      write_reg(`MT_REG_MODE, 8'(rng.range(1, 7)));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      bad.copy_from(good);
+      bad.mode = 1;
+      shadow.copy_from(bad);
+      commit_and_wait(1'b0);
+      write_reg(`MT_REG_MODE, 8'(`MT_MODE_ENCODER));
+
+      // valid again
+      good.header = rng.next();
+      write_reg(`MT_REG_HEADER, good.header);
+      shadow.copy_from(good);
+      read_regs(`MT_REG_CHECK_STATUS, 1);
+      commit_and_wait();
+    endtask
+
+    task test_target_3564();
+      mt_tb_config next;
+      bring_up();
+      arm(3564);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+      arm(rng.range(3565, 4095));
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+      next = new();
+      next.copy_from(shadow);
+      next.header = rng.next();
+      write_reg(`MT_REG_HEADER, next.header);
+      shadow.copy_from(next);
+      commit_and_wait();
+    endtask
+
+    task test_cancel();
+      mt_tb_config next;
+      longint      first_period;
+      longint      second_period;
+      next = new();
+      bring_up();
+      next.copy_from(shadow);
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+
+      // cancel of an armed commit
+      commit(900, first_period);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      write_reg(`MT_REG_COMMIT_CTRL, 8'h01 << `MT_COMMIT_CANCEL);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_cycle(u_source.phase0_of(first_period) + L + SLOT);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+
+      // a second arm replaces the target without cancelling
+      commit(700, first_period);
+      commit(900, second_period);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_cycle(u_source.phase0_of(first_period) + L + SLOT);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_cycle(u_source.phase0_of(second_period) + L + SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+
+      // arm and cancel together act as a cancel, and a cancel of nothing does nothing
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      commit(700, first_period);
+      write_reg(`MT_REG_COMMIT_CTRL, (8'h01 << `MT_COMMIT_ARM) | (8'h01 << `MT_COMMIT_CANCEL));
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      write_reg(`MT_REG_COMMIT_CTRL, 8'h01 << `MT_COMMIT_CANCEL);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_cycle(u_source.phase0_of(first_period) + L + SLOT);
+    endtask
+
+    task test_write_in_window();
+      mt_tb_config next;
+      longint      target_period;
+      longint      window;
+      longint      taken;
+      next = new();
+      bring_up();
+
+      // a shadow write presented inside the window is not part of the commit
+      next.copy_from(shadow);
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      commit(500, target_period);
+      window = u_source.phase0_of(target_period);
+      next.header = rng.next();
+      write_reg(`MT_REG_HEADER, next.header, window + rng.range(8, 45) - 6);
+      wait_cycle(window + L + SLOT);
+      active.copy_from(shadow);
+      shadow.copy_from(next);
+      read_regs(`MT_REG_HEADER, 1);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+
+      // the status read inside a window shows it open
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      commit(500, target_period);
+      window = u_source.phase0_of(target_period);
+      taken = window + rng.range(26, 48);
+      read_regs(`MT_REG_COMMIT_STATUS, 1, taken - 6 - u_i2c.read_ack_delay());
+      if (u_i2c.read_cycle + 6 != taken) $fatal(1, "status read taken in cycle %0d, not %0d", u_i2c.read_cycle + 6, taken);
+      wait_cycle(window + L + SLOT);
+      active.copy_from(shadow);
+
+      // a cancel written inside the window waits for its end and finds nothing armed
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      commit(500, target_period);
+      window = u_source.phase0_of(target_period);
+      write_reg(`MT_REG_COMMIT_CTRL, 8'h01 << `MT_COMMIT_CANCEL, window + rng.range(8, 45) - 6);
+      wait_cycle(window + L + SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_STATUS, 1);
+      wait_periods(40);
+    endtask
+
+    task test_strobe_missing();
+      longint first;
+      bring_up();
+      wait_periods(20);
+      first = u_source.period_next() + 3;
+      u_source.slot_plan[first] = SLOT_MISSING;
+      for (int i = 0; i < 2; i++) u_source.slot_plan[first+20+i] = SLOT_MISSING;
+      for (int i = 0; i < 3; i++) u_source.slot_plan[first+40+i] = SLOT_MISSING;
+      for (int i = 0; i < 5; i++) u_source.slot_plan[first+60+i] = SLOT_MISSING;
+      for (int i = 0; i < 10; i++) u_source.slot_plan[first+90+2*i] = SLOT_MISSING;
+      wait_periods(140);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      read_regs(`MT_REG_TIME_STATUS, 1);
+      wait_periods(60);
+    endtask
+
+    task test_strobe_off_phase();
+      longint first;
+      int     phase;
+      bring_up();
+      wait_periods(20);
+      first = u_source.period_next() + 3;
+      u_source.slot_plan[first] = SLOT_OFF_PHASE;
+      u_source.extra_phase_plan[first] = rng.range(1, 12);
+      phase = rng.range(1, 12);
+      for (int i = 0; i < 3; i++) begin
+        u_source.slot_plan[first+20+i] = SLOT_OFF_PHASE;
+        u_source.extra_phase_plan[first+20+i] = phase;
+      end
+      for (int i = 0; i < 6; i++) begin
+        u_source.slot_plan[first+40+i] = SLOT_OFF_PHASE;
+        u_source.extra_phase_plan[first+40+i] = (i % 2 == 0) ? 3 : 10;
+      end
+      wait_periods(80);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      read_regs(`MT_REG_TIME_STATUS, 1);
+      wait_periods(60);
+    endtask
+
+    task test_strobe_doubled();
+      longint first;
+      int     phase;
+      bring_up();
+      wait_periods(20);
+      first = u_source.period_next() + 3;
+      phase = rng.range(1, 12);
+      for (int i = 0; i < 30; i++) begin
+        u_source.slot_plan[first+i] = SLOT_DOUBLED;
+        u_source.extra_phase_plan[first+i] = phase;
+      end
+      for (int i = 40; i < 60; i++) begin
+        u_source.slot_plan[first+i] = SLOT_DOUBLED;
+        u_source.extra_phase_plan[first+i] = rng.range(1, 12);
+      end
+      wait_periods(80);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      read_regs(`MT_REG_TIME_STATUS, 1);
+      wait_periods(60);
+    endtask
+
+    task test_relock();
+      int late;
+      int early;
+      bring_up(1'b1);
+      latency_reset();
+      latency_from = cycle;
+      wait_periods(60);
+      report_latency("before the relocks");
+
+      // the strobe comes late by q (1 to 6), then early: q of 7 to 12 after that
+      late = rng.range(1, 6);
+      u_source.shift_plan[u_source.period_next()+2] = late;
+      wait_periods(40);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      latency_reset();
+      wait_periods(60);
+      report_latency($sformatf("after a relock %0d cycles late", late));
+      early = rng.range(1, 6);
+      u_source.shift_plan[u_source.period_next()+2] = late - early;
+      wait_periods(40);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 2);
+      latency_reset();
+      wait_periods(60);
+      report_latency($sformatf("after a relock %0d cycles early", early));
+      read_regs(`MT_REG_TIME_STATUS, 1);
+    endtask
+
+    task test_out_link_reset();
+      mt_tb_config next;
+      longint      target_period;
+      longint      at;
+      bring_up();
+      wait_periods(10);
+      u_source.fcmd_plan[u_source.period_next()+2] = `MT_FCMD_OUT_LINK_RESET;
+      wait_periods(20);
+      at = u_source.period_next() + 2;
+      u_source.fcmd_plan[at] = `MT_FCMD_OUT_LINK_RESET;
+      u_source.fcmd_plan[at+rng.range(1, shadow.train_count)] = `MT_FCMD_OUT_LINK_RESET;
+      wait_periods(30);
+
+      // a commit of new training settings with an output link reset on its crossing
+      next = new();
+      next.copy_from(shadow);
+      next.train_word = rng.next();
+      next.train_count = rng.range(2, 12);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      write_block(next, `MT_REG_TRAIN_WORD, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      commit(400, target_period);
+      u_source.fcmd_plan[target_period] = `MT_FCMD_OUT_LINK_RESET;
+      wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
+      active.copy_from(shadow);
+      wait_periods(20);
+
+      // no training frames with TRAIN_COUNT 0
+      next.train_count = 0;
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      shadow.copy_from(next);
+      commit_and_wait();
+      u_source.fcmd_plan[u_source.period_next()+2] = `MT_FCMD_OUT_LINK_RESET;
+      wait_periods(20);
+      read_regs(`MT_REG_TRAIN_COUNT, 1);
+    endtask
+
+    task test_fcmd_invalid();
+      bit [7:0] codes [5] = '{`MT_FCMD_IDLE, `MT_FCMD_CROSSING_RESET, `MT_FCMD_ORBIT_RESET, `MT_FCMD_IN_LINK_RESET,
+                              `MT_FCMD_OUT_LINK_RESET};
+      bit [7:0] word;
+      bit       valid;
+      bring_up();
+      wait_periods(10);
+      repeat (40) begin
+        if (rng.chance(50)) begin
+          word = codes[rng.range(0, 4)] ^ (8'h01 << rng.range(0, 7));
+        end else begin
+          do begin
+            word = 8'(rng.next());
+            valid = 1'b0;
+            foreach (codes[i]) if (word == codes[i]) valid = 1'b1;
+          end while (valid);
+        end
+        u_source.fcmd_queue.push_back(word);
+        repeat (rng.range(0, 3)) u_source.fcmd_queue.push_back(`MT_FCMD_IDLE);
+      end
+      u_source.fcmd_queue.push_back(`MT_FCMD_ORBIT_RESET);
+      repeat (20) u_source.fcmd_queue.push_back(`MT_FCMD_IDLE);
+      u_source.fcmd_queue.push_back(`MT_FCMD_IN_LINK_RESET);
+      wait_periods(160);
+      read_regs(`MT_REG_FCMD_INVALID_COUNT, 1);
+      read_regs(`MT_REG_ORBIT_COUNT, 1);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'h01 << `MT_CLEAR_FCMD_INVALID);
+      read_regs(`MT_REG_FCMD_INVALID_COUNT, 1);
+    endtask
+
+    task test_reset_mid_traffic();
+      mt_tb_config next;
+      longint      target_period;
+      longint      strobe;
+      longint      release_at;
+      bring_up();
+      wait_periods(30);
+
+      // an armed commit is dropped by the reset
+      commit(1500, target_period);
+      strobe = u_source.phase0_of(u_source.period_next() + 30);
+      release_at = strobe - 2;
+      reset_block(release_at - rng.range(3, 40), release_at);
+
+      // a strobe and a START in the first cycle after reset
+      u_source.fcmd_plan[u_source.period_next()+4] = `MT_FCMD_CROSSING_RESET;
+      read_regs(`MT_REG_ID, 5, release_at + 2);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+      read_regs(`MT_REG_HEADER, 1);
+      read_back(2);
+      wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
+      read_counters();
+
+      // the block works again after a new configuration
+      shadow.set_reset();
+      active.set_reset();
+      next = new();
+      next.draw(rng, MAX_LINKS, 1'b0);
+      write_settings(next);
+      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
+      write_block(next, `MT_REG_DENSE_WEIGHT_BASE, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1);
+      next.gain = shadow.gain;
+      next.threshold = shadow.threshold;
+      shadow.copy_from(next);
+      commit_and_wait();
+      wait_periods(100);
+    endtask
+
+    task test_counters();
+      longint        first;
+      mt_i2c_request request;
+      bring_up();
+      wait_periods(10);
+
+      // one or more events for every counter
+      first = u_source.period_next() + 3;
+      u_source.slot_plan[first] = SLOT_MISSING;
+      u_source.slot_plan[first+5] = SLOT_OFF_PHASE;
+      u_source.extra_phase_plan[first+5] = rng.range(1, 12);
+      u_source.fcmd_plan[first+10] = 8'h5A;
+      u_source.fcmd_plan[first+11] = 8'h0E;
+      u_source.fcmd_plan[first+15] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(30);
+      u_source.fe_delay = 2;
+      u_source.fcmd_plan[u_source.period_next()+2] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(40);
+      u_source.fe_delay = 0;
+      u_source.fcmd_plan[u_source.period_next()+2] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(10);
+      read_counters();
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      request = new(I2C_READ_CURRENT, 0, 3);
+      i2c(request);
+
+      // clear some counters
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'(rng.range(1, 63)) | (rng.chance(50) ? 8'hC0 : 8'h00));
+      read_counters();
+
+      // address wrap, unmapped addresses, read-only registers and another device
+      read_regs(16'hFFFF, 3);
+      write_reg(`MT_REG_ID, 8'(rng.next()));
+      write_reg(`MT_REG_STROBE_ERR_COUNT, 8'(rng.next()));
+      write_reg(16'h0005, 8'(rng.next()));
+      write_reg(16'h7000, 8'(rng.next()));
+      read_regs(`MT_REG_ID, 6);
+      read_regs(16'h7000, 1);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      request = new(I2C_PROBE, 0);
+      i2c(request);
+      read_regs(`MT_REG_MAX_LINKS, 3);
+    endtask
+
+    task test_tag_offset();
+      mt_tb_config next;
+      u_source.fe_delay = rng.range(1, 7);
+      bring_up();
+      read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'h01 << `MT_CLEAR_TAG_MISMATCH);
+      wait_periods(50);
+      read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
+
+      // a wrong offset
+      next = new();
+      next.copy_from(shadow);
+      next.tag_offset = (u_source.fe_delay + rng.range(1, 8)) % 16;
+      write_reg(`MT_REG_TAG_OFFSET, 8'(next.tag_offset));
+      shadow.copy_from(next);
+      commit_and_wait();
+      wait_periods(50);
+      read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "encoder_long":            test_encoder_long();
+        "max_code":                test_max_code();
+        "zero_sum":                test_zero_sum();
+        "link_loss":               test_link_loss();
+        "crossing_reset_off_wrap": test_crossing_reset_off_wrap();
+        "commit_live":             test_commit_live();
+        "bad_table":               test_bad_table();
+        "target_3564":             test_target_3564();
+        "cancel":                  test_cancel();
+        "write_in_window":         test_write_in_window();
+        "strobe_missing":          test_strobe_missing();
+        "strobe_off_phase":        test_strobe_off_phase();
+        "strobe_doubled":          test_strobe_doubled();
+        "relock":                  test_relock();
+        "out_link_reset":          test_out_link_reset();
+        "fcmd_invalid":            test_fcmd_invalid();
+        "reset_mid_traffic":       test_reset_mid_traffic();
+        "params":                  test_params();
+        "counters":                test_counters();
+        "tag_offset":              test_tag_offset();
+        default:                   $fatal(1, "unknown test %s", name);
+      endcase
+    endtask
+  endclass
