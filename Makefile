@@ -7,13 +7,17 @@ PYTHON ?= python3
 RTL_INC := rtl/include
 RTL_F := rtl/mt_conc.f
 RESULTS := $(BUILD)/results.txt
+JOBS ?= 4
+comma := ,
 
 # Build parameter sets that every shipped build is linted at
 PARAM_SETS := "" "MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4" "MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16"
 
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
-UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_packer
-TOP_TESTS :=
+UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer
+TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap commit_live \
+	bad_table target_3564 cancel write_in_window strobe_missing strobe_off_phase strobe_doubled \
+	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 
@@ -47,7 +51,7 @@ endef
 
 test: $(BUILD)
 	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory test-header test-model test-blocks test-units test-aligner test-top
+	@$(MAKE) --no-print-directory -j$(JOBS) test-header test-model test-blocks test-units test-aligner test-top
 	@$(MAKE) --no-print-directory summary
 
 test-header: $(BUILD)
@@ -61,7 +65,10 @@ test-aligner: $(BUILD)
 
 test-blocks: $(addprefix block-,$(BLOCK_TESTS))
 test-units: $(addprefix unit-,$(UNIT_TESTS))
-test-top: $(addprefix top-,$(TOP_TESTS))
+# The same test at the ends of the parameter ranges
+TOP_PARAM_RUNS := 4,14 14,24
+
+test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS))
 
 block-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
@@ -69,8 +76,11 @@ block-%: $(BUILD)
 unit-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
 
+params-%: $(BUILD)
+	$(call record,top_params_$(subst $(comma),_,$*),$(PYTHON) dv/run_top_test.py --test params --seed 1 --build $(BUILD)/top_params_$(subst $(comma),_,$*) --max-links $(word 1,$(subst $(comma), ,$*)) --acc-w $(word 2,$(subst $(comma), ,$*)) --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
+
 top-%: $(BUILD)
-	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --build $(BUILD)/top --sim-cmd "$(SIM_RUN)")
+	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --build $(BUILD)/top --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
 
 summary:
 	@passed=$$(grep -c '^PASS' $(RESULTS) || true); failed=0; known=0; \

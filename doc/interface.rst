@@ -64,8 +64,9 @@ Reset
 rst_n is asserted asynchronously and released through a synchronizer built of
 three voted two-flop chains. The core leaves reset on the second rising edge of
 clk that samples rst_n high; call the cycle after that edge the first cycle
-after reset. Every other flop of the block is reset synchronously, so nothing
-depends on its state at power-up.
+after reset. Every control flop and every output register of the block is reset
+synchronously. Datapath registers have no reset, because the first token that
+uses one overwrites it, so nothing depends on the state at power-up.
 
 A reset returns every register to the reset value given in the register map,
 unlocks the slot phase and all links, clears all counters, drops an armed
