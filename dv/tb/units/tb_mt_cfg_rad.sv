@@ -1001,6 +1001,62 @@ module tb_mt_cfg_rad;
     check_shadow();
   endtask
 
+  // One setting changed from the reset table, CHECK_STATUS read, setting restored
+  task automatic check_case(input logic [15:0] addr, input logic [7:0] value,
+                            input logic [7:0] expected, input string what);
+    logic [7:0] saved;
+    saved = ref_mem[addr];
+    reg_write1(addr, value);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, expected, what);
+    reg_write1(addr, saved);
+  endtask
+
+  // Reset table: header 0, tag 8, mode 20, flags 23, sum 27, payload 35 with P = 80,
+  // four links (128 bits), latent width 5 (W = 80)
+  task automatic test_check_table();
+    check_case(16'h0100, 8'd1, 8'h11, "threshold mode without a pointer");
+    check_case(16'h0100, 8'd2, 8'h11, "best-choice mode, W = 208");
+    check_case(16'h0100, 8'd3, 8'h11, "super cell mode, W = 120");
+    check_case(16'h0100, 8'd4, 8'h11, "repeater mode, W = 336");
+    check_case(16'h0101, 8'd2, 8'h02, "latent width 2");
+    check_case(16'h0101, 8'd3, 8'h00, "latent width 3");
+    check_case(16'h0101, 8'd9, 8'h10, "latent width 9, W = 144");
+    check_case(16'h0101, 8'd10, 8'h12, "latent width 10");
+    check_case(16'h0102, 8'd0, 8'h02, "BC_N 0");
+    check_case(16'h0102, 8'd1, 8'h00, "BC_N 1");
+    check_case(16'h0102, 8'd17, 8'h02, "BC_N 17");
+    check_case(16'h0103, 8'd0, 8'h0A, "no output link");
+    check_case(16'h0103, 8'd3, 8'h08, "payload past three links");
+    check_case(16'h0103, 8'(MAX_LINKS), 8'h00, "OUT_LINKS at MAX_LINKS");
+    check_case(16'h0103, 8'(MAX_LINKS + 1), 8'h02, "OUT_LINKS above MAX_LINKS");
+    check_case(16'h0106, 8'd0, 8'h02, "LOCK_N 0");
+    check_case(16'h0107, 8'd1, 8'h02, "LOSS_N 1");
+    check_case(16'h0107, 8'd2, 8'h00, "LOSS_N 2");
+    check_case(16'h0122, 8'd7, 8'h04, "tag on the header");
+    check_case(16'h0122, 8'd9, 8'h04, "tag on the mode");
+    check_case(16'h012B, 8'h80, 8'h04, "record pointer enabled on the header");
+    check_case(16'h0129, 8'h81, 8'h08, "module sum at 283");
+    check_case(16'h012C, 8'd48, 8'h00, "payload ending on the last link bit");
+    check_case(16'h012C, 8'd49, 8'h08, "payload one bit past the links");
+    check_case(16'h012D, 8'h00, 8'h10, "payload disabled");
+    check_case(16'h012E, 8'd79, 8'h10, "P one below W");
+
+    // Threshold-sum mode with a record pointer at 115
+    wbuf[0] = 8'd115;
+    wbuf[1] = 8'h80;
+    reg_write(16'h012A, 2);
+    check_case(16'h0100, 8'd1, 8'h01, "threshold mode with a pointer");
+    reg_write1(16'h0100, 8'd1);
+    check_case(16'h012E, 8'd68, 8'h11, "threshold mode with P = 68");
+    reg_write1(16'h0100, 8'd0);
+    wbuf[0] = 8'd0;
+    wbuf[1] = 8'h00;
+    reg_write(16'h012A, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "reset table restored");
+  endtask
+
   task automatic test_wrong_address();
     logic acked;
     logic [15:0] ptr = m_ptr;
@@ -1481,6 +1537,7 @@ module tb_mt_cfg_rad;
     test_ids_and_unmapped();
     test_read_only_ignored();
     test_register_kinds();
+    test_check_table();
     test_wrong_address();
     test_abandoned_bytes();
     test_glitch_filter();

@@ -89,6 +89,12 @@ issues).
 - No formal proofs, coverage measurement, mutant table or upset injection
   campaign yet. The copies of the hardened cells were counted after synthesis
   of one small register only, not in a netlist of the block.
-- The top-level testbench runs in the simulator. Its Verilator build of the
-  whole block needs more memory than the machine's 24 GB in a default build,
-  so it is not part of `make test`.
+- The top-level testbench and the configuration unit's testbench run in the
+  team's simulator only. Their Verilator builds (`dv/run_top_test.py --sim
+  verilator`) were started but the C++ compile of the whole configuration bank
+  grew past 23 GB and was stopped, so line and branch coverage in Verilator is
+  not available yet. The other unit, block and aligner testbenches build and
+  pass in Verilator.
+- The register bank holds about 2.9 kbit per copy (728 two-bit weights among
+  them), below the requirements' estimate of about 4 kbit, because the
+  specification's fields add up to that.
