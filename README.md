@@ -87,8 +87,11 @@ issues).
 - The block has not been synthesized and timed at 520 MHz as a whole (make
   synth does not exist yet). Units were only synthesized alone during design.
 - No formal proofs, coverage measurement, mutant table or upset injection
-  campaign yet. The copies of the hardened cells were counted after synthesis
-  of one small register only, not in a netlist of the block.
+  campaign yet.
+- The three copies of each hardened cell carry keep and dont_touch attributes
+  in a kept hierarchy, and a synthesized four-bit register keeps its twelve
+  flops, but the copies have not yet been counted in a synthesized or routed
+  netlist of the whole block (review case R1).
 - The top-level testbench and the configuration unit's testbench run in the
   team's simulator only. Their Verilator builds (`dv/run_top_test.py --sim
   verilator`) were started but the C++ compile of the whole configuration bank
