@@ -1,7 +1,7 @@
 # Commands of the team's tools. Everything that names them stays in this folder.
 
 # Simulator: compile and run in one step, exit status 1 on $error, $fatal or a failed assertion
-SIM_RUN := poppy sim
+SIM_RUN := poppy sim --threads 2
 SIM_INCDIR = +incdir+$(1)
 SIM_TOP = --top $(1)
 SIM_SEED = --seed $(1)
@@ -14,5 +14,5 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
 TOOLS_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
 
 # Top-level test runner: the simulator command as a template, and a random start state for the block
-SIM_TEMPLATE := poppy sim -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
+SIM_TEMPLATE := poppy sim --threads 2 -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
 SIM_DUT_RANDOM := --two-state=random:{seed} --two-state-module mt_conc
