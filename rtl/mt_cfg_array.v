@@ -1,6 +1,4 @@
-// A block of byte-addressed shadow configuration, one mt_dice_bit for every bit set in BIT_MASK.
-// Bits outside the mask are not built and read as 0. The read port is a plain AND-OR mux, and
-// the mismatch output is the OR over every cell of the block.
+// Byte-addressed block of shadow configuration, one mt_dice_bit per bit set in BIT_MASK
 module mt_cfg_array #(
     parameter BYTES = 1,
     parameter [BYTES*8-1:0] BIT_MASK = {BYTES * 8{1'b1}},

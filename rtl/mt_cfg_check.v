@@ -69,7 +69,8 @@ module mt_cfg_check #(
     end
   endgenerate
 
-  // Overlap of every pair of enabled fields, a field with a zero-width payload covers no bit
+  // Pairwise overlap
+  // A payload field with P = 0 covers no bit, so we let it overlap nothing.
   wire [PAIRS-1:0] pair_overlap;
 
   generate
@@ -103,7 +104,8 @@ module mt_cfg_check #(
       (out_links == 4'd0) | (out_links > OUT_LINKS_MAX) |
       (lock_n == 3'd0) | (loss_n < LOSS_N_MIN);
 
-  // Payload width of the mode; a code that is no mode only needs the payload field enabled
+  // Payload width of the mode
+  // Codes 5 to 7 name no mode. They fail the mode test and only need the payload field enabled.
   reg  [END_W-1:0] payload_width;
   wire             payload_bad;
   wire             record_bad;

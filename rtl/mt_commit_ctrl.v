@@ -1,7 +1,7 @@
 // Commit machine: arm and cancel, the target crossing and the status bits, all triplicated.
 // The target is latched at the arm and compared with the next crossing number one cycle ahead,
-// so at a token's cycle 0 the fire decision is a few gates from tok_valid[0]. The window is the
-// fire cycle plus the commit token's positions 1 to 57; the pack group is copied at 57.
+// so at a token's cycle 0 the fire decision is a few gates from tok_valid[0]. The window spans
+// the fire cycle and the commit token's positions 1 to 57, the last of which copies the pack group.
 `include "mt_defs.vh"
 
 module mt_commit_ctrl (

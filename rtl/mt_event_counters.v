@@ -1,5 +1,4 @@
-// Event and upset counters: 8-bit, saturating at 255, triplicated. A clear wins over an event
-// in the same cycle, so that event is lost.
+// Triplicated 8-bit saturating counters, where a clear wins over an event in the same cycle
 module mt_event_counters #(
     parameter COUNTERS = 6
 ) (

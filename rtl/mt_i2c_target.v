@@ -291,7 +291,8 @@ module mt_i2c_target (
       .mismatch(pointer_mismatch)
   );
 
-  // Outputs; SDA is released at once when reset is asserted
+  // Outputs
+  // SDA is let go as soon as reset is asserted, without waiting for a clock edge.
   assign i2c_sda_oe = sda_oe_reg & rst_n;
   assign reg_addr = pointer_reg;
   assign write_valid = write_valid_reg;

@@ -1,5 +1,4 @@
 // Unit testbench of the configuration and radiation unit
-`timescale 1ns / 1ps
 
 module tb_mt_cfg_rad;
 
@@ -170,9 +169,7 @@ module tb_mt_cfg_rad;
       .upset                (upset)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Reference model of the register map, written from the register tables
-  // ---------------------------------------------------------------------------------------------
 
   logic [7:0] ref_mem[0:65535];
 
@@ -621,9 +618,7 @@ module tb_mt_cfg_rad;
     scl_last = scl_drive;
   end
 
-  // ---------------------------------------------------------------------------------------------
   // I2C controller at the minimum timing
-  // ---------------------------------------------------------------------------------------------
 
   int   last_rise;
   int   last_ack_fall;
@@ -825,9 +820,7 @@ module tb_mt_cfg_rad;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Time helpers
-  // ---------------------------------------------------------------------------------------------
 
   // Phase of a future cycle, with tokens at every phase 0
   function automatic int phase_at(input int c);
@@ -871,9 +864,7 @@ module tb_mt_cfg_rad;
     status = rbuf[0];
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Directed cases
-  // ---------------------------------------------------------------------------------------------
 
   task automatic test_reset_no_ack();
     logic acked;
@@ -1050,6 +1041,22 @@ module tb_mt_cfg_rad;
     reg_write1(16'h0100, 8'd1);
     check_case(16'h012E, 8'd68, 8'h11, "threshold mode with P = 68");
     reg_write1(16'h0100, 8'd0);
+
+    // Every pair of fields: the later one moved onto the start of the earlier one
+    begin
+      int starts[7] = '{0, 8, 20, 23, 27, 115, 35};
+      int widths[7] = '{8, 12, 3, 4, 8, 9, 80};
+      for (int i = 0; i < 7; i++) begin
+        for (int j = 0; j < 7; j++) begin
+          if (j != i) begin
+            check_case(16'h0120 + 16'(2 * j), 8'(starts[i]),
+                       (starts[i] + widths[j] > 128) ? 8'h0C : 8'h04, $sformatf(
+                       "field %0d on field %0d", j, i));
+          end
+        end
+      end
+    end
+
     wbuf[0] = 8'd0;
     wbuf[1] = 8'h00;
     reg_write(16'h012A, 2);
@@ -1462,9 +1469,7 @@ module tb_mt_cfg_rad;
     if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the window", status));
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Random run
-  // ---------------------------------------------------------------------------------------------
 
   function automatic logic [15:0] random_address();
     int pick = $urandom_range(0, 99);
@@ -1533,23 +1538,41 @@ module tb_mt_cfg_rad;
 
   initial begin
     void'($urandom(SEED));
+    $display("cycle %0d: reset_no_ack", cycle);
     test_reset_no_ack();
+    $display("cycle %0d: ids_and_unmapped", cycle);
     test_ids_and_unmapped();
+    $display("cycle %0d: read_only_ignored", cycle);
     test_read_only_ignored();
+    $display("cycle %0d: register_kinds", cycle);
     test_register_kinds();
+    $display("cycle %0d: check_table", cycle);
     test_check_table();
+    $display("cycle %0d: wrong_address", cycle);
     test_wrong_address();
+    $display("cycle %0d: abandoned_bytes", cycle);
     test_abandoned_bytes();
+    $display("cycle %0d: glitch_filter", cycle);
     test_glitch_filter();
+    $display("cycle %0d: write_timing", cycle);
     test_write_timing();
+    $display("cycle %0d: read_timing", cycle);
     test_read_timing();
+    $display("cycle %0d: counters", cycle);
     test_counters();
+    $display("cycle %0d: upsets", cycle);
     test_upsets();
+    $display("cycle %0d: commit", cycle);
     test_commit();
+    $display("cycle %0d: reject_target", cycle);
     test_reject_target();
+    $display("cycle %0d: reject_check", cycle);
     test_reject_check();
+    $display("cycle %0d: cancel", cycle);
     test_cancel();
+    $display("cycle %0d: window_write", cycle);
     test_window_write();
+    $display("cycle %0d: random run", cycle);
     random_run();
     wait_commit_quiet();
     if (n_fire < 2 || n_reject_check < 1) fail("commit cases not reached");
