@@ -8,6 +8,7 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -26,6 +27,22 @@ VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
+BUILD_JOBS = min(4, os.cpu_count() or 2)
+
+
+def verilator_make_flags():
+    """Compiler settings of the generated C++.
+
+    The block's configuration bank becomes single C++ functions of several
+    megabytes, which g++ 12 could not compile in 24 GB of memory. clang++ takes
+    seconds and little memory on them, so it is used wherever it is installed.
+    """
+    flags = "OPT_FAST=-O1 OPT_SLOW=-O0"
+    compiler = os.environ.get("MT_VERILATOR_CXX") or next(
+        (name for name in ("clang++", "clang++-19", "clang++-14") if shutil.which(name)), "")
+    if compiler:
+        flags += f" CXX={compiler} LINK={compiler} CFG_CXXFLAGS_COROUTINES=-std=gnu++20"
+    return ["-MAKEFLAGS", flags]
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR|FATAL|Error|Fatal)\b|Assertion failed|MISMATCH")
 
 
@@ -142,7 +159,9 @@ class Runner:
         return words
 
     def verilator_binary(self, args, entries, with_dut):
-        build = VERILATOR_BUILD + (["--coverage-line"] if self.options.coverage and with_dut else [])
+        build = VERILATOR_BUILD + verilator_make_flags()
+        if self.options.coverage and with_dut:
+            build.append("--coverage-line")
         key = hashlib.sha1(("\n".join(build + entries)).encode()).hexdigest()[:12]
         objects = Path(self.options.build).resolve() / "obj" / f"verilator_{key}"
         objects.mkdir(parents=True, exist_ok=True)
@@ -151,8 +170,7 @@ class Runner:
             fcntl.flock(lock, fcntl.LOCK_EX)
             newest = max(p.stat().st_mtime for p in sources_of(entries) + [Path(__file__)])
             if not binary.exists() or binary.stat().st_mtime < newest:
-                jobs = str(os.cpu_count() or 2)
-                code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", jobs],
+                code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", str(BUILD_JOBS)],
                            self.folder / f"build_{'b' if with_dut else 'a'}.log", self.folder,
                            self.options.timeout)
                 if code != 0 or not binary.exists():

@@ -152,20 +152,21 @@ module mt_conc_tb #(
     end
   endfunction
 
-  // Scoreboard: every cycle of pass B. Flops are reset synchronously, so the
-  // outputs are open from the cycle after rst_n falls to the second cycle
-  // after it rises, and in cycle 0.
-  bit [1:0] rst_n_history = 2'b00;
-
-  always @(posedge clk) rst_n_history <= {rst_n_history[0], rst_n === 1'b1};
+  // Scoreboard: every cycle of pass B. The outputs are left unchecked from the
+  // cycle rst_n falls in to the last cycle of the synchronizer's release,
+  // since the specification gives no output values for that time.
+  longint reset_from = 0;
+  longint reset_to = 0;
 
   always @(negedge clk) begin
     bit [FRAME_BITS-1:0] frame;
+    bit                  in_reset;
     if (WITH_DUT != 0 && tb_log != null) begin
       frame = '0;
       frame[MAX_LINKS*32-1:0] = m_link_data;
-      tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), rst_n_history != 2'b11);
-      if (m_link_strobe === 1'b1 && rst_n_history == 2'b11) direct_checks(frame);
+      in_reset = cycle >= reset_from && cycle <= reset_to + 1;
+      tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), in_reset);
+      if (m_link_strobe === 1'b1 && !in_reset) direct_checks(frame);
     end
   end
 

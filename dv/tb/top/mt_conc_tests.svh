@@ -120,6 +120,7 @@
     task power_up();
       longint release_at;
       release_at = rng.range(6, 24);
+      reset_to = release_at;
       u_source.plan_reset(0, release_at);
       tb_log.stim($sformatf("reset 0 %0d", release_at));
       u_source.start(release_at + 2 + rng.range(0, 30));
@@ -129,12 +130,12 @@
       wait_periods(6);
     endtask
 
-    task bring_up(bit keep_tag = 1'b0);
+    task bring_up(bit [`MT_FIELDS-1:0] keep = '0);
       mt_tb_config next;
       power_up();
       read_regs(`MT_REG_ID, 5);
       next = new();
-      next.draw(rng, MAX_LINKS, keep_tag);
+      next.draw(rng, MAX_LINKS, keep);
       next.tag_offset = u_source.fe_delay;
       write_config(next);
       read_back(3);
@@ -143,6 +144,8 @@
     endtask
 
     task reset_block(longint c0, longint c1);
+      reset_from = c0;
+      reset_to = c1;
       u_source.plan_reset(c0, c1);
       wait_cycle(c0);
       rst_n = 1'b0;
@@ -196,7 +199,7 @@
     task test_encoder_long();
       cell_kind_e kinds [4] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_SHOWER, CELLS_PEDESTAL};
       u_source.bc0_at_wrap = 1'b1;
-      bring_up(1'b1);
+      bring_up(FIELD_TAG);
       latency_reset();
       latency_from = cycle;
       repeat (40) begin
@@ -209,7 +212,7 @@
 
     task test_max_code();
       longint sum;
-      bring_up();
+      bring_up(FIELD_SUM);
       sum = 0;
       for (int i = 0; i < `MT_CELLS; i++) if (active.link_enable[i/4]) sum += 240 * active.gain[i];
       sum_code_expected = sum_code(sum);
@@ -224,7 +227,7 @@
     endtask
 
     task test_zero_sum();
-      bring_up();
+      bring_up(FIELD_SUM | FIELD_FLAGS);
       u_source.cells.kind = CELLS_ZERO;
       zero_from  = cycle + 3 * SLOT + L;
       zero_until = 64'h7FFF_FFFF_FFFF;
@@ -240,18 +243,20 @@
       for (int j = 0; j < `MT_IN_LINKS; j++) links.insert(rng.range(0, links.size()), j);
       bring_up();
       wait_periods(60);
+
+      // Lock flags are read only while no link can change its lock, since a
+      // link fed random words may lock and lose it in any crossing.
       u_source.link_state[links[0]] = LINK_DEAD_ZERO;
       wait_periods(30);
       read_regs(`MT_REG_LINK_LOCKED_LO, 2);
-      u_source.link_state[links[1]] = LINK_DEAD_RANDOM;
-      wait_periods(60);
       u_source.slip[links[2]] = (u_source.slip[links[2]] + rng.range(1, 31)) % 32;
-      wait_periods(60);
+      wait_periods(40);
       read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      u_source.link_state[links[1]] = LINK_DEAD_RANDOM;
+      wait_periods(100);
       u_source.link_state[links[0]] = LINK_ALIVE;
-      wait_periods(60);
       u_source.link_state[links[1]] = LINK_ALIVE;
-      wait_periods(60);
+      wait_periods(40);
       read_regs(`MT_REG_LINK_LOCKED_LO, 2);
     endtask
 
@@ -297,7 +302,7 @@
       commit_and_wait();
       wait_periods(100);
 
-      next.draw_table(rng, MAX_LINKS, 1'b0);
+      next.draw_table(rng, MAX_LINKS, '0);
       next.draw_link_settings(rng);
       next.draw_frame_words(rng);
       write_settings(next);
@@ -553,7 +558,7 @@
     task test_relock();
       int late;
       int early;
-      bring_up(1'b1);
+      bring_up(FIELD_TAG);
       latency_reset();
       latency_from = cycle;
       wait_periods(60);
@@ -672,7 +677,7 @@
       shadow.set_reset();
       active.set_reset();
       next = new();
-      next.draw(rng, MAX_LINKS, 1'b0);
+      next.draw(rng, MAX_LINKS, '0);
       write_settings(next);
       write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
       write_block(next, `MT_REG_DENSE_WEIGHT_BASE, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1);

@@ -5,6 +5,9 @@
 package mt_tb_pkg;
 
   localparam int FRAME_BITS = 14 * `MT_LINK_W;
+  localparam bit [`MT_FIELDS-1:0] FIELD_TAG = 1 << `MT_FIELD_TAG;
+  localparam bit [`MT_FIELDS-1:0] FIELD_FLAGS = 1 << `MT_FIELD_FLAGS;
+  localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
 
   // Every stimulus stream draws from a generator of its own, seeded from the
   // test seed. The draws then never depend on the order in which the
@@ -149,7 +152,7 @@ package mt_tb_pkg;
     endfunction
 
     // A valid encoder table: random order, random gaps, random unused starts
-    function void draw_table(tb_rng rng, int max_links, bit keep_tag);
+    function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
       int order [$];
       int total;
       int min_links;
@@ -160,7 +163,7 @@ package mt_tb_pkg;
 
       mode = `MT_MODE_ENCODER;
       for (int k = 0; k < `MT_FIELD_POINTER; k++)
-        field_enable[k] = (keep_tag && k == `MT_FIELD_TAG) || rng.chance(85);
+        field_enable[k] = keep[k] || rng.chance(85);
       field_enable[`MT_FIELD_POINTER] = 1'b0;
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
 
@@ -215,9 +218,9 @@ package mt_tb_pkg;
       train_count = rng.range(1, 8);
     endfunction
 
-    function void draw(tb_rng rng, int max_links, bit keep_tag);
+    function void draw(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
       draw_datapath(rng);
-      draw_table(rng, max_links, keep_tag);
+      draw_table(rng, max_links, keep);
       draw_link_settings(rng);
       draw_frame_words(rng);
     endfunction
