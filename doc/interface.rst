@@ -359,7 +359,8 @@ is the TRAIN_COUNT in effect for the crossing that carries the reset, even if a
 commit changes it during training. Frames still leave one per crossing, with
 m_link_strobe.
 
-The truncation flag is 0 in the encoder mode.
+The truncation flag is 0 outside the threshold-sum mode, except in the first
+frame after a commit that leaves it (see Threshold-sum records).
 
 Payloads
 ~~~~~~~~
@@ -403,24 +404,65 @@ Bits      Width  Content
 69 on     7 each energy codes of the cells in the map, ascending address
 ========= ====== ============================================================
 
-An empty record is 69 bits. Each frame takes the next P bits of the stream into
-its payload field, with zero fill where fewer bits are waiting. The record
-pointer field gives the bit of the payload field at which the first record that
-starts in this frame starts, or 0x1FF where none starts in it.
+An empty record is 69 bits, and the longest, with all 48 cells, is 405 bits.
+The energy codes are the 7-bit codes of the Energy codes section.
 
-The buffer accepts at most BUF_DEPTH x P bits. A record that does not fit the
-free space, after this slot's drain, is cut after as many cells, in ascending
-address order, as fit; its map and count are cut to match and both its own and
-the frame's truncation flag are set. The frame's truncation flag is set in the
-frame that drains the slot in which the record was cut. A record with no cells
-always fits, so no crossing is dropped.
+The stream and its frames
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The queued records are discarded, and the truncation flag is set in the first
-data frame after, on each of: a commit that leaves the threshold-sum mode, a
-commit in this mode that changes P or the table, and an output link reset.
+The buffer holds the stream as a queue of bits. Let O be the number of bits
+waiting when the frame of crossing n is formed. That frame takes the first
+min(O, P) of them, in stream order, into its payload field from bit 0 up, and
+the rest of the field is zero. Only then is the record of crossing n appended,
+so a record is first seen in the frame of the next crossing at the earliest.
+For example, with P = 80 and an empty buffer, a record of 83 bits from
+crossing n fills the payload of frame n + 1 with its first 80 bits, and frame
+n + 2 carries its last 3 bits in payload bits 0 to 2, followed by the start of
+record n + 1 at bit 3 (record pointer 3).
+
+The record pointer of a frame gives the payload bit at which the first record
+that starts among the bits this frame takes starts, or 0x1FF when none does.
+
+The buffer accepts at most BUF_DEPTH x P bits. With O' = O - min(O, P) bits
+left after frame n has taken its share, the free space for record n is
+BUF_DEPTH x P - O'. A record longer than that is cut after the largest number
+of its cells, in ascending address order, that fits; its map and count are cut
+to match and its own truncation flag (record bit 18) is set. The truncation
+flag of frame n is then set too. The table check keeps P at 69 or more, so
+BUF_DEPTH x P - O' is always at least P and a record with no cells always
+fits. No crossing is dropped.
+
+The buffer is empty after reset and receives records only for crossings whose
+pack-group MODE is threshold-sum. A frame in another mode takes nothing from
+the buffer.
+
+Discarding the queue
+^^^^^^^^^^^^^^^^^^^^
+
+The queued records are discarded on each of these events, and the truncation
+flag is set in the first data frame after:
+
+* A commit whose target is crossing T leaves the threshold-sum mode. The
+  records waiting before frame T are discarded, and frame T, the first in the
+  new mode, has the truncation flag set whatever its mode.
+* A commit whose target is crossing T keeps the threshold-sum mode and changes
+  PAYLOAD_CAP or any start or enable of the field table. The records waiting
+  before frame T are discarded, frame T takes no payload bits and has the
+  truncation flag set, and record T is the first record appended under the new
+  table.
+* An output link reset on crossing R makes frames R to R + TRAIN_COUNT - 1
+  training frames. The records waiting before frame R, and the records of
+  crossings R to R + TRAIN_COUNT - 1, are discarded. The first data frame,
+  R + TRAIN_COUNT, takes no payload bits and has the truncation flag set, and
+  record R + TRAIN_COUNT is appended after it as usual. With TRAIN_COUNT 0
+  frame R is that first data frame.
+
+A commit that enters the threshold-sum mode at crossing T finds the buffer
+empty, so frame T takes no payload bits and its truncation flag is clear. The
+truncation flag is otherwise 0 in every mode but threshold-sum.
 
 This mode and the best-choice, super-trigger-cell and repeater modes are not in
-this release (see the README's known issues); the commit check rejects them.
+this release yet; the commit check rejects them as modes not provided.
 
 Packing table check
 ~~~~~~~~~~~~~~~~~~~
@@ -498,7 +540,7 @@ group column names the active copies.
 ======= =================== ========= =================== ======================
 Address Name                Bits      Reset               Group
 ======= =================== ========= =================== ======================
-0x0100  MODE                2:0       0 (encoder)         pack
+0x0100  MODE                2:0       0 (encoder)         pack, buffer
 0x0101  LATENT_WIDTH        3:0       5                   dense, pack
 0x0102  BC_N                4:0       16                  select, pack
 0x0103  OUT_LINKS           3:0       4                   pack
@@ -512,7 +554,7 @@ Address Name                Bits      Reset               Group
 0x010C  IDLE_WORD           4 bytes   0x00000000          pack
 0x0110  TRAIN_WORD          4 bytes   0xAAAAAAAA          pack
 0x0120  FIELD table         7 x 2     see below           pack
-0x012E  PAYLOAD_CAP         2 bytes   80                  pack
+0x012E  PAYLOAD_CAP         2 bytes   80                  pack, buffer
 0x0200  GAIN[i]             2 bytes   1024                calib
 0x0300  THRESHOLD[i]        2 bytes   4095                select
 0x0400  CONV_WEIGHT         54 bytes  0                   conv
@@ -573,8 +615,8 @@ arm bit of COMMIT_CTRL.
   as the target token reaches it, so that crossing and every later one use the
   new values in every unit, and no crossing sees a mix. The groups are copied
   for use from these cycles of the target token: align 2, tag 4, calib 4,
-  select 19, conv 37, dense 49, pack 58. The window closes after the pack group
-  is copied, and done is set.
+  select 19, conv 37, dense 49, buffer 58, pack 58. The window closes after
+  the pack group is copied, and done is set.
 * Writing the cancel bit drops an armed commit and sets cancelled. A cancel
   with nothing armed has no effect.
 * An arm always drops any commit already armed first, so a second arm replaces

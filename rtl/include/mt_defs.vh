@@ -77,6 +77,7 @@
 `define MT_TP_DENSE 49
 `define MT_TP_LATENT 58
 `define MT_TP_PACK 58
+`define MT_TP_BUFFER 58
 `define MT_L 64
 
 // Fast-command codes (pairwise Hamming distance 4)
@@ -93,6 +94,9 @@
 `define MT_MODE_BEST_CHOICE 3'd2
 `define MT_MODE_STC 3'd3
 `define MT_MODE_REPEATER 3'd4
+`define MT_MODES 5
+// Bit m set: mode m is built and passes the commit check
+`define MT_MODES_PROVIDED 8'b0000_0001
 
 // Packing table: field kinds and widths
 `define MT_FIELDS 7
@@ -114,6 +118,20 @@
 `define MT_FLAG_ZERO_SUM 1
 `define MT_FLAG_TRUNC 2
 `define MT_FLAG_STROBE 3
+
+// Selection payloads
+`define MT_ADDR_W 6
+`define MT_BC_N_W 5
+`define MT_BC_N_MIN 1
+`define MT_BC_N_MAX 16
+`define MT_BC_PAIR_W 13
+`define MT_STCS 12
+`define MT_STC_SUM_W 21
+`define MT_STC_POS_W 2
+`define MT_STC_FIELD_W 10
+`define MT_STC_PAYLOAD_W 120
+`define MT_RAW_PAYLOAD_W 336
+`define MT_CAP_W 9
 
 // Threshold-sum record
 `define MT_REC_COUNT_W 6
