@@ -104,15 +104,25 @@ def conv_matrix(weights):
     return matrix
 
 
+def conv_sums(fractions, matrix):
+    """Sums A before ReLU, [N, 32] with activation index a = 4f + 2 orow + ocol."""
+    return np.asarray(fractions, dtype=np.int64) @ matrix.T
+
+
 def convolve(fractions, matrix, shifts):
-    sums = np.asarray(fractions, dtype=np.int64) @ matrix.T
+    sums = conv_sums(fractions, matrix)
     filter_shift = np.repeat(np.asarray(shifts, dtype=np.int64), 4)
     return np.minimum(round_shift(np.maximum(sums, 0), filter_shift), 255)
 
 
-def dense(activations, weights, scales, shifts, latent_width):
+def dense_sums(activations, weights):
+    """Sums B before ReLU and scale, [N, 16]."""
     weights = np.asarray(weights, dtype=np.int64).reshape(LATENTS, ACTIVATIONS)
-    sums = np.asarray(activations, dtype=np.int64) @ weights.T
+    return np.asarray(activations, dtype=np.int64) @ weights.T
+
+
+def dense(activations, weights, scales, shifts, latent_width):
+    sums = dense_sums(activations, weights)
     scaled = np.maximum(sums, 0) * np.asarray(scales, dtype=np.int64)
     latents = round_shift(scaled, shifts)
     return np.minimum(latents, (1 << latent_width) - 1)
