@@ -21,7 +21,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 
-.PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary
+.PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary \
+	test-encoder encoder-accuracy
 
 all: lint test elab
 
@@ -51,7 +52,7 @@ endef
 
 test: $(BUILD)
 	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory -j$(JOBS) test-header test-model test-blocks test-units test-aligner test-top
+	@$(MAKE) --no-print-directory -j$(JOBS) test-header test-model test-encoder test-blocks test-units test-aligner test-top
 	@$(MAKE) --no-print-directory summary
 
 test-header: $(BUILD)
@@ -59,6 +60,17 @@ test-header: $(BUILD)
 
 test-model: $(BUILD)
 	$(call record,model,PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest dv/model/tests && echo PASS model)
+
+# Encoder against the integer ONNX graph and the floating-point network
+ENCODER_ENV := PYTHONPATH=dv/model:dv/encoder PYTHONPYCACHEPREFIX=$(BUILD)/pycache
+
+test-encoder: $(BUILD)
+	$(call record,encoder_units,$(ENCODER_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest-encoder dv/encoder/tests && echo PASS encoder_units)
+	$(call record,encoder_onnx,$(ENCODER_ENV) $(PYTHON) -m mtencoder.sums)
+	$(call record,encoder_accuracy,$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy)
+
+encoder-accuracy: $(BUILD)
+	$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy --all-widths
 
 test-aligner: $(BUILD)
 	$(call record,tb_aligner,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/aligner/tb_aligner.f $(call SIM_TOP,tb_aligner) $(call SIM_SEED,1))

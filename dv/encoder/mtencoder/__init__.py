@@ -1,0 +1,1 @@
+"""Checks of the encoder against an integer ONNX graph and a floating-point network."""
