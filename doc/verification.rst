@@ -59,3 +59,114 @@ Record                                           Meaning
 The model refuses a stimulus whose outcome the specification leaves open, for
 example a register write presented within a few cycles of a commit decision,
 and says why, so the test generator must keep such events apart.
+
+Encoder checks
+--------------
+
+Two checks look at the encoder from outside the reference model. Both live in
+``dv/encoder`` (Python package ``mtencoder``) and run in ``make test`` as
+``encoder_onnx`` and ``encoder_accuracy``, with their own unit tests as
+``encoder_units``. They need the ``onnx`` and ``onnxruntime`` packages.
+
+Integer ONNX graph
+~~~~~~~~~~~~~~~~~~
+
+We build the encoder as an ONNX graph in memory from the programmed weight
+bytes, which the check unpacks with its own decoder, and run it in
+onnxruntime. Every step is an integer operator:
+
+======================== =====================================================
+Step                     Operators
+======================== =====================================================
+convolution              Reshape to 3 x 4 x 4, ConvInteger (uint8 fractions,
+                         int8 weights, stride 2, padding 1)
+ReLU, shift, saturation  Max with 0, Cast to uint32, Add of the half,
+                         BitShift right by CONV_SHIFT, Min with 255
+dense                    MatMulInteger (uint8 activations, int8 weights)
+quantizer                Max with 0, Mul by DENSE_SCALE, Add of the half,
+                         BitShift right by DENSE_SHIFT, Min with 2^LW - 1
+======================== =====================================================
+
+The graph's convolution sums A, activations, dense sums B and latents are
+compared crossing by crossing with the model's ``conv_sums``, ``convolve``,
+``dense_sums`` and ``dense``. A second graph holding only the MatMulInteger
+takes the model's own activations, so that a fault in the dense sums shows up
+apart from the activation step.
+
+The check runs 13 settings of 2,053 crossings each, 26,689 in all. The
+settings are all weights 00, all 10 (both read as 0), all +1, all -1,
+convolution +1 with dense -1 (these five with no shift, scale 15 and LW 9),
+and eight random sets with 25 to 100% nonzero weights and random shifts,
+scales, widths and gains (seed 7). The crossings of each setting are random
+charge codes, sparse codes, synthetic showers, random fractions, all fractions
+at 255, each cell alone at 255 and each plane at 255. The check fails on any
+mismatch, on a sum outside 14 signed bits, or when the run never saw a
+negative sum, a saturated activation and a nonzero dense sum and latent.
+
+``python3 -m mtencoder.sums --model DIR`` runs the check against the
+``mtmodel`` package in DIR. Against a copy of the model with one convolution
+weight sign flipped, the convolution sums differ on 11,912 crossings and the
+check fails.
+
+Floating-point network on showers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point network uses the same weights, shifts and scales and the
+same calibrated energies E_i as the integer path, and rounds nowhere in
+between. Its fractions are E_i x 256 / S, saturated at 255 like the
+normalizer's. The activation is min(255, max(A, 0) / 2^CONV_SHIFT) and the
+latent is min(2^LW - 1, max(B, 0) x DENSE_SCALE / 2^DENSE_SHIFT). A latent
+counts as within 1 LSB when the integer latent of the reference model differs
+from the real one by at most 1.
+
+The showers are drawn as follows. The expected energy of each cell is the
+share of a Gaussian spot that falls in it, and the cell energy is then drawn
+as a Poisson count of 4-unit quanta, plus a noise count of mean 0.2 quanta in
+every cell. Each energy is divided by the cell's gain and turned into a charge
+code by the code format (mantissa truncated, saturated at 0x7F).
+
+=========================== ===================================================
+Shower parameter            Distribution
+=========================== ===================================================
+energy                      200 to 200,000 units, uniform in log
+centre (row, column)        each uniform in -0.5 to 3.5, so spots can leak out
+width (sigma)               0.5 to 1.5 cells in plane 0, 30% wider per plane
+depth of maximum            plane 0 to 2, Gaussian profile of sigma 0.8 planes
+gain                        870 to 1178 per cell, uniform (seed 11)
+=========================== ===================================================
+
+The encoder is programmed the way a user would set it up for such showers.
+The weights are random ternary, half of them nonzero (seed 11). LW is 5, the
+reset value, which fills the reset payload of 80 bits. The shifts and scales
+come from 1,000 calibration showers (seed 12), separate from the 10,000
+measured ones (seed 13):
+
+* CONV_SHIFT[f] is the smallest shift that keeps the largest positive sum of
+  filter f at 255 or below after rounding.
+* DENSE_SCALE[j] and DENSE_SHIFT[j] give the largest ratio scale / 2^shift
+  that maps the largest positive B_j to at most 2^LW - 1.
+
+``make encoder-accuracy`` prints the figure at every latent width, each with
+shifts and scales from the same rule. The target of 99% applies to the
+programmed width of 5, and ``encoder_accuracy`` fails below it.
+
+============ =============== ========================== ==========
+LW           Within 1 LSB    Of latents nonzero in      Worst
+                             either path                error
+============ =============== ========================== ==========
+3            100.00%         100.00%                    0.95 LSB
+4            99.97%          99.94%                     1.49 LSB
+5            99.33%          98.75%                     2.60 LSB
+6            94.24%          89.36%                     5.00 LSB
+7            81.37%          65.68%                     8.99 LSB
+8            66.93%          39.22%                     17.99 LSB
+9            56.91%          20.85%                     35.97 LSB
+============ =============== ========================== ==========
+
+About 46% of the latents are zero in both paths, mostly through the ReLU,
+and count as within 1 LSB. Nearly all of the error comes from the 8-bit
+fractions. When the floating-point network is given the normalizer's integer
+fractions instead of E_i x 256 / S, every latent at LW 5 is within 1 LSB. At
+widths of 6 and more the latent step is finer than the error that the
+fraction rounding leaves in B, so the 99% figure is met only at LW 3 to 5 with
+this rule.
