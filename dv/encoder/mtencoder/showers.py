@@ -65,7 +65,7 @@ def shower_shape(total, row, col, width, depth):
     profile = np.exp(-((planes[None, :] - depth[:, None]) ** 2) / (2 * DEPTH_SPREAD**2))
     profile /= profile.sum(axis=1, keepdims=True)
 
-    # transverse shape, wider in the deeper planes; energy outside the module is lost
+    # transverse shape, wider in deeper planes, losing what falls outside
     plane_width = width[:, None] * (1.0 + WIDTH_GROWTH * planes[None, :])
     rows = _cell_shares(row, plane_width)
     cols = _cell_shares(col, plane_width)
@@ -91,7 +91,7 @@ def showers(rng, count, gains):
     quanta = rng.poisson(mean / QUANTUM) + rng.poisson(NOISE_MEAN, mean.shape)
     energy = quanta * QUANTUM
 
-    # back to charge with the cell's own gain, 10 fraction bits; a zero gain sees no charge
+    # back to charge through the gain, which has 10 fraction bits. A zero gain gives no charge.
     gains = np.asarray(gains, dtype=np.float64)
     values = np.rint(energy * 1024.0 / np.maximum(gains, 1.0)).astype(np.int64)
     values = np.where(gains > 0, values, 0)
