@@ -13,6 +13,9 @@ rtl/mt_normalizer.v
 rtl/mt_ternary_sum.v
 rtl/mt_conv_engine.v
 rtl/mt_dense_quant.v
+rtl/mt_energy_code.v
+rtl/mt_best_choice.v
+rtl/mt_stc_repeater.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_packer.v

@@ -71,6 +71,9 @@ module mt_conc #(
   wire                                      zero_sum;
   wire [                      ACT_BITS-1:0] activation;
   wire [                   LATENT_BITS-1:0] latent;
+  wire [              `MT_BC_PAYLOAD_W-1:0] bc_payload;
+  wire [             `MT_STC_PAYLOAD_W-1:0] stc_payload;
+  wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
   wire                                      packer_upset;
 
   // Active configuration
@@ -200,6 +203,26 @@ module mt_conc #(
       .latent          (latent)
   );
 
+  mt_best_choice u_best_choice (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .tok_valid (tok_valid),
+      .energy    (energy),
+      .bc_payload(bc_payload)
+  );
+
+  mt_stc_repeater u_stc_repeater (
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .tok_valid  (tok_valid),
+      .cell_code  (cell_code),
+      .energy     (energy),
+      .stc_payload(stc_payload),
+      .raw_payload(raw_payload)
+  );
+
+  // The payload buffer that takes the training flag is not built yet.
+  /* verilator lint_off PINCONNECTEMPTY */
   mt_packer #(
       .MAX_LINKS(MAX_LINKS)
   ) u_packer (
@@ -213,6 +236,9 @@ module mt_conc #(
       .module_sum      (module_sum),
       .zero_sum        (zero_sum),
       .latent          (latent),
+      .bc_payload      (bc_payload),
+      .stc_payload     (stc_payload),
+      .raw_payload     (raw_payload),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_pack_latent_width),
       .cfg_bc_n        (cfg_pack_bc_n),
@@ -226,11 +252,14 @@ module mt_conc #(
       .cfg_payload_cap (cfg_payload_cap),
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
+      .frame_training  (),
       .upset           (packer_upset)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // The selection units that read the select group are not built yet, and
-  // the unit counts its own upsets, so those outputs stay open.
+  // The threshold-sum selector that reads the select group is not built yet,
+  // the sorter takes N from the pack group in the packer, and the unit counts
+  // its own upsets, so those outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   mt_cfg_rad #(
       .MAX_LINKS(MAX_LINKS),

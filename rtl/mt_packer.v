@@ -1,8 +1,8 @@
-// Output packer and framer. At position 58 we take the crossing's values and turn them into the
-// seven field values, then each field goes through its own log shifter to its start bit, three
-// shift bits per cycle at positions 59 to 61, and the placed fields are ORed. At 62 the coverage
-// mask of the enabled fields is formed from the table, and at 63 the uncovered bits take the idle
-// word (or the whole frame the training word) on their way into the output register.
+// Output packer and framer. At position 58 we take the crossing's values, pick the payload of the
+// mode and turn everything into the seven field values. Each field then goes through its own log
+// shifter to its start bit, three shift bits per cycle at positions 59 to 61, and the placed fields
+// are ORed. At 62 the coverage mask of the enabled fields is formed from the table, and at 63 the
+// uncovered bits take the idle word (or the whole frame the training word) on their way out.
 `include "mt_defs.vh"
 
 module mt_packer #(
@@ -20,11 +20,12 @@ module mt_packer #(
     input  wire [                   `MT_SUM_W-1:0] module_sum,
     input  wire                                    zero_sum,
     input  wire [`MT_LATENTS*`MT_LATENT_MAX_W-1:0] latent,
+    input  wire [            `MT_BC_PAYLOAD_W-1:0] bc_payload,
+    input  wire [           `MT_STC_PAYLOAD_W-1:0] stc_payload,
+    input  wire [           `MT_RAW_PAYLOAD_W-1:0] raw_payload,
     input  wire [                  `MT_MODE_W-1:0] cfg_mode,
     input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
-    /* verilator lint_off UNUSEDSIGNAL */  // no best-choice payload in this release
-    input  wire [                             4:0] cfg_bc_n,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                  `MT_BC_N_W-1:0] cfg_bc_n,
     input  wire [                             3:0] cfg_out_links,
     input  wire [                             7:0] cfg_train_count,
     input  wire [                `MT_HEADER_W-1:0] cfg_header,
@@ -35,6 +36,7 @@ module mt_packer #(
     input  wire [                 `MT_START_W-1:0] cfg_payload_cap,
     output wire [        MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
     output wire                                    m_link_strobe,
+    output wire                                    frame_training,
     output wire                                    upset
 );
 
@@ -58,9 +60,19 @@ module mt_packer #(
   localparam LW_MAX = `MT_LW_MAX;
   localparam LW_CHOICES = LW_MAX - LW_MIN + 1;
   localparam [`MT_POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+  localparam BC_N_W = `MT_BC_N_W;
+  localparam PAIRS = `MT_BC_N_MAX;
+  localparam PAIR_W = `MT_BC_PAIR_W;
 
-  // Payload vector, cut to the frame because a four-link frame holds at most 128 of its bits
-  localparam PAYLOAD_W = LATENTS * LATENT_W;
+  // Payload widths by mode
+  localparam LATENT_PAYLOAD_W = LATENTS * LATENT_W;
+  localparam BC_PAYLOAD_W = `MT_BC_PAYLOAD_W;
+  localparam STC_PAYLOAD_W = `MT_STC_PAYLOAD_W;
+  localparam RAW_PAYLOAD_W = `MT_RAW_PAYLOAD_W;
+
+  // Payload vector as wide as the repeater's, the widest, cut to the frame because a four-link
+  // frame holds at most 128 of its bits
+  localparam PAYLOAD_W = RAW_PAYLOAD_W;
   localparam PLACED_PAYLOAD_W = PAYLOAD_W < FRAME_W ? PAYLOAD_W : FRAME_W;
 
   // Token positions
@@ -124,43 +136,20 @@ module mt_packer #(
   );
 
   // Module sum energy code
-  wire    [(SUM_W-MANT_W)*SCODE_W-1:0] sum_term;
-  wire                                 sum_below_eight;
-  reg     [               SCODE_W-1:0] sum_code_next;
-  integer                              term;
+  wire [SCODE_W-1:0] sum_code_next;
 
-  assign sum_below_eight = ~|module_sum[SUM_W-1:MANT_W];
-
-  genvar position;
-  generate
-    for (position = MANT_W; position < SUM_W; position = position + 1) begin : g_lead
-      localparam [EXP_W-1:0] EXPONENT = position - (MANT_W - 1);
-      wire lead;
-
-      if (position == SUM_W - 1) begin : g_top
-        assign lead = module_sum[position];
-      end else begin : g_below_top
-        assign lead = module_sum[position] & ~|module_sum[SUM_W-1:position+1];
-      end
-      assign sum_term[(position-MANT_W)*SCODE_W+:SCODE_W] =
-          {SCODE_W{lead}} & {EXPONENT, module_sum[position-1-:MANT_W]};
-    end
-  endgenerate
-
-  always @(*) begin
-    sum_code_next = {SCODE_W{1'b0}};
-    sum_code_next[MANT_W-1:0] = module_sum[MANT_W-1:0] & {MANT_W{sum_below_eight}};
-    for (term = 0; term < SUM_W - MANT_W; term = term + 1) begin
-      sum_code_next = sum_code_next | sum_term[term*SCODE_W+:SCODE_W];
-    end
-  end
+  mt_energy_code #(
+      .VALUE_W(SUM_W),
+      .EXP_W  (EXP_W)
+  ) u_sum_code (
+      .value(module_sum),
+      .code (sum_code_next)
+  );
 
   // Latents side by side at LW bits each
-  wire    [LW_CHOICES*PAYLOAD_W-1:0] payload_by_width;
-  /* verilator lint_off UNUSEDSIGNAL */  // a four-link frame never places the top 16 bits
-  reg     [           PAYLOAD_W-1:0] payload_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer                            choice;
+  wire    [LW_CHOICES*LATENT_PAYLOAD_W-1:0] latents_by_width;
+  reg     [           LATENT_PAYLOAD_W-1:0] latent_payload;
+  integer                                   choice;
 
   genvar width;
   genvar index;
@@ -168,25 +157,67 @@ module mt_packer #(
     for (width = LW_MIN; width <= LW_MAX; width = width + 1) begin : g_width
       localparam [LW_W-1:0] WIDTH_CODE = width;
       localparam USED_W = LATENTS * width;
-      wire [PAYLOAD_W-1:0] packed_latents;
+      wire [LATENT_PAYLOAD_W-1:0] packed_latents;
 
       for (index = 0; index < LATENTS; index = index + 1) begin : g_latent
         assign packed_latents[index*width+:width] = latent[index*LATENT_W+:width];
       end
-      if (USED_W < PAYLOAD_W) begin : g_fill
-        assign packed_latents[PAYLOAD_W-1:USED_W] = {(PAYLOAD_W - USED_W) {1'b0}};
+      if (USED_W < LATENT_PAYLOAD_W) begin : g_fill
+        assign packed_latents[LATENT_PAYLOAD_W-1:USED_W] = {(LATENT_PAYLOAD_W - USED_W) {1'b0}};
       end
 
-      assign payload_by_width[(width-LW_MIN)*PAYLOAD_W+:PAYLOAD_W] =
-          {PAYLOAD_W{cfg_latent_width == WIDTH_CODE}} & packed_latents;
+      assign latents_by_width[(width-LW_MIN)*LATENT_PAYLOAD_W+:LATENT_PAYLOAD_W] =
+          {LATENT_PAYLOAD_W{cfg_latent_width == WIDTH_CODE}} & packed_latents;
     end
   endgenerate
 
   always @(*) begin
-    payload_next = {PAYLOAD_W{1'b0}};
+    latent_payload = {LATENT_PAYLOAD_W{1'b0}};
     for (choice = 0; choice < LW_CHOICES; choice = choice + 1) begin
-      payload_next = payload_next | payload_by_width[choice*PAYLOAD_W+:PAYLOAD_W];
+      latent_payload = latent_payload | latents_by_width[choice*LATENT_PAYLOAD_W+:LATENT_PAYLOAD_W];
     end
+  end
+
+  // Best-choice pairs below N
+  wire [BC_PAYLOAD_W-1:0] bc_kept;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      localparam [BC_N_W-1:0] PAIR_INDEX = pair;
+
+      assign bc_kept[pair*PAIR_W+:PAIR_W] =
+          {PAIR_W{cfg_bc_n > PAIR_INDEX}} & bc_payload[pair*PAIR_W+:PAIR_W];
+    end
+  endgenerate
+
+  // Payload of the mode, zero above its width
+  //
+  // Threshold-sum takes its bits from the payload buffer, which is not connected here yet, so
+  // that mode and the unused codes give an empty payload.
+  /* verilator lint_off UNUSEDSIGNAL */  // a small frame never places the top bits
+  reg [PAYLOAD_W-1:0] payload_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    payload_next = {PAYLOAD_W{1'b0}};
+    case (cfg_mode)
+      `MT_MODE_ENCODER: begin
+        payload_next[LATENT_PAYLOAD_W-1:0] = latent_payload;
+      end
+      `MT_MODE_BEST_CHOICE: begin
+        payload_next[BC_PAYLOAD_W-1:0] = bc_kept;
+      end
+      `MT_MODE_STC: begin
+        payload_next[STC_PAYLOAD_W-1:0] = stc_payload;
+      end
+      `MT_MODE_REPEATER: begin
+        payload_next[RAW_PAYLOAD_W-1:0] = raw_payload;
+      end
+      default: begin
+        payload_next = {PAYLOAD_W{1'b0}};
+      end
+    endcase
   end
 
   // Value stage
@@ -334,7 +365,10 @@ module mt_packer #(
     end
   end
 
-  assign m_link_data   = link_data_reg;
+  assign m_link_data = link_data_reg;
+
+  // Training flag for the payload buffer, with the token at position 58
+  assign frame_training = tok_valid[VALUE_POS] & train_frame_next;
 
   // The strobe is the voted token line itself, not a flop of ours, so a single upset can
   // neither drop a frame strobe nor add one.

@@ -78,6 +78,10 @@
 `define MT_TP_LATENT 58
 `define MT_TP_PACK 58
 `define MT_TP_BUFFER 58
+`define MT_TP_REPEAT 5
+`define MT_TP_BC_SELECT 33
+`define MT_TP_STC_COMPRESS 30
+`define MT_TP_SEL_PAYLOAD 58
 `define MT_L 64
 
 // Fast-command codes (pairwise Hamming distance 4)
@@ -96,7 +100,7 @@
 `define MT_MODE_REPEATER 3'd4
 `define MT_MODES 5
 // Bit m set: mode m is built and passes the commit check
-`define MT_MODES_PROVIDED 8'b0000_0001
+`define MT_MODES_PROVIDED 8'b0001_1101
 
 // Packing table: field kinds and widths
 `define MT_FIELDS 7
@@ -131,6 +135,8 @@
 `define MT_STC_FIELD_W 10
 `define MT_STC_PAYLOAD_W 120
 `define MT_RAW_PAYLOAD_W 336
+`define MT_BC_PAYLOAD_W 208
+`define MT_STC_EXP_W 5
 `define MT_CAP_W 9
 
 // Threshold-sum record

@@ -1,4 +1,5 @@
 rtl/mt_tmr_reg.v
+rtl/mt_energy_code.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_packer.v
