@@ -8,6 +8,11 @@ module mt_packer_checker #(
     input logic                            rst_n,
     input logic [                 `MT_L:0] tok_valid,
     input logic                            pack_train,
+    input logic [          `MT_MODE_W-1:0] cfg_mode,
+    input logic [            `MT_LW_W-1:0] cfg_latent_width,
+    input logic [          `MT_BC_N_W-1:0] cfg_bc_n,
+    input logic [   `MT_RAW_PAYLOAD_W-1:0] payload_next,
+    input logic                            frame_training,
     input logic [                     3:0] cfg_out_links,
     input logic [                     7:0] cfg_train_count,
     input logic [          `MT_LINK_W-1:0] cfg_idle_word,
@@ -20,6 +25,7 @@ module mt_packer_checker #(
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int LINK_W = `MT_LINK_W;
   localparam int PACK_POS = `MT_TP_PACK;
+  localparam int PAYLOAD_W = `MT_RAW_PAYLOAD_W;
 
   // Count of the run in progress, taken when the run starts
   logic [7:0] run_count_reg;
@@ -49,6 +55,26 @@ module mt_packer_checker #(
         idle_above = 1'b0;
       end
     end
+  endfunction
+
+  // Payload width W of the mode, 0 for a mode without a payload of its own here
+  function automatic int payload_width(input logic [`MT_MODE_W-1:0] mode,
+                                       input logic [`MT_LW_W-1:0] latent_width,
+                                       input logic [`MT_BC_N_W-1:0] bc_n);
+    case (mode)
+      `MT_MODE_ENCODER: return `MT_LATENTS * int'(latent_width);
+      `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * int'(bc_n);
+      `MT_MODE_STC: return `MT_STC_PAYLOAD_W;
+      `MT_MODE_REPEATER: return `MT_RAW_PAYLOAD_W;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit zero_above(input logic [PAYLOAD_W-1:0] payload, input int width);
+    for (int b = width; b < PAYLOAD_W; b++) begin
+      if (payload[b] !== 1'b0) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // Tokens one slot apart at the output position
@@ -120,19 +146,43 @@ module mt_packer_checker #(
   assert property (p_train_bound)
   else $error("training counter %0d not below the run's count %0d", train_left, run_count_reg);
 
+  // The payload is zero above the mode's width
+  property p_payload_width;
+    @(posedge clk) disable iff (!rst_n) tok_valid[PACK_POS] |-> zero_above(
+        payload_next, payload_width(cfg_mode, cfg_latent_width, cfg_bc_n)
+    );
+  endproperty
+  a_payload_width :
+  assert property (p_payload_width)
+  else $error("payload of mode %0d not zero above its width", cfg_mode);
+
+  // Training flag with the token at 58 when a reset with a count arrives or a run owes frames
+  property p_training_flag;
+    @(posedge clk) disable iff (!rst_n) frame_training == (tok_valid[PACK_POS] && (pack_train ?
+        cfg_train_count != 0 : train_left != 0));
+  endproperty
+  a_training_flag :
+  assert property (p_training_flag)
+  else $error("frame_training %0b does not follow the training run", frame_training);
+
 endmodule
 
 bind mt_packer mt_packer_checker #(
     .MAX_LINKS(MAX_LINKS)
 ) u_packer_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .tok_valid      (tok_valid),
-    .pack_train     (pack_train),
-    .cfg_out_links  (cfg_out_links),
-    .cfg_train_count(cfg_train_count),
-    .cfg_idle_word  (cfg_idle_word),
-    .m_link_data    (m_link_data),
-    .m_link_strobe  (m_link_strobe),
-    .train_left     (train_left)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tok_valid       (tok_valid),
+    .pack_train      (pack_train),
+    .cfg_mode        (cfg_mode),
+    .cfg_latent_width(cfg_latent_width),
+    .cfg_bc_n        (cfg_bc_n),
+    .payload_next    (payload_next),
+    .frame_training  (frame_training),
+    .cfg_out_links   (cfg_out_links),
+    .cfg_train_count (cfg_train_count),
+    .cfg_idle_word   (cfg_idle_word),
+    .m_link_data     (m_link_data),
+    .m_link_strobe   (m_link_strobe),
+    .train_left      (train_left)
 );

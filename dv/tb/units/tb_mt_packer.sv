@@ -18,6 +18,10 @@ module tb_mt_packer;
   localparam int LATENTS = `MT_LATENTS;
   localparam int LATENT_W = `MT_LATENT_MAX_W;
   localparam int LATENT_BITS = LATENTS * LATENT_W;
+  localparam int PAIR_W = `MT_BC_PAIR_W;
+  localparam int BC_BITS = `MT_BC_PAYLOAD_W;
+  localparam int STC_BITS = `MT_STC_PAYLOAD_W;
+  localparam int RAW_BITS = `MT_RAW_PAYLOAD_W;
   localparam int SUM_MAX = 23_581_440;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int MAX_GAP = 25;
@@ -43,6 +47,9 @@ module tb_mt_packer;
     logic [24:0]               module_sum;
     logic                      zero_sum;
     logic [LATENT_BITS-1:0]    latent;
+    logic [BC_BITS-1:0]        bc;
+    logic [STC_BITS-1:0]       stc;
+    logic [RAW_BITS-1:0]       raw;
   } stimulus_t;
 
   logic                           clk = 1'b0;
@@ -56,6 +63,9 @@ module tb_mt_packer;
   logic      [              24:0] module_sum = '0;
   logic                           zero_sum = 1'b0;
   logic      [   LATENT_BITS-1:0] latent = '0;
+  logic      [       BC_BITS-1:0] bc_payload = '0;
+  logic      [      STC_BITS-1:0] stc_payload = '0;
+  logic      [      RAW_BITS-1:0] raw_payload = '0;
   logic      [               2:0] cfg_mode = '0;
   logic      [               3:0] cfg_latent_width = 4'd5;
   logic      [               4:0] cfg_bc_n = 5'd16;
@@ -69,10 +79,12 @@ module tb_mt_packer;
   logic      [               8:0] cfg_payload_cap = 9'd80;
   frame_t                         m_link_data;
   logic                           m_link_strobe;
+  logic                           frame_training;
   logic                           upset;
 
   stimulus_t                      pending                        [$];
   frame_t                         expected                       [$];
+  bit                             expected_training              [$];
   frame_t                         current;
   bit                             framed = 1'b0;
   int                             tokens_total;
@@ -82,6 +94,7 @@ module tb_mt_packer;
   int                             cycles_checked = 0;
   int                             training_frames = 0;
   int                             tables = 0;
+  int                             mode_frames                    [8];
   int                             errors = 0;
 
   always #1 clk = ~clk;
@@ -99,6 +112,9 @@ module tb_mt_packer;
       .module_sum      (module_sum),
       .zero_sum        (zero_sum),
       .latent          (latent),
+      .bc_payload      (bc_payload),
+      .stc_payload     (stc_payload),
+      .raw_payload     (raw_payload),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_latent_width),
       .cfg_bc_n        (cfg_bc_n),
@@ -112,6 +128,7 @@ module tb_mt_packer;
       .cfg_payload_cap (cfg_payload_cap),
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
+      .frame_training  (frame_training),
       .upset           (upset)
   );
 
@@ -136,8 +153,29 @@ module tb_mt_packer;
     endcase
   endfunction
 
-  function automatic bit field_bit(input stimulus_t s, input int kind, input int i);
+  // Payload width W of the mode
+  function automatic int payload_width(input stimulus_t s);
+    case (s.mode)
+      `MT_MODE_ENCODER: return LATENTS * int'(s.latent_width);
+      `MT_MODE_BEST_CHOICE: return PAIR_W * int'(s.bc_n);
+      `MT_MODE_STC: return STC_BITS;
+      `MT_MODE_REPEATER: return RAW_BITS;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit payload_bit(input stimulus_t s, input int i);
     int lw = int'(s.latent_width);
+    if (i >= payload_width(s)) return 1'b0;
+    case (s.mode)
+      `MT_MODE_ENCODER: return s.latent[(i/lw)*LATENT_W+(i%lw)];
+      `MT_MODE_BEST_CHOICE: return s.bc[i];
+      `MT_MODE_STC: return s.stc[i];
+      default: return s.raw[i];
+    endcase
+  endfunction
+
+  function automatic bit field_bit(input stimulus_t s, input int kind, input int i);
     logic [7:0] code;
     logic [3:0] flags;
     code  = energy_code(int'(s.module_sum));
@@ -149,10 +187,7 @@ module tb_mt_packer;
       3: return flags[i];
       4: return code[i];
       5: return 1'b1;
-      default: begin
-        if (i >= LATENTS * lw) return 1'b0;
-        return s.latent[(i/lw)*LATENT_W+(i%lw)];
-      end
+      default: return payload_bit(s, i);
     endcase
   endfunction
 
@@ -186,8 +221,9 @@ module tb_mt_packer;
     int small_width[6] = '{8, 12, 3, 4, 8, 9};
     int lw_max = (2 * MAX_LINKS < 9) ? 2 * MAX_LINKS : 9;
     int lw = $urandom_range(3, lw_max);
-    int payload_w = 16 * lw;
-    int out = $urandom_range((payload_w + 31) / 32, MAX_LINKS);
+    int n_max = (32 * MAX_LINKS / PAIR_W < 16) ? 32 * MAX_LINKS / PAIR_W : 16;
+    int payload_w;
+    int out;
     int capacity = 32 * out;
     int used = payload_w;
     int cap_max;
@@ -198,9 +234,25 @@ module tb_mt_packer;
     int position = 0;
     int style;
 
-    s.mode = 3'd0;
+    // Mode, with the repeater only where the frame holds its 336 bits
+    case ($urandom_range(
+        0, 7
+    ))
+      0, 1, 2: s.mode = `MT_MODE_ENCODER;
+      3, 4: s.mode = `MT_MODE_BEST_CHOICE;
+      5: s.mode = `MT_MODE_STC;
+      default: s.mode = (32 * MAX_LINKS >= RAW_BITS) ? `MT_MODE_REPEATER : `MT_MODE_STC;
+    endcase
     s.latent_width = 4'(lw);
-    s.bc_n = 5'($urandom_range(1, 16));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: s.bc_n = 5'd1;
+      1: s.bc_n = 5'(n_max);
+      default: s.bc_n = 5'($urandom_range(1, n_max));
+    endcase
+    payload_w = payload_width(s);
+    out = $urandom_range((payload_w + 31) / 32, MAX_LINKS);
     s.out_links = 4'(out);
     case ($urandom_range(
         0, 7
@@ -285,7 +337,11 @@ module tb_mt_packer;
       default: sum = $urandom_range(0, SUM_MAX);
     endcase
     s.module_sum = 25'(sum);
-    s.zero_sum = ($urandom_range(0, 15) == 0) ? 1'($urandom) : (sum == 0);
+    s.zero_sum   = ($urandom_range(0, 15) == 0) ? 1'($urandom) : (sum == 0);
+
+    for (int b = 0; b < BC_BITS; b++) s.bc[b] = 1'($urandom);
+    for (int b = 0; b < STC_BITS; b++) s.stc[b] = 1'($urandom);
+    for (int b = 0; b < RAW_BITS; b++) s.raw[b] = 1'($urandom);
 
     style = $urandom_range(0, 5);
     s.latent = '0;
@@ -365,6 +421,21 @@ module tb_mt_packer;
     for (int link = 0; link < 4; link++) expect_word(frame, link, 32'hAAAA_AAAA, "training");
     for (int link = 4; link < MAX_LINKS; link++) expect_word(frame, link, '1, "training");
     pending.push_back(s);
+
+    // Best-choice with N = 3 on the same table: pairs (47, 7F), (5, 3F) and (0, 00) from bit 35,
+    // and the fourth pair masked
+    s.mode = `MT_MODE_BEST_CHOICE;
+    s.bc_n = 5'd3;
+    s.bc = '1;
+    s.bc[0+:3*PAIR_W] = {7'h00, 6'd0, 7'h3F, 6'd5, 7'h7F, 6'd47};
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF8A1_23A5, "best-choice");
+    expect_word(frame, 1, 32'h0FC5_FF79, "best-choice");
+    expect_word(frame, 2, 32'h0000_0000, "best-choice");
+    expect_word(frame, 3, 32'hFFF8_0000, "best-choice");
+    pending.push_back(s);
+    s.mode = `MT_MODE_ENCODER;
+    s.bc = '0;
 
     // Largest and zero sums, every flag
     s.module_sum = 25'(SUM_MAX);
@@ -449,10 +520,15 @@ module tb_mt_packer;
       module_sum <= s.module_sum;
       zero_sum <= s.zero_sum;
       latent <= s.latent;
+      bc_payload <= s.bc;
+      stc_payload <= s.stc;
+      raw_payload <= s.raw;
       if (s.train) train_end = tokens_sent + int'(s.train_count);
       training = tokens_sent < train_end;
       if (training) training_frames++;
+      else mode_frames[s.mode]++;
       expected.push_back(reference(s, training));
+      expected_training.push_back(training);
       tokens_sent++;
     end else begin
       pack_strobe_err <= 1'($urandom);
@@ -463,6 +539,9 @@ module tb_mt_packer;
         module_sum <= 25'($urandom);
         zero_sum <= 1'($urandom);
         for (int j = 0; j < LATENTS; j++) latent[j*LATENT_W+:LATENT_W] <= 9'($urandom);
+        for (int b = 0; b < BC_BITS; b++) bc_payload[b] <= 1'($urandom);
+        for (int b = 0; b < STC_BITS; b++) stc_payload[b] <= 1'($urandom);
+        for (int b = 0; b < RAW_BITS; b++) raw_payload[b] <= 1'($urandom);
       end
     end
   end
@@ -473,6 +552,18 @@ module tb_mt_packer;
       framed = 1'b0;
     end else begin
       frame_t want;
+      if (line_reg[PACK_POS]) begin
+        bit want_training;
+        if (expected_training.size() == 0) $fatal(1, "token at 58 with no expected frame");
+        want_training = expected_training.pop_front();
+        if (frame_training !== want_training) begin
+          errors++;
+          $error("frame_training %b at position 58, expected %b", frame_training, want_training);
+        end
+      end else if (frame_training !== 1'b0) begin
+        errors++;
+        $error("frame_training high without a token at position 58");
+      end
       if (m_link_strobe !== line_reg[L]) begin
         errors++;
         $error("m_link_strobe %b with the token at 64 %b", m_link_strobe, line_reg[L]);
@@ -529,6 +620,7 @@ module tb_mt_packer;
 
   initial begin
     int directed;
+    mode_frames = '{default: 0};
     void'($urandom(SEED));
     add_directed();
     directed = pending.size();
@@ -563,6 +655,10 @@ module tb_mt_packer;
     end
     $display("MAX_LINKS %0d: %0d frames in %0d cycles, %0d tables, %0d training frames", MAX_LINKS,
              frames_checked, cycles_checked, tables, training_frames);
+    $display(
+        "data frames by mode: encoder %0d, best-choice %0d, super-trigger-cell %0d, repeater %0d",
+        mode_frames[`MT_MODE_ENCODER], mode_frames[`MT_MODE_BEST_CHOICE],
+        mode_frames[`MT_MODE_STC], mode_frames[`MT_MODE_REPEATER]);
     $display("PASS tb_mt_packer");
     $finish;
   end
