@@ -29,6 +29,12 @@ module sum, leading one, reciprocal normalizer 19 to 29
 48 fraction multiplies              normalizer 30 to 36    37 (MT_TP_FRAC)
 convolution                         conv       37 to 48    49 (MT_TP_ACT)
 dense, scale, shift, saturation     dense      49 to 57    58 (MT_TP_LATENT)
+raw code delay line                 stc        5 to 57     58
+best-choice issue and compare       sorter     19 to 31
+rank count into the banks           sorter     21 to 32    33 (MT_TP_BC_SELECT)
+rank select, pair hold              sorter     33 to 57    58
+2x2 compress, compare and add       stc        30 to 31
+2x2 sum code, field hold            stc        44 to 57    58
 field placement and output register packer     58 to 63    64 (MT_L)
 =================================== ========== =========== ====================
 
@@ -163,6 +169,86 @@ latent                  out 144      latent j at 9j, zero above LW, valid from
 
 Parameter ACC_W sets the signed width of the sums.
 
+Best-choice sorter (mt_best_choice)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sorter gives every cell a rank, the number of cells that beat it. A cell
+beats another when its energy is higher, or equal and its address lower. This
+is a strict order, so the 48 ranks are a permutation of 0 to 47, and the cell
+of rank r is picked with a one-hot match instead of a search.
+
+Four cells are issued per cycle, cells 4k to 4k + 3 at position 19 + k. One
+position later each is compared with all 48 energies. We fold the tie-break
+into the compare by appending one bit: cell j beats issued cell i when
+{E_j, j < i} > {E_i, 0}, a single 20-bit compare that never lets a cell beat
+itself. Whether j < i depends on the group in flight, so that bit comes from
+the token line. At position 21 + k a carry-save tree and one 6-bit add count
+the 48 wins into a rank, and the rank and the 7-bit energy code of each cell
+are written into slot k of the rank and code banks. The banks are complete at
+position 33 (MT_TP_BC_SELECT), where each rank below 16 matches its cell and
+takes its address and code. The pairs are re-registered at 44 and 57, so they
+are valid from position 58 (MT_TP_SEL_PAYLOAD) for the slot, like the latents.
+
+The longest stage is the compare, a 12-to-1 issue mux feeding 192 compares of
+20 bits in the cycle before. The count stage has nine full-adder levels and a
+6-bit add.
+
+Note that the next token writes slot 0 at its own position 21, which is 34 of
+this token at the earliest. The select must therefore stay at position 33 or
+34.
+
+The sorter always sends 16 pairs. The packer keeps the first N with its own
+copy of BC_N and zeroes the rest, so the sorter does not read the select
+group's copy.
+
+For example, with 1000 at cells 5 and 9, 999 at cell 40 and zero elsewhere,
+cells 5, 9 and 40 take ranks 0, 1 and 2. The 45 zero cells take ranks 3 to 47
+in address order, so pair 3 is cell 0 and pair 15 is cell 14.
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+energy                  in  912      valid from position 19
+bc_payload              out 208      pair r at 13r, address in the low 6 bits
+                                     then the 7-bit code, rank order, valid
+                                     from position 58
+======================= === ======== ===========================================
+
+Super-trigger-cell and repeater (mt_stc_repeater)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Group k covers plane k / 4, rows 2 ((k mod 4) / 2) and the next, columns
+2 (k mod 2) and the next. Group 5, for example, holds cells 18, 19, 22 and 23,
+and its member p = 2 dr + dc is the cell at row offset dr and column offset dc.
+
+A group sum reaches 21 bits, too wide for two chained adds in a cycle. At
+position 30 each group is compressed to carry-save form by two full-adder
+levels, and its members are compared pairwise in six 19-bit compares. At 31
+the sum is resolved by one 21-bit add and the position of the largest member
+is encoded. A member wins when it is above every member at a lower position
+and at least every member at a higher one, so ties go to the lower position.
+The sum waits in its register until position 44, where it becomes its 8-bit
+code, and the field is re-registered at 57. We start at position 30 instead of
+19 so that the 21-bit sums, not the 120-bit fields, carry the crossing across
+the extra slot.
+
+The repeater path holds the aligner's 48 codes in five registers loaded at
+positions 5, 18, 31, 44 and 57. Each is loaded inside the window of the one
+before, and five is the least that spans positions 4 to 58.
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+cell_code               in  336      valid from position 4
+energy                  in  912      valid from position 19
+stc_payload             out 120      field k at 10k, 8-bit code of the sum then
+                                     the 2-bit position, valid from position 58
+raw_payload             out 336      code of cell i at 7i, valid from position
+                                     58
+======================= === ======== ===========================================
+
 Packer and framer (mt_packer)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -177,6 +263,9 @@ crossing_number         in  12           valid from position 58
 module_sum              in  25           valid from position 58
 zero_sum                in  1            valid from position 58
 latent                  in  144          valid from position 58
+bc_payload              in  208          valid from position 58
+stc_payload             in  120          valid from position 58
+raw_payload             in  336          valid from position 58
 cfg_mode                in  3            pack group
 cfg_latent_width        in  4
 cfg_bc_n                in  5
@@ -190,8 +279,15 @@ cfg_field_enable        in  7
 cfg_payload_cap         in  9
 m_link_data             out MAX_LINKS*32 frame, valid from position 64
 m_link_strobe           out 1            high at position 64
+frame_training          out 1            high at position 58 when the frame is
+                                         a training frame
 upset                   out 1
 ======================= === ============ =======================================
+
+At position 58 the packer takes the payload of its own MODE copy and zeroes
+it above the mode's width W. Best-choice pairs from N up are masked with the
+pack group's BC_N. Threshold-sum gives an empty payload until the payload
+buffer is connected.
 
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
