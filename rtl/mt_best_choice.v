@@ -61,9 +61,9 @@ module mt_best_choice (
 
   // Compare against all cells
   //
-  // A cell j beats issued cell i when {E_j, j < i} > {E_i, 0}, which folds the address tie-break
-  // into the one compare and gives a cell never beating itself. Whether j < i depends on the group
-  // in flight, so it is taken from the token line.
+  // A cell j beats issued cell i when {E_j, j < i} > {E_i, 0}. This folds the address tie-break
+  // into one compare, and a cell never beats itself. Whether j < i depends on the group in
+  // flight, so that bit comes from the token line.
   wire [LANES*CELLS-1:0] beats_next;
   reg  [LANES*CELLS-1:0] beats_reg;
   wire [LANE_CODE_W-1:0] issue_code;
