@@ -4,9 +4,11 @@ import numpy as np
 
 from . import constants as k
 from .aligner import align
+from .buffer import buffer_frames
 from .control import READ_MARGIN, STATUS_SLACK, Control
-from .datapath import encode, energy_codes
-from .packer import pack, training_frames
+from .datapath import calibrate, encode, energy_codes
+from .packer import encoder_payload, pack_frame, training_frames
+from .selection import best_choice_payload, repeater_payload, super_cell_payload
 from .stimulus import ModelError, parse
 
 
@@ -53,22 +55,43 @@ def _segment_frames(control, segment):
     latents, totals, zero = _encode_segment(tokens, alignment)
     sum_codes = energy_codes(totals, exponent_bits=5)
     training = training_frames(tokens)
+    gains = np.array([token.config.gains for token in tokens], dtype=np.int64)
+    energies = calibrate(alignment.codes, gains)
+    buffered = buffer_frames(tokens, energies, alignment.link_error, training, control.stimulus.parameters["BUF_DEPTH"])
     frames = []
     for n, token in enumerate(tokens):
         if token.frame_cycle >= segment.end or token.frame_cycle > control.end:
             continue
-        words = pack(
+        payload = _payload(token.config, latents[n], energies[n], alignment.codes[n], buffered[n])
+        words = pack_frame(
             token,
             control.max_links,
             int(alignment.link_error[n]),
             int(zero[n]),
             int(sum_codes[n]),
-            latents[n],
+            payload,
             training[n],
+            truncation=buffered[n].truncation,
+            pointer=buffered[n].pointer,
         )
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
     return frames
+
+
+def _payload(config, latents, energies, codes, buffered):
+    mode = config.mode
+    if mode == k.MODE_ENCODER:
+        return encoder_payload(latents, config.latent_width)
+    if mode == k.MODE_THRESHOLD:
+        return buffered.payload
+    if mode == k.MODE_BEST_CHOICE:
+        return best_choice_payload(energies, config.bc_n)
+    if mode == k.MODE_SUPER_CELL:
+        return super_cell_payload(energies)
+    if mode == k.MODE_REPEATER:
+        return repeater_payload(codes)
+    raise AssertionError(f"mode {mode} in an active table")
 
 
 def read_register(control, address, cycle, record):

@@ -38,16 +38,26 @@ def frame_words(config, max_links, fields, training):
         width = config.payload_cap if kind == k.FIELD_PAYLOAD else k.FIELD_WIDTHS[kind]
         if start + width > 32 * min(config.out_links, max_links):
             raise AssertionError(f"field {kind} outside the enabled links in an active table")
+        if fields[kind] >> width:
+            raise AssertionError(f"field {kind} value wider than its {width} bits")
         mask = ((1 << width) - 1) << start
         frame = (frame & ~mask) | ((fields[kind] << start) & mask)
     return [(frame >> (32 * link)) & 0xFFFFFFFF for link in range(max_links)]
 
 
 def pack(token, max_links, link_error, zero_sum, sum_code, latents, training):
+    """Frame of an encoder-mode token."""
+    payload = encoder_payload(latents, token.config.latent_width)
+    return pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, training)
+
+
+def pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, training,
+               truncation=False, pointer=k.POINTER_NONE):
     config = token.config
     flags = (
         (link_error << k.FLAG_LINK)
         | (zero_sum << k.FLAG_ZERO_SUM)
+        | (int(truncation) << k.FLAG_TRUNCATION)
         | (int(token.strobe_error) << k.FLAG_STROBE)
     )
     fields = {
@@ -56,7 +66,7 @@ def pack(token, max_links, link_error, zero_sum, sum_code, latents, training):
         k.FIELD_MODE: config.mode,
         k.FIELD_FLAGS: flags,
         k.FIELD_SUM: sum_code,
-        k.FIELD_POINTER: k.POINTER_NONE,
-        k.FIELD_PAYLOAD: encoder_payload(latents, config.latent_width),
+        k.FIELD_POINTER: pointer,
+        k.FIELD_PAYLOAD: payload,
     }
     return frame_words(config, max_links, fields, training)

@@ -1,0 +1,154 @@
+"""Threshold-sum records and the payload buffer's bit stream."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import constants as k
+from .datapath import energy_codes
+from .stimulus import ModelError
+
+CROSSING_BITS = 12
+COUNT_SHIFT = 12
+TRUNCATION_BIT = 18
+LINK_ERROR_BIT = 19
+STROBE_ERROR_BIT = 20
+MAP_SHIFT = 21
+CODE_BITS = 7
+
+
+@dataclass
+class Record:
+    bits: int
+    length: int
+    cells: list
+    truncated: bool
+
+
+def selected_cells(energies, thresholds):
+    energies = np.asarray(energies, dtype=np.int64)
+    return np.flatnonzero(energies >= np.asarray(thresholds, dtype=np.int64)).tolist()
+
+
+def threshold_record(crossing, energies, thresholds, link_error, strobe_error, free_bits):
+    """The record of one crossing, cut at a cell boundary when longer than free_bits."""
+    cells = selected_cells(energies, thresholds)
+    room = (free_bits - k.RECORD_EMPTY_BITS) // CODE_BITS
+    truncated = len(cells) > room
+    if truncated:
+        cells = cells[:room]
+    codes = energy_codes(np.asarray(energies, dtype=np.int64)[cells]).tolist() if cells else []
+
+    bits = crossing & ((1 << CROSSING_BITS) - 1)
+    bits |= len(cells) << COUNT_SHIFT
+    bits |= int(truncated) << TRUNCATION_BIT
+    bits |= int(bool(link_error)) << LINK_ERROR_BIT
+    bits |= int(bool(strobe_error)) << STROBE_ERROR_BIT
+    for cell in cells:
+        bits |= 1 << (MAP_SHIFT + cell)
+    for index, code in enumerate(codes):
+        bits |= code << (k.RECORD_EMPTY_BITS + CODE_BITS * index)
+    return Record(bits, k.RECORD_EMPTY_BITS + CODE_BITS * len(cells), cells, truncated)
+
+
+@dataclass
+class PayloadBuffer:
+    """Queue of stream bits, bit 0 first out, with the queue offsets at which records start."""
+
+    depth: int
+    bits: int = 0
+    length: int = 0
+    starts: list = field(default_factory=list)
+
+    def discard(self):
+        self.bits = 0
+        self.length = 0
+        self.starts = []
+
+    def take(self, cap):
+        """The next min(O, cap) bits and the record pointer of the frame that takes them."""
+        count = min(self.length, cap)
+        payload = self.bits & ((1 << count) - 1)
+        pointer = self.starts[0] if self.starts and self.starts[0] < count else k.POINTER_NONE
+        self.bits >>= count
+        self.length -= count
+        self.starts = [start - count for start in self.starts if start >= count]
+        return payload, pointer
+
+    def free(self, cap):
+        return self.depth * cap - self.length
+
+    def append(self, record):
+        self.starts.append(self.length)
+        self.bits |= record.bits << self.length
+        self.length += record.length
+
+
+@dataclass
+class BufferFrame:
+    payload: int = 0
+    pointer: int = k.POINTER_NONE
+    truncation: bool = False
+    record: Record = None
+
+
+def _table_changed(before, after):
+    return before.payload_cap != after.payload_cap or tuple(before.fields) != tuple(after.fields)
+
+
+def _refuse(token, reason):
+    raise ModelError(None, f"crossing {token.crossing} (token of cycle {token.cycle}): {reason}")
+
+
+def buffer_frames(tokens, energies, link_error, training, depth):
+    """Per token: the buffer's payload, record pointer and truncation flag for its frame.
+
+    tokens are those of one stretch out of reset, so the buffer starts empty.
+    """
+    buffer = PayloadBuffer(depth)
+    frames = []
+    previous = None
+    after_training = False
+    for n, token in enumerate(tokens):
+        config = token.config
+        threshold = config.mode == k.MODE_THRESHOLD
+        changed = previous is not None and config is not previous
+        was_threshold = previous is not None and previous.mode == k.MODE_THRESHOLD
+        leaving = changed and was_threshold and not threshold
+        entering = changed and not was_threshold and threshold
+        new_table = changed and was_threshold and threshold and _table_changed(previous, config)
+        zero_count_reset = token.command == k.FCMD_OUT_LINK_RESET and config.train_count == 0
+        first_data = not training[n] and (after_training or zero_count_reset)
+
+        if (leaving or entering or new_table) and (training[n] or first_data):
+            _refuse(token, "a commit that enters or leaves the threshold-sum mode, or changes its table, "
+                           "lands on a training frame or on the first data frame after training; "
+                           "which discard rule sets that frame's payload and truncation flag is open")
+
+        frame = BufferFrame()
+        if training[n]:
+            buffer.discard()
+        elif leaving:
+            buffer.discard()
+            frame.truncation = True
+        elif threshold:
+            if new_table or first_data:
+                buffer.discard()
+                frame.truncation = True
+            else:
+                frame.payload, frame.pointer = buffer.take(config.payload_cap)
+            record = threshold_record(
+                token.crossing,
+                energies[n],
+                config.thresholds,
+                link_error[n],
+                token.strobe_error,
+                buffer.free(config.payload_cap),
+            )
+            buffer.append(record)
+            frame.record = record
+            frame.truncation = frame.truncation or record.truncated
+        frames.append(frame)
+        after_training = training[n]
+        previous = config
+    return frames
