@@ -17,9 +17,10 @@ BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ra
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_cfg_rad
 TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap commit_live \
 	bad_table target_3564 cancel write_in_window strobe_missing strobe_off_phase strobe_doubled \
-	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params
+	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
+	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL :=
+KNOWN_FAIL := top_best_choice_long top_stc_long top_repeater_long top_repeater top_mode_changes top_max_code_modes
 
 .PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary
 

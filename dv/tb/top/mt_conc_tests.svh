@@ -185,7 +185,304 @@
       $finish;
     endtask
 
+    function int unprovided_mode();
+      int modes [$];
+      for (int m = 0; m < 8; m++) if (!MODES_COMMITTED[m]) modes.push_back(m);
+      return modes[rng.range(0, modes.size() - 1)];
+    endfunction
+
+    // Modes this build can carry: the repeater needs 11 links
+    function void usable_modes(ref int modes [$]);
+      modes.delete();
+      for (int m = 0; m < 8; m++)
+        if (MODES_COMMITTED[m] && (m != `MT_MODE_REPEATER || MAX_LINKS >= REPEATER_MIN_LINKS)) modes.push_back(m);
+    endfunction
+
+    // Mode of every frame, against the commits the test has made
+    longint      mode_from    [$];
+    mt_tb_config mode_table   [$];
+    int          mode_frames  [8];
+    bit          mode_watched = 1'b0;
+
+    function void plan_mode(longint from, mt_tb_config layout);
+      mt_tb_config copy;
+      copy = new();
+      copy.copy_from(layout);
+      mode_from.push_back(from);
+      mode_table.push_back(copy);
+    endfunction
+
+    task watch_modes();
+      bit [FRAME_BITS-1:0] frame;
+      int                  seen;
+      forever begin
+        @(negedge clk);
+        if (m_link_strobe !== 1'b1 || (cycle >= reset_from && cycle <= reset_to + 1)) continue;
+        while (mode_from.size() > 1 && mode_from[1] <= cycle) begin
+          void'(mode_from.pop_front());
+          void'(mode_table.pop_front());
+        end
+        if (mode_from.size() == 0 || mode_from[0] > cycle) continue;
+        frame = '0;
+        frame[MAX_LINKS*32-1:0] = m_link_data;
+        seen = mode_table[0].field_value(frame, `MT_FIELD_MODE);
+        if (seen != mode_table[0].mode)
+          tb_log.error($sformatf("frame at cycle %0d carries mode %0d, the commits give mode %0d", cycle, seen,
+                                 mode_table[0].mode));
+        mode_frames[mode_table[0].mode]++;
+      end
+    endtask
+
+    task start_mode_watch();
+      if (WITH_DUT == 0 || mode_watched) return;
+      mode_watched = 1'b1;
+      plan_mode(cycle, active);
+      fork
+        watch_modes();
+      join_none
+    endtask
+
+    function void report_modes(int modes [$]);
+      if (WITH_DUT == 0) return;
+      foreach (modes[i]) begin
+        $display("mode %0d: %0d frames", modes[i], mode_frames[modes[i]]);
+        if (mode_frames[modes[i]] == 0) tb_log.error($sformatf("no frame seen in mode %0d", modes[i]));
+      end
+    endfunction
+
+    // Commit a new table and mode while traffic runs. The module sum check
+    // pauses from the target frame until the testbench's own copy of the
+    // active table follows, since the field may move.
+    task commit_table(mt_tb_config next, int ahead = 400);
+      longint target_period;
+      longint switch_at;
+      write_settings(next);
+      shadow.copy_from(next);
+      commit(ahead, target_period);
+      switch_at = u_source.phase0_of(target_period) + L;
+      if (mode_watched) plan_mode(switch_at, next);
+      if (sum_from >= 0 && sum_until > switch_at) sum_until = switch_at;
+      wait_cycle(switch_at + SLOT);
+      active.copy_from(shadow);
+      if (sum_from >= 0 && sum_until == switch_at) begin
+        sum_from  = cycle;
+        sum_until = 64'h7FFF_FFFF_FFFF;
+      end
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+    endtask
+
+    // Largest N whose payload and mode field fit the build
+    function int fit_bc_n(int count);
+      int most;
+      most = (32 * MAX_LINKS - `MT_MODE_W) / `MT_BC_PAIR_W;
+      return (count < most) ? count : most;
+    endfunction
+
+    task draw_mode(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
+      if (!next.draw_mode_table(rng, MAX_LINKS, keep, mode))
+        $fatal(1, "no table for mode %0d fits %0d links", mode, MAX_LINKS);
+    endtask
+
+    // Start of a test in one selection mode. For best-choice the table is
+    // sized for N = 16, so that later commits change N alone.
+    task bring_up_mode(int mode, bit [`MT_FIELDS-1:0] keep);
+      mt_tb_config next;
+      int          count;
+      power_up();
+      read_regs(`MT_REG_ID, 5);
+      next = new();
+      next.draw_datapath(rng);
+      next.draw_link_settings(rng);
+      next.draw_frame_words(rng);
+      count = next.bc_n;
+      next.bc_n = `MT_BC_N_MAX;
+      draw_mode(next, mode, keep);
+      next.bc_n = count;
+      next.tag_offset = u_source.fe_delay;
+      write_config(next);
+      read_back(3);
+      commit_and_wait();
+      u_source.cells.kind = CELLS_SHOWER;
+    endtask
+
+    task mixed_cells(int periods);
+      cell_kind_e kinds [6] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_SHOWER, CELLS_PEDESTAL, CELLS_MAX, CELLS_ZERO};
+      for (int done = 0; done < periods; done += 500) begin
+        u_source.cells.kind = kinds[rng.range(0, 5)];
+        wait_periods((periods - done < 500) ? periods - done : 500);
+      end
+    endtask
+
+    // 20,000 crossings or more in one mode, in four parts. Each later part
+    // commits new settings in the same mode: N of 1 and 16 for best-choice,
+    // equal gains (ties everywhere) in the third part, new gains in the last.
+    task run_mode_long(int mode);
+      mt_tb_config next;
+      int          dead;
+      int          modes [$];
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up_mode(mode, FIELD_TAG | FIELD_MODE);
+      start_mode_watch();
+      latency_reset();
+      latency_from = cycle;
+      next = new();
+      for (int part = 0; part < 4; part++) begin
+        if (part > 0) begin
+          next.copy_from(shadow);
+          if (mode == `MT_MODE_BEST_CHOICE) next.bc_n = (part == 1) ? 1 : (part == 2) ? 16 : rng.range(2, 15);
+          if (part == 2) begin
+            next.gain[0] = rng.range(700, 1400);
+            foreach (next.gain[i]) next.gain[i] = next.gain[0];
+          end
+          if (part == 3) foreach (next.gain[i]) next.gain[i] = rng.range(0, 2047);
+          if (part >= 2) write_block(next, `MT_REG_GAIN_BASE, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1);
+          commit_table(next);
+        end
+        if (part == 2) begin
+          // a link lost and found again in the middle of the part
+          dead = rng.range(0, `MT_IN_LINKS - 1);
+          mixed_cells(1500);
+          u_source.link_state[dead] = rng.chance(50) ? LINK_DEAD_ZERO : LINK_DEAD_RANDOM;
+          mixed_cells(500);
+          u_source.link_state[dead] = LINK_ALIVE;
+          mixed_cells(3000);
+        end else begin
+          mixed_cells(5000);
+        end
+      end
+      report_latency("over the whole run");
+      if (WITH_DUT != 0 && latency_count < 20000)
+        tb_log.error($sformatf("latency measured on %0d frames, fewer than 20000", latency_count));
+      modes.push_back(mode);
+      report_modes(modes);
+      read_back(2);
+    endtask
+
     // Tests
+
+    task test_best_choice_long();
+      run_mode_long(`MT_MODE_BEST_CHOICE);
+    endtask
+
+    task test_stc_long();
+      run_mode_long(`MT_MODE_STC);
+    endtask
+
+    task test_repeater_long();
+      if (MAX_LINKS < REPEATER_MIN_LINKS) $fatal(1, "repeater_long needs MAX_LINKS %0d or more", REPEATER_MIN_LINKS);
+      run_mode_long(`MT_MODE_REPEATER);
+    endtask
+
+    // The repeater where the build has room for it, and its rejection where not
+    task test_repeater();
+      mt_tb_config next;
+      mt_tb_config good;
+      int          modes [$];
+      bring_up(FIELD_MODE);
+      start_mode_watch();
+      wait_periods(20);
+      next = new();
+      next.copy_from(shadow);
+      if (MAX_LINKS >= REPEATER_MIN_LINKS) begin
+        draw_mode(next, `MT_MODE_REPEATER, FIELD_MODE);
+        commit_table(next);
+        mixed_cells(800);
+        u_source.link_state[rng.range(0, `MT_IN_LINKS - 1)] = LINK_DEAD_ZERO;
+        mixed_cells(200);
+        modes.push_back(`MT_MODE_REPEATER);
+      end else begin
+        if (next.draw_mode_table(rng, MAX_LINKS, FIELD_MODE, `MT_MODE_REPEATER))
+          $fatal(1, "a repeater table fits %0d links", MAX_LINKS);
+        good = new();
+        good.copy_from(shadow);
+        next.copy_from(good);
+
+        // the mode alone breaks the payload rule, the capacity then breaks the links
+        write_reg(`MT_REG_MODE, 8'(`MT_MODE_REPEATER));
+        read_regs(`MT_REG_CHECK_STATUS, 1);
+        next.mode = `MT_MODE_REPEATER;
+        next.payload_cap = `MT_RAW_PAYLOAD_W;
+        write_block(next, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+        read_regs(`MT_REG_CHECK_STATUS, 1);
+        shadow.copy_from(next);
+        commit_and_wait(1'b0);
+        read_regs(`MT_REG_COMMIT_STATUS, 1);
+
+        // every link enabled is still too few, and more is out of range
+        write_reg(`MT_REG_OUT_LINKS, 8'(MAX_LINKS));
+        read_regs(`MT_REG_CHECK_STATUS, 1);
+        write_reg(`MT_REG_OUT_LINKS, 8'(REPEATER_MIN_LINKS));
+        read_regs(`MT_REG_CHECK_STATUS, 1);
+
+        // back to the encoder table
+        write_reg(`MT_REG_OUT_LINKS, 8'(good.out_links));
+        write_block(good, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+        write_reg(`MT_REG_MODE, 8'(good.mode));
+        shadow.copy_from(good);
+        read_regs(`MT_REG_CHECK_STATUS, 1);
+        wait_periods(100);
+      end
+      modes.push_back(`MT_MODE_ENCODER);
+      report_modes(modes);
+    endtask
+
+    // Commits from mode to mode under traffic, each mode twice in a random
+    // order, and a new table in the same mode now and then
+    task test_mode_changes();
+      mt_tb_config next;
+      int          modes [$];
+      int          order [$];
+      int          current;
+      usable_modes(modes);
+      bring_up(FIELD_MODE);
+      start_mode_watch();
+      current = `MT_MODE_ENCODER;
+      repeat (2) foreach (modes[i]) order.insert(rng.range(0, order.size()), modes[i]);
+      next = new();
+      foreach (order[i]) begin
+        next.copy_from(shadow);
+        if (order[i] == current && !rng.chance(50)) continue;
+        next.bc_n = fit_bc_n(rng.range(1, 16));
+        if (order[i] == `MT_MODE_ENCODER) begin
+          next.draw_table(rng, MAX_LINKS, FIELD_MODE);
+        end else begin
+          draw_mode(next, order[i], FIELD_MODE);
+        end
+        commit_table(next, rng.range(300, 500));
+        current = order[i];
+        mixed_cells(rng.range(20, 300));
+      end
+      report_modes(modes);
+    endtask
+
+    // All 48 cells at the maximum code in every mode the build can carry
+    task test_max_code_modes();
+      mt_tb_config next;
+      int          modes [$];
+      longint      sum;
+      usable_modes(modes);
+      bring_up(FIELD_SUM | FIELD_MODE);
+      start_mode_watch();
+      sum = 0;
+      for (int i = 0; i < `MT_CELLS; i++) if (active.link_enable[i/4]) sum += 240 * active.gain[i];
+      sum_code_expected = sum_code(sum);
+      u_source.cells.kind = CELLS_MAX;
+      sum_from  = cycle + 3 * SLOT + L;
+      sum_until = 64'h7FFF_FFFF_FFFF;
+      wait_periods(50);
+      next = new();
+      foreach (modes[i]) begin
+        if (modes[i] == `MT_MODE_ENCODER) continue;
+        next.copy_from(shadow);
+        next.bc_n = fit_bc_n(rng.chance(50) ? `MT_BC_N_MAX : rng.range(1, 15));
+        draw_mode(next, modes[i], FIELD_MODE);
+        commit_table(next);
+        wait_periods(60);
+      end
+      sum_until = cycle + L;
+      if (WITH_DUT != 0 && sum_frames == 0) tb_log.error("max_code_modes: no frame with the module sum field checked");
+      report_modes(modes);
+    endtask
 
     task test_params();
       bring_up();
@@ -375,7 +672,7 @@
       write_reg(`MT_REG_LOSS_N, 8'(good.loss_n));
 
       // a mode this release does not provide
-      write_reg(`MT_REG_MODE, 8'(rng.range(1, 7)));
+      write_reg(`MT_REG_MODE, 8'(unprovided_mode()));
       read_regs(`MT_REG_CHECK_STATUS, 1);
       bad.copy_from(good);
       bad.mode = 1;
@@ -774,6 +1071,12 @@
         "params":                  test_params();
         "counters":                test_counters();
         "tag_offset":              test_tag_offset();
+        "best_choice_long":        test_best_choice_long();
+        "stc_long":                test_stc_long();
+        "repeater_long":           test_repeater_long();
+        "repeater":                test_repeater();
+        "mode_changes":            test_mode_changes();
+        "max_code_modes":          test_max_code_modes();
         default:                   $fatal(1, "unknown test %s", name);
       endcase
     endtask

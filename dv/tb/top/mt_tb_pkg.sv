@@ -8,6 +8,11 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_TAG = 1 << `MT_FIELD_TAG;
   localparam bit [`MT_FIELDS-1:0] FIELD_FLAGS = 1 << `MT_FIELD_FLAGS;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
+  localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
+
+  // Modes that the tests commit. The model's commit check accepts the same set.
+  localparam bit [7:0] MODES_COMMITTED = 8'b0001_1101;
+  localparam int REPEATER_MIN_LINKS = 11;
 
   // Every stimulus stream draws from a generator of its own, seeded from the
   // test seed. The draws then never depend on the order in which the
@@ -201,6 +206,80 @@ package mt_tb_pkg;
         field_start[order[i]] = position;
         position += field_width(order[i]);
       end
+    endfunction
+
+    function int payload_width(int for_mode);
+      case (for_mode)
+        `MT_MODE_ENCODER:     return `MT_LATENTS * latent_width;
+        `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * bc_n;
+        `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
+        `MT_MODE_REPEATER:    return `MT_RAW_PAYLOAD_W;
+        default:              return payload_cap;
+      endcase
+    endfunction
+
+    // A valid table for a selection mode, or 0 when the fields cannot fit the
+    // links. Fields outside keep are dropped at random until they fit. BC_N
+    // must be set first, since it sizes the best-choice payload.
+    function bit draw_mode_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep, int new_mode);
+      int order [$];
+      int spare [$];
+      int total;
+      int min_links;
+      int slack;
+      int position;
+      int gap;
+      int width;
+      int pick;
+
+      mode = new_mode;
+      width = payload_width(new_mode);
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
+        field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
+      field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      payload_cap = width + (rng.chance(50) ? 0 : rng.range(1, 24));
+      if (payload_cap > (1 << `MT_CAP_W) - 1) payload_cap = (1 << `MT_CAP_W) - 1;
+
+      total = 0;
+      for (int k = 0; k < `MT_FIELDS; k++) if (field_enable[k]) total += field_width(k);
+      if (total > 32 * max_links) begin
+        total -= payload_cap - width;
+        payload_cap = width;
+      end
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) if (field_enable[k] && !keep[k]) spare.push_back(k);
+      while (total > 32 * max_links && spare.size() > 0) begin
+        pick = rng.range(0, spare.size() - 1);
+        field_enable[spare[pick]] = 1'b0;
+        total -= field_width(spare[pick]);
+        spare.delete(pick);
+      end
+      if (total > 32 * max_links) return 1'b0;
+
+      min_links = (total + 31) / 32;
+      out_links = rng.range(min_links, (min_links < max_links) ? min_links + 1 : max_links);
+      slack = 32 * out_links - total;
+
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (field_enable[k]) order.push_back(k);
+        else field_start[k] = rng.range(0, 511);
+      end
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int j;
+        int held;
+        j = rng.range(0, i);
+        held = order[i];
+        order[i] = order[j];
+        order[j] = held;
+      end
+      position = 0;
+      foreach (order[i]) begin
+        gap = (slack > 0 && rng.chance(40)) ? rng.range(0, (slack < 12) ? slack : 12) : 0;
+        position += gap;
+        slack -= gap;
+        field_start[order[i]] = position;
+        position += field_width(order[i]);
+      end
+      return 1'b1;
     endfunction
 
     function void draw_link_settings(tb_rng rng);
