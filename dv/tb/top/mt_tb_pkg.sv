@@ -10,7 +10,8 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
 
-  // Modes that the tests commit. The model's commit check accepts the same set.
+  // Modes that the tests commit, bit m for mode m. The threshold-sum mode
+  // joins once the commit check accepts it.
   localparam bit [7:0] MODES_COMMITTED = 8'b0001_1101;
   localparam int REPEATER_MIN_LINKS = 11;
 
@@ -233,10 +234,11 @@ package mt_tb_pkg;
       int pick;
 
       mode = new_mode;
-      width = payload_width(new_mode);
+      width = (new_mode == `MT_MODE_THRESHOLD) ? rng.range(`MT_REC_EMPTY_W, 200) : payload_width(new_mode);
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
       payload_cap = width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (payload_cap > (1 << `MT_CAP_W) - 1) payload_cap = (1 << `MT_CAP_W) - 1;
 
@@ -246,7 +248,9 @@ package mt_tb_pkg;
         total -= payload_cap - width;
         payload_cap = width;
       end
-      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) if (field_enable[k] && !keep[k]) spare.push_back(k);
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
+        if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER))
+          spare.push_back(k);
       while (total > 32 * max_links && spare.size() > 0) begin
         pick = rng.range(0, spare.size() - 1);
         field_enable[spare[pick]] = 1'b0;
