@@ -271,10 +271,10 @@
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
 
-    // Largest N whose payload and mode field fit the build
+    // Largest N whose payload fits the build beside the crossing tag and mode
     function int fit_bc_n(int count);
       int most;
-      most = (32 * MAX_LINKS - `MT_MODE_W) / `MT_BC_PAIR_W;
+      most = (32 * MAX_LINKS - `MT_CNUM_W - `MT_MODE_W) / `MT_BC_PAIR_W;
       return (count < most) ? count : most;
     endfunction
 
@@ -294,8 +294,8 @@
       next.draw_datapath(rng);
       next.draw_link_settings(rng);
       next.draw_frame_words(rng);
-      count = next.bc_n;
-      next.bc_n = `MT_BC_N_MAX;
+      count = fit_bc_n(next.bc_n);
+      next.bc_n = fit_bc_n(`MT_BC_N_MAX);
       draw_mode(next, mode, keep);
       next.bc_n = count;
       next.tag_offset = u_source.fe_delay;
@@ -329,7 +329,7 @@
       for (int part = 0; part < 4; part++) begin
         if (part > 0) begin
           next.copy_from(shadow);
-          if (mode == `MT_MODE_BEST_CHOICE) next.bc_n = (part == 1) ? 1 : (part == 2) ? 16 : rng.range(2, 15);
+          if (mode == `MT_MODE_BEST_CHOICE) next.bc_n = fit_bc_n((part == 1) ? 1 : (part == 2) ? 16 : rng.range(2, 15));
           if (part == 2) begin
             next.gain[0] = rng.range(700, 1400);
             foreach (next.gain[i]) next.gain[i] = next.gain[0];
