@@ -57,7 +57,8 @@ def _segment_frames(control, segment):
     training = training_frames(tokens)
     gains = np.array([token.config.gains for token in tokens], dtype=np.int64)
     energies = calibrate(alignment.codes, gains)
-    buffered = buffer_frames(tokens, energies, alignment.link_error, training, control.stimulus.parameters["BUF_DEPTH"])
+    depth = control.stimulus.parameters["BUF_DEPTH"]
+    buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth)
     frames = []
     for n, token in enumerate(tokens):
         if token.frame_cycle >= segment.end or token.frame_cycle > control.end:
