@@ -377,6 +377,9 @@ repeater (4)      336           input code of cell i at 7i
 
 Best-choice sends the N cells (N = BC_N, 1 to 16) of highest energy in
 descending order, ties to the lower address, with each energy as its 7-bit code.
+In every pair and super-trigger-cell field the first item named sits in the low
+bits, so pair r has the address in bits 13r to 13r + 5 and the code in bits
+13r + 6 to 13r + 12.
 
 The super-trigger-cell sums group k (0 to 11) in plane k / 4 covers rows
 2 ((k mod 4) / 2) and the one after, and columns 2 (k mod 2) and the one after.
@@ -385,6 +388,8 @@ lower position.
 
 The repeater sends the 48 input codes as delivered by the aligner (zero for a
 link that does not deliver).
+
+In every mode but threshold-sum an enabled record pointer field carries 0x1FF.
 
 Threshold-sum records
 ~~~~~~~~~~~~~~~~~~~~~
