@@ -1,0 +1,44 @@
+# Whole-block synthesis with gatesyn: gatesyn tools/synth.tcl TOP FILELIST INCDIR SDC OUTDIR THREADS DONT_USE LEFS LIBS
+# The make include passes every argument; the Liberty list goes last because the first file sets the units.
+
+lassign $argv top file_list include_dir sdc_file out_dir threads dont_use lef_files
+set lib_files [lrange $argv 8 end]
+
+# Libraries
+foreach lib $lib_files {
+  read_liberty $lib
+}
+foreach lef $lef_files {
+  read_lef $lef
+}
+set_dont_use $dont_use
+
+# Sources from the file list, one word a line
+set sources {}
+set handle [open $file_list r]
+foreach line [split [read $handle] "\n"] {
+  set word [string trim $line]
+  if {$word eq "" || [string match "+incdir+*" $word] || [string match "#*" $word] || [string match "//*" $word]} {
+    continue
+  }
+  lappend sources $word
+}
+close $handle
+read_rtl -top $top -include $include_dir {*}$sources
+
+# Settings: registers hold the source value, and the hardened cells stay as
+# their own modules through the attributes in the RTL
+set_design_rules -same_polarity
+set_thread_count $threads
+
+read_sdc $sdc_file
+synthesize
+
+# Reports for syn/ scripts
+report_results > $out_dir/results.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cells.txt
+report_worst_slack -max > $out_dir/worst_slack.txt
+report_checks -path_count 1000000 -format end > $out_dir/endpoints.txt
+report_checks -path_count 500 > $out_dir/paths.txt
+write_netlist $out_dir/mt_conc_net.v
