@@ -21,7 +21,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 
-.PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary
+.PHONY: all lint test elab synth clean test-blocks test-units test-aligner test-model test-top test-header summary
 
 all: lint test elab
 
@@ -39,6 +39,29 @@ elab: $(BUILD)
 
 $(BUILD):
 	@mkdir -p $(BUILD)
+
+# Synthesis of the whole block at the slow ASAP7 corner, timing by unit and
+# the count of hardened copies against the elaborated RTL
+SYN_DIR := $(BUILD)/synth
+SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
+
+synth: $(BUILD)
+	@mkdir -p $(SYN_DIR) && rm -f $(SYN_DIR)/*.txt $(SYN_DIR)/*.json $(SYN_DIR)/mt_conc_net.v
+	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES)"; lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF)"; \
+	dont_use="$(call SYN_PLATFORM,DONT_USE_CELLS)"; \
+	[ -n "$$libs" ] || { echo "no slow-corner Liberty files found"; exit 1; }; \
+	echo "$$libs" > $(SYN_DIR)/liberty.txt; \
+	start=$$(date +%s); \
+	$(call SYNTH_BLOCK,mt_conc,$(RTL_F),$(RTL_INC),syn/mt_conc.sdc,$(SYN_DIR),$$libs,$$lefs,$$dont_use) \
+	  > $(SYN_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/synth.log; echo "synthesis failed"; exit 1; }; \
+	echo "synthesis took $$(( $$(date +%s) - start )) s"; \
+	$(SYNTH_LOG_NOTES) $(SYN_DIR)/synth.log || true
+	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
+	  delete t:\$$*; write_json $(SYN_DIR)/elab.json" > $(SYN_DIR)/elab_rtl.log 2>&1 || { cat $(SYN_DIR)/elab_rtl.log; exit 1; }
+	set -o pipefail; $(PYTHON) syn/count_hardened.py --top mt_conc --elab $(SYN_DIR)/elab.json \
+	  --netlist $(SYN_DIR)/mt_conc_net.v --lib $$(cat $(SYN_DIR)/liberty.txt) | tee $(SYN_DIR)/hardened.txt
+	set -o pipefail; $(PYTHON) syn/unit_timing.py --summary $(SYN_DIR)/results.txt \
+	  --endpoints $(SYN_DIR)/endpoints.txt --paths $(SYN_DIR)/paths.txt | tee $(SYN_DIR)/unit_timing.txt
 
 # One line per test in $(RESULTS): PASS or FAIL and the name
 define record
