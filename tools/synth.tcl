@@ -31,6 +31,11 @@ read_rtl -top $top -include $include_dir {*}$sources
 set_design_rules -same_polarity
 set_thread_count $threads
 
+# Build for 85% of the clock period. At the full period the netlist met the
+# layout estimate by a few ps but missed in report_checks (wires by fan-out) by
+# up to 135 ps, so we leave that room here rather than in the SDC.
+set_layout_estimate -figures {aim 0.85}
+
 read_sdc $sdc_file
 synthesize
 
