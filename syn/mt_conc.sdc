@@ -2,6 +2,7 @@
 
 set clock_period 1923
 create_clock -name clk -period $clock_period [get_ports clk]
+# Skew and jitter before the clock tree is built
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
@@ -32,5 +33,6 @@ set_output_delay -clock clk -min $port_min $all_outputs_list
 set_false_path -from [get_ports rst_n]
 set_false_path -from [get_ports {i2c_scl i2c_sda_in}]
 
-# Port loads
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 2.0 [all_outputs]
