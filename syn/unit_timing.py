@@ -104,6 +104,15 @@ def main():
     endpoints = read_endpoints(args.endpoints)
     paths = read_paths(args.paths)
 
+    # The endpoint list must hold the worst slack of the summary
+    try:
+        summary_worst = float(summary["worst slack"])
+    except ValueError:
+        fail(f"{args.summary}: worst slack is not a number: {summary['worst slack']}")
+    listed_worst = min(slack for _, slack, _ in endpoints)
+    if abs(listed_worst - summary_worst) > 0.01:
+        fail(f"worst endpoint {listed_worst} differs from the summary's {summary_worst}")
+
     units = {}
     for name, slack, start in endpoints:
         entry = units.setdefault(unit_of(name), {"count": 0, "failing": 0, "worst": None})
