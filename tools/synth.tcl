@@ -1,5 +1,4 @@
-# Whole-block synthesis with gatesyn: gatesyn tools/synth.tcl TOP FILELIST INCDIR SDC OUTDIR THREADS DONT_USE LEFS LIBS
-# The make include passes every argument; the Liberty list goes last because the first file sets the units.
+# Synthesis of the whole block, called through SYNTH_BLOCK in tools.mk
 
 lassign $argv top file_list include_dir sdc_file out_dir threads dont_use lef_files
 set lib_files [lrange $argv 8 end]
