@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Check that every hardened cell keeps its three copies in the synthesized netlist.
-
-The expected count comes from the elaborated RTL (a JSON hierarchy written with
-every module instance kept): an mt_dice_bit holds 3 flops and an mt_tmr_reg of
-WIDTH w holds 3w. The netlist side counts library flip-flops inside every kept
-instance of those modules. Instances are matched by hierarchical path, so a
-dropped copy, a merged instance or a missing one all fail the check.
-"""
+"""Check that every hardened cell keeps its three copies in the synthesized netlist."""
 
 import argparse
 import gzip
@@ -149,6 +142,7 @@ def main():
     if not expected:
         fail("no mt_dice_bit or mt_tmr_reg instance in the elaborated RTL")
 
+    # Matched by path, so a dropped copy, a merged instance and a flattened one all show
     errors = []
     for path in sorted(set(expected) - set(found)):
         errors.append(f"{path}: in the RTL, not a kept instance of the netlist")

@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize synthesis timing of the block by unit.
-
-Reads the run's summary (cells, registers, area, slack), the one-line-per-endpoint
-setup report and the full report of the worst paths. Endpoints are grouped by the
-unit instance under the top (the first level of the flattened name), ports by
-their direction. Every line must parse and every section must be present, or the
-script fails.
-"""
+"""Summarize synthesis timing of the block by unit."""
 
 import argparse
 import re
