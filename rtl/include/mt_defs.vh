@@ -78,6 +78,8 @@
 `define MT_TP_LATENT 58
 `define MT_TP_PACK 58
 `define MT_TP_BUFFER 58
+`define MT_TP_RECORD 59
+`define MT_TP_PAYLOAD 60
 `define MT_L 64
 
 // Fast-command codes (pairwise Hamming distance 4)

@@ -1,0 +1,225 @@
+// Invariants of the payload buffer: bound, order, truncation flag, one drain and one append a token
+`include "mt_defs.vh"
+
+module mt_payload_buffer_checker #(
+    parameter int MAX_LINKS  = 13,
+    parameter int BUF_DEPTH  = 12,
+    parameter int PAYLOAD_W  = 407,
+    parameter int OCC_W      = 13,
+    parameter int ROW_ADDR_W = 7,
+    parameter int INDEX_W    = 4
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic [                                  `MT_L:0] tok_valid,
+    input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
+    input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
+    input logic [                            PAYLOAD_W-1:0] buf_payload,
+    input logic [                        `MT_POINTER_W-1:0] buf_pointer,
+    input logic                                             buf_trunc,
+    input logic [                                OCC_W-1:0] occupancy,
+    input logic [                            `MT_CAP_W-1:0] take,
+    input logic [                                OCC_W-1:0] keep,
+    input logic                                             normal,
+    input logic                                             append,
+    input logic [                      `MT_REC_COUNT_W-1:0] cut,
+    input logic                                             cut_short,
+    input logic [                          `MT_START_W-1:0] cut_length,
+    input logic                                             write_en,
+    input logic [                                      2:0] append_rows,
+    input logic                                             bounds_push,
+    input logic [                            BUF_DEPTH-1:0] bounds_valid,
+    input logic [                              INDEX_W-1:0] bounds_push_index
+);
+
+  localparam int CELLS = `MT_CELLS;
+  localparam int CNUM_W = `MT_CNUM_W;
+  localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int POINTER_W = `MT_POINTER_W;
+  localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int DECIDE_POS = `MT_TP_BUFFER;
+  localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
+  localparam int OUT_POS = `MT_TP_PAYLOAD;
+  localparam int ADVANCE_POS = `MT_TP_PAYLOAD;
+  localparam logic [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+
+  // Occupancy never above BUF_DEPTH x P once the record is in
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[ADVANCE_POS + 1] && cfg_buf_mode == `MT_MODE_THRESHOLD |->
+      int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
+  else $error("occupancy %0d above BUF_DEPTH x P", occupancy);
+
+  // A record is cut only with its own flag and the frame's flag set
+  a_cut_has_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] && append && cut != record[TRUNC_BIT-1:CNUM_W] |-> cut_short && buf_trunc)
+  else $error("record cut without the truncation flags");
+
+  a_flag_means_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] && append && cut_short |-> cut < record[TRUNC_BIT-1:CNUM_W])
+  else $error("record flagged as cut but kept whole");
+
+  // Payload stays inside the bits taken, and the pointer points inside them
+  a_payload_within_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] |-> (buf_payload >> take) == '0)
+  else $error("payload bits above the bits taken");
+
+  a_pointer_within_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] |-> buf_pointer == POINTER_NONE || buf_pointer < take)
+  else $error("record pointer outside the bits taken");
+
+  // The boundary ring never overwrites a start that no frame has taken
+  a_bounds_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bounds_push |-> !bounds_valid[bounds_push_index])
+  else $error("record boundary list overflow");
+
+  // One drain and at most one append a token, and exactly the rows each append owes are written
+  int drains;
+  int appends;
+  int writes;
+  bit started;
+  bit written_once;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drains  <= 0;
+      appends <= 0;
+      started <= 1'b0;
+    end else if (tok_valid[DECIDE_POS]) begin
+      if (started) begin
+        a_one_drain :
+        assert (drains == 1)
+        else $error("%0d drains between two tokens", drains);
+        a_one_append :
+        assert (appends <= 1)
+        else $error("%0d appends between two tokens", appends);
+      end
+      started <= 1'b1;
+      drains  <= 0;
+      appends <= 0;
+    end else begin
+      drains  <= drains + int'(tok_valid[DRAIN_POS]);
+      appends <= appends + int'(tok_valid[ADVANCE_POS] && append);
+    end
+  end
+
+  // Rows of record n-1 are written at positions 52 to 58 of token n
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes       <= 0;
+      written_once <= 1'b0;
+    end else if (tok_valid[DRAIN_POS]) begin
+      if (written_once) begin
+        a_rows_written :
+        assert (writes == int'(append_rows))
+        else $error("%0d rows written, %0d owed", writes, append_rows);
+      end
+      written_once <= 1'b1;
+      writes       <= 0;
+    end else begin
+      writes <= writes + int'(write_en);
+    end
+  end
+
+  // Order: record starts leave in the order the records came in, each carrying its crossing number
+  longint                 written;
+  longint                 taken;
+  longint                 start_queue      [$];
+  logic   [   CNUM_W-1:0] cnum_queue       [$];
+  logic   [POINTER_W-1:0] pointer_expected;
+  logic   [   CNUM_W-1:0] cnum_expected;
+  bit                     cnum_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written = 0;
+      taken   = 0;
+      start_queue.delete();
+      cnum_queue.delete();
+    end else begin
+      if (tok_valid[DRAIN_POS]) begin
+        if (!normal) begin
+          taken = written;
+          start_queue.delete();
+          cnum_queue.delete();
+        end
+        pointer_expected = POINTER_NONE;
+        cnum_checked     = 1'b0;
+        while (start_queue.size() > 0 && start_queue[0] < taken + longint'(take)) begin
+          if (pointer_expected == POINTER_NONE) begin
+            pointer_expected = POINTER_W'(start_queue[0] - taken);
+            cnum_expected    = cnum_queue[0];
+            cnum_checked     = start_queue[0] + CNUM_W <= taken + longint'(take);
+          end
+          void'(start_queue.pop_front());
+          void'(cnum_queue.pop_front());
+        end
+        taken = taken + longint'(take);
+      end
+      if (tok_valid[ADVANCE_POS] && append) begin
+        start_queue.push_back(written);
+        cnum_queue.push_back(record[CNUM_W-1:0]);
+        written = written + longint'(cut_length);
+      end
+    end
+  end
+
+  a_order_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] |-> buf_pointer == pointer_expected)
+  else $error("record pointer %h, the next record start is at %h", buf_pointer, pointer_expected);
+
+  a_order_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] && cnum_checked |-> buf_payload[buf_pointer+:CNUM_W] == cnum_expected)
+  else
+    $error(
+        "record out of order: crossing %0d where %0d was next",
+        buf_payload[buf_pointer+:CNUM_W],
+        cnum_expected
+    );
+
+  a_written_matches_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[ADVANCE_POS + 1] |-> longint'(occupancy) == written - taken)
+  else $error("occupancy %0d, stream holds %0d bits", occupancy, written - taken);
+
+endmodule
+
+bind mt_payload_buffer mt_payload_buffer_checker #(
+    .MAX_LINKS (MAX_LINKS),
+    .BUF_DEPTH (BUF_DEPTH),
+    .PAYLOAD_W (PAYLOAD_W),
+    .OCC_W     (OCC_W),
+    .ROW_ADDR_W(ROW_ADDR_W),
+    .INDEX_W   ($clog2(BUF_DEPTH))
+) u_mt_payload_buffer_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tok_valid          (tok_valid),
+    .cfg_buf_mode       (cfg_buf_mode),
+    .cfg_buf_payload_cap(cfg_buf_payload_cap),
+    .record             (record),
+    .buf_payload        (buf_payload),
+    .buf_pointer        (buf_pointer),
+    .buf_trunc          (buf_trunc),
+    .occupancy          (occupancy),
+    .take               (take),
+    .keep               (keep),
+    .normal             (normal),
+    .append             (append),
+    .cut                (cut),
+    .cut_short          (cut_short),
+    .cut_length         (cut_length),
+    .write_en           (write_en),
+    .append_rows        (append_rows),
+    .bounds_push        (u_bounds.push),
+    .bounds_valid       (u_bounds.entry_valid),
+    .bounds_push_index  (u_bounds.push_index)
+);

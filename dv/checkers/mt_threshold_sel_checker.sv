@@ -1,0 +1,53 @@
+// Invariants of the threshold-sum selector's record
+`include "mt_defs.vh"
+
+module mt_threshold_sel_checker (
+    input logic                                             clk,
+    input logic [                                  `MT_L:0] tok_valid,
+    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
+    input logic [                          `MT_START_W-1:0] record_length
+);
+
+  localparam int CELLS = `MT_CELLS;
+  localparam int ECODE_W = `MT_ECODE_W;
+  localparam int CNUM_W = `MT_CNUM_W;
+  localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int EMPTY_W = `MT_REC_EMPTY_W;
+  localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
+  localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int MAP_LSB = TRUNC_BIT + 3;
+  localparam int VALID_POS = `MT_TP_RECORD;
+
+  logic [ COUNT_W-1:0] count;
+  logic [RECORD_W-1:0] above_length;
+
+  assign count        = record[TRUNC_BIT-1:CNUM_W];
+  assign above_length = record >> record_length;
+
+  a_count_is_map :
+  assert property (@(posedge clk) tok_valid[VALID_POS] |-> count == $countones(
+      record[MAP_LSB+:CELLS]
+  ))
+  else $error("record count does not match its map");
+
+  a_length :
+  assert property (@(posedge clk) tok_valid[VALID_POS] |->
+      int'(record_length) == EMPTY_W + ECODE_W * int'(count))
+  else $error("record length is not 69 + 7 x count");
+
+  a_zero_above_length :
+  assert property (@(posedge clk) tok_valid[VALID_POS] |-> above_length == '0)
+  else $error("record bits above its length are not zero");
+
+  a_not_truncated :
+  assert property (@(posedge clk) tok_valid[VALID_POS] |-> !record[TRUNC_BIT])
+  else $error("the selector set a record's truncation flag");
+
+endmodule
+
+bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
+    .clk          (clk),
+    .tok_valid    (tok_valid),
+    .record       (record),
+    .record_length(record_length)
+);

@@ -1,0 +1,619 @@
+// Unit testbench of the payload buffer, with its own bit-queue model of the record stream
+`include "mt_defs.vh"
+
+module tb_mt_payload_buffer;
+
+  parameter int MAX_LINKS = 13;
+  parameter int BUF_DEPTH = 12;
+  parameter int SEED = 1;
+  parameter int TOKENS = 12000;
+
+  localparam int L = `MT_L;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int CELLS = `MT_CELLS;
+  localparam int ECODE_W = `MT_ECODE_W;
+  localparam int CNUM_W = `MT_CNUM_W;
+  localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int EMPTY_W = `MT_REC_EMPTY_W;
+  localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
+  localparam int LENGTH_W = `MT_START_W;
+  localparam int POINTER_W = `MT_POINTER_W;
+  localparam int CROSSINGS = `MT_CROSSINGS;
+  localparam int P_MIN = EMPTY_W;
+  localparam int FRAME_ROOM = MAX_LINKS * `MT_LINK_W - POINTER_W;
+  localparam int P_MAX = FRAME_ROOM < 511 ? FRAME_ROOM : 511;
+  localparam int DECIDE_POS = `MT_TP_BUFFER;
+  localparam int RECORD_POS = `MT_TP_RECORD;
+  localparam int OUT_POS = `MT_TP_PAYLOAD;
+  localparam logic [2:0] MODE_ENCODER = `MT_MODE_ENCODER;
+  localparam logic [2:0] MODE_THRESHOLD = `MT_MODE_THRESHOLD;
+  localparam logic [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+
+  // Record header fields
+  localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int LINK_BIT = TRUNC_BIT + 1;
+  localparam int STROBE_BIT = TRUNC_BIT + 2;
+  localparam int MAP_LSB = STROBE_BIT + 1;
+
+  typedef logic [RECORD_W-1:0] record_t;
+
+  // What happens to one token at the buffer
+  typedef struct {
+    int         cnum;
+    bit         commit;
+    logic [2:0] mode;
+    int         cap;
+    bit         discard;
+    bit         out_reset;
+    bit         training;
+    record_t    record;
+    int         length;
+  } token_t;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic    [          L:0] tok_valid = '0;
+  int                      tok_id                      [L+1];
+  logic    [          2:0] cfg_buf_mode = MODE_ENCODER;
+  logic    [          8:0] cfg_buf_payload_cap = 9'd80;
+  logic                    buf_discard;
+  logic                    pack_train;
+  logic                    frame_training;
+  record_t                 record = '0;
+  logic    [ LENGTH_W-1:0] record_length = '0;
+  logic    [    P_MAX-1:0] buf_payload;
+  logic    [POINTER_W-1:0] buf_pointer;
+  logic                    buf_trunc;
+  logic                    upset;
+
+  token_t                  tokens                      [int];
+  int                      next_id = 0;
+  int                      errors = 0;
+  int                      frames_checked = 0;
+
+  mt_payload_buffer #(
+      .MAX_LINKS(MAX_LINKS),
+      .BUF_DEPTH(BUF_DEPTH)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tok_valid          (tok_valid),
+      .cfg_buf_mode       (cfg_buf_mode),
+      .cfg_buf_payload_cap(cfg_buf_payload_cap),
+      .buf_discard        (buf_discard),
+      .pack_train         (pack_train),
+      .frame_training     (frame_training),
+      .record             (record),
+      .record_length      (record_length),
+      .buf_payload        (buf_payload),
+      .buf_pointer        (buf_pointer),
+      .buf_trunc          (buf_trunc),
+      .upset              (upset)
+  );
+
+  always #5 clk = ~clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("tb_mt_payload_buffer: %s (t=%0t)", message, $time);
+  endtask
+
+  // Inputs seen at their token positions
+  logic [L:0] line_discard = '0;
+  logic [L:0] line_out_reset = '0;
+  logic [L:0] line_training = '0;
+
+  assign buf_discard    = tok_valid[DECIDE_POS-1] && line_discard[DECIDE_POS-1];
+  assign pack_train     = tok_valid[DECIDE_POS] && line_out_reset[DECIDE_POS];
+  assign frame_training = tok_valid[DECIDE_POS] && line_training[DECIDE_POS];
+
+  // Stimulus state: the settings the next commit starts from, load and training run
+  logic [2:0] plan_mode = MODE_ENCODER;
+  int         plan_cap = 80;
+  int         cnum_next = 0;
+  int         train_left = 0;
+  real        load = 0.5;
+  bit         uniform_lengths = 1'b0;
+  bit         commit_wanted = 1'b0;
+  logic [2:0] commit_mode;
+  int         commit_cap;
+  bit         commit_table;
+
+  // Counters of the cases met
+  int         seen_cut = 0;
+  int         seen_exact_fit = 0;
+  int         seen_full = 0;
+  int         seen_empty = 0;
+  int         seen_short = 0;
+  int         seen_tail_catch = 0;
+  int         seen_row_straddle = 0;
+  int         seen_frame_straddle = 0;
+  int         seen_leave = 0;
+  int         seen_change_cap = 0;
+  int         seen_change_table = 0;
+  int         seen_enter = 0;
+  int         seen_reset_zero = 0;
+  int         seen_training = 0;
+  int         seen_cap_min = 0;
+  int         seen_cap_max = 0;
+  int         seen_pointer = 0;
+  int         seen_many_starts = 0;
+  int         records_appended = 0;
+  int         records_delivered = 0;
+
+  function automatic int poisson(input real mean);
+    real limit;
+    real product;
+    int  count;
+    limit   = $exp(-mean);
+    product = 1.0;
+    count   = -1;
+    do begin
+      count++;
+      product = product * ($urandom() / 4294967296.0);
+    end while (product > limit && count < CELLS);
+    return count;
+  endfunction
+
+  // A record of the specification's layout with count cells at random addresses
+  function automatic record_t make_record(input int cnum, input int count);
+    record_t             bits;
+    logic    [CELLS-1:0] map;
+    int                  placed;
+    int                  address;
+    bits   = '0;
+    map    = '0;
+    placed = 0;
+    while (placed < count) begin
+      address = $urandom_range(0, CELLS - 1);
+      if (!map[address]) begin
+        map[address] = 1'b1;
+        placed++;
+      end
+    end
+    bits[CNUM_W-1:0]         = CNUM_W'(cnum);
+    bits[TRUNC_BIT-1:CNUM_W] = COUNT_W'(count);
+    bits[LINK_BIT]           = ($urandom_range(0, 9) == 0);
+    bits[STROBE_BIT]         = ($urandom_range(0, 9) == 0);
+    bits[MAP_LSB+:CELLS]     = map;
+    for (int slot = 0; slot < count; slot++) begin
+      bits[EMPTY_W+slot*ECODE_W+:ECODE_W] = ECODE_W'($urandom());
+    end
+    return bits;
+  endfunction
+
+  function automatic int cells_for_load();
+    real mean;
+    if (uniform_lengths) begin
+      return $urandom_range(0, CELLS);
+    end
+    mean = (load * plan_cap - EMPTY_W) / ECODE_W;
+    if (mean < 0.0) begin
+      mean = 0.0;
+    end
+    return poisson(mean);
+  endfunction
+
+  // One token's events, drawn when it starts
+  function automatic token_t draw_token();
+    token_t token;
+    int     count;
+    token.cnum    = cnum_next;
+    cnum_next     = (cnum_next + 1) % CROSSINGS;
+    token.commit  = commit_wanted;
+    token.discard = 1'b0;
+    if (commit_wanted) begin
+      // Discard rules of the specification: leaving the mode, or staying with a new P or table
+      if (plan_mode == MODE_THRESHOLD && commit_mode != MODE_THRESHOLD) begin
+        token.discard = 1'b1;
+        seen_leave++;
+      end else if (plan_mode == MODE_THRESHOLD && commit_mode == MODE_THRESHOLD) begin
+        if (commit_cap != plan_cap) begin
+          token.discard = 1'b1;
+          seen_change_cap++;
+        end else if (commit_table) begin
+          token.discard = 1'b1;
+          seen_change_table++;
+        end
+      end else if (commit_mode == MODE_THRESHOLD) begin
+        seen_enter++;
+      end
+      plan_mode     = commit_mode;
+      plan_cap      = commit_cap;
+      commit_wanted = 1'b0;
+    end
+    token.mode      = plan_mode;
+    token.cap       = plan_cap;
+
+    // Output link resets: a new one may restart a run in progress
+    token.out_reset = ($urandom_range(0, 149) == 0);
+    if (token.out_reset) begin
+      train_left = $urandom_range(0, 3);
+      if (train_left == 0) begin
+        seen_reset_zero++;
+      end
+    end
+    token.training = train_left > 0;
+    if (train_left > 0) begin
+      train_left--;
+    end
+
+    count        = cells_for_load();
+    token.record = make_record(token.cnum, count);
+    token.length = EMPTY_W + ECODE_W * count;
+    return token;
+  endfunction
+
+  // Token line: one token a slot, sometimes a longer gap as after a relock
+  int gap_left = 0;
+
+  always @(posedge clk) begin
+    token_t token;
+    if (!rst_n) begin
+      tok_valid <= '0;
+      gap_left  <= 2;
+    end else begin
+      tok_valid      <= {tok_valid[L-1:0], gap_left == 0};
+      line_discard   <= {line_discard[L-1:0], 1'b0};
+      line_out_reset <= {line_out_reset[L-1:0], 1'b0};
+      line_training  <= {line_training[L-1:0], 1'b0};
+      for (int position = L; position > 0; position--) begin
+        tok_id[position] <= tok_id[position-1];
+      end
+      if (gap_left == 0) begin
+        token           = draw_token();
+        tokens[next_id] = token;
+        line_discard[0] <= token.discard;
+        line_out_reset[0] <= token.out_reset;
+        line_training[0] <= token.training;
+        tok_id[0] <= next_id;
+        next_id <= next_id + 1;
+        gap_left <= ($urandom_range(0, 39) == 0) ? $urandom_range(SLOT, 2 * SLOT - 2) : SLOT - 1;
+      end else begin
+        gap_left <= gap_left - 1;
+      end
+    end
+  end
+
+  // Configuration and record, as the configuration unit and the selector present them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_buf_mode        <= MODE_ENCODER;
+      cfg_buf_payload_cap <= 9'd80;
+    end else if (tok_valid[DECIDE_POS-1] && tokens[tok_id[DECIDE_POS-1]].commit) begin
+      cfg_buf_mode        <= tokens[tok_id[DECIDE_POS-1]].mode;
+      cfg_buf_payload_cap <= 9'(tokens[tok_id[DECIDE_POS-1]].cap);
+    end
+  end
+
+  // Reference model: the stream as a queue of bits, with a mark on each record's first bit
+  bit stream              [$];
+  bit first_bit           [$];
+  int stream_position = 0;
+  bit flag_owed = 1'b0;
+
+  typedef struct {
+    logic [P_MAX-1:0]     payload;
+    logic [POINTER_W-1:0] pointer;
+    bit                   trunc;
+    bit                   data_frame;
+  } expect_t;
+
+  expect_t expected[int];
+
+  // Cut a record to the largest number of its cells, in ascending address order, that fits
+  function automatic record_t cut_record(input record_t full, input int free, output int length,
+                                         output bit cut);
+    record_t bits;
+    int      count;
+    int      kept;
+    int      seen;
+    bits   = full;
+    count  = int'(full[TRUNC_BIT-1:CNUM_W]);
+    length = EMPTY_W + ECODE_W * count;
+    cut    = length > free;
+    if (!cut) begin
+      return full;
+    end
+    kept = (free - EMPTY_W) / ECODE_W;
+    seen = 0;
+    for (int address = 0; address < CELLS; address++) begin
+      if (full[MAP_LSB+address]) begin
+        if (seen >= kept) begin
+          bits[MAP_LSB+address] = 1'b0;
+        end
+        seen++;
+      end
+    end
+    for (int slot = kept; slot < CELLS; slot++) begin
+      bits[EMPTY_W+slot*ECODE_W+:ECODE_W] = '0;
+    end
+    bits[TRUNC_BIT-1:CNUM_W] = COUNT_W'(kept);
+    bits[TRUNC_BIT]          = 1'b1;
+    length                   = EMPTY_W + ECODE_W * kept;
+    return bits;
+  endfunction
+
+  task automatic model_token(input int id);
+    token_t  token;
+    expect_t frame;
+    bit      threshold;
+    int      take;
+    int      free;
+    int      length;
+    int      starts;
+    bit      cut;
+    bit      first_record_bit;
+    record_t bits;
+    token            = tokens[id];
+    threshold        = token.mode == MODE_THRESHOLD;
+    frame.payload    = '0;
+    frame.pointer    = POINTER_NONE;
+    frame.trunc      = 1'b0;
+    frame.data_frame = !token.training;
+
+    // Events that empty the queue before this frame
+    if (token.discard || (token.out_reset && threshold) || token.training) begin
+      stream.delete();
+      first_bit.delete();
+    end
+
+    if (token.training) begin
+      if (threshold || token.discard) begin
+        flag_owed = 1'b1;
+      end
+      seen_training++;
+    end else begin
+      frame.trunc = flag_owed || token.discard || (token.out_reset && threshold);
+      flag_owed   = 1'b0;
+      if (threshold && stream.size() < token.cap && stream.size() > 0) begin
+        seen_short++;
+      end
+      if (threshold && stream.size() == 0) begin
+        seen_empty++;
+      end
+      take = (stream.size() < token.cap) ? stream.size() : token.cap;
+      if (!threshold) begin
+        take = 0;
+      end
+      starts = 0;
+      for (int index = 0; index < take; index++) begin
+        frame.payload[index] = stream.pop_front();
+        first_record_bit     = first_bit.pop_front();
+        if (first_record_bit) begin
+          if (starts == 0) begin
+            frame.pointer = POINTER_W'(index);
+          end
+          starts++;
+          records_delivered++;
+        end
+      end
+      if (starts > 0) begin
+        seen_pointer++;
+      end
+      if (starts > 1) begin
+        seen_many_starts++;
+      end
+      if (take > 0 && first_bit.size() > 0 && !first_bit[0]) begin
+        seen_frame_straddle++;
+      end
+      stream_position += take;
+      if (threshold && token.cap == P_MIN && take > 0) begin
+        seen_cap_min++;
+      end
+      if (threshold && token.cap == P_MAX && take > 0) begin
+        seen_cap_max++;
+      end
+
+      // Append this crossing's record into the room left after the frame's share
+      if (threshold) begin
+        free = BUF_DEPTH * token.cap - stream.size();
+
+        // Now and then a record that ends exactly at the room left, or one cell past it
+        if (free < EMPTY_W + ECODE_W * CELLS && $urandom_range(0, 1) == 0) begin
+          token.record = make_record(
+              token.cnum,
+              (free - EMPTY_W) / ECODE_W + (((free - EMPTY_W) / ECODE_W < CELLS) ? $urandom_range(
+                  0, 1) : 0)
+          );
+          token.length = EMPTY_W + ECODE_W * int'(token.record[TRUNC_BIT-1:CNUM_W]);
+          tokens[id] = token;
+          if (token.length == free) begin
+            seen_exact_fit++;
+          end
+        end
+        bits = cut_record(token.record, free, length, cut);
+        if (cut) begin
+          frame.trunc = 1'b1;
+          seen_cut++;
+        end
+        if ((stream_position + stream.size()) / 64 != (stream_position + stream.size() + length - 1) / 64) begin
+          seen_row_straddle++;
+        end
+        for (int index = 0; index < length; index++) begin
+          stream.push_back(bits[index]);
+          first_bit.push_back(index == 0);
+        end
+        records_appended++;
+        if (stream.size() > BUF_DEPTH * token.cap) begin
+          fail($sformatf("model: %0d bits queued, over BUF_DEPTH x P", stream.size()));
+        end
+        if (stream.size() + EMPTY_W + ECODE_W * 4 > BUF_DEPTH * token.cap) begin
+          seen_full++;
+        end
+      end
+    end
+    expected[id] = frame;
+  endtask
+
+  // The model may choose the record's length from the room it finds, so the record is presented
+  // from here, after the model has run
+  always @(posedge clk) begin
+    if (rst_n && tok_valid[DECIDE_POS]) begin
+      model_token(tok_id[DECIDE_POS]);
+    end
+    if (tok_valid[RECORD_POS-1]) begin
+      record        <= tokens[tok_id[RECORD_POS-1]].record;
+      record_length <= LENGTH_W'(tokens[tok_id[RECORD_POS-1]].length);
+    end
+  end
+
+  // Compare the frame's outputs while they are presented
+  always @(posedge clk) begin
+    expect_t frame;
+    if (rst_n && tok_valid[OUT_POS]) begin
+      frame = expected[tok_id[OUT_POS]];
+      if (frame.data_frame) begin
+        frames_checked++;
+        if (buf_payload !== frame.payload) begin
+          fail($sformatf(
+               "token %0d: payload %h, expected %h", tok_id[OUT_POS], buf_payload, frame.payload));
+        end
+        if (buf_pointer !== frame.pointer) begin
+          fail($sformatf(
+               "token %0d: pointer %h, expected %h", tok_id[OUT_POS], buf_pointer, frame.pointer));
+        end
+        if (buf_trunc !== frame.trunc) begin
+          fail($sformatf(
+               "token %0d: truncation flag %b, expected %b", tok_id[OUT_POS], buf_trunc, frame.trunc
+               ));
+        end
+      end
+      expected.delete(tok_id[OUT_POS]);
+      tokens.delete(tok_id[OUT_POS] - 1);
+    end
+    if (rst_n && upset) begin
+      fail("upset reported with no upset injected");
+    end
+  end
+
+  // The reader takes from the tail row register when it has caught up with the writer
+  always @(posedge clk) begin
+    if (rst_n && tok_valid[DECIDE_POS-9] && dut.read_tail_reg && dut.occupancy != 0 &&
+        cfg_buf_mode == MODE_THRESHOLD) begin
+      seen_tail_catch++;
+    end
+  end
+
+  // Plan of the run: settings by phase
+  task automatic plan_commit(input logic [2:0] mode, input int cap, input bit new_table);
+    commit_mode   = mode;
+    commit_cap    = cap;
+    commit_table  = new_table;
+    commit_wanted = 1'b1;
+  endtask
+
+  task automatic wait_tokens(input int count);
+    int started;
+    started = next_id;
+    while (next_id < started + count) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_phase(input real phase_load, input bit uniform, input int count);
+    load            = phase_load;
+    uniform_lengths = uniform;
+    wait_tokens(count);
+  endtask
+
+  initial begin
+    int cap;
+    void'($urandom(SEED));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Encoder mode, then the threshold-sum mode at the smallest P, light and heavy
+    wait_tokens(6);
+    plan_commit(MODE_THRESHOLD, P_MIN, 1'b0);
+    run_phase(0.5, 1'b0, 80);
+    run_phase(1.6, 1'b0, 80);
+
+    // Largest P, near the bandwidth, then overloaded, then a table change at the same P
+    plan_commit(MODE_THRESHOLD, P_MAX, 1'b0);
+    run_phase(0.9, 1'b0, 120);
+    run_phase(1.5, 1'b0, 80);
+    plan_commit(MODE_THRESHOLD, P_MAX, 1'b1);
+    run_phase(1.2, 1'b0, 60);
+
+    // Leave and come back
+    plan_commit(MODE_ENCODER, P_MAX, 1'b0);
+    run_phase(1.0, 1'b0, 10);
+    plan_commit(MODE_THRESHOLD, 160 < P_MAX ? 160 : P_MAX, 1'b0);
+    run_phase(0.2, 1'b0, 60);
+
+    // Reset in mid-traffic, and a commit into the mode right after
+    run_phase(1.3, 1'b1, 40);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    stream.delete();
+    first_bit.delete();
+    flag_owed     = 1'b0;
+    plan_mode     = MODE_ENCODER;
+    plan_cap      = 80;
+    train_left    = 0;
+    commit_wanted = 1'b0;
+    expected.delete();
+    rst_n = 1'b1;
+    plan_commit(MODE_THRESHOLD, 100, 1'b0);
+
+    // Random phases for the rest
+    while (next_id < TOKENS) begin
+      cap = $urandom_range(P_MIN, P_MAX);
+      case ($urandom_range(
+          0, 5
+      ))
+        0: plan_commit(MODE_THRESHOLD, cap, 1'b0);
+        1: plan_commit(MODE_THRESHOLD, plan_cap, 1'b1);
+        2: plan_commit(MODE_ENCODER, cap, 1'b0);
+        default: plan_commit(MODE_THRESHOLD, $urandom_range(0, 1) ? P_MIN : P_MAX, 1'b0);
+      endcase
+      case ($urandom_range(
+          0, 4
+      ))
+        0: run_phase(0.3, 1'b0, $urandom_range(20, 80));
+        1: run_phase(0.9, 1'b0, $urandom_range(40, 120));
+        2: run_phase(1.2, 1'b0, $urandom_range(20, 80));
+        3: run_phase(2.0, 1'b0, $urandom_range(10, 40));
+        default: run_phase(1.0, 1'b1, $urandom_range(20, 80));
+      endcase
+    end
+    repeat (L + 2 * SLOT) @(posedge clk);
+
+    $display("tb_mt_payload_buffer: MAX_LINKS %0d BUF_DEPTH %0d P %0d..%0d, %0d frames checked",
+             MAX_LINKS, BUF_DEPTH, P_MIN, P_MAX, frames_checked);
+    $display("  records appended %0d, record starts delivered %0d", records_appended,
+             records_delivered);
+    $display("  cut %0d, exact fit %0d, near full %0d, short %0d, empty %0d, tail catch %0d",
+             seen_cut, seen_exact_fit, seen_full, seen_short, seen_empty, seen_tail_catch);
+    $display("  row straddle %0d, frame straddle %0d, pointer %0d, several starts %0d",
+             seen_row_straddle, seen_frame_straddle, seen_pointer, seen_many_starts);
+    $display(
+        "  leave %0d, new P %0d, new table %0d, enter %0d, reset without training %0d, training %0d",
+        seen_leave, seen_change_cap, seen_change_table, seen_enter, seen_reset_zero, seen_training);
+    $display("  frames at P = %0d: %0d, at P = %0d: %0d", P_MIN, seen_cap_min, P_MAX, seen_cap_max);
+
+    if (frames_checked < TOKENS / 2) fail("too few frames checked");
+    if (seen_cut == 0) fail("no record was cut");
+    if (seen_exact_fit == 0) fail("no record filled the room exactly");
+    if (seen_full == 0) fail("the buffer never came near full");
+    if (seen_short == 0) fail("no frame found fewer than P bits");
+    if (seen_empty == 0) fail("no frame found the buffer empty");
+    if (seen_tail_catch == 0) fail("the reader never read the tail row register");
+    if (seen_row_straddle == 0) fail("no record straddled two rows");
+    if (seen_frame_straddle == 0) fail("no record straddled two frames");
+    if (seen_many_starts == 0) fail("no frame held two record starts");
+    if (seen_leave == 0 || seen_change_cap == 0 || seen_change_table == 0 || seen_enter == 0)
+      fail("a commit case was not met");
+    if (seen_reset_zero == 0 || seen_training == 0) fail("an output link reset case was not met");
+    if (seen_cap_min == 0 || seen_cap_max == 0) fail("P was not used at both ends");
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_mt_payload_buffer: %0d errors", errors);
+    end
+    $display("PASS tb_mt_payload_buffer");
+    $finish;
+  end
+
+endmodule
