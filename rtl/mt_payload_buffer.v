@@ -68,6 +68,9 @@ module mt_payload_buffer #(
   localparam OCC_W = $clog2(BUF_DEPTH * CAP_MAX + 1);
   localparam TAKE_W = CAP_W;
   localparam [ROW_ADDR_W:0] ROWS_WRAP = ROWS[ROW_ADDR_W:0];
+  localparam [ROWS_W:0] ONE_ROW = 1;
+  localparam BUF_DEPTH_WIDE = BUF_DEPTH + 1;
+  localparam [OCC_W:0] BUF_DEPTH_PLUS_ONE = BUF_DEPTH_WIDE[OCC_W:0];
 
   // Token positions
   localparam POS_TAIL_COPY = `MT_TP_BUFFER - 11;
@@ -130,15 +133,19 @@ module mt_payload_buffer #(
   //
   // Read i at POS_READ + i takes row head_row + i. The row that held the tail before record n-1
   // came in is not in the RAM yet, so it comes from a copy of the tail register taken at
-  // POS_TAIL_COPY, before record n-1 is merged into it.
+  // POS_TAIL_COPY, before record n-1 is merged into it. The fetch steps its own copy of the read
+  // pointer, taken at the same time, to keep the triplicated pointer off the wide fanout; an upset in
+  // the copy spoils one frame only. The old tail row number is read live, because the previous
+  // token loads it in this very cycle when tokens are one slot apart.
   reg     [     ROW_W-1:0] tail_reg;
   reg     [     ROW_W-1:0] tail_copy_reg;
   reg                      read_tail_reg;
   reg     [     ROW_W-1:0] previous_row_reg;
   reg     [  WINDOW_W-1:0] segment_reg;
   reg                      read_en;
-  reg     [ROW_ADDR_W-1:0] read_row;
-  reg                      read_tail;
+  reg     [ROW_ADDR_W-1:0] read_row_reg;
+  reg     [     OFF_W-1:0] read_off_reg;
+  wire                     read_tail;
   reg                      fetch_data;
   reg                      fetch_segment;
   wire    [     ROW_W-1:0] ram_rd_data;
@@ -149,13 +156,11 @@ module mt_payload_buffer #(
 
   always @(*) begin
     read_en       = 1'b0;
-    read_row      = head_row;
     fetch_data    = 1'b0;
     fetch_segment = 1'b0;
     for (read_index = 0; read_index < READS; read_index = read_index + 1) begin
       if (tok_valid[POS_READ+read_index]) begin
-        read_en  = 1'b1;
-        read_row = row_plus(head_row, read_index[ROWS_W:0]);
+        read_en = 1'b1;
       end
       if (tok_valid[POS_READ+1+read_index]) begin
         fetch_data = 1'b1;
@@ -164,12 +169,17 @@ module mt_payload_buffer #(
         fetch_segment = 1'b1;
       end
     end
-    read_tail = read_row == append_row;
   end
+
+  assign read_tail = read_row_reg == append_row;
 
   always @(posedge clk) begin
     if (tok_valid[POS_TAIL_COPY]) begin
       tail_copy_reg <= tail_reg;
+      read_row_reg  <= head_row;
+      read_off_reg  <= head_off;
+    end else if (read_en) begin
+      read_row_reg <= row_plus(read_row_reg, ONE_ROW);
     end
     if (read_en) begin
       read_tail_reg <= read_tail;
@@ -178,7 +188,7 @@ module mt_payload_buffer #(
 
   assign fetched_row = read_tail_reg ? tail_copy_reg : ram_rd_data;
   assign funnel_in   = {fetched_row, previous_row_reg};
-  assign funnel_out  = funnel_in[{1'b0, head_off}+:ROW_W];
+  assign funnel_out  = funnel_in[{1'b0, read_off_reg}+:ROW_W];
 
   always @(posedge clk) begin
     if (fetch_data) begin
@@ -197,6 +207,7 @@ module mt_payload_buffer #(
   reg  [WINDOW_W-1:0] window_coarse_reg;
   reg  [WINDOW_W-1:0] window_middle_reg;
   reg  [WINDOW_W-1:0] window_record_reg;
+  reg  [WINDOW_W-1:0] keep_mask_reg;
   /* verilator lint_off UNUSEDSIGNAL */  // the last segment reaches past the widest payload
   reg  [WINDOW_W-1:0] window_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -210,6 +221,7 @@ module mt_payload_buffer #(
 
   always @(posedge clk) begin
     if (tok_valid[POS_SHIFT]) begin
+      keep_mask_reg     <= below(keep);
       window_coarse_reg <= keep_beyond ? {WINDOW_W{1'b0}} : record_in_window << {keep[8:6], 6'b0};
     end
     if (tok_valid[POS_SHIFT+1]) begin
@@ -219,12 +231,13 @@ module mt_payload_buffer #(
       window_record_reg <= window_middle_reg << keep[2:0];
     end
     if (tok_valid[POS_WINDOW]) begin
-      window_reg <= (segment_reg & below(keep)) | window_record_reg;
+      window_reg <= (segment_reg & keep_mask_reg) | window_record_reg;
     end
   end
 
   // Record n-1 into the rows
   reg  [APPEND_W-1:0] append_coarse_reg;
+  reg                 write_slot;
   reg  [APPEND_W-1:0] append_fine_reg;
   reg  [APPEND_W-1:0] append_row_reg;
   wire [APPEND_W-1:0] append_merged;
@@ -243,25 +256,35 @@ module mt_payload_buffer #(
     if (tok_valid[POS_MERGE] && append) begin
       append_row_reg <= append_merged;
       tail_reg       <= append_merged[append_rows*ROW_W+:ROW_W];
+    end else if (write_slot) begin
+      append_row_reg <= {{ROW_W{1'b0}}, append_row_reg[APPEND_W-1:ROW_W]};
     end
   end
 
-  // Row writes, one a cycle
+  // Row writes, one a cycle, from the bottom of the row buffer
   reg                      write_en;
-  reg     [ROW_ADDR_W-1:0] write_row;
-  reg     [     ROW_W-1:0] write_data;
+  reg     [ROW_ADDR_W-1:0] write_row_reg;
+  wire    [     ROW_W-1:0] write_data;
   integer                  write_index;
 
   always @(*) begin
     write_en   = 1'b0;
-    write_row  = append_row;
-    write_data = append_row_reg[ROW_W-1:0];
+    write_slot = 1'b0;
     for (write_index = 0; write_index < APPEND_ROWS - 1; write_index = write_index + 1) begin
       if (tok_valid[POS_WRITE+write_index]) begin
+        write_slot = 1'b1;
         write_en   = append && (write_index < append_rows);
-        write_row  = row_plus(append_row, write_index[ROWS_W:0]);
-        write_data = append_row_reg[write_index*ROW_W+:ROW_W];
       end
+    end
+  end
+
+  assign write_data = append_row_reg[ROW_W-1:0];
+
+  always @(posedge clk) begin
+    if (tok_valid[POS_MERGE]) begin
+      write_row_reg <= append_row;
+    end else if (write_slot) begin
+      write_row_reg <= row_plus(write_row_reg, ONE_ROW);
     end
   end
 
@@ -271,10 +294,10 @@ module mt_payload_buffer #(
   ) u_ram (
       .clk      (clk),
       .s_wr_en  (write_en),
-      .s_wr_addr(write_row),
+      .s_wr_addr(write_row_reg),
       .s_wr_data(write_data),
       .s_rd_en  (read_en),
-      .s_rd_addr(read_row),
+      .s_rd_addr(read_row_reg),
       .m_rd_data(ram_rd_data)
   );
 
@@ -288,6 +311,12 @@ module mt_payload_buffer #(
   wire              normal_next;
   wire              append_next;
   wire [ OCC_W-1:0] cap_wide;
+  wire [   OCC_W:0] excess;
+  wire [   OCC_W:0] room_after;
+  wire              under;
+  /* verilator lint_off UNUSEDSIGNAL */  // at or under room whenever it is used
+  wire              room_after_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ OCC_W-1:0] room;
   wire [TAKE_W-1:0] take_next;
   wire [ OCC_W-1:0] keep_next;
@@ -303,10 +332,16 @@ module mt_payload_buffer #(
   assign append_next = mode_threshold & ~frame_training;
   assign cap_wide = {{(OCC_W - CAP_W) {1'b0}}, cfg_buf_payload_cap};
   assign room = cap_wide * BUF_DEPTH[OCC_W-1:0];
+
+  // Both outcomes of min(O, P) side by side, so the events only steer the last multiplexers
+  assign excess = {1'b0, occupancy} - {1'b0, cap_wide};
+  assign room_after = {1'b0, cap_wide} * BUF_DEPTH_PLUS_ONE - {1'b0, occupancy};
+  assign under = excess[OCC_W];
   assign take_next = !normal_next ? {TAKE_W{1'b0}} :
-      (occupancy < cap_wide) ? occupancy[TAKE_W-1:0] : cfg_buf_payload_cap;
-  assign keep_next = normal_next ? occupancy - {{(OCC_W - TAKE_W) {1'b0}}, take_next} : {OCC_W{1'b0}};
-  assign free_next = room - keep_next;
+      under ? occupancy[TAKE_W-1:0] : cfg_buf_payload_cap;
+  assign keep_next = (!normal_next || under) ? {OCC_W{1'b0}} : excess[OCC_W-1:0];
+  assign free_next = (!normal_next || under) ? room : room_after[OCC_W-1:0];
+  assign room_after_spare = room_after[OCC_W];
 
   // A discard or a training frame in this mode leaves a flag owed to the next data frame
   assign frame_flag_next = ~frame_training &
@@ -352,6 +387,7 @@ module mt_payload_buffer #(
   // Drain at POS_DRAIN: how much of record n fits, frame outputs, read pointer
   reg     [   COUNT_W-1:0] fit_count;
   wire    [     CELLS-1:0] fits;
+  wire    [       CELLS:0] fits_top;
   integer                  fit_index;
   wire                     short_next;
   wire    [   COUNT_W-1:0] cut_next;
@@ -371,10 +407,15 @@ module mt_payload_buffer #(
     end
   endgenerate
 
+  assign fits_top = {1'b0, fits};
+
+  // The fits form a thermometer, so its top edge gives the count without an adder tree
   always @(*) begin
     fit_count = {COUNT_W{1'b0}};
-    for (fit_index = 0; fit_index < CELLS; fit_index = fit_index + 1) begin
-      fit_count = fit_count + {{(COUNT_W - 1) {1'b0}}, fits[fit_index]};
+    for (fit_index = 1; fit_index <= CELLS; fit_index = fit_index + 1) begin
+      if (fits_top[fit_index-1] && !fits_top[fit_index]) begin
+        fit_count = fit_count | fit_index[COUNT_W-1:0];
+      end
     end
   end
 

@@ -82,12 +82,22 @@ module mt_record_bounds #(
   endgenerate
 
   // Oldest start, if this frame takes it
-  /* verilator lint_off UNUSEDSIGNAL */  // a start below take fits the pointer
-  wire [OFFSET_W-1:0] head_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [POINTER_W-1:0] head_pointer;
+  reg                     head_taken;
+  integer                 oldest;
 
-  assign head_offset = entry_offset[head_index*OFFSET_W+:OFFSET_W];
-  assign pointer     = taken[head_index] ? head_offset[POINTER_W-1:0] : POINTER_NONE;
+  always @(*) begin
+    head_pointer = {POINTER_W{1'b0}};
+    head_taken   = 1'b0;
+    for (oldest = 0; oldest < DEPTH; oldest = oldest + 1) begin
+      if (head_index == oldest[INDEX_W-1:0]) begin
+        head_pointer = entry_offset[oldest*OFFSET_W+:POINTER_W];
+        head_taken   = taken[oldest];
+      end
+    end
+  end
+
+  assign pointer = head_taken ? head_pointer : POINTER_NONE;
 
   // Number of starts taken
   reg     [INDEX_W:0] taken_count;

@@ -1,0 +1,3 @@
+rtl/mt_threshold_sel.v
+dv/checkers/mt_threshold_sel_checker.sv
+dv/tb/units/tb_mt_threshold_sel.sv

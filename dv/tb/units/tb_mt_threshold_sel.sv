@@ -1,0 +1,250 @@
+// Unit testbench of the threshold-sum selector against records built here from the specification
+`include "mt_defs.vh"
+
+module tb_mt_threshold_sel;
+
+  parameter int SEED = 1;
+  parameter int TOKENS = 3000;
+
+  localparam int L = `MT_L;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int CELLS = `MT_CELLS;
+  localparam int ENERGY_W = `MT_ENERGY_W;
+  localparam int THRESH_W = `MT_THRESH_W;
+  localparam int ECODE_W = `MT_ECODE_W;
+  localparam int CNUM_W = `MT_CNUM_W;
+  localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int EMPTY_W = `MT_REC_EMPTY_W;
+  localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
+  localparam int LENGTH_W = `MT_START_W;
+  localparam int ENERGY_MAX = 491_280;
+  localparam int ENERGY_POS = `MT_TP_ENERGY;
+  localparam int CNUM_POS = `MT_TP_BUFFER;
+  localparam int RECORD_POS = `MT_TP_RECORD;
+
+  typedef logic [RECORD_W-1:0] record_t;
+
+  typedef struct {
+    logic [CELLS*ENERGY_W-1:0] energy;
+    logic [CELLS*THRESH_W-1:0] threshold;
+    logic [CNUM_W-1:0]         cnum;
+    bit                        link_err;
+    bit                        strobe_err;
+  } token_t;
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic    [               L:0] tok_valid = '0;
+  int                           tok_id               [L+1];
+  logic    [CELLS*ENERGY_W-1:0] energy = '0;
+  logic    [CELLS*THRESH_W-1:0] cfg_threshold = '1;
+  logic    [        CNUM_W-1:0] crossing_number = '0;
+  logic                         pack_link_err;
+  logic                         pack_strobe_err;
+  record_t                      record;
+  logic    [      LENGTH_W-1:0] record_length;
+
+  token_t                       tokens               [int];
+  int                           next_id = 0;
+  int                           errors = 0;
+  int                           checked = 0;
+  int                           seen_none = 0;
+  int                           seen_all = 0;
+  int                           seen_saturated = 0;
+
+  mt_threshold_sel dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tok_valid      (tok_valid),
+      .energy         (energy),
+      .cfg_threshold  (cfg_threshold),
+      .crossing_number(crossing_number),
+      .pack_link_err  (pack_link_err),
+      .pack_strobe_err(pack_strobe_err),
+      .record         (record),
+      .record_length  (record_length)
+  );
+
+  always #5 clk = ~clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("tb_mt_threshold_sel: %s (t=%0t)", message, $time);
+  endtask
+
+  // Energy code of the specification
+  function automatic logic [ECODE_W-1:0] code_of(input int value);
+    int lead;
+    int exponent;
+    int mantissa;
+    if (value < 8) begin
+      return ECODE_W'(value);
+    end
+    lead = 0;
+    for (int bit_index = 0; bit_index < ENERGY_W; bit_index++) begin
+      if (value >= (1 << bit_index)) begin
+        lead = bit_index;
+      end
+    end
+    exponent = lead - 2;
+    mantissa = value / (1 << (lead - 3)) - 8;
+    if (exponent > 15) begin
+      return 7'h7F;
+    end
+    return ECODE_W'(exponent * 8 + mantissa);
+  endfunction
+
+  function automatic record_t expected_record(input token_t token, output int length);
+    record_t bits;
+    int      count;
+    int      energy_value;
+    int      threshold_value;
+    bits  = '0;
+    count = 0;
+    for (int address = 0; address < CELLS; address++) begin
+      energy_value    = int'(token.energy[address*ENERGY_W+:ENERGY_W]);
+      threshold_value = int'(token.threshold[address*THRESH_W+:THRESH_W]);
+      if (energy_value >= threshold_value) begin
+        bits[EMPTY_W-CELLS+address]          = 1'b1;
+        bits[EMPTY_W+count*ECODE_W+:ECODE_W] = code_of(energy_value);
+        count++;
+      end
+    end
+    bits[CNUM_W-1:0]       = token.cnum;
+    bits[CNUM_W+:COUNT_W]  = COUNT_W'(count);
+    bits[CNUM_W+COUNT_W+1] = token.link_err;
+    bits[CNUM_W+COUNT_W+2] = token.strobe_err;
+    length                 = EMPTY_W + ECODE_W * count;
+    return bits;
+  endfunction
+
+  // Stimulus of one crossing, with a few fixed shapes among the random ones
+  function automatic token_t draw_token(input int id);
+    token_t token;
+    int     shape;
+    int     value;
+    token.cnum       = CNUM_W'(id % `MT_CROSSINGS);
+    token.link_err   = ($urandom_range(0, 3) == 0);
+    token.strobe_err = ($urandom_range(0, 3) == 0);
+    shape            = $urandom_range(0, 9);
+    for (int address = 0; address < CELLS; address++) begin
+      case (shape)
+        0: begin
+          value                                       = ENERGY_MAX;
+          token.threshold[address*THRESH_W+:THRESH_W] = THRESH_W'($urandom());
+        end
+        1: begin
+          value                                       = 0;
+          token.threshold[address*THRESH_W+:THRESH_W] = '0;
+        end
+        2: begin
+          value                                       = $urandom_range(0, 4094);
+          token.threshold[address*THRESH_W+:THRESH_W] = '1;
+        end
+        3: begin
+          value                                       = $urandom_range(0, 4095);
+          token.threshold[address*THRESH_W+:THRESH_W] = THRESH_W'(value + $urandom_range(0, 1));
+        end
+        default: begin
+          value = ($urandom_range(0, 1) == 0) ? $urandom_range(0, 8191) :
+              $urandom_range(0, ENERGY_MAX) >> $urandom_range(0, 18);
+          token.threshold[address*THRESH_W+:THRESH_W] = THRESH_W'($urandom());
+        end
+      endcase
+      token.energy[address*ENERGY_W+:ENERGY_W] = ENERGY_W'(value);
+    end
+    return token;
+  endfunction
+
+  // Token line with an occasional long gap
+  int gap_left = 2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tok_valid <= '0;
+    end else begin
+      tok_valid <= {tok_valid[L-1:0], gap_left == 0};
+      for (int position = L; position > 0; position--) begin
+        tok_id[position] <= tok_id[position-1];
+      end
+      if (gap_left == 0) begin
+        tokens[next_id] = draw_token(next_id);
+        tok_id[0] <= next_id;
+        next_id   <= next_id + 1;
+        gap_left  <= ($urandom_range(0, 19) == 0) ? $urandom_range(SLOT, 2 * SLOT) : SLOT - 1;
+      end else begin
+        gap_left <= gap_left - 1;
+      end
+    end
+  end
+
+  // Energies and thresholds change as the crossing's token reaches position 19, the crossing
+  // number at 58; the error flags are seen with the token at 58
+  always @(posedge clk) begin
+    if (tok_valid[ENERGY_POS-1]) begin
+      energy        <= tokens[tok_id[ENERGY_POS-1]].energy;
+      cfg_threshold <= tokens[tok_id[ENERGY_POS-1]].threshold;
+    end
+    if (tok_valid[CNUM_POS-1]) begin
+      crossing_number <= tokens[tok_id[CNUM_POS-1]].cnum;
+    end
+  end
+
+  always @(*) begin
+    pack_link_err   = 1'b0;
+    pack_strobe_err = 1'b0;
+    if (tok_valid[CNUM_POS]) begin
+      pack_link_err   = tokens[tok_id[CNUM_POS]].link_err;
+      pack_strobe_err = tokens[tok_id[CNUM_POS]].strobe_err;
+    end
+  end
+
+  // Scrambled inputs between the valid windows must not matter
+  always @(negedge clk) begin
+    if (rst_n && !(|tok_valid[ENERGY_POS+SLOT-1:ENERGY_POS]) && $urandom_range(0, 1)) begin
+      energy <= {CELLS{ENERGY_W'($urandom())}};
+    end
+  end
+
+  always @(posedge clk) begin
+    record_t expected;
+    int      length;
+    int      count;
+    if (rst_n && tok_valid[RECORD_POS]) begin
+      expected = expected_record(tokens[tok_id[RECORD_POS]], length);
+      count    = int'(expected[CNUM_W+:COUNT_W]);
+      checked++;
+      if (count == 0) seen_none++;
+      if (count == CELLS) seen_all++;
+      if (expected[EMPTY_W+:ECODE_W] == 7'h7F && count > 0) seen_saturated++;
+      if (record !== expected) begin
+        fail($sformatf("token %0d: record %h, expected %h", tok_id[RECORD_POS], record, expected));
+      end
+      if (record_length !== LENGTH_W'(length)) begin
+        fail($sformatf(
+             "token %0d: length %0d, expected %0d", tok_id[RECORD_POS], record_length, length));
+      end
+      tokens.delete(tok_id[RECORD_POS] - 1);
+    end
+  end
+
+  initial begin
+    void'($urandom(SEED));
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (next_id < TOKENS) begin
+      @(posedge clk);
+    end
+    repeat (L + 2 * SLOT) @(posedge clk);
+    $display("tb_mt_threshold_sel: %0d records checked, %0d empty, %0d full, %0d saturated",
+             checked, seen_none, seen_all, seen_saturated);
+    if (checked < TOKENS - 10) fail("too few records checked");
+    if (seen_none == 0 || seen_all == 0 || seen_saturated == 0) fail("a record shape was not met");
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_mt_threshold_sel: %0d errors", errors);
+    end
+    $display("PASS tb_mt_threshold_sel");
+    $finish;
+  end
+
+endmodule
