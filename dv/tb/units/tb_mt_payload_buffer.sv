@@ -482,8 +482,61 @@ module tb_mt_payload_buffer;
       expected.delete(tok_id[OUT_POS]);
       tokens.delete(tok_id[OUT_POS] - 1);
     end
-    if (rst_n && upset) begin
+    if (rst_n && upset && !upset_expected) begin
       fail("upset reported with no upset injected");
+    end
+  end
+
+  // Single flips in one copy of the triplicated state: the vote hides them and upset reports them
+  bit upset_expected = 1'b0;
+  bit upset_seen;
+  int upsets_injected = 0;
+  int upsets_reported = 0;
+
+  `define FLIP_COPY(path) \
+    begin \
+      automatic logic [$bits(path.copy_b_reg)-1:0] flipped = path.copy_b_reg; \
+      flipped[$urandom_range(0, $bits(flipped) - 1)] ^= 1'b1; \
+      force path.copy_b_reg = flipped; \
+      #1 release path.copy_b_reg; \
+    end
+
+  task automatic inject_upset();
+    @(negedge clk);
+    upset_expected = 1'b1;
+    upset_seen = 1'b0;
+    case ($urandom_range(0, 9))
+      0: `FLIP_COPY(dut.u_occupancy)
+      1: `FLIP_COPY(dut.u_head)
+      2: `FLIP_COPY(dut.u_tail)
+      3: `FLIP_COPY(dut.u_append)
+      4: `FLIP_COPY(dut.u_decision)
+      5: `FLIP_COPY(dut.u_cut)
+      6: `FLIP_COPY(dut.u_pending_trunc)
+      7: `FLIP_COPY(dut.u_discard_seen)
+      8: `FLIP_COPY(dut.u_bounds.u_head_index)
+      default: `FLIP_COPY(dut.u_bounds.u_push_index)
+    endcase
+    upsets_injected++;
+    repeat (3) begin
+      @(posedge clk);
+      upset_seen |= upset;
+    end
+    if (upset_seen) begin
+      upsets_reported++;
+    end else begin
+      fail("a flip in one copy was not reported");
+    end
+    upset_expected = 1'b0;
+  endtask
+
+  initial begin
+    @(posedge rst_n);
+    forever begin
+      repeat ($urandom_range(500, 3000)) @(posedge clk);
+      if (rst_n) begin
+        inject_upset();
+      end
     end
   end
 
@@ -594,6 +647,7 @@ module tb_mt_payload_buffer;
         "  leave %0d, new P %0d, new table %0d, enter %0d, reset without training %0d, training %0d",
         seen_leave, seen_change_cap, seen_change_table, seen_enter, seen_reset_zero, seen_training);
     $display("  frames at P = %0d: %0d, at P = %0d: %0d", P_MIN, seen_cap_min, P_MAX, seen_cap_max);
+    $display("  upsets injected %0d, reported %0d", upsets_injected, upsets_reported);
 
     if (frames_checked < TOKENS / 2) fail("too few frames checked");
     if (seen_cut == 0) fail("no record was cut");
@@ -609,6 +663,7 @@ module tb_mt_payload_buffer;
       fail("a commit case was not met");
     if (seen_reset_zero == 0 || seen_training == 0) fail("an output link reset case was not met");
     if (seen_cap_min == 0 || seen_cap_max == 0) fail("P was not used at both ends");
+    if (upsets_injected < 10) fail("too few upsets injected");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_mt_payload_buffer: %0d errors", errors);
     end
