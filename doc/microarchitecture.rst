@@ -29,6 +29,14 @@ module sum, leading one, reciprocal normalizer 19 to 29
 48 fraction multiplies              normalizer 30 to 36    37 (MT_TP_FRAC)
 convolution                         conv       37 to 48    49 (MT_TP_ACT)
 dense, scale, shift, saturation     dense      49 to 57    58 (MT_TP_LATENT)
+threshold compare and energy codes  select     19          20
+prefix count of unselected cells    select     32, 45      46
+slide network and record length     select     46, 47      48
+record header                       select     58          59 (MT_TP_RECORD)
+frame fetch, record n-1 shifted in  buffer     47 to 57    58
+rows of record n-1 written          buffer     49 to 58
+frame share, room, frame outputs    buffer     58, 59      60 (MT_TP_PAYLOAD)
+pointers, cut of record n           buffer     60, 61      62
 field placement and output register packer     58 to 63    64 (MT_L)
 =================================== ========== =========== ====================
 
@@ -192,6 +200,108 @@ m_link_data             out MAX_LINKS*32 frame, valid from position 64
 m_link_strobe           out 1            high at position 64
 upset                   out 1
 ======================= === ============ =======================================
+
+Threshold-sum selector (mt_threshold_sel)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At position 19 every cell is compared with its threshold and its energy is
+turned into a 7-bit code. We then count, for each cell, the unselected cells
+below it (a log-depth prefix count in two halves at positions 32 and 45) and
+slide every selected code down by that count in six power-of-two steps at 46
+and 47, so the codes end up packed in ascending address order without gaps.
+The crossing number and the crossing's own error flags join at 58.
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+energy                  in  912      valid from position 19
+cfg_threshold           in  576      select group, threshold i at 12i
+crossing_number         in  12       valid from position 58
+pack_link_err           in  1        seen with tok_valid[58]
+pack_strobe_err         in  1
+record                  out 405      the specification's record, bits above
+                                     its length zero, valid from position 59
+record_length           out 9        69 + 7 x count, valid from position 59
+======================= === ======== ===========================================
+
+Payload buffer (mt_payload_buffer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The records of successive crossings form one bit stream. Full 64-bit rows are
+kept in a 1R1W RAM of BUF_DEPTH x MAX_LINKS / 2 rows (rounded up, 78 at the
+defaults) behind mt_ram_1r1w, and the partly filled tail row stays in a
+register, because the RAM has no write mask. The stream never holds more than
+BUF_DEPTH x P bits, which is less than the RAM, so the writer never reaches a
+row that the reader still needs.
+
+The decision for token n is made at position 58. In normal operation the
+frame takes min(O, P) bits and record n gets the room BUF_DEPTH x P - O'. A
+discard, an output link reset (pack_train), a training frame or another mode
+make the frame take nothing and empty the queue first. We watch pack_train as
+well as frame_training because a reset with a training count of zero makes no
+training frame but still empties the queue. At 59 the payload, pointer and flag
+are registered, the read pointer moves and the boundary list drops the record
+starts that the frame took. At 60 the occupancy and the write pointer move by
+the length of record n after the cut, and at 61 the record itself is cut to
+the cells that fit.
+
+The frame is due only two cycles after the decision, so its bits are fetched
+during positions 47 to 57. The bits queued ahead of record n-1 are read from
+the RAM, up to eight rows at one a cycle, and aligned by a 128-to-64 funnel
+shifter. The row that was the tail before record n-1 arrived comes from a copy
+of the tail register. Record n-1 is never read back: it is shifted straight
+from its cut register to its place in the window in three stages, while a
+second shifter aligns it to the write pointer and its full rows are written
+at positions 52 to 58. The decision then only masks the window to the bits
+taken. For example, with P = 80, 30 bits queued ahead of record n-1 and a
+record n-1 of 118 bits, frame n takes the 30 old bits and the first 50 bits of
+record n-1, and its pointer is 30.
+
+Control state is triplicated, each register an mt_tmr_reg. Widths are at the
+defaults.
+
+=================== ===== =====================================================
+Register            Width Content
+=================== ===== =====================================================
+u_occupancy         13    bits queued (O)
+u_head              13    read pointer, RAM row and bit offset
+u_tail              13    write pointer, RAM row and bit offset
+u_append            16    old tail row and offset, full rows owed by record n-1
+u_decision          38    frame share, O', room, normal, append, frame flag
+u_cut               7     cells kept of record n, record cut
+u_pending_trunc     1     flag owed to the first data frame after training
+u_discard_seen      1     buf_discard, one cycle later
+u_bounds            14 x  start offsets of the records not yet reached by a
+                    12    frame, with head and push index
+=================== ===== =====================================================
+
+The fetch steps its own copies of the read pointer and offset, and the writes
+their own copy of the write row. They are loaded from the triplicated state
+every slot, so an upset in one spoils a single frame.
+
+======================= === ========= ==========================================
+Port                    Dir Width     Use
+======================= === ========= ==========================================
+tok_valid               in  L+1
+cfg_buf_mode            in  3         buffer group
+cfg_buf_payload_cap     in  9         buffer group, P
+buf_discard             in  1         from the radiation unit, with
+                                      tok_commit[57]
+pack_train              in  1         token at 58 carries an output link reset
+frame_training          in  1         from the packer, with tok_valid[58]
+record                  in  405       from the selector, valid from position 59
+record_length           in  9
+buf_payload             out PAYLOAD_W valid from position 60, zero from the
+                                      bits taken up
+buf_pointer             out 9         record pointer, 0x1FF for none
+buf_trunc               out 1         truncation flag of the frame
+upset                   out 1
+======================= === ========= ==========================================
+
+Parameters MAX_LINKS and BUF_DEPTH set the RAM size. PAYLOAD_W is the widest
+payload next to the record pointer, min(32 MAX_LINKS - 9, 511), so 407 at the
+defaults. The packer reads the three outputs at position 60.
 
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
