@@ -70,6 +70,7 @@ module tb_mt_payload_buffer;
   int                      next_id = 0;
   int                      errors = 0;
   int                      frames_checked = 0;
+  bit                      upset_expected = 1'b0;
 
   mt_payload_buffer #(
       .MAX_LINKS(MAX_LINKS),
@@ -488,16 +489,23 @@ module tb_mt_payload_buffer;
   end
 
   // Single flips in one copy of the triplicated state: the vote hides them and upset reports them
-  bit upset_expected = 1'b0;
-  bit upset_seen;
-  int upsets_injected = 0;
-  int upsets_reported = 0;
+  localparam int OCC_W = $clog2(BUF_DEPTH * 511 + 1);
+  localparam int ROW_ADDR_W = $clog2((BUF_DEPTH * MAX_LINKS * 32 + 63) / 64);
+  localparam int INDEX_W = $clog2(BUF_DEPTH);
+  localparam int POINTER_REG_W = ROW_ADDR_W + 6;
+  localparam int APPEND_REG_W = ROW_ADDR_W + 9;
+  localparam int DECISION_REG_W = 9 + 2 * OCC_W + 3;
+  localparam int CUT_REG_W = COUNT_W + 1;
 
-  `define FLIP_COPY(path) \
+  bit          upset_seen;
+  int          upsets_injected = 0;
+  int          upsets_reported = 0;
+  logic [63:0] flip_value;
+
+  `define FLIP_COPY(path, width) \
     begin \
-      automatic logic [$bits(path.copy_b_reg)-1:0] flipped = path.copy_b_reg; \
-      flipped[$urandom_range(0, $bits(flipped) - 1)] ^= 1'b1; \
-      force path.copy_b_reg = flipped; \
+      flip_value = 64'(path.copy_b_reg) ^ (64'd1 << $urandom_range(0, (width) - 1)); \
+      force path.copy_b_reg = flip_value[(width)-1:0]; \
       #1 release path.copy_b_reg; \
     end
 
@@ -505,17 +513,19 @@ module tb_mt_payload_buffer;
     @(negedge clk);
     upset_expected = 1'b1;
     upset_seen = 1'b0;
-    case ($urandom_range(0, 9))
-      0: `FLIP_COPY(dut.u_occupancy)
-      1: `FLIP_COPY(dut.u_head)
-      2: `FLIP_COPY(dut.u_tail)
-      3: `FLIP_COPY(dut.u_append)
-      4: `FLIP_COPY(dut.u_decision)
-      5: `FLIP_COPY(dut.u_cut)
-      6: `FLIP_COPY(dut.u_pending_trunc)
-      7: `FLIP_COPY(dut.u_discard_seen)
-      8: `FLIP_COPY(dut.u_bounds.u_head_index)
-      default: `FLIP_COPY(dut.u_bounds.u_push_index)
+    case ($urandom_range(
+        0, 9
+    ))
+      0: `FLIP_COPY(dut.u_occupancy, OCC_W)
+      1: `FLIP_COPY(dut.u_head, POINTER_REG_W)
+      2: `FLIP_COPY(dut.u_tail, POINTER_REG_W)
+      3: `FLIP_COPY(dut.u_append, APPEND_REG_W)
+      4: `FLIP_COPY(dut.u_decision, DECISION_REG_W)
+      5: `FLIP_COPY(dut.u_cut, CUT_REG_W)
+      6: `FLIP_COPY(dut.u_pending_trunc, 1)
+      7: `FLIP_COPY(dut.u_discard_seen, 1)
+      8: `FLIP_COPY(dut.u_bounds.u_head_index, INDEX_W)
+      default: `FLIP_COPY(dut.u_bounds.u_push_index, INDEX_W)
     endcase
     upsets_injected++;
     repeat (3) begin
