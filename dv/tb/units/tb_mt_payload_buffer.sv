@@ -6,7 +6,8 @@ module tb_mt_payload_buffer;
   parameter int MAX_LINKS = 13;
   parameter int BUF_DEPTH = 12;
   parameter int SEED = 1;
-  parameter int TOKENS = 12000;
+  parameter int TOKENS = 16000;
+  parameter int MEASURED_TOKENS = 4000;
 
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -109,38 +110,42 @@ module tb_mt_payload_buffer;
   assign frame_training = tok_valid[DECIDE_POS] && line_training[DECIDE_POS];
 
   // Stimulus state: the settings the next commit starts from, load and training run
-  logic [2:0] plan_mode = MODE_ENCODER;
-  int         plan_cap = 80;
-  int         cnum_next = 0;
-  int         train_left = 0;
-  real        load = 0.5;
-  bit         uniform_lengths = 1'b0;
-  bit         commit_wanted = 1'b0;
-  logic [2:0] commit_mode;
-  int         commit_cap;
-  bit         commit_table;
+  logic   [2:0] plan_mode = MODE_ENCODER;
+  int           plan_cap = 80;
+  int           cnum_next = 0;
+  int           train_left = 0;
+  real          load = 0.5;
+  bit           uniform_lengths = 1'b0;
+  bit           commit_wanted = 1'b0;
+  logic   [2:0] commit_mode;
+  int           commit_cap;
+  bit           commit_table;
 
   // Counters of the cases met
-  int         seen_cut = 0;
-  int         seen_exact_fit = 0;
-  int         seen_full = 0;
-  int         seen_empty = 0;
-  int         seen_short = 0;
-  int         seen_tail_catch = 0;
-  int         seen_row_straddle = 0;
-  int         seen_frame_straddle = 0;
-  int         seen_leave = 0;
-  int         seen_change_cap = 0;
-  int         seen_change_table = 0;
-  int         seen_enter = 0;
-  int         seen_reset_zero = 0;
-  int         seen_training = 0;
-  int         seen_cap_min = 0;
-  int         seen_cap_max = 0;
-  int         seen_pointer = 0;
-  int         seen_many_starts = 0;
-  int         records_appended = 0;
-  int         records_delivered = 0;
+  int           seen_cut = 0;
+  bit           measuring = 1'b0;
+  int           measured_crossings = 0;
+  int           measured_cut = 0;
+  longint       measured_bits = 0;
+  int           seen_exact_fit = 0;
+  int           seen_full = 0;
+  int           seen_empty = 0;
+  int           seen_short = 0;
+  int           seen_tail_catch = 0;
+  int           seen_row_straddle = 0;
+  int           seen_frame_straddle = 0;
+  int           seen_leave = 0;
+  int           seen_change_cap = 0;
+  int           seen_change_table = 0;
+  int           seen_enter = 0;
+  int           seen_reset_zero = 0;
+  int           seen_training = 0;
+  int           seen_cap_min = 0;
+  int           seen_cap_max = 0;
+  int           seen_pointer = 0;
+  int           seen_many_starts = 0;
+  int           records_appended = 0;
+  int           records_delivered = 0;
 
   function automatic int poisson(input real mean);
     real limit;
@@ -411,7 +416,7 @@ module tb_mt_payload_buffer;
         free = BUF_DEPTH * token.cap - stream.size();
 
         // Now and then a record that ends exactly at the room left, or one cell past it
-        if (free < EMPTY_W + ECODE_W * CELLS && $urandom_range(0, 1) == 0) begin
+        if (!measuring && free < EMPTY_W + ECODE_W * CELLS && $urandom_range(0, 1) == 0) begin
           token.record = make_record(
               token.cnum,
               (free - EMPTY_W) / ECODE_W + (((free - EMPTY_W) / ECODE_W < CELLS) ? $urandom_range(
@@ -427,6 +432,11 @@ module tb_mt_payload_buffer;
         if (cut) begin
           frame.trunc = 1'b1;
           seen_cut++;
+        end
+        if (measuring) begin
+          measured_crossings++;
+          measured_cut += int'(cut);
+          measured_bits += longint'(token.length);
         end
         if ((stream_position + stream.size()) / 64 != (stream_position + stream.size() + length - 1) / 64) begin
           seen_row_straddle++;
@@ -622,6 +632,16 @@ module tb_mt_payload_buffer;
     rst_n = 1'b1;
     plan_commit(MODE_THRESHOLD, 100, 1'b0);
 
+    // Truncation rate at 90 % of the bandwidth, Poisson occupancy, largest P
+    plan_commit(MODE_THRESHOLD, P_MAX, 1'b0);
+    wait_tokens(1);
+    load = 0.9;
+    uniform_lengths = 1'b0;
+    wait_tokens(L / SLOT + 1);
+    measuring = 1'b1;
+    wait_tokens(MEASURED_TOKENS);
+    measuring = 1'b0;
+
     // Random phases for the rest
     while (next_id < TOKENS) begin
       cap = $urandom_range(P_MIN, P_MAX);
@@ -658,6 +678,8 @@ module tb_mt_payload_buffer;
         seen_leave, seen_change_cap, seen_change_table, seen_enter, seen_reset_zero, seen_training);
     $display("  frames at P = %0d: %0d, at P = %0d: %0d", P_MIN, seen_cap_min, P_MAX, seen_cap_max);
     $display("  upsets injected %0d, reported %0d", upsets_injected, upsets_reported);
+    $display("  at P = %0d and a mean record of %0.1f bits: %0d of %0d crossings truncated", P_MAX,
+             real'(measured_bits) / measured_crossings, measured_cut, measured_crossings);
 
     if (frames_checked < TOKENS / 2) fail("too few frames checked");
     if (seen_cut == 0) fail("no record was cut");
@@ -674,6 +696,10 @@ module tb_mt_payload_buffer;
     if (seen_reset_zero == 0 || seen_training == 0) fail("an output link reset case was not met");
     if (seen_cap_min == 0 || seen_cap_max == 0) fail("P was not used at both ends");
     if (upsets_injected < 10) fail("too few upsets injected");
+    if (measured_crossings < MEASURED_TOKENS * 9 / 10)
+      fail("truncation rate measured on too few crossings");
+    if (measured_cut * 1000 >= measured_crossings)
+      fail("1 in 1,000 or more crossings truncated at 90 % of the bandwidth");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_mt_payload_buffer: %0d errors", errors);
     end
