@@ -258,8 +258,9 @@ taken. For example, with P = 80, 30 bits queued ahead of record n-1 and a
 record n-1 of 118 bits, frame n takes the 30 old bits and the first 50 bits of
 record n-1, and its pointer is 30.
 
-Control state is triplicated, each register an mt_tmr_reg. Widths are at the
-defaults.
+The list of record starts lives in mt_record_bounds and the cut of a record in
+mt_record_cut, both below the buffer. Control state is triplicated, each
+register an mt_tmr_reg. Widths are at the defaults.
 
 =================== ===== =====================================================
 Register            Width Content

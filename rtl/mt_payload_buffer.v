@@ -25,7 +25,7 @@ module mt_payload_buffer #(
     input  wire                                             buf_discard,
     input  wire                                             pack_train,
     input  wire                                             frame_training,
-    /* verilator lint_off UNUSEDSIGNAL */  // the selector never sets the record's own flag
+    /* verilator lint_off UNUSEDSIGNAL */  // only the count is read here, the rest is cut below
     input  wire [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                          `MT_START_W-1:0] record_length,
@@ -46,7 +46,6 @@ module mt_payload_buffer #(
   localparam CODES_W = CELLS * ECODE_W;
   localparam RECORD_W = EMPTY_W + CODES_W;
   localparam TRUNC_BIT = CNUM_W + COUNT_W;
-  localparam MAP_LSB = TRUNC_BIT + 3;
 
   localparam CAP_MAX = (1 << CAP_W) - 1;
 
@@ -203,7 +202,7 @@ module mt_payload_buffer #(
   //
   // Its first bit lands at the number of bits queued ahead of it (keep), which is at most
   // BUF_DEPTH x P, so anything from WINDOW_W up simply falls off.
-  reg  [RECORD_W-1:0] cut_record_reg;
+  wire [RECORD_W-1:0] cut_record;
   reg  [WINDOW_W-1:0] window_coarse_reg;
   reg  [WINDOW_W-1:0] window_middle_reg;
   reg  [WINDOW_W-1:0] window_record_reg;
@@ -215,7 +214,7 @@ module mt_payload_buffer #(
   wire                keep_beyond;
 
   assign record_in_window = {
-    {(WINDOW_W - RECORD_IN_WINDOW) {1'b0}}, cut_record_reg[RECORD_IN_WINDOW-1:0]
+    {(WINDOW_W - RECORD_IN_WINDOW) {1'b0}}, cut_record[RECORD_IN_WINDOW-1:0]
   };
   assign keep_beyond = keep >= WINDOW_W[OCC_W-1:0];
 
@@ -248,7 +247,7 @@ module mt_payload_buffer #(
 
   always @(posedge clk) begin
     if (tok_valid[POS_SHIFT]) begin
-      append_coarse_reg <= {{(APPEND_W - RECORD_W) {1'b0}}, cut_record_reg} << {append_off[5:3], 3'b0};
+      append_coarse_reg <= {{(APPEND_W - RECORD_W) {1'b0}}, cut_record} << {append_off[5:3], 3'b0};
     end
     if (tok_valid[POS_SHIFT+1]) begin
       append_fine_reg <= append_coarse_reg << append_off[2:0];
@@ -555,79 +554,16 @@ module mt_payload_buffer #(
   );
 
   // Record n cut to its room
-  //
-  // Rank of each cell among the selected ones, in two halves of a log-depth prefix count at
-  // POS_DRAIN and POS_ADVANCE, then the cut at POS_CUT.
-  localparam RANK_W = COUNT_W;
-  localparam LEVELS = 6;
-  localparam LOW_LEVELS = 3;
-
-  wire [       CELLS-1:0] record_map;
-  wire [CELLS*RANK_W-1:0] rank_sum         [0:LEVELS];
-  reg  [CELLS*RANK_W-1:0] rank_partial_reg;
-  reg  [CELLS*RANK_W-1:0] rank_reg;
-
-  assign record_map = record[EMPTY_W-1:MAP_LSB];
-
-  genvar index;
-  genvar level;
-  generate
-    for (index = 0; index < CELLS; index = index + 1) begin : g_rank_in
-      assign rank_sum[0][index*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, record_map[index]};
-    end
-
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      localparam DISTANCE = 1 << level;
-      wire [CELLS*RANK_W-1:0] level_in;
-
-      if (level == LOW_LEVELS) begin : g_from_reg
-        assign level_in = rank_partial_reg;
-      end else begin : g_chained
-        assign level_in = rank_sum[level];
-      end
-
-      for (index = 0; index < CELLS; index = index + 1) begin : g_cell
-        if (index >= DISTANCE) begin : g_add
-          assign rank_sum[level+1][index*RANK_W+:RANK_W] =
-              level_in[index*RANK_W+:RANK_W] + level_in[(index-DISTANCE)*RANK_W+:RANK_W];
-        end else begin : g_pass
-          assign rank_sum[level+1][index*RANK_W+:RANK_W] = level_in[index*RANK_W+:RANK_W];
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (tok_valid[POS_DRAIN]) begin
-      rank_partial_reg <= rank_sum[LOW_LEVELS];
-    end
-    if (tok_valid[POS_ADVANCE]) begin
-      rank_reg <= rank_sum[LEVELS];
-    end
-  end
-
-  // Inclusive rank at or below cut keeps the cell; slots from cut up are cleared
-  wire [RECORD_W-1:0] cut_record_next;
-
-  generate
-    for (index = 0; index < CELLS; index = index + 1) begin : g_cut
-      assign cut_record_next[MAP_LSB+index] =
-          record_map[index] & (rank_reg[index*RANK_W+:RANK_W] <= cut);
-      assign cut_record_next[EMPTY_W+index*ECODE_W+:ECODE_W] =
-          {ECODE_W{index < cut}} & record[EMPTY_W+index*ECODE_W+:ECODE_W];
-    end
-  endgenerate
-
-  assign cut_record_next[CNUM_W-1:0]            = record[CNUM_W-1:0];
-  assign cut_record_next[TRUNC_BIT-1:CNUM_W]    = cut;
-  assign cut_record_next[TRUNC_BIT]             = cut_short;
-  assign cut_record_next[MAP_LSB-1:TRUNC_BIT+1] = record[MAP_LSB-1:TRUNC_BIT+1];
-
-  always @(posedge clk) begin
-    if (tok_valid[POS_CUT]) begin
-      cut_record_reg <= cut_record_next;
-    end
-  end
+  mt_record_cut u_record_cut (
+      .clk         (clk),
+      .rank_low_en (tok_valid[POS_DRAIN]),
+      .rank_high_en(tok_valid[POS_ADVANCE]),
+      .cut_en      (tok_valid[POS_CUT]),
+      .record      (record),
+      .cut         (cut),
+      .cut_short   (cut_short),
+      .cut_record  (cut_record)
+  );
 
   assign upset = discard_upset | pending_upset | decide_upset | cut_upset | head_upset |
       bounds_upset | occupancy_upset | tail_upset | append_upset;
