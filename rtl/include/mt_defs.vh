@@ -82,6 +82,8 @@
 `define MT_TP_BC_SELECT 33
 `define MT_TP_STC_COMPRESS 30
 `define MT_TP_SEL_PAYLOAD 58
+`define MT_TP_RECORD 59
+`define MT_TP_PAYLOAD 60
 `define MT_L 64
 
 // Fast-command codes (pairwise Hamming distance 4)
