@@ -7,6 +7,8 @@ SIM_TOP = --top $(1)
 SIM_SEED = --seed $(1)
 SIM_PARAM = -G $(1)=$(2)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
+# Compile and elaborate only, exit status 1 if the sources do not build
+SIM_BUILD_ONLY := --lint-only
 
 # Synthesis lint: refuses latches, combinational loops, undriven and multiply driven nets
 ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
