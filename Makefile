@@ -95,3 +95,23 @@ summary:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutant runs: every row of dv/mutants/table.tsv for these units, each on its own
+# copy of the tree under $(BUILD)/mutants
+MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant packer cfg_rad
+MUTANT_TIMEOUT ?= 900
+
+.PHONY: mutants
+mutants: $(BUILD)
+	$(PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)"
+
+# A mutant that does not build is a build failure of its row, never a kill
+mutant-build-tb_aligner:
+	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/aligner/tb_aligner.f $(call SIM_TOP,tb_aligner)
+
+mutant-build-tb_%:
+	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/tb_$*.f $(call SIM_TOP,tb_$*)
+
+mutant-build-top_%:
+	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f $(RTL_F) $(call SIM_TOP,mt_conc)
