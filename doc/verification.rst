@@ -59,3 +59,139 @@ Record                                           Meaning
 The model refuses a stimulus whose outcome the specification leaves open, for
 example a register write presented within a few cycles of a commit decision,
 and says why, so the test generator must keep such events apart.
+
+Mutants
+-------
+
+To see whether the tests would notice a real bug, we plant one-line faults in
+the RTL and check that a test fails. The faults are kept in
+``dv/mutants/table.tsv``, one row each, with the unit, the file, the kind of
+logic (control or datapath), the operator, the test that should catch it and
+the exact old and new text of the line. They are deliberate bugs for the tests
+only. ``make mutants`` applies each one to a copy of the tree in the build
+folder and never to ``rtl/`` itself.
+
+The requirements ask for 30 rows across the twelve units. Each unit has a
+fixed share of two or three rows, and a fixed number of them must be control
+logic, so that half of the 30 are control. The eight built units were drawn
+first (20 rows). The threshold-sum selector, best-choice sorter,
+super-trigger-cell and repeater unit and payload buffer get their 10 rows when
+their RTL exists, with ``dv/mutants/draw.py UNIT``. A unit that already has
+rows is never drawn again, and a row only leaves the table if it no longer
+builds or its line is gone.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``draw.py`` lists the logic lines of a unit's files (assignments, if
+conditions, case items and the continuation lines of these). Declarations,
+port lists, instance connections, loop headers, constant functions and
+generate conditions are left out, and so is any line whose text appears twice
+in its file, because a row finds its line by its text. A line counts as
+control when it names a signal on the d, q or en pin of an ``mt_tmr_reg`` in
+the same file, a token line bit (``tok_*``), the reset, or a signal whose name
+contains state, lock, commit, count, phase, valid, armed or window. Every
+other line is datapath.
+
+The lines are shuffled by ``shuf`` with a random source that is a SHA-256
+stream of a fixed seed and the unit name, so the same RTL always gives the
+same rows. We walk the shuffled list and take lines until the unit's control
+and datapath quotas are full. For each line the operators are tried in an
+order shuffled the same way (seeded by the file and the line), and the first
+one that changes the line is used. The operators are:
+
+=================== ==================================================
+Operator            Change
+=================== ==================================================
+negate_condition    ``if (c)`` becomes ``if (!(c))``
+swap_equality       ``==`` and ``!=``
+swap_relation       ``<`` and ``<=``, ``>`` and ``>=``
+swap_add_sub        binary ``+`` and ``-``
+swap_and_or         binary ``&`` and ``|``
+swap_logical        ``&&`` and ``||``
+constant_off_by_one a sized constant plus one (minus one at its maximum)
+index_off_by_one    a single-bit index minus one (plus one for index 0)
+signal_to_zero      the first signal on the right-hand side becomes ``1'b0``
+swap_mux_arms       the two arms of ``?:`` change places
+drop_inversion      the first ``~`` or ``!`` is removed
+=================== ==================================================
+
+Running them
+~~~~~~~~~~~~
+
+``make mutants`` first runs every test named in the table on an unmutated
+copy and stops if one of them fails. It then gives each row its own copy of
+the tree under ``$(BUILD)/mutants``, puts the new text on the line whose text
+matches the row's old text exactly, builds the test with the simulator's
+build-only option and then runs it through the same Makefile target as
+``make test``. Rows run ``JOBS`` at a time. ``MUTANT_UNITS`` lists the units
+whose rows run (today the eight built units), and ``MUTANT_TIMEOUT`` is the
+wall-clock limit of one test in seconds. A test that fails, including on its
+own cycle watchdog, kills the row. The outcomes are:
+
+============= =============================================================
+Outcome       Meaning
+============= =============================================================
+killed        the test failed with the fault in place
+survived      the test passed with the fault in place
+equivalent    survived, and its proof in ``dv/mutants/equivalent`` passed
+gone          the old text is not found in the file, or found more than once
+build_failure the copy does not build
+timeout       the test ran past ``MUTANT_TIMEOUT``
+error         the test left no verdict
+============= =============================================================
+
+The target fails unless every row is killed, equivalent or waived. At most two
+rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``. There
+are none today. A row that is gone or does not build also fails the target
+until it is taken out of the table.
+
+A survivor gets a new test case, with expected values from the specification,
+or a proof that the fault changes nothing at the unit's outputs. We write the
+proof as a miter for SymbiYosys, with the original and the mutated module side
+by side, reset together and driven by the same free inputs, and every output
+asserted equal. We tried eqy on M01 first. It matches registers by name and
+compares their next-state logic, so it reported the partition of
+``seen_zero_next`` as not equivalent, although the value it writes is never
+read. The miter also asserts the invariant that makes the proof go through by
+induction, and the runner only counts a full proof (a bounded or unknown
+result is no proof).
+
+Results
+~~~~~~~
+
+``make mutants BUILD=... JOBS=2`` on the 20 rows took 160 s of wall-clock time.
+
+===== ============ ======== ================== ============
+Row   Unit         Kind     Test               Outcome
+===== ============ ======== ================== ============
+M01   time_base    control  tb_mt_time_base    equivalent
+M02   time_base    control  tb_mt_time_base    killed
+M03   time_base    datapath tb_mt_time_base    killed
+M04   link_aligner datapath tb_mt_link_aligner killed
+M05   link_aligner control  tb_mt_link_aligner killed
+M06   link_aligner control  tb_mt_link_aligner killed
+M07   unpack_calib datapath tb_mt_unpack_calib killed
+M08   unpack_calib control  tb_mt_unpack_calib killed
+M09   normalizer   datapath tb_mt_normalizer   killed
+M10   normalizer   control  tb_mt_normalizer   killed
+M11   conv_engine  datapath tb_mt_conv_engine  killed
+M12   conv_engine  datapath tb_mt_conv_engine  killed
+M13   dense_quant  datapath tb_mt_dense_quant  killed
+M14   dense_quant  control  tb_mt_dense_quant  killed
+M15   packer       datapath tb_mt_packer       killed
+M16   packer       datapath tb_mt_packer       killed
+M17   packer       control  tb_mt_packer       killed
+M18   cfg_rad      control  tb_mt_cfg_rad      killed
+M19   cfg_rad      control  tb_mt_cfg_rad      killed
+M20   cfg_rad      datapath tb_mt_cfg_rad      survived
+===== ============ ======== ================== ============
+
+M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
+next cycle is always phase 0, where the bit is written again before anything
+reads it, and ``M01.sby`` proves this for every input sequence after reset.
+
+M20 ties the upset output of the held-write register in the configuration
+bank to 0. No test flips a copy of that register, so the control upset
+counter is never checked for it, and ``make mutants`` fails until the
+configuration unit's testbench does.
