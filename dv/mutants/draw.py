@@ -51,10 +51,10 @@ KEYWORDS = {
     "assign", "always", "begin", "end", "if", "else", "case", "endcase", "default", "for",
     "posedge", "negedge", "or", "and", "not", "generate", "endgenerate", "integer", "genvar"
 }
-DECLARATIONS = ("input", "output", "inout", "wire", "reg", "integer", "genvar", "localparam",
-                "parameter", "module", "endmodule", "`", "function", "endfunction")
-BLOCKS = re.compile(r"^(end\s+else\s+begin|else\s+begin|begin|end|else|always\b|generate|"
-                    r"endgenerate|for\s*\(|case\s*\(|endcase|\)\s*;)")
+DECLARATIONS = re.compile(r"^(`|(input|output|inout|wire|reg|integer|genvar|localparam|parameter|"
+                          r"module|endmodule|function|endfunction)\b)")
+BLOCKS = re.compile(r"^((end\s+else\s+begin|else\s+begin|begin|end|else|always|generate|"
+                    r"endgenerate|endcase)\b|for\s*\(|case\s*\(|\)\s*;)")
 INSTANCE = re.compile(r"^[a-z_]\w*\s*(#\s*\(|\w+\s*\()\s*$")
 IDENT = re.compile(r"[A-Za-z_]\w*")
 SIZED = re.compile(r"(\d+)'([bdh])([0-9a-fA-F_]+)")
@@ -153,16 +153,16 @@ def eligible_lines(path):
                     body.endswith(")"):
                 carry = None
             continue
-        if body.startswith("function"):
+        if re.match(r"function\b", body):
             in_function = True
             continue
-        if body.startswith("case"):
+        if re.match(r"case\s*\(", body):
             case_depth += 1
             continue
-        if body.startswith("endcase"):
+        if re.match(r"endcase\b", body):
             case_depth -= 1
             continue
-        if body.startswith(DECLARATIONS):
+        if DECLARATIONS.match(body):
             if not body.endswith(";") and not body.startswith(("module", "`", "input", "output")):
                 carry = "declaration"
             continue
@@ -178,7 +178,7 @@ def eligible_lines(path):
             if body.count("(") != body.count(")"):
                 carry = "condition"
             continue
-        if body.startswith("for"):
+        if re.match(r"for\s*\(", body):
             loop_open = body.count("(") - body.count(")")
             carry = "loop" if loop_open > 0 else None
             continue
