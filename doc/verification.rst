@@ -76,9 +76,10 @@ fixed share of two or three rows, and a fixed number of them must be control
 logic, so that half of the 30 are control. The eight built units were drawn
 first (20 rows). The threshold-sum selector, best-choice sorter,
 super-trigger-cell and repeater unit and payload buffer get their 10 rows when
-their RTL exists, with ``dv/mutants/draw.py UNIT``. A unit that already has
-rows is never drawn again, and a row only leaves the table if it no longer
-builds or its line is gone.
+their RTL exists, with ``dv/mutants/draw.py UNIT``. Rows in the table are
+never changed. A row only leaves the table if it no longer builds or its line
+is gone, and the next draw for that unit then adds one new row to fill its
+share again.
 
 Drawing rows
 ~~~~~~~~~~~~
@@ -87,7 +88,9 @@ Drawing rows
 conditions, case items and the continuation lines of these). Declarations,
 port lists, instance connections, loop headers, constant functions and
 generate conditions are left out, and so is any line whose text appears twice
-in its file, because a row finds its line by its text. A line counts as
+in its file, because a row finds its line by its text. The operators that can
+change a width (``swap_add_sub``, ``constant_off_by_one`` and
+``signal_to_zero``) are not used inside a concatenation that spans lines. A line counts as
 control when it names a signal on the d, q or en pin of an ``mt_tmr_reg`` in
 the same file, a token line bit (``tok_*``), the reset, or a signal whose name
 contains state, lock, commit, count, phase, valid, armed or window. Every
@@ -160,7 +163,8 @@ result is no proof).
 Results
 ~~~~~~~
 
-``make mutants BUILD=... JOBS=2`` on the 20 rows took 160 s of wall-clock time.
+``make mutants BUILD=... JOBS=2`` on the 20 rows took 104 s and 160 s of
+wall-clock time in two runs.
 
 ===== ============ ======== ================== ============
 Row   Unit         Kind     Test               Outcome

@@ -14,7 +14,9 @@ TABLE = "dv/mutants/table.tsv"
 COLUMNS = ["id", "unit", "file", "kind", "operator", "test", "old", "new"]
 
 # Units of the block: files, share of the 30 rows, control rows among them, and the
-# fastest test that should catch a fault in them. Files follow the instance tree.
+# fastest test that should catch a fault in them, either one name or a list of
+# (pattern on the line, test) tried in order. Files follow the instance tree, and
+# blocks shared by several units (mt_energy_code) belong to none.
 UNITS = {
     "time_base": (["rtl/mt_time_base.v"], 3, 2, "tb_mt_time_base"),
     "link_aligner": (["rtl/mt_link_aligner.v", "rtl/mt_link_lock.v"], 3, 2, "tb_mt_link_aligner"),
@@ -25,8 +27,11 @@ UNITS = {
     "dense_quant": (["rtl/mt_dense_quant.v"], 2, 1, "tb_mt_dense_quant"),
     "threshold_sel": (["rtl/mt_threshold_sel.v"], 3, 1, "tb_mt_threshold_sel"),
     "best_choice": (["rtl/mt_best_choice.v"], 3, 1, "tb_mt_best_choice"),
-    "stc_repeater": (["rtl/mt_stc_repeater.v"], 2, 1, "tb_mt_stc_repeater"),
-    "payload_buffer": (["rtl/mt_payload_buffer.v"], 2, 2, "tb_mt_payload_buffer"),
+    "stc_repeater": (["rtl/mt_stc_repeater.v"], 2, 1, [(r"raw|repeat", "top_repeater"),
+                                                       (r"", "top_stc_long")]),
+    "payload_buffer": (
+        ["rtl/mt_payload_buffer.v", "rtl/mt_record_bounds.v", "rtl/mt_record_cut.v"], 2, 2,
+        "tb_mt_payload_buffer"),
     "packer": (
         ["rtl/mt_packer.v", "rtl/mt_field_place.v", "rtl/mt_field_cover.v"], 3, 1, "tb_mt_packer"),
     "cfg_rad": ([
@@ -127,6 +132,7 @@ def eligible_lines(path):
     out = []
     carry = None
     loop_open = 0
+    open_braces = 0
     in_function = False
     in_instance = False
     case_depth = 0
@@ -147,8 +153,11 @@ def eligible_lines(path):
             carry = "loop" if loop_open > 0 else None
             continue
         if carry is not None:
-            if carry in ("assign", "condition"):
+            if carry == "assign" and open_braces > 0:
+                out.append((number, line, indent, "concatenation"))
+            elif carry in ("assign", "condition"):
                 out.append((number, line, indent, carry))
+            open_braces += body.count("{") - body.count("}")
             if body.endswith(";") or body.endswith("begin") or carry == "condition" and \
                     body.endswith(")"):
                 carry = None
@@ -198,6 +207,7 @@ def eligible_lines(path):
             out.append((number, line, after, "assign_head"))
             if not body.endswith(";"):
                 carry = "assign"
+                open_braces = code[after:].count("{") - code[after:].count("}")
     return out
 
 
@@ -253,6 +263,8 @@ def swap_relation(code, start, kind):
 
 
 def swap_add_sub(code, start, kind):
+    if kind == "concatenation":
+        return None
     level = depths(code)
     for index in range(start, len(code)):
         char = code[index]
@@ -280,6 +292,8 @@ def swap_logical(code, start, kind):
 
 
 def constant_off_by_one(code, start, kind):
+    if kind == "concatenation":
+        return None
     level = depths(code)
     for match in SIZED.finditer(code, start):
         if level[match.start()][:2] != (0, 0):
@@ -309,6 +323,8 @@ def index_off_by_one(code, start, kind):
 
 
 def signal_to_zero(code, start, kind):
+    if kind == "concatenation":
+        return None
     level = depths(code)
     for match in IDENT.finditer(code, start):
         name = match.group(0)
@@ -391,8 +407,18 @@ def read_table(path):
     return rows
 
 
-def draw_unit(unit, first_id):
-    files, share, control_quota, test = UNITS[unit]
+def test_for(unit, line):
+    test = UNITS[unit][3]
+    if isinstance(test, str):
+        return test
+    return next(name for pattern, name in test if re.search(pattern, line))
+
+
+def draw_unit(unit, first_id, table):
+    """New rows that fill the unit up to its share, skipping lines already in the table."""
+    files, share, control_quota, _ = UNITS[unit]
+    taken = {(row["file"], row["old"]) for row in table}
+    existing = [row for row in table if row["unit"] == unit]
     candidates = []
     texts = {}
     for path in files:
@@ -403,12 +429,18 @@ def draw_unit(unit, first_id):
             for line in handle.read().splitlines():
                 counts[line.strip()] = counts.get(line.strip(), 0) + 1
         for number, line, start, kind in entries:
-            if counts[line.strip()] != 1:
+            if counts[line.strip()] != 1 or (path, line.strip()) in taken:
                 continue
             key = f"{path}:{number}"
             texts[key] = (path, line, start, kind, is_control(code_of(line), names))
             candidates.append(key)
     quota = {True: control_quota, False: share - control_quota}
+    for row in existing:
+        control = row["kind"] == "control"
+        if quota[control] > 0:
+            quota[control] -= 1
+        else:
+            quota[not control] = max(quota[not control] - 1, 0)
     available = {kind: sum(1 for key in candidates if texts[key][4] == kind) for kind in quota}
     for kind in quota:
         if available[kind] < quota[kind]:
@@ -431,18 +463,18 @@ def draw_unit(unit, first_id):
             "file": path,
             "kind": "control" if control else "datapath",
             "operator": operator,
-            "test": test,
+            "test": test_for(unit, line),
             "old": line.strip(),
             "new": new.strip(),
         })
-        if len(rows) == share:
+        if quota[True] == 0 and quota[False] == 0:
             break
     return rows
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="+", help="units to draw, each only if it has no rows yet")
+    parser.add_argument("units", nargs="+", help="units to fill up to their share of rows")
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
     args = parser.parse_args()
@@ -458,20 +490,21 @@ def main():
         return 0
 
     rows = read_table(args.table)
-    drawn = {row["unit"] for row in rows}
     added = []
     for unit in args.units:
         if unit not in UNITS:
             sys.exit(f"unknown unit {unit}")
-        if unit in drawn:
-            print(f"{unit}: already drawn, left as it is")
+        have = sum(1 for row in rows + added if row["unit"] == unit)
+        if have >= UNITS[unit][1]:
+            print(f"{unit}: has its {have} rows, left as they are")
             continue
         missing = [path for path in UNITS[unit][0] if not os.path.exists(path)]
         if missing:
             sys.exit(f"{unit}: {', '.join(missing)} not built yet")
-        new_rows = draw_unit(unit, len(rows) + len(added) + 1)
-        if len(new_rows) != UNITS[unit][1]:
-            sys.exit(f"{unit}: drew {len(new_rows)} rows of {UNITS[unit][1]}")
+        last = max([int(row["id"][1:]) for row in rows + added] + [0])
+        new_rows = draw_unit(unit, last + 1, rows + added)
+        if have + len(new_rows) != UNITS[unit][1]:
+            sys.exit(f"{unit}: only {have + len(new_rows)} rows of {UNITS[unit][1]}")
         added += new_rows
 
     new_file = not os.path.exists(args.table)
