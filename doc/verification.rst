@@ -74,9 +74,29 @@ folder and never to ``rtl/`` itself.
 The requirements ask for 30 rows across the twelve units. Each unit has a
 fixed share of two or three rows, and a fixed number of them must be control
 logic, so that half of the 30 are control. The eight built units were drawn
-first (20 rows). The threshold-sum selector, best-choice sorter,
-super-trigger-cell and repeater unit and payload buffer get their 10 rows when
-their RTL exists, with ``dv/mutants/draw.py UNIT``. Rows in the table are
+first (20 rows). The shares are:
+
+============== ================================================================ ==== =======
+Unit           Files                                                            Rows Control
+============== ================================================================ ==== =======
+time_base      mt_time_base                                                     3    2
+link_aligner   mt_link_aligner, mt_link_lock                                    3    2
+unpack_calib   mt_unpack_calib                                                  2    1
+normalizer     mt_normalizer, mt_reciprocal                                     2    1
+conv_engine    mt_conv_engine, mt_ternary_sum, mt_csa_tree                      2    0
+dense_quant    mt_dense_quant                                                   2    1
+threshold_sel  mt_threshold_sel                                                 3    1
+best_choice    mt_best_choice                                                   3    1
+stc_repeater   mt_stc_repeater                                                  2    1
+payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut               2    2
+packer         mt_packer, mt_field_place, mt_field_cover                        3    1
+cfg_rad        mt_cfg modules, mt_commit_ctrl, mt_i2c_target, mt_event_counters 3    2
+============== ================================================================ ==== =======
+
+A unit's files follow its instance tree. ``mt_energy_code`` is shared by
+three units and belongs to none of them. The threshold-sum selector,
+best-choice sorter, super-trigger-cell and repeater unit and payload buffer
+get their 10 rows once their own tests pass, with ``dv/mutants/draw.py UNIT``. Rows in the table are
 never changed. A row only leaves the table if it no longer builds or its line
 is gone, and the next draw for that unit then adds one new row to fill its
 share again.
