@@ -183,8 +183,8 @@ result is no proof).
 Results
 ~~~~~~~
 
-``make mutants BUILD=... JOBS=2`` on the 20 rows took 104 s and 160 s of
-wall-clock time in two runs.
+``make mutants BUILD=... JOBS=2`` on the 20 rows took 98 s of wall-clock
+time, most of it in the configuration unit's testbench.
 
 ===== ============ ======== ================== ============
 Row   Unit         Kind     Test               Outcome

@@ -172,16 +172,18 @@ def main():
         return 1
 
     # Unmutated copy first: every test the rows name must pass as it is
+    def run_unmutated(test):
+        folder = os.path.join(build, "unmutated", test)
+        copy_tree(folder)
+        return test, run_test(folder, test, args.timeout, args.make)
+
     tests = sorted({row["test"] for row in rows})
-    base = os.path.join(build, "unmutated")
-    copy_tree(base)
-    bad = False
-    for test in tests:
-        outcome = run_test(base, test, args.timeout, args.make)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        unmutated = list(pool.map(run_unmutated, tests))
+    for test, outcome in unmutated:
         print(f"unmutated {test}: {outcome}")
-        bad |= outcome != "pass"
-    if bad:
-        print(f"the unmutated tests do not all pass (log: {base}/run.log)")
+    if any(outcome != "pass" for _, outcome in unmutated):
+        print(f"the unmutated tests do not all pass (logs: {build}/unmutated)")
         return 1
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
