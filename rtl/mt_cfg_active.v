@@ -4,78 +4,89 @@
 `include "mt_defs.vh"
 
 module mt_cfg_active (
-    input  wire           clk,
-    input  wire           rst_n,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the load positions of the seven groups are taken from the commit token line
-    input  wire [`MT_L:0] tok_commit,
+    // Only the load positions of the groups are taken from the commit token line
+    input  wire [                           `MT_L:0] tok_commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [    2:0] shadow_mode,
-    input  wire [    3:0] shadow_latent_width,
-    input  wire [    4:0] shadow_bc_n,
-    input  wire [    3:0] shadow_out_links,
-    input  wire [   11:0] shadow_link_enable,
-    input  wire [    2:0] shadow_lock_n,
-    input  wire [    2:0] shadow_loss_n,
-    input  wire [    3:0] shadow_tag_offset,
-    input  wire [    7:0] shadow_train_count,
-    input  wire [    7:0] shadow_header,
-    input  wire [   31:0] shadow_idle_word,
-    input  wire [   31:0] shadow_train_word,
-    input  wire [   62:0] shadow_field_start,
-    input  wire [    6:0] shadow_field_enable,
-    input  wire [    8:0] shadow_payload_cap,
-    input  wire [  527:0] shadow_gain,
-    input  wire [  575:0] shadow_threshold,
-    input  wire [  431:0] shadow_conv_weight,
-    input  wire [   31:0] shadow_conv_shift,
-    input  wire [ 1023:0] shadow_dense_weight,
-    input  wire [   63:0] shadow_dense_scale,
-    input  wire [   63:0] shadow_dense_shift,
-    output wire [   11:0] cfg_link_enable,
-    output wire [    2:0] cfg_lock_n,
-    output wire [    2:0] cfg_loss_n,
-    output wire [    3:0] cfg_tag_offset,
-    output wire [  527:0] cfg_gain,
-    output wire [  575:0] cfg_threshold,
-    output wire [    4:0] cfg_select_bc_n,
-    output wire [  431:0] cfg_conv_weight,
-    output wire [   31:0] cfg_conv_shift,
-    output wire [ 1023:0] cfg_dense_weight,
-    output wire [   63:0] cfg_dense_scale,
-    output wire [   63:0] cfg_dense_shift,
-    output wire [    3:0] cfg_latent_width,
-    output wire [    2:0] cfg_mode,
-    output wire [    3:0] cfg_pack_latent_width,
-    output wire [    4:0] cfg_pack_bc_n,
-    output wire [    3:0] cfg_out_links,
-    output wire [    7:0] cfg_train_count,
-    output wire [    7:0] cfg_header,
-    output wire [   31:0] cfg_idle_word,
-    output wire [   31:0] cfg_train_word,
-    output wire [   62:0] cfg_field_start,
-    output wire [    6:0] cfg_field_enable,
-    output wire [    8:0] cfg_payload_cap,
-    output wire [    6:0] active_mismatch
+    input  wire [                    `MT_MODE_W-1:0] shadow_mode,
+    input  wire [                      `MT_LW_W-1:0] shadow_latent_width,
+    input  wire [                    `MT_BC_N_W-1:0] shadow_bc_n,
+    input  wire [               `MT_OUT_LINKS_W-1:0] shadow_out_links,
+    input  wire [                  `MT_IN_LINKS-1:0] shadow_link_enable,
+    input  wire [                     `MT_RUN_W-1:0] shadow_lock_n,
+    input  wire [                    `MT_LOSS_W-1:0] shadow_loss_n,
+    input  wire [              `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
+    input  wire [             `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
+    input  wire [                  `MT_HEADER_W-1:0] shadow_header,
+    input  wire [                    `MT_LINK_W-1:0] shadow_idle_word,
+    input  wire [                    `MT_LINK_W-1:0] shadow_train_word,
+    input  wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
+    input  wire [                    `MT_FIELDS-1:0] shadow_field_enable,
+    input  wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
+    input  wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
+    input  wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
+    input  wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
+    input  wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
+    input  wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
+    input  wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
+    input  wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
+    output wire [                  `MT_IN_LINKS-1:0] cfg_link_enable,
+    output wire [                     `MT_RUN_W-1:0] cfg_lock_n,
+    output wire [                    `MT_LOSS_W-1:0] cfg_loss_n,
+    output wire [              `MT_TAG_OFFSET_W-1:0] cfg_tag_offset,
+    output wire [          `MT_CELLS*`MT_GAIN_W-1:0] cfg_gain,
+    output wire [        `MT_CELLS*`MT_THRESH_W-1:0] cfg_threshold,
+    output wire [                    `MT_BC_N_W-1:0] cfg_select_bc_n,
+    output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_conv_weight,
+    output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] cfg_conv_shift,
+    output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_dense_weight,
+    output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale,
+    output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift,
+    output wire [                      `MT_LW_W-1:0] cfg_latent_width,
+    output wire [                    `MT_MODE_W-1:0] cfg_mode,
+    output wire [                      `MT_LW_W-1:0] cfg_pack_latent_width,
+    output wire [                    `MT_BC_N_W-1:0] cfg_pack_bc_n,
+    output wire [               `MT_OUT_LINKS_W-1:0] cfg_out_links,
+    output wire [             `MT_TRAIN_COUNT_W-1:0] cfg_train_count,
+    output wire [                  `MT_HEADER_W-1:0] cfg_header,
+    output wire [                    `MT_LINK_W-1:0] cfg_idle_word,
+    output wire [                    `MT_LINK_W-1:0] cfg_train_word,
+    output wire [        `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
+    output wire [                    `MT_FIELDS-1:0] cfg_field_enable,
+    output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
+    output wire [             `MT_CONFIG_GROUPS-1:0] active_mismatch
 );
 
-  localparam ALIGN_W = 18;
-  localparam TAG_W = 4;
-  localparam CALIB_W = 528;
-  localparam SELECT_W = 581;
-  localparam CONV_W = 464;
-  localparam DENSE_W = 1156;
-  localparam PACK_W = 175;
+  // Group order in active_mismatch
+  localparam GROUP_ALIGN = 0;
+  localparam GROUP_TAG = 1;
+  localparam GROUP_CALIB = 2;
+  localparam GROUP_SELECT = 3;
+  localparam GROUP_CONV = 4;
+  localparam GROUP_DENSE = 5;
+  localparam GROUP_PACK = 6;
+
+  localparam ALIGN_W = `MT_IN_LINKS + `MT_RUN_W + `MT_LOSS_W;
+  localparam TAG_W = `MT_TAG_OFFSET_W;
+  localparam CALIB_W = `MT_CELLS * `MT_GAIN_W;
+  localparam SELECT_W = `MT_CELLS * `MT_THRESH_W + `MT_BC_N_W;
+  localparam CONV_W = `MT_CONV_WEIGHTS * `MT_WEIGHT_W + `MT_FILTERS * `MT_SHIFT_W;
+  localparam DENSE_W = `MT_DENSE_WEIGHTS * `MT_WEIGHT_W +
+      `MT_LATENTS * (`MT_SCALE_W + `MT_SHIFT_W) + `MT_LW_W;
+  localparam PACK_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W + `MT_TRAIN_COUNT_W +
+      `MT_HEADER_W + 2 * `MT_LINK_W + `MT_FIELDS * (`MT_START_W + 1) + `MT_CAP_W;
 
   localparam [ALIGN_W-1:0] ALIGN_RESET = {`MT_RST_LINK_ENABLE, `MT_RST_LOCK_N, `MT_RST_LOSS_N};
   localparam [TAG_W-1:0] TAG_RESET = `MT_RST_TAG_OFFSET;
   localparam [CALIB_W-1:0] CALIB_RESET = {`MT_CELLS{`MT_RST_GAIN}};
   localparam [SELECT_W-1:0] SELECT_RESET = {{`MT_CELLS{`MT_RST_THRESH}}, `MT_RST_BC_N};
   localparam [CONV_W-1:0] CONV_RESET = {
-    {2 * `MT_CONV_WEIGHTS{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
+    {`MT_CONV_WEIGHTS * `MT_WEIGHT_W{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
   };
   localparam [DENSE_W-1:0] DENSE_RESET = {
-    {2 * `MT_DENSE_WEIGHTS{1'b0}},
+    {`MT_DENSE_WEIGHTS * `MT_WEIGHT_W{1'b0}},
     {`MT_LATENTS{`MT_RST_DENSE_SCALE}},
     {`MT_LATENTS{`MT_RST_DENSE_SHIFT}},
     `MT_RST_LATENT_WIDTH
@@ -110,7 +121,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_ALIGN_CFG-1]),
       .d       ({shadow_link_enable, shadow_lock_n, shadow_loss_n}),
       .q       ({cfg_link_enable, cfg_lock_n, cfg_loss_n}),
-      .mismatch(active_mismatch[0])
+      .mismatch(active_mismatch[GROUP_ALIGN])
   );
 
   // Time base
@@ -123,7 +134,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_TAG_CFG-1]),
       .d       (shadow_tag_offset),
       .q       (cfg_tag_offset),
-      .mismatch(active_mismatch[1])
+      .mismatch(active_mismatch[GROUP_TAG])
   );
 
   // Calibration
@@ -136,7 +147,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_CALIB-1]),
       .d       (shadow_gain),
       .q       (cfg_gain),
-      .mismatch(active_mismatch[2])
+      .mismatch(active_mismatch[GROUP_CALIB])
   );
 
   // Cell selection
@@ -149,7 +160,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_SELECT-1]),
       .d       ({shadow_threshold, shadow_bc_n}),
       .q       ({cfg_threshold, cfg_select_bc_n}),
-      .mismatch(active_mismatch[3])
+      .mismatch(active_mismatch[GROUP_SELECT])
   );
 
   // Convolution
@@ -162,7 +173,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_CONV-1]),
       .d       ({shadow_conv_weight, shadow_conv_shift}),
       .q       ({cfg_conv_weight, cfg_conv_shift}),
-      .mismatch(active_mismatch[4])
+      .mismatch(active_mismatch[GROUP_CONV])
   );
 
   // Dense and quantizer
@@ -175,7 +186,7 @@ module mt_cfg_active (
       .load    (tok_commit[`MT_TP_DENSE-1]),
       .d       ({shadow_dense_weight, shadow_dense_scale, shadow_dense_shift, shadow_latent_width}),
       .q       ({cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width}),
-      .mismatch(active_mismatch[5])
+      .mismatch(active_mismatch[GROUP_DENSE])
   );
 
   // Packer
@@ -212,7 +223,7 @@ module mt_cfg_active (
         cfg_field_enable,
         cfg_payload_cap
       }),
-      .mismatch(active_mismatch[6])
+      .mismatch(active_mismatch[GROUP_PACK])
   );
 
 endmodule

@@ -1,30 +1,33 @@
 // Byte-addressed block of shadow configuration, one mt_dice_bit per bit set in BIT_MASK
+`include "mt_defs.vh"
+
 module mt_cfg_array #(
     parameter BYTES = 1,
-    parameter [BYTES*8-1:0] BIT_MASK = {BYTES * 8{1'b1}},
-    parameter [BYTES*8-1:0] RESET_VALUE = {BYTES * 8{1'b0}}
+    parameter [BYTES*`MT_REGISTER_W-1:0] BIT_MASK = {BYTES * `MT_REGISTER_W{1'b1}},
+    parameter [BYTES*`MT_REGISTER_W-1:0] RESET_VALUE = {BYTES * `MT_REGISTER_W{1'b0}}
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               write_en,
-    input  wire [        7:0] write_index,
-    input  wire [        7:0] write_data,
-    input  wire [        7:0] read_index,
-    output reg  [        7:0] read_data,
-    output wire [BYTES*8-1:0] q,
-    output wire               mismatch
+    input  wire                                          clk,
+    input  wire                                          rst_n,
+    input  wire                                          write_en,
+    input  wire [`MT_REGISTER_ADDR_W-`MT_REGISTER_W-1:0] write_index,
+    input  wire [                    `MT_REGISTER_W-1:0] write_data,
+    input  wire [`MT_REGISTER_ADDR_W-`MT_REGISTER_W-1:0] read_index,
+    output reg  [                    `MT_REGISTER_W-1:0] read_data,
+    output wire [              BYTES*`MT_REGISTER_W-1:0] q,
+    output wire                                          mismatch
 );
 
-  localparam BYTE_W = 8;
+  localparam BYTE_W = `MT_REGISTER_W;
+  localparam INDEX_W = `MT_REGISTER_ADDR_W - `MT_REGISTER_W;
 
-  wire [BYTES*8-1:0] bit_mismatch;
+  wire [BYTES*BYTE_W-1:0] bit_mismatch;
 
   genvar byte_i;
   genvar bit_i;
   generate
     for (byte_i = 0; byte_i < BYTES; byte_i = byte_i + 1) begin : g_byte
       if (BIT_MASK[BYTE_W*byte_i+:BYTE_W] != {BYTE_W{1'b0}}) begin : g_used
-        localparam [7:0] INDEX = byte_i;
+        localparam [INDEX_W-1:0] INDEX = byte_i;
         wire byte_we;
 
         assign byte_we = write_en & (write_index == INDEX);
@@ -60,7 +63,7 @@ module mt_cfg_array #(
   always @* begin
     read_data = {BYTE_W{1'b0}};
     for (read_i = 0; read_i < BYTES; read_i = read_i + 1) begin
-      read_data = read_data | (q[BYTE_W*read_i+:BYTE_W] & {BYTE_W{read_index == read_i[7:0]}});
+      read_data = read_data | (q[BYTE_W*read_i+:BYTE_W] & {BYTE_W{read_index == read_i[INDEX_W-1:0]}});
     end
   end
 

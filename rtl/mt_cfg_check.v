@@ -7,28 +7,29 @@
 module mt_cfg_check #(
     parameter MAX_LINKS = 13
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 2:0] mode,
-    input  wire [ 3:0] latent_width,
-    input  wire [ 4:0] bc_n,
-    input  wire [ 3:0] out_links,
-    input  wire [ 2:0] lock_n,
-    input  wire [ 2:0] loss_n,
-    input  wire [62:0] field_start,
-    input  wire [ 6:0] field_enable,
-    input  wire [ 8:0] payload_cap,
-    output wire [ 4:0] check_status,
-    output wire        check_ok,
-    output wire        upset
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [            `MT_MODE_W-1:0] mode,
+    input  wire [              `MT_LW_W-1:0] latent_width,
+    input  wire [            `MT_BC_N_W-1:0] bc_n,
+    input  wire [       `MT_OUT_LINKS_W-1:0] out_links,
+    input  wire [             `MT_RUN_W-1:0] lock_n,
+    input  wire [            `MT_LOSS_W-1:0] loss_n,
+    input  wire [`MT_FIELDS*`MT_START_W-1:0] field_start,
+    input  wire [            `MT_FIELDS-1:0] field_enable,
+    input  wire [             `MT_CAP_W-1:0] payload_cap,
+    output wire [    `MT_CHECK_STATUS_W-1:0] check_status,
+    output wire                              check_ok,
+    output wire                              upset
 );
 
   localparam FIELDS = `MT_FIELDS;
   localparam PAIRS = FIELDS * (FIELDS - 1) / 2;
   localparam START_W = `MT_START_W;
   localparam END_W = START_W + 1;
-  localparam STAGE_W = PAIRS + FIELDS + 3;
-  localparam STATUS_W = 5;
+  localparam SINGLE_TESTS = 3;
+  localparam STAGE_W = PAIRS + FIELDS + SINGLE_TESTS;
+  localparam STATUS_W = `MT_CHECK_STATUS_W;
 
   localparam [END_W-1:0] WIDTH_HEADER = `MT_HEADER_W;
   localparam [END_W-1:0] WIDTH_TAG = `MT_CNUM_W;
@@ -37,26 +38,34 @@ module mt_cfg_check #(
   localparam [END_W-1:0] WIDTH_SUM = `MT_SCODE_W;
   localparam [END_W-1:0] WIDTH_POINTER = `MT_POINTER_W;
 
-  localparam [END_W-1:0] PAYLOAD_SUPER_CELL = 10'd120;
-  localparam [END_W-1:0] PAYLOAD_REPEATER = 10'd336;
+  localparam [END_W-1:0] PAYLOAD_SUPER_CELL = `MT_STC_PAYLOAD_W;
+  localparam [END_W-1:0] PAYLOAD_REPEATER = `MT_RAW_PAYLOAD_W;
+  localparam [END_W-1:0] BC_PAIR_W = `MT_BC_PAIR_W;
+  localparam [END_W-1:0] LATENTS = `MT_LATENTS;
+  localparam [END_W-1:0] LINK_W = `MT_LINK_W;
   localparam [END_W-1:0] RECORD_EMPTY = `MT_REC_EMPTY_W;
 
-  localparam [3:0] LW_MIN = `MT_LW_MIN;
-  localparam [3:0] LW_MAX = `MT_LW_MAX;
-  localparam [4:0] BC_N_MAX = 5'd16;
-  localparam [3:0] OUT_LINKS_MAX = MAX_LINKS[3:0];
-  localparam [2:0] LOSS_N_MIN = 3'd2;
+  localparam [`MT_LW_W-1:0] LW_MIN = `MT_LW_MIN;
+  localparam [`MT_LW_W-1:0] LW_MAX = `MT_LW_MAX;
+  localparam [`MT_BC_N_W-1:0] BC_N_MIN = `MT_BC_N_MIN;
+  localparam [`MT_BC_N_W-1:0] BC_N_MAX = `MT_BC_N_MAX;
+  localparam [`MT_OUT_LINKS_W-1:0] OUT_LINKS_MIN = `MT_OUT_LINKS_MIN;
+  localparam [`MT_OUT_LINKS_W-1:0] OUT_LINKS_MAX = MAX_LINKS[`MT_OUT_LINKS_W-1:0];
+  localparam [`MT_RUN_W-1:0] LOCK_N_MIN = `MT_LOCK_N_MIN;
+  localparam [`MT_LOSS_W-1:0] LOSS_N_MIN = `MT_LOSS_N_MIN;
 
   // Field extents
   wire [FIELDS*END_W-1:0] field_width;
   wire [FIELDS*END_W-1:0] field_end;
   wire [      FIELDS-1:0] field_used;
   wire [         END_W:0] link_limit;
+  wire [       END_W-1:0] cap_wide;
 
+  assign cap_wide = {{(END_W - `MT_CAP_W) {1'b0}}, payload_cap};
   assign field_width = {
-    {1'b0, payload_cap}, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
+    cap_wide, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
   };
-  assign link_limit = {2'd0, out_links, 5'd0};
+  assign link_limit = out_links * LINK_W;
 
   genvar field_i;
   genvar other_i;
@@ -100,9 +109,9 @@ module mt_cfg_check #(
 
   assign mode_bad = (mode != `MT_MODE_ENCODER);
   assign setting_bad = (latent_width < LW_MIN) | (latent_width > LW_MAX) |
-      (bc_n == 5'd0) | (bc_n > BC_N_MAX) |
-      (out_links == 4'd0) | (out_links > OUT_LINKS_MAX) |
-      (lock_n == 3'd0) | (loss_n < LOSS_N_MIN);
+      (bc_n < BC_N_MIN) | (bc_n > BC_N_MAX) |
+      (out_links < OUT_LINKS_MIN) | (out_links > OUT_LINKS_MAX) |
+      (lock_n < LOCK_N_MIN) | (loss_n < LOSS_N_MIN);
 
   // Payload width of the mode
   // Codes 5 to 7 name no mode. They fail the mode test and only need the payload field enabled.
@@ -112,9 +121,9 @@ module mt_cfg_check #(
 
   always @* begin
     case (mode)
-      `MT_MODE_ENCODER: payload_width = {2'd0, latent_width, 4'd0};
-      `MT_MODE_THRESHOLD: payload_width = {1'b0, payload_cap};
-      `MT_MODE_BEST_CHOICE: payload_width = {2'd0, bc_n, 3'd0} + {3'd0, bc_n, 2'd0} + {5'd0, bc_n};
+      `MT_MODE_ENCODER: payload_width = latent_width * LATENTS;
+      `MT_MODE_THRESHOLD: payload_width = cap_wide;
+      `MT_MODE_BEST_CHOICE: payload_width = bc_n * BC_PAIR_W;
       `MT_MODE_STC: payload_width = PAYLOAD_SUPER_CELL;
       `MT_MODE_REPEATER: payload_width = PAYLOAD_REPEATER;
       default: payload_width = {END_W{1'b0}};
@@ -122,9 +131,8 @@ module mt_cfg_check #(
   end
 
   assign record_bad = (mode == `MT_MODE_THRESHOLD) &
-      (~field_enable[`MT_FIELD_POINTER] | ({1'b0, payload_cap} < RECORD_EMPTY));
-  assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] |
-      (payload_width > {1'b0, payload_cap}) | record_bad;
+      (~field_enable[`MT_FIELD_POINTER] | (cap_wide < RECORD_EMPTY));
+  assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] | (payload_width > cap_wide) | record_bad;
 
   // Stage 1
   wire [STAGE_W-1:0] stage_reg;

@@ -8,67 +8,67 @@ module mt_cfg_rad #(
     parameter BUF_DEPTH = 12,
     parameter ACC_W = 16
 ) (
-    input  wire           clk,
-    input  wire           rst_n,
-    input  wire           i2c_scl,
-    input  wire           i2c_sda_in,
-    input  wire [    2:0] i2c_addr,
-    output wire           i2c_sda_oe,
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      i2c_scl,
+    input  wire                                      i2c_sda_in,
+    input  wire [                 `MT_I2C_LOW_W-1:0] i2c_addr,
+    output wire                                      i2c_sda_oe,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only position 0 of the token line is needed here
-    input  wire [`MT_L:0] tok_valid,
+    input  wire [                           `MT_L:0] tok_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`MT_L:0] tok_commit,
-    input  wire [    3:0] phase,
-    input  wire [   11:0] cnum_next,
-    input  wire           tok_crossing_reset,
-    output wire           commit_fire,
-    input  wire           ev_strobe_err,
-    input  wire           ev_fcmd_invalid,
-    input  wire           ev_off_wrap,
-    input  wire           ev_tag_mismatch,
-    input  wire [   11:0] link_locked,
-    input  wire           phase_locked,
-    input  wire [    7:0] orbit_count,
-    input  wire [    3:0] upset_control,
-    output wire [   11:0] cfg_link_enable,
-    output wire [    2:0] cfg_lock_n,
-    output wire [    2:0] cfg_loss_n,
-    output wire [    3:0] cfg_tag_offset,
-    output wire [  527:0] cfg_gain,
-    output wire [  575:0] cfg_threshold,
-    output wire [    4:0] cfg_select_bc_n,
-    output wire [  431:0] cfg_conv_weight,
-    output wire [   31:0] cfg_conv_shift,
-    output wire [ 1023:0] cfg_dense_weight,
-    output wire [   63:0] cfg_dense_scale,
-    output wire [   63:0] cfg_dense_shift,
-    output wire [    3:0] cfg_latent_width,
-    output wire [    2:0] cfg_mode,
-    output wire [    3:0] cfg_pack_latent_width,
-    output wire [    4:0] cfg_pack_bc_n,
-    output wire [    3:0] cfg_out_links,
-    output wire [    7:0] cfg_train_count,
-    output wire [    7:0] cfg_header,
-    output wire [   31:0] cfg_idle_word,
-    output wire [   31:0] cfg_train_word,
-    output wire [   62:0] cfg_field_start,
-    output wire [    6:0] cfg_field_enable,
-    output wire [    8:0] cfg_payload_cap,
-    output wire           upset
+    input  wire [                           `MT_L:0] tok_commit,
+    input  wire [                   `MT_PHASE_W-1:0] phase,
+    input  wire [                    `MT_CNUM_W-1:0] cnum_next,
+    input  wire                                      tok_crossing_reset,
+    output wire                                      commit_fire,
+    input  wire                                      ev_strobe_err,
+    input  wire                                      ev_fcmd_invalid,
+    input  wire                                      ev_off_wrap,
+    input  wire                                      ev_tag_mismatch,
+    input  wire [                  `MT_IN_LINKS-1:0] link_locked,
+    input  wire                                      phase_locked,
+    input  wire [                   `MT_ORBIT_W-1:0] orbit_count,
+    input  wire [            `MT_CONTROL_UPSETS-1:0] upset_control,
+    output wire [                  `MT_IN_LINKS-1:0] cfg_link_enable,
+    output wire [                     `MT_RUN_W-1:0] cfg_lock_n,
+    output wire [                    `MT_LOSS_W-1:0] cfg_loss_n,
+    output wire [              `MT_TAG_OFFSET_W-1:0] cfg_tag_offset,
+    output wire [          `MT_CELLS*`MT_GAIN_W-1:0] cfg_gain,
+    output wire [        `MT_CELLS*`MT_THRESH_W-1:0] cfg_threshold,
+    output wire [                    `MT_BC_N_W-1:0] cfg_select_bc_n,
+    output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_conv_weight,
+    output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] cfg_conv_shift,
+    output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_dense_weight,
+    output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale,
+    output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift,
+    output wire [                      `MT_LW_W-1:0] cfg_latent_width,
+    output wire [                    `MT_MODE_W-1:0] cfg_mode,
+    output wire [                      `MT_LW_W-1:0] cfg_pack_latent_width,
+    output wire [                    `MT_BC_N_W-1:0] cfg_pack_bc_n,
+    output wire [               `MT_OUT_LINKS_W-1:0] cfg_out_links,
+    output wire [             `MT_TRAIN_COUNT_W-1:0] cfg_train_count,
+    output wire [                  `MT_HEADER_W-1:0] cfg_header,
+    output wire [                    `MT_LINK_W-1:0] cfg_idle_word,
+    output wire [                    `MT_LINK_W-1:0] cfg_train_word,
+    output wire [        `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
+    output wire [                    `MT_FIELDS-1:0] cfg_field_enable,
+    output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
+    output wire                                      upset
 );
 
-  localparam COUNTERS = 6;
-  localparam SHADOW_BLOCKS = 5;
-  localparam ACTIVE_GROUPS = 7;
+  localparam COUNTERS = `MT_COUNTERS;
+  localparam SHADOW_BLOCKS = `MT_SHADOW_BLOCKS;
+  localparam ACTIVE_GROUPS = `MT_CONFIG_GROUPS;
   localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS;
 
   // I2C target
-  wire [15:0] reg_addr;
-  wire        write_valid;
-  wire [ 7:0] write_data;
-  wire [ 7:0] read_data;
-  wire        i2c_upset;
+  wire [`MT_REGISTER_ADDR_W-1:0] reg_addr;
+  wire                           write_valid;
+  wire [     `MT_REGISTER_W-1:0] write_data;
+  wire [     `MT_REGISTER_W-1:0] read_data;
+  wire                           i2c_upset;
 
   mt_i2c_target u_i2c (
       .clk        (clk),
@@ -91,40 +91,40 @@ module mt_cfg_rad #(
   assign window_hold = |tok_commit[`MT_TP_PACK-1:1];
 
   // Register bank
-  wire                     ctrl_write;
-  wire                     target_lo_write;
-  wire                     target_hi_write;
-  wire                     clear_write;
-  wire [              7:0] apply_data;
-  wire [              5:0] commit_status;
-  wire [             11:0] commit_target;
-  wire [              4:0] check_status;
-  wire [   8*COUNTERS-1:0] counter_value;
-  wire [SHADOW_BLOCKS-1:0] shadow_mismatch;
-  wire                     regs_upset;
+  wire                                      ctrl_write;
+  wire                                      target_lo_write;
+  wire                                      target_hi_write;
+  wire                                      clear_write;
+  wire [                `MT_REGISTER_W-1:0] apply_data;
+  wire [           `MT_COMMIT_STATUS_W-1:0] commit_status;
+  wire [                    `MT_CNUM_W-1:0] commit_target;
+  wire [            `MT_CHECK_STATUS_W-1:0] check_status;
+  wire [        `MT_COUNTER_W*COUNTERS-1:0] counter_value;
+  wire [                 SHADOW_BLOCKS-1:0] shadow_mismatch;
+  wire                                      regs_upset;
 
-  wire [              2:0] shadow_mode;
-  wire [              3:0] shadow_latent_width;
-  wire [              4:0] shadow_bc_n;
-  wire [              3:0] shadow_out_links;
-  wire [             11:0] shadow_link_enable;
-  wire [              2:0] shadow_lock_n;
-  wire [              2:0] shadow_loss_n;
-  wire [              3:0] shadow_tag_offset;
-  wire [              7:0] shadow_train_count;
-  wire [              7:0] shadow_header;
-  wire [             31:0] shadow_idle_word;
-  wire [             31:0] shadow_train_word;
-  wire [             62:0] shadow_field_start;
-  wire [              6:0] shadow_field_enable;
-  wire [              8:0] shadow_payload_cap;
-  wire [            527:0] shadow_gain;
-  wire [            575:0] shadow_threshold;
-  wire [            431:0] shadow_conv_weight;
-  wire [             31:0] shadow_conv_shift;
-  wire [           1023:0] shadow_dense_weight;
-  wire [             63:0] shadow_dense_scale;
-  wire [             63:0] shadow_dense_shift;
+  wire [                    `MT_MODE_W-1:0] shadow_mode;
+  wire [                      `MT_LW_W-1:0] shadow_latent_width;
+  wire [                    `MT_BC_N_W-1:0] shadow_bc_n;
+  wire [               `MT_OUT_LINKS_W-1:0] shadow_out_links;
+  wire [                  `MT_IN_LINKS-1:0] shadow_link_enable;
+  wire [                     `MT_RUN_W-1:0] shadow_lock_n;
+  wire [                    `MT_LOSS_W-1:0] shadow_loss_n;
+  wire [              `MT_TAG_OFFSET_W-1:0] shadow_tag_offset;
+  wire [             `MT_TRAIN_COUNT_W-1:0] shadow_train_count;
+  wire [                  `MT_HEADER_W-1:0] shadow_header;
+  wire [                    `MT_LINK_W-1:0] shadow_idle_word;
+  wire [                    `MT_LINK_W-1:0] shadow_train_word;
+  wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start;
+  wire [                    `MT_FIELDS-1:0] shadow_field_enable;
+  wire [                     `MT_CAP_W-1:0] shadow_payload_cap;
+  wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain;
+  wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold;
+  wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight;
+  wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift;
+  wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight;
+  wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale;
+  wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift;
 
   mt_cfg_regs #(
       .MAX_LINKS(MAX_LINKS),

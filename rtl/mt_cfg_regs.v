@@ -9,170 +9,283 @@ module mt_cfg_regs #(
     parameter BUF_DEPTH = 12,
     parameter ACC_W = 16
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          write_valid,
-    input  wire [  15:0] reg_addr,
-    input  wire [   7:0] write_data,
-    output reg  [   7:0] read_data,
-    input  wire [   3:0] phase,
-    input  wire          window_hold,
-    output wire          ctrl_write,
-    output wire          target_lo_write,
-    output wire          target_hi_write,
-    output wire          clear_write,
-    output wire [   7:0] apply_data,
-    input  wire [   5:0] commit_status,
-    input  wire [  11:0] commit_target,
-    input  wire [   4:0] check_status,
-    input  wire [  47:0] counter_value,
-    input  wire [  11:0] link_locked,
-    input  wire          phase_locked,
-    input  wire [   7:0] orbit_count,
-    output wire [   2:0] shadow_mode,
-    output wire [   3:0] shadow_latent_width,
-    output wire [   4:0] shadow_bc_n,
-    output wire [   3:0] shadow_out_links,
-    output wire [  11:0] shadow_link_enable,
-    output wire [   2:0] shadow_lock_n,
-    output wire [   2:0] shadow_loss_n,
-    output wire [   3:0] shadow_tag_offset,
-    output wire [   7:0] shadow_train_count,
-    output wire [   7:0] shadow_header,
-    output wire [  31:0] shadow_idle_word,
-    output wire [  31:0] shadow_train_word,
-    output wire [  62:0] shadow_field_start,
-    output wire [   6:0] shadow_field_enable,
-    output wire [   8:0] shadow_payload_cap,
-    output wire [ 527:0] shadow_gain,
-    output wire [ 575:0] shadow_threshold,
-    output wire [ 431:0] shadow_conv_weight,
-    output wire [  31:0] shadow_conv_shift,
-    output wire [1023:0] shadow_dense_weight,
-    output wire [  63:0] shadow_dense_scale,
-    output wire [  63:0] shadow_dense_shift,
-    output wire [   4:0] shadow_mismatch,
-    output wire          upset
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      write_valid,
+    input  wire [           `MT_REGISTER_ADDR_W-1:0] reg_addr,
+    input  wire [                `MT_REGISTER_W-1:0] write_data,
+    output reg  [                `MT_REGISTER_W-1:0] read_data,
+    input  wire [                   `MT_PHASE_W-1:0] phase,
+    input  wire                                      window_hold,
+    output wire                                      ctrl_write,
+    output wire                                      target_lo_write,
+    output wire                                      target_hi_write,
+    output wire                                      clear_write,
+    output wire [                `MT_REGISTER_W-1:0] apply_data,
+    input  wire [           `MT_COMMIT_STATUS_W-1:0] commit_status,
+    input  wire [                    `MT_CNUM_W-1:0] commit_target,
+    input  wire [            `MT_CHECK_STATUS_W-1:0] check_status,
+    input  wire [    `MT_COUNTERS*`MT_COUNTER_W-1:0] counter_value,
+    input  wire [                  `MT_IN_LINKS-1:0] link_locked,
+    input  wire                                      phase_locked,
+    input  wire [                   `MT_ORBIT_W-1:0] orbit_count,
+    output wire [                    `MT_MODE_W-1:0] shadow_mode,
+    output wire [                      `MT_LW_W-1:0] shadow_latent_width,
+    output wire [                    `MT_BC_N_W-1:0] shadow_bc_n,
+    output wire [               `MT_OUT_LINKS_W-1:0] shadow_out_links,
+    output wire [                  `MT_IN_LINKS-1:0] shadow_link_enable,
+    output wire [                     `MT_RUN_W-1:0] shadow_lock_n,
+    output wire [                    `MT_LOSS_W-1:0] shadow_loss_n,
+    output wire [              `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
+    output wire [             `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
+    output wire [                  `MT_HEADER_W-1:0] shadow_header,
+    output wire [                    `MT_LINK_W-1:0] shadow_idle_word,
+    output wire [                    `MT_LINK_W-1:0] shadow_train_word,
+    output wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
+    output wire [                    `MT_FIELDS-1:0] shadow_field_enable,
+    output wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
+    output wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
+    output wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
+    output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
+    output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
+    output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
+    output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
+    output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
+    output wire [             `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
+    output wire                                      upset
 );
 
-  localparam ADDR_W = 16;
-  localparam DATA_W = 8;
+  localparam ADDR_W = `MT_REGISTER_ADDR_W;
+  localparam DATA_W = `MT_REGISTER_W;
+  localparam INDEX_W = DATA_W;
+  localparam PAGE_W = ADDR_W - INDEX_W;
+  localparam ENTRY_W = 2 * DATA_W;
+  localparam ENTRY_BYTES = 2;
   localparam HELD_W = 1 + ADDR_W + DATA_W;
-  localparam [3:0] WRITE_PHASE_FIRST = 4'd3;
-  localparam [3:0] WRITE_PHASE_LAST = 4'd9;
+  localparam [`MT_PHASE_W-1:0] WRITE_PHASE_FIRST = `MT_WRITE_PHASE_FIRST;
+  localparam [`MT_PHASE_W-1:0] WRITE_PHASE_LAST = `MT_WRITE_PHASE_LAST;
 
   // Pages of the register map
-  localparam [7:0] PAGE_STATUS = 8'h00;
-  localparam [7:0] PAGE_SETTINGS = 8'h01;
-  localparam [7:0] PAGE_GAIN = 8'h02;
-  localparam [7:0] PAGE_THRESHOLD = 8'h03;
-  localparam [7:0] PAGE_CONV = 8'h04;
-  localparam [7:0] PAGE_DENSE = 8'h05;
+  localparam [ADDR_W-1:0] STATUS_BASE = `MT_REG_ID;
+  localparam [ADDR_W-1:0] SETTINGS_BASE = `MT_REG_MODE;
+  localparam [ADDR_W-1:0] GAIN_BASE = `MT_REG_GAIN_BASE;
+  localparam [ADDR_W-1:0] THRESHOLD_BASE = `MT_REG_THRESH_BASE;
+  localparam [ADDR_W-1:0] CONV_BASE = `MT_REG_CONV_WEIGHT_BASE;
+  localparam [ADDR_W-1:0] DENSE_BASE = `MT_REG_DENSE_WEIGHT_BASE;
 
-  localparam SETTINGS_BYTES = 48;
-  localparam GAIN_BYTES = 2 * `MT_CELLS;
-  localparam THRESHOLD_BYTES = 2 * `MT_CELLS;
-  localparam CONV_BYTES = 72;
-  localparam DENSE_BYTES = 160;
+  localparam [PAGE_W-1:0] PAGE_STATUS = STATUS_BASE[ADDR_W-1:INDEX_W];
+  localparam [PAGE_W-1:0] PAGE_SETTINGS = SETTINGS_BASE[ADDR_W-1:INDEX_W];
+  localparam [PAGE_W-1:0] PAGE_GAIN = GAIN_BASE[ADDR_W-1:INDEX_W];
+  localparam [PAGE_W-1:0] PAGE_THRESHOLD = THRESHOLD_BASE[ADDR_W-1:INDEX_W];
+  localparam [PAGE_W-1:0] PAGE_CONV = CONV_BASE[ADDR_W-1:INDEX_W];
+  localparam [PAGE_W-1:0] PAGE_DENSE = DENSE_BASE[ADDR_W-1:INDEX_W];
 
-  localparam CONV_WEIGHT_BYTES = 54;
-  localparam CONV_SHIFT_BYTE = 8'h40;
-  localparam DENSE_WEIGHT_BYTES = 128;
-  localparam DENSE_SCALE_BYTE = 8'h80;
-  localparam DENSE_SHIFT_BYTE = 8'h90;
-  localparam FIELD_BYTE = 8'h20;
-  localparam PAYLOAD_CAP_BYTE = 8'h2E;
+  // Byte offsets within the settings page
+  localparam MODE_BYTE = `MT_REG_MODE - `MT_REG_MODE;
+  localparam LATENT_WIDTH_BYTE = `MT_REG_LATENT_WIDTH - `MT_REG_MODE;
+  localparam BC_N_BYTE = `MT_REG_BC_N - `MT_REG_MODE;
+  localparam OUT_LINKS_BYTE = `MT_REG_OUT_LINKS - `MT_REG_MODE;
+  localparam LINK_ENABLE_BYTE = `MT_REG_LINK_ENABLE_LO - `MT_REG_MODE;
+  localparam LOCK_N_BYTE = `MT_REG_LOCK_N - `MT_REG_MODE;
+  localparam LOSS_N_BYTE = `MT_REG_LOSS_N - `MT_REG_MODE;
+  localparam TAG_OFFSET_BYTE = `MT_REG_TAG_OFFSET - `MT_REG_MODE;
+  localparam TRAIN_COUNT_BYTE = `MT_REG_TRAIN_COUNT - `MT_REG_MODE;
+  localparam HEADER_BYTE = `MT_REG_HEADER - `MT_REG_MODE;
+  localparam IDLE_WORD_BYTE = `MT_REG_IDLE_WORD - `MT_REG_MODE;
+  localparam TRAIN_WORD_BYTE = `MT_REG_TRAIN_WORD - `MT_REG_MODE;
+  localparam FIELD_BYTE = `MT_REG_FIELD_BASE - `MT_REG_MODE;
+  localparam PAYLOAD_CAP_BYTE = `MT_REG_PAYLOAD_CAP - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = PAYLOAD_CAP_BYTE + ENTRY_BYTES;
 
-  localparam [11:0] RST_LINK_ENABLE = `MT_RST_LINK_ENABLE;
-  localparam [8:0] RST_PAYLOAD_CAP = `MT_RST_PAYLOAD_CAP;
-  localparam [6:0] RST_FIELD_ENABLE = `MT_RST_FIELD_ENABLE;
+  // A field table entry holds the start in its low bits and the enable in the top bit
+  localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
 
-  // Settings page, byte 0x2F first
-  localparam [8*SETTINGS_BYTES-1:0] SETTINGS_MASK = {
-    8'h01,
-    8'hFF,
-    {`MT_FIELDS{8'h81, 8'hFF}},
-    {12{8'h00}},
-    {4{8'hFF}},
-    {4{8'hFF}},
-    8'h00,
-    8'hFF,
-    8'hFF,
-    8'h0F,
-    8'h07,
-    8'h07,
-    8'h0F,
-    8'hFF,
-    8'h0F,
-    8'h1F,
-    8'h0F,
-    8'h07
-  };
+  // Other pages
+  localparam GAIN_BYTES = ENTRY_BYTES * `MT_CELLS;
+  localparam THRESHOLD_BYTES = ENTRY_BYTES * `MT_CELLS;
+  localparam CONV_WEIGHT_BYTES = `MT_CONV_WEIGHTS * `MT_WEIGHT_W / DATA_W;
+  localparam CONV_SHIFT_BYTE = `MT_REG_CONV_SHIFT_BASE - `MT_REG_CONV_WEIGHT_BASE;
+  localparam CONV_BYTES = CONV_SHIFT_BYTE + `MT_FILTERS;
+  localparam DENSE_WEIGHT_BYTES = `MT_DENSE_WEIGHTS * `MT_WEIGHT_W / DATA_W;
+  localparam DENSE_SCALE_BYTE = `MT_REG_DENSE_SCALE_BASE - `MT_REG_DENSE_WEIGHT_BASE;
+  localparam DENSE_SHIFT_BYTE = `MT_REG_DENSE_SHIFT_BASE - `MT_REG_DENSE_WEIGHT_BASE;
+  localparam DENSE_BYTES = DENSE_SHIFT_BYTE + `MT_LATENTS;
 
-  localparam [8*SETTINGS_BYTES-1:0] SETTINGS_RESET = {
-    {7'd0, RST_PAYLOAD_CAP},
-    {RST_FIELD_ENABLE[`MT_FIELD_PAYLOAD], 6'd0, `MT_RST_START_PAYLOAD},
-    {RST_FIELD_ENABLE[`MT_FIELD_POINTER], 6'd0, `MT_RST_START_POINTER},
-    {RST_FIELD_ENABLE[`MT_FIELD_SUM], 6'd0, `MT_RST_START_SUM},
-    {RST_FIELD_ENABLE[`MT_FIELD_FLAGS], 6'd0, `MT_RST_START_FLAGS},
-    {RST_FIELD_ENABLE[`MT_FIELD_MODE], 6'd0, `MT_RST_START_MODE},
-    {RST_FIELD_ENABLE[`MT_FIELD_TAG], 6'd0, `MT_RST_START_TAG},
-    {RST_FIELD_ENABLE[`MT_FIELD_HEADER], 6'd0, `MT_RST_START_HEADER},
-    {12{8'h00}},
-    `MT_RST_TRAIN_WORD,
-    `MT_RST_IDLE_WORD,
-    8'h00,
-    `MT_RST_HEADER,
-    `MT_RST_TRAIN_COUNT,
-    {4'd0, `MT_RST_TAG_OFFSET},
-    {5'd0, `MT_RST_LOSS_N},
-    {5'd0, `MT_RST_LOCK_N},
-    {4'd0, RST_LINK_ENABLE[11:8]},
-    RST_LINK_ENABLE[7:0],
-    {4'd0, `MT_RST_OUT_LINKS},
-    {3'd0, `MT_RST_BC_N},
-    {4'd0, `MT_RST_LATENT_WIDTH},
-    {5'd0, `MT_RST_MODE}
-  };
+  // Implemented bits and reset values, built over a whole page and cut to each array.
+  // Field widths and reset values widen into the page on purpose, so the width lint is off here.
+  /* verilator lint_off WIDTHEXPAND */
+  localparam PAGE_BITS = DATA_W << INDEX_W;
 
-  localparam [8*GAIN_BYTES-1:0] GAIN_MASK = {`MT_CELLS{16'h07FF}};
-  localparam [8*GAIN_BYTES-1:0] GAIN_RESET = {`MT_CELLS{5'd0, `MT_RST_GAIN}};
-  localparam [8*THRESHOLD_BYTES-1:0] THRESHOLD_MASK = {`MT_CELLS{16'h0FFF}};
-  localparam [8*THRESHOLD_BYTES-1:0] THRESHOLD_RESET = {`MT_CELLS{4'd0, `MT_RST_THRESH}};
+  function [PAGE_BITS-1:0] low_ones;
+    input integer width;
+    begin
+      low_ones = ~({PAGE_BITS{1'b1}} << width);
+    end
+  endfunction
 
-  localparam [8*CONV_BYTES-1:0] CONV_MASK = {
-    {`MT_FILTERS{8'h0F}}, {10{8'h00}}, {CONV_WEIGHT_BYTES{8'hFF}}
-  };
-  localparam [8*CONV_BYTES-1:0] CONV_RESET = {
-    {`MT_FILTERS{4'd0, `MT_RST_CONV_SHIFT}}, {10{8'h00}}, {CONV_WEIGHT_BYTES{8'h00}}
-  };
-  localparam [8*DENSE_BYTES-1:0] DENSE_MASK = {
-    {2 * `MT_LATENTS{8'h0F}}, {DENSE_WEIGHT_BYTES{8'hFF}}
-  };
-  localparam [8*DENSE_BYTES-1:0] DENSE_RESET = {
-    {`MT_LATENTS{4'd0, `MT_RST_DENSE_SHIFT}},
-    {`MT_LATENTS{4'd0, `MT_RST_DENSE_SCALE}},
-    {DENSE_WEIGHT_BYTES{8'h00}}
-  };
+  // The same value in count registers of bytes bytes each, from byte offset on
+  function [PAGE_BITS-1:0] place;
+    input integer offset;
+    input integer count;
+    input integer bytes;
+    input [PAGE_BITS-1:0] value;
+    integer item;
+    begin
+      place = {PAGE_BITS{1'b0}};
+      for (item = 0; item < count; item = item + 1) begin
+        place = place | (value << (DATA_W * (offset + item * bytes)));
+      end
+    end
+  endfunction
 
-  localparam [7:0] MAX_LINKS_BYTE = MAX_LINKS[7:0];
-  localparam [7:0] BUF_DEPTH_BYTE = BUF_DEPTH[7:0];
-  localparam [7:0] ACC_W_BYTE = ACC_W[7:0];
+  localparam [PAGE_BITS-1:0] FIELD_ENABLE_ONE = {{(PAGE_BITS - 1) {1'b0}}, 1'b1} << FIELD_ENABLE_BIT;
+  localparam [PAGE_BITS-1:0] FIELD_ENTRY_MASK = low_ones(`MT_START_W) | FIELD_ENABLE_ONE;
+  localparam [PAGE_BITS-1:0] GAIN_ENTRY_MASK = low_ones(`MT_GAIN_W);
+  localparam [PAGE_BITS-1:0] THRESH_ENTRY_MASK = low_ones(`MT_THRESH_W);
+  localparam [PAGE_BITS-1:0] BYTE_MASK = low_ones(DATA_W);
+  localparam [PAGE_BITS-1:0] SHIFT_MASK = low_ones(`MT_SHIFT_W);
+  localparam [PAGE_BITS-1:0] SCALE_MASK = low_ones(`MT_SCALE_W);
+  localparam [`MT_FIELDS-1:0] RST_FIELD_ENABLE = `MT_RST_FIELD_ENABLE;
+
+  // Reset start and enable of field kind k, in the layout of its table entry
+  function [PAGE_BITS-1:0] field_reset;
+    input integer kind;
+    reg [`MT_START_W-1:0] start;
+    begin
+      case (kind)
+        `MT_FIELD_HEADER: start = `MT_RST_START_HEADER;
+        `MT_FIELD_TAG: start = `MT_RST_START_TAG;
+        `MT_FIELD_MODE: start = `MT_RST_START_MODE;
+        `MT_FIELD_FLAGS: start = `MT_RST_START_FLAGS;
+        `MT_FIELD_SUM: start = `MT_RST_START_SUM;
+        `MT_FIELD_POINTER: start = `MT_RST_START_POINTER;
+        default: start = `MT_RST_START_PAYLOAD;
+      endcase
+      field_reset = start;
+      if (RST_FIELD_ENABLE[kind]) begin
+        field_reset = field_reset | FIELD_ENABLE_ONE;
+      end
+    end
+  endfunction
+
+  function [PAGE_BITS-1:0] field_table_reset;
+    input integer kinds;
+    integer kind;
+    begin
+      field_table_reset = {PAGE_BITS{1'b0}};
+      for (kind = 0; kind < kinds; kind = kind + 1) begin
+        field_table_reset = field_table_reset |
+            place(FIELD_BYTE + ENTRY_BYTES * kind, 1, 1, field_reset(kind));
+      end
+    end
+  endfunction
+
+  // Settings page, implemented bits (with_values 0) or reset values (with_values 1)
+  function [PAGE_BITS-1:0] settings_page;
+    input with_values;
+    reg [PAGE_BITS-1:0] page;
+    begin
+      if (with_values) begin
+        page = place(MODE_BYTE, 1, 1, `MT_RST_MODE);
+        page = page | place(LATENT_WIDTH_BYTE, 1, 1, `MT_RST_LATENT_WIDTH);
+        page = page | place(BC_N_BYTE, 1, 1, `MT_RST_BC_N);
+        page = page | place(OUT_LINKS_BYTE, 1, 1, `MT_RST_OUT_LINKS);
+        page = page | place(LINK_ENABLE_BYTE, 1, 1, `MT_RST_LINK_ENABLE);
+        page = page | place(LOCK_N_BYTE, 1, 1, `MT_RST_LOCK_N);
+        page = page | place(LOSS_N_BYTE, 1, 1, `MT_RST_LOSS_N);
+        page = page | place(TAG_OFFSET_BYTE, 1, 1, `MT_RST_TAG_OFFSET);
+        page = page | place(TRAIN_COUNT_BYTE, 1, 1, `MT_RST_TRAIN_COUNT);
+        page = page | place(HEADER_BYTE, 1, 1, `MT_RST_HEADER);
+        page = page | place(IDLE_WORD_BYTE, 1, 1, `MT_RST_IDLE_WORD);
+        page = page | place(TRAIN_WORD_BYTE, 1, 1, `MT_RST_TRAIN_WORD);
+        page = page | field_table_reset(`MT_FIELDS);
+        page = page | place(PAYLOAD_CAP_BYTE, 1, 1, `MT_RST_PAYLOAD_CAP);
+      end else begin
+        page = place(MODE_BYTE, 1, 1, low_ones(`MT_MODE_W));
+        page = page | place(LATENT_WIDTH_BYTE, 1, 1, low_ones(`MT_LW_W));
+        page = page | place(BC_N_BYTE, 1, 1, low_ones(`MT_BC_N_W));
+        page = page | place(OUT_LINKS_BYTE, 1, 1, low_ones(`MT_OUT_LINKS_W));
+        page = page | place(LINK_ENABLE_BYTE, 1, 1, low_ones(`MT_IN_LINKS));
+        page = page | place(LOCK_N_BYTE, 1, 1, low_ones(`MT_RUN_W));
+        page = page | place(LOSS_N_BYTE, 1, 1, low_ones(`MT_LOSS_W));
+        page = page | place(TAG_OFFSET_BYTE, 1, 1, low_ones(`MT_TAG_OFFSET_W));
+        page = page | place(TRAIN_COUNT_BYTE, 1, 1, low_ones(`MT_TRAIN_COUNT_W));
+        page = page | place(HEADER_BYTE, 1, 1, low_ones(`MT_HEADER_W));
+        page = page | place(IDLE_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
+        page = page | place(TRAIN_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
+        page = page | place(FIELD_BYTE, `MT_FIELDS, ENTRY_BYTES, FIELD_ENTRY_MASK);
+        page = page | place(PAYLOAD_CAP_BYTE, 1, 1, low_ones(`MT_CAP_W));
+      end
+      settings_page = page;
+    end
+  endfunction
+
+  localparam [PAGE_BITS-1:0] SETTINGS_MASK_PAGE = settings_page(1'b0);
+  localparam [PAGE_BITS-1:0] SETTINGS_RESET_PAGE = settings_page(1'b1);
+
+  localparam [PAGE_BITS-1:0] GAIN_RESET_ENTRY = `MT_RST_GAIN;
+  localparam [PAGE_BITS-1:0] THRESH_RESET_ENTRY = `MT_RST_THRESH;
+  localparam [PAGE_BITS-1:0] SHIFT_RESET_ENTRY = `MT_RST_CONV_SHIFT;
+  localparam [PAGE_BITS-1:0] SCALE_RESET_ENTRY = `MT_RST_DENSE_SCALE;
+  localparam [PAGE_BITS-1:0] DENSE_SHIFT_RESET_ENTRY = `MT_RST_DENSE_SHIFT;
+
+  localparam [PAGE_BITS-1:0] GAIN_MASK_PAGE = place(0, `MT_CELLS, ENTRY_BYTES, GAIN_ENTRY_MASK);
+  localparam [PAGE_BITS-1:0] GAIN_RESET_PAGE = place(0, `MT_CELLS, ENTRY_BYTES, GAIN_RESET_ENTRY);
+  localparam [PAGE_BITS-1:0] THRESHOLD_MASK_PAGE = place(
+      0, `MT_CELLS, ENTRY_BYTES, THRESH_ENTRY_MASK
+  );
+  localparam [PAGE_BITS-1:0] THRESHOLD_RESET_PAGE = place(
+      0, `MT_CELLS, ENTRY_BYTES, THRESH_RESET_ENTRY
+  );
+
+  localparam [PAGE_BITS-1:0] CONV_WEIGHT_PAGE = place(0, CONV_WEIGHT_BYTES, 1, BYTE_MASK);
+  localparam [PAGE_BITS-1:0] CONV_SHIFT_PAGE = place(CONV_SHIFT_BYTE, `MT_FILTERS, 1, SHIFT_MASK);
+  localparam [PAGE_BITS-1:0] CONV_MASK_PAGE = CONV_WEIGHT_PAGE | CONV_SHIFT_PAGE;
+  localparam [PAGE_BITS-1:0] CONV_RESET_PAGE = place(
+      CONV_SHIFT_BYTE, `MT_FILTERS, 1, SHIFT_RESET_ENTRY
+  );
+
+  localparam [PAGE_BITS-1:0] DENSE_WEIGHT_PAGE = place(0, DENSE_WEIGHT_BYTES, 1, BYTE_MASK);
+  localparam [PAGE_BITS-1:0] DENSE_SCALE_PAGE = place(DENSE_SCALE_BYTE, `MT_LATENTS, 1, SCALE_MASK);
+  localparam [PAGE_BITS-1:0] DENSE_SHIFT_PAGE = place(DENSE_SHIFT_BYTE, `MT_LATENTS, 1, SHIFT_MASK);
+  localparam [PAGE_BITS-1:0] DENSE_MASK_PAGE = DENSE_WEIGHT_PAGE | DENSE_SCALE_PAGE | DENSE_SHIFT_PAGE;
+  localparam [PAGE_BITS-1:0] DENSE_RESET_PAGE = place(
+      DENSE_SCALE_BYTE, `MT_LATENTS, 1, SCALE_RESET_ENTRY
+  ) | place(
+      DENSE_SHIFT_BYTE, `MT_LATENTS, 1, DENSE_SHIFT_RESET_ENTRY
+  );
+
+  localparam [DATA_W*SETTINGS_BYTES-1:0] SETTINGS_MASK = SETTINGS_MASK_PAGE[DATA_W*SETTINGS_BYTES-1:0];
+  localparam [DATA_W*SETTINGS_BYTES-1:0] SETTINGS_RESET = SETTINGS_RESET_PAGE[DATA_W*SETTINGS_BYTES-1:0];
+  localparam [DATA_W*GAIN_BYTES-1:0] GAIN_MASK = GAIN_MASK_PAGE[DATA_W*GAIN_BYTES-1:0];
+  localparam [DATA_W*GAIN_BYTES-1:0] GAIN_RESET = GAIN_RESET_PAGE[DATA_W*GAIN_BYTES-1:0];
+  localparam [DATA_W*THRESHOLD_BYTES-1:0] THRESHOLD_MASK = THRESHOLD_MASK_PAGE[DATA_W*THRESHOLD_BYTES-1:0];
+  localparam [DATA_W*THRESHOLD_BYTES-1:0] THRESHOLD_RESET = THRESHOLD_RESET_PAGE[DATA_W*THRESHOLD_BYTES-1:0];
+  localparam [DATA_W*CONV_BYTES-1:0] CONV_MASK = CONV_MASK_PAGE[DATA_W*CONV_BYTES-1:0];
+  localparam [DATA_W*CONV_BYTES-1:0] CONV_RESET = CONV_RESET_PAGE[DATA_W*CONV_BYTES-1:0];
+  localparam [DATA_W*DENSE_BYTES-1:0] DENSE_MASK = DENSE_MASK_PAGE[DATA_W*DENSE_BYTES-1:0];
+  localparam [DATA_W*DENSE_BYTES-1:0] DENSE_RESET = DENSE_RESET_PAGE[DATA_W*DENSE_BYTES-1:0];
+
+  /* verilator lint_on WIDTHEXPAND */
+
+  localparam [DATA_W-1:0] MAX_LINKS_BYTE = MAX_LINKS[DATA_W-1:0];
+  localparam [DATA_W-1:0] BUF_DEPTH_BYTE = BUF_DEPTH[DATA_W-1:0];
+  localparam [DATA_W-1:0] ACC_W_BYTE = ACC_W[DATA_W-1:0];
 
   // Held write
-  wire              write_phase;
-  wire              write_allowed;
-  wire [HELD_W-1:0] held_reg;
-  reg  [HELD_W-1:0] held_next;
-  wire              held_valid;
-  wire [ADDR_W-1:0] held_addr;
-  wire [DATA_W-1:0] held_data;
-  wire              held_mismatch;
+  wire               write_phase;
+  wire               write_allowed;
+  wire [ HELD_W-1:0] held_reg;
+  reg  [ HELD_W-1:0] held_next;
+  wire               held_valid;
+  wire [ ADDR_W-1:0] held_addr;
+  wire [ DATA_W-1:0] held_data;
+  wire               held_mismatch;
 
-  wire              apply_valid;
-  wire [ADDR_W-1:0] apply_addr;
-  wire [       7:0] apply_page;
-  wire [       7:0] apply_index;
+  wire               apply_valid;
+  wire [ ADDR_W-1:0] apply_addr;
+  wire [ PAGE_W-1:0] apply_page;
+  wire [INDEX_W-1:0] apply_index;
 
   assign write_phase = (phase >= WRITE_PHASE_FIRST) & (phase <= WRITE_PHASE_LAST);
   assign write_allowed = write_phase & ~window_hold;
@@ -204,8 +317,8 @@ module mt_cfg_regs #(
   assign apply_valid = write_allowed & (held_valid | write_valid);
   assign apply_addr = held_valid ? held_addr : reg_addr;
   assign apply_data = held_valid ? held_data : write_data;
-  assign apply_page = apply_addr[15:8];
-  assign apply_index = apply_addr[7:0];
+  assign apply_page = apply_addr[ADDR_W-1:INDEX_W];
+  assign apply_index = apply_addr[INDEX_W-1:0];
 
   assign upset = held_mismatch;
 
@@ -218,18 +331,18 @@ module mt_cfg_regs #(
   // Shadow pages
   /* verilator lint_off UNUSEDSIGNAL */
   // Bits between the fields of a page are constant 0 and only the read mux sees them
-  wire [8*SETTINGS_BYTES-1:0] settings_q;
-  wire [8*GAIN_BYTES-1:0] gain_q;
-  wire [8*THRESHOLD_BYTES-1:0] threshold_q;
-  wire [8*CONV_BYTES-1:0] conv_q;
-  wire [8*DENSE_BYTES-1:0] dense_q;
+  wire [DATA_W*SETTINGS_BYTES-1:0] settings_q;
+  wire [DATA_W*GAIN_BYTES-1:0] gain_q;
+  wire [DATA_W*THRESHOLD_BYTES-1:0] threshold_q;
+  wire [DATA_W*CONV_BYTES-1:0] conv_q;
+  wire [DATA_W*DENSE_BYTES-1:0] dense_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [7:0] settings_read;
-  wire [7:0] gain_read;
-  wire [7:0] threshold_read;
-  wire [7:0] conv_read;
-  wire [7:0] dense_read;
+  wire [DATA_W-1:0] settings_read;
+  wire [DATA_W-1:0] gain_read;
+  wire [DATA_W-1:0] threshold_read;
+  wire [DATA_W-1:0] conv_read;
+  wire [DATA_W-1:0] dense_read;
 
   mt_cfg_array #(
       .BYTES      (SETTINGS_BYTES),
@@ -241,7 +354,7 @@ module mt_cfg_regs #(
       .write_en   (apply_valid & (apply_page == PAGE_SETTINGS)),
       .write_index(apply_index),
       .write_data (apply_data),
-      .read_index (reg_addr[7:0]),
+      .read_index (reg_addr[INDEX_W-1:0]),
       .read_data  (settings_read),
       .q          (settings_q),
       .mismatch   (shadow_mismatch[0])
@@ -257,7 +370,7 @@ module mt_cfg_regs #(
       .write_en   (apply_valid & (apply_page == PAGE_GAIN)),
       .write_index(apply_index),
       .write_data (apply_data),
-      .read_index (reg_addr[7:0]),
+      .read_index (reg_addr[INDEX_W-1:0]),
       .read_data  (gain_read),
       .q          (gain_q),
       .mismatch   (shadow_mismatch[1])
@@ -273,7 +386,7 @@ module mt_cfg_regs #(
       .write_en   (apply_valid & (apply_page == PAGE_THRESHOLD)),
       .write_index(apply_index),
       .write_data (apply_data),
-      .read_index (reg_addr[7:0]),
+      .read_index (reg_addr[INDEX_W-1:0]),
       .read_data  (threshold_read),
       .q          (threshold_q),
       .mismatch   (shadow_mismatch[2])
@@ -289,7 +402,7 @@ module mt_cfg_regs #(
       .write_en   (apply_valid & (apply_page == PAGE_CONV)),
       .write_index(apply_index),
       .write_data (apply_data),
-      .read_index (reg_addr[7:0]),
+      .read_index (reg_addr[INDEX_W-1:0]),
       .read_data  (conv_read),
       .q          (conv_q),
       .mismatch   (shadow_mismatch[3])
@@ -305,59 +418,73 @@ module mt_cfg_regs #(
       .write_en   (apply_valid & (apply_page == PAGE_DENSE)),
       .write_index(apply_index),
       .write_data (apply_data),
-      .read_index (reg_addr[7:0]),
+      .read_index (reg_addr[INDEX_W-1:0]),
       .read_data  (dense_read),
       .q          (dense_q),
       .mismatch   (shadow_mismatch[4])
   );
 
   // Settings fields
-  assign shadow_mode = settings_q[8*(`MT_REG_MODE-`MT_REG_MODE)+:3];
-  assign shadow_latent_width = settings_q[8*(`MT_REG_LATENT_WIDTH-`MT_REG_MODE)+:4];
-  assign shadow_bc_n = settings_q[8*(`MT_REG_BC_N-`MT_REG_MODE)+:5];
-  assign shadow_out_links = settings_q[8*(`MT_REG_OUT_LINKS-`MT_REG_MODE)+:4];
-  assign shadow_link_enable = settings_q[8*(`MT_REG_LINK_ENABLE_LO-`MT_REG_MODE)+:12];
-  assign shadow_lock_n = settings_q[8*(`MT_REG_LOCK_N-`MT_REG_MODE)+:3];
-  assign shadow_loss_n = settings_q[8*(`MT_REG_LOSS_N-`MT_REG_MODE)+:3];
-  assign shadow_tag_offset = settings_q[8*(`MT_REG_TAG_OFFSET-`MT_REG_MODE)+:4];
-  assign shadow_train_count = settings_q[8*(`MT_REG_TRAIN_COUNT-`MT_REG_MODE)+:8];
-  assign shadow_header = settings_q[8*(`MT_REG_HEADER-`MT_REG_MODE)+:8];
-  assign shadow_idle_word = settings_q[8*(`MT_REG_IDLE_WORD-`MT_REG_MODE)+:32];
-  assign shadow_train_word = settings_q[8*(`MT_REG_TRAIN_WORD-`MT_REG_MODE)+:32];
-  assign shadow_payload_cap = settings_q[8*PAYLOAD_CAP_BYTE+:9];
+  assign shadow_mode = settings_q[DATA_W*MODE_BYTE+:`MT_MODE_W];
+  assign shadow_latent_width = settings_q[DATA_W*LATENT_WIDTH_BYTE+:`MT_LW_W];
+  assign shadow_bc_n = settings_q[DATA_W*BC_N_BYTE+:`MT_BC_N_W];
+  assign shadow_out_links = settings_q[DATA_W*OUT_LINKS_BYTE+:`MT_OUT_LINKS_W];
+  assign shadow_link_enable = settings_q[DATA_W*LINK_ENABLE_BYTE+:`MT_IN_LINKS];
+  assign shadow_lock_n = settings_q[DATA_W*LOCK_N_BYTE+:`MT_RUN_W];
+  assign shadow_loss_n = settings_q[DATA_W*LOSS_N_BYTE+:`MT_LOSS_W];
+  assign shadow_tag_offset = settings_q[DATA_W*TAG_OFFSET_BYTE+:`MT_TAG_OFFSET_W];
+  assign shadow_train_count = settings_q[DATA_W*TRAIN_COUNT_BYTE+:`MT_TRAIN_COUNT_W];
+  assign shadow_header = settings_q[DATA_W*HEADER_BYTE+:`MT_HEADER_W];
+  assign shadow_idle_word = settings_q[DATA_W*IDLE_WORD_BYTE+:`MT_LINK_W];
+  assign shadow_train_word = settings_q[DATA_W*TRAIN_WORD_BYTE+:`MT_LINK_W];
+  assign shadow_payload_cap = settings_q[DATA_W*PAYLOAD_CAP_BYTE+:`MT_CAP_W];
 
   genvar item_i;
   generate
     for (item_i = 0; item_i < `MT_FIELDS; item_i = item_i + 1) begin : g_field
       assign shadow_field_start[`MT_START_W*item_i+:`MT_START_W] =
-          settings_q[8*(FIELD_BYTE+2*item_i)+:`MT_START_W];
-      assign shadow_field_enable[item_i] = settings_q[8*(FIELD_BYTE+2*item_i)+15];
+          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+:`MT_START_W];
+      assign shadow_field_enable[item_i] =
+          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+FIELD_ENABLE_BIT];
     end
 
     for (item_i = 0; item_i < `MT_CELLS; item_i = item_i + 1) begin : g_cell
-      assign shadow_gain[`MT_GAIN_W*item_i+:`MT_GAIN_W] = gain_q[16*item_i+:`MT_GAIN_W];
+      assign shadow_gain[`MT_GAIN_W*item_i+:`MT_GAIN_W] = gain_q[ENTRY_W*item_i+:`MT_GAIN_W];
       assign shadow_threshold[`MT_THRESH_W*item_i+:`MT_THRESH_W] =
-          threshold_q[16*item_i+:`MT_THRESH_W];
+          threshold_q[ENTRY_W*item_i+:`MT_THRESH_W];
     end
 
     for (item_i = 0; item_i < `MT_FILTERS; item_i = item_i + 1) begin : g_filter
       assign shadow_conv_shift[`MT_SHIFT_W*item_i+:`MT_SHIFT_W] =
-          conv_q[8*(CONV_SHIFT_BYTE+item_i)+:`MT_SHIFT_W];
+          conv_q[DATA_W*(CONV_SHIFT_BYTE+item_i)+:`MT_SHIFT_W];
     end
 
     for (item_i = 0; item_i < `MT_LATENTS; item_i = item_i + 1) begin : g_latent
       assign shadow_dense_scale[`MT_SCALE_W*item_i+:`MT_SCALE_W] =
-          dense_q[8*(DENSE_SCALE_BYTE+item_i)+:`MT_SCALE_W];
+          dense_q[DATA_W*(DENSE_SCALE_BYTE+item_i)+:`MT_SCALE_W];
       assign shadow_dense_shift[`MT_SHIFT_W*item_i+:`MT_SHIFT_W] =
-          dense_q[8*(DENSE_SHIFT_BYTE+item_i)+:`MT_SHIFT_W];
+          dense_q[DATA_W*(DENSE_SHIFT_BYTE+item_i)+:`MT_SHIFT_W];
     end
   endgenerate
 
-  assign shadow_conv_weight  = conv_q[8*CONV_WEIGHT_BYTES-1:0];
-  assign shadow_dense_weight = dense_q[8*DENSE_WEIGHT_BYTES-1:0];
+  assign shadow_conv_weight  = conv_q[DATA_W*CONV_WEIGHT_BYTES-1:0];
+  assign shadow_dense_weight = dense_q[DATA_W*DENSE_WEIGHT_BYTES-1:0];
+
+  // Status bytes
+  wire [ENTRY_W-1:0] target_bytes;
+  wire [ENTRY_W-1:0] locked_bytes;
+  wire [ DATA_W-1:0] commit_status_byte;
+  wire [ DATA_W-1:0] check_status_byte;
+  wire [ DATA_W-1:0] time_status_byte;
+
+  assign target_bytes = {{(ENTRY_W - `MT_CNUM_W) {1'b0}}, commit_target};
+  assign locked_bytes = {{(ENTRY_W - `MT_IN_LINKS) {1'b0}}, link_locked};
+  assign commit_status_byte = {{(DATA_W - `MT_COMMIT_STATUS_W) {1'b0}}, commit_status};
+  assign check_status_byte = {{(DATA_W - `MT_CHECK_STATUS_W) {1'b0}}, check_status};
+  assign time_status_byte = {{(DATA_W - 1) {1'b0}}, phase_locked};
 
   // Status page read
-  reg [7:0] status_read;
+  reg [DATA_W-1:0] status_read;
   always @* begin
     case (reg_addr)
       `MT_REG_ID: status_read = `MT_ID_VALUE;
@@ -365,34 +492,38 @@ module mt_cfg_regs #(
       `MT_REG_MAX_LINKS: status_read = MAX_LINKS_BYTE;
       `MT_REG_BUF_DEPTH: status_read = BUF_DEPTH_BYTE;
       `MT_REG_ACC_W: status_read = ACC_W_BYTE;
-      `MT_REG_COMMIT_TARGET_LO: status_read = commit_target[7:0];
-      `MT_REG_COMMIT_TARGET_HI: status_read = {4'd0, commit_target[11:8]};
-      `MT_REG_COMMIT_STATUS: status_read = {2'd0, commit_status};
-      `MT_REG_CHECK_STATUS: status_read = {3'd0, check_status};
-      `MT_REG_STROBE_ERR_COUNT: status_read = counter_value[7:0];
-      `MT_REG_FCMD_INVALID_COUNT: status_read = counter_value[15:8];
-      `MT_REG_OFF_WRAP_COUNT: status_read = counter_value[23:16];
-      `MT_REG_TAG_MISMATCH_COUNT: status_read = counter_value[31:24];
-      `MT_REG_UPSET_CONFIG_COUNT: status_read = counter_value[39:32];
-      `MT_REG_UPSET_CONTROL_COUNT: status_read = counter_value[47:40];
-      `MT_REG_LINK_LOCKED_LO: status_read = link_locked[7:0];
-      `MT_REG_LINK_LOCKED_HI: status_read = {4'd0, link_locked[11:8]};
+      `MT_REG_COMMIT_TARGET_LO: status_read = target_bytes[0+:DATA_W];
+      `MT_REG_COMMIT_TARGET_HI: status_read = target_bytes[DATA_W+:DATA_W];
+      `MT_REG_COMMIT_STATUS: status_read = commit_status_byte;
+      `MT_REG_CHECK_STATUS: status_read = check_status_byte;
+      `MT_REG_STROBE_ERR_COUNT: status_read = counter_value[DATA_W*`MT_CLEAR_STROBE_ERR+:DATA_W];
+      `MT_REG_FCMD_INVALID_COUNT:
+      status_read = counter_value[DATA_W*`MT_CLEAR_FCMD_INVALID+:DATA_W];
+      `MT_REG_OFF_WRAP_COUNT: status_read = counter_value[DATA_W*`MT_CLEAR_OFF_WRAP+:DATA_W];
+      `MT_REG_TAG_MISMATCH_COUNT:
+      status_read = counter_value[DATA_W*`MT_CLEAR_TAG_MISMATCH+:DATA_W];
+      `MT_REG_UPSET_CONFIG_COUNT:
+      status_read = counter_value[DATA_W*`MT_CLEAR_UPSET_CONFIG+:DATA_W];
+      `MT_REG_UPSET_CONTROL_COUNT:
+      status_read = counter_value[DATA_W*`MT_CLEAR_UPSET_CONTROL+:DATA_W];
+      `MT_REG_LINK_LOCKED_LO: status_read = locked_bytes[0+:DATA_W];
+      `MT_REG_LINK_LOCKED_HI: status_read = locked_bytes[DATA_W+:DATA_W];
       `MT_REG_ORBIT_COUNT: status_read = orbit_count;
-      `MT_REG_TIME_STATUS: status_read = {7'd0, phase_locked};
-      default: status_read = 8'h00;
+      `MT_REG_TIME_STATUS: status_read = time_status_byte;
+      default: status_read = {DATA_W{1'b0}};
     endcase
   end
 
   // Page select
   always @* begin
-    case (reg_addr[15:8])
+    case (reg_addr[ADDR_W-1:INDEX_W])
       PAGE_STATUS: read_data = status_read;
       PAGE_SETTINGS: read_data = settings_read;
       PAGE_GAIN: read_data = gain_read;
       PAGE_THRESHOLD: read_data = threshold_read;
       PAGE_CONV: read_data = conv_read;
       PAGE_DENSE: read_data = dense_read;
-      default: read_data = 8'h00;
+      default: read_data = {DATA_W{1'b0}};
     endcase
   end
 

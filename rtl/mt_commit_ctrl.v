@@ -5,27 +5,29 @@
 `include "mt_defs.vh"
 
 module mt_commit_ctrl (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        token_start,
-    input  wire        tok_crossing_reset,
-    input  wire [11:0] cnum_next,
-    input  wire        window_hold,
-    input  wire        pack_loaded,
-    input  wire        check_ok,
-    input  wire        ctrl_write,
-    input  wire        target_lo_write,
-    input  wire        target_hi_write,
-    input  wire [ 7:0] write_data,
-    output wire        commit_fire,
-    output wire [ 5:0] commit_status,
-    output wire [11:0] commit_target,
-    output wire        upset
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           token_start,
+    input  wire                           tok_crossing_reset,
+    input  wire [         `MT_CNUM_W-1:0] cnum_next,
+    input  wire                           window_hold,
+    input  wire                           pack_loaded,
+    input  wire                           check_ok,
+    input  wire                           ctrl_write,
+    input  wire                           target_lo_write,
+    input  wire                           target_hi_write,
+    input  wire [     `MT_REGISTER_W-1:0] write_data,
+    output wire                           commit_fire,
+    output wire [`MT_COMMIT_STATUS_W-1:0] commit_status,
+    output wire [         `MT_CNUM_W-1:0] commit_target,
+    output wire                           upset
 );
 
   localparam CNUM_W = `MT_CNUM_W;
+  localparam BYTE_W = `MT_REGISTER_W;
   localparam [CNUM_W-1:0] TARGET_LIMIT = `MT_CROSSINGS;
-  localparam STICKY_W = 4;
+  localparam STICKY_W = `MT_STATUS_REJECTED_CHECK - `MT_STATUS_DONE + 1;
+  localparam MATCH_W = 2;
 
   // Sticky status bits
   localparam DONE = 0;
@@ -41,8 +43,8 @@ module mt_commit_ctrl (
   wire [  CNUM_W-1:0] armed_target_next;
   wire [STICKY_W-1:0] sticky_reg;
   reg  [STICKY_W-1:0] sticky_next;
-  wire [         1:0] match_reg;
-  wire [         1:0] match_next;
+  wire [ MATCH_W-1:0] match_reg;
+  wire [ MATCH_W-1:0] match_next;
 
   wire                arm;
   wire                cancel;
@@ -52,8 +54,8 @@ module mt_commit_ctrl (
 
   // COMMIT_TARGET
   assign target_next = {
-    target_hi_write ? write_data[CNUM_W-9:0] : target_reg[CNUM_W-1:8],
-    target_lo_write ? write_data : target_reg[7:0]
+    target_hi_write ? write_data[CNUM_W-BYTE_W-1:0] : target_reg[CNUM_W-1:BYTE_W],
+    target_lo_write ? write_data : target_reg[BYTE_W-1:0]
   };
 
   // Arm and cancel together act as a cancel
@@ -145,7 +147,7 @@ module mt_commit_ctrl (
   );
 
   mt_tmr_reg #(
-      .WIDTH(2)
+      .WIDTH(MATCH_W)
   ) u_match (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -1,16 +1,18 @@
-// Triplicated 8-bit saturating counters, where a clear wins over an event in the same cycle
+// Triplicated saturating counters, where a clear wins over an event in the same cycle
+`include "mt_defs.vh"
+
 module mt_event_counters #(
-    parameter COUNTERS = 6
+    parameter COUNTERS = `MT_COUNTERS
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [  COUNTERS-1:0] event_pulse,
-    input  wire [  COUNTERS-1:0] clear,
-    output wire [8*COUNTERS-1:0] count,
-    output wire                  upset
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [              COUNTERS-1:0] event_pulse,
+    input  wire [              COUNTERS-1:0] clear,
+    output wire [`MT_COUNTER_W*COUNTERS-1:0] count,
+    output wire                              upset
 );
 
-  localparam COUNT_W = 8;
+  localparam COUNT_W = `MT_COUNTER_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   wire [COUNTERS-1:0] counter_mismatch;

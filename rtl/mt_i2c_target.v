@@ -6,17 +6,17 @@
 `include "mt_defs.vh"
 
 module mt_i2c_target (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        i2c_scl,
-    input  wire        i2c_sda_in,
-    input  wire [ 2:0] i2c_addr,
-    output wire        i2c_sda_oe,
-    output wire [15:0] reg_addr,
-    output wire        write_valid,
-    output wire [ 7:0] write_data,
-    input  wire [ 7:0] read_data,
-    output wire        upset
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           i2c_scl,
+    input  wire                           i2c_sda_in,
+    input  wire [      `MT_I2C_LOW_W-1:0] i2c_addr,
+    output wire                           i2c_sda_oe,
+    output wire [`MT_REGISTER_ADDR_W-1:0] reg_addr,
+    output wire                           write_valid,
+    output wire [     `MT_REGISTER_W-1:0] write_data,
+    input  wire [     `MT_REGISTER_W-1:0] read_data,
+    output wire                           upset
 );
 
   localparam STATE_W = 3;
@@ -27,17 +27,21 @@ module mt_i2c_target (
   localparam [STATE_W-1:0] S_WRITE = 3'd4;
   localparam [STATE_W-1:0] S_READ = 3'd5;
 
-  localparam COUNT_W = 4;
-  localparam [COUNT_W-1:0] LAST_BIT = 4'd7;
-  localparam [COUNT_W-1:0] ACK_BIT = 4'd8;
-  localparam [COUNT_W-1:0] FRAME_BITS = 4'd9;
-
-  localparam ADDR_W = 16;
-  localparam BYTE_W = 8;
+  localparam ADDR_W = `MT_REGISTER_ADDR_W;
+  localparam BYTE_W = `MT_REGISTER_W;
+  localparam DEVICE_W = `MT_I2C_DEVICE_W;
   localparam LINE_W = 2;
+  localparam LINE_SCL = 1;
+  localparam LINE_SDA = 0;
   localparam FILTER_W = 4 * LINE_W;
+  localparam FLAGS_W = 5;
 
-  wire [6:0] device_addr;
+  localparam COUNT_W = 4;
+  localparam [COUNT_W-1:0] LAST_BIT = BYTE_W - 1;
+  localparam [COUNT_W-1:0] ACK_BIT = BYTE_W;
+  localparam [COUNT_W-1:0] FRAME_BITS = BYTE_W + 1;
+
+  wire [DEVICE_W-1:0] device_addr;
 
   assign device_addr = {`MT_I2C_BASE, i2c_addr};
 
@@ -92,12 +96,12 @@ module mt_i2c_target (
   wire start_cond;
   wire stop_cond;
 
-  assign scl = line_reg[1];
-  assign sda = line_reg[0];
-  assign scl_rise = scl & ~line_prev_reg[1];
-  assign scl_fall = ~scl & line_prev_reg[1];
-  assign start_cond = scl & line_prev_reg[1] & line_prev_reg[0] & ~sda;
-  assign stop_cond = scl & line_prev_reg[1] & ~line_prev_reg[0] & sda;
+  assign scl = line_reg[LINE_SCL];
+  assign sda = line_reg[LINE_SDA];
+  assign scl_rise = scl & ~line_prev_reg[LINE_SCL];
+  assign scl_fall = ~scl & line_prev_reg[LINE_SCL];
+  assign start_cond = scl & line_prev_reg[LINE_SCL] & line_prev_reg[LINE_SDA] & ~sda;
+  assign stop_cond = scl & line_prev_reg[LINE_SCL] & ~line_prev_reg[LINE_SDA] & sda;
 
   // Transfer state
   wire [STATE_W-1:0] state_reg;
@@ -170,7 +174,7 @@ module mt_i2c_target (
             case (state_reg)
               S_ADDR: begin
                 rw_next = sda;
-                if (shift_reg[6:0] != device_addr) begin
+                if (shift_reg[DEVICE_W-1:0] != device_addr) begin
                   state_next = S_IDLE;
                   ack_next   = 1'b0;
                 end
@@ -259,7 +263,7 @@ module mt_i2c_target (
   );
 
   mt_tmr_reg #(
-      .WIDTH(5)
+      .WIDTH(FLAGS_W)
   ) u_flags (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -19,7 +19,7 @@ GROUPS = [
     ("MT_CHECK_", "MT_CONC_CHECK_", "bit"),
     ("MT_CLEAR_", "MT_CONC_CLEAR_", "bit"),
 ]
-RTL_ONLY = {"MT_MODE_W", "MT_FCMD_W", "MT_FIELDS"}
+RTL_ONLY = {"MT_MODE_W", "MT_FCMD_W", "MT_FIELDS", "MT_COMMIT_STATUS_W", "MT_CHECK_STATUS_W"}
 
 
 def verilog_number(text):

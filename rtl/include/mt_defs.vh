@@ -4,6 +4,7 @@
 
 // Crossing and link geometry
 `define MT_SLOT_CYCLES 13
+`define MT_PHASE_W 4
 `define MT_IN_LINKS 12
 `define MT_LINK_W 32
 `define MT_CELLS 48
@@ -141,6 +142,14 @@
 // I2C
 `define MT_I2C_BASE 4'b1100
 `define MT_I2C_MIN_PHASE 16
+`define MT_I2C_LOW_W 3
+`define MT_I2C_DEVICE_W 7
+
+// Register access
+`define MT_REGISTER_W 8
+`define MT_REGISTER_ADDR_W 16
+`define MT_WRITE_PHASE_FIRST 3
+`define MT_WRITE_PHASE_LAST 9
 
 // Register map: status and control
 `define MT_REG_ID 16'h0000
@@ -202,6 +211,7 @@
 `define MT_STATUS_REJECTED_TARGET 3
 `define MT_STATUS_REJECTED_CHECK 4
 `define MT_STATUS_WINDOW 5
+`define MT_COMMIT_STATUS_W 6
 
 // Check status bits
 `define MT_CHECK_MODE 0
@@ -209,6 +219,7 @@
 `define MT_CHECK_OVERLAP 2
 `define MT_CHECK_OUTSIDE 3
 `define MT_CHECK_PAYLOAD 4
+`define MT_CHECK_STATUS_W 5
 
 // Counter clear bits
 `define MT_CLEAR_STROBE_ERR 0
@@ -217,6 +228,21 @@
 `define MT_CLEAR_TAG_MISMATCH 3
 `define MT_CLEAR_UPSET_CONFIG 4
 `define MT_CLEAR_UPSET_CONTROL 5
+
+// Event counters and upset sources
+`define MT_COUNTERS 6
+`define MT_COUNTER_W 8
+`define MT_CONTROL_UPSETS 4
+
+// Configuration field widths and limits
+`define MT_SHADOW_BLOCKS 5
+`define MT_CONFIG_GROUPS 7
+`define MT_OUT_LINKS_W 4
+`define MT_OUT_LINKS_MIN 1
+`define MT_TAG_OFFSET_W 4
+`define MT_TRAIN_COUNT_W 8
+`define MT_LOCK_N_MIN 1
+`define MT_LOSS_N_MIN 2
 
 // Reset values
 `define MT_RST_MODE 3'd0
