@@ -45,6 +45,11 @@ module mt_cfg_check #(
   localparam [END_W-1:0] LINK_W = `MT_LINK_W;
   localparam [END_W-1:0] RECORD_EMPTY = `MT_REC_EMPTY_W;
 
+  // Codes from MT_MODES up stay unprovided whatever the define says
+  localparam MODE_CODES = 1 << `MT_MODE_W;
+  localparam [MODE_CODES-1:0] MODES_BUILT = ~({MODE_CODES{1'b1}} << `MT_MODES);
+  localparam [MODE_CODES-1:0] MODES_PROVIDED = `MT_MODES_PROVIDED & MODES_BUILT;
+
   localparam [`MT_LW_W-1:0] LW_MIN = `MT_LW_MIN;
   localparam [`MT_LW_W-1:0] LW_MAX = `MT_LW_MAX;
   localparam [`MT_BC_N_W-1:0] BC_N_MIN = `MT_BC_N_MIN;
@@ -107,7 +112,7 @@ module mt_cfg_check #(
   wire mode_bad;
   wire setting_bad;
 
-  assign mode_bad = (mode != `MT_MODE_ENCODER);
+  assign mode_bad = ~MODES_PROVIDED[mode];
   assign setting_bad = (latent_width < LW_MIN) | (latent_width > LW_MAX) |
       (bc_n < BC_N_MIN) | (bc_n > BC_N_MAX) |
       (out_links < OUT_LINKS_MIN) | (out_links > OUT_LINKS_MAX) |

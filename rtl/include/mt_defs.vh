@@ -96,8 +96,11 @@
 `define MT_MODE_STC 3'd3
 `define MT_MODE_REPEATER 3'd4
 `define MT_MODES 5
-// Bit m set: mode m is built and passes the commit check
+// Bit m set: mode m is built and passes the commit check. Codes from MT_MODES up are never
+// provided. A testbench may define it first to open the check for modes not yet built.
+`ifndef MT_MODES_PROVIDED
 `define MT_MODES_PROVIDED 8'b0000_0001
+`endif
 
 // Packing table: field kinds and widths
 `define MT_FIELDS 7
