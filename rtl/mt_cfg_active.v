@@ -1,6 +1,7 @@
 // Active configuration, one copy per reading unit. Each group loads the whole shadow of its fields
 // at the end of the cycle in which the commit token sits one position before the group's position,
 // so the target crossing and every later one see the new values from that position on.
+// buf_discard tells the payload buffer that a commit drops its queued records.
 `include "mt_defs.vh"
 
 module mt_cfg_active (
@@ -56,6 +57,9 @@ module mt_cfg_active (
     output wire [        `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
     output wire [                    `MT_FIELDS-1:0] cfg_field_enable,
     output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
+    output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
+    output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    output wire                                      buf_discard,
     output wire [             `MT_CONFIG_GROUPS-1:0] active_mismatch
 );
 
@@ -67,6 +71,7 @@ module mt_cfg_active (
   localparam GROUP_CONV = 4;
   localparam GROUP_DENSE = 5;
   localparam GROUP_PACK = 6;
+  localparam GROUP_BUFFER = 7;
 
   localparam ALIGN_W = `MT_IN_LINKS + `MT_RUN_W + `MT_LOSS_W;
   localparam TAG_W = `MT_TAG_OFFSET_W;
@@ -77,6 +82,7 @@ module mt_cfg_active (
       `MT_LATENTS * (`MT_SCALE_W + `MT_SHIFT_W) + `MT_LW_W;
   localparam PACK_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W + `MT_TRAIN_COUNT_W +
       `MT_HEADER_W + 2 * `MT_LINK_W + `MT_FIELDS * (`MT_START_W + 1) + `MT_CAP_W;
+  localparam BUFFER_W = `MT_MODE_W + `MT_CAP_W;
 
   localparam [ALIGN_W-1:0] ALIGN_RESET = {`MT_RST_LINK_ENABLE, `MT_RST_LOCK_N, `MT_RST_LOSS_N};
   localparam [TAG_W-1:0] TAG_RESET = `MT_RST_TAG_OFFSET;
@@ -110,6 +116,7 @@ module mt_cfg_active (
     `MT_RST_FIELD_ENABLE,
     `MT_RST_PAYLOAD_CAP
   };
+  localparam [BUFFER_W-1:0] BUFFER_RESET = {`MT_RST_MODE, `MT_RST_PAYLOAD_CAP};
 
   // Link aligner
   mt_cfg_copy #(
@@ -225,5 +232,32 @@ module mt_cfg_active (
       }),
       .mismatch(active_mismatch[GROUP_PACK])
   );
+
+  // Payload buffer
+  mt_cfg_copy #(
+      .WIDTH      (BUFFER_W),
+      .RESET_VALUE(BUFFER_RESET)
+  ) u_buffer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (tok_commit[`MT_TP_BUFFER-1]),
+      .d       ({shadow_mode, shadow_payload_cap}),
+      .q       ({cfg_buf_mode, cfg_buf_payload_cap}),
+      .mismatch(active_mismatch[GROUP_BUFFER])
+  );
+
+  // Queue discard
+  // The pack group loads at the same position as the buffer group, so in the load cycle its copy
+  // still holds the table of the crossings before the target. We compare against that copy.
+  wire threshold_before;
+  wire threshold_after;
+  wire table_changed;
+
+  assign threshold_before = (cfg_buf_mode == `MT_MODE_THRESHOLD);
+  assign threshold_after = (shadow_mode == `MT_MODE_THRESHOLD);
+  assign table_changed = (shadow_payload_cap != cfg_payload_cap) |
+      (shadow_field_start != cfg_field_start) | (shadow_field_enable != cfg_field_enable);
+  assign buf_discard = tok_commit[`MT_TP_BUFFER-1] & threshold_before &
+      (~threshold_after | table_changed);
 
 endmodule

@@ -55,7 +55,10 @@ module mt_cfg_rad #(
     output wire [        `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
     output wire [                    `MT_FIELDS-1:0] cfg_field_enable,
     output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
-    output wire                                      upset
+    output wire                                      upset,
+    output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
+    output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    output wire                                      buf_discard
 );
 
   localparam COUNTERS = `MT_COUNTERS;
@@ -275,6 +278,9 @@ module mt_cfg_rad #(
       .cfg_field_start      (cfg_field_start),
       .cfg_field_enable     (cfg_field_enable),
       .cfg_payload_cap      (cfg_payload_cap),
+      .cfg_buf_mode         (cfg_buf_mode),
+      .cfg_buf_payload_cap  (cfg_buf_payload_cap),
+      .buf_discard          (buf_discard),
       .active_mismatch      (active_mismatch)
   );
 

@@ -229,8 +229,8 @@ module mt_conc #(
       .upset           (packer_upset)
   );
 
-  // The selection units that read the select group are not built yet, and
-  // the unit counts its own upsets, so those outputs stay open.
+  // The selection units that read the select group and the payload buffer are
+  // not built yet, and the unit counts its own upsets, so those outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   mt_cfg_rad #(
       .MAX_LINKS(MAX_LINKS),
@@ -281,7 +281,10 @@ module mt_conc #(
       .cfg_field_start      (cfg_field_start),
       .cfg_field_enable     (cfg_field_enable),
       .cfg_payload_cap      (cfg_payload_cap),
-      .upset                ()
+      .upset                (),
+      .cfg_buf_mode         (),
+      .cfg_buf_payload_cap  (),
+      .buf_discard          ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -14,8 +14,16 @@ module mt_cfg_rad_checker (
     input logic [  580:0] select_group,
     input logic [  463:0] conv_group,
     input logic [ 1155:0] dense_group,
-    input logic [  174:0] pack_group
+    input logic [  174:0] pack_group,
+    input logic [   11:0] buffer_group,
+    input logic [    2:0] buffer_mode,
+    input logic           buf_discard
 );
+
+  // The discard compares the shadow with the pack group before that group loads
+  initial begin
+    buffer_with_pack : assert (`MT_TP_BUFFER == `MT_TP_PACK);
+  end
 
   fire_on_token :
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> tok_valid[0]);
@@ -90,6 +98,22 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_PACK-1]
   ));
 
+  buffer_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && buffer_group != $past(
+      buffer_group
+  ) |-> $past(
+      tok_commit[`MT_TP_BUFFER-1]
+  ));
+
+  discard_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_discard |-> tok_commit[`MT_TP_BUFFER-1]);
+
+  discard_leaves_threshold_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_discard |-> buffer_mode == `MT_MODE_THRESHOLD);
+
 endmodule
 
 bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
@@ -117,5 +141,8 @@ bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
       cfg_field_start,
       cfg_field_enable,
       cfg_payload_cap
-    })
+    }),
+    .buffer_group({cfg_buf_mode, cfg_buf_payload_cap}),
+    .buffer_mode(cfg_buf_mode),
+    .buf_discard(buf_discard)
 );

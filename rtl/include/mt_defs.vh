@@ -239,7 +239,7 @@
 
 // Configuration field widths and limits
 `define MT_SHADOW_BLOCKS 5
-`define MT_CONFIG_GROUPS 7
+`define MT_CONFIG_GROUPS 8
 `define MT_OUT_LINKS_W 4
 `define MT_OUT_LINKS_MIN 1
 `define MT_TAG_OFFSET_W 4
