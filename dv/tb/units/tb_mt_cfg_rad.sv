@@ -1,4 +1,5 @@
 // Unit testbench of the configuration and radiation unit
+`include "mt_defs.vh"
 
 module tb_mt_cfg_rad;
 
@@ -22,6 +23,7 @@ module tb_mt_cfg_rad;
   localparam int POS_CONV = 37;
   localparam int POS_DENSE = 49;
   localparam int POS_PACK = 58;
+  localparam int POS_BUFFER = 58;
   localparam int WINDOW_LAST = 57;
 
   // Register addresses used by name
@@ -34,6 +36,18 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_UPSET_CONFIG = 16'h001D;
   localparam logic [15:0] A_UPSET_CONTROL = 16'h001E;
   localparam logic [15:0] A_HEADER = 16'h010A;
+
+  // Modes that pass the mode test in this build; codes 5 to 7 name no mode
+  localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
+
+  function automatic logic mode_provided(input logic [2:0] mode);
+    return mode < 3'd5 && MODES_PROVIDED[mode];
+  endfunction
+
+  // CHECK_STATUS bit 0 for a mode
+  function automatic logic [7:0] mode_bit(input logic [2:0] mode);
+    return {7'd0, !mode_provided(mode)};
+  endfunction
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -116,6 +130,9 @@ module tb_mt_cfg_rad;
   wire [6:0] cfg_field_enable;
   wire [8:0] cfg_payload_cap;
   wire upset;
+  wire [2:0] cfg_buf_mode;
+  wire [8:0] cfg_buf_payload_cap;
+  wire buf_discard;
 
   mt_cfg_rad #(
       .MAX_LINKS(MAX_LINKS),
@@ -166,7 +183,10 @@ module tb_mt_cfg_rad;
       .cfg_field_start      (cfg_field_start),
       .cfg_field_enable     (cfg_field_enable),
       .cfg_payload_cap      (cfg_payload_cap),
-      .upset                (upset)
+      .upset                (upset),
+      .cfg_buf_mode         (cfg_buf_mode),
+      .cfg_buf_payload_cap  (cfg_buf_payload_cap),
+      .buf_discard          (buf_discard)
   );
 
   // Reference model of the register map, written from the register tables
@@ -269,7 +289,7 @@ module tb_mt_cfg_rad;
     int pw;
     for (int b = 0; b < 1024; b++) covered[b] = 1'b0;
     widths = '{8, 12, 3, 4, 8, 9, int'(m_cap())};
-    status[0] = m_mode() != 3'd0;
+    status[0] = !mode_provided(m_mode());
     status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
         m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
         ref_mem[16'h0107][2:0] < 2;
@@ -332,6 +352,21 @@ module tb_mt_cfg_rad;
     end
     return {w, scale, shift, m_lw()};
   endfunction
+  function automatic logic [11:0] exp_buffer();
+    return {m_mode(), m_cap()};
+  endfunction
+
+  // Packing table as the discard rule compares it: starts, enables and P
+  function automatic logic [78:0] exp_table();
+    logic [62:0] starts;
+    logic [ 6:0] enables;
+    for (int k = 0; k < 7; k++) begin
+      starts[9*k+:9] = m_start(k);
+      enables[k] = m_enable(k);
+    end
+    return {starts, enables, m_cap()};
+  endfunction
+
   function automatic logic [174:0] exp_pack();
     logic [62:0] starts;
     logic [ 6:0] enables;
@@ -404,6 +439,9 @@ module tb_mt_cfg_rad;
   logic [463:0] m_conv;
   logic [1155:0] m_dense;
   logic [174:0] m_pack;
+  logic [11:0] m_buffer;
+  logic [78:0] m_table;
+  logic m_discard;
 
   // Writes presented by the target, in order
   int pend_cycle[$];
@@ -416,6 +454,7 @@ module tb_mt_cfg_rad;
   logic [15:0] m_ptr = 16'h0000;
 
   int n_fire = 0;
+  int n_discard = 0;
   int n_reject_check = 0;
   int n_held = 0;
   int n_window_held = 0;
@@ -440,6 +479,8 @@ module tb_mt_cfg_rad;
     m_conv = exp_conv();
     m_dense = exp_dense();
     m_pack = exp_pack();
+    m_buffer = exp_buffer();
+    m_table = exp_table();
     m_ptr = 16'h0000;
     pend_cycle.delete();
     pend_addr.delete();
@@ -538,6 +579,14 @@ module tb_mt_cfg_rad;
       if (dut_conv !== m_conv) fail("conv group");
       if (dut_dense !== m_dense) fail("dense group");
       if (dut_pack !== m_pack) fail("pack group");
+      if ({cfg_buf_mode, cfg_buf_payload_cap} !== m_buffer) fail("buffer group");
+
+      // Queue discard, judged against the copies before this cycle's loads
+      m_discard = m_line[POS_BUFFER-1] && m_buffer[11:9] == 3'd1 &&
+          (m_mode() != 3'd1 || exp_table() != m_table);
+      if (buf_discard !== m_discard)
+        fail($sformatf("buf_discard %b, expected %b", buf_discard, m_discard));
+      if (m_discard) n_discard++;
       if (dut_shadow_pack !== exp_pack()) fail("settings shadow");
       if (dut_shadow_align !== exp_align()) fail("link shadow");
       if (dut.shadow_tag_offset !== exp_tag()) fail("tag shadow");
@@ -569,9 +618,11 @@ module tb_mt_cfg_rad;
       if (m_line[POS_SELECT-1]) m_select = exp_select();
       if (m_line[POS_CONV-1]) m_conv = exp_conv();
       if (m_line[POS_DENSE-1]) m_dense = exp_dense();
+      if (m_line[POS_BUFFER-1]) m_buffer = exp_buffer();
       if (m_line[POS_PACK-1]) begin
-        m_pack = exp_pack();
-        m_done = 1'b1;
+        m_pack  = exp_pack();
+        m_table = exp_table();
+        m_done  = 1'b1;
       end
 
       if (hit) begin
@@ -1006,10 +1057,13 @@ module tb_mt_cfg_rad;
   // Reset table: header 0, tag 8, mode 20, flags 23, sum 27, payload 35 with P = 80,
   // four links (128 bits), latent width 5 (W = 80)
   task automatic test_check_table();
-    check_case(16'h0100, 8'd1, 8'h11, "threshold mode without a pointer");
-    check_case(16'h0100, 8'd2, 8'h11, "best-choice mode, W = 208");
-    check_case(16'h0100, 8'd3, 8'h11, "super cell mode, W = 120");
-    check_case(16'h0100, 8'd4, 8'h11, "repeater mode, W = 336");
+    check_case(16'h0100, 8'd1, 8'h10 | mode_bit(1), "threshold mode without a pointer");
+    check_case(16'h0100, 8'd2, 8'h10 | mode_bit(2), "best-choice mode, W = 208");
+    check_case(16'h0100, 8'd3, 8'h10 | mode_bit(3), "super cell mode, W = 120");
+    check_case(16'h0100, 8'd4, 8'h10 | mode_bit(4), "repeater mode, W = 336");
+    check_case(16'h0100, 8'd5, 8'h01, "mode code 5");
+    check_case(16'h0100, 8'd6, 8'h01, "mode code 6");
+    check_case(16'h0100, 8'd7, 8'h01, "mode code 7");
     check_case(16'h0101, 8'd2, 8'h02, "latent width 2");
     check_case(16'h0101, 8'd3, 8'h00, "latent width 3");
     check_case(16'h0101, 8'd9, 8'h10, "latent width 9, W = 144");
@@ -1037,9 +1091,9 @@ module tb_mt_cfg_rad;
     wbuf[0] = 8'd115;
     wbuf[1] = 8'h80;
     reg_write(16'h012A, 2);
-    check_case(16'h0100, 8'd1, 8'h01, "threshold mode with a pointer");
+    check_case(16'h0100, 8'd1, mode_bit(1), "threshold mode with a pointer");
     reg_write1(16'h0100, 8'd1);
-    check_case(16'h012E, 8'd68, 8'h11, "threshold mode with P = 68");
+    check_case(16'h012E, 8'd68, 8'h10 | mode_bit(1), "threshold mode with P = 68");
     reg_write1(16'h0100, 8'd0);
 
     // Every pair of fields: the later one moved onto the start of the earlier one
@@ -1062,6 +1116,57 @@ module tb_mt_cfg_rad;
     reg_write(16'h012A, 2);
     reg_read(A_CHECK_STATUS, 1);
     expect_byte(0, 8'h00, "reset table restored");
+  endtask
+
+  // Payload rule of each mode at its edge, with the mode bit taken from the mask
+  task automatic test_payload_rules();
+    // Best-choice, W = 13 N
+    reg_write1(16'h0100, 8'd2);
+    check_case(16'h0102, 8'd6, mode_bit(2), "best-choice N = 6, W = 78");
+    check_case(16'h0102, 8'd7, 8'h10 | mode_bit(2), "best-choice N = 7, W = 91");
+    reg_write1(16'h0102, 8'd6);
+    check_case(16'h012E, 8'd78, mode_bit(2), "best-choice P = W = 78");
+    check_case(16'h012E, 8'd77, 8'h10 | mode_bit(2), "best-choice P = 77");
+    reg_write1(16'h0102, 8'd16);
+
+    // Super cell, W = 120, with five links for a payload at 35
+    reg_write1(16'h0100, 8'd3);
+    reg_write1(16'h0103, 8'd5);
+    check_case(16'h012E, 8'd120, mode_bit(3), "super cell P = 120");
+    check_case(16'h012E, 8'd119, 8'h10 | mode_bit(3), "super cell P = 119");
+
+    // Repeater, W = 336; no table of this build holds it, so the outside bit is set too
+    reg_write1(16'h0100, 8'd4);
+    wbuf[0] = 8'h50;
+    wbuf[1] = 8'h01;
+    reg_write(16'h012E, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h08 | mode_bit(4), "repeater P = 336");
+    reg_write1(16'h012E, 8'h4F);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h18 | mode_bit(4), "repeater P = 335");
+    wbuf[0] = 8'd80;
+    wbuf[1] = 8'd0;
+    reg_write(16'h012E, 2);
+    reg_write1(16'h0103, 8'd4);
+
+    // Threshold-sum, W = P, record pointer enabled and P at least 69
+    reg_write1(16'h0100, 8'd1);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h10 | mode_bit(1), "threshold-sum without a pointer");
+    wbuf[0] = 8'd115;
+    wbuf[1] = 8'h80;
+    reg_write(16'h012A, 2);
+    check_case(16'h012E, 8'd69, mode_bit(1), "threshold-sum P = 69");
+    check_case(16'h012E, 8'd68, 8'h10 | mode_bit(1), "threshold-sum P = 68");
+    check_case(16'h012D, 8'h00, 8'h10 | mode_bit(1), "threshold-sum without a payload field");
+
+    wbuf[0] = 8'd0;
+    wbuf[1] = 8'h00;
+    reg_write(16'h012A, 2);
+    reg_write1(16'h0100, 8'd0);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "reset table after the payload rules");
   endtask
 
   task automatic test_wrong_address();
@@ -1469,6 +1574,169 @@ module tb_mt_cfg_rad;
     if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the window", status));
   endtask
 
+  // Commit about lead cycles ahead; returns once the pack group has loaded
+  task automatic commit_at(input int lead);
+    int target;
+    int fires;
+    fires  = n_fire;
+    target = number_at(cycle + lead);
+    write_target(target);
+    arm();
+    wait_until(token_cycle_of(target, cycle) + POS_PACK + 2);
+    if (n_fire != fires + 1) fail("commit did not fire");
+  endtask
+
+  // The armed target is the one written before the arm
+  task automatic test_target_latched();
+    int target;
+    int target_cycle;
+    int early;
+    int early_cycle;
+    int fires;
+    logic [7:0] status;
+    fires  = n_fire;
+    target = number_at(cycle + 9000);
+    write_target(target);
+    arm();
+    target_cycle = token_cycle_of(target, cycle);
+    early = number_at(cycle + 3000);
+    early_cycle = token_cycle_of(early, cycle);
+    write_target(early);
+    reg_read(A_TARGET_LO, 2);
+    expect_byte(0, 8'(early), "COMMIT_TARGET_LO rewritten while armed");
+    expect_byte(1, 8'(early >> 8), "COMMIT_TARGET_HI rewritten while armed");
+    wait_until(early_cycle + L);
+    if (n_fire != fires) fail("commit fired at the rewritten target");
+    read_status(status);
+    if (status !== 8'h01) fail($sformatf("COMMIT_STATUS %02h after the rewrite", status));
+    wait_until(target_cycle + POS_PACK + 2);
+    if (n_fire != fires + 1 || fire_cycle != target_cycle)
+      fail("commit did not fire at the target latched by the arm");
+  endtask
+
+  // An arm with a bad target drops the armed commit and clears the sticky bits first
+  task automatic test_reject_target_drops();
+    int target_cycle;
+    int fires;
+    logic [7:0] status;
+    fires = n_fire;
+    write_target(number_at(cycle + 6000));
+    arm();
+    target_cycle = token_cycle_of(m_armed_target, cycle);
+    write_target(4095);
+    arm();
+    read_status(status);
+    if (status !== 8'h08) fail($sformatf("COMMIT_STATUS %02h after a bad arm while armed", status));
+    wait_until(target_cycle + L);
+    if (n_fire != fires) fail("commit fired after a bad arm");
+
+    write_target(number_at(cycle + 6000));
+    arm();
+    reg_write1(A_COMMIT_CTRL, 8'h02);
+    read_status(status);
+    if (status !== 8'h04) fail($sformatf("COMMIT_STATUS %02h after a cancel", status));
+    write_target(CROSSINGS);
+    arm();
+    read_status(status);
+    if (status !== 8'h08) fail($sformatf("COMMIT_STATUS %02h after a bad arm", status));
+  endtask
+
+  task automatic discard_case(input string what, input int expected);
+    int earlier;
+    earlier = n_discard;
+    commit_at(4000);
+    if (n_discard - earlier != expected)
+      fail($sformatf("%s: %0d discards, expected %0d", what, n_discard - earlier, expected));
+  endtask
+
+  // Buffer group and queue discard
+  task automatic test_buffer_discard();
+    discard_case("encoder commit", 0);
+    reg_write1(16'h012E, 8'd100);
+    discard_case("encoder commit with a new P", 0);
+    if (cfg_buf_payload_cap !== 9'd100) fail("buffer group P after an encoder commit");
+    restore_table();
+    if (!mode_provided(1)) begin
+      $display("threshold-sum is not provided in this build, its discard cases need the open mask");
+      discard_case("encoder commit of the reset table", 0);
+      return;
+    end
+
+    // Threshold-sum table: payload 35 to 114 and record pointer at 119
+    wbuf[0] = 8'd119;
+    wbuf[1] = 8'h80;
+    reg_write(16'h012A, 2);
+    reg_write1(16'h0100, 8'd1);
+    discard_case("entering threshold-sum", 0);
+    if (cfg_buf_mode !== 3'd1 || cfg_buf_payload_cap !== 9'd80)
+      fail("buffer group after entering threshold-sum");
+    discard_case("threshold-sum commit of identical values", 0);
+    reg_write1(A_HEADER, 8'h3A);
+    discard_case("threshold-sum commit of a new header", 0);
+    reg_write1(16'h012E, 8'd84);
+    discard_case("threshold-sum commit with a new P", 1);
+    reg_write1(16'h0129, 8'h00);
+    discard_case("threshold-sum commit with the module sum disabled", 1);
+    reg_write1(16'h0126, 8'd27);
+    discard_case("threshold-sum commit with the flags moved", 1);
+    reg_write1(16'h0100, 8'd0);
+    discard_case("leaving threshold-sum", 1);
+    if (cfg_buf_mode !== 3'd0 || cfg_buf_payload_cap !== 9'd84)
+      fail("buffer group after leaving threshold-sum");
+    restore_table();
+    discard_case("encoder commit of the reset table", 0);
+  endtask
+
+  // A transaction cut after the register address high byte leaves the pointer alone
+  task automatic test_cut_address();
+    logic acked;
+    if (model_read(16'h0109) == model_read(16'h0209))
+      fail("cut address case cannot tell the two pointers apart");
+
+    reg_read(16'h0108, 1);
+    i2c_start();
+    send_byte({DEVICE, 1'b0}, 1'b0, 0, acked);
+    send_byte(8'h02, 1'b0, 0, acked);
+    if (!acked) fail("address high byte not acknowledged");
+    i2c_stop();
+    current_read(1);
+    expect_byte(0, model_read(16'h0109), "current read after a STOP at the high byte");
+
+    reg_read(16'h0108, 1);
+    i2c_start();
+    send_byte({DEVICE, 1'b0}, 1'b0, 0, acked);
+    send_byte(8'h02, 1'b0, 0, acked);
+    current_read(1);
+    expect_byte(0, model_read(16'h0109), "current read after a START at the high byte");
+  endtask
+
+  // SDA is let go at the assertion of reset, before any clock edge
+  task automatic test_sda_release_in_reset();
+    logic acked;
+    fork
+      begin
+        i2c_start();
+        send_byte({DEVICE, 1'b0}, 1'b0, 0, acked);
+      end
+      begin
+        wait (i2c_sda_oe === 1'b1);
+        @(negedge clk);
+        if (i2c_sda_oe !== 1'b1) fail("acknowledge not driven at the reset");
+        rst_n = 1'b0;
+        #0;
+        #0;
+        if (i2c_sda_oe !== 1'b0) fail("SDA still driven after reset was asserted");
+      end
+    join
+    i2c_stop();
+    wait_cycles(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(30);
+    reg_read(A_HEADER, 1);
+    expect_byte(0, 8'hA5, "HEADER after the reset");
+  endtask
+
   // Random run
 
   function automatic logic [15:0] random_address();
@@ -1538,6 +1806,7 @@ module tb_mt_cfg_rad;
 
   initial begin
     void'($urandom(SEED));
+    $display("mode mask %08b", MODES_PROVIDED);
     $display("cycle %0d: reset_no_ack", cycle);
     test_reset_no_ack();
     $display("cycle %0d: ids_and_unmapped", cycle);
@@ -1548,10 +1817,14 @@ module tb_mt_cfg_rad;
     test_register_kinds();
     $display("cycle %0d: check_table", cycle);
     test_check_table();
+    $display("cycle %0d: payload_rules", cycle);
+    test_payload_rules();
     $display("cycle %0d: wrong_address", cycle);
     test_wrong_address();
     $display("cycle %0d: abandoned_bytes", cycle);
     test_abandoned_bytes();
+    $display("cycle %0d: cut_address", cycle);
+    test_cut_address();
     $display("cycle %0d: glitch_filter", cycle);
     test_glitch_filter();
     $display("cycle %0d: write_timing", cycle);
@@ -1572,12 +1845,22 @@ module tb_mt_cfg_rad;
     test_cancel();
     $display("cycle %0d: window_write", cycle);
     test_window_write();
+    $display("cycle %0d: target_latched", cycle);
+    test_target_latched();
+    $display("cycle %0d: reject_target_drops", cycle);
+    test_reject_target_drops();
+    $display("cycle %0d: buffer_discard", cycle);
+    test_buffer_discard();
     $display("cycle %0d: random run", cycle);
     random_run();
     wait_commit_quiet();
+    $display("cycle %0d: sda_release_in_reset", cycle);
+    test_sda_release_in_reset();
     if (n_fire < 2 || n_reject_check < 1) fail("commit cases not reached");
-    $display("tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected",
-             n_applied, n_held, n_reads, n_fire, n_reject_check);
+    if (mode_provided(1) && n_discard < 4) fail("discard cases not reached");
+    $display(
+        "tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected, %0d discards",
+        n_applied, n_held, n_reads, n_fire, n_reject_check, n_discard);
     if (n_errors != 0) $fatal(1, "tb_mt_cfg_rad: %0d errors", n_errors);
     $display("PASS tb_mt_cfg_rad");
     $finish;
