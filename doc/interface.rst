@@ -71,7 +71,9 @@ uses one overwrites it, so nothing depends on the state at power-up.
 A reset returns every register to the reset value given in the register map,
 unlocks the slot phase and all links, clears all counters, drops an armed
 commit, and idles the I2C target. Every flop is reset on a clock edge, so the
-outputs are known from the second rising edge of clk after rst_n falls. While the core is in reset, strobes are
+outputs are known from the second rising edge of clk after rst_n falls. The
+one exception is i2c_sda_oe, which goes low as soon as rst_n falls (see I2C
+target). While the core is in reset, strobes are
 ignored, the I2C target does not acknowledge and i2c_sda_oe is low. A strobe
 or an I2C START in the first cycle after reset is taken like any later one.
 There is one clock domain, so this reset is the only one.
@@ -528,7 +530,8 @@ arm.
 
 CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
-links, 4 payload rule broken.
+links, 4 payload rule broken. Codes 5 to 7 of MODE name no mode and always set
+bit 0. For them the payload rule only asks for the payload field to be enabled.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -602,12 +605,16 @@ all units together from that crossing's point of view. Software writes the
 shadow, writes the target crossing number to COMMIT_TARGET, and writes 1 to the
 arm bit of COMMIT_CTRL.
 
-* An arm with a target of 3564 or more is rejected at once (rejected target)
-  and nothing is armed.
+* An arm with a target of 3564 or more is rejected at once. It drops any
+  commit already armed, without setting cancelled, clears status bits 1 to 4
+  and then sets rejected (target), so COMMIT_STATUS reads 0x08.
 * Otherwise the commit is armed. It fires on the first token after the arm
   whose crossing number equals the target, however the counter gets there.
   A crossing reset that jumps over the target therefore delays the commit to
   the next time the counter reaches it.
+* The target is taken from COMMIT_TARGET at the arm. Rewriting COMMIT_TARGET
+  while a commit is armed changes what the register reads, but the armed
+  commit keeps its target. The new value is used from the next arm on.
 * When the target token starts (its cycle 0), the shadow is checked as
   described above. If the check fails the commit is rejected (rejected check),
   and no active copy changes.
@@ -657,6 +664,17 @@ The register address wraps from 0xFFFF to 0x0000. The target acknowledges its
 own address, both register address bytes and every data byte written. A
 different device address is not acknowledged and the target waits for the
 next START. A START or STOP in the middle of a byte abandons that byte.
+
+The register pointer takes the new address only when the low byte of the
+register address has been received. A transaction that ends after the high
+byte, with a STOP or a repeated START, leaves the pointer where it was, so a
+current-address read that follows continues after the last address accessed.
+For example, after a read of 0x0108 and a cut write that sent only the high
+byte 0x02, a current-address read returns TRAIN_COUNT (0x0109).
+
+i2c_sda_oe goes low as soon as rst_n is asserted, without waiting for a clock
+edge, so the target never holds SDA low through a reset. It stays low while
+the core is in reset, and the target is idle when the core leaves reset.
 
 SCL and SDA are sampled in clk through two-flop synchronizers and a glitch
 filter that ignores pulses shorter than 3 cycles. The target works when:
