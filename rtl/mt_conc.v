@@ -257,7 +257,7 @@ module mt_conc #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The threshold-sum selector that reads the select group is not built yet,
+  // The threshold-sum selector and the payload buffer are not connected yet,
   // the sorter takes N from the pack group in the packer, and the unit counts
   // its own upsets, so those outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -310,7 +310,10 @@ module mt_conc #(
       .cfg_field_start      (cfg_field_start),
       .cfg_field_enable     (cfg_field_enable),
       .cfg_payload_cap      (cfg_payload_cap),
-      .upset                ()
+      .upset                (),
+      .cfg_buf_mode         (),
+      .cfg_buf_payload_cap  (),
+      .buf_discard          ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
