@@ -14,14 +14,14 @@ comma := ,
 PARAM_SETS := "" "MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4" "MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16"
 
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
-UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad \
+UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
 TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap commit_live \
 	bad_table target_3564 cancel write_in_window strobe_missing strobe_off_phase strobe_doubled \
 	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
 	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := top_best_choice_long top_stc_long top_repeater_long top_repeater top_mode_changes top_max_code_modes
+KNOWN_FAIL :=
 
 .PHONY: all lint test elab synth clean test-blocks test-units test-aligner test-model test-top test-header summary \
 	test-encoder encoder-accuracy

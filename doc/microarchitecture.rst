@@ -422,6 +422,11 @@ orbit_count             in  8
 upset_control           in  3        upset outputs of time base, aligner,
                                      packer
 cfg_*                   out          every active copy listed above
+cfg_buf_mode            out 3        buffer group, used from position 58
+cfg_buf_payload_cap     out 9
+buf_discard             out 1        with tok_commit[57] when the commit
+                                     leaves the threshold-sum mode or keeps
+                                     it and changes P or the field table
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.

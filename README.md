@@ -81,17 +81,10 @@ issues).
 
 ## Known issues
 
-- The threshold-sum, best-choice, super-trigger-cell and repeater modes, the
-  payload buffer and their units are not built. The specification describes
-  them and the commit check rejects those modes.
-- The block has not been synthesized and timed at 520 MHz as a whole (make
-  synth does not exist yet). Units were only synthesized alone during design.
-- No formal proofs, coverage measurement, mutant table or upset injection
-  campaign yet.
-- The three copies of each hardened cell carry keep and dont_touch attributes
-  in a kept hierarchy, and a synthesized four-bit register keeps its twelve
-  flops, but the copies have not yet been counted in a synthesized or routed
-  netlist of the whole block (review case R1).
+- The threshold-sum mode is not connected at the top yet. Its selector and
+  payload buffer are built and pass their own testbenches, and the commit
+  check rejects the mode until they are connected.
+- No formal proofs, coverage measurement or upset injection campaign yet.
 - The top-level testbench and the configuration unit's testbench run in the
   team's simulator only. Their Verilator builds (`dv/run_top_test.py --sim
   verilator`) were started but the C++ compile of the whole configuration bank
