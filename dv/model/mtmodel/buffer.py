@@ -59,27 +59,37 @@ class PayloadBuffer:
     bits: int = 0
     length: int = 0
     starts: list = field(default_factory=list)
+    crossings: list = field(default_factory=list)
+    started: list = field(default_factory=list)
 
     def discard(self):
         self.bits = 0
         self.length = 0
         self.starts = []
+        self.crossings = []
 
     def take(self, cap):
-        """The next min(O, cap) bits and the record pointer of the frame that takes them."""
+        """The next min(O, cap) bits and the record pointer of the frame that takes them.
+
+        started then lists the crossings of the records that start in these bits.
+        """
         count = min(self.length, cap)
         payload = self.bits & ((1 << count) - 1)
         pointer = self.starts[0] if self.starts and self.starts[0] < count else k.POINTER_NONE
+        self.started = [c for start, c in zip(self.starts, self.crossings) if start < count]
         self.bits >>= count
         self.length -= count
-        self.starts = [start - count for start in self.starts if start >= count]
+        kept = [(start - count, c) for start, c in zip(self.starts, self.crossings) if start >= count]
+        self.starts = [start for start, _ in kept]
+        self.crossings = [c for _, c in kept]
         return payload, pointer
 
     def free(self, cap):
         return self.depth * cap - self.length
 
-    def append(self, record):
+    def append(self, record, crossing=None):
         self.starts.append(self.length)
+        self.crossings.append(crossing)
         self.bits |= record.bits << self.length
         self.length += record.length
 
@@ -90,6 +100,7 @@ class BufferFrame:
     pointer: int = k.POINTER_NONE
     truncation: bool = False
     record: Record = None
+    started: list = field(default_factory=list)
 
 
 def _table_changed(before, after):
@@ -137,6 +148,7 @@ def buffer_frames(tokens, energies, link_error, training, depth):
                 frame.truncation = True
             else:
                 frame.payload, frame.pointer = buffer.take(config.payload_cap)
+                frame.started = buffer.started
             record = threshold_record(
                 token.crossing,
                 energies[n],
@@ -145,7 +157,7 @@ def buffer_frames(tokens, energies, link_error, training, depth):
                 token.strobe_error,
                 buffer.free(config.payload_cap),
             )
-            buffer.append(record)
+            buffer.append(record, token.crossing)
             frame.record = record
             frame.truncation = frame.truncation or record.truncated
         frames.append(frame)

@@ -55,6 +55,7 @@ class Control:
     def __init__(self, stimulus):
         self.stimulus = stimulus
         self.max_links = stimulus.max_links
+        self.provided = stimulus.provided_modes
         self.end = stimulus.end.cycle
         self.segments = []
         self.notes = []
@@ -107,7 +108,7 @@ class Control:
             if address in CONFIG_LAYOUT:
                 timeline.set(cycle, cycle, CONFIG_RESET[address])
             elif address == k.REG_CHECK_STATUS:
-                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links))
+                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links, self.provided))
             else:
                 timeline.set(cycle, cycle, 0)
         for counter in self.counters:
@@ -126,7 +127,7 @@ class Control:
         self.orbit = 0
         self.shadow = dict(CONFIG_RESET)
         self.target = 0
-        self.check = check_table(self.shadow, self.max_links)
+        self.check = check_table(self.shadow, self.max_links, self.provided)
         self.configuration = RESET_CONFIG
         self.generation = 0
         self.armed = False
@@ -268,7 +269,7 @@ class Control:
                 f"write lands within {READ_MARGIN} cycles of the commit decision in cycle {cycle}",
             )
         self.armed = False
-        if check_table(self.shadow, self.max_links):
+        if check_table(self.shadow, self.max_links, self.provided):
             self.sticky |= 1 << k.STATUS_REJECTED_CHECK
         else:
             self.generation += 1
@@ -307,7 +308,7 @@ class Control:
             mask, _ = CONFIG_LAYOUT[address]
             self.shadow[address] = data & mask
             self.timelines[address].set(cycle, cycle, data & mask)
-            check = check_table(self.shadow, self.max_links)
+            check = check_table(self.shadow, self.max_links, self.provided)
             if check != self.check:
                 self.check = check
                 self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)

@@ -60,9 +60,12 @@ def _segment_frames(control, segment):
     depth = control.stimulus.parameters["BUF_DEPTH"]
     buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth)
     frames = []
+    stretches = {}
     for n, token in enumerate(tokens):
         if token.frame_cycle >= segment.end or token.frame_cycle > control.end:
             continue
+        if buffered[n].record is not None or buffered[n].started:
+            stretches.setdefault(token.config.generation, []).append((token, buffered[n]))
         payload = _payload(token.config, latents[n], energies[n], alignment.codes[n], buffered[n])
         words = pack_frame(
             token,
@@ -77,7 +80,25 @@ def _segment_frames(control, segment):
         )
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
+    for stretch in stretches.values():
+        control.notes.append(stream_note(stretch))
     return frames
+
+
+def stream_note(stretch):
+    """One line on the records of a stretch of threshold-sum frames under one table."""
+    first, last = stretch[0][0], stretch[-1][0]
+    records = [frame.record for _, frame in stretch if frame.record is not None]
+    cut = sum(record.truncated for record in records)
+    flagged = sum(frame.truncation for _, frame in stretch)
+    waits = [(token.crossing - origin) % k.CROSSINGS for token, frame in stretch for origin in frame.started]
+    bits = sum(record.length for record in records)
+    text = (f"threshold-sum crossings {first.crossing} to {last.crossing} (cycles {first.cycle} to {last.cycle}), "
+            f"P {first.config.payload_cap}: {len(records)} records, mean {bits / max(len(records), 1):.1f} bits, "
+            f"{cut} truncated (share {cut / max(len(records), 1):.6f}), {flagged} frames with the truncation flag")
+    if waits:
+        text += f", wait {min(waits)} to {max(waits)} crossings (mean {sum(waits) / len(waits):.2f})"
+    return text
 
 
 def _payload(config, latents, energies, codes, buffered):

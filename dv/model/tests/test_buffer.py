@@ -274,3 +274,32 @@ def test_commit_entering_on_the_first_data_frame_is_refused():
     with pytest.raises(ModelError, match="first data frame"):
         buffer_frames(tokens([encoder] * 3 + [threshold] * 2, {1: FCMD_OUT_LINK_RESET}), energies,
                       [0] * 5, training, 12)
+
+
+def test_commit_leaving_into_another_selection_mode():
+    # the flag is set in frame 3 whatever its mode, here best-choice
+    energies = np.full((5, 48), 16, dtype=np.int64)
+    first = config(thresholds=thresholds(0, 1))
+    best_choice = config(mode=2)
+    frames = buffer_frames(tokens([first] * 3 + [best_choice] * 2), energies, [0] * 5, [False] * 5, 12)
+    assert [frame.truncation for frame in frames] == [False, False, False, True, False]
+    assert (frames[3].payload, frames[3].pointer, frames[3].record) == (0, NONE, None)
+
+
+def test_records_started_per_frame():
+    # 83-bit records with P = 80: each record starts in the frame after its crossing
+    energies = np.zeros((4, 48), dtype=np.int64)
+    energies[:, 0], energies[:, 1] = 100, 7
+    active = config(thresholds=thresholds(0, 1))
+    frames = buffer_frames(tokens([active] * 4), energies, [0] * 4, [False] * 4, 12)
+    assert [frame.started for frame in frames] == [[], [100], [101], [102]]
+
+
+def test_record_waits_behind_a_long_queue():
+    # BUF_DEPTH 4, P = 75, all cells selected. Record 100 takes the whole 300 bits,
+    # records 101 (69 bits) and 102 (76) follow, and both start in frame 105: a wait
+    # of BUF_DEPTH crossings for record 101.
+    energies = np.full((6, 48), 16, dtype=np.int64)
+    active = config(cap=75, thresholds=np.zeros(48))
+    frames = buffer_frames(tokens([active] * 6), energies, [0] * 6, [False] * 6, 4)
+    assert [frame.started for frame in frames] == [[], [100], [], [], [], [101, 102]]

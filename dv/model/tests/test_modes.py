@@ -216,3 +216,37 @@ def test_output_link_reset_on_the_commit_that_leaves_is_refused(monkeypatch):
     program(bench, 17, [(0x0100, 0)], target=28)
     with pytest.raises(ModelError, match="training frame"):
         bench.run(frame_cycle(31))
+
+
+def test_provided_modes_parameter():
+    # the stimulus parameter stands in for the monkeypatch above
+    bench = Bench()
+    bench.line("param PROVIDED_MODES 31")
+    result = threshold_run(bench)
+    assert mode(result.frames[frame_cycle(12)]) == 1
+    assert payload(result.frames[frame_cycle(13)]) == record(12)
+
+
+def test_provided_modes_parameter_is_checked():
+    for value in ("0", "256", "0x1F0"):
+        bench = Bench()
+        bench.line(f"param PROVIDED_MODES {value}")
+        with pytest.raises(ModelError, match="PROVIDED_MODES"):
+            bench.run(100)
+
+
+def test_leaving_into_best_choice_sets_the_flag():
+    # Threshold-sum from 12, best-choice with N = 3 from 24. Cell 0 (E 64, code 0x20)
+    # ranks first, then cells 1 and 2 (E 16, code 0x10), ties to the lower address.
+    bench = Bench()
+    bench.line("param PROVIDED_MODES 31")
+    traffic(bench, 27, codes_with(c0=0x20))
+    program(bench, 2, THRESHOLD_SETUP, target=12)
+    program(bench, 17, [(0x0100, 2), (0x0102, 3)], target=24)
+    result = bench.run(frame_cycle(27))
+    frames = {n: result.frames[frame_cycle(n)] for n in range(28)}
+    best = 0 | 0x20 << 6 | (1 | 0x10 << 6) << 13 | (2 | 0x10 << 6) << 26
+    assert payload(frames[23]) == record(22)
+    assert (mode(frames[24]), flags(frames[24]), field(frames[24], 115, 9)) == (2, TRUNCATION, NONE)
+    assert payload(frames[24]) == best
+    assert (mode(frames[25]), flags(frames[25]), payload(frames[25])) == (2, 0, best)
