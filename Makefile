@@ -18,9 +18,13 @@ UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normal
 TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap commit_live \
 	bad_table target_3564 cancel write_in_window strobe_missing strobe_off_phase strobe_doubled \
 	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
-	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes
+	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes \
+	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
+	threshold_link_loss
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := top_best_choice_long top_stc_long top_repeater_long top_repeater top_mode_changes top_max_code_modes
+KNOWN_FAIL := top_best_choice_long top_stc_long top_repeater_long top_repeater top_mode_changes top_max_code_modes \
+	top_threshold_long top_threshold_poisson top_threshold_mode_switch top_threshold_shrink_p \
+	top_threshold_out_link_reset top_threshold_link_loss
 
 .PHONY: all lint test elab clean test-blocks test-units test-aligner test-model test-top test-header summary \
 	test-encoder encoder-accuracy

@@ -1049,6 +1049,412 @@
       read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
     endtask
 
+    // Threshold-sum mode. The block's commit check does not take the mode
+    // yet, so the stimulus tells the model that this build provides it.
+    mt_threshold_watch watch;
+    longint            switch_at;
+
+    task start_threshold_watch();
+      tb_log.stim($sformatf("param PROVIDED_MODES %0d", MODES_COMMITTED | (8'h01 << `MT_MODE_THRESHOLD)));
+      watch = new(BUF_DEPTH);
+      if (WITH_DUT != 0) tb_log.threshold_watch = watch;
+    endtask
+
+    // A threshold-sum table that fits the build, P at least min_cap
+    task draw_threshold_table(mt_tb_config next, bit [`MT_FIELDS-1:0] keep, int min_cap = `MT_REC_EMPTY_W);
+      int tries;
+      tries = 0;
+      while (!next.draw_mode_table(rng, MAX_LINKS, keep | FIELD_FLAGS, `MT_MODE_THRESHOLD) ||
+             next.payload_cap < min_cap) begin
+        tries++;
+        if (tries == 200) $fatal(1, "no threshold-sum table with P of %0d or more fits %0d links", min_cap, MAX_LINKS);
+      end
+    endtask
+
+    // Gains and thresholds that let the cell source choose the cells above threshold
+    task write_thresholds(mt_tb_config next);
+      mt_cell_source::draw_thresholds(rng, next);
+      write_block(next, `MT_REG_GAIN_BASE, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1);
+      write_block(next, `MT_REG_THRESH_BASE, `MT_REG_THRESH_BASE + 2 * `MT_CELLS - 1);
+    endtask
+
+    // Commit the shadow, already written as next, and plan what the target
+    // frame must show: its truncation flag, and whether it takes no payload.
+    // A commit that discards the queue also restarts the stream readers.
+    // A load of zero or more is started with the target crossing.
+    task commit_planned(mt_tb_config next, bit flag, bit empty, bit discard, int ahead = 400, bit clear_after = 1'b0,
+                        real load = -1.0);
+      longint target_period;
+      shadow.copy_from(next);
+      commit(ahead, target_period);
+      if (load >= 0.0) u_source.cells.plan_load(target_period, next, load * next.payload_cap);
+      switch_at = u_source.phase0_of(target_period) + L;
+      watch.plan_table(switch_at, next);
+      watch.plan_check(switch_at, flag, empty);
+      if (clear_after) watch.plan_check(switch_at + SLOT, 1'b0, 1'b0);
+      if (discard) watch.plan_resync(switch_at);
+      if (mode_watched) plan_mode(switch_at, next);
+      wait_cycle(switch_at + SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+    endtask
+
+    // Records averaging load x P bits under a table
+    function void set_load_for(mt_tb_config layout, real load);
+      u_source.cells.set_boundaries(layout);
+      u_source.cells.set_record_bits(load * layout.payload_cap);
+      u_source.cells.kind = CELLS_OCCUPANCY;
+    endfunction
+
+    function void set_load(real load);
+      set_load_for(active, load);
+    endfunction
+
+    task bring_up_threshold(bit [`MT_FIELDS-1:0] keep, int min_cap = `MT_REC_EMPTY_W);
+      mt_tb_config next;
+      start_threshold_watch();
+      power_up();
+      read_regs(`MT_REG_ID, 5);
+      next = new();
+      next.draw_datapath(rng);
+      next.draw_link_settings(rng);
+      next.draw_frame_words(rng);
+      draw_threshold_table(next, keep, min_cap);
+      next.tag_offset = u_source.fe_delay;
+      write_settings(next);
+      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
+      write_thresholds(next);
+      read_back(3);
+      commit_planned(next, 1'b0, 1'b1, 1'b1, 400, 1'b0, 0.9);
+    endtask
+
+    function void report_stream(string what);
+      if (WITH_DUT == 0) return;
+      $display("%s: %s", what, watch.expected_meter.summary());
+      $display("%s: %s", what, watch.block_meter.summary());
+      $display("%s: %0d frames checked against the discard rules, %0d expected frames differ from them", what,
+               watch.direct_checks, watch.expected_misses);
+    endfunction
+
+    function void check_planned();
+      if (WITH_DUT != 0 && watch.pending_checks() != 0)
+        tb_log.error($sformatf("%0d planned frame checks never met their frame", watch.pending_checks()));
+    endfunction
+
+    // 20,000 crossings in one table, with loads from half to more than P
+    task test_threshold_long();
+      real        loads [5] = '{0.5, 0.9, 0.9, 1.0, 1.2};
+      cell_kind_e kinds [5] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_PEDESTAL, CELLS_ZERO, CELLS_MAX};
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up_threshold(FIELD_TAG);
+      latency_reset();
+      latency_from = cycle;
+      watch.expected_meter.clear();
+      watch.block_meter.clear();
+      repeat (40) begin
+        if (rng.chance(70)) set_load(loads[rng.range(0, 4)]);
+        else u_source.cells.kind = kinds[rng.range(0, 4)];
+        wait_periods(500);
+      end
+      wait_periods(10);
+      report_latency("over 20000 crossings in threshold-sum mode");
+      if (WITH_DUT != 0 && latency_count < 20000)
+        tb_log.error($sformatf("latency measured on %0d frames, fewer than 20000", latency_count));
+      report_stream("threshold_long");
+      if (WITH_DUT != 0 && watch.expected_meter.records < 19900)
+        tb_log.error($sformatf("only %0d records read from the expected frames", watch.expected_meter.records));
+      check_planned();
+      read_back(2);
+    endtask
+
+    // Poisson occupancy at 90% of P. The table keeps the tag, flags and record
+    // pointer fields ahead of the payload and fills the enabled links with P.
+    function void poisson_table(mt_tb_config next, int links);
+      next.mode = `MT_MODE_THRESHOLD;
+      next.out_links = links;
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        next.field_enable[k] = 1'b0;
+        next.field_start[k] = rng.range(0, 511);
+      end
+      next.field_enable[`MT_FIELD_TAG] = 1'b1;
+      next.field_start[`MT_FIELD_TAG] = 0;
+      next.field_enable[`MT_FIELD_FLAGS] = 1'b1;
+      next.field_start[`MT_FIELD_FLAGS] = `MT_CNUM_W;
+      next.field_enable[`MT_FIELD_POINTER] = 1'b1;
+      next.field_start[`MT_FIELD_POINTER] = `MT_CNUM_W + `MT_FLAGS_W;
+      next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      next.field_start[`MT_FIELD_PAYLOAD] = `MT_CNUM_W + `MT_FLAGS_W + `MT_POINTER_W;
+      next.payload_cap = `MT_LINK_W * links - next.field_start[`MT_FIELD_PAYLOAD];
+    endfunction
+
+    function void report_share(int links);
+      mt_stream_meter meters [2];
+      real            target;
+      if (WITH_DUT == 0) return;
+      meters[0] = watch.expected_meter;
+      meters[1] = watch.block_meter;
+      target = 0.9 * active.payload_cap;
+      foreach (meters[i]) begin
+        $display("truncation share, OUT_LINKS %0d, P %0d, BUF_DEPTH %0d: %s", links, active.payload_cap, BUF_DEPTH,
+                 meters[i].summary());
+        if (meters[i].records < 4900)
+          tb_log.error($sformatf("%s frames: %0d records at P %0d, too few to measure the share", meters[i].name,
+                                 meters[i].records, active.payload_cap));
+        else if (meters[i].truncated * 1000 >= meters[i].records)
+          tb_log.error($sformatf("%s frames: %0d of %0d crossings truncated at P %0d, not fewer than 1 in 1000",
+                                 meters[i].name, meters[i].truncated, meters[i].records, active.payload_cap));
+      end
+      // the load itself, read from the model's records
+      if (meters[0].records > 0 &&
+          (real'(meters[0].record_bits_total) / meters[0].records < 0.98 * target ||
+           real'(meters[0].record_bits_total) / meters[0].records > 1.02 * target))
+        tb_log.error($sformatf("mean record %0.1f bits at P %0d, the test draws for %0.1f",
+                               real'(meters[0].record_bits_total) / meters[0].records, active.payload_cap, target));
+    endfunction
+
+    task test_threshold_poisson();
+      mt_tb_config next;
+      int          links [$];
+      int          caps [$];
+      int          counts [5] = '{3, 4, 7, 13, 14};
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up_threshold(FIELD_TAG);
+
+      // P fills the links, and must reach 69 / 0.9 bits for the load to be met
+      foreach (counts[i]) begin
+        if (counts[i] > MAX_LINKS || `MT_LINK_W * counts[i] - 25 < 77) continue;
+        links.push_back(counts[i]);
+        caps.push_back(`MT_LINK_W * counts[i] - 25);
+      end
+      while (links.size() > 3) begin
+        void'(links.pop_front());
+        void'(caps.pop_front());
+      end
+      if (links.size() == 1) begin
+        links.push_front(links[0]);
+        caps.push_front(80);
+      end
+
+      next = new();
+      foreach (links[i]) begin
+        next.copy_from(shadow);
+        poisson_table(next, links[i]);
+        next.payload_cap = caps[i];
+        write_settings(next);
+        if (i > 0) report_share(links[i-1]);
+        commit_planned(next, 1'b1, 1'b1, 1'b1, 400, 1'b0, 0.9);
+        watch.expected_meter.clear();
+        watch.block_meter.clear();
+        wait_periods(5000);
+      end
+      report_share(links[links.size()-1]);
+      check_planned();
+    endtask
+
+    // Into the mode and out of it to each other mode, with records queued
+    task test_threshold_mode_switch();
+      mt_tb_config next;
+      int          modes [$];
+      start_threshold_watch();
+      usable_modes(modes);
+      bring_up(FIELD_MODE | FIELD_FLAGS);
+      start_mode_watch();
+      next = new();
+      next.copy_from(shadow);
+      write_thresholds(next);
+      shadow.copy_from(next);
+      foreach (modes[i]) begin
+        // enter: the queue is empty, so the frame takes nothing and is not flagged
+        next.copy_from(shadow);
+        draw_threshold_table(next, FIELD_MODE);
+        write_settings(next);
+        commit_planned(next, 1'b0, 1'b1, 1'b1, rng.range(300, 500), 1'b0, 1.1);
+        wait_periods(rng.range(60, 150));
+
+        // leave with records queued: the first frame in the new mode is flagged
+        next.copy_from(shadow);
+        next.bc_n = fit_bc_n(rng.range(1, 16));
+        if (modes[i] == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, FIELD_MODE | FIELD_FLAGS);
+        else draw_mode(next, modes[i], FIELD_MODE | FIELD_FLAGS);
+        write_settings(next);
+        commit_planned(next, 1'b1, 1'b0, 1'b1, rng.range(300, 500), 1'b1);
+        u_source.cells.kind = CELLS_SHOWER;
+        wait_periods(rng.range(20, 60));
+      end
+      modes.push_back(`MT_MODE_THRESHOLD);
+      report_modes(modes);
+      report_stream("threshold_mode_switch");
+      check_planned();
+    endtask
+
+    // Commits in the mode: P shrinks, the table is kept, a disabled field
+    // moves, P grows again
+    task test_threshold_shrink_p();
+      mt_tb_config next;
+      int          kinds [$];
+      int          moved;
+      int          first_cap;
+      bring_up_threshold(FIELD_TAG, 100);
+      first_cap = active.payload_cap;
+      set_load(1.1);
+      wait_periods(150);
+      next = new();
+
+      // P shrinks with the buffer full
+      next.copy_from(shadow);
+      next.payload_cap = rng.range(`MT_REC_EMPTY_W, next.payload_cap - 20);
+      write_block(next, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+      commit_planned(next, 1'b1, 1'b1, 1'b1, 400, 1'b0, 1.1);
+      wait_periods(150);
+
+      // new thresholds alone keep the queue; a light load first, so that no record is cut
+      set_load(0.3);
+      wait_periods(60);
+      next.copy_from(shadow);
+      mt_cell_source::draw_thresholds(rng, next);
+      write_block(next, `MT_REG_THRESH_BASE, `MT_REG_THRESH_BASE + 2 * `MT_CELLS - 1);
+      commit_planned(next, 1'b0, 1'b0, 1'b0, 400, 1'b0, 0.3);
+      wait_periods(40);
+
+      // a field start changes, the capacity does not
+      set_load(1.1);
+      wait_periods(100);
+      next.copy_from(shadow);
+      for (int k = 0; k < `MT_FIELD_POINTER; k++) if (!next.field_enable[k]) kinds.push_back(k);
+      if (kinds.size() > 0) begin
+        moved = kinds[rng.range(0, kinds.size() - 1)];
+        next.field_start[moved] = next.field_start[moved] ^ rng.range(1, 511);
+      end else begin
+        next.field_enable[`MT_FIELD_SUM] = 1'b0;
+      end
+      write_block(next, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      commit_planned(next, 1'b1, 1'b1, 1'b1);
+      wait_periods(100);
+
+      // P grows back to the first table's, which fits the same starts
+      next.copy_from(shadow);
+      next.payload_cap = first_cap;
+      write_block(next, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+      commit_planned(next, 1'b1, 1'b1, 1'b1, 400, 1'b0, 0.9);
+      wait_periods(100);
+      report_stream("threshold_shrink_p");
+      check_planned();
+    endtask
+
+    // Frames from the period on are training frames for train crossings
+    function void plan_training(longint period, int train);
+      longint first;
+      first = u_source.phase0_of(period) + L;
+      u_source.fcmd_plan[period] = `MT_FCMD_OUT_LINK_RESET;
+      if (train > 0) watch.plan_skip(first, first + SLOT * (train - 1));
+      watch.plan_check(first + SLOT * train, 1'b1, 1'b1);
+      watch.plan_resync(first + SLOT * train);
+    endfunction
+
+    task test_threshold_out_link_reset();
+      mt_tb_config next;
+      longint      period;
+      int          again;
+      bring_up_threshold(FIELD_TAG);
+      set_load(1.05);
+      wait_periods(120);
+
+      // one reset with the buffer full
+      plan_training(u_source.period_next() + 3, active.train_count);
+      wait_periods(80);
+
+      // a second reset during training restarts the count
+      period = u_source.period_next() + 3;
+      again = rng.range(1, active.train_count);
+      u_source.fcmd_plan[period] = `MT_FCMD_OUT_LINK_RESET;
+      watch.plan_skip(u_source.phase0_of(period) + L, u_source.phase0_of(period + again) + L - SLOT);
+      plan_training(period + again, active.train_count);
+      wait_periods(80);
+
+      // TRAIN_COUNT 0: the frame of the reset is the first data frame. The
+      // commit changes no table, so the queue stays.
+      set_load(0.3);
+      wait_periods(60);
+      next = new();
+      next.copy_from(shadow);
+      next.train_count = 0;
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      commit_planned(next, 1'b0, 1'b0, 1'b0);
+      set_load(1.05);
+      wait_periods(100);
+      plan_training(u_source.period_next() + 3, 0);
+      wait_periods(60);
+      read_regs(`MT_REG_TRAIN_COUNT, 1);
+      report_stream("threshold_out_link_reset");
+      check_planned();
+    endtask
+
+    // A link lost mid-run: the records of its crossings carry the link error
+    // flag. Zero words never qualify, so every such record is flagged. Random
+    // words can pass a header check now and then, so that part is only counted.
+    function int flagged_records(mt_stream_meter meter, int first, int last, bit strict);
+      int flagged;
+      flagged = 0;
+      for (int c = first; c != last; c = (c + 1) % CROSSINGS) begin
+        if (meter.link_error_of.exists(c) && meter.link_error_of[c]) flagged++;
+        else if (strict)
+          tb_log.error($sformatf("%s stream: record of crossing %0d, a link lost, has no link error flag", meter.name,
+                                 c));
+      end
+      return flagged;
+    endfunction
+
+    task test_threshold_link_loss();
+      int             links [$];
+      int             dead;
+      int             crossings [5];
+      int             flagged;
+      mt_stream_meter meters [2];
+      bring_up_threshold(FIELD_TAG);
+      set_load(0.8);
+      wait_periods(60);
+      for (int j = 0; j < `MT_IN_LINKS; j++) if (active.link_enable[j]) links.push_back(j);
+      dead = links[rng.range(0, links.size() - 1)];
+      crossings[0] = u_source.crossing_next();
+      u_source.link_state[dead] = LINK_DEAD_ZERO;
+      wait_periods(150);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      crossings[1] = u_source.crossing_next();
+      u_source.link_state[dead] = LINK_ALIVE;
+      wait_periods(100);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      crossings[2] = u_source.crossing_next();
+      u_source.link_state[dead] = LINK_DEAD_RANDOM;
+      wait_periods(100);
+      crossings[3] = u_source.crossing_next();
+      u_source.link_state[dead] = LINK_ALIVE;
+      wait_periods(100);
+      crossings[4] = u_source.crossing_next();
+      meters[0] = watch.expected_meter;
+      meters[1] = watch.block_meter;
+      report_stream("threshold_link_loss");
+      if (WITH_DUT != 0) begin
+        foreach (meters[i]) begin
+          flagged = flagged_records(meters[i], (crossings[0] + 2) % CROSSINGS, (crossings[1] + CROSSINGS - 1) % CROSSINGS,
+                                    1'b1);
+          $display("threshold_link_loss: %s stream: link %0d sends zero words from crossing %0d to %0d, %0d records flagged",
+                   meters[i].name, dead, crossings[0], crossings[1], flagged);
+          if (flagged_records(meters[i], (crossings[0] + CROSSINGS - 40) % CROSSINGS,
+                              (crossings[0] + CROSSINGS - 1) % CROSSINGS, 1'b0) != 0)
+            tb_log.error($sformatf("%s stream: records before the loss have the link error flag", meters[i].name));
+          flagged = flagged_records(meters[i], crossings[2], crossings[3], 1'b0);
+          $display("threshold_link_loss: %s stream: link %0d sends random words from crossing %0d to %0d, %0d records flagged",
+                   meters[i].name, dead, crossings[2], crossings[3], flagged);
+          if (flagged == 0)
+            tb_log.error($sformatf("%s stream: no record flagged while the link sent random words", meters[i].name));
+          if (flagged_records(meters[i], (crossings[4] + CROSSINGS - 30) % CROSSINGS, crossings[4], 1'b0) != 0)
+            tb_log.error($sformatf("%s stream: records after the link came back have the link error flag",
+                                   meters[i].name));
+        end
+      end
+      check_planned();
+    endtask
+
     task run_test(string name);
       case (name)
         "encoder_long":            test_encoder_long();
@@ -1077,6 +1483,12 @@
         "repeater":                test_repeater();
         "mode_changes":            test_mode_changes();
         "max_code_modes":          test_max_code_modes();
+        "threshold_long":          test_threshold_long();
+        "threshold_poisson":       test_threshold_poisson();
+        "threshold_mode_switch":   test_threshold_mode_switch();
+        "threshold_shrink_p":      test_threshold_shrink_p();
+        "threshold_out_link_reset": test_threshold_out_link_reset();
+        "threshold_link_loss":     test_threshold_link_loss();
         default:                   $fatal(1, "unknown test %s", name);
       endcase
     endtask

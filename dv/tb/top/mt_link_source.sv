@@ -183,6 +183,7 @@ module mt_link_source (
       p.fe_count = (previous.fe_count + 1) % CROSSINGS;
     end
 
+    cells.start_period(number);
     cells.fill(codes);
     for (int j = 0; j < LINKS; j++)
       p.aligned[32*j+:32] = {1'b1, 3'(p.fe_count), codes[4*j], codes[4*j+1], codes[4*j+2], codes[4*j+3]};

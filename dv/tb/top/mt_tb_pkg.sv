@@ -14,6 +14,7 @@ package mt_tb_pkg;
   // joins once the commit check accepts it.
   localparam bit [7:0] MODES_COMMITTED = 8'b0001_1101;
   localparam int REPEATER_MIN_LINKS = 11;
+  localparam int BUF_DEPTH_MAX = 16;
 
   // Every stimulus stream draws from a generator of its own, seeded from the
   // test seed. The draws then never depend on the order in which the
@@ -426,7 +427,8 @@ package mt_tb_pkg;
     CELLS_SHOWER,
     CELLS_MAX,
     CELLS_ZERO,
-    CELLS_PEDESTAL
+    CELLS_PEDESTAL,
+    CELLS_OCCUPANCY
   } cell_kind_e;
 
   // Charge codes of the 48 cells of one crossing
@@ -434,6 +436,12 @@ package mt_tb_pkg;
     cell_kind_e      kind;
     local tb_rng     rng;
     local bit [6:0]  pedestal [`MT_CELLS];
+
+    // Occupancy draws: the lowest code of each cell that meets its threshold,
+    // and the Poisson mean of the number of cells above threshold
+    bit [6:0]        boundary [`MT_CELLS];
+    real             occupancy;
+    int              usable [$];
 
     function new(tb_rng rng);
       this.rng = rng;
@@ -455,14 +463,141 @@ package mt_tb_pkg;
       return d;
     endfunction
 
+    static function longint energy(bit [6:0] code, int gain);
+      longint value;
+      value = (code[6:3] == 0) ? longint'(code[2:0]) : longint'(8 + code[2:0]) << (code[6:3] - 1);
+      return (value * gain) >> `MT_GAIN_FRAC;
+    endfunction
+
+    // Energy rises with the code at a fixed gain, so the cells at or above
+    // boundary[i] are exactly those selected. Cells of a link disabled in
+    // LINK_ENABLE are never drawn above threshold, since they always read zero.
+    function void set_boundaries(mt_tb_config layout);
+      usable.delete();
+      foreach (boundary[i]) begin
+        if (layout.link_enable[i/`MT_CELLS_PER_LINK]) usable.push_back(i);
+        boundary[i] = 7'h7F;
+        for (int c = 126; c >= 0; c--) if (energy(7'(c), layout.gain[i]) >= layout.threshold[i]) boundary[i] = 7'(c);
+        if (layout.threshold[i] < 1 || energy(boundary[i], layout.gain[i]) < layout.threshold[i])
+          $fatal(1, "cell %0d: threshold %0d cannot be both met and missed at gain %0d", i, layout.threshold[i],
+                 layout.gain[i]);
+      end
+    endfunction
+
+    // A threshold for each cell that falls between two codes at its gain.
+    // Gains below 64 are raised first, so that some code meets 4095.
+    static function void draw_thresholds(tb_rng rng, mt_tb_config layout);
+      int code;
+      foreach (layout.threshold[i]) begin
+        if (layout.gain[i] < 64) layout.gain[i] = rng.range(64, (1 << `MT_GAIN_W) - 1);
+        do code = rng.range(1, 127);
+        while (energy(7'(code), layout.gain[i]) > (1 << `MT_THRESH_W) - 1 ||
+               energy(7'(code), layout.gain[i]) == energy(7'(code - 1), layout.gain[i]));
+        layout.threshold[i] = rng.range(int'(energy(7'(code - 1), layout.gain[i])) + 1,
+                                        int'(energy(7'(code), layout.gain[i])));
+      end
+    endfunction
+
+    // Loads planned from a front-end period on, so that a new table's load
+    // starts with its commit crossing
+    local longint      plan_from [$];
+    local real         plan_bits [$];
+    local mt_tb_config plan_layout [$];
+
+    function void plan_load(longint period, mt_tb_config layout, real bits);
+      mt_tb_config copy;
+      copy = new();
+      copy.copy_from(layout);
+      plan_from.push_back(period);
+      plan_bits.push_back(bits);
+      plan_layout.push_back(copy);
+    endfunction
+
+    function void start_period(longint number);
+      while (plan_from.size() > 0 && plan_from[0] <= number) begin
+        set_boundaries(plan_layout[0]);
+        set_record_bits(plan_bits[0]);
+        kind = CELLS_OCCUPANCY;
+        void'(plan_from.pop_front());
+        void'(plan_bits.pop_front());
+        void'(plan_layout.pop_front());
+      end
+    endfunction
+
+    function real uniform();
+      return (real'(rng.next()) + 0.5) / 4294967296.0;
+    endfunction
+
+    function int poisson(real mean);
+      real limit;
+      real product;
+      int  count;
+      limit = $exp(-mean);
+      product = uniform();
+      count = 0;
+      while (product > limit) begin
+        count++;
+        product *= uniform();
+      end
+      return count;
+    endfunction
+
+    // Mean of a Poisson count cut at cap cells
+    static function real capped_mean(real lambda, int cap);
+      real term;
+      real below;
+      real mean;
+      term = $exp(-lambda);
+      below = 0.0;
+      mean = 0.0;
+      for (int k = 0; k < cap; k++) begin
+        below += term;
+        mean += k * term;
+        term = term * lambda / (k + 1);
+      end
+      return mean + cap * (1.0 - below);
+    endfunction
+
+    // Poisson mean that gives records of this many bits on average
+    function void set_record_bits(real bits);
+      real cells;
+      real low;
+      real high;
+      cells = (bits - `MT_REC_EMPTY_W) / `MT_CODE_W;
+      low = 0.0;
+      high = 150.0;
+      repeat (60) begin
+        if (capped_mean((low + high) / 2, usable.size()) < cells) low = (low + high) / 2;
+        else high = (low + high) / 2;
+      end
+      occupancy = (low + high) / 2;
+    endfunction
+
     function void fill(ref bit [6:0] codes [`MT_CELLS]);
       int peak;
       int peak_exp;
       int exponent;
+      int count;
+      int pick;
+      int held;
+      int order [`MT_CELLS];
       case (kind)
         CELLS_ZERO:     foreach (codes[i]) codes[i] = 7'h00;
         CELLS_MAX:      foreach (codes[i]) codes[i] = 7'h7F;
         CELLS_PEDESTAL: codes = pedestal;
+        CELLS_OCCUPANCY: begin
+          count = poisson(occupancy);
+          if (count > usable.size()) count = usable.size();
+          foreach (usable[i]) order[i] = usable[i];
+          for (int i = 0; i < count; i++) begin
+            pick = rng.range(i, usable.size() - 1);
+            held = order[i];
+            order[i] = order[pick];
+            order[pick] = held;
+          end
+          foreach (codes[i]) codes[i] = 7'(rng.range(0, boundary[i] - 1));
+          for (int i = 0; i < count; i++) codes[order[i]] = 7'(rng.range(boundary[order[i]], 127));
+        end
         CELLS_SHOWER: begin
           peak     = rng.range(0, `MT_CELLS - 1);
           peak_exp = rng.range(6, 15);
@@ -474,6 +609,289 @@ package mt_tb_pkg;
         end
         default:        foreach (codes[i]) codes[i] = 7'(rng.next());
       endcase
+    endfunction
+  endclass
+
+  // Records of the threshold-sum stream, read back from the frames. A meter
+  // syncs on a record pointer and then follows the record lengths. At frame m
+  // the queue holds records up to m - 1 at most, so the stream ends there once
+  // record m - 1 is complete and the rest of the payload is fill.
+  class mt_stream_meter;
+    string  name;
+    int     depth;
+    bit     synced;
+    bit     in_record;
+    bit     record_bits [$];
+    int     record_length;
+    int     record_frame;
+    int     last_crossing;
+    string  problems [$];
+    int     problem_count;
+
+    int     frames;
+    int     records;
+    int     truncated;
+    longint record_bits_total;
+    int     wait_min;
+    int     wait_max;
+    longint wait_total;
+    int     wait_count [BUF_DEPTH_MAX + 2];
+    bit     link_error_of [int];
+
+    function new(string name, int depth);
+      this.name  = name;
+      this.depth = depth;
+      problem_count = 0;
+      clear();
+      resync();
+    endfunction
+
+    function void clear();
+      frames            = 0;
+      records           = 0;
+      truncated         = 0;
+      record_bits_total = 0;
+      wait_min          = 1 << 30;
+      wait_max          = -1;
+      wait_total        = 0;
+      foreach (wait_count[i]) wait_count[i] = 0;
+      link_error_of.delete();
+    endfunction
+
+    function void resync();
+      synced    = 1'b0;
+      in_record = 1'b0;
+      record_bits.delete();
+    endfunction
+
+    local function void problem(string text);
+      problems.push_back($sformatf("%s stream: %s", name, text));
+      problem_count++;
+      resync();
+    endfunction
+
+    local function int record_field(int first, int width);
+      int value;
+      value = 0;
+      for (int b = 0; b < width; b++) value[b] = record_bits[first+b];
+      return value;
+    endfunction
+
+    local function void finish_record();
+      int crossing;
+      int count;
+      int mapped;
+      int waited;
+      crossing = record_field(0, `MT_CNUM_W);
+      count    = record_field(`MT_CNUM_W, `MT_REC_COUNT_W);
+      mapped   = 0;
+      for (int i = 0; i < `MT_CELLS; i++) mapped += record_bits[`MT_REC_HDR_W+i];
+      if (mapped != count) begin
+        problem($sformatf("record of crossing %0d has %0d cells in its map and a count of %0d", crossing, mapped,
+                          count));
+        return;
+      end
+      if (last_crossing >= 0 && crossing != (last_crossing + 1) % `MT_CROSSINGS) begin
+        problem($sformatf("record of crossing %0d follows the record of crossing %0d", crossing, last_crossing));
+        return;
+      end
+      waited = (record_frame - crossing + `MT_CROSSINGS) % `MT_CROSSINGS;
+      if (waited < 1 || waited > depth) problem_count++;
+      if (waited < 1 || waited > depth)
+        problems.push_back($sformatf("%s stream: record of crossing %0d starts in the frame of crossing %0d, %0d crossings later (BUF_DEPTH %0d)",
+                                     name, crossing, record_frame, waited, depth));
+      records++;
+      truncated += record_bits[`MT_CNUM_W+`MT_REC_COUNT_W];
+      record_bits_total += record_length;
+      link_error_of[crossing] = record_bits[`MT_CNUM_W+`MT_REC_COUNT_W+1];
+      if (waited < wait_min) wait_min = waited;
+      if (waited > wait_max) wait_max = waited;
+      wait_total += waited;
+      wait_count[(waited > depth + 1) ? depth + 1 : waited]++;
+      last_crossing = crossing;
+      in_record = 1'b0;
+      record_bits.delete();
+    endfunction
+
+    function void frame(mt_tb_config layout, bit [FRAME_BITS-1:0] bits, int crossing);
+      int cap;
+      int start;
+      int pointer;
+      int first_start;
+      int position;
+      cap     = layout.payload_cap;
+      start   = layout.field_start[`MT_FIELD_PAYLOAD];
+      pointer = layout.field_value(bits, `MT_FIELD_POINTER);
+      frames++;
+      if (crossing < 0) begin
+        resync();
+        return;
+      end
+      position = 0;
+      if (!synced) begin
+        if (pointer == `MT_POINTER_NONE) return;
+        if (pointer >= cap) begin
+          problem($sformatf("record pointer %0d beyond the payload of %0d bits", pointer, cap));
+          return;
+        end
+        synced = 1'b1;
+        last_crossing = -1;
+        position = pointer;
+      end
+      first_start = `MT_POINTER_NONE;
+      while (position < cap) begin
+        if (!in_record) begin
+          if (last_crossing >= 0 && (last_crossing + 1) % `MT_CROSSINGS == crossing) break;
+          in_record = 1'b1;
+          record_length = `MT_REC_EMPTY_W;
+          record_frame = crossing;
+          if (first_start == `MT_POINTER_NONE) first_start = position;
+        end
+        record_bits.push_back(bits[start+position]);
+        position++;
+        if (record_bits.size() == `MT_CNUM_W + `MT_REC_COUNT_W) begin
+          if (record_field(`MT_CNUM_W, `MT_REC_COUNT_W) > `MT_CELLS) begin
+            problem($sformatf("record count %0d in the frame of crossing %0d",
+                              record_field(`MT_CNUM_W, `MT_REC_COUNT_W), crossing));
+            return;
+          end
+          record_length = `MT_REC_EMPTY_W + `MT_CODE_W * record_field(`MT_CNUM_W, `MT_REC_COUNT_W);
+        end
+        if (record_bits.size() == record_length) begin
+          finish_record();
+          if (!synced) return;
+        end
+      end
+      for (int b = position; b < cap; b++)
+        if (bits[start+b]) begin
+          problem($sformatf("payload bit %0d set after the queue ran empty in the frame of crossing %0d", b, crossing));
+          return;
+        end
+      if (pointer != first_start)
+        problem($sformatf("frame of crossing %0d has record pointer %0d, the stream gives %0d", crossing, pointer,
+                          first_start));
+    endfunction
+
+    function real share();
+      return (records == 0) ? 1.0 : real'(truncated) / records;
+    endfunction
+
+    function string summary();
+      string text;
+      text = $sformatf("%s stream: %0d frames, %0d records, mean %0.1f bits, %0d truncated (share %0.6f), %0d problems",
+                       name, frames, records, (records == 0) ? 0.0 : real'(record_bits_total) / records, truncated,
+                       share(), problem_count);
+      if (wait_max >= 0) begin
+        text = {text, $sformatf(", wait %0d to %0d crossings (mean %0.2f), by wait:", wait_min, wait_max,
+                                real'(wait_total) / records)};
+        for (int w = 1; w <= depth; w++) text = {text, $sformatf(" %0d", wait_count[w])};
+      end
+      return text;
+    endfunction
+  endclass
+
+  // Frames of the threshold-sum tests as the scoreboard compares them: the
+  // stream read from the expected and from the block's frames, and the flag
+  // and empty payload of the frames the discard rules name.
+  class mt_threshold_watch;
+    mt_stream_meter expected_meter;
+    mt_stream_meter block_meter;
+    string          problems [$];
+    local longint      table_from [$];
+    local mt_tb_config table_of [$];
+    local longint      resync_at [longint];
+    local longint      skip_until [longint];
+    local longint      skipping_until;
+    local bit          expect_flag [longint];
+    local bit          expect_empty [longint];
+    int                direct_checks;
+
+    function new(int depth);
+      expected_meter = new("expected", depth);
+      block_meter    = new("block", depth);
+      skipping_until = -1;
+      direct_checks  = 0;
+      expected_misses = 0;
+    endfunction
+
+    // The table of the frames from cycle at on
+    function void plan_table(longint at, mt_tb_config layout);
+      mt_tb_config copy;
+      copy = new();
+      copy.copy_from(layout);
+      table_from.push_back(at);
+      table_of.push_back(copy);
+    endfunction
+
+    function void plan_resync(longint at);
+      resync_at[at] = at;
+    endfunction
+
+    // Training frames from cycle at to last, not read as stream
+    function void plan_skip(longint at, longint last);
+      skip_until[at] = last;
+    endfunction
+
+    function void plan_check(longint at, bit flag, bit empty);
+      expect_flag[at]  = flag;
+      expect_empty[at] = empty;
+    endfunction
+
+    function int pending_checks();
+      return expect_flag.size();
+    endfunction
+
+    int                expected_misses;
+
+    local function void check(string whose, mt_tb_config layout, bit [FRAME_BITS-1:0] bits, longint at);
+      int flags;
+      flags = layout.field_value(bits, `MT_FIELD_FLAGS);
+      if (whose == "expected" && (flags[`MT_FLAG_TRUNC] != expect_flag[at] || (expect_empty[at] &&
+          layout.mode == `MT_MODE_THRESHOLD && (!layout.payload_zero(bits) ||
+          layout.field_value(bits, `MT_FIELD_POINTER) != `MT_POINTER_NONE))))
+        expected_misses++;
+      if (flags[`MT_FLAG_TRUNC] != expect_flag[at])
+        problems.push_back($sformatf("%s frame at cycle %0d: truncation flag %0d, the discard rules give %0d", whose,
+                                     at, flags[`MT_FLAG_TRUNC], expect_flag[at]));
+      if (expect_empty[at] && layout.mode == `MT_MODE_THRESHOLD &&
+          (!layout.payload_zero(bits) || layout.field_value(bits, `MT_FIELD_POINTER) != `MT_POINTER_NONE))
+        problems.push_back($sformatf("%s frame at cycle %0d takes payload bits, the discard rules give none", whose,
+                                     at));
+    endfunction
+
+    function void frame(longint at, int crossing, bit [FRAME_BITS-1:0] expected, bit [FRAME_BITS-1:0] got);
+      mt_tb_config layout;
+      while (table_from.size() > 1 && table_from[1] <= at) begin
+        void'(table_from.pop_front());
+        void'(table_of.pop_front());
+      end
+      if (table_from.size() == 0 || table_from[0] > at) return;
+      layout = table_of[0];
+      if (skip_until.exists(at)) begin
+        skipping_until = skip_until[at];
+        skip_until.delete(at);
+      end
+      if (resync_at.exists(at) || at <= skipping_until || layout.mode != `MT_MODE_THRESHOLD) begin
+        expected_meter.resync();
+        block_meter.resync();
+        resync_at.delete(at);
+      end
+      if (expect_flag.exists(at)) begin
+        if (!layout.field_enable[`MT_FIELD_FLAGS]) $fatal(1, "frame check at cycle %0d without the flags field", at);
+        check("expected", layout, expected, at);
+        check("block", layout, got, at);
+        expect_flag.delete(at);
+        expect_empty.delete(at);
+        direct_checks++;
+      end
+      if (at > skipping_until && layout.mode == `MT_MODE_THRESHOLD) begin
+        expected_meter.frame(layout, expected, crossing);
+        block_meter.frame(layout, got, crossing);
+      end
+      foreach (expected_meter.problems[i]) problems.push_back(expected_meter.problems[i]);
+      foreach (block_meter.problems[i]) problems.push_back(block_meter.problems[i]);
+      expected_meter.problems.delete();
+      block_meter.problems.delete();
     endfunction
   endclass
 
@@ -516,6 +934,7 @@ package mt_tb_pkg;
     int    reads_checked;
     int    records;
     string first_error;
+    mt_threshold_watch threshold_watch;
 
     local int                   stim_fd;
     local int                   stim_line;
@@ -684,6 +1103,11 @@ package mt_tb_pkg;
       expected = expected_frame[at];
       expected_frame.delete(at);
       frames_checked++;
+      if (threshold_watch != null) begin
+        threshold_watch.frame(at, crossing, expected, frame);
+        foreach (threshold_watch.problems[i]) error(threshold_watch.problems[i]);
+        threshold_watch.problems.delete();
+      end
       shown = 0;
       for (int k = 0; k < max_links; k++) begin
         if (frame[32*k+:32] !== expected[32*k+:32]) begin
