@@ -131,7 +131,6 @@ class Control:
         self.configuration = RESET_CONFIG
         self.generation = 0
         self.armed = False
-        self.target_record = None
         self.window_start = None
         self.sticky = 0
         self.pending = []
@@ -224,13 +223,6 @@ class Control:
 
         if self.armed:
             latched = crossing == self.armed_target
-            if latched != (crossing == self.target):
-                raise ModelError(
-                    self.target_record,
-                    f"crossing {crossing} (cycle {cycle}) meets either the armed target "
-                    f"{self.armed_target} or "
-                    f"COMMIT_TARGET {self.target}, rewritten since the arm; which one counts is open",
-                )
             if latched:
                 self._fire(cycle)
 
@@ -314,7 +306,6 @@ class Control:
                 self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)
         elif address in CONTROL_LAYOUT:
             value = data & CONTROL_LAYOUT[address]
-            self.target_record = record
             self.timelines[address].set(cycle, cycle, value)
             low = self.timelines[k.REG_COMMIT_TARGET_LO].changes[-1][2]
             high = self.timelines[k.REG_COMMIT_TARGET_HI].changes[-1][2]

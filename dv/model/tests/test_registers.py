@@ -165,6 +165,22 @@ def test_commit_takes_effect_on_target_crossing():
     assert result.reads[slot(26)] == 0x02
 
 
+def test_rewritten_target_does_not_move_an_armed_commit():
+    bench = Bench()
+    steady(bench, -1, 20)
+    bench.write(slot(2), 0x010A, 0x3C)  # HEADER (pack)
+    bench.write(slot(3), 0x0011, 12)
+    bench.write(slot(4), 0x0010, 0x01)  # armed for crossing 12
+    bench.write(slot(5), 0x0011, 9)  # COMMIT_TARGET rewritten while armed
+    bench.read(slot(11), 0x0013)
+    bench.read(slot(18), 0x0013)
+    result = bench.run(frame_cycle(20))
+    assert result.reads[slot(11)] == 0x01  # still armed after crossing 9
+    assert result.reads[slot(18)] == 0x02  # done
+    assert all(result.frames[frame_cycle(n)][0] & 0xFF == 0xA5 for n in range(12))
+    assert all(result.frames[frame_cycle(n)][0] & 0xFF == 0x3C for n in range(12, 21))
+
+
 def test_rejected_target():
     bench = Bench()
     bench.write(slot(2), 0x0011, 0xEC)
@@ -299,13 +315,3 @@ def test_commit_of_the_align_group():
     assert flags(result.frames[frame_cycle(14)]) == 0x2
     # disabled links are still searched and locked
     assert result.reads[slot(17)] == 0xFF
-
-
-def test_target_rewritten_while_armed_is_refused_where_it_matters():
-    bench = Bench()
-    steady(bench, -1, 12)
-    bench.write(slot(2), 0x0011, 10)
-    bench.write(slot(3), 0x0010, 0x01)
-    bench.write(slot(4), 0x0011, 8)  # armed target 10, register now 8, no second arm
-    with pytest.raises(ModelError, match="armed target"):
-        bench.run(frame_cycle(12))
