@@ -128,9 +128,12 @@ Second review
      - Every copy register carries keep and dont_touch attributes and the
        hardened modules keep their hierarchy, so each copy also keeps its own
        next-state gates.
-     - A synthesis of the hardened register at four bits keeps twelve flops
-       (without the attributes it keeps four). A count of copies in the
-       routed netlist and injections on that netlist are not built yet.
+     - ``make synth`` counts the flops of every mt_dice_bit and mt_tmr_reg
+       instance in the synthesized netlist of the whole block against the
+       elaborated RTL and fails unless there are three per RTL bit: 5,843
+       mt_dice_bit and 93 mt_tmr_reg instances, 23,187 flops, all found. The
+       routed netlist is not counted yet (no layout run), and the upset
+       injections on a netlist are not built yet.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of
        every protected register at once.
