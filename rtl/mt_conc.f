@@ -16,6 +16,10 @@ rtl/mt_dense_quant.v
 rtl/mt_energy_code.v
 rtl/mt_best_choice.v
 rtl/mt_stc_repeater.v
+rtl/mt_threshold_sel.v
+rtl/mt_record_bounds.v
+rtl/mt_record_cut.v
+rtl/mt_payload_buffer.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_packer.v

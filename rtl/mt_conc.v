@@ -29,6 +29,9 @@ module mt_conc #(
   localparam ACT_BITS = `MT_ACTS * `MT_ACT_W;
   localparam LATENT_BITS = `MT_LATENTS * `MT_LATENT_MAX_W;
   localparam TAG_BITS = `MT_IN_LINKS * `MT_TAG_W;
+  localparam RECORD_BITS = `MT_REC_EMPTY_W + `MT_CELLS * `MT_ECODE_W;
+  localparam BUF_PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
+      MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1;
 
   // Reset
   wire                                      core_rst_n;
@@ -74,7 +77,17 @@ module mt_conc #(
   wire [              `MT_BC_PAYLOAD_W-1:0] bc_payload;
   wire [             `MT_STC_PAYLOAD_W-1:0] stc_payload;
   wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
+  wire                                      frame_training;
   wire                                      packer_upset;
+
+  // Threshold-sum records and the payload buffer
+  wire [                   RECORD_BITS-1:0] record;
+  wire [                   `MT_START_W-1:0] record_length;
+  wire [                 BUF_PAYLOAD_W-1:0] buf_payload;
+  wire [                 `MT_POINTER_W-1:0] buf_pointer;
+  wire                                      buf_trunc;
+  wire                                      buffer_upset;
+  wire                                      output_upset;
 
   // Active configuration
   wire [                  `MT_IN_LINKS-1:0] cfg_link_enable;
@@ -99,6 +112,10 @@ module mt_conc #(
   wire [        `MT_FIELDS*`MT_START_W-1:0] cfg_field_start;
   wire [                    `MT_FIELDS-1:0] cfg_field_enable;
   wire [                   `MT_START_W-1:0] cfg_payload_cap;
+  wire [        `MT_CELLS*`MT_THRESH_W-1:0] cfg_threshold;
+  wire [                    `MT_MODE_W-1:0] cfg_buf_mode;
+  wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap;
+  wire                                      buf_discard;
 
   mt_reset_sync u_reset_sync (
       .clk        (clk),
@@ -221,10 +238,43 @@ module mt_conc #(
       .raw_payload(raw_payload)
   );
 
-  // The payload buffer that takes the training flag is not built yet.
-  /* verilator lint_off PINCONNECTEMPTY */
+  mt_threshold_sel u_threshold_sel (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .tok_valid      (tok_valid),
+      .energy         (energy),
+      .cfg_threshold  (cfg_threshold),
+      .crossing_number(crossing_number),
+      .pack_link_err  (pack_link_err),
+      .pack_strobe_err(pack_strobe_err),
+      .record         (record),
+      .record_length  (record_length)
+  );
+
+  mt_payload_buffer #(
+      .MAX_LINKS(MAX_LINKS),
+      .BUF_DEPTH(BUF_DEPTH),
+      .PAYLOAD_W(BUF_PAYLOAD_W)
+  ) u_payload_buffer (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .tok_valid          (tok_valid),
+      .cfg_buf_mode       (cfg_buf_mode),
+      .cfg_buf_payload_cap(cfg_buf_payload_cap),
+      .buf_discard        (buf_discard),
+      .pack_train         (pack_train),
+      .frame_training     (frame_training),
+      .record             (record),
+      .record_length      (record_length),
+      .buf_payload        (buf_payload),
+      .buf_pointer        (buf_pointer),
+      .buf_trunc          (buf_trunc),
+      .upset              (buffer_upset)
+  );
+
   mt_packer #(
-      .MAX_LINKS(MAX_LINKS)
+      .MAX_LINKS    (MAX_LINKS),
+      .BUF_PAYLOAD_W(BUF_PAYLOAD_W)
   ) u_packer (
       .clk             (clk),
       .rst_n           (core_rst_n),
@@ -239,6 +289,9 @@ module mt_conc #(
       .bc_payload      (bc_payload),
       .stc_payload     (stc_payload),
       .raw_payload     (raw_payload),
+      .buf_payload     (buf_payload),
+      .buf_pointer     (buf_pointer),
+      .buf_trunc       (buf_trunc),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_pack_latent_width),
       .cfg_bc_n        (cfg_pack_bc_n),
@@ -252,13 +305,15 @@ module mt_conc #(
       .cfg_payload_cap (cfg_payload_cap),
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
-      .frame_training  (),
+      .frame_training  (frame_training),
       .upset           (packer_upset)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  // The threshold-sum selector and the payload buffer are not connected yet,
-  // the sorter takes N from the pack group in the packer, and the unit counts
+  // The buffer shares the packer's control upset input, because the unit
+  // counts any of them as one event.
+  assign output_upset = packer_upset | buffer_upset;
+
+  // The sorter takes N from the pack group in the packer, and the unit counts
   // its own upsets, so those outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   mt_cfg_rad #(
@@ -285,13 +340,13 @@ module mt_conc #(
       .link_locked          (link_locked),
       .phase_locked         (phase_locked),
       .orbit_count          (orbit_count),
-      .upset_control        ({packer_upset, aligner_upset, time_base_upset, reset_upset}),
+      .upset_control        ({output_upset, aligner_upset, time_base_upset, reset_upset}),
       .cfg_link_enable      (cfg_link_enable),
       .cfg_lock_n           (cfg_lock_n),
       .cfg_loss_n           (cfg_loss_n),
       .cfg_tag_offset       (cfg_tag_offset),
       .cfg_gain             (cfg_gain),
-      .cfg_threshold        (),
+      .cfg_threshold        (cfg_threshold),
       .cfg_select_bc_n      (),
       .cfg_conv_weight      (cfg_conv_weight),
       .cfg_conv_shift       (cfg_conv_shift),
@@ -311,9 +366,9 @@ module mt_conc #(
       .cfg_field_enable     (cfg_field_enable),
       .cfg_payload_cap      (cfg_payload_cap),
       .upset                (),
-      .cfg_buf_mode         (),
-      .cfg_buf_payload_cap  (),
-      .buf_discard          ()
+      .cfg_buf_mode         (cfg_buf_mode),
+      .cfg_buf_payload_cap  (cfg_buf_payload_cap),
+      .buf_discard          (buf_discard)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -1,12 +1,16 @@
-// Output packer and framer. At position 58 we take the crossing's values, pick the payload of the
-// mode and turn everything into the seven field values. Each field then goes through its own log
-// shifter to its start bit, three shift bits per cycle at positions 59 to 61, and the placed fields
-// are ORed. At 62 the coverage mask of the enabled fields is formed from the table, and at 63 the
-// uncovered bits take the idle word (or the whole frame the training word) on their way out.
+// Output packer and framer. At position 58 we take the crossing's values and pick the payload of
+// the mode. The payload buffer's bits, record pointer and truncation flag only arrive at 60, so
+// that is where the seven field values are completed and every field starts through its own log
+// shifter, three shift bits per cycle at positions 60 to 62, with the placed fields ORed at 62
+// beside the coverage mask. At 63 the uncovered bits take the idle word (or the whole frame the
+// training word) on their way out.
 `include "mt_defs.vh"
 
 module mt_packer #(
-    parameter MAX_LINKS = 13
+    parameter MAX_LINKS = 13,
+    // Threshold-sum payload of the buffer: the frame less the record pointer, within 9 bits
+    parameter BUF_PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
+        MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -23,6 +27,9 @@ module mt_packer #(
     input  wire [            `MT_BC_PAYLOAD_W-1:0] bc_payload,
     input  wire [           `MT_STC_PAYLOAD_W-1:0] stc_payload,
     input  wire [           `MT_RAW_PAYLOAD_W-1:0] raw_payload,
+    input  wire [               BUF_PAYLOAD_W-1:0] buf_payload,
+    input  wire [               `MT_POINTER_W-1:0] buf_pointer,
+    input  wire                                    buf_trunc,
     input  wire [                  `MT_MODE_W-1:0] cfg_mode,
     input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
     input  wire [                  `MT_BC_N_W-1:0] cfg_bc_n,
@@ -59,7 +66,8 @@ module mt_packer #(
   localparam LW_MIN = `MT_LW_MIN;
   localparam LW_MAX = `MT_LW_MAX;
   localparam LW_CHOICES = LW_MAX - LW_MIN + 1;
-  localparam [`MT_POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+  localparam POINTER_W = `MT_POINTER_W;
+  localparam [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
   localparam BC_N_W = `MT_BC_N_W;
   localparam PAIRS = `MT_BC_N_MAX;
   localparam PAIR_W = `MT_BC_PAIR_W;
@@ -70,17 +78,19 @@ module mt_packer #(
   localparam STC_PAYLOAD_W = `MT_STC_PAYLOAD_W;
   localparam RAW_PAYLOAD_W = `MT_RAW_PAYLOAD_W;
 
-  // Payload vector as wide as the repeater's, the widest, cut to the frame because a four-link
-  // frame holds at most 128 of its bits
+  // Payload of the modes taken at 58, as wide as the repeater's and cut to the frame because a
+  // four-link frame holds at most 128 of its bits. The payload field is as wide as that or the
+  // buffer's payload, whichever is wider.
   localparam PAYLOAD_W = RAW_PAYLOAD_W;
   localparam PLACED_PAYLOAD_W = PAYLOAD_W < FRAME_W ? PAYLOAD_W : FRAME_W;
+  localparam WIDEST_PAYLOAD_W = PAYLOAD_W > BUF_PAYLOAD_W ? PAYLOAD_W : BUF_PAYLOAD_W;
+  localparam FIELD_PAYLOAD_W = WIDEST_PAYLOAD_W < FRAME_W ? WIDEST_PAYLOAD_W : FRAME_W;
 
   // Token positions
   localparam VALUE_POS = `MT_TP_PACK;
-  localparam LOW_POS = VALUE_POS + 1;
-  localparam MID_POS = VALUE_POS + 2;
-  localparam PLACE_POS = VALUE_POS + 3;
-  localparam COVER_POS = VALUE_POS + 4;
+  localparam LOW_POS = `MT_TP_PAYLOAD;
+  localparam MID_POS = LOW_POS + 1;
+  localparam PLACE_POS = LOW_POS + 2;
   localparam OUT_POS = L - 1;
 
   function integer field_width;
@@ -93,7 +103,7 @@ module mt_packer #(
         `MT_FIELD_FLAGS:   field_width = `MT_FLAGS_W;
         `MT_FIELD_SUM:     field_width = `MT_SCODE_W;
         `MT_FIELD_POINTER: field_width = `MT_POINTER_W;
-        default:           field_width = PLACED_PAYLOAD_W;
+        default:           field_width = FIELD_PAYLOAD_W;
       endcase
     end
   endfunction
@@ -193,8 +203,8 @@ module mt_packer #(
 
   // Payload of the mode, zero above its width
   //
-  // Threshold-sum takes its bits from the payload buffer, which is not connected here yet, so
-  // that mode and the unused codes give an empty payload.
+  // Threshold-sum takes its bits from the payload buffer at position 60, and the unused codes
+  // give an empty payload.
   /* verilator lint_off UNUSEDSIGNAL */  // a small frame never places the top bits
   reg [PAYLOAD_W-1:0] payload_next;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -226,6 +236,7 @@ module mt_packer #(
   reg                        zero_sum_reg;
   reg                        strobe_err_reg;
   reg                        train_frame_reg;
+  reg                        threshold_reg;
   reg [         SCODE_W-1:0] sum_code_reg;
   reg [PLACED_PAYLOAD_W-1:0] payload_reg;
 
@@ -236,24 +247,44 @@ module mt_packer #(
       zero_sum_reg    <= zero_sum;
       strobe_err_reg  <= pack_strobe_err;
       train_frame_reg <= train_frame_next;
+      threshold_reg   <= cfg_mode == `MT_MODE_THRESHOLD;
       sum_code_reg    <= sum_code_next;
       payload_reg     <= payload_next[PLACED_PAYLOAD_W-1:0];
     end
   end
+
+  // Buffer outputs at position 60
+  //
+  // The truncation flag is taken in every mode, because the buffer also raises it in the first
+  // frame after a commit that leaves the threshold-sum mode. Outside that mode the buffer's
+  // pointer and bits are ignored.
+  reg  [FIELD_PAYLOAD_W-1:0] payload_value;
+  wire [      POINTER_W-1:0] pointer_value;
+
+  always @(*) begin
+    payload_value = {FIELD_PAYLOAD_W{1'b0}};
+    if (threshold_reg) begin
+      payload_value[BUF_PAYLOAD_W-1:0] = buf_payload;
+    end else begin
+      payload_value[PLACED_PAYLOAD_W-1:0] = payload_reg;
+    end
+  end
+
+  assign pointer_value = threshold_reg ? buf_pointer : POINTER_NONE;
 
   // Error flags
   wire [FLAGS_W-1:0] flags;
 
   assign flags[`MT_FLAG_LINK] = link_err_reg;
   assign flags[`MT_FLAG_ZERO_SUM] = zero_sum_reg;
-  assign flags[`MT_FLAG_TRUNC] = 1'b0;
+  assign flags[`MT_FLAG_TRUNC] = buf_trunc;
   assign flags[`MT_FLAG_STROBE] = strobe_err_reg;
 
   // Field values, kind 0 in the low bits
   wire [VALUES_W-1:0] field_value;
 
   assign field_value = {
-    payload_reg, POINTER_NONE, sum_code_reg, flags, cfg_mode, tag_reg, cfg_header
+    payload_value, pointer_value, sum_code_reg, flags, cfg_mode, tag_reg, cfg_header
   };
 
   // Placement and coverage of each field
@@ -325,12 +356,7 @@ module mt_packer #(
   always @(posedge clk) begin
     if (tok_valid[PLACE_POS]) begin
       placed_reg <= placed_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tok_valid[COVER_POS]) begin
-      cover_reg <= cover_next;
+      cover_reg  <= cover_next;
     end
   end
 

@@ -2,7 +2,8 @@
 `include "mt_defs.vh"
 
 module mt_packer_checker #(
-    parameter int MAX_LINKS = 13
+    parameter int MAX_LINKS     = 13,
+    parameter int BUF_PAYLOAD_W = 407
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -18,7 +19,11 @@ module mt_packer_checker #(
     input logic [          `MT_LINK_W-1:0] cfg_idle_word,
     input logic [MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
     input logic                            m_link_strobe,
-    input logic [                     7:0] train_left
+    input logic [                     7:0] train_left,
+    input logic                            threshold_reg,
+    input logic [       BUF_PAYLOAD_W-1:0] buf_payload,
+    input logic [       `MT_POINTER_W-1:0] buf_pointer,
+    input logic [         `MT_START_W-1:0] cfg_payload_cap
 );
 
   localparam int L = `MT_L;
@@ -26,6 +31,7 @@ module mt_packer_checker #(
   localparam int LINK_W = `MT_LINK_W;
   localparam int PACK_POS = `MT_TP_PACK;
   localparam int PAYLOAD_W = `MT_RAW_PAYLOAD_W;
+  localparam int BUF_POS = `MT_TP_PAYLOAD;
 
   // Count of the run in progress, taken when the run starts
   logic [7:0] run_count_reg;
@@ -165,10 +171,21 @@ module mt_packer_checker #(
   assert property (p_training_flag)
   else $error("frame_training %0b does not follow the training run", frame_training);
 
+  // The buffer's bits stay inside the payload field, and its pointer inside the bits taken
+  property p_buffer_inside_field;
+    @(posedge clk) disable iff (!rst_n) tok_valid[BUF_POS] && threshold_reg |->
+        (buf_payload >> cfg_payload_cap) == '0 &&
+        (buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
+  endproperty
+  a_buffer_inside_field :
+  assert property (p_buffer_inside_field)
+  else $error("buffer payload or pointer 0x%0h beyond P %0d", buf_pointer, cfg_payload_cap);
+
 endmodule
 
 bind mt_packer mt_packer_checker #(
-    .MAX_LINKS(MAX_LINKS)
+    .MAX_LINKS    (MAX_LINKS),
+    .BUF_PAYLOAD_W(BUF_PAYLOAD_W)
 ) u_packer_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -184,5 +201,9 @@ bind mt_packer mt_packer_checker #(
     .cfg_idle_word   (cfg_idle_word),
     .m_link_data     (m_link_data),
     .m_link_strobe   (m_link_strobe),
-    .train_left      (train_left)
+    .train_left      (train_left),
+    .threshold_reg   (threshold_reg),
+    .buf_payload     (buf_payload),
+    .buf_pointer     (buf_pointer),
+    .cfg_payload_cap (cfg_payload_cap)
 );

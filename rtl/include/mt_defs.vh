@@ -105,7 +105,7 @@
 // Bit m set: mode m is built and passes the commit check. Codes from MT_MODES up are never
 // provided. A testbench may define it first to open the check for modes not yet built.
 `ifndef MT_MODES_PROVIDED
-`define MT_MODES_PROVIDED 8'b0001_1101
+`define MT_MODES_PROVIDED 8'b0001_1111
 `endif
 
 // Packing table: field kinds and widths

@@ -11,6 +11,7 @@ module tb_mt_packer;
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int LINE = L + SLOT;
   localparam int PACK_POS = `MT_TP_PACK;
+  localparam int BUF_POS = `MT_TP_PAYLOAD;
   localparam int LINK_W = `MT_LINK_W;
   localparam int FRAME_W = MAX_LINKS * LINK_W;
   localparam int FIELDS = `MT_FIELDS;
@@ -22,6 +23,9 @@ module tb_mt_packer;
   localparam int BC_BITS = `MT_BC_PAYLOAD_W;
   localparam int STC_BITS = `MT_STC_PAYLOAD_W;
   localparam int RAW_BITS = `MT_RAW_PAYLOAD_W;
+  localparam int BUF_BITS = (FRAME_W - 9 < 511) ? FRAME_W - 9 : 511;
+  localparam int RECORD_MIN = `MT_REC_EMPTY_W;
+  localparam logic [8:0] POINTER_NONE = `MT_POINTER_NONE;
   localparam int SUM_MAX = 23_581_440;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int MAX_GAP = 25;
@@ -50,6 +54,9 @@ module tb_mt_packer;
     logic [BC_BITS-1:0]        bc;
     logic [STC_BITS-1:0]       stc;
     logic [RAW_BITS-1:0]       raw;
+    logic [BUF_BITS-1:0]       buf_payload;
+    logic [8:0]                buf_pointer;
+    logic                      buf_trunc;
   } stimulus_t;
 
   logic                           clk = 1'b0;
@@ -66,6 +73,9 @@ module tb_mt_packer;
   logic      [       BC_BITS-1:0] bc_payload = '0;
   logic      [      STC_BITS-1:0] stc_payload = '0;
   logic      [      RAW_BITS-1:0] raw_payload = '0;
+  logic      [      BUF_BITS-1:0] buf_payload = '0;
+  logic      [               8:0] buf_pointer = '0;
+  logic                           buf_trunc = 1'b0;
   logic      [               2:0] cfg_mode = '0;
   logic      [               3:0] cfg_latent_width = 4'd5;
   logic      [               4:0] cfg_bc_n = 5'd16;
@@ -83,6 +93,7 @@ module tb_mt_packer;
   logic                           upset;
 
   stimulus_t                      pending                        [$];
+  stimulus_t                      buffered                       [$];
   frame_t                         expected                       [$];
   bit                             expected_training              [$];
   frame_t                         current;
@@ -115,6 +126,9 @@ module tb_mt_packer;
       .bc_payload      (bc_payload),
       .stc_payload     (stc_payload),
       .raw_payload     (raw_payload),
+      .buf_payload     (buf_payload),
+      .buf_pointer     (buf_pointer),
+      .buf_trunc       (buf_trunc),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_latent_width),
       .cfg_bc_n        (cfg_bc_n),
@@ -157,6 +171,7 @@ module tb_mt_packer;
   function automatic int payload_width(input stimulus_t s);
     case (s.mode)
       `MT_MODE_ENCODER: return LATENTS * int'(s.latent_width);
+      `MT_MODE_THRESHOLD: return int'(s.payload_cap);
       `MT_MODE_BEST_CHOICE: return PAIR_W * int'(s.bc_n);
       `MT_MODE_STC: return STC_BITS;
       `MT_MODE_REPEATER: return RAW_BITS;
@@ -171,6 +186,7 @@ module tb_mt_packer;
       `MT_MODE_ENCODER: return s.latent[(i/lw)*LATENT_W+(i%lw)];
       `MT_MODE_BEST_CHOICE: return s.bc[i];
       `MT_MODE_STC: return s.stc[i];
+      `MT_MODE_THRESHOLD: return (i < BUF_BITS) ? s.buf_payload[i] : 1'b0;
       default: return s.raw[i];
     endcase
   endfunction
@@ -179,14 +195,14 @@ module tb_mt_packer;
     logic [7:0] code;
     logic [3:0] flags;
     code  = energy_code(int'(s.module_sum));
-    flags = {s.strobe_err, 1'b0, s.zero_sum, s.link_err};
+    flags = {s.strobe_err, s.buf_trunc, s.zero_sum, s.link_err};
     case (kind)
       0: return s.header[i];
       1: return s.crossing[i];
       2: return s.mode[i];
       3: return flags[i];
       4: return code[i];
-      5: return 1'b1;
+      5: return (s.mode == `MT_MODE_THRESHOLD) ? s.buf_pointer[i] : POINTER_NONE[i];
       default: return payload_bit(s, i);
     endcase
   endfunction
@@ -224,8 +240,8 @@ module tb_mt_packer;
     int n_max = (32 * MAX_LINKS / PAIR_W < 16) ? 32 * MAX_LINKS / PAIR_W : 16;
     int payload_w;
     int out;
-    int capacity = 32 * out;
-    int used = payload_w;
+    int capacity;
+    int used;
     int cap_max;
     int cap;
     int free_bits;
@@ -236,11 +252,12 @@ module tb_mt_packer;
 
     // Mode, with the repeater only where the frame holds its 336 bits
     case ($urandom_range(
-        0, 7
+        0, 9
     ))
       0, 1, 2: s.mode = `MT_MODE_ENCODER;
       3, 4: s.mode = `MT_MODE_BEST_CHOICE;
       5: s.mode = `MT_MODE_STC;
+      6, 7: s.mode = `MT_MODE_THRESHOLD;
       default: s.mode = (32 * MAX_LINKS >= RAW_BITS) ? `MT_MODE_REPEATER : `MT_MODE_STC;
     endcase
     s.latent_width = 4'(lw);
@@ -251,9 +268,17 @@ module tb_mt_packer;
       1: s.bc_n = 5'(n_max);
       default: s.bc_n = 5'($urandom_range(1, n_max));
     endcase
-    payload_w = payload_width(s);
-    out = $urandom_range((payload_w + 31) / 32, MAX_LINKS);
+    // Threshold-sum needs P of 69 or more and the record pointer
+    if (s.mode == `MT_MODE_THRESHOLD) begin
+      payload_w = RECORD_MIN;
+      used = RECORD_MIN + small_width[5];
+    end else begin
+      payload_w = payload_width(s);
+      used = payload_w;
+    end
+    out = $urandom_range((used + 31) / 32, MAX_LINKS);
     s.out_links = 4'(out);
+    capacity = 32 * out;
     case ($urandom_range(
         0, 7
     ))
@@ -273,7 +298,12 @@ module tb_mt_packer;
     s.field_enable = '0;
     s.field_enable[6] = 1'b1;
     order.push_back(6);
+    if (s.mode == `MT_MODE_THRESHOLD) begin
+      s.field_enable[5] = 1'b1;
+      order.push_back(5);
+    end
     for (int kind = 0; kind < 6; kind++) begin
+      if (s.field_enable[kind]) continue;
       if ($urandom_range(0, 3) != 0 && used + small_width[kind] <= capacity) begin
         s.field_enable[kind] = 1'b1;
         used += small_width[kind];
@@ -317,6 +347,33 @@ module tb_mt_packer;
     end
   endfunction
 
+  // Buffer outputs: in threshold-sum mode the bits taken (up to P) and a pointer inside them, as
+  // the buffer gives them; in any other mode noise that the packer must ignore
+  function automatic void random_buffer(inout stimulus_t s);
+    int cap = int'(s.payload_cap);
+    int take;
+
+    s.buf_trunc = ($urandom_range(0, 3) == 0);
+    if (s.mode != `MT_MODE_THRESHOLD) begin
+      for (int b = 0; b < BUF_BITS; b++) s.buf_payload[b] = 1'($urandom);
+      s.buf_pointer = 9'($urandom);
+      return;
+    end
+    if (cap > BUF_BITS)
+      $fatal(1, "test table invalid: P %0d over the buffer's %0d bits", cap, BUF_BITS);
+    case ($urandom_range(
+        0, 5
+    ))
+      0: take = 0;
+      1, 2: take = cap;
+      default: take = $urandom_range(0, cap);
+    endcase
+    s.buf_payload = '0;
+    for (int b = 0; b < take; b++) s.buf_payload[b] = 1'($urandom);
+    if (take == 0 || $urandom_range(0, 3) == 0) s.buf_pointer = POINTER_NONE;
+    else s.buf_pointer = 9'($urandom_range(0, take - 1));
+  endfunction
+
   function automatic void random_crossing(inout stimulus_t s);
     int lw = int'(s.latent_width);
     int top = (1 << lw) - 1;
@@ -342,6 +399,7 @@ module tb_mt_packer;
     for (int b = 0; b < BC_BITS; b++) s.bc[b] = 1'($urandom);
     for (int b = 0; b < STC_BITS; b++) s.stc[b] = 1'($urandom);
     for (int b = 0; b < RAW_BITS; b++) s.raw[b] = 1'($urandom);
+    random_buffer(s);
 
     style = $urandom_range(0, 5);
     s.latent = '0;
@@ -437,6 +495,49 @@ module tb_mt_packer;
     s.mode = `MT_MODE_ENCODER;
     s.bc = '0;
 
+    // Threshold-sum with the pointer at 35 and P = 80 from bit 44: pointer 3, bit 0 and bits 76
+    // to 79 of the payload, truncation flag
+    s.mode = `MT_MODE_THRESHOLD;
+    s.field_start[5*START_W+:START_W] = 9'd35;
+    s.field_start[6*START_W+:START_W] = 9'd44;
+    s.field_enable[5] = 1'b1;
+    s.buf_trunc = 1'b1;
+    s.buf_pointer = 9'd3;
+    s.buf_payload = '0;
+    s.buf_payload[0] = 1'b1;
+    s.buf_payload[76+:4] = 4'hF;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hFA91_23A5, "threshold-sum");
+    expect_word(frame, 1, 32'h0000_1019, "threshold-sum");
+    expect_word(frame, 2, 32'h0000_0000, "threshold-sum");
+    expect_word(frame, 3, 32'hFF00_0000, "threshold-sum");
+    pending.push_back(s);
+
+    // Nothing taken, no record start
+    s.buf_trunc = 1'b0;
+    s.buf_pointer = POINTER_NONE;
+    s.buf_payload = '0;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF891_23A5, "empty threshold-sum");
+    expect_word(frame, 1, 32'h0000_0FF9, "empty threshold-sum");
+    pending.push_back(s);
+
+    // First frame after leaving threshold-sum: flag set, pointer field 0x1FF, buffer bits ignored
+    s.mode = `MT_MODE_ENCODER;
+    s.buf_trunc = 1'b1;
+    s.buf_pointer = 9'd5;
+    s.buf_payload = '1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hFA81_23A5, "after threshold-sum");
+    expect_word(frame, 1, 32'h0000_0FF9 | (32'd31 << 12), "after threshold-sum");
+    pending.push_back(s);
+    s.buf_trunc = 1'b0;
+    s.buf_pointer = '0;
+    s.buf_payload = '0;
+    s.field_start[6*START_W+:START_W] = `MT_RST_START_PAYLOAD;
+    s.field_start[5*START_W+:START_W] = `MT_RST_START_POINTER;
+    s.field_enable[5] = 1'b0;
+
     // Largest and zero sums, every flag
     s.module_sum = 25'(SUM_MAX);
     s.strobe_err = 1'b1;
@@ -523,6 +624,7 @@ module tb_mt_packer;
       bc_payload <= s.bc;
       stc_payload <= s.stc;
       raw_payload <= s.raw;
+      buffered.push_back(s);
       if (s.train) train_end = tokens_sent + int'(s.train_count);
       training = tokens_sent < train_end;
       if (training) training_frames++;
@@ -543,6 +645,22 @@ module tb_mt_packer;
         for (int b = 0; b < STC_BITS; b++) stc_payload[b] <= 1'($urandom);
         for (int b = 0; b < RAW_BITS; b++) raw_payload[b] <= 1'($urandom);
       end
+    end
+  end
+
+  // Buffer outputs from position 60; noise outside their window
+  always @(posedge clk) begin
+    if (line_reg[BUF_POS-1]) begin
+      stimulus_t s;
+      if (buffered.size() == 0) $fatal(1, "token at 59 with no buffer outputs");
+      s = buffered.pop_front();
+      buf_payload <= s.buf_payload;
+      buf_pointer <= s.buf_pointer;
+      buf_trunc   <= s.buf_trunc;
+    end else if (!(|line_reg[BUF_POS+SLOT-2:BUF_POS])) begin
+      for (int b = 0; b < BUF_BITS; b++) buf_payload[b] <= 1'($urandom);
+      buf_pointer <= 9'($urandom);
+      buf_trunc   <= 1'($urandom);
     end
   end
 
@@ -656,9 +774,11 @@ module tb_mt_packer;
     $display("MAX_LINKS %0d: %0d frames in %0d cycles, %0d tables, %0d training frames", MAX_LINKS,
              frames_checked, cycles_checked, tables, training_frames);
     $display(
-        "data frames by mode: encoder %0d, best-choice %0d, super-trigger-cell %0d, repeater %0d",
-        mode_frames[`MT_MODE_ENCODER], mode_frames[`MT_MODE_BEST_CHOICE],
-        mode_frames[`MT_MODE_STC], mode_frames[`MT_MODE_REPEATER]);
+        "data frames by mode: encoder %0d, threshold-sum %0d, best-choice %0d, super-trigger-cell %0d, repeater %0d",
+        mode_frames[`MT_MODE_ENCODER], mode_frames[`MT_MODE_THRESHOLD],
+        mode_frames[`MT_MODE_BEST_CHOICE], mode_frames[`MT_MODE_STC],
+        mode_frames[`MT_MODE_REPEATER]);
+    if (mode_frames[`MT_MODE_THRESHOLD] == 0) $fatal(1, "no threshold-sum data frame was checked");
     $display("PASS tb_mt_packer");
     $finish;
   end
