@@ -42,7 +42,9 @@ frame fetch, record n-1 shifted in   buffer             47 to 57  58
 rows of record n-1 written           buffer             49 to 58
 frame share, room, frame outputs     buffer             58, 59    60 (MT_TP_PAYLOAD)
 pointers, cut of record n            buffer             60, 61    62
-field placement and output register  packer             58 to 63  64 (MT_L)
+mode payload, flags, sum code        packer             58
+buffer fields joined, placement      packer             60 to 62
+idle fill and output register        packer             63        64 (MT_L)
 ==================================== ================== ========= ====================
 
 Configuration groups are copied for use from the positions in the
@@ -273,6 +275,10 @@ latent                  in  144          valid from position 58
 bc_payload              in  208          valid from position 58
 stc_payload             in  120          valid from position 58
 raw_payload             in  336          valid from position 58
+buf_payload             in  PAYLOAD_W    from the buffer, valid from position
+                                         60
+buf_pointer             in  9            valid from position 60
+buf_trunc               in  1            valid from position 60
 cfg_mode                in  3            pack group
 cfg_latent_width        in  4
 cfg_bc_n                in  5
@@ -292,9 +298,30 @@ upset                   out 1
 ======================= === ============ =======================================
 
 At position 58 the packer takes the payload of its own MODE copy and zeroes
-it above the mode's width W. Best-choice pairs from N up are masked with the
-pack group's BC_N. Threshold-sum gives an empty payload until the payload
-buffer is connected.
+it above the mode's width W, turns the module sum into its code and steps the
+training count. Best-choice pairs from N up are masked with the pack group's
+BC_N. The payload buffer answers only at position 60, so the seven field values
+are completed there. In threshold-sum mode the payload field takes the
+buffer's bits and the record pointer field takes its pointer. In every other
+mode the pointer field is 0x1FF and the buffer's bits are ignored. The
+truncation flag comes from the buffer in every mode, because the buffer also
+raises it in the first frame after a commit that leaves threshold-sum.
+
+Each field then has its own log shifter to its start bit, three shift bits a
+cycle at positions 60, 61 and 62. The placed fields are ORed and registered at
+62 next to the coverage mask of the enabled fields, and at 63 the uncovered
+bits take the idle word (or the whole frame the training word) into the output
+register. Nothing happens at position 59. Placement can start only when the
+buffer's outputs arrive at 60, and the three shifter stages and the fill still
+fit before the frame leaves at 64.
+
+For example, with the reset table, the record pointer enabled at bit 35, the
+payload moved to bit 44 and P = 80, a buffer pointer of 3 appears as the value 3
+in bits 3 to 11 of link 1, and payload bit 0 lands in bit 12 of link 1.
+
+The payload field is max(336, PAYLOAD_W) bits wide, cut to the frame, where
+PAYLOAD_W is the buffer's width below.
+
 Threshold-sum selector (mt_threshold_sel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -396,7 +423,10 @@ upset                   out 1
 
 Parameters MAX_LINKS and BUF_DEPTH set the RAM size. PAYLOAD_W is the widest
 payload next to the record pointer, min(32 MAX_LINKS - 9, 511), so 407 at the
-defaults. The packer reads the three outputs at position 60.
+defaults. The packer reads the three outputs at position 60. In mt_conc the
+buffer's upset output is ORed with the packer's into one bit of upset_control,
+because the configuration unit counts a cycle with any of those bits high as
+one event.
 
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
