@@ -55,6 +55,7 @@ class Control:
     def __init__(self, stimulus):
         self.stimulus = stimulus
         self.max_links = stimulus.max_links
+        self.provided = stimulus.provided_modes
         self.end = stimulus.end.cycle
         self.segments = []
         self.notes = []
@@ -107,7 +108,7 @@ class Control:
             if address in CONFIG_LAYOUT:
                 timeline.set(cycle, cycle, CONFIG_RESET[address])
             elif address == k.REG_CHECK_STATUS:
-                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links))
+                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links, self.provided))
             else:
                 timeline.set(cycle, cycle, 0)
         for counter in self.counters:
@@ -126,11 +127,10 @@ class Control:
         self.orbit = 0
         self.shadow = dict(CONFIG_RESET)
         self.target = 0
-        self.check = check_table(self.shadow, self.max_links)
+        self.check = check_table(self.shadow, self.max_links, self.provided)
         self.configuration = RESET_CONFIG
         self.generation = 0
         self.armed = False
-        self.target_record = None
         self.window_start = None
         self.sticky = 0
         self.pending = []
@@ -223,13 +223,6 @@ class Control:
 
         if self.armed:
             latched = crossing == self.armed_target
-            if latched != (crossing == self.target):
-                raise ModelError(
-                    self.target_record,
-                    f"crossing {crossing} (cycle {cycle}) meets either the armed target "
-                    f"{self.armed_target} or "
-                    f"COMMIT_TARGET {self.target}, rewritten since the arm; which one counts is open",
-                )
             if latched:
                 self._fire(cycle)
 
@@ -268,7 +261,7 @@ class Control:
                 f"write lands within {READ_MARGIN} cycles of the commit decision in cycle {cycle}",
             )
         self.armed = False
-        if check_table(self.shadow, self.max_links):
+        if check_table(self.shadow, self.max_links, self.provided):
             self.sticky |= 1 << k.STATUS_REJECTED_CHECK
         else:
             self.generation += 1
@@ -307,13 +300,12 @@ class Control:
             mask, _ = CONFIG_LAYOUT[address]
             self.shadow[address] = data & mask
             self.timelines[address].set(cycle, cycle, data & mask)
-            check = check_table(self.shadow, self.max_links)
+            check = check_table(self.shadow, self.max_links, self.provided)
             if check != self.check:
                 self.check = check
                 self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)
         elif address in CONTROL_LAYOUT:
             value = data & CONTROL_LAYOUT[address]
-            self.target_record = record
             self.timelines[address].set(cycle, cycle, value)
             low = self.timelines[k.REG_COMMIT_TARGET_LO].changes[-1][2]
             high = self.timelines[k.REG_COMMIT_TARGET_HI].changes[-1][2]
