@@ -468,9 +468,6 @@ A commit that enters the threshold-sum mode at crossing T finds the buffer
 empty, so frame T takes no payload bits and its truncation flag is clear. The
 truncation flag is otherwise 0 in every mode but threshold-sum.
 
-This mode is not in this release yet, and the commit check rejects it as a mode
-not provided. The encoder, best-choice, super-trigger-cell and repeater modes
-are provided.
 
 Packing table check
 ~~~~~~~~~~~~~~~~~~~

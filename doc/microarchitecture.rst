@@ -449,8 +449,9 @@ ev_tag_mismatch         in  1
 link_locked             in  12       status
 phase_locked            in  1
 orbit_count             in  8
-upset_control           in  3        upset outputs of time base, aligner,
-                                     packer
+upset_control           in  4        upset outputs of the reset
+                                     synchronizer, time base, aligner, and
+                                     packer with payload buffer
 cfg_*                   out          every active copy listed above
 cfg_buf_mode            out 3        buffer group, used from position 58
 cfg_buf_payload_cap     out 9
