@@ -184,8 +184,9 @@ folder and never to ``rtl/`` itself.
 
 The requirements ask for 30 rows across the twelve units. Each unit has a
 fixed share of two or three rows, and a fixed number of them must be control
-logic, so that half of the 30 are control. The eight built units were drawn
-first (20 rows). The shares are:
+logic, so that half of the 30 are control. The eight units of the encoder
+path were drawn first (20 rows) and the four selection and buffer units when
+their own tests passed. The shares are:
 
 ============== ================================================================ ==== =======
 Unit           Files                                                            Rows Control
@@ -205,10 +206,8 @@ cfg_rad        mt_cfg modules, mt_commit_ctrl, mt_i2c_target, mt_event_counters 
 ============== ================================================================ ==== =======
 
 A unit's files follow its instance tree. ``mt_energy_code`` is shared by
-three units and belongs to none of them. The threshold-sum selector,
-best-choice sorter, super-trigger-cell and repeater unit and payload buffer
-get their 10 rows once their own tests pass, with ``dv/mutants/draw.py UNIT``. Rows in the table are
-never changed. A row only leaves the table if it no longer builds or its line
+three units and belongs to none of them. Rows are drawn with
+``dv/mutants/draw.py UNIT`` and are never changed. A row only leaves the table if it no longer builds or its line
 is gone, and the next draw for that unit then adds one new row to fill its
 share again.
 
@@ -259,7 +258,7 @@ the tree under ``$(BUILD)/mutants``, puts the new text on the line whose text
 matches the row's old text exactly, builds the test with the simulator's
 build-only option and then runs it through the same Makefile target as
 ``make test``. Rows run ``JOBS`` at a time. ``MUTANT_UNITS`` lists the units
-whose rows run (today the eight built units), and ``MUTANT_TIMEOUT`` is the
+whose rows run (all twelve), and ``MUTANT_TIMEOUT`` is the
 wall-clock limit of one test in seconds. A test that fails, including on its
 own cycle watchdog, kills the row. The outcomes are:
 
@@ -294,39 +293,48 @@ result is no proof).
 Results
 ~~~~~~~
 
-``make mutants BUILD=... JOBS=2`` on the 20 rows took 98 s of wall-clock
-time, most of it in the configuration unit's testbench.
+``make mutants JOBS=4`` ran the 30 rows in 105 s of wall-clock time: 29 were
+killed and one (M01) is proved equivalent. M16, a packer row drawn before the
+packer gained the selection payloads, left the table because its line is gone,
+and M26 took its place. M20 survived at first, because no test flipped a copy
+of the held-write register in the configuration bank. The configuration
+unit's testbench now does and expects one more control upset, which kills it.
 
-===== ============ ======== ================== ============
-Row   Unit         Kind     Test               Outcome
-===== ============ ======== ================== ============
-M01   time_base    control  tb_mt_time_base    equivalent
-M02   time_base    control  tb_mt_time_base    killed
-M03   time_base    datapath tb_mt_time_base    killed
-M04   link_aligner datapath tb_mt_link_aligner killed
-M05   link_aligner control  tb_mt_link_aligner killed
-M06   link_aligner control  tb_mt_link_aligner killed
-M07   unpack_calib datapath tb_mt_unpack_calib killed
-M08   unpack_calib control  tb_mt_unpack_calib killed
-M09   normalizer   datapath tb_mt_normalizer   killed
-M10   normalizer   control  tb_mt_normalizer   killed
-M11   conv_engine  datapath tb_mt_conv_engine  killed
-M12   conv_engine  datapath tb_mt_conv_engine  killed
-M13   dense_quant  datapath tb_mt_dense_quant  killed
-M14   dense_quant  control  tb_mt_dense_quant  killed
-M15   packer       datapath tb_mt_packer       killed
-M16   packer       datapath tb_mt_packer       killed
-M17   packer       control  tb_mt_packer       killed
-M18   cfg_rad      control  tb_mt_cfg_rad      killed
-M19   cfg_rad      control  tb_mt_cfg_rad      killed
-M20   cfg_rad      datapath tb_mt_cfg_rad      survived
-===== ============ ======== ================== ============
+===== ============== ======== ==================== ==========
+Row   Unit           Kind     Test                 Outcome
+===== ============== ======== ==================== ==========
+M01   time_base      control  tb_mt_time_base      equivalent
+M02   time_base      control  tb_mt_time_base      killed
+M03   time_base      datapath tb_mt_time_base      killed
+M04   link_aligner   datapath tb_mt_link_aligner   killed
+M05   link_aligner   control  tb_mt_link_aligner   killed
+M06   link_aligner   control  tb_mt_link_aligner   killed
+M07   unpack_calib   datapath tb_mt_unpack_calib   killed
+M08   unpack_calib   control  tb_mt_unpack_calib   killed
+M09   normalizer     datapath tb_mt_normalizer     killed
+M10   normalizer     control  tb_mt_normalizer     killed
+M11   conv_engine    datapath tb_mt_conv_engine    killed
+M12   conv_engine    datapath tb_mt_conv_engine    killed
+M13   dense_quant    datapath tb_mt_dense_quant    killed
+M14   dense_quant    control  tb_mt_dense_quant    killed
+M15   packer         datapath tb_mt_packer         killed
+M17   packer         control  tb_mt_packer         killed
+M18   cfg_rad        control  tb_mt_cfg_rad        killed
+M19   cfg_rad        control  tb_mt_cfg_rad        killed
+M20   cfg_rad        datapath tb_mt_cfg_rad        killed
+M21   best_choice    datapath tb_mt_best_choice    killed
+M22   best_choice    control  tb_mt_best_choice    killed
+M23   best_choice    datapath tb_mt_best_choice    killed
+M24   stc_repeater   datapath top_stc_long         killed
+M25   stc_repeater   control  top_stc_long         killed
+M26   packer         datapath tb_mt_packer         killed
+M27   threshold_sel  datapath tb_mt_threshold_sel  killed
+M28   threshold_sel  control  tb_mt_threshold_sel  killed
+M29   threshold_sel  datapath tb_mt_threshold_sel  killed
+M30   payload_buffer control  tb_mt_payload_buffer killed
+M31   payload_buffer control  tb_mt_payload_buffer killed
+===== ============== ======== ==================== ==========
 
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
 reads it, and ``M01.sby`` proves this for every input sequence after reset.
-
-M20 ties the upset output of the held-write register in the configuration
-bank to 0. No test flips a copy of that register, so the control upset
-counter is never checked for it, and ``make mutants`` fails until the
-configuration unit's testbench does.
