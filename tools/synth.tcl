@@ -1,9 +1,9 @@
 # Synthesis of the whole block, called through SYNTH_BLOCK in tools.mk
 
-lassign $argv top file_list include_dir sdc_file out_dir threads dont_use lef_files
-set lib_files [lrange $argv 8 end]
+lassign $argv top file_list include_dir sdc_file out_dir threads dont_use lef_files defines extra_sources
+set lib_files [lrange $argv 10 end]
 
-# Libraries
+# Libraries, the standard cells first because the first file sets the time unit
 foreach lib $lib_files {
   read_liberty $lib
 }
@@ -23,7 +23,12 @@ foreach line [split [read $handle] "\n"] {
   lappend sources $word
 }
 close $handle
-read_rtl -top $top -include $include_dir {*}$sources
+lappend sources {*}$extra_sources
+set define_options {}
+foreach name $defines {
+  lappend define_options -define $name
+}
+read_rtl -top $top -include $include_dir {*}$define_options {*}$sources
 
 # Settings: registers hold the source value, and the hardened cells stay as
 # their own modules through the attributes in the RTL

@@ -20,8 +20,9 @@ SIM_TEMPLATE := poppy sim --threads 2 -f {args} --top {top} --seed {seed} {plusa
 SIM_DUT_RANDOM := --two-state=random:{seed} --two-state-module mt_conc
 
 # Synthesis of the whole block by tools/synth.tcl; registers keep the polarity of the source
-# $(call SYNTH_BLOCK,top,file list,include dir,sdc,output dir,liberty files,lef files,dont-use patterns)
+# $(call SYNTH_BLOCK,top,file list,include dir,sdc,output dir,liberty files,lef files,dont-use patterns,
+#   defines,extra sources); macro Liberty files go last in the list
 SYNTH_THREADS ?= 4
-SYNTH_BLOCK = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) "$(8)" "$(7)" $(6)
+SYNTH_BLOCK = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) "$(8)" "$(7)" "$(9)" "$(10)" $(6)
 # Lines of the synthesis log worth showing: the layout estimate, a missed clock and the self-check
 SYNTH_LOG_NOTES = grep -E '^(Note|Warning): \[(FLOW-040|FLOW-042|PROOF-001)\]'
