@@ -1,6 +1,7 @@
 // One-read one-write RAM, one cycle read latency; m_rd_data holds while s_rd_en is low.
 // Read-during-write to the same address returns the old data.
-// Above MACRO_MIN_BITS, and only when MT_RAM_MACRO is defined, a platform macro replaces the array.
+// Above MACRO_MIN_BITS, and only when MT_RAM_MACRO is defined, mt_ram_macro replaces the array. An
+// array it cannot hold stops elaboration there rather than turning into flops.
 module mt_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64
@@ -16,9 +17,6 @@ module mt_ram_1r1w #(
 
 `ifdef MT_RAM_MACRO
   localparam MACRO_ENABLED = 1;
-`ifndef MT_RAM_MACRO_MODULE
-  `define MT_RAM_MACRO_MODULE fakeram_1r1w_macro
-`endif
 `else
   localparam MACRO_ENABLED = 0;
 `endif
@@ -28,17 +26,17 @@ module mt_ram_1r1w #(
   generate
     if (USE_MACRO) begin : g_macro
 `ifdef MT_RAM_MACRO
-      `MT_RAM_MACRO_MODULE #(
+      mt_ram_macro #(
           .WIDTH(WIDTH),
           .DEPTH(DEPTH)
       ) u_macro (
-          .clk(clk),
-          .wr_en(s_wr_en),
-          .wr_addr(s_wr_addr),
-          .wr_data(s_wr_data),
-          .rd_en(s_rd_en),
-          .rd_addr(s_rd_addr),
-          .rd_data(m_rd_data)
+          .clk      (clk),
+          .s_wr_en  (s_wr_en),
+          .s_wr_addr(s_wr_addr),
+          .s_wr_data(s_wr_data),
+          .s_rd_en  (s_rd_en),
+          .s_rd_addr(s_rd_addr),
+          .m_rd_data(m_rd_data)
       );
 `endif
     end else begin : g_array

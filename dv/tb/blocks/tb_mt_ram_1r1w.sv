@@ -1,5 +1,6 @@
 // Self-checking test of mt_ram_1r1w: random reads and writes against a model, with many
-// read-during-write collisions, on the default 64x64 and on a 32x256 (8,192-bit) instance.
+// read-during-write collisions, on the default 64x64 and on a 32x256 (8,192-bit) instance, and of
+// mt_ram_macro on a model of the register-file macro at the payload buffer's 78 and 112 rows.
 module tb_mt_ram_1r1w;
 
   localparam int CYCLES = 6000;
@@ -9,10 +10,17 @@ module tb_mt_ram_1r1w;
   localparam int B_WIDTH = 32;
   localparam int B_DEPTH = 256;
   localparam int B_ADDR_W = $clog2(B_DEPTH);
+  localparam int M_WIDTH = 64;
+  localparam int M_DEPTH = 112;
+  localparam int N_DEPTH = 78;
+  localparam int M_ADDR_W = 7;
 
-  logic clk = 1'b0;
-  int   errors = 0;
-  int   collisions = 0;
+  logic                clk = 1'b0;
+  int                  errors = 0;
+  int                  collisions = 0;
+  int                  macro_same_cycle = 0;
+  int                  macro_next_cycle = 0;
+  int                  macro_idle = 0;
 
   logic                s_wr_en = 1'b0;
   logic [S_ADDR_W-1:0] s_wr_addr = '0;
@@ -20,7 +28,7 @@ module tb_mt_ram_1r1w;
   logic                s_rd_en = 1'b0;
   logic [S_ADDR_W-1:0] s_rd_addr = '0;
   wire  [ S_WIDTH-1:0] s_rd_data;
-  logic [ S_WIDTH-1:0] s_model      [S_DEPTH];
+  logic [ S_WIDTH-1:0] s_model              [S_DEPTH];
   logic [ S_WIDTH-1:0] s_expect;
 
   logic                b_wr_en = 1'b0;
@@ -29,8 +37,25 @@ module tb_mt_ram_1r1w;
   logic                b_rd_en = 1'b0;
   logic [B_ADDR_W-1:0] b_rd_addr = '0;
   wire  [ B_WIDTH-1:0] b_rd_data;
-  logic [ B_WIDTH-1:0] b_model      [B_DEPTH];
+  logic [ B_WIDTH-1:0] b_model              [B_DEPTH];
   logic [ B_WIDTH-1:0] b_expect;
+
+  logic                m_wr_en = 1'b0;
+  logic [M_ADDR_W-1:0] m_wr_addr = '0;
+  logic [ M_WIDTH-1:0] m_wr_data = '0;
+  logic                m_rd_en = 1'b0;
+  logic [M_ADDR_W-1:0] m_rd_addr = '0;
+  logic [M_ADDR_W-1:0] m_last_wr_addr = '0;
+  logic                m_last_wr_en = 1'b0;
+  wire  [ M_WIDTH-1:0] m_rd_data;
+  logic [ M_WIDTH-1:0] m_model              [M_DEPTH];
+  logic [ M_WIDTH-1:0] m_expect;
+
+  wire  [M_ADDR_W-1:0] n_wr_addr;
+  wire  [M_ADDR_W-1:0] n_rd_addr;
+  wire  [ M_WIDTH-1:0] n_rd_data;
+  logic [ M_WIDTH-1:0] n_model              [N_DEPTH];
+  logic [ M_WIDTH-1:0] n_expect;
 
   mt_ram_1r1w dut_default (
       .clk(clk),
@@ -55,6 +80,36 @@ module tb_mt_ram_1r1w;
       .m_rd_data(b_rd_data)
   );
 
+  // The 78-row copy sees the same traffic folded onto its rows
+  assign n_wr_addr = M_ADDR_W'(m_wr_addr % N_DEPTH);
+  assign n_rd_addr = M_ADDR_W'(m_rd_addr % N_DEPTH);
+
+  mt_ram_macro #(
+      .WIDTH(M_WIDTH),
+      .DEPTH(M_DEPTH)
+  ) dut_macro_max (
+      .clk(clk),
+      .s_wr_en(m_wr_en),
+      .s_wr_addr(m_wr_addr),
+      .s_wr_data(m_wr_data),
+      .s_rd_en(m_rd_en),
+      .s_rd_addr(m_rd_addr),
+      .m_rd_data(m_rd_data)
+  );
+
+  mt_ram_macro #(
+      .WIDTH(M_WIDTH),
+      .DEPTH(N_DEPTH)
+  ) dut_macro_default (
+      .clk(clk),
+      .s_wr_en(m_wr_en),
+      .s_wr_addr(n_wr_addr),
+      .s_wr_data(m_wr_data),
+      .s_rd_en(m_rd_en),
+      .s_rd_addr(n_rd_addr),
+      .m_rd_data(n_rd_data)
+  );
+
   always #5 clk = ~clk;
 
   // Model: read before write in the same edge, so a collision returns the old word.
@@ -63,7 +118,32 @@ module tb_mt_ram_1r1w;
     if (s_wr_en) s_model[s_wr_addr] <= s_wr_data;
     if (b_rd_en) b_expect <= b_model[b_rd_addr];
     if (b_wr_en) b_model[b_wr_addr] <= b_wr_data;
+    if (m_rd_en) m_expect <= m_model[m_rd_addr];
+    if (m_wr_en) m_model[m_wr_addr] <= m_wr_data;
+    if (m_rd_en) n_expect <= n_model[n_rd_addr];
+    if (m_wr_en) n_model[n_wr_addr] <= m_wr_data;
   end
+
+  // Macro stimulus: a third of the reads hit the row written on the same edge, a third the row
+  // written one edge before (the wrapper's held write), and the rest any row
+  task automatic drive_macro();
+    m_last_wr_en   = m_wr_en;
+    m_last_wr_addr = m_wr_addr;
+    m_wr_en        = ($urandom_range(0, 1) == 0);
+    m_wr_addr      = M_ADDR_W'($urandom_range(0, M_DEPTH - 1));
+    m_wr_data      = {$urandom(), $urandom()};
+    m_rd_en        = ($urandom_range(0, 3) != 0);
+    case ($urandom_range(
+        0, 2
+    ))
+      0: m_rd_addr = m_wr_addr;
+      1: m_rd_addr = m_last_wr_addr;
+      default: m_rd_addr = M_ADDR_W'($urandom_range(0, M_DEPTH - 1));
+    endcase
+    if (m_rd_en && m_wr_en && m_rd_addr == m_wr_addr) macro_same_cycle++;
+    if (m_rd_en && m_last_wr_en && m_rd_addr == m_last_wr_addr) macro_next_cycle++;
+    if (!m_rd_en) macro_idle++;
+  endtask
 
   task automatic fail(input string msg);
     errors++;
@@ -71,26 +151,36 @@ module tb_mt_ram_1r1w;
   endtask
 
   initial begin
-    // Fill both memories so every later read has a known word.
+    // Fill every memory so that each later read has a known word.
     for (int a = 0; a < B_DEPTH; a++) begin
       @(negedge clk);
-      s_wr_en = (a < S_DEPTH);
+      s_wr_en   = (a < S_DEPTH);
       s_wr_addr = S_ADDR_W'(a);
       s_wr_data = {$urandom(), $urandom()};
-      b_wr_en = 1'b1;
+      b_wr_en   = 1'b1;
       b_wr_addr = B_ADDR_W'(a);
       b_wr_data = $urandom();
+      m_wr_en   = (a < M_DEPTH);
+      m_wr_addr = M_ADDR_W'(a);
+      m_wr_data = {$urandom(), $urandom()};
     end
     for (int i = 0; i < CYCLES; i++) begin
       @(negedge clk);
-      if (s_rd_data !== s_expect) fail($sformatf("64x64: read %h, expected %h", s_rd_data, s_expect));
-      if (b_rd_data !== b_expect) fail($sformatf("32x256: read %h, expected %h", b_rd_data, b_expect));
-      s_wr_en = ($urandom_range(0, 1) == 0);
+      if (s_rd_data !== s_expect)
+        fail($sformatf("64x64: read %h, expected %h", s_rd_data, s_expect));
+      if (b_rd_data !== b_expect)
+        fail($sformatf("32x256: read %h, expected %h", b_rd_data, b_expect));
+      if (m_rd_data !== m_expect)
+        fail($sformatf("macro 64x112: read %h, expected %h", m_rd_data, m_expect));
+      if (n_rd_data !== n_expect)
+        fail($sformatf("macro 64x78: read %h, expected %h", n_rd_data, n_expect));
+      drive_macro();
+      s_wr_en   = ($urandom_range(0, 1) == 0);
       s_wr_data = {$urandom(), $urandom()};
-      s_rd_en = ($urandom_range(0, 3) != 0);
-      b_wr_en = ($urandom_range(0, 1) == 0);
+      s_rd_en   = ($urandom_range(0, 3) != 0);
+      b_wr_en   = ($urandom_range(0, 1) == 0);
       b_wr_data = $urandom();
-      b_rd_en = ($urandom_range(0, 3) != 0);
+      b_rd_en   = ($urandom_range(0, 3) != 0);
       // A third of the cycles read the address being written (read-during-write).
       if ($urandom_range(0, 2) == 0) begin
         s_wr_addr = S_ADDR_W'($urandom());
@@ -107,6 +197,14 @@ module tb_mt_ram_1r1w;
     end
     @(negedge clk);
     if (collisions == 0) fail("no read-during-write was exercised");
+    if (macro_same_cycle < 100 || macro_next_cycle < 100 || macro_idle < 100) begin
+      fail($sformatf(
+           "macro cases too rare: %0d same-edge, %0d next-edge, %0d idle",
+           macro_same_cycle,
+           macro_next_cycle,
+           macro_idle
+           ));
+    end
     if (errors != 0) begin
       $fatal(1, "FAIL tb_mt_ram_1r1w: %0d errors", errors);
     end
@@ -115,3 +213,16 @@ module tb_mt_ram_1r1w;
   end
 
 endmodule
+
+bind mt_ram_macro mt_ram_1r1w_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_mt_ram_macro_checker (
+    .clk(clk),
+    .s_wr_en(s_wr_en),
+    .s_wr_addr(s_wr_addr),
+    .s_wr_data(s_wr_data),
+    .s_rd_en(s_rd_en),
+    .s_rd_addr(s_rd_addr),
+    .m_rd_data(m_rd_data)
+);
