@@ -46,26 +46,32 @@ elab: $(BUILD)
 $(BUILD):
 	@mkdir -p $(BUILD)
 
-# Synthesis of the whole block at the slow ASAP7 corner, timing by unit and
-# the count of hardened copies against the elaborated RTL
+# Synthesis of the whole block at the slow ASAP7 corner, timing by unit, the
+# count of hardened copies and of RAM macros against the elaborated RTL
 SYN_DIR := $(BUILD)/synth
+# Arrays over 4,096 bits go to the platform's register-file macro
+SYN_DEFINES := MT_RAM_MACRO
+SYN_SOURCES := rtl/mt_ram_macro.v
 SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
 
 synth: $(BUILD)
 	@mkdir -p $(SYN_DIR) && rm -f $(SYN_DIR)/*.txt $(SYN_DIR)/*.json $(SYN_DIR)/mt_conc_net.v
-	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES)"; lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF)"; \
+	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES) $(call SYN_PLATFORM,ADDITIONAL_LIBS)"; \
+	lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF) $(call SYN_PLATFORM,ADDITIONAL_LEFS)"; \
 	dont_use="$(call SYN_PLATFORM,DONT_USE_CELLS)"; \
 	[ -n "$$libs" ] || { echo "no slow-corner Liberty files found"; exit 1; }; \
 	echo "$$libs" > $(SYN_DIR)/liberty.txt; \
 	start=$$(date +%s); \
-	$(call SYNTH_BLOCK,mt_conc,$(RTL_F),$(RTL_INC),syn/mt_conc.sdc,$(SYN_DIR),$$libs,$$lefs,$$dont_use) \
+	$(call SYNTH_BLOCK,mt_conc,$(RTL_F),$(RTL_INC),syn/mt_conc.sdc,$(SYN_DIR),$$libs,$$lefs,$$dont_use,$(SYN_DEFINES),$(SYN_SOURCES)) \
 	  > $(SYN_DIR)/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/synth.log; echo "synthesis failed"; exit 1; }; \
 	echo "synthesis took $$(( $$(date +%s) - start )) s"; \
 	$(SYNTH_LOG_NOTES) $(SYN_DIR)/synth.log || true
 	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
-	  delete t:\$$*; write_json $(SYN_DIR)/elab.json" > $(SYN_DIR)/elab_rtl.log 2>&1 || { cat $(SYN_DIR)/elab_rtl.log; exit 1; }
+	  memory_collect; delete t:\$$* t:\$$mem_v2 %d; write_json $(SYN_DIR)/elab.json" > $(SYN_DIR)/elab_rtl.log 2>&1 || { cat $(SYN_DIR)/elab_rtl.log; exit 1; }
 	set -o pipefail; $(PYTHON) syn/count_hardened.py --top mt_conc --elab $(SYN_DIR)/elab.json \
 	  --netlist $(SYN_DIR)/mt_conc_net.v --lib $$(cat $(SYN_DIR)/liberty.txt) | tee $(SYN_DIR)/hardened.txt
+	set -o pipefail; $(PYTHON) syn/check_macros.py --elab $(SYN_DIR)/elab.json --netlist $(SYN_DIR)/mt_conc_net.v \
+	  --endpoints $(SYN_DIR)/endpoints.txt --macro-cells $(call SYN_PLATFORM,MACRO_CELLS) | tee $(SYN_DIR)/macros.txt
 	set -o pipefail; $(PYTHON) syn/unit_timing.py --summary $(SYN_DIR)/results.txt \
 	  --endpoints $(SYN_DIR)/endpoints.txt --paths $(SYN_DIR)/paths.txt | tee $(SYN_DIR)/unit_timing.txt
 
