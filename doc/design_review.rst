@@ -68,16 +68,19 @@ Findings
      - high
      - A 13-bit reciprocal with 12 fraction bits by a radix-4 recurrence, 3S
        formed once, module sum kept in carry-save form during calibration.
-     - tb_mt_normalizer, top_encoder_long. Timing is not yet measured
-       (synthesis at 520 MHz is a later step).
+     - tb_mt_normalizer, top_encoder_long. ``make synth`` at 520 MHz, slow
+       corner, before layout: the normalizer's worst setup slack is
+       +103.2 ps (token line into a fraction multiplier), the lowest of the
+       block, with no endpoint failing. Layout has not been run.
    * - 7
      - Two 23 to 25-bit carry-propagate adds in one stage take about 2.0 ns
        against 1.92 ns.
      - medium
      - Two carry-propagate adds share a stage only up to 16 bits. Wider sums
        use carry-save compression with one carry-propagate add per stage.
-     - By construction in the calibration and normalizer. Timing is not yet
-       measured.
+     - By construction in the calibration and normalizer. ``make synth``
+       before layout: worst setup slack +679.7 ps in the calibration
+       (u_unpack_calib) and +103.2 ps in the normalizer.
    * - 8
      - After an input link reset, a record with count 0 leaves in a later
        frame whose link error flag is clear, so the back end reads "nothing
@@ -130,10 +133,12 @@ Second review
        next-state gates.
      - ``make synth`` counts the flops of every mt_dice_bit and mt_tmr_reg
        instance in the synthesized netlist of the whole block against the
-       elaborated RTL and fails unless there are three per RTL bit: 5,843
-       mt_dice_bit and 93 mt_tmr_reg instances, 23,187 flops, all found. The
-       routed netlist is not counted yet (no layout run), and the upset
-       injections on a netlist are not built yet.
+       elaborated RTL and fails unless there are three per RTL bit. With the
+       payload buffer and its triplicated pointers in the block, the
+       synthesized netlist (before layout) holds 5,855 mt_dice_bit and 115
+       mt_tmr_reg instances, 24,060 flops, all found. The routed netlist is
+       not counted yet (no layout run), and the upset injections on a netlist
+       are not built yet.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of
        every protected register at once.
