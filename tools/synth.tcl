@@ -41,7 +41,8 @@ set_thread_count $threads
 set_layout_estimate -figures {aim 0.85}
 
 read_sdc $sdc_file
-synthesize
+# Stage files let the equivalence check follow each step of the build
+synthesize -stages $out_dir/stages
 
 # Reports for syn/ scripts
 report_results > $out_dir/results.txt

@@ -26,3 +26,7 @@ SYNTH_THREADS ?= 4
 SYNTH_BLOCK = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) "$(8)" "$(7)" "$(9)" "$(10)" $(6)
 # Lines of the synthesis log worth showing: the layout estimate, a missed clock and the self-check
 SYNTH_LOG_NOTES = grep -E '^(Note|Warning): \[(FLOW-040|FLOW-042|PROOF-001)\]'
+
+# Equivalence of the synthesized netlist with the RTL, through tools/eqcheck.sh; only a proof passes
+# $(call EQ_CHECK,top,work dir,netlist,stages dir,include dir,defines,extra sources,file list) liberty files..
+EQ_CHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)" "$(7)" $(8)
