@@ -26,7 +26,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 KNOWN_FAIL := top_threshold_long top_threshold_poisson top_threshold_mode_switch top_threshold_shrink_p \
 	top_threshold_out_link_reset top_threshold_link_loss
 
-.PHONY: all lint test elab synth clean test-blocks test-units test-aligner test-model test-top test-header summary \
+.PHONY: all lint test elab synth eqcheck clean test-blocks test-units test-aligner test-model test-top test-header summary \
 	test-encoder encoder-accuracy
 
 all: lint test elab
@@ -55,7 +55,7 @@ SYN_SOURCES := rtl/mt_ram_macro.v
 SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
 
 synth: $(BUILD)
-	@mkdir -p $(SYN_DIR) && rm -f $(SYN_DIR)/*.txt $(SYN_DIR)/*.json $(SYN_DIR)/mt_conc_net.v
+	@mkdir -p $(SYN_DIR) && rm -rf $(SYN_DIR)/*.txt $(SYN_DIR)/*.json $(SYN_DIR)/mt_conc_net.v $(SYN_DIR)/stages
 	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES) $(call SYN_PLATFORM,ADDITIONAL_LIBS)"; \
 	lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF) $(call SYN_PLATFORM,ADDITIONAL_LEFS)"; \
 	dont_use="$(call SYN_PLATFORM,DONT_USE_CELLS)"; \
@@ -74,6 +74,11 @@ synth: $(BUILD)
 	  --endpoints $(SYN_DIR)/endpoints.txt --macro-cells $(call SYN_PLATFORM,MACRO_CELLS) | tee $(SYN_DIR)/macros.txt
 	set -o pipefail; $(PYTHON) syn/unit_timing.py --summary $(SYN_DIR)/results.txt \
 	  --endpoints $(SYN_DIR)/endpoints.txt --paths $(SYN_DIR)/paths.txt | tee $(SYN_DIR)/unit_timing.txt
+
+# Equivalence of the netlist of make synth with the RTL it was built from
+eqcheck: synth
+	$(call EQ_CHECK,mt_conc,$(BUILD)/eqcheck,$(SYN_DIR)/mt_conc_net.v,$(SYN_DIR)/stages,$(RTL_INC),$(SYN_DEFINES),$(SYN_SOURCES),$(RTL_F)) \
+	  $$(cat $(SYN_DIR)/liberty.txt)
 
 # One line per test in $(RESULTS): PASS or FAIL and the name
 define record
