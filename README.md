@@ -4,27 +4,41 @@ Mountaintop-CONC is the digital core of a radiation-tolerant trigger-data
 concentrator for one calorimeter endcap module. Every 40 MHz bunch crossing it
 takes twelve 32-bit input link words (48 trigger cells), aligns and calibrates
 them, normalizes them to the module sum, encodes them to 16 latents with a
-ternary-weight convolutional encoder and packs the result onto 1 to 13 output
-links under a programmable table. It runs on one 520 MHz clock, 13 cycles per
+ternary-weight convolutional encoder, or runs one of four selection
+algorithms, and packs the result onto 1 to 13 output links under a
+programmable table. It runs on one 520 MHz clock, 13 cycles per
 crossing, and every frame leaves exactly 64 cycles after its strobe.
 
 ```
- s_link_data ─► link aligner ─► unpack + calibration ─► normalizer ─► convolution ─► dense + quantizer ─► packer ─► m_link_data
- (12 x 32)      32 offsets,      4 multipliers,          sum, 1/S,      8 filters      32 -> 16, scale,      field      (MAX_LINKS x 32)
-                lock / loss      48 energies             48 fractions   3x3x3          shift, LW bits        table
-                    ▲                                                                                          ▲
- s_link_strobe ─► time base: slot phase, token line (triplicated), crossing and orbit counters, fast commands ─┘
- s_fast_cmd
+ s_link_data ─► link aligner ─► unpack + calibration ─┬─► normalizer ─► convolution ─► dense + quantizer ──┐
+ (12 x 32)      32 offsets,      4 multipliers,       │   sum, 1/S,      8 filters      32 -> 16, scale,    │
+                lock / loss      48 energies          │   48 fractions   3x3x3          shift, LW bits      │
+                                                      ├─► threshold-sum selector ─► payload buffer (RAM) ──┤
+                                                      └─► best-choice sorter, 2x2 sums, raw codes ─────────┤
+                                                                                                           ▼
+ s_link_strobe ─► time base: slot phase, token line (triplicated),                             packer ─► m_link_data
+ s_fast_cmd       crossing and orbit counters, fast commands                                   field table (MAX_LINKS x 32)
  i2c_scl/sda ──► configuration and radiation unit: I2C target, shadow and active configuration in
                  upset-hardened bits, commit at a programmed crossing, event and upset counters
 ```
 
 ## Features
 
-- Encoder path end to end: charge-code expansion, 11-bit gains on four
-  time-shared multipliers, module sum in carry-save form, a radix-4 reciprocal,
-  48 fractions, 8 ternary 3x3x3 filters with ReLU, shift and saturation, a
+- Five modes on every crossing, chosen by a register at a commit crossing
+  with no dead time: the encoder, threshold-sum, best-choice (top N of 48, N
+  up to 16), super-trigger-cell sums with the position of the largest cell,
+  and the repeater of the 48 raw codes.
+- Encoder path: charge-code expansion, 11-bit gains on four time-shared
+  multipliers, module sum in carry-save form, a radix-4 reciprocal, 48
+  fractions, 8 ternary 3x3x3 filters with ReLU, shift and saturation, a
   32-to-16 ternary dense layer with 4-bit scale, shift and latent width 3 to 9.
+- Threshold-sum records with their own crossing, count and flags, 48-bit map
+  and energy codes, packed without gaps and queued in an elastic buffer of
+  BUF_DEPTH x P bits in a 1R1W RAM. A record that does not fit is cut at a
+  cell boundary with a flag, no crossing is dropped, and a record pointer in
+  every frame resynchronizes the back end.
+- Best-choice ranks from parallel comparisons, four cells a cycle over the
+  slot, ties to the lower address.
 - Link aligner with all 32 bit offsets searched in parallel, a tag-follow rule
   that never locks on payload, lock within LOCK_N + 2 crossings and loss after
   LOSS_N failures. A bad link gives zero cells and a flagged frame from its
@@ -45,23 +59,30 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
 
 The specification is [doc/interface.rst](doc/interface.rst), the unit schedule
 is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
-[doc/verification.rst](doc/verification.rst) and the review of the plan in
+[doc/verification.rst](doc/verification.rst), synthesis in
+[syn/README.rst](syn/README.rst) and the review of the plan in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
 
 ## Running the checks
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
 sets, `make test` runs the block, unit, aligner and top-level testbenches, the
-reference model's own tests and the register header check, and `make elab`
-runs the synthesis lint (no latch, combinational loop, undriven or multiply
-driven net). The commands of the team's simulator and synthesis tools are in
-[tools/](tools/README.rst). Continuous integration runs `.ci/run`, which
-installs the Python packages and calls the same targets.
+reference model's own tests, the encoder's checks against an integer ONNX
+graph and a floating-point network, and the register header check, and `make
+elab` runs the synthesis lint (no latch, combinational loop, undriven or
+multiply driven net). `make mutants` applies each of the 30 planted faults of
+dv/mutants/table.tsv to a copy of the RTL and runs the test that must catch
+it. `make synth` synthesizes the whole block for ASAP7 at the slow corner and
+520 MHz, times it by unit and counts the copies of every hardened cell, and
+`make eqcheck` proves the netlist equal to the RTL. The commands of the team's
+simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
+Continuous integration runs `.ci/run`, which installs the packages and calls
+lint, test, elab and mutants.
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
@@ -72,25 +93,43 @@ and the cycle in which it leaves.
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Latency, strobe to frame | 64 cycles (limit 65), the same for all 20,000 crossings | `make test` (top_encoder_long) |
-| Encoder mode bit-exact to the model | 20,000 consecutive crossings, every word | `make test` (top_encoder_long) |
-| Crossings processed | one frame per crossing, no dead time | `make test` (every top-level test) |
+| Latency, strobe to frame | 64 cycles (limit 65), the same for every frame in every mode | `make test` (top_encoder_long, top_threshold_long, top_best_choice_long, top_stc_long, top_repeater_long) |
+| Every mode bit-exact to the model | over 20,000 consecutive crossings each, every word of every frame | `make test` (the same five tests) |
+| Threshold-sum, Poisson occupancy at 90% of P | no truncated crossing at P = 103, 199 and 391 bits (target fewer than 1 in 1,000) | `make test` (top_threshold_poisson) |
+| Encoder sums against an integer ONNX graph (onnxruntime) | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
+| Latents within 1 LSB of a floating-point network | 99.33% of 160,000 latents from 10,000 synthetic showers at latent width 5 (target 99%) | `make encoder-accuracy` |
+| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
+| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
+| Netlist equal to the RTL | whole block proved | `make eqcheck` |
+| Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 
-Timing at 520 MHz has not been measured on the whole block yet (see known
-issues).
+The accuracy settings (seeded random ternary weights, shifts and scales set
+from the range of sums on calibration showers) are described in
+doc/verification.rst, "Encoder checks". Synthesis builds for 85% of the period
+to leave room for layout, while the constraints keep the 1923 ps clock (see
+syn/README.rst).
 
 ## Known issues
 
-- The threshold-sum mode is not connected at the top yet. Its selector and
-  payload buffer are built and pass their own testbenches, and the commit
-  check rejects the mode until they are connected.
-- No formal proofs, coverage measurement or upset injection campaign yet.
-- The top-level testbench and the configuration unit's testbench run in the
-  team's simulator only. Their Verilator builds (`dv/run_top_test.py --sim
-  verilator`) were started but the C++ compile of the whole configuration bank
-  grew past 23 GB and was stopped, so line and branch coverage in Verilator is
-  not available yet. The other unit, block and aligner testbenches build and
-  pass in Verilator.
+- The encoder accuracy target is met at latent widths 3 to 5 only. At widths
+  6 to 9 the share of latents within 1 LSB of the floating-point network is
+  94.2%, 81.4%, 66.9% and 56.9% (`make encoder-accuracy`). Nearly all of the
+  error comes from the 8-bit fractions of the normalizer, which the
+  requirements fix: fed the normalizer's own fractions, the floating-point
+  network agrees to 100% at width 5.
+- Timing is measured only by synthesis before layout. `make pnr` (placement,
+  routing, both corners, hold) is not built, and the RAM macro's Liberty has
+  only a typical view, which synthesis uses at the slow corner.
+- No formal proofs, line and branch coverage measurement or upset injection
+  campaign yet.
+- The specification does not fix the outcome when a commit that enters,
+  leaves or changes the table of the threshold-sum mode lands on a training
+  frame or on the first data frame after training. The model refuses such a
+  stimulus and the tests keep these events apart.
+- The write-enable flop in front of the RAM macro (mt_ram_macro) has no reset,
+  because the RAM wrapper has no reset port. It follows the wrapper's write
+  enable on every edge, so only a write on the first edge after power-up can
+  be stray, and it lands in a row that is written before it is read.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
