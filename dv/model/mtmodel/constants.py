@@ -50,11 +50,7 @@ MODE_THRESHOLD = 1
 MODE_BEST_CHOICE = 2
 MODE_SUPER_CELL = 3
 MODE_REPEATER = 4
-PROVIDED_MODES = frozenset({MODE_ENCODER, MODE_BEST_CHOICE, MODE_SUPER_CELL, MODE_REPEATER})
-
-# Stimulus parameter that replaces PROVIDED_MODES for one run (bit m for mode m), so
-# that tests of a mode can run against the model before the block provides it
-PROVIDED_MODES_PARAMETER = "PROVIDED_MODES"
+PROVIDED_MODES = frozenset({MODE_ENCODER, MODE_THRESHOLD, MODE_BEST_CHOICE, MODE_SUPER_CELL, MODE_REPEATER})
 
 # Packing table
 FIELD_HEADER = 0

@@ -55,7 +55,6 @@ class Control:
     def __init__(self, stimulus):
         self.stimulus = stimulus
         self.max_links = stimulus.max_links
-        self.provided = stimulus.provided_modes
         self.end = stimulus.end.cycle
         self.segments = []
         self.notes = []
@@ -108,7 +107,7 @@ class Control:
             if address in CONFIG_LAYOUT:
                 timeline.set(cycle, cycle, CONFIG_RESET[address])
             elif address == k.REG_CHECK_STATUS:
-                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links, self.provided))
+                timeline.set(cycle, cycle, check_table(CONFIG_RESET, self.max_links))
             else:
                 timeline.set(cycle, cycle, 0)
         for counter in self.counters:
@@ -127,7 +126,7 @@ class Control:
         self.orbit = 0
         self.shadow = dict(CONFIG_RESET)
         self.target = 0
-        self.check = check_table(self.shadow, self.max_links, self.provided)
+        self.check = check_table(self.shadow, self.max_links)
         self.configuration = RESET_CONFIG
         self.generation = 0
         self.armed = False
@@ -261,7 +260,7 @@ class Control:
                 f"write lands within {READ_MARGIN} cycles of the commit decision in cycle {cycle}",
             )
         self.armed = False
-        if check_table(self.shadow, self.max_links, self.provided):
+        if check_table(self.shadow, self.max_links):
             self.sticky |= 1 << k.STATUS_REJECTED_CHECK
         else:
             self.generation += 1
@@ -300,7 +299,7 @@ class Control:
             mask, _ = CONFIG_LAYOUT[address]
             self.shadow[address] = data & mask
             self.timelines[address].set(cycle, cycle, data & mask)
-            check = check_table(self.shadow, self.max_links, self.provided)
+            check = check_table(self.shadow, self.max_links)
             if check != self.check:
                 self.check = check
                 self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)

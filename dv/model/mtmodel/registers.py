@@ -104,10 +104,8 @@ def mode_payload_width(mode, latent_width, bc_n, cap):
     return None
 
 
-def check_table(shadow, max_links, provided=None):
+def check_table(shadow, max_links):
     """CHECK_STATUS for a shadow copy: 0 when the commit may proceed."""
-    if provided is None:
-        provided = k.PROVIDED_MODES
     mode = shadow[k.REG_MODE]
     latent_width = shadow[k.REG_LATENT_WIDTH]
     bc_n = shadow[k.REG_BC_N]
@@ -118,7 +116,7 @@ def check_table(shadow, max_links, provided=None):
     fields = table_fields(shadow)
     status = 0
 
-    if mode not in provided:
+    if mode not in k.PROVIDED_MODES:
         status |= 1 << k.CHECK_MODE
 
     in_range = (

@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, PROVIDED_MODES_PARAMETER
+from .constants import I2C_DELAY, IN_LINKS, PARAMETERS
 
 
 class ModelError(Exception):
@@ -33,7 +33,6 @@ class Stimulus:
     writes: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
     end: Record = None
-    provided_modes: frozenset = None
 
     @property
     def max_links(self):
@@ -83,14 +82,6 @@ def parse(lines):
         if record.kind == "param":
             _arity(record, words, 3)
             name = words[1]
-            if name == PROVIDED_MODES_PARAMETER:
-                if last_cycle >= 0:
-                    raise ModelError(record, "parameters must come before the first timed record")
-                mask = _decimal(record, words[2], name)
-                if not 0 < mask < 256:
-                    raise ModelError(record, f"{name} {mask} is not a mask of modes 0 to 7")
-                stimulus.provided_modes = frozenset(m for m in range(8) if mask >> m & 1)
-                continue
             if name not in PARAMETERS:
                 raise ModelError(record, f"unknown parameter {name}")
             value = _decimal(record, words[2], name)

@@ -58,6 +58,16 @@ def test_fast_commands(rtl):
     assert rtl["MT_FCMD_OUT_LINK_RESET"] == k.FCMD_OUT_LINK_RESET
 
 
+def test_modes(rtl):
+    assert rtl["MT_MODE_ENCODER"] == k.MODE_ENCODER
+    assert rtl["MT_MODE_THRESHOLD"] == k.MODE_THRESHOLD
+    assert rtl["MT_MODE_BEST_CHOICE"] == k.MODE_BEST_CHOICE
+    assert rtl["MT_MODE_STC"] == k.MODE_SUPER_CELL
+    assert rtl["MT_MODE_REPEATER"] == k.MODE_REPEATER
+    mask = rtl["MT_MODES_PROVIDED"]
+    assert {mode for mode in range(8) if mask >> mode & 1} == set(k.PROVIDED_MODES)
+
+
 def test_register_addresses(rtl):
     names = [name for name in rtl if name.startswith("MT_REG_")]
     assert len(names) > 30

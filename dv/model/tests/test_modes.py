@@ -3,7 +3,7 @@
 import pytest
 
 from bench import LOCK_CYCLE, Bench, crossing, field, flags, frame_cycle, header, token_cycle
-from mtmodel import ModelError, constants
+from mtmodel import ModelError
 
 NONE = 0x1FF
 TRUNCATION = 4
@@ -142,7 +142,7 @@ def test_check_status_of_each_mode():
         (0x0100, 4, 0x10),  # W = 336
         (0x0100, 5, 0x01),
         (0x0100, 7, 0x01),
-        (0x0100, 1, 0x11),  # not provided yet, and no record pointer
+        (0x0100, 1, 0x10),  # no record pointer
         (0x0100, 0, 0x00),
     ]
     for number, (address, value, _) in enumerate(settings):
@@ -153,7 +153,7 @@ def test_check_status_of_each_mode():
         assert result.reads[slot(2 * number) + 20] == status, number
 
 
-# Threshold-sum: written and tested now, while the check still refuses the mode
+# Threshold-sum
 
 THRESHOLD_SETUP = [
     (0x0100, 1),  # MODE
@@ -178,15 +178,7 @@ def record(n):
     return n | 1 << 12 | 1 << 21 | 0x20 << 69
 
 
-def test_threshold_mode_is_rejected_in_this_release():
-    result = threshold_run(Bench())
-    data = [n for n in range(32) if n not in range(16, 20)]
-    assert all(mode(result.frames[frame_cycle(n)]) == 0 for n in data)
-    assert result.frames[frame_cycle(16)] == [0xAAAAAAAA] * 4 + [0] * 9
-
-
-def test_threshold_stream(monkeypatch):
-    monkeypatch.setattr(constants, "PROVIDED_MODES", constants.PROVIDED_MODES | {constants.MODE_THRESHOLD})
+def test_threshold_stream():
     result = threshold_run(Bench())
     frames = {n: result.frames[frame_cycle(n)] for n in range(32)}
     assert result.reads[slot(16, 25)] == 0x02
@@ -208,8 +200,7 @@ def test_threshold_stream(monkeypatch):
     assert (mode(frames[29]), flags(frames[29])) == (0, 0)
 
 
-def test_output_link_reset_on_the_commit_that_leaves_is_refused(monkeypatch):
-    monkeypatch.setattr(constants, "PROVIDED_MODES", constants.PROVIDED_MODES | {constants.MODE_THRESHOLD})
+def test_output_link_reset_on_the_commit_that_leaves_is_refused():
     bench = Bench()
     traffic(bench, 31, codes_with(c0=0x20), commands={28: 0xCC})
     program(bench, 2, THRESHOLD_SETUP, target=12)
@@ -218,28 +209,17 @@ def test_output_link_reset_on_the_commit_that_leaves_is_refused(monkeypatch):
         bench.run(frame_cycle(31))
 
 
-def test_provided_modes_parameter():
-    # the stimulus parameter stands in for the monkeypatch above
+def test_mode_mask_is_no_stimulus_parameter():
     bench = Bench()
     bench.line("param PROVIDED_MODES 31")
-    result = threshold_run(bench)
-    assert mode(result.frames[frame_cycle(12)]) == 1
-    assert payload(result.frames[frame_cycle(13)]) == record(12)
-
-
-def test_provided_modes_parameter_is_checked():
-    for value in ("0", "256", "0x1F0"):
-        bench = Bench()
-        bench.line(f"param PROVIDED_MODES {value}")
-        with pytest.raises(ModelError, match="PROVIDED_MODES"):
-            bench.run(100)
+    with pytest.raises(ModelError, match="unknown parameter PROVIDED_MODES"):
+        bench.run(100)
 
 
 def test_leaving_into_best_choice_sets_the_flag():
     # Threshold-sum from 12, best-choice with N = 3 from 24. Cell 0 (E 64, code 0x20)
     # ranks first, then cells 1 and 2 (E 16, code 0x10), ties to the lower address.
     bench = Bench()
-    bench.line("param PROVIDED_MODES 31")
     traffic(bench, 27, codes_with(c0=0x20))
     program(bench, 2, THRESHOLD_SETUP, target=12)
     program(bench, 17, [(0x0100, 2), (0x0102, 3)], target=24)

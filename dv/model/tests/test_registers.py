@@ -110,7 +110,7 @@ def test_write_in_reset_is_ignored():
 def test_check_status():
     bench = Bench()
     settings = [
-        (0x0100, 1, 0x11),  # threshold mode: not provided, and the record pointer is off
+        (0x0100, 1, 0x10),  # threshold mode with the record pointer off
         (0x0100, 0, 0x00),
         (0x0106, 0, 0x02),  # LOCK_N 0
         (0x0106, 3, 0x00),
