@@ -191,11 +191,36 @@
       return modes[rng.range(0, modes.size() - 1)];
     endfunction
 
-    // Modes this build can carry: the repeater needs 11 links
-    function void usable_modes(ref int modes [$]);
+    function int smallest_payload(int mode);
+      case (mode)
+        `MT_MODE_ENCODER:     return `MT_LATENTS * `MT_LW_MIN;
+        `MT_MODE_THRESHOLD:   return `MT_REC_EMPTY_W;
+        `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * `MT_BC_N_MIN;
+        `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
+        default:              return `MT_RAW_PAYLOAD_W;
+      endcase
+    endfunction
+
+    // Modes this build can carry. A mode is left out, with a line in the log,
+    // when its smallest payload and the kept fields overflow the links (the
+    // repeater below 11 links).
+    function void usable_modes(ref int modes [$], input bit [`MT_FIELDS-1:0] keep, input int leave_out = -1);
+      mt_tb_config sizes;
+      int          bits;
+      sizes = new();
       modes.delete();
-      for (int m = 0; m < 8; m++)
-        if (MODES_COMMITTED[m] && (m != `MT_MODE_REPEATER || MAX_LINKS >= REPEATER_MIN_LINKS)) modes.push_back(m);
+      for (int m = 0; m < 8; m++) begin
+        if (!MODES_COMMITTED[m] || m == leave_out) continue;
+        bits = smallest_payload(m);
+        for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
+          if (keep[k] || (m == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER)) bits += sizes.field_width(k);
+        if (bits <= 32 * MAX_LINKS) begin
+          modes.push_back(m);
+        end else begin
+          $display("mode %0d skipped: its smallest table takes %0d bits, %0d links carry %0d", m, bits, MAX_LINKS,
+                   32 * MAX_LINKS);
+        end
+      end
     endfunction
 
     // Mode of every frame, against the commits the test has made
@@ -278,9 +303,15 @@
       return (count < most) ? count : most;
     endfunction
 
+    // A threshold-sum draw can overflow a small build while a shorter P would
+    // fit, so draw again before giving up. The other modes fail every time.
     task draw_mode(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
-      if (!next.draw_mode_table(rng, MAX_LINKS, keep, mode))
-        $fatal(1, "no table for mode %0d fits %0d links", mode, MAX_LINKS);
+      int tries;
+      tries = 0;
+      while (!next.draw_mode_table(rng, MAX_LINKS, keep, mode)) begin
+        tries++;
+        if (tries == 100) $fatal(1, "no table for mode %0d fits %0d links", mode, MAX_LINKS);
+      end
     endtask
 
     // Start of a test in one selection mode. For best-choice the table is
@@ -433,7 +464,7 @@
       int          modes [$];
       int          order [$];
       int          current;
-      usable_modes(modes);
+      usable_modes(modes, FIELD_MODE);
       bring_up(FIELD_MODE);
       start_mode_watch();
       current = `MT_MODE_ENCODER;
@@ -460,7 +491,7 @@
       mt_tb_config next;
       int          modes [$];
       longint      sum;
-      usable_modes(modes);
+      usable_modes(modes, FIELD_MODE);
       bring_up(FIELD_SUM | FIELD_MODE);
       start_mode_watch();
       sum = 0;
@@ -671,11 +702,11 @@
       commit_and_wait(1'b0);
       write_reg(`MT_REG_LOSS_N, 8'(good.loss_n));
 
-      // a mode this release does not provide
-      write_reg(`MT_REG_MODE, 8'(unprovided_mode()));
-      read_regs(`MT_REG_CHECK_STATUS, 1);
+      // a mode code that no release provides
       bad.copy_from(good);
-      bad.mode = 1;
+      bad.mode = unprovided_mode();
+      write_reg(`MT_REG_MODE, 8'(bad.mode));
+      read_regs(`MT_REG_CHECK_STATUS, 1);
       shadow.copy_from(bad);
       commit_and_wait(1'b0);
       write_reg(`MT_REG_MODE, 8'(`MT_MODE_ENCODER));
@@ -1049,13 +1080,11 @@
       read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
     endtask
 
-    // Threshold-sum mode. The block's commit check does not take the mode
-    // yet, so the stimulus tells the model that this build provides it.
+    // Threshold-sum mode
     mt_threshold_watch watch;
     longint            switch_at;
 
     task start_threshold_watch();
-      tb_log.stim($sformatf("param PROVIDED_MODES %0d", MODES_COMMITTED | (8'h01 << `MT_MODE_THRESHOLD)));
       watch = new(BUF_DEPTH);
       if (WITH_DUT != 0) tb_log.threshold_watch = watch;
     endtask
@@ -1256,7 +1285,7 @@
       mt_tb_config next;
       int          modes [$];
       start_threshold_watch();
-      usable_modes(modes);
+      usable_modes(modes, FIELD_MODE | FIELD_FLAGS, `MT_MODE_THRESHOLD);
       bring_up(FIELD_MODE | FIELD_FLAGS);
       start_mode_watch();
       next = new();

@@ -10,9 +10,8 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
 
-  // Modes that the tests commit, bit m for mode m. The threshold-sum mode
-  // joins once the commit check accepts it.
-  localparam bit [7:0] MODES_COMMITTED = 8'b0001_1101;
+  // Modes that the tests commit, bit m for mode m
+  localparam bit [7:0] MODES_COMMITTED = 8'b0001_1111;
   localparam int REPEATER_MIN_LINKS = 11;
   localparam int BUF_DEPTH_MAX = 16;
 
