@@ -23,8 +23,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := top_threshold_long top_threshold_poisson top_threshold_mode_switch top_threshold_shrink_p \
-	top_threshold_out_link_reset top_threshold_link_loss
+KNOWN_FAIL :=
 
 .PHONY: all lint test elab synth clean test-blocks test-units test-aligner test-model test-top test-header summary \
 	test-encoder encoder-accuracy
