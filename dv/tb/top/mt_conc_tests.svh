@@ -303,8 +303,9 @@
       return (count < most) ? count : most;
     endfunction
 
-    // A threshold-sum draw can overflow a small build while a shorter P would
-    // fit, so draw again before giving up. The other modes fail every time.
+    // A threshold-sum draw can overflow a small build where a shorter P would
+    // fit, so it is drawn again. The other modes have one payload width and
+    // fail on every draw.
     task draw_mode(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
       int tries;
       tries = 0;
