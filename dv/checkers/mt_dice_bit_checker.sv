@@ -31,8 +31,10 @@ module mt_dice_bit_checker #(
   a_reset_value :
   assert property (@(posedge clk) !rst_n |=> (q == RESET_VALUE) && !mismatch);
 
+  // The reset wins at the edge that releases it, where disable iff already sees
+  // rst_n high, so the load also needs rst_n sampled high.
   a_write :
-  assert property (@(posedge clk) disable iff (!rst_n) we |=> q == $past(d));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && we |=> q == $past(d));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
   a_repair :

@@ -1,6 +1,22 @@
 +incdir+rtl/include
 dv/tb/top/mt_tb_pkg.sv
 dv/checkers/mt_conc_port_checker.sv
+dv/checkers/mt_time_base_checker.sv
+dv/checkers/mt_link_aligner_checker.sv
+dv/checkers/mt_unpack_calib_checker.sv
+dv/checkers/mt_normalizer_checker.sv
+dv/checkers/mt_conv_engine_checker.sv
+dv/checkers/mt_dense_quant_checker.sv
+dv/checkers/mt_packer_checker.sv
+dv/checkers/mt_i2c_target_checker.sv
+dv/checkers/mt_cfg_regs_checker.sv
+dv/checkers/mt_commit_ctrl_checker.sv
+dv/checkers/mt_cfg_rad_checker.sv
+dv/checkers/mt_dice_bit_checker.sv
+dv/checkers/mt_tmr_reg_checker.sv
+dv/checkers/mt_sync_checker.sv
+dv/checkers/mt_reset_sync_checker.sv
+dv/checkers/mt_ram_1r1w_checker.sv
 dv/tb/top/mt_link_source.sv
 dv/tb/top/mt_i2c_ctrl.sv
 +incdir+dv/tb/top

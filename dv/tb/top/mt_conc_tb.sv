@@ -27,7 +27,7 @@ module mt_conc_tb #(
   end
 
   // Ports
-  logic                          rst_n = 1'b0;
+  logic                          rst_n = 1'b1;
   logic [`MT_IN_LINKS*32-1:0]    s_link_data;
   logic                          s_link_strobe;
   logic [`MT_FCMD_W-1:0]         s_fast_cmd;
@@ -41,6 +41,11 @@ module mt_conc_tb #(
   logic                          watch_en;
 
   assign i2c_sda = !(sda_pull || i2c_sda_oe);
+
+  // Power-up reset. We drop rst_n just after time 0 rather than start it low,
+  // because a level held from time 0 gives the synchronizer's asynchronous
+  // clear no edge, and its flops would keep their random start values.
+  initial #0.1 rst_n = 1'b0;
 
   mt_link_source u_source (
       .clk        (clk),
