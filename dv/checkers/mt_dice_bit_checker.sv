@@ -45,6 +45,9 @@ module mt_dice_bit_checker #(
 
 endmodule
 
+// Builds with thousands of cells define MT_DICE_CHECK_SAMPLE and bind a
+// sample of them on their own.
+`ifndef MT_DICE_CHECK_SAMPLE
 bind mt_dice_bit mt_dice_bit_checker #(
     .RESET_VALUE(RESET_VALUE)
 ) u_mt_dice_bit_checker (
@@ -58,3 +61,4 @@ bind mt_dice_bit mt_dice_bit_checker #(
     .copy_b(copy_b_reg),
     .copy_c(copy_c_reg)
 );
+`endif

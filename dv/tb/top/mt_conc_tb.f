@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+MT_DICE_CHECK_SAMPLE
 dv/tb/top/mt_tb_pkg.sv
 dv/checkers/mt_conc_port_checker.sv
 dv/checkers/mt_time_base_checker.sv
@@ -17,6 +18,7 @@ dv/checkers/mt_tmr_reg_checker.sv
 dv/checkers/mt_sync_checker.sv
 dv/checkers/mt_reset_sync_checker.sv
 dv/checkers/mt_ram_1r1w_checker.sv
+dv/tb/top/mt_conc_binds.sv
 dv/tb/top/mt_link_source.sv
 dv/tb/top/mt_i2c_ctrl.sv
 +incdir+dv/tb/top
