@@ -50,7 +50,7 @@ class Failure(Exception):
     pass
 
 
-def read_file_list(path, seen=None):
+def read_file_list(path, seen=None, root=REPO):
     """Sources and options of a file list, with every path made absolute."""
     seen = seen or set()
     if path in seen:
@@ -63,7 +63,7 @@ def read_file_list(path, seen=None):
         words.extend(shlex.split(line))
 
     def locate(name):
-        for base in (REPO, path.parent):
+        for base in (root, path.parent):
             candidate = (base / name).resolve()
             if candidate.exists():
                 return candidate
@@ -73,7 +73,7 @@ def read_file_list(path, seen=None):
     while index < len(words):
         word = words[index]
         if word in ("-f", "-F"):
-            entries.extend(read_file_list(locate(words[index + 1]), seen))
+            entries.extend(read_file_list(locate(words[index + 1]), seen, root))
             index += 2
             continue
         if word.startswith("+incdir+"):
@@ -144,9 +144,11 @@ class Runner:
         entries = [f"-G{key}={value}" for key, value in self.params.items()]
         entries.append(f"-GWITH_DUT={with_dut}")
         if with_dut:
-            if not RTL_LIST.exists():
-                raise Failure(f"no {RTL_LIST.relative_to(REPO)}, the block is not there yet")
-            entries += read_file_list(RTL_LIST)
+            root = Path(self.options.rtl_root).resolve() if self.options.rtl_root else REPO
+            rtl_list = root / RTL_LIST.relative_to(REPO)
+            if not rtl_list.exists():
+                raise Failure(f"no {rtl_list}, the block is not there yet")
+            entries += read_file_list(rtl_list, root=root)
         entries += read_file_list(TB_LIST)
         path = self.folder / f"args_{'b' if with_dut else 'a'}.f"
         path.write_text("\n".join(entries) + "\n")
@@ -304,6 +306,8 @@ def main():
     parser.add_argument("--until", choices=["pass-a", "model", "pass-b"], default="pass-b",
                         help="last step to run (default pass-b, the whole test)")
     parser.add_argument("--expected", help="expected file to use instead of the reference model")
+    parser.add_argument("--rtl-root", help="folder holding a copy of rtl/ to build in pass B instead of "
+                        "the repository's own (planted bugs)")
     parser.add_argument("--coverage", action="store_true", help="Verilator line coverage in pass B")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")

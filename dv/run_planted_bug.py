@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+"""Apply a deliberate test bug to a copy of rtl/ and check that its bound assertion catches it."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TABLE = REPO / "dv" / "tests" / "cases" / "planted_bugs.txt"
+RUNNER = REPO / "dv" / "run_top_test.py"
+
+
+def read_table():
+    bugs = {}
+    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        cells = [cell.strip() for cell in line.split(" | ")]
+        if len(cells) != 6 or len(cells[4].split()) != 2:
+            sys.exit(f"{TABLE.name} line {number} not understood: {line}")
+        name, path, old, new, test, assertion = cells
+        bugs[name] = {"path": path, "old": old, "new": new, "test": test.split()[0],
+                      "seed": int(test.split()[1]), "assertion": assertion}
+    return bugs
+
+
+def plant(bug, root):
+    """Copy rtl/ under root and change the one line the table names."""
+    if root.exists():
+        shutil.rmtree(root)
+    root.mkdir(parents=True)
+    shutil.copytree(REPO / "rtl", root / "rtl")
+    target = root / bug["path"]
+    lines = target.read_text().splitlines(keepends=True)
+    hits = [index for index, line in enumerate(lines) if line.strip() == bug["old"]]
+    if len(hits) != 1:
+        return f"{bug['path']}: {len(hits)} lines read '{bug['old']}', expected exactly one"
+    index = hits[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + bug["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--bug", required=True, help=f"name of a row of {TABLE.relative_to(REPO)}")
+    parser.add_argument("--build", default=str(REPO / "build" / "planted"), help="build folder")
+    parser.add_argument("--sim", help="passed on to run_top_test.py")
+    parser.add_argument("--sim-cmd", help="passed on to run_top_test.py")
+    parser.add_argument("--sim-dut-opts", help="passed on to run_top_test.py")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for each step of the test")
+    options = parser.parse_args()
+
+    bugs = read_table()
+    if options.bug not in bugs:
+        sys.exit(f"no planted bug named {options.bug}; the table has {', '.join(bugs)}")
+    bug = bugs[options.bug]
+    folder = Path(options.build).resolve() / options.bug
+    problem = plant(bug, folder / "copy")
+    if problem:
+        print(f"FAIL planted bug {options.bug}: {problem}")
+        return 1
+
+    command = [sys.executable, RUNNER, "--test", bug["test"], "--seed", str(bug["seed"]),
+               "--build", folder / "run", "--rtl-root", folder / "copy", "--timeout", str(options.timeout)]
+    for flag in ("sim", "sim_cmd", "sim_dut_opts"):
+        if getattr(options, flag) is not None:
+            command += ["--" + flag.replace("_", "-"), getattr(options, flag)]
+    done = subprocess.run([str(word) for word in command], capture_output=True, text=True)
+    print(done.stdout + done.stderr, end="")
+
+    # The bug must be caught in pass B, by the named assertion.
+    log = folder / "run" / f"{bug['test']}_{bug['seed']}" / "pass_b.log"
+    fired = log.exists() and re.search(r"\." + re.escape(bug["assertion"]) + r"\b", log.read_text(errors="replace"))
+    if done.returncode == 0:
+        print(f"FAIL planted bug {options.bug}: {bug['test']} passed with the bug in place")
+        return 1
+    if not fired:
+        print(f"FAIL planted bug {options.bug}: {bug['test']} failed, but {bug['assertion']} is not in {log}")
+        return 1
+    print(f"PASS planted bug {options.bug}: {bug['test']} failed and {bug['assertion']} fired")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
