@@ -194,7 +194,9 @@ class Runner:
         elif self.options.sim == "verilator":
             binary = self.verilator_binary(args, entries, with_dut)
             random_seed = self.seed if self.seed > 0 else 1
-            command = [binary] + plusargs + [f"+verilator+seed+{random_seed}", "+verilator+rand+reset+2"]
+            # Keep going past the first failed assertion, so the log names the others too
+            command = [binary] + plusargs + [f"+verilator+seed+{random_seed}", "+verilator+rand+reset+2",
+                                             "+verilator+error+limit+10"]
             if self.options.coverage and with_dut:
                 command.append(f"+verilator+coverage+file+{self.folder / 'coverage.dat'}")
         else:
