@@ -17,6 +17,7 @@ LINT_PARAMS_defaults :=
 LINT_PARAMS_small := MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4
 LINT_PARAMS_large := MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16
 LINT_TOOLS := verilator slang
+LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SETS)))
 
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_cfg_rad
@@ -47,8 +48,7 @@ all: lint test elab
 
 # Every set and tool in parallel; -k lets each one finish and report
 lint: $(BUILD)
-	@$(MAKE) --no-print-directory -k -j$(words $(LINT_SETS) $(LINT_SETS)) \
-	  $(foreach t,$(LINT_TOOLS),$(addprefix lint-$(t)-,$(LINT_SETS)))
+	@$(MAKE) --no-print-directory -k -j$(words $(LINT_TARGETS)) $(LINT_TARGETS)
 
 lint-verilator-%: $(BUILD)
 	@echo "lint mt_conc $* (Verilator)"

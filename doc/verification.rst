@@ -120,8 +120,9 @@ To show that the bound assertions fire under top-level traffic, we plant a bug
 in a copy of ``rtl/`` and run one top-level test against the copy. The test
 must fail, with the named assertion among its errors. The bugs are listed in
 ``dv/tests/cases/planted_bugs.txt`` and never touch the design itself.
-``make test-planted`` runs them, and ``dv/run_planted_bug.py --bug NAME``
-runs one.
+``make test-planted`` runs them in the team's simulator, as part of
+``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
+one in Verilator, which stops at the tenth failed assertion.
 
 =================== ================================== ========= ====================
 Bug                 Change                             Test      Assertion
