@@ -31,8 +31,10 @@ module mt_dice_bit_checker #(
   a_reset_value :
   assert property (@(posedge clk) !rst_n |=> (q == RESET_VALUE) && !mismatch);
 
+  // The reset wins at the edge that releases it, where disable iff already sees
+  // rst_n high, so the load also needs rst_n sampled high.
   a_write :
-  assert property (@(posedge clk) disable iff (!rst_n) we |=> q == $past(d));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && we |=> q == $past(d));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
   a_repair :
@@ -43,6 +45,9 @@ module mt_dice_bit_checker #(
 
 endmodule
 
+// Builds with thousands of cells define MT_DICE_CHECK_SAMPLE and bind a
+// sample of them on their own.
+`ifndef MT_DICE_CHECK_SAMPLE
 bind mt_dice_bit mt_dice_bit_checker #(
     .RESET_VALUE(RESET_VALUE)
 ) u_mt_dice_bit_checker (
@@ -56,3 +61,4 @@ bind mt_dice_bit mt_dice_bit_checker #(
     .copy_b(copy_b_reg),
     .copy_c(copy_c_reg)
 );
+`endif
