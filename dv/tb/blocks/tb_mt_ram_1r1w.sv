@@ -112,8 +112,16 @@ module tb_mt_ram_1r1w;
 
   always #5 clk = ~clk;
 
-  // Model: read before write in the same edge, so a collision returns the old word.
+  // Model: read before write in the same edge, so a collision returns the old word. A port's
+  // output is compared only once it has read, since before that it holds no defined word.
+  bit s_read_seen = 1'b0;
+  bit b_read_seen = 1'b0;
+  bit m_read_seen = 1'b0;
+
   always @(posedge clk) begin
+    if (s_rd_en) s_read_seen <= 1'b1;
+    if (b_rd_en) b_read_seen <= 1'b1;
+    if (m_rd_en) m_read_seen <= 1'b1;
     if (s_rd_en) s_expect <= s_model[s_rd_addr];
     if (s_wr_en) s_model[s_wr_addr] <= s_wr_data;
     if (b_rd_en) b_expect <= b_model[b_rd_addr];
@@ -166,13 +174,13 @@ module tb_mt_ram_1r1w;
     end
     for (int i = 0; i < CYCLES; i++) begin
       @(negedge clk);
-      if (s_rd_data !== s_expect)
+      if (s_read_seen && s_rd_data !== s_expect)
         fail($sformatf("64x64: read %h, expected %h", s_rd_data, s_expect));
-      if (b_rd_data !== b_expect)
+      if (b_read_seen && b_rd_data !== b_expect)
         fail($sformatf("32x256: read %h, expected %h", b_rd_data, b_expect));
-      if (m_rd_data !== m_expect)
+      if (m_read_seen && m_rd_data !== m_expect)
         fail($sformatf("macro 64x112: read %h, expected %h", m_rd_data, m_expect));
-      if (n_rd_data !== n_expect)
+      if (m_read_seen && n_rd_data !== n_expect)
         fail($sformatf("macro 64x78: read %h, expected %h", n_rd_data, n_expect));
       drive_macro();
       s_wr_en   = ($urandom_range(0, 1) == 0);
