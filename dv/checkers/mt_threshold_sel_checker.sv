@@ -3,6 +3,7 @@
 
 module mt_threshold_sel_checker (
     input logic                                             clk,
+    input logic                                             rst_n,
     input logic [                                  `MT_L:0] tok_valid,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length
@@ -25,28 +26,29 @@ module mt_threshold_sel_checker (
   assign above_length = record >> record_length;
 
   a_count_is_map :
-  assert property (@(posedge clk) tok_valid[VALID_POS] |-> count == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[VALID_POS] |-> count == $countones(
       record[MAP_LSB+:CELLS]
   ))
   else $error("record count does not match its map");
 
   a_length :
-  assert property (@(posedge clk) tok_valid[VALID_POS] |->
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[VALID_POS] |->
       int'(record_length) == EMPTY_W + ECODE_W * int'(count))
   else $error("record length is not 69 + 7 x count");
 
   a_zero_above_length :
-  assert property (@(posedge clk) tok_valid[VALID_POS] |-> above_length == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[VALID_POS] |-> above_length == '0)
   else $error("record bits above its length are not zero");
 
   a_not_truncated :
-  assert property (@(posedge clk) tok_valid[VALID_POS] |-> !record[TRUNC_BIT])
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[VALID_POS] |-> !record[TRUNC_BIT])
   else $error("the selector set a record's truncation flag");
 
 endmodule
 
 bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
     .clk          (clk),
+    .rst_n        (rst_n),
     .tok_valid    (tok_valid),
     .record       (record),
     .record_length(record_length)

@@ -9,6 +9,10 @@ dv/checkers/mt_normalizer_checker.sv
 dv/checkers/mt_conv_engine_checker.sv
 dv/checkers/mt_dense_quant_checker.sv
 dv/checkers/mt_packer_checker.sv
+dv/checkers/mt_threshold_sel_checker.sv
+dv/checkers/mt_payload_buffer_checker.sv
+dv/checkers/mt_best_choice_checker.sv
+dv/checkers/mt_stc_repeater_checker.sv
 dv/checkers/mt_i2c_target_checker.sv
 dv/checkers/mt_cfg_regs_checker.sv
 dv/checkers/mt_commit_ctrl_checker.sv
