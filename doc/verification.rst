@@ -80,6 +80,10 @@ mt_normalizer_checker                mt_normalizer
 mt_conv_engine_checker               mt_conv_engine
 mt_dense_quant_checker               mt_dense_quant
 mt_packer_checker                    mt_packer
+mt_threshold_sel_checker             mt_threshold_sel (record count, length)
+mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts)
+mt_best_choice_checker               mt_best_choice (ranks, sorted pairs)
+mt_stc_repeater_checker              mt_stc_repeater
 mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions)
 mt_cfg_regs_checker                  mt_cfg_regs (write path)
 mt_commit_ctrl_checker               mt_commit_ctrl (commit machine)
@@ -88,7 +92,7 @@ mt_tmr_reg_checker                   every mt_tmr_reg
 mt_sync_checker                      every mt_sync
 mt_reset_sync_checker                mt_reset_sync
 mt_dice_bit_checker                  a sample of mt_dice_bit cells, see below
-mt_ram_1r1w_checker                  every mt_ram_1r1w (none is instantiated yet)
+mt_ram_1r1w_checker                  every mt_ram_1r1w (the payload buffer's RAM)
 ==================================== =============================================
 
 The configuration bank holds about 5,800 mt_dice_bit cells. With a checker on
@@ -102,7 +106,7 @@ arrays (19 cells). Every cell of a group shares its write enable, so the
 sample sees each way a cell is written at the top level, a commit load and a
 register write. The cell itself is checked whole by ``tb_mt_dice_bit``.
 
-Two checkers were wrong when first bound at the top level, and were fixed:
+Three checkers were wrong when first bound at the top level, and were fixed:
 
 * ``a_load`` of mt_tmr_reg and ``a_write`` of mt_dice_bit expected a load at
   the edge that releases reset, where ``disable iff`` already sees rst_n high
@@ -112,6 +116,9 @@ Two checkers were wrong when first bound at the top level, and were fixed:
   the first edge because the testbench held rst_n low from time 0, which gives
   the asynchronous clear no edge in simulation. The testbench now drops rst_n
   just after time 0.
+* The selector's record checks had no reset condition, so they judged the
+  random contents of the token line before reset cleared it. They are now
+  off while rst_n is low, like the other checkers.
 
 Deliberate test bugs
 --------------------
