@@ -151,6 +151,15 @@ clean:
 MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad
 MUTANT_TIMEOUT ?= 900
 
+# Formal proofs at small sizes: one line per proof, and any proof that fails or is undecided
+# fails the target
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 420
+
+.PHONY: formal
+formal: $(BUILD)
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
 .PHONY: mutants
 mutants: $(BUILD)
 	$(PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \

@@ -1,3 +1,4 @@
 rtl/mt_tmr_reg.v
 dv/checkers/mt_tmr_reg_checker.sv
+dv/checkers/mt_formal_tmr_reg_checker.sv
 dv/tb/blocks/tb_mt_tmr_reg.sv

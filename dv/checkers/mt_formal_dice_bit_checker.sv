@@ -1,0 +1,41 @@
+// A flip of one copy of mt_dice_bit never reaches q, checked against a fault-free register
+module mt_formal_dice_bit_checker #(
+    parameter logic RESET_VALUE = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic we,
+    input logic d,
+    input logic q
+);
+
+  logic clean_q;
+  logic             out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clean_q <= RESET_VALUE;
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+      if (we) begin
+        clean_q <= d;
+      end
+    end
+  end
+
+  a_flip_never_reaches_q :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> q == clean_q)
+  else $error("voted output %b differs from the fault-free value %b", $sampled(q), $sampled(clean_q));
+
+endmodule
+
+bind mt_dice_bit mt_formal_dice_bit_checker #(
+    .RESET_VALUE(RESET_VALUE)
+) u_mt_formal_dice_bit_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .we   (we),
+    .d    (d),
+    .q    (q)
+);

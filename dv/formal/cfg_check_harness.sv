@@ -1,0 +1,116 @@
+// A table that mt_cfg_check passes places no two fields on one bit and every field inside the links
+`include "mt_defs.vh"
+
+module cfg_check_harness #(
+    parameter int MAX_LINKS = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [            `MT_MODE_W-1:0]     mode,
+    input logic [              `MT_LW_W-1:0]     latent_width,
+    input logic [            `MT_BC_N_W-1:0]     bc_n,
+    input logic [       `MT_OUT_LINKS_W-1:0]     out_links,
+    input logic [             `MT_RUN_W-1:0]     lock_n,
+    input logic [            `MT_LOSS_W-1:0]     loss_n,
+    input logic [`MT_FIELDS*`MT_START_W-1:0]     field_start,
+    input logic [            `MT_FIELDS-1:0]     field_enable,
+    input logic [             `MT_CAP_W-1:0]     payload_cap
+);
+
+  localparam int FIELDS = `MT_FIELDS;
+  localparam int START_W = `MT_START_W;
+  // Room for a field starting at the last start position with the widest width
+  localparam int MAP_W = 1024;
+  localparam int SETTINGS_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W +
+      `MT_RUN_W + `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W;
+
+  logic [`MT_CHECK_STATUS_W-1:0] check_status;
+  logic                          check_ok;
+  logic                          upset;
+
+  mt_cfg_check #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mode        (mode),
+      .latent_width(latent_width),
+      .bc_n        (bc_n),
+      .out_links   (out_links),
+      .lock_n      (lock_n),
+      .loss_n      (loss_n),
+      .field_start (field_start),
+      .field_enable(field_enable),
+      .payload_cap (payload_cap),
+      .check_status(check_status),
+      .check_ok    (check_ok),
+      .upset       (upset)
+  );
+
+  // Field widths from the frame format
+  logic [9:0] width [FIELDS];
+
+  assign width[`MT_FIELD_HEADER] = 10'd8;
+  assign width[`MT_FIELD_TAG] = 10'd12;
+  assign width[`MT_FIELD_MODE] = 10'd3;
+  assign width[`MT_FIELD_FLAGS] = 10'd4;
+  assign width[`MT_FIELD_SUM] = 10'd8;
+  assign width[`MT_FIELD_POINTER] = 10'd9;
+  assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
+
+  // Bits each enabled field covers, and the bits of the enabled links
+  logic [MAP_W-1:0] covered [FIELDS];
+  logic [MAP_W-1:0] link_bits;
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_map
+    logic [MAP_W-1:0] ones;
+
+    assign ones = ~({MAP_W{1'b1}} << width[field]);
+    assign covered[field] = field_enable[field] ?
+        ones << field_start[field*START_W+:START_W] : '0;
+  end
+
+  assign link_bits = ~({MAP_W{1'b1}} << (11'(out_links) * 11'd32));
+
+  // Settings held from reset on, so the two check stages have settled after two cycles
+  logic [SETTINGS_W-1:0] settings;
+  logic [SETTINGS_W-1:0] settings_before;
+  logic [           1:0] settled;
+  logic                  started;
+
+  assign settings = {
+    mode, latent_width, bc_n, out_links, lock_n, loss_n, field_start, field_enable, payload_cap
+  };
+
+  initial started = 1'b0;
+  always @(posedge clk) begin
+    started <= 1'b1;
+    settings_before <= settings;
+    if (!rst_n) begin
+      settled <= '0;
+    end else if (settled != 2'd2) begin
+      settled <= settled + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (settings == settings_before);
+    end
+  end
+
+  // No shared bit, nothing past the enabled links
+  always @(posedge clk) begin
+    if (started && rst_n && settled == 2'd2 && check_ok) begin
+      for (int first = 0; first < FIELDS; first++) begin
+        assert ((covered[first] & ~link_bits) == '0);
+        for (int second = first + 1; second < FIELDS; second++) begin
+          assert ((covered[first] & covered[second]) == '0);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Run every proof of dv/formal and print one line each: name, result, depth."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
+
+PROOFS = [
+    "flip_tmr",
+    "flip_dice",
+    "link_lock",
+    "link_lock_steady",
+    "time_base_tokens",
+    "cfg_check_fields",
+    "payload_buffer",
+]
+
+# Voted registers whose copies the flip proofs disturb
+FLIP_COPIES = {
+    "mt_tmr_reg": "[WIDTH-1:0] ",
+    "mt_dice_bit": "",
+}
+
+
+def write_flip_copy(module, width, folder):
+    """Copy of a voted register with one fault input per copy XORed into that copy's next value.
+
+    The product text is left alone; every edit below must match exactly once,
+    so a change of the RTL stops the proof instead of weakening it.
+    """
+    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+        text = handle.read()
+    edits = [(rf"^module {module} #\(", f"module {module}_flip #(")]
+    edits.append((r"^(\s*)input  wire\s+clk,\n",
+                  r"\g<0>" + "".join(f"\\1input  wire {width}fault_{c},\n" for c in "abc")))
+    for copy in "abc":
+        edits.append((rf"(copy_{copy}_reg <= )RESET_VALUE;", rf"\1RESET_VALUE ^ fault_{copy};"))
+        edits.append((rf"(copy_{copy}_reg <= )copy_{copy}_next;", rf"\1copy_{copy}_next ^ fault_{copy};"))
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
+    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
+        handle.write(text)
+
+
+def descendants(root):
+    """Process ids below root; the engines of sby start sessions of their own."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                continue
+            children.setdefault(parent, []).append(int(entry))
+    found, stack = [], [root]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+def stop_tree(root):
+    for pid in [root] + descendants(root):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def proof_depth(sby_text):
+    mode = re.search(r"^mode\s+(\w+)", sby_text, re.M).group(1)
+    depth = re.search(r"^depth\s+(\d+)", sby_text, re.M)
+    return mode, int(depth.group(1)) if depth else None
+
+
+def run_proof(name, work, timeout):
+    """Result word and detail of one proof; anything but a pass or a found failure is an error."""
+    with open(os.path.join(HERE, name + ".sby")) as handle:
+        sby_text = handle.read()
+    mode, depth = proof_depth(sby_text)
+    log_path = os.path.join(work, name + ".log")
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["sby", "-f", os.path.join("dv", "formal", name + ".sby")],
+                                   cwd=work, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            stop_tree(process.pid)
+            process.wait()
+            return "TIMEOUT", f"stopped after {timeout} s", log_path
+    status_path = os.path.join(work, "dv", "formal", name, "status")
+    status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
+    if status == "PASS":
+        detail = "proved" if mode == "prove" else f"bounded, depth {depth}"
+        return "PASS", detail, log_path
+    if status == "FAIL":
+        with open(log_path) as handle:
+            step = re.search(r"failed assertion .* step (\d+)", handle.read())
+        where = f" at step {step.group(1)}" if step else ""
+        return "FAIL", f"counterexample{where}, trace in dv/formal/{name}/engine_0", log_path
+    return status, "undecided", log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("proofs", nargs="*", default=PROOFS)
+    options = parser.parse_args()
+
+    work = os.path.abspath(options.build)
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(os.path.join(work, "gen"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    shutil.copytree(HERE, os.path.join(work, "dv", "formal"),
+                    ignore=shutil.ignore_patterns("__pycache__", "*.py"))
+    for module, width in FLIP_COPIES.items():
+        write_flip_copy(module, width, os.path.join(work, "gen"))
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        runs = [pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
+        for name, run in zip(options.proofs, runs):
+            result, detail, log_path = run.result()
+            print(f"{name:20s} {result:8s} {detail} ({os.path.relpath(log_path)})", flush=True)
+            if result != "PASS":
+                failed += 1
+    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
