@@ -338,3 +338,100 @@ M31   payload_buffer control  tb_mt_payload_buffer killed
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
 reads it, and ``M01.sby`` proves this for every input sequence after reset.
+
+Formal proofs
+-------------
+
+Some properties are easy to state and hard to hit in simulation, so we prove
+them with SymbiYosys on the smallest unit that carries each one. Every harness
+in ``dv/formal`` instantiates the unchanged RTL, drives its inputs freely
+(fast commands, strobes, link words, tables and records are unconstrained
+unless listed below) and checks the property as an immediate assertion.
+``make formal`` runs all of them, two at a time, and prints one line per
+proof. A proof that fails, times out (``FORMAL_TIMEOUT``, 420 s a proof) or
+ends undecided fails the target. The whole run took 2.5 minutes on two cores,
+most of it in the link lock proof (2 minutes) and the buffer (1.7 minutes).
+
+Each property is written a second time as concurrent SVA in a bound checker,
+``dv/checkers/mt_formal_*_checker.sv``, so that the simulator checks it in
+the unit testbenches as well.
+
+================= ======================= ====================================== ==========
+Proof             Unit                    Property                               Result
+================= ======================= ====================================== ==========
+time_base_tokens  mt_time_base            every token started at position 0      proved
+                                          reaches position L exactly L cycles
+                                          later, and no two tokens start less
+                                          than 13 cycles apart
+cfg_check_fields  mt_cfg_check            for a table and mode the check         proved
+                  (MAX_LINKS 4)           passes, no two enabled fields share a
+                                          bit and every enabled field ends
+                                          inside the enabled links
+payload_buffer    mt_payload_buffer       occupancy never exceeds BUF_DEPTH x P  bounded,
+                  (MAX_LINKS 4,           and a record is cut only with its own  depth 150
+                  BUF_DEPTH 4)            flag and the frame flag
+link_lock         mt_link_lock            an offset that qualifies on LOCK_N     proved
+                                          crossings in a row while the link
+                                          searches gives lock in the last of
+                                          them
+link_lock_steady  mt_link_lock            a steady pattern never locks a link    proved
+                                          that is not locked once three words
+                                          of it are captured
+flip_tmr          mt_tmr_reg (4 bits)     one flipped bit in one copy never      proved
+                                          changes q
+flip_dice         mt_dice_bit             one flipped copy never changes q       proved
+================= ======================= ====================================== ==========
+
+The harnesses bring a few assumptions of their own. The first cycle is in
+reset, and settings (LOCK_N, LOSS_N, the packing table, the buffer's mode and
+P) are held from reset on, as a commit would hold them. The link lock harness
+steps one crossing every four cycles (capture, qualify, decide, select),
+because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
+2 to 7, as the configuration check allows. The buffer harness spaces tokens at
+least 13 cycles apart, presents each record from position 59 with a length
+that matches its cell count, and keeps P between 69 and the widest payload.
+
+The buffer proof is bounded because PDR had not closed it after five minutes.
+A depth of 150 cycles lets the first seven tokens leave the buffer. A record
+adds at most 405 bits and a frame takes P, so the queue can reach its bound of
+4 x P within that depth for P up to about 250, but not for larger P. Longer
+runs are left to the simulator's checks.
+
+The steady-pattern proof starts counting at the third captured word because
+the words are zero after reset. A steady word with the marker set and tag 1
+follows the zero word at offset 0, so with LOCK_N 1 or 2 the link may lock in
+the first two crossings after reset, as the specification's rules require.
+
+For the single-flip proofs, ``run_formal.py`` writes a copy of
+``mt_tmr_reg`` and ``mt_dice_bit`` into the build folder with one fault input
+per copy XORed into that copy's next value (reset value included). Each edit
+must match exactly once, or the run stops. The harness runs the flipped copy
+beside an untouched one with the same inputs, allows one flipped bit in one
+copy once per run, and checks that the two voted outputs never differ. The
+product RTL has no port, parameter or define for this.
+
+The concurrent twins run in these testbenches:
+
+======================================== =========================================
+Checker                                  Testbench
+======================================== =========================================
+mt_formal_time_base_checker              tb_mt_time_base
+mt_formal_link_lock_checker              tb_mt_link_aligner
+mt_formal_tmr_reg_checker                tb_mt_tmr_reg (against a fault-free
+                                         register, under the test's own upsets)
+mt_formal_dice_bit_checker               tb_mt_dice_bit (likewise)
+mt_formal_cfg_check_checker              none yet
+mt_formal_payload_buffer_checker         none yet
+======================================== =========================================
+
+The last two are not in a file list yet. Both were run once by hand in the
+simulator with tb_mt_cfg_rad and tb_mt_payload_buffer at seed 1, and both
+tests passed with them.
+
+Some parts of the requirements' properties are not proved yet. The packer's
+placement of each field's bits at its start is checked only by the packer
+testbench. The single-flip proofs cover the two voted cells themselves, and
+they carry over to a unit only where its control state sits in those cells.
+The frame-per-crossing proof stops at the time base, so the packer's rule that
+a frame leaves with the token at position L is taken from the packer's own
+tests.

@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 150
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I . mt_tmr_reg.v mt_ram_1r1w.v mt_record_bounds.v mt_record_cut.v mt_payload_buffer.v payload_buffer_harness.sv --top payload_buffer_harness

@@ -13,14 +13,15 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
+# Longest first, so two workers finish close together
 PROOFS = [
+    "link_lock",
+    "payload_buffer",
+    "link_lock_steady",
+    "cfg_check_fields",
+    "time_base_tokens",
     "flip_tmr",
     "flip_dice",
-    "link_lock",
-    "link_lock_steady",
-    "time_base_tokens",
-    "cfg_check_fields",
-    "payload_buffer",
 ]
 
 # Voted registers whose copies the flip proofs disturb
@@ -136,7 +137,7 @@ def main():
         runs = [pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
         for name, run in zip(options.proofs, runs):
             result, detail, log_path = run.result()
-            print(f"{name:20s} {result:8s} {detail} ({os.path.relpath(log_path)})", flush=True)
+            print(f"{name:20s} {result:8s} {detail} ({log_path})", flush=True)
             if result != "PASS":
                 failed += 1
     print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs passed")
