@@ -349,38 +349,44 @@ in ``dv/formal`` instantiates the unchanged RTL, drives its inputs freely
 unless listed below) and checks the property as an immediate assertion.
 ``make formal`` runs all of them, two at a time, and prints one line per
 proof. A proof that fails, times out (``FORMAL_TIMEOUT``, 420 s a proof) or
-ends undecided fails the target. The whole run took 2.5 minutes on two cores,
-most of it in the link lock proof (2 minutes) and the buffer (1.7 minutes).
+ends undecided fails the target. The whole run took 3.5 minutes on two cores,
+most of it in the link lock proof (2.4 minutes), the buffer (1.7 minutes) and
+the payload shifter (1.2 minutes).
 
 Each property is written a second time as concurrent SVA in a bound checker,
 ``dv/checkers/mt_formal_*_checker.sv``, so that the simulator checks it in
 the unit testbenches as well.
 
-================= ======================= ====================================== ==========
-Proof             Unit                    Property                               Result
-================= ======================= ====================================== ==========
-time_base_tokens  mt_time_base            every token started at position 0      proved
-                                          reaches position L exactly L cycles
-                                          later, and no two tokens start less
-                                          than 13 cycles apart
-cfg_check_fields  mt_cfg_check            for a table and mode the check         proved
-                  (MAX_LINKS 4)           passes, no two enabled fields share a
-                                          bit and every enabled field ends
-                                          inside the enabled links
-payload_buffer    mt_payload_buffer       occupancy never exceeds BUF_DEPTH x P  bounded,
-                  (MAX_LINKS 4,           and a record is cut only with its own  depth 150
-                  BUF_DEPTH 4)            flag and the frame flag
-link_lock         mt_link_lock            an offset that qualifies on LOCK_N     proved
-                                          crossings in a row while the link
-                                          searches gives lock in the last of
-                                          them
-link_lock_steady  mt_link_lock            a steady pattern never locks a link    proved
-                                          that is not locked once three words
-                                          of it are captured
-flip_tmr          mt_tmr_reg (4 bits)     one flipped bit in one copy never      proved
-                                          changes q
-flip_dice         mt_dice_bit             one flipped copy never changes q       proved
-================= ======================= ====================================== ==========
+=================== ======================= ====================================== ==========
+Proof               Unit                    Property                               Result
+=================== ======================= ====================================== ==========
+time_base_tokens    mt_time_base            every token started at position 0      proved
+                                            reaches position L exactly L cycles
+                                            later, and no two tokens start less
+                                            than 13 cycles apart
+cfg_check_fields    mt_cfg_check            for a table and mode the check         proved
+                    (MAX_LINKS 4)           passes, no two enabled fields share a
+                                            bit and every enabled field ends
+                                            inside the enabled links
+field_place_tag     mt_field_place          the packer's field shifter places      proved
+                    (12-bit value,          every bit of the value at its start
+                    128-bit frame)          bit and clears every other bit
+field_place_payload mt_field_place          the same for the widest payload at     proved
+                    (119-bit value)         MAX_LINKS 4
+payload_buffer      mt_payload_buffer       occupancy never exceeds BUF_DEPTH x P  bounded,
+                    (MAX_LINKS 4,           and a record is cut only with its own  depth 150
+                    BUF_DEPTH 4)            flag and the frame flag
+link_lock           mt_link_lock            an offset that qualifies on LOCK_N     proved
+                                            crossings in a row while the link
+                                            searches gives lock in the last of
+                                            them
+link_lock_steady    mt_link_lock            a steady pattern never locks a link    proved
+                                            that is not locked once three words
+                                            of it are captured
+flip_tmr            mt_tmr_reg (4 bits)     one flipped bit in one copy never      proved
+                                            changes q
+flip_dice           mt_dice_bit             one flipped copy never changes q       proved
+=================== ======================= ====================================== ==========
 
 The harnesses bring a few assumptions of their own. The first cycle is in
 reset, and settings (LOCK_N, LOSS_N, the packing table, the buffer's mode and
@@ -422,15 +428,16 @@ mt_formal_tmr_reg_checker                tb_mt_tmr_reg (against a fault-free
 mt_formal_dice_bit_checker               tb_mt_dice_bit (likewise)
 mt_formal_cfg_check_checker              none yet
 mt_formal_payload_buffer_checker         none yet
+mt_formal_field_place_checker            none yet
 ======================================== =========================================
 
-The last two are not in a file list yet. Both were run once by hand in the
-simulator with tb_mt_cfg_rad and tb_mt_payload_buffer at seed 1, and both
-tests passed with them.
+The last three are not in a file list yet. They were run once by hand in the
+simulator with tb_mt_cfg_rad, tb_mt_payload_buffer and tb_mt_packer at seed 1,
+and all three tests passed with them.
 
-Some parts of the requirements' properties are not proved yet. The packer's
-placement of each field's bits at its start is checked only by the packer
-testbench. The single-flip proofs cover the two voted cells themselves, and
+Some parts of the requirements' properties are not proved yet. The field
+shifter is proved alone, so the packer's OR of the placed fields relies on the
+configuration check's proof that passed fields never share a bit. The single-flip proofs cover the two voted cells themselves, and
 they carry over to a unit only where its control state sits in those cells.
 The frame-per-crossing proof stops at the time base, so the packer's rule that
 a frame leaves with the token at position L is taken from the packer's own
