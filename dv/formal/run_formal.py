@@ -36,8 +36,8 @@ FLIP_COPIES = {
 def write_flip_copy(module, width, folder):
     """Copy of a voted register with one fault input per copy XORed into that copy's next value.
 
-    The product text is left alone; every edit below must match exactly once,
-    so a change of the RTL stops the proof instead of weakening it.
+    The product file is not touched. Each edit must match exactly once, so a
+    change of the RTL stops the proof instead of weakening it.
     """
     with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
         text = handle.read()
@@ -123,6 +123,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("proofs", nargs="*", default=PROOFS)
     options = parser.parse_args()
+
+    # A proof file left out of the list would never run
+    unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) - set(PROOFS))
+    if unlisted:
+        raise SystemExit(f"proofs not in the list: {' '.join(unlisted)}")
 
     work = os.path.abspath(options.build)
     if os.path.exists(work):
