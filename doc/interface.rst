@@ -115,6 +115,14 @@ tag of the word at offset k one crossing earlier. A tag t follows t' when
 t = (t' + 1) mod 8, or when t = 0 and t' = 3 (the front end's counter wraps
 from 3563 to 0). Any other pair fails, so a steady pattern never qualifies.
 
+Note that the captured words are zero after reset and for a crossing without
+a strobe, and a zero word reads as tag 0 at every offset. A steady word with
+its marker set and tag 1 therefore qualifies once after such a crossing (and
+at most once more while the zero word is still inside the window), so with
+LOCK_N = 1 or 2 a link fed such a pattern can lock on it. A steady pattern
+never qualifies again once three of its words have been captured. LOCK_N of 3
+or more (the reset value) avoids the case.
+
 Lock and loss
 ~~~~~~~~~~~~~
 

@@ -6,4 +6,5 @@ rtl/mt_payload_buffer.v
 dv/checkers/mt_tmr_reg_checker.sv
 dv/checkers/mt_ram_1r1w_checker.sv
 dv/checkers/mt_payload_buffer_checker.sv
+dv/checkers/mt_formal_payload_buffer_checker.sv
 dv/tb/units/tb_mt_payload_buffer.sv

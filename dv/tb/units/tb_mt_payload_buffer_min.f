@@ -7,4 +7,5 @@ dv/checkers/mt_tmr_reg_checker.sv
 dv/checkers/mt_ram_1r1w_checker.sv
 dv/checkers/mt_payload_buffer_checker.sv
 dv/tb/units/tb_mt_payload_buffer.sv
+dv/checkers/mt_formal_payload_buffer_checker.sv
 dv/tb/units/tb_mt_payload_buffer_min.sv
