@@ -79,7 +79,8 @@ multiply driven net). `make mutants` applies each of the 30 planted faults of
 dv/mutants/table.tsv to a copy of the RTL and runs the test that must catch
 it. `make synth` synthesizes the whole block for ASAP7 at the slow corner and
 520 MHz, times it by unit and counts the copies of every hardened cell, and
-`make eqcheck` proves the netlist equal to the RTL. The commands of the team's
+`make eqcheck` proves the netlist equal to the RTL, and `make formal` runs the
+SymbiYosys proofs of doc/verification.rst, "Formal proofs". The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
 lint, test, elab and mutants.
@@ -102,6 +103,7 @@ and the cycle in which it leaves.
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
+| Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -120,8 +122,21 @@ syn/README.rst).
 - Timing is measured only by synthesis before layout. `make pnr` (placement,
   routing, both corners, hold) is not built, and the RAM macro's Liberty has
   only a typical view, which synthesis uses at the slow corner.
-- No formal proofs, line and branch coverage measurement or upset injection
-  campaign yet.
+- Line and branch coverage is not measured yet, and the upset injection
+  campaign does not run in CI.
+- Of the formal proofs (`make formal`, outside CI), the payload buffer's is
+  bounded at 150 cycles and covers occupancy and cut flags but not record
+  order, the one-frame-per-crossing proof covers the time base's token line
+  but not the packer's strobe, and the single-flip proofs cover one
+  mt_tmr_reg and one mt_dice_bit, not every instance in the block.
+- The top-level builds bind the hardened-cell checker to 19 sample cells of
+  the configuration bank, not all 5,855, because checking every cell made the
+  top-level run four times slower. Every cell kind is checked whole in
+  tb_mt_dice_bit.
+- After reset, or a crossing without a strobe, a steady input word with its
+  marker set and tag 1 qualifies once or twice, so a link with LOCK_N 1 or 2
+  can lock on such a pattern (specification, "Qualifying offsets"). The reset
+  value of LOCK_N is 3.
 - The specification does not fix the outcome when a commit that enters,
   leaves or changes the table of the threshold-sum mode lands on a training
   frame or on the first data frame after training. The model refuses such a
