@@ -33,8 +33,8 @@ module mt_packer #(
     input  wire [                  `MT_MODE_W-1:0] cfg_mode,
     input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
     input  wire [                  `MT_BC_N_W-1:0] cfg_bc_n,
-    input  wire [                             3:0] cfg_out_links,
-    input  wire [                             7:0] cfg_train_count,
+    input  wire [             `MT_OUT_LINKS_W-1:0] cfg_out_links,
+    input  wire [           `MT_TRAIN_COUNT_W-1:0] cfg_train_count,
     input  wire [                `MT_HEADER_W-1:0] cfg_header,
     input  wire [                  `MT_LINK_W-1:0] cfg_idle_word,
     input  wire [                  `MT_LINK_W-1:0] cfg_train_word,
@@ -52,8 +52,8 @@ module mt_packer #(
   localparam FRAME_W = MAX_LINKS * LINK_W;
   localparam FIELDS = `MT_FIELDS;
   localparam START_W = `MT_START_W;
-  localparam OUT_LINKS_W = 4;
-  localparam TRAIN_COUNT_W = 8;
+  localparam OUT_LINKS_W = `MT_OUT_LINKS_W;
+  localparam TRAIN_COUNT_W = `MT_TRAIN_COUNT_W;
   localparam TAG_W = `MT_CNUM_W;
   localparam FLAGS_W = `MT_FLAGS_W;
   localparam SUM_W = `MT_SUM_W;
