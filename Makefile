@@ -142,10 +142,14 @@ test-aligner: $(BUILD)
 
 test-blocks: $(addprefix block-,$(BLOCK_TESTS))
 test-units: $(addprefix unit-,$(UNIT_TESTS))
-# The same test at the ends of the parameter ranges
+# The same test at the ends of the parameter ranges, and the threshold-sum mode
+# at the ends of MAX_LINKS and BUF_DEPTH (test, seed, MAX_LINKS, BUF_DEPTH)
 TOP_PARAM_RUNS := 4,14 14,24
+BUFFER_PARAM_RUNS := threshold_long,41,4,4 threshold_long,42,14,16 threshold_poisson,45,4,4 \
+	threshold_poisson,44,14,16
 
-test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS))
+test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS)) \
+	$(addprefix bparams-,$(BUFFER_PARAM_RUNS))
 
 block-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
@@ -155,6 +159,12 @@ unit-%: $(BUILD)
 
 params-%: $(BUILD)
 	$(call record,top_params_$(subst $(comma),_,$*),$(PYTHON) dv/run_top_test.py --test params --seed 1 --build $(BUILD)/top_params_$(subst $(comma),_,$*) --max-links $(word 1,$(subst $(comma), ,$*)) --acc-w $(word 2,$(subst $(comma), ,$*)) --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
+
+bparams-%: $(BUILD)
+	$(call record,top_$(subst $(comma),_,$*),$(PYTHON) dv/run_top_test.py --test $(word 1,$(subst $(comma), ,$*)) \
+	  --seed $(word 2,$(subst $(comma), ,$*)) --max-links $(word 3,$(subst $(comma), ,$*)) \
+	  --buf-depth $(word 4,$(subst $(comma), ,$*)) --build $(BUILD)/top_$(subst $(comma),_,$*) \
+	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
 
 top-%: $(BUILD)
 	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --build $(BUILD)/top --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
