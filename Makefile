@@ -165,3 +165,31 @@ mutant-build-tb_%:
 
 mutant-build-top_%:
 	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f $(RTL_F) $(call SIM_TOP,mt_conc)
+
+# Single-upset campaign: every copy flop of mt_dice_bit and mt_tmr_reg in the
+# elaborated block, forced to its inverse for one cycle in pass B of a
+# top-level test. The short run takes a seeded sample of UPSET_SAMPLE flops,
+# UPSET_ALL=1 takes the whole list. A few unprotected datapath flops run as a
+# second list, which must show wrong words.
+UPSET_DIR := $(BUILD)/upsets
+UPSET_SAMPLE ?= 300
+UPSET_SAMPLE_SEED ?= 1
+UPSET_TEST ?= encoder_long
+UPSET_ALL ?= 0
+UPSET_PER_SIM ?= 150
+UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs 2 --timeout 3600 \
+	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
+
+.PHONY: upsets
+upsets: $(BUILD)
+	@mkdir -p $(UPSET_DIR)
+	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
+	  delete t:\$$*; write_json $(UPSET_DIR)/elab.json" > $(UPSET_DIR)/elab.log 2>&1 || { cat $(UPSET_DIR)/elab.log; exit 1; }
+	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
+	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt
+	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
+	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
+	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
+	  | tee $(UPSET_DIR)/datapath_table.txt
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv | tee $(UPSET_DIR)/protected_table.txt
