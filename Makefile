@@ -189,7 +189,7 @@ upsets: $(BUILD)
 	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
-	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
+	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv | tee $(UPSET_DIR)/protected_table.txt

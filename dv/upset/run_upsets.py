@@ -222,6 +222,7 @@ def main():
     parser.add_argument("--list", required=True, help="flop list of list_flops.py")
     parser.add_argument("--sample", type=int, default=0, help="random sample of this size (0: every flop)")
     parser.add_argument("--sample-seed", type=int, default=1)
+    parser.add_argument("--repeat", type=int, default=1, help="injections of each flop, at different crossings")
     parser.add_argument("--per-sim", type=int, default=0, help="at most this many injections in one simulation")
     parser.add_argument("--test", default="encoder_long")
     parser.add_argument("--seed", type=int, default=1)
@@ -237,6 +238,7 @@ def main():
     targets = read_targets(options.list)
     if options.sample and options.sample < len(targets):
         targets = random.Random(options.sample_seed).sample(targets, options.sample)
+    targets = [target for target in targets for _ in range(options.repeat)]
     print(f"{len(targets)} injections from {options.list}, test {options.test} seed {options.seed}", flush=True)
 
     started = time.time()
