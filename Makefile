@@ -192,4 +192,4 @@ upsets: $(BUILD)
 	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
-	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv | tee $(UPSET_DIR)/protected_table.txt
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv | tee $(UPSET_DIR)/protected_table.txt

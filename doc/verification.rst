@@ -338,3 +338,127 @@ M31   payload_buffer control  tb_mt_payload_buffer killed
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
 reads it, and ``M01.sby`` proves this for every input sequence after reset.
+
+Upset campaign
+--------------
+
+The campaign flips one copy of a hardened register at a time while the block
+runs a top-level test, and checks that the output stays right. Every copy flop
+of every ``mt_dice_bit`` and ``mt_tmr_reg`` is a target. The list comes from
+the elaborated block (Yosys with ``read_slang --keep-hierarchy``), so an
+instance added to the RTL joins the list without any edit:
+
+============= ========= ====== ==================
+Cell          Instances Copies Flops
+============= ========= ====== ==================
+mt_dice_bit   5,855     3      17,565
+mt_tmr_reg    115       3      6,495 (WIDTH x 3)
+total         5,970            24,060
+============= ========= ====== ==================
+
+``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
+the injections and ``dv/upset/write_table.py`` writes the result table.
+
+Injection
+~~~~~~~~~
+
+The stimulus and the expected file come from the usual first two steps of a
+top-level test (pass A and the reference model, through
+``dv/run_top_test.py``). The third step runs ``mt_upset_tb``
+(``dv/tb/upset``), which instantiates ``mt_conc_tb`` unchanged with the block
+and adds the injections and a monitor of its own.
+
+At the chosen cycle the copy register is forced 0.1 ns after the falling edge
+to its present value with the one bit inverted, and released 0.8 ns later. The
+register keeps the forced value until the next rising edge loads its normal
+next state, so exactly one clock edge sees the flipped bit, as after a real
+upset of the stored value. A copy of an ``mt_tmr_reg`` is forced as a whole
+because a bit of a variable cannot be forced on its own. Between two edges its
+other bits do not change anyway.
+
+Several injections share one simulation, 12 crossings apart, so each is
+judged alone. The injection cycle is drawn (seeded) from the first 26 cycles
+of its 12-crossing slot, which gives every phase of the slot. An injection is
+judged on the frames from its cycle up to the next injection. If the previous
+injection left output events in the last 3 crossings of its own window, the
+next one is judged again in a later simulation. Injections are placed in the
+long stretch of traffic of the test, between the commit of the bring-up and
+the register reads at the end.
+
+Outcome of a run
+~~~~~~~~~~~~~~~~
+
+The monitor compares every frame at ``m_link_strobe`` with the expected file,
+checks that the words stay unchanged for the rest of the slot, and notes a
+missing or unexpected frame. A wrong frame counts as flagged when the frame's
+error flags field is enabled and holds a flag that the expected frame does
+not. The monitor also watches the two upset pulses of the configuration unit
+(``config_upset_reg`` and ``control_upset_reg``), which feed
+UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT. We use them only to tell a masked
+run from a counted one. The counters are not read over I2C, because the
+reference model does not predict them. The classes are taken in this order:
+
+================= ==========================================================
+Outcome           Meaning
+================= ==========================================================
+propagated        a wrong frame word without a flag
+hang              a missing or unexpected frame, or wrong words spread over
+                  more than 2 crossings
+detected_flagged  wrong words, all flagged, within 2 crossings
+detected_counted  every frame right, and an upset pulse in the window
+masked            every frame right, and no upset pulse
+error             no verdict (the simulation stopped early, an event came
+                  before the first injection, or the testbench's scoreboard
+                  saw a mismatch that the monitor did not)
+================= ==========================================================
+
+A run meets the target when it is masked or detected. ``write_table.py``
+fails below 99.5% of the runs, or on any run without a verdict.
+
+Unprotected flops
+~~~~~~~~~~~~~~~~~
+
+To show that the monitor is not blind, ten datapath registers of the packer,
+normalizer and dense layer (``dv/tests/cases/upset_datapath.txt``) are flipped
+as a second list, each at 8 crossings. These runs do not count toward the
+target. The check fails unless at least one of them changes the output and
+every one has a verdict.
+
+Running it
+~~~~~~~~~~
+
+``make upsets`` takes a seeded sample of 300 flops (``UPSET_SAMPLE``,
+``UPSET_SAMPLE_SEED`` = 1) in two simulations of 150 injections, and the
+unprotected list. It takes about a minute and a half. ``make upsets
+UPSET_ALL=1`` takes the whole list in 15 simulations of up to 1,672
+injections, run two at a time, in about five and a half minutes.
+``UPSET_TEST`` names the top-level test (``encoder_long`` by default). The
+tables are written to ``$(BUILD)/upsets``, and ``protected_listing.tsv``
+there lists every run that was not masked.
+
+Results
+~~~~~~~
+
+The whole list, in ``encoder_long`` with seed 1:
+
+================ ======= ================ ====== ========
+Unit             Flops   detected_counted Others Share
+================ ======= ================ ====== ========
+u_cfg_rad        18,186  18,186           0      100.00%
+u_link_aligner   3,780   3,780            0      100.00%
+u_time_base      1,236   1,236            0      100.00%
+u_payload_buffer 834     834              0      100.00%
+u_packer         24      24               0      100.00%
+total            24,060  24,060           0      100.00%
+================ ======= ================ ====== ========
+
+Every run was corrected and counted, and no frame differed from the model.
+No injection had to be judged again. In the unprotected list, 23 of the 80
+runs gave wrong words: all 16 of the packer's output register (seen in the
+words held after the strobe), and 7 of the tag, payload, reciprocal and
+dense-layer registers (seen in the frame at the strobe). The other 57 fell on
+a cycle where the register was not in use.
+
+Note that the injections fall in steady traffic with a fixed configuration.
+No register access, commit or output link reset happens inside a window, so a
+flip during an I2C transfer or a commit window is not exercised yet.

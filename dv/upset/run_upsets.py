@@ -122,6 +122,7 @@ class Simulation:
         self.check_from = check_from
         self.finish_at = finish_at
         self.reference = reference
+        self.scoreboard = 0
 
     def run(self):
         self.folder.mkdir(parents=True, exist_ok=True)
@@ -173,6 +174,12 @@ class Simulation:
             return [("error", note)] * len(self.targets), done
         if not done:
             return [("error", "simulation did not reach its end")] * len(self.targets), False
+        # The testbench's own scoreboard must agree that something went wrong
+        sim_log = (self.folder / "sim.log").read_text(errors="replace")
+        self.scoreboard = sum(line.startswith("MISMATCH") for line in sim_log.splitlines())
+        if self.scoreboard and not any(e[0] in OUTPUT_EVENTS for e in events):
+            note = f"{self.scoreboard} scoreboard mismatches, no event in the monitor"
+            return [("error", note)] * len(self.targets), done
         tainted = False
         for index in range(len(self.targets)):
             if injected.get(index) != self.cycles[index]:
@@ -267,7 +274,7 @@ def main():
             outcomes = list(pool.map(lambda s: s.run(), simulations))
         for simulation, indices, (verdicts, done) in zip(simulations, order, outcomes):
             print(f"  {simulation.folder.name}: {len(indices)} injections in {simulation.seconds:.0f} s"
-                  f"{'' if done else ', did not finish'}", flush=True)
+                  f", {simulation.scoreboard} scoreboard mismatches{'' if done else ', did not finish'}", flush=True)
             for index, cycle, verdict in zip(indices, simulation.cycles, verdicts):
                 if verdict is None:
                     pending.append(index)

@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--target", type=float, default=99.5, help="least share in percent")
     parser.add_argument("--expect-propagated", action="store_true",
                         help="unprotected flops: fail unless some run shows a wrong word")
+    parser.add_argument("--listing", help="file listing every run that was not masked")
     args = parser.parse_args()
 
     rows = read(args.results)
@@ -69,6 +70,12 @@ def main():
         print("runs with an output effect or no verdict:")
         for row in listed:
             print(f"  {row['outcome']:<17} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
+
+    if args.listing:
+        with open(args.listing, "w") as out:
+            for row in rows:
+                if row["outcome"] != "masked":
+                    out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
 
     if args.expect_propagated:
         seen = sum(row["outcome"] in ("propagated", "hang", "detected_flagged") for row in rows)
