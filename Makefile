@@ -177,6 +177,10 @@ UPSET_SAMPLE_SEED ?= 1
 UPSET_TEST ?= encoder_long
 UPSET_ALL ?= 0
 UPSET_PER_SIM ?= 150
+# One injection per simulation anywhere in a test with register writes and
+# commits under traffic, I2C reads checked as well
+UPSET_LIVE ?= 24
+UPSET_LIVE_TEST ?= commit_live
 UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs 2 --timeout 3600 \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
 
@@ -187,9 +191,16 @@ upsets: $(BUILD)
 	  delete t:\$$*; write_json $(UPSET_DIR)/elab.json" > $(UPSET_DIR)/elab.log 2>&1 || { cat $(UPSET_DIR)/elab.log; exit 1; }
 	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
 	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt
+	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider dv/upset
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv \
+	  | tee $(UPSET_DIR)/protected_table.txt
 	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
-	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv | tee $(UPSET_DIR)/protected_table.txt
+	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs 2 --timeout 3600 \
+	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
+	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
+	  | tee $(UPSET_DIR)/live_table.txt

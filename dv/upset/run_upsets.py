@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import random
+import re
 import shlex
 import subprocess
 import sys
@@ -29,7 +30,11 @@ RECOVERY = 2
 # left events this close to the end of its window
 TAINT = 3
 # The events that mean a wrong, missing or unexpected output
-OUTPUT_EVENTS = ("bad", "hold", "missing", "extra", "xstrobe")
+OUTPUT_EVENTS = ("bad", "hold", "missing", "extra", "xstrobe", "read")
+# Scoreboard lines of a wrong I2C read, and of frames, which the monitor sees itself
+READ_MISMATCH = re.compile(r"^MISMATCH .*: I2C read of [0-9a-f]+ at cycle (\d+): expected")
+FRAME_MISMATCH = re.compile(r"^MISMATCH .*: (frame at cycle|no frame at cycle|unexpected frame at cycle) ")
+UPSET_CONFIG_COUNT = 0x1D
 
 
 class Failure(Exception):
@@ -70,6 +75,29 @@ def quiet_region(stim):
     return start + LATENCY + 20 * SLOT, stop - 2 * LATENCY
 
 
+def live_region(stim, expected):
+    """From the first expected frame to the read of the upset counters at the end.
+
+    The reference model does not count upsets, so the run stops before the
+    testbench reads UPSET_CONFIG_COUNT.
+    """
+    first = None
+    for line in expected.read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "frame":
+            first = int(words[1])
+            break
+    stop = None
+    for line in stim.read_text().splitlines():
+        words = line.split()
+        if stop is None and words and (words[0] == "end" or
+                                       (words[0] == "i2c_read" and int(words[2]) == UPSET_CONFIG_COUNT)):
+            stop = int(words[1])
+    if first is None or stop is None or stop - first < 4 * LATENCY:
+        raise Failure("no stretch of frames to inject in")
+    return first, stop
+
+
 def hier(target):
     return f"u_tb.g_dut.u_dut.{target['instance']}.{target['register']}"
 
@@ -102,7 +130,7 @@ def classify(events, start, stop):
     note = ""
     if output:
         first, last = output[0][1], output[-1][1]
-        unflagged = [e for e in output if e[0] in ("bad", "hold") and e[2] == "0"]
+        unflagged = [e for e in output if e[0] == "read" or (e[0] in ("bad", "hold") and e[2] == "0")]
         lost = [e for e in output if e[0] in ("missing", "extra", "xstrobe")]
         note = f"{len(output)} events, cycles {first} to {last}"
         if unflagged:
@@ -175,11 +203,22 @@ class Simulation:
         if not done:
             return [("error", "simulation did not reach its end")] * len(self.targets), False
         # The testbench's own scoreboard must agree that something went wrong
-        sim_log = (self.folder / "sim.log").read_text(errors="replace")
-        self.scoreboard = sum(line.startswith("MISMATCH") for line in sim_log.splitlines())
-        if self.scoreboard and not any(e[0] in OUTPUT_EVENTS for e in events):
+        sim_log = (self.folder / "sim.log").read_text(errors="replace").splitlines()
+        mismatches = [line for line in sim_log if line.startswith("MISMATCH")]
+        self.scoreboard = len(mismatches)
+        if self.scoreboard and not any(e[0] in OUTPUT_EVENTS for e in events) and not self.options.single:
             note = f"{self.scoreboard} scoreboard mismatches, no event in the monitor"
             return [("error", note)] * len(self.targets), done
+        if self.options.single:
+            for line in mismatches:
+                match = READ_MISMATCH.match(line)
+                if match:
+                    events.append(("read", int(match.group(1)), "0"))
+                elif not FRAME_MISMATCH.match(line):
+                    return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
+            if len(mismatches) >= 30:
+                return [("error", "scoreboard stopped listing mismatches")] * len(self.targets), done
+            events.sort(key=lambda event: event[1])
         tainted = False
         for index in range(len(self.targets)):
             if injected.get(index) != self.cycles[index]:
@@ -224,12 +263,25 @@ def plan(targets, region, seed):
     return runs
 
 
+def plan_single(targets, region, seed):
+    """One simulation per target, injected at a random cycle of the whole run."""
+    rng = random.Random(seed)
+    first, last = region
+    runs = []
+    for target in targets:
+        cycle = rng.randrange(first, last - LATENCY - 4 * SLOT)
+        runs.append(([target], [cycle], first, last))
+    return runs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", required=True, help="flop list of list_flops.py")
     parser.add_argument("--sample", type=int, default=0, help="random sample of this size (0: every flop)")
     parser.add_argument("--sample-seed", type=int, default=1)
     parser.add_argument("--repeat", type=int, default=1, help="injections of each flop, at different crossings")
+    parser.add_argument("--single", action="store_true",
+                        help="one injection per simulation, anywhere from the first frame on, I2C reads checked")
     parser.add_argument("--per-sim", type=int, default=0, help="at most this many injections in one simulation")
     parser.add_argument("--test", default="encoder_long")
     parser.add_argument("--seed", type=int, default=1)
@@ -250,7 +302,10 @@ def main():
 
     started = time.time()
     folder = reference(options)
-    region = quiet_region(folder / "stim.txt")
+    if options.single:
+        region = live_region(folder / "stim.txt", folder / "expected.txt")
+    else:
+        region = quiet_region(folder / "stim.txt")
     if options.per_sim:
         region = (region[0], min(region[1], region[0] + (options.per_sim + 1) * SPACING * SLOT))
 
@@ -260,7 +315,8 @@ def main():
     for round_number in range(options.rounds):
         if not pending:
             break
-        runs = plan([targets[i] for i in pending], region, options.seed * 1000 + round_number)
+        draw = plan_single if options.single else plan
+        runs = draw([targets[i] for i in pending], region, options.seed * 1000 + round_number)
         order = []
         simulations = []
         for chunk, cycles, check_from, finish in runs:
