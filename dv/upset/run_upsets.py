@@ -14,17 +14,27 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 sys.path.insert(0, str(REPO / "dv"))
+sys.dont_write_bytecode = True
 import run_top_test  # noqa: E402
 
 TB_LIST = REPO / "dv" / "tb" / "upset" / "mt_upset_tb.f"
 RTL_LIST = REPO / "rtl" / "mt_conc.f"
 TOP = "mt_upset_tb"
-SLOT = 13
-LATENCY = 64
 
-# Crossings between two injections of one simulation, and the part of the
-# first crossing pair the injection cycle is drawn from
+
+def define(name):
+    text = (REPO / "rtl" / "include" / "mt_defs.vh").read_text()
+    return int(re.search(rf"^`define {name}\s+(\d+)", text, re.MULTILINE).group(1))
+
+
+SLOT = define("MT_SLOT_CYCLES")
+LATENCY = define("MT_L")
+
+# Crossings from one injection to the next in a shared simulation, crossings at
+# the start of each such slot that the injection cycle is drawn from, and
+# crossings of wrong words allowed before the output must be right again
 SPACING = 12
+DRAW = 2
 RECOVERY = 2
 # An injection is judged again in a later simulation when the previous one
 # left events this close to the end of its window
@@ -53,7 +63,7 @@ def read_targets(path):
 
 
 def quiet_region(stim):
-    """Cycles of the longest stretch without register access or reset, and the last cycle."""
+    """First and last injection cycle, in the longest stretch without register access or reset."""
     busy = []
     end = None
     for line in stim.read_text().splitlines():
@@ -206,19 +216,20 @@ class Simulation:
         sim_log = (self.folder / "sim.log").read_text(errors="replace").splitlines()
         mismatches = [line for line in sim_log if line.startswith("MISMATCH")]
         self.scoreboard = len(mismatches)
-        if self.scoreboard and not any(e[0] in OUTPUT_EVENTS for e in events) and not self.options.single:
-            note = f"{self.scoreboard} scoreboard mismatches, no event in the monitor"
+        frames = [line for line in mismatches if FRAME_MISMATCH.match(line)]
+        if frames and not any(e[0] in OUTPUT_EVENTS for e in events):
+            note = f"{len(frames)} scoreboard mismatches of frames, no event in the monitor"
             return [("error", note)] * len(self.targets), done
-        if self.options.single:
-            for line in mismatches:
-                match = READ_MISMATCH.match(line)
-                if match:
-                    events.append(("read", int(match.group(1)), "0"))
-                elif not FRAME_MISMATCH.match(line):
-                    return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
-            if len(mismatches) >= 30:
-                return [("error", "scoreboard stopped listing mismatches")] * len(self.targets), done
-            events.sort(key=lambda event: event[1])
+        # Register reads fall inside the windows of single runs only
+        for line in mismatches:
+            match = READ_MISMATCH.match(line)
+            if match and self.options.single:
+                events.append(("read", int(match.group(1)), "0"))
+            elif not FRAME_MISMATCH.match(line):
+                return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
+        if self.options.single and len(mismatches) >= 30:
+            return [("error", "scoreboard stopped listing mismatches")] * len(self.targets), done
+        events.sort(key=lambda event: event[1])
         tainted = False
         for index in range(len(self.targets)):
             if injected.get(index) != self.cycles[index]:
@@ -257,7 +268,7 @@ def plan(targets, region, seed):
     runs = []
     for offset in range(0, len(targets), per_run):
         chunk = targets[offset:offset + per_run]
-        cycles = [first + i * SPACING * SLOT + rng.randrange(RECOVERY * SLOT) for i in range(len(chunk))]
+        cycles = [first + i * SPACING * SLOT + rng.randrange(DRAW * SLOT) for i in range(len(chunk))]
         finish = first + len(chunk) * SPACING * SLOT + LATENCY + SLOT
         runs.append((chunk, cycles, first - 20 * SLOT, finish))
     return runs
