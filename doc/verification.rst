@@ -385,6 +385,14 @@ next one is judged again in a later simulation. Injections are placed in the
 long stretch of traffic of the test, between the commit of the bring-up and
 the register reads at the end.
 
+A second kind of run takes one injection per simulation, at a cycle drawn from
+the whole test, from the first frame to the read of UPSET_CONFIG_COUNT at the
+end, where the simulation stops. In ``commit_live`` most of that time is I2C
+writes, and two commits change the weights and the packing table under
+traffic, so these runs reach the I2C target, the held writes and the commit
+machine while they work. The I2C reads are checked too, by the testbench's own
+scoreboard, and a wrong byte counts as a wrong output word.
+
 Outcome of a run
 ~~~~~~~~~~~~~~~~
 
@@ -401,7 +409,8 @@ reference model does not predict them. The classes are taken in this order:
 ================= ==========================================================
 Outcome           Meaning
 ================= ==========================================================
-propagated        a wrong frame word without a flag
+propagated        a wrong frame word without a flag, or a wrong I2C read
+                  byte in a single run
 hang              a missing or unexpected frame, or wrong words spread over
                   more than 2 crossings
 detected_flagged  wrong words, all flagged, within 2 crossings
@@ -427,14 +436,25 @@ every one has a verdict.
 Running it
 ~~~~~~~~~~
 
-``make upsets`` takes a seeded sample of 300 flops (``UPSET_SAMPLE``,
-``UPSET_SAMPLE_SEED`` = 1) in two simulations of 150 injections, and the
-unprotected list. It takes about a minute and a half. ``make upsets
-UPSET_ALL=1`` takes the whole list in 15 simulations of up to 1,672
-injections, run two at a time, in about five and a half minutes.
-``UPSET_TEST`` names the top-level test (``encoder_long`` by default). The
-tables are written to ``$(BUILD)/upsets``, and ``protected_listing.tsv``
-there lists every run that was not masked.
+``make upsets`` first runs the tests of the outcome classes on made-up
+monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
+300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
+150 injections, the unprotected list, and 24 single runs in ``commit_live``
+(``UPSET_LIVE``, ``UPSET_LIVE_TEST``). Each of the three lists has its own
+table and verdict. ``make upsets UPSET_ALL=1`` takes the whole list instead of
+the sample, in 15 simulations of up to 1,672 injections, run two at a time.
+``UPSET_TEST`` names the test of the shared simulations (``encoder_long`` by
+default). The tables are written to ``$(BUILD)/upsets``, and the listing files
+there give every run that was not masked.
+
+========================================== ========== =============
+Run                                        Injections Time
+========================================== ========== =============
+``make upsets`` (300, 80 and 24)           404        2 min 38 s
+whole list in ``encoder_long``             24,060     5 min 25 s
+whole list in ``threshold_long``           24,060     3 min 38 s
+single runs in ``commit_live``             200        18 min
+========================================== ========== =============
 
 Results
 ~~~~~~~
@@ -453,12 +473,20 @@ total            24,060  24,060           0      100.00%
 ================ ======= ================ ====== ========
 
 Every run was corrected and counted, and no frame differed from the model.
-No injection had to be judged again. In the unprotected list, 23 of the 80
-runs gave wrong words: all 16 of the packer's output register (seen in the
-words held after the strobe), and 7 of the tag, payload, reciprocal and
-dense-layer registers (seen in the frame at the strobe). The other 57 fell on
-a cycle where the register was not in use.
+No injection had to be judged again. The whole list in ``threshold_long``
+(seed 1), where the payload buffer carries real records, gave the same
+counts. In the unprotected list, 23 of the 80 runs gave wrong words: all 16 of
+the packer's output register (seen in the words held after the strobe), and 7
+of the tag, payload, reciprocal and dense-layer registers (seen in the frame
+at the strobe). The other 57 left every output right, because a datapath
+register only matters in the cycles where its value is used. In
+``threshold_long`` 18 of the 80 gave wrong words.
 
-Note that the injections fall in steady traffic with a fixed configuration.
-No register access, commit or output link reset happens inside a window, so a
-flip during an I2C transfer or a commit window is not exercised yet.
+Two hundred single runs in ``commit_live`` (seed 1, sample seed 2) were all
+corrected and counted as well, with every frame and every I2C read right. Of
+their injection cycles, 171 fell inside an I2C transfer (within one byte time
+of a byte of the stimulus).
+
+Note that no output link reset, relock or fast command other than the
+crossing reset at the wrap falls inside an injection window. No injection gave
+a flagged wrong frame, so that class is only exercised by the class tests.
