@@ -80,7 +80,9 @@ dv/mutants/table.tsv to a copy of the RTL and runs the test that must catch
 it. `make synth` synthesizes the whole block for ASAP7 at the slow corner and
 520 MHz, times it by unit and counts the copies of every hardened cell, and
 `make eqcheck` proves the netlist equal to the RTL, and `make formal` runs the
-SymbiYosys proofs of doc/verification.rst, "Formal proofs". The commands of the team's
+SymbiYosys proofs of doc/verification.rst, "Formal proofs". `make upsets`
+injects single flips into the protected flops (a sample of 300, or every one
+with `UPSET_ALL=1`) and classifies each run. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
 lint, test, elab and mutants.
@@ -104,6 +106,7 @@ and the cycle in which it leaves.
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
+| Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -122,8 +125,11 @@ syn/README.rst).
 - Timing is measured only by synthesis before layout. `make pnr` (placement,
   routing, both corners, hold) is not built, and the RAM macro's Liberty has
   only a typical view, which synthesis uses at the slow corner.
-- Line and branch coverage is not measured yet, and the upset injection
-  campaign does not run in CI.
+- Line and branch coverage is not measured yet.
+- The upset campaign injects only into idle I2C traffic in its shared runs,
+  no fast command or relock fell inside an injection window, and no injection
+  produced a flagged frame, so that outcome class is checked only by the
+  classifier's own tests.
 - Of the formal proofs (`make formal`, outside CI), the payload buffer's is
   bounded at 150 cycles and covers occupancy and cut flags but not record
   order, the one-frame-per-crossing proof covers the time base's token line
