@@ -36,8 +36,9 @@ Findings
      - high
      - A commit in threshold-sum mode that changes P or the table discards
        the queue and flags truncation in the first new frame.
-     - Not built yet: the payload buffer is a later unit. The rule is in the
-       specification ("Threshold-sum records").
+     - top_threshold_shrink_p (P shrinks with records queued, a field start
+       moves, P grows back), tb_mt_payload_buffer (each discard event),
+       tb_mt_cfg_rad (the discard pulse)
    * - 3
      - Strobes at phases 0 and 6 every slot relocked the time base back and
        forth and no frame ever left.
@@ -61,8 +62,9 @@ Findings
      - high
      - A field read by several units is kept as one active copy per reading
        unit, every bit an upset-hardened cell.
-     - top_commit_live (every group changes on the target crossing). The
-       upset injection campaign is not built yet.
+     - top_commit_live (every group changes on the target crossing),
+       ``make upsets UPSET_ALL=1`` (a flip in any copy of every active
+       configuration cell is corrected and counted, with no wrong word)
    * - 6
      - A 17-bit reciprocal by radix-2 needs 15 or more stages, so L reaches 68.
      - high
@@ -88,23 +90,25 @@ Findings
      - high
      - Each record header carries its own crossing's link and strobe error
        flags.
-     - Not built yet: the threshold-sum selector is a later unit. The record
-       format is in the specification.
+     - top_threshold_link_loss (records of a lost link's crossings carry its
+       flag), top_threshold_long
    * - 9
      - An output link reset with 600 bits queued drains the buffer under the
        training words, losing records without a flag.
      - high
      - An output link reset discards the queue and flags truncation in the
        first data frame after training.
-     - Training itself: top_out_link_reset. The buffer part is not built yet.
+     - top_out_link_reset, top_threshold_out_link_reset (a single reset, a
+       reset during training and TRAIN_COUNT 0, with records queued)
    * - 10
      - The record pointer had no place in the table, so nothing placed it and
        the check never tested it.
      - medium
      - The record pointer is its own field kind with a start bit, required in
        threshold-sum mode and covered by the table check.
-     - The field and the check rule are in the specification and the
-       configuration unit. The mode itself is not built yet.
+     - tb_mt_cfg_rad (the pointer rule of the check), top_threshold_long
+       (the pointer of every frame read back by the testbench's stream
+       reader), the cfg_check_fields proof of ``make formal``
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
@@ -137,8 +141,8 @@ Second review
        payload buffer and its triplicated pointers in the block, the
        synthesized netlist (before layout) holds 5,855 mt_dice_bit and 115
        mt_tmr_reg instances, 24,060 flops, all found. The routed netlist is
-       not counted yet (no layout run), and the upset injections on a netlist
-       are not built yet.
+       not counted yet (no layout run). ``make upsets`` injects into the RTL
+       copies, not into a netlist.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of
        every protected register at once.
