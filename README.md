@@ -85,7 +85,8 @@ injects single flips into the protected flops (a sample of 300, or every one
 with `UPSET_ALL=1`) and classifies each run. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
-lint, test, elab and mutants.
+lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
+`make upsets` and `make encoder-accuracy` run outside it.
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
