@@ -29,8 +29,10 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss
 # Run in Verilator as well, for the line and branch coverage build
-VERILATOR_TOP_TESTS := encoder_long
-VERILATOR_UNIT_TESTS := tb_mt_cfg_rad
+VERILATOR_TOP_TESTS := encoder_long commit_live
+# tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
+# C++ takes 15 to 30 minutes to compile, so make test leaves it out
+VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed
 # Tests that fail today; each is listed in the README's known issues

@@ -143,18 +143,22 @@ commit_stays_armed  the commit machine stays armed     zero_sum  fire_disarms
 Verilator builds
 ----------------
 
-``make test`` also runs ``encoder_long`` and the configuration unit's
-testbench in Verilator, as ``top_encoder_long_verilator`` and
-``tb_mt_cfg_rad_verilator`` in ``build/results.txt``. The generated C++ is
-compiled with clang++, because g++ 12 ran out of memory on the configuration
-bank. ``make verilator-all`` builds and runs every unit, block and aligner
-testbench in Verilator, outside ``make test``.
+``make test`` also runs ``encoder_long`` and ``commit_live`` in Verilator, as
+``top_encoder_long_verilator`` and ``top_commit_live_verilator`` in
+``build/results.txt``, both from one build of the block with every checker
+bound. The generated C++ is compiled with clang++, because g++ 12 ran out of
+memory on the configuration bank. ``make verilator-all`` builds and runs every
+unit, block and aligner testbench in Verilator, outside ``make test``.
 
-The build of ``tb_mt_cfg_rad`` is by far the slowest step. Its testbench
-compares every active group, and part of the shadow, with its own model in
-every cycle, and Verilator turns that into a few functions of several
-megabytes each, which take clang++ minutes apiece. The top-level build holds
-the same bank and compiles in about two minutes.
+The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) builds
+and passes in Verilator, but it is left out of ``make test`` because its build
+is by far the slowest step: 15 minutes on a quiet machine and over 30 under
+load, nearly all of it clang++ on one file. Its testbench compares every
+active group, and part of the shadow, with its own model in every cycle, and
+Verilator turns that into a few functions of several megabytes each. The
+top-level build holds the same bank and compiles in about two minutes, so
+``commit_live`` takes its place and runs the configuration unit in Verilator
+through the I2C port.
 
 Continuous integration
 ----------------------

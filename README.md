@@ -126,7 +126,13 @@ syn/README.rst).
 - Timing is measured only by synthesis before layout. `make pnr` (placement,
   routing, both corners, hold) is not built, and the RAM macro's Liberty has
   only a typical view, which synthesis uses at the slow corner.
-- Line and branch coverage is not measured yet.
+- Line and branch coverage is not measured yet. The top-level testbench
+  builds and runs in Verilator (`make test` runs encoder_long and commit_live
+  there), which coverage needs.
+- The configuration unit's own testbench passes in Verilator, but its build
+  takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
+  it only in the team's simulator (`make vunit-tb_mt_cfg_rad` runs it in
+  Verilator).
 - The upset campaign injects only into idle I2C traffic in its shared runs,
   no fast command or relock fell inside an injection window, and no injection
   produced a flagged frame, so that outcome class is checked only by the
