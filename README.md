@@ -71,16 +71,18 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
-sets, `make test` runs the block, unit, aligner and top-level testbenches, the
-reference model's own tests, the encoder's checks against an integer ONNX
-graph and a floating-point network, and the register header check, and `make
-elab` runs the synthesis lint (no latch, combinational loop, undriven or
-multiply driven net). `make mutants` applies each of the 30 planted faults of
-dv/mutants/table.tsv to a copy of the RTL and runs the test that must catch
-it. `make synth` synthesizes the whole block for ASAP7 at the slow corner and
-520 MHz, times it by unit and counts the copies of every hardened cell, and
-`make eqcheck` proves the netlist equal to the RTL, and `make formal` runs the
-SymbiYosys proofs of doc/verification.rst, "Formal proofs". `make upsets`
+sets. `make test` runs the block, unit, aligner and top-level testbenches with
+every unit's assertions bound (two top-level tests also in Verilator), two
+planted checker bugs that must fail, the reference model's own tests, the
+encoder's checks against an integer ONNX graph and a floating-point network,
+and the register header check. `make elab` runs the synthesis lint (no latch,
+combinational loop, undriven or multiply driven net). `make mutants` applies
+each of the 30 planted faults of dv/mutants/table.tsv to a copy of the RTL and
+runs the test that must catch it. `make synth` synthesizes the whole block for
+ASAP7 at the slow corner and 520 MHz, times it by unit and counts the copies of
+every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
+`make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
+proofs". `make upsets`
 injects single flips into the protected flops (a sample of 300, or every one
 with `UPSET_ALL=1`) and classifies each run. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
