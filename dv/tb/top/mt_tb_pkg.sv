@@ -159,12 +159,7 @@ package mt_tb_pkg;
 
     // A valid encoder table: random order, random gaps, random unused starts
     function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
-      int order [$];
       int total;
-      int min_links;
-      int slack;
-      int position;
-      int gap;
       int lw;
 
       mode = `MT_MODE_ENCODER;
@@ -182,6 +177,18 @@ package mt_tb_pkg;
         lw--;
       end
       latent_width = lw;
+
+      place_fields(rng, max_links, total);
+    endfunction
+
+    // Links just enough for the enabled fields (or one more), the fields in a
+    // random order with random gaps, and random starts for the disabled ones
+    function void place_fields(tb_rng rng, int max_links, int total);
+      int order [$];
+      int min_links;
+      int slack;
+      int position;
+      int gap;
 
       min_links = (total + 31) / 32;
       out_links = rng.range(min_links, (min_links < max_links) ? min_links + 1 : max_links);
@@ -223,13 +230,8 @@ package mt_tb_pkg;
     // links. Fields outside keep are dropped at random until they fit. BC_N
     // must be set first, since it sizes the best-choice payload.
     function bit draw_mode_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep, int new_mode);
-      int order [$];
       int spare [$];
       int total;
-      int min_links;
-      int slack;
-      int position;
-      int gap;
       int width;
       int pick;
 
@@ -259,30 +261,7 @@ package mt_tb_pkg;
       end
       if (total > 32 * max_links) return 1'b0;
 
-      min_links = (total + 31) / 32;
-      out_links = rng.range(min_links, (min_links < max_links) ? min_links + 1 : max_links);
-      slack = 32 * out_links - total;
-
-      for (int k = 0; k < `MT_FIELDS; k++) begin
-        if (field_enable[k]) order.push_back(k);
-        else field_start[k] = rng.range(0, 511);
-      end
-      for (int i = order.size() - 1; i > 0; i--) begin
-        int j;
-        int held;
-        j = rng.range(0, i);
-        held = order[i];
-        order[i] = order[j];
-        order[j] = held;
-      end
-      position = 0;
-      foreach (order[i]) begin
-        gap = (slack > 0 && rng.chance(40)) ? rng.range(0, (slack < 12) ? slack : 12) : 0;
-        position += gap;
-        slack -= gap;
-        field_start[order[i]] = position;
-        position += field_width(order[i]);
-      end
+      place_fields(rng, max_links, total);
       return 1'b1;
     endfunction
 
