@@ -369,8 +369,8 @@ is the TRAIN_COUNT in effect for the crossing that carries the reset, even if a
 commit changes it during training. Frames still leave one per crossing, with
 m_link_strobe.
 
-The truncation flag is 0 outside the threshold-sum mode, except in the first
-frame after a commit that leaves it (see Threshold-sum records).
+Outside the threshold-sum mode the truncation flag is set only in the first
+data frame after records were discarded (see Discarding the queue).
 
 Payloads
 ~~~~~~~~
@@ -454,27 +454,79 @@ the buffer.
 Discarding the queue
 ^^^^^^^^^^^^^^^^^^^^
 
-The queued records are discarded on each of these events, and the truncation
-flag is set in the first data frame after:
+Three events empty the queue before the frame of the crossing they fall on
+takes its bits:
 
-* A commit whose target is crossing T leaves the threshold-sum mode. The
-  records waiting before frame T are discarded, and frame T, the first in the
-  new mode, has the truncation flag set whatever its mode.
+* A commit whose target is crossing T leaves the threshold-sum mode. Frame T
+  is formed in the new mode and the buffer stays empty.
 * A commit whose target is crossing T keeps the threshold-sum mode and changes
-  PAYLOAD_CAP or any start or enable of the field table. The records waiting
-  before frame T are discarded, frame T takes no payload bits and has the
-  truncation flag set, and record T is the first record appended under the new
-  table.
-* An output link reset on crossing R makes frames R to R + TRAIN_COUNT - 1
-  training frames. The records waiting before frame R, and the records of
-  crossings R to R + TRAIN_COUNT - 1, are discarded. The first data frame,
-  R + TRAIN_COUNT, takes no payload bits and has the truncation flag set, and
-  record R + TRAIN_COUNT is appended after it as usual. With TRAIN_COUNT 0
-  frame R is that first data frame.
+  PAYLOAD_CAP or any start or enable of the field table. Frame T takes no
+  payload bits, and record T is the first record appended under the new table.
+* An output link reset on crossing R. Frames R to R + TRAIN_COUNT - 1 are
+  training frames and the first data frame is D = R + TRAIN_COUNT, so D = R
+  when TRAIN_COUNT is 0.
 
-A commit that enters the threshold-sum mode at crossing T finds the buffer
-empty, so frame T takes no payload bits and its truncation flag is clear. The
-truncation flag is otherwise 0 in every mode but threshold-sum.
+A training frame takes no bits from the buffer, and the record of its crossing
+is discarded instead of appended. The buffer is therefore empty when frame D
+is formed. In the threshold-sum mode frame D takes no payload bits and has
+record pointer 0x1FF, and record D is appended after it as usual. A commit that
+enters the threshold-sum mode at crossing T also finds the buffer empty, so
+frame T takes no payload bits either.
+
+The truncation flag tells the back end that records were lost. Below, the mode
+of a crossing is its pack-group MODE, which is the new one on a commit's
+target. For each crossing in turn:
+
+1. An event above that finds at least one record queued makes a flag owed. So
+   does a training frame whose crossing is in the threshold-sum mode, because
+   its record is discarded.
+2. A data frame has the truncation flag set when a flag is owed, in every
+   mode, and no flag is owed after it. Its flag is also set when its own record
+   is cut.
+
+An event that finds the queue empty, and a training frame in another mode,
+discard nothing and owe no flag. Owed flags do not add up, so any number of
+discards before one data frame flag that frame alone. A reset clears an owed
+flag. In every other case the truncation flag is 0.
+
+Commits during training
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A commit on a training frame, or on frame D, takes effect on its target as on
+any other crossing, and the rules above give the outcomes in the table. The
+table assumes an output link reset on R with TRAIN_COUNT 1 or more and a commit
+whose target T lies from R to D. Before a commit that leaves the mode or changes
+its table, the mode was threshold-sum and records are queued before R. Before
+one that enters it, the queue is empty. Frame D has record pointer 0x1FF in
+every row, and the frame after it has the truncation flag clear unless its own
+record is cut.
+
+================== ====================================== =====================================================
+Commit on T        Records discarded                      Frame D
+================== ====================================== =====================================================
+enters, T < D      records T to D - 1                     threshold-sum, no payload bits, flag set
+enters, T = D      none                                   threshold-sum, no payload bits, flag clear
+leaves, T < D      queue before R, records R to T - 1     new mode, flag set, buffer stays empty
+leaves, T = D      queue before R, records R to D - 1     new mode, flag set, buffer stays empty
+changes, T < D     queue before R, records R to D - 1     threshold-sum, no payload bits, flag set, new table
+changes, T = D     queue before R, records R to D - 1     threshold-sum, no payload bits, flag set, new table
+any, T = R         as in the T < D row                    as in the T < D row, with D = R + the new TRAIN_COUNT
+================== ====================================== =====================================================
+
+A commit that leaves the mode on R itself discards only the queue before R,
+since no training crossing is then in the threshold-sum mode. With TRAIN_COUNT
+0, R is frame D and the T = D rows apply: a commit that enters the mode on R
+finds nothing to discard and frame R has the flag clear, while one that leaves
+it or changes its table discards the queue before R and flags frame R.
+
+For example, take P = 80, TRAIN_COUNT 3 and an output link reset on crossing
+100 in the threshold-sum mode, with a commit on crossing 101 that sets P to
+120. The records queued before frame 100 and records 100 to 102 are discarded,
+and frames 100 to 102 are training frames. Frame 103 takes no payload bits,
+has record pointer 0x1FF and the truncation flag set, and record 103 is the
+first appended at P = 120. Frame 104 takes the first min(L103, 120) bits, where
+L103 is the length of record 103, with record pointer 0, and its truncation
+flag is clear unless record 104 is cut.
 
 
 Packing table check
