@@ -304,8 +304,8 @@ BC_N. The payload buffer answers only at position 60, so the seven field values
 are completed there. In threshold-sum mode the payload field takes the
 buffer's bits and the record pointer field takes its pointer. In every other
 mode the pointer field is 0x1FF and the buffer's bits are ignored. The
-truncation flag comes from the buffer in every mode, because the buffer also
-raises it in the first frame after a commit that leaves threshold-sum.
+truncation flag comes from the buffer in every mode, because the first data
+frame after a discard is flagged even when it is no longer in threshold-sum.
 
 Each field then has its own log shifter to its start bit, three shift bits a
 cycle at positions 60, 61 and 62. The placed fields are ORed and registered at
@@ -361,11 +361,21 @@ frame takes min(O, P) bits and record n gets the room BUF_DEPTH x P - O'. A
 discard, an output link reset (pack_train), a training frame or another mode
 make the frame take nothing and empty the queue first. We watch pack_train as
 well as frame_training because a reset with a training count of zero makes no
-training frame but still empties the queue. At 59 the payload, pointer and flag
-are registered, the read pointer moves and the boundary list drops the record
-starts that the frame took. At 60 the occupancy and the write pointer move by
-the length of record n after the cut, and at 61 the record itself is cut to
-the cells that fit.
+training frame but still empties the queue.
+
+The truncation flag owed by a discard is kept in u_pending_trunc across the
+training frames and set in the first data frame, whatever its mode. An event
+owes it only when the occupancy is not zero, so a commit that enters the mode
+on an output link reset with a training count of zero leaves frame R
+unflagged. A training frame in threshold-sum mode always owes it, since its
+own record is dropped. A commit on a training frame needs nothing special,
+because the buffer group takes the new mode and P at position 58 of the target
+token, as on any other crossing.
+
+At 59 the payload, pointer and flag are registered, the read pointer moves and
+the boundary list drops the record starts that the frame took. At 60 the
+occupancy and the write pointer move by the length of record n after the cut,
+and at 61 the record itself is cut to the cells that fit.
 
 The frame is due only two cycles after the decision, so its bits are fetched
 during positions 47 to 57. The bits queued ahead of record n-1 are read from
@@ -392,7 +402,7 @@ u_tail              13    write pointer, RAM row and bit offset
 u_append            16    old tail row and offset, full rows owed by record n-1
 u_decision          38    frame share, O', room, normal, append, frame flag
 u_cut               7     cells kept of record n, record cut
-u_pending_trunc     1     flag owed to the first data frame after training
+u_pending_trunc     1     flag owed across training to the first data frame
 u_discard_seen      1     buf_discard, one cycle later
 u_bounds            14 x  start offsets of the records not yet reached by a
                     12    frame, with head and push index

@@ -320,6 +320,7 @@ module mt_payload_buffer #(
   wire [TAKE_W-1:0] take_next;
   wire [ OCC_W-1:0] keep_next;
   wire [ OCC_W-1:0] free_next;
+  wire              queue_held;
   wire              frame_flag_next;
   wire              pending_next;
   wire              decide_upset;
@@ -342,10 +343,16 @@ module mt_payload_buffer #(
   assign free_next = (!normal_next || under) ? room : room_after[OCC_W-1:0];
   assign room_after_spare = room_after[OCC_W];
 
-  // A discard or a training frame in this mode leaves a flag owed to the next data frame
+  // Flag owed to the next data frame
+  //
+  // Only a discard that drops a record owes the flag. A commit that enters the mode on an output
+  // link reset with a training count of zero finds the queue empty, so that frame stays unflagged.
+  // A training frame in this mode always owes the flag, because its own record is dropped.
+  assign queue_held = |occupancy;
   assign frame_flag_next = ~frame_training &
-      (pending_trunc | discard_seen | (pack_train & mode_threshold));
-  assign pending_next = frame_training & (pending_trunc | discard_seen | mode_threshold);
+      (pending_trunc | ((discard_seen | pack_train) & queue_held));
+  assign pending_next = frame_training &
+      (pending_trunc | ((discard_seen | pack_train) & queue_held) | mode_threshold);
 
   mt_tmr_reg #(
       .WIDTH      (1),

@@ -49,7 +49,37 @@ module tb_mt_payload_buffer;
     bit         training;
     record_t    record;
     int         length;
+    bit         directed;
   } token_t;
+
+  // One token of a directed case, and what its frame must show when check is set
+  typedef struct {
+    string      name;
+    bit         out_reset;
+    int         train_count;
+    bit         commit;
+    logic [2:0] mode;
+    int         cap;
+    bit         new_table;
+    int         cells;
+    bit         check;
+    bit         trunc;
+    bit         take_previous;
+  } step_t;
+
+  typedef enum {
+    COMMIT_NONE,
+    COMMIT_ENTER,
+    COMMIT_LEAVE,
+    COMMIT_CHANGE
+  } commit_kind_t;
+
+  typedef struct {
+    string                name;
+    logic [P_MAX-1:0]     payload;
+    logic [POINTER_W-1:0] pointer;
+    bit                   trunc;
+  } hand_t;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -200,14 +230,37 @@ module tb_mt_payload_buffer;
     return poisson(mean);
   endfunction
 
+  // Directed steps still to draw, and the frames they check
+  step_t   script            [$];
+  hand_t   hand              [int];
+  int      hand_expected = 0;
+  int      hand_checked = 0;
+  record_t last_record = '0;
+  int      last_length = 0;
+
   // One token's events, drawn when it starts
-  function automatic token_t draw_token();
+  function automatic token_t draw_token(input int id);
     token_t token;
+    step_t  step;
+    hand_t  check;
     int     count;
-    token.cnum    = cnum_next;
-    cnum_next     = (cnum_next + 1) % CROSSINGS;
-    token.commit  = commit_wanted;
-    token.discard = 1'b0;
+    int     take;
+    bit     directed;
+    directed = script.size() > 0;
+    if (directed) begin
+      step = script.pop_front();
+      if (step.commit) begin
+        commit_mode   = step.mode;
+        commit_cap    = step.cap;
+        commit_table  = step.new_table;
+        commit_wanted = 1'b1;
+      end
+    end
+    token.directed = directed;
+    token.cnum     = cnum_next;
+    cnum_next      = (cnum_next + 1) % CROSSINGS;
+    token.commit   = commit_wanted;
+    token.discard  = 1'b0;
     if (commit_wanted) begin
       // Discard rules of the specification: leaving the mode, or staying with a new P or table
       if (plan_mode == MODE_THRESHOLD && commit_mode != MODE_THRESHOLD) begin
@@ -232,9 +285,9 @@ module tb_mt_payload_buffer;
     token.cap       = plan_cap;
 
     // Output link resets: a new one may restart a run in progress
-    token.out_reset = ($urandom_range(0, 149) == 0);
+    token.out_reset = directed ? step.out_reset : ($urandom_range(0, 149) == 0);
     if (token.out_reset) begin
-      train_left = $urandom_range(0, 3);
+      train_left = directed ? step.train_count : $urandom_range(0, 3);
       if (train_left == 0) begin
         seen_reset_zero++;
       end
@@ -244,9 +297,28 @@ module tb_mt_payload_buffer;
       train_left--;
     end
 
-    count        = cells_for_load();
+    count        = directed ? step.cells : cells_for_load();
     token.record = make_record(token.cnum, count);
     token.length = EMPTY_W + ECODE_W * count;
+
+    // The frame of a directed check takes nothing, or the head of the record just before it
+    if (directed && step.check) begin
+      check.name    = step.name;
+      check.trunc   = step.trunc;
+      check.payload = '0;
+      check.pointer = POINTER_NONE;
+      if (step.take_previous) begin
+        take = last_length < plan_cap ? last_length : plan_cap;
+        for (int index = 0; index < take; index++) begin
+          check.payload[index] = last_record[index];
+        end
+        check.pointer = '0;
+      end
+      hand[id] = check;
+      hand_expected++;
+    end
+    last_record = token.record;
+    last_length = token.length;
     return token;
   endfunction
 
@@ -267,7 +339,7 @@ module tb_mt_payload_buffer;
         tok_id[position] <= tok_id[position-1];
       end
       if (gap_left == 0) begin
-        token           = draw_token();
+        token           = draw_token(next_id);
         tokens[next_id] = token;
         line_discard[0] <= token.discard;
         line_out_reset[0] <= token.out_reset;
@@ -350,6 +422,7 @@ module tb_mt_payload_buffer;
     int      starts;
     bit      cut;
     bit      first_record_bit;
+    bit      near_full;
     record_t bits;
     token            = tokens[id];
     threshold        = token.mode == MODE_THRESHOLD;
@@ -358,19 +431,22 @@ module tb_mt_payload_buffer;
     frame.trunc      = 1'b0;
     frame.data_frame = !token.training;
 
-    // Events that empty the queue before this frame
-    if (token.discard || (token.out_reset && threshold) || token.training) begin
+    // Events that empty the queue before this frame owe the flag only if they drop a record
+    if ((token.discard || token.out_reset) && stream.size() > 0) begin
+      flag_owed = 1'b1;
+    end
+    if (token.discard || token.out_reset || token.training) begin
       stream.delete();
       first_bit.delete();
     end
 
     if (token.training) begin
-      if (threshold || token.discard) begin
+      if (threshold) begin
         flag_owed = 1'b1;
       end
       seen_training++;
     end else begin
-      frame.trunc = flag_owed || token.discard || (token.out_reset && threshold);
+      frame.trunc = flag_owed;
       flag_owed   = 1'b0;
       if (threshold && stream.size() < token.cap && stream.size() > 0) begin
         seen_short++;
@@ -416,7 +492,8 @@ module tb_mt_payload_buffer;
         free = BUF_DEPTH * token.cap - stream.size();
 
         // Now and then a record that ends exactly at the room left, or one cell past it
-        if (!measuring && free < EMPTY_W + ECODE_W * CELLS && $urandom_range(0, 1) == 0) begin
+        near_full = free < EMPTY_W + ECODE_W * CELLS;
+        if (!measuring && !token.directed && near_full && $urandom_range(0, 1) == 0) begin
           token.record = make_record(
               token.cnum,
               (free - EMPTY_W) / ECODE_W + (((free - EMPTY_W) / ECODE_W < CELLS) ? $urandom_range(
@@ -472,6 +549,7 @@ module tb_mt_payload_buffer;
   // Compare the frame's outputs while they are presented
   always @(posedge clk) begin
     expect_t frame;
+    hand_t   check;
     if (rst_n && tok_valid[OUT_POS]) begin
       frame = expected[tok_id[OUT_POS]];
       if (frame.data_frame) begin
@@ -489,6 +567,21 @@ module tb_mt_payload_buffer;
                "token %0d: truncation flag %b, expected %b", tok_id[OUT_POS], buf_trunc, frame.trunc
                ));
         end
+      end
+      if (hand.exists(tok_id[OUT_POS])) begin
+        check = hand[tok_id[OUT_POS]];
+        hand_checked++;
+        if (buf_payload !== check.payload) begin
+          fail($sformatf("%s: payload %h, expected %h", check.name, buf_payload, check.payload));
+        end
+        if (buf_pointer !== check.pointer) begin
+          fail($sformatf("%s: pointer %h, expected %h", check.name, buf_pointer, check.pointer));
+        end
+        if (buf_trunc !== check.trunc) begin
+          fail($sformatf("%s: truncation flag %b, expected %b", check.name, buf_trunc, check.trunc
+               ));
+        end
+        hand.delete(tok_id[OUT_POS]);
       end
       expected.delete(tok_id[OUT_POS]);
       tokens.delete(tok_id[OUT_POS] - 1);
@@ -590,11 +683,104 @@ module tb_mt_payload_buffer;
     wait_tokens(count);
   endtask
 
+  // Directed cases of a commit near an output link reset on R
+  //
+  // Five tokens settle the mode first, so that records are queued before R when it is threshold-sum.
+  // Frame D = R + train_count must take no bits and has the truncation flag of the rule table, and
+  // frame D + 1 takes the head of record D (or nothing once the mode is left) with the flag clear.
+  localparam int CASE_CAP = 80;
+  localparam int ENTER_CAP = 100;
+  localparam int CHANGE_CAP = 110;
+  localparam int SHORT_CELLS = 2;
+  localparam int LONG_CELLS = 10;
+
+  function automatic step_t blank_step(input string name, input int cells);
+    step_t step;
+    step.name          = name;
+    step.out_reset     = 1'b0;
+    step.train_count   = 0;
+    step.commit        = 1'b0;
+    step.mode          = MODE_ENCODER;
+    step.cap           = CASE_CAP;
+    step.new_table     = 1'b0;
+    step.cells         = cells;
+    step.check         = 1'b0;
+    step.trunc         = 1'b0;
+    step.take_previous = 1'b0;
+    return step;
+  endfunction
+
+  task automatic add_case(input commit_kind_t kind, input int train_count, input int offset);
+    step_t step;
+    string name;
+    bit    flag;
+    bit    threshold_after;
+    name = $sformatf("%s on R + %0d, TRAIN_COUNT %0d", kind.name(), offset, train_count);
+
+    // Frame D is flagged in every row of the table but a commit that enters on D
+    flag = !(kind == COMMIT_ENTER && offset == train_count);
+    threshold_after = kind != COMMIT_LEAVE;
+
+    // Settle
+    step = blank_step(name, SHORT_CELLS);
+    step.commit = 1'b1;
+    step.mode = (kind == COMMIT_ENTER) ? MODE_ENCODER : MODE_THRESHOLD;
+    script.push_back(step);
+    repeat (4) script.push_back(blank_step(name, SHORT_CELLS));
+
+    // R, the training run, D and D + 1
+    for (int position = 0; position <= train_count + 1; position++) begin
+      step = blank_step(name, position == train_count ? LONG_CELLS : SHORT_CELLS);
+      step.out_reset = position == 0;
+      step.train_count = train_count;
+      if (kind != COMMIT_NONE && position == offset) begin
+        step.commit = 1'b1;
+        case (kind)
+          COMMIT_ENTER: begin
+            step.mode = MODE_THRESHOLD;
+            step.cap  = ENTER_CAP;
+          end
+          COMMIT_LEAVE: begin
+            step.mode = MODE_ENCODER;
+          end
+          default: begin
+            step.mode = MODE_THRESHOLD;
+            step.cap  = CHANGE_CAP;
+          end
+        endcase
+      end
+      if (position == train_count) begin
+        step.check = 1'b1;
+        step.trunc = flag;
+      end
+      if (position == train_count + 1) begin
+        step.check         = 1'b1;
+        step.take_previous = threshold_after;
+      end
+      script.push_back(step);
+    end
+  endtask
+
   initial begin
     int cap;
     void'($urandom(SEED));
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
+
+    // Commits of each kind on R, inside the training run and on D, then with no training
+    for (int offset = 0; offset <= 3; offset++) begin
+      add_case(COMMIT_ENTER, 3, offset);
+      add_case(COMMIT_LEAVE, 3, offset);
+      add_case(COMMIT_CHANGE, 3, offset);
+    end
+    add_case(COMMIT_NONE, 3, 0);
+    add_case(COMMIT_ENTER, 0, 0);
+    add_case(COMMIT_LEAVE, 0, 0);
+    add_case(COMMIT_CHANGE, 0, 0);
+    add_case(COMMIT_NONE, 0, 0);
+    while (script.size() > 0) begin
+      @(posedge clk);
+    end
 
     // Encoder mode, then the threshold-sum mode at the smallest P, light and heavy
     wait_tokens(6);
@@ -678,6 +864,7 @@ module tb_mt_payload_buffer;
         seen_leave, seen_change_cap, seen_change_table, seen_enter, seen_reset_zero, seen_training);
     $display("  frames at P = %0d: %0d, at P = %0d: %0d", P_MIN, seen_cap_min, P_MAX, seen_cap_max);
     $display("  upsets injected %0d, reported %0d", upsets_injected, upsets_reported);
+    $display("  directed cases: %0d frames checked against hand values", hand_checked);
     $display("  at P = %0d and a mean record of %0.1f bits: %0d of %0d crossings truncated", P_MAX,
              real'(measured_bits) / measured_crossings, measured_cut, measured_crossings);
 
@@ -696,6 +883,8 @@ module tb_mt_payload_buffer;
     if (seen_reset_zero == 0 || seen_training == 0) fail("an output link reset case was not met");
     if (seen_cap_min == 0 || seen_cap_max == 0) fail("P was not used at both ends");
     if (upsets_injected < 10) fail("too few upsets injected");
+    if (hand_expected != 34 || hand_checked != hand_expected)
+      fail($sformatf("%0d of %0d directed frames checked", hand_checked, hand_expected));
     if (measured_crossings < MEASURED_TOKENS * 9 / 10)
       fail("truncation rate measured on too few crossings");
     if (measured_cut * 1000 >= measured_crossings)
