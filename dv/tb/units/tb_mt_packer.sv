@@ -575,6 +575,33 @@ module tb_mt_packer;
     pending.push_back(s);
     s.train = 1'b0;
     repeat (4) pending.push_back(s);
+
+    // A commit on an output link reset that leaves threshold-sum and sets a count of 2. The run
+    // takes the new count, and the first data frame carries the buffer's truncation flag in
+    // encoder mode with the buffer's pointer and bits ignored.
+    s = reset_table();
+    s.crossing = 12'h123;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
+    s.mode = `MT_MODE_THRESHOLD;
+    s.train_count = 8'd5;
+    s.buf_pointer = 9'd7;
+    s.buf_payload = '0;
+    s.buf_payload[0+:80] = '1;
+    pending.push_back(s);
+    s.mode = `MT_MODE_ENCODER;
+    s.train_count = 8'd2;
+    s.train = 1'b1;
+    pending.push_back(s);
+    s.train = 1'b0;
+    pending.push_back(s);
+    s.buf_trunc = 1'b1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hFA01_23A5, "first data frame after training");
+    expect_word(frame, 1, 32'h0000_00F9, "first data frame after training");
+    pending.push_back(s);
+    s.buf_trunc = 1'b0;
+    pending.push_back(s);
   endtask
 
   task automatic add_random(input int count);
