@@ -152,10 +152,6 @@ syn/README.rst).
   marker set and tag 1 qualifies once or twice, so a link with LOCK_N 1 or 2
   can lock on such a pattern (specification, "Qualifying offsets"). The reset
   value of LOCK_N is 3.
-- The specification does not fix the outcome when a commit that enters,
-  leaves or changes the table of the threshold-sum mode lands on a training
-  frame or on the first data frame after training. The model refuses such a
-  stimulus and the tests keep these events apart.
 - The write-enable flop in front of the RAM macro (mt_ram_macro) has no reset,
   because the RAM wrapper has no reset port. It follows the wrapper's write
   enable on every edge, so only a write on the first edge after power-up can
