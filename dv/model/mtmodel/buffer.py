@@ -6,7 +6,6 @@ import numpy as np
 
 from . import constants as k
 from .datapath import energy_codes
-from .stimulus import ModelError
 
 CROSSING_BITS = 12
 COUNT_SHIFT = 12
@@ -107,60 +106,51 @@ def _table_changed(before, after):
     return before.payload_cap != after.payload_cap or tuple(before.fields) != tuple(after.fields)
 
 
-def _refuse(token, reason):
-    raise ModelError(None, f"crossing {token.crossing} (token of cycle {token.cycle}): {reason}")
-
-
 def buffer_frames(tokens, energies, link_error, training, depth):
     """Per token: the buffer's payload, record pointer and truncation flag for its frame.
 
-    tokens are those of one stretch out of reset, so the buffer starts empty.
+    tokens are those of one stretch out of reset, so the buffer starts empty and
+    no truncation flag is owed.
     """
     buffer = PayloadBuffer(depth)
     frames = []
     previous = None
-    after_training = False
+    owed = False
     for n, token in enumerate(tokens):
         config = token.config
         threshold = config.mode == k.MODE_THRESHOLD
         changed = previous is not None and config is not previous
         was_threshold = previous is not None and previous.mode == k.MODE_THRESHOLD
         leaving = changed and was_threshold and not threshold
-        entering = changed and not was_threshold and threshold
         new_table = changed and was_threshold and threshold and _table_changed(previous, config)
-        zero_count_reset = token.command == k.FCMD_OUT_LINK_RESET and config.train_count == 0
-        first_data = not training[n] and (after_training or zero_count_reset)
+        link_reset = token.command == k.FCMD_OUT_LINK_RESET
 
-        if (leaving or entering or new_table) and (training[n] or first_data):
-            _refuse(token, "a commit that enters or leaves the threshold-sum mode, or changes its table, "
-                           "lands on a training frame or on the first data frame after training; "
-                           "which discard rule sets that frame's payload and truncation flag is open")
+        # events that empty the queue before this frame takes its bits
+        if leaving or new_table or link_reset:
+            owed = owed or buffer.length > 0
+            buffer.discard()
 
         frame = BufferFrame()
         if training[n]:
-            buffer.discard()
-        elif leaving:
-            buffer.discard()
-            frame.truncation = True
-        elif threshold:
-            if new_table or first_data:
-                buffer.discard()
-                frame.truncation = True
-            else:
+            # the record of a training crossing is discarded instead of appended
+            owed = owed or threshold
+        else:
+            frame.truncation = owed
+            owed = False
+            if threshold:
                 frame.payload, frame.pointer = buffer.take(config.payload_cap)
                 frame.started = buffer.started
-            record = threshold_record(
-                token.crossing,
-                energies[n],
-                config.thresholds,
-                link_error[n],
-                token.strobe_error,
-                buffer.free(config.payload_cap),
-            )
-            buffer.append(record, token.crossing)
-            frame.record = record
-            frame.truncation = frame.truncation or record.truncated
+                record = threshold_record(
+                    token.crossing,
+                    energies[n],
+                    config.thresholds,
+                    link_error[n],
+                    token.strobe_error,
+                    buffer.free(config.payload_cap),
+                )
+                buffer.append(record, token.crossing)
+                frame.record = record
+                frame.truncation = frame.truncation or record.truncated
         frames.append(frame)
-        after_training = training[n]
         previous = config
     return frames

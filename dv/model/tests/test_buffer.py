@@ -4,7 +4,6 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
-from mtmodel import ModelError
 from mtmodel.buffer import PayloadBuffer, buffer_frames, threshold_record
 from mtmodel.constants import FCMD_IDLE, FCMD_OUT_LINK_RESET
 from mtmodel.registers import RESET_CONFIG
@@ -256,24 +255,84 @@ def test_output_link_reset_outside_the_mode_sets_no_flag():
     assert not any(frame.truncation for frame in frames)
 
 
-def test_commit_on_a_training_frame_is_refused():
-    energies = np.full((5, 48), 16, dtype=np.int64)
-    first = config(train_count=2)
-    encoder = config(mode=0)
-    training = [False, True, True, False, False]
-    with pytest.raises(ModelError, match="training"):
-        buffer_frames(tokens([first] * 2 + [encoder] * 3, {1: FCMD_OUT_LINK_RESET}), energies, [0] * 5,
-                      training, 12)
+# Commits during training: output link reset on token 1 (R) with TRAIN_COUNT 2,
+# so frames 1 and 2 train and frame 3 is the first data frame (D). Records of
+# 209 bits at P = 80 keep the queue busy before R.
+
+def training_run(configs, commands=None, training=(False, True, True, False, False)):
+    energies = np.full((len(configs), 48), 16, dtype=np.int64)
+    return buffer_frames(tokens(configs, commands if commands is not None else {1: FCMD_OUT_LINK_RESET}),
+                         energies, [0] * len(configs), list(training), 12)
 
 
-def test_commit_entering_on_the_first_data_frame_is_refused():
-    energies = np.full((5, 48), 16, dtype=np.int64)
-    encoder = config(mode=0, train_count=2)
-    threshold = config()
-    training = [False, True, True, False, False]
-    with pytest.raises(ModelError, match="first data frame"):
-        buffer_frames(tokens([encoder] * 3 + [threshold] * 2, {1: FCMD_OUT_LINK_RESET}), energies,
-                      [0] * 5, training, 12)
+BUSY = config(train_count=2, thresholds=thresholds(*range(20)))
+WIDER = config(cap=90, train_count=2, thresholds=thresholds(*range(20)))
+ENCODER = config(mode=0, train_count=2)
+
+
+@pytest.mark.parametrize("configs, flagged", [
+    ([ENCODER, ENCODER, BUSY, BUSY, BUSY], True),  # enters, T < D: record 102 lost
+    ([ENCODER, ENCODER, ENCODER, BUSY, BUSY], False),  # enters, T = D: nothing lost
+    ([ENCODER, BUSY, BUSY, BUSY, BUSY], True),  # enters, T = R: records 101 and 102 lost
+])
+def test_commit_entering_during_training(configs, flagged):
+    frames = training_run(configs)
+    assert not any(frame.truncation for frame in frames[:3])
+    assert (frames[3].payload, frames[3].pointer, frames[3].truncation) == (0, NONE, flagged)
+    assert frames[4].pointer == 0
+    assert bits(frames[4].payload, 0, 12) == 103
+    assert not frames[4].truncation
+
+
+@pytest.mark.parametrize("configs", [
+    [BUSY, BUSY, ENCODER, ENCODER, ENCODER],  # leaves, T < D
+    [BUSY, BUSY, BUSY, ENCODER, ENCODER],  # leaves, T = D
+    [BUSY, ENCODER, ENCODER, ENCODER, ENCODER],  # leaves, T = R: only the queue before R
+])
+def test_commit_leaving_during_training(configs):
+    frames = training_run(configs)
+    assert not any(frame.truncation for frame in frames[:3])
+    # one flag for every discard before D, in the new mode
+    assert (frames[3].payload, frames[3].pointer, frames[3].truncation, frames[3].record) == (0, NONE, True, None)
+    assert not frames[4].truncation
+    assert frames[4].record is None
+
+
+@pytest.mark.parametrize("configs", [
+    [BUSY, BUSY, WIDER, WIDER, WIDER],  # changes P, T < D
+    [BUSY, BUSY, BUSY, WIDER, WIDER],  # changes P, T = D
+    [BUSY, WIDER, WIDER, WIDER, WIDER],  # changes P, T = R
+])
+def test_commit_changing_the_table_during_training(configs):
+    frames = training_run(configs)
+    assert (frames[3].payload, frames[3].pointer, frames[3].truncation) == (0, NONE, True)
+    # record 103 is the first under P = 90
+    assert frames[4].pointer == 0
+    assert frames[4].payload == bits(frames[3].record.bits, 0, 90)
+    assert bits(frames[4].payload, 0, 12) == 103
+    assert not frames[4].truncation
+
+
+def test_commit_on_a_reset_with_no_training():
+    # TRAIN_COUNT 0: R is the first data frame
+    no_training = (False,) * 3
+    entering = training_run([ENCODER, BUSY, BUSY], training=no_training)
+    assert (entering[1].payload, entering[1].pointer, entering[1].truncation) == (0, NONE, False)
+    assert bits(entering[2].payload, 0, 12) == 101
+    leaving = training_run([BUSY, ENCODER, ENCODER], training=no_training)
+    assert [frame.truncation for frame in leaving] == [False, True, False]
+    changing = training_run([BUSY, WIDER, WIDER], training=no_training)
+    assert (changing[1].payload, changing[1].truncation) == (0, True)
+    assert bits(changing[2].payload, 0, 12) == 101
+
+
+def test_training_outside_the_mode_after_an_empty_leave():
+    # leaving finds the queue empty after a training stretch in the encoder: no flag
+    energies = np.full((6, 48), 16, dtype=np.int64)
+    configs = [BUSY, ENCODER, ENCODER, ENCODER, ENCODER, ENCODER]
+    frames = buffer_frames(tokens(configs, {3: FCMD_OUT_LINK_RESET}), energies, [0] * 6,
+                           [False, False, False, True, True, False], 12)
+    assert [frame.truncation for frame in frames] == [False, True, False, False, False, False]
 
 
 def test_commit_leaving_into_another_selection_mode():

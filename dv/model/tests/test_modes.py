@@ -200,13 +200,18 @@ def test_threshold_stream():
     assert (mode(frames[29]), flags(frames[29])) == (0, 0)
 
 
-def test_output_link_reset_on_the_commit_that_leaves_is_refused():
+def test_output_link_reset_on_the_commit_that_leaves():
+    # training on 28 to 31 in the encoder; the queue before 28 is lost and frame 32 is flagged
     bench = Bench()
-    traffic(bench, 31, codes_with(c0=0x20), commands={28: 0xCC})
+    traffic(bench, 33, codes_with(c0=0x20), commands={28: 0xCC})
     program(bench, 2, THRESHOLD_SETUP, target=12)
     program(bench, 17, [(0x0100, 0)], target=28)
-    with pytest.raises(ModelError, match="training frame"):
-        bench.run(frame_cycle(31))
+    result = bench.run(frame_cycle(33))
+    frames = {n: result.frames[frame_cycle(n)] for n in range(34)}
+    assert payload(frames[27]) == record(26)
+    assert all(frames[n] == [0xAAAAAAAA] * 4 + [0] * 9 for n in range(28, 32))
+    assert (mode(frames[32]), flags(frames[32]), field(frames[32], 115, 9)) == (0, TRUNCATION, NONE)
+    assert (mode(frames[33]), flags(frames[33])) == (0, 0)
 
 
 def test_mode_mask_is_no_stimulus_parameter():
