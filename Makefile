@@ -27,7 +27,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
 	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes \
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
-	threshold_link_loss
+	threshold_link_loss threshold_train_commits
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
@@ -148,7 +148,7 @@ test-units: $(addprefix unit-,$(UNIT_TESTS))
 # at the ends of MAX_LINKS and BUF_DEPTH (test, seed, MAX_LINKS, BUF_DEPTH)
 TOP_PARAM_RUNS := 4,14 14,24
 BUFFER_PARAM_RUNS := threshold_long,41,4,4 threshold_long,42,14,16 threshold_poisson,45,4,4 \
-	threshold_poisson,44,14,16
+	threshold_poisson,44,14,16 threshold_train_commits,53,4,4
 
 test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS)) \
 	$(addprefix bparams-,$(BUFFER_PARAM_RUNS))

@@ -1419,6 +1419,77 @@
       check_planned();
     endtask
 
+    // Commit whose target lands offset crossings after an output link reset on
+    // crossing R, so 0 is R itself and TRAIN_COUNT is the first data frame D.
+    // The training frames are skipped, and D must take no payload and carry
+    // the truncation flag when records were lost.
+    task commit_with_training(mt_tb_config next, int offset, bit flag, real load);
+      longint target_period;
+      longint first;
+      longint data_at;
+      shadow.copy_from(next);
+      commit(400, target_period);
+      u_source.cells.plan_load(target_period, next, load * next.payload_cap);
+      u_source.fcmd_plan[target_period - offset] = `MT_FCMD_OUT_LINK_RESET;
+      first = u_source.phase0_of(target_period - offset) + L;
+      data_at = first + SLOT * active.train_count;
+      switch_at = u_source.phase0_of(target_period) + L;
+      watch.plan_table(switch_at, next);
+      watch.plan_skip(first, data_at - SLOT);
+      watch.plan_check(data_at, flag, 1'b1);
+      watch.plan_check(data_at + SLOT, 1'b0, 1'b0);
+      watch.plan_resync(data_at);
+      wait_cycle(data_at + 2 * SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+      wait_periods(rng.range(20, 40));
+    endtask
+
+    // Commits that enter, leave or change the threshold-sum mode on a training
+    // frame, on R and on D, with records queued before R
+    task test_threshold_train_commits();
+      mt_tb_config next;
+      int          train;
+      int          offsets [3];
+      bring_up_threshold(FIELD_MODE | FIELD_FLAGS, 100);
+      set_load(0.5);
+      wait_periods(40);
+
+      // TRAIN_COUNT of 2 or more, so that a target can fall inside training
+      next = new();
+      next.copy_from(shadow);
+      next.train_count = rng.range(2, 6);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      commit_planned(next, 1'b0, 1'b0, 1'b0, 400, 1'b0, 0.5);
+      wait_periods(30);
+      train = active.train_count;
+      offsets = '{rng.range(1, train - 1), train, 0};
+
+      // P changes: every queued record and every training record is lost
+      foreach (offsets[i]) begin
+        next.copy_from(shadow);
+        next.payload_cap = next.payload_cap - rng.range(1, 8);
+        write_block(next, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+        commit_with_training(next, offsets[i], 1'b1, 0.5);
+      end
+
+      // leave and enter again, a target on a training frame, on D and on R.
+      // Entering on D finds nothing to lose, so D is not flagged.
+      foreach (offsets[i]) begin
+        next.copy_from(shadow);
+        draw_mode(next, `MT_MODE_ENCODER, FIELD_MODE | FIELD_FLAGS);
+        write_settings(next);
+        commit_with_training(next, offsets[i], 1'b1, 0.5);
+
+        next.copy_from(shadow);
+        draw_threshold_table(next, FIELD_MODE | FIELD_FLAGS);
+        write_settings(next);
+        commit_with_training(next, offsets[i], (offsets[i] != train), 0.5);
+      end
+      report_stream("threshold_train_commits");
+      check_planned();
+    endtask
+
     // A link lost mid-run: the records of its crossings carry the link error
     // flag. Zero words never qualify, so every such record is flagged. Random
     // words can pass a header check now and then, so that part is only counted.
@@ -1519,6 +1590,7 @@
         "threshold_shrink_p":      test_threshold_shrink_p();
         "threshold_out_link_reset": test_threshold_out_link_reset();
         "threshold_link_loss":     test_threshold_link_loss();
+        "threshold_train_commits": test_threshold_train_commits();
         default:                   $fatal(1, "unknown test %s", name);
       endcase
     endtask
