@@ -1435,7 +1435,7 @@
       data_at = first + SLOT * active.train_count;
       switch_at = u_source.phase0_of(target_period) + L;
       watch.plan_table(switch_at, next);
-      watch.plan_skip(first, data_at - SLOT);
+      if (active.train_count > 0) watch.plan_skip(first, data_at - SLOT);
       watch.plan_check(data_at, flag, 1'b1);
       watch.plan_check(data_at + SLOT, 1'b0, 1'b0);
       watch.plan_resync(data_at);
@@ -1486,6 +1486,21 @@
         write_settings(next);
         commit_with_training(next, offsets[i], (offsets[i] != train), 0.5);
       end
+
+      // TRAIN_COUNT 0: R is D. Leaving on R flags it, entering on R loses nothing.
+      next.copy_from(shadow);
+      next.train_count = 0;
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      commit_planned(next, 1'b0, 1'b0, 1'b0, 400, 1'b0, 0.5);
+      wait_periods(30);
+      next.copy_from(shadow);
+      draw_mode(next, `MT_MODE_ENCODER, FIELD_MODE | FIELD_FLAGS);
+      write_settings(next);
+      commit_with_training(next, 0, 1'b1, 0.5);
+      next.copy_from(shadow);
+      draw_threshold_table(next, FIELD_MODE | FIELD_FLAGS);
+      write_settings(next);
+      commit_with_training(next, 0, 1'b0, 0.5);
       report_stream("threshold_train_commits");
       check_planned();
     endtask
