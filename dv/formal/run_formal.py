@@ -24,6 +24,7 @@ PROOFS = [
     "time_base_tokens",
     "flip_tmr",
     "flip_dice",
+    "flip_reset_sync",
 ]
 
 # Voted registers whose copies the flip proofs disturb
@@ -47,6 +48,30 @@ def write_flip_copy(module, width, folder):
     for copy in "abc":
         edits.append((rf"(copy_{copy}_reg <= )RESET_VALUE;", rf"\1RESET_VALUE ^ fault_{copy};"))
         edits.append((rf"(copy_{copy}_reg <= )copy_{copy}_next;", rf"\1copy_{copy}_next ^ fault_{copy};"))
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
+    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
+        handle.write(text)
+
+
+def write_reset_sync_flip(folder):
+    """Copy of mt_reset_sync with one fault input per chain flop XORed into the value it loads.
+
+    Only the clocked loads are disturbed. While rst_n_async is low every flop is
+    held clear, so a flip there does not last.
+    """
+    module = "mt_reset_sync"
+    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+        text = handle.read()
+    ports = "".join(f"\\1input  wire fault_{c}_{stage},\n" for c in "abc" for stage in ("meta", "sync"))
+    edits = [(rf"^module {module} \(", f"module {module}_flip (")]
+    edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
+    for copy in "abc":
+        edits.append((rf"(chain_{copy}_meta_reg <= )1'b1;", rf"\g<1>1'b1 ^ fault_{copy}_meta;"))
+        edits.append((rf"(chain_{copy}_sync_reg <= )chain_{copy}_meta_reg;",
+                      rf"\1chain_{copy}_meta_reg ^ fault_{copy}_sync;"))
     for pattern, replacement in edits:
         text, count = re.subn(pattern, replacement, text, flags=re.M)
         if count != 1:
@@ -138,6 +163,7 @@ def main():
                     ignore=shutil.ignore_patterns("__pycache__", "*.py"))
     for module, width in FLIP_COPIES.items():
         write_flip_copy(module, width, os.path.join(work, "gen"))
+    write_reset_sync_flip(os.path.join(work, "gen"))
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
