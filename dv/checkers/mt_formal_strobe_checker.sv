@@ -1,0 +1,55 @@
+// One output frame per accepted crossing: m_link_strobe exactly L cycles after each token start
+`include "mt_defs.vh"
+
+module mt_formal_strobe_checker (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [`MT_L:0] tok_valid,
+    input logic          m_link_strobe
+);
+
+  localparam int L = `MT_L;
+
+  // Core reset as seen at the ports: from rst_n low to the second edge that samples it high
+  logic rst_n_1;
+  logic rst_n_2;
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_1 <= 1'b0;
+      rst_n_2 <= 1'b0;
+    end else begin
+      rst_n_1 <= 1'b1;
+      rst_n_2 <= rst_n_1;
+    end
+  end
+
+  assign in_reset = !(rst_n && rst_n_1 && rst_n_2);
+
+  // Token starts of the last L cycles
+  logic [L-1:0] accepted_history;
+  logic         history_known;
+
+  always_ff @(posedge clk) begin
+    if (in_reset) begin
+      accepted_history <= '0;
+      history_known <= 1'b1;
+    end else begin
+      accepted_history <= {accepted_history[L-2:0], tok_valid[0]};
+    end
+  end
+
+  a_formal_strobe_at_latency :
+  assert property (@(posedge clk) history_known |-> m_link_strobe == accepted_history[L-1])
+  else $error("m_link_strobe is %b, a crossing accepted %0d cycles ago is %b", $sampled(m_link_strobe), L,
+              $sampled(accepted_history[L-1]));
+
+endmodule
+
+bind mt_conc mt_formal_strobe_checker u_mt_formal_strobe_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tok_valid    (tok_valid),
+    .m_link_strobe(m_link_strobe)
+);
