@@ -1,25 +1,40 @@
-// Payload buffer bound and truncation, the twins of the buffer's proof
+// Payload buffer bound, truncation and order, the twins of the buffer's proofs
 `include "mt_defs.vh"
 
 module mt_formal_payload_buffer_checker #(
     parameter int BUF_DEPTH = 12,
-    parameter int OCC_W     = 13
+    parameter int OCC_W     = 13,
+    parameter int PAYLOAD_W = 119
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
     input logic [                                  `MT_L:0] tok_valid,
     input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic                                             buf_discard,
+    input logic                                             pack_train,
+    input logic                                             frame_training,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
+    input logic [                          `MT_START_W-1:0] record_length,
+    input logic [                            PAYLOAD_W-1:0] buf_payload,
     input logic                                             buf_trunc,
     input logic [                                OCC_W-1:0] occupancy,
     input logic                                             append,
-    input logic [                        `MT_REC_COUNT_W-1:0] cut,
+    input logic [                      `MT_REC_COUNT_W-1:0] cut,
     input logic                                             cut_short
 );
 
+  localparam int CELLS = `MT_CELLS;
+  localparam int ECODE_W = `MT_ECODE_W;
   localparam int CNUM_W = `MT_CNUM_W;
   localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int EMPTY_W = `MT_REC_EMPTY_W;
+  localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
+  localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int MAP_LSB = TRUNC_BIT + 3;
+  localparam int DISCARD_POS = `MT_TP_BUFFER - 1;
+  localparam int DECIDE_POS = `MT_TP_BUFFER;
+  localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
 
   a_formal_occupancy_bound :
@@ -33,18 +48,122 @@ module mt_formal_payload_buffer_checker #(
       tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W] |-> cut_short && buf_trunc)
   else $error("record cut without its flag and the frame flag");
 
+  // Reference queue of the record stream, one bit an entry
+  bit                 stream           [$];
+  logic               discard_seen;
+  logic               threshold;
+  logic               normal;
+  logic               training;
+  int                 cap;
+  logic               frame_threshold;
+  logic               flag_owed;
+  logic               expect_flag;
+  logic [PAYLOAD_W-1:0] expect_payload;
+
+  // The record as the stream holds it: cut to the cells that fit, with its own flag set
+  function automatic int append_record(input logic [RECORD_W-1:0] full, input int length, input int room);
+    int kept;
+    int seen;
+    logic [RECORD_W-1:0] bits;
+    kept = (room - EMPTY_W) / ECODE_W;
+    if (kept > int'(full[CNUM_W+:COUNT_W])) begin
+      kept = int'(full[CNUM_W+:COUNT_W]);
+    end
+    bits = full;
+    if (length > room) begin
+      bits[CNUM_W+:COUNT_W] = COUNT_W'(kept);
+      bits[TRUNC_BIT] = 1'b1;
+      seen = 0;
+      for (int address = 0; address < CELLS; address++) begin
+        if (bits[MAP_LSB+address]) begin
+          seen++;
+          if (seen > kept) begin
+            bits[MAP_LSB+address] = 1'b0;
+          end
+        end
+      end
+      length = EMPTY_W + ECODE_W * kept;
+    end
+    for (int index = 0; index < length; index++) begin
+      stream.push_back(bits[index]);
+    end
+    return length > room ? 0 : 1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    int   take;
+    int   room;
+    logic lost;
+    logic cut_now;
+    if (!rst_n) begin
+      stream.delete();
+      discard_seen <= 1'b0;
+      frame_threshold <= 1'b0;
+      flag_owed <= 1'b0;
+      expect_flag <= 1'b0;
+      expect_payload <= '0;
+    end else begin
+      if (tok_valid[DISCARD_POS]) begin
+        discard_seen <= buf_discard;
+      end
+      if (tok_valid[DECIDE_POS]) begin
+        threshold <= cfg_buf_mode == `MT_MODE_THRESHOLD;
+        normal <= cfg_buf_mode == `MT_MODE_THRESHOLD && !discard_seen && !pack_train && !frame_training;
+        training <= frame_training;
+        cap <= int'(cfg_buf_payload_cap);
+      end
+
+      // Frame n takes the first min(O, P) bits, or nothing and empties the queue, and record n
+      // goes in behind them, cut to the free space
+      if (tok_valid[DRAIN_POS]) begin
+        frame_threshold <= threshold;
+        expect_payload <= '0;
+        take = normal ? (stream.size() < cap ? stream.size() : cap) : 0;
+        for (int index = 0; index < take; index++) begin
+          expect_payload[index] <= stream.pop_front();
+        end
+        lost = !normal && stream.size() != 0;
+        flag_owed <= training && (flag_owed || lost);
+        if (!normal) begin
+          stream.delete();
+        end
+        cut_now = 1'b0;
+        if (threshold && !training) begin
+          room = BUF_DEPTH * cap - stream.size();
+          cut_now = append_record(record, int'(record_length), room) == 0;
+        end
+        expect_flag <= (!training && (flag_owed || lost)) || cut_now;
+      end
+    end
+  end
+
+  a_formal_payload_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid[OUT_POS] && frame_threshold |-> buf_payload == expect_payload)
+  else $error("frame payload %h, the queue's first bits are %h", $sampled(buf_payload), $sampled(expect_payload));
+
+  a_formal_loss_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)
+  else $error("queued bits discarded without the truncation flag");
+
 endmodule
 
 bind mt_payload_buffer mt_formal_payload_buffer_checker #(
     .BUF_DEPTH(BUF_DEPTH),
-    .OCC_W    (OCC_W)
+    .OCC_W    (OCC_W),
+    .PAYLOAD_W(PAYLOAD_W)
 ) u_mt_formal_payload_buffer_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .tok_valid          (tok_valid),
     .cfg_buf_mode       (cfg_buf_mode),
     .cfg_buf_payload_cap(cfg_buf_payload_cap),
+    .buf_discard        (buf_discard),
+    .pack_train         (pack_train),
+    .frame_training     (frame_training),
     .record             (record),
+    .record_length      (record_length),
+    .buf_payload        (buf_payload),
     .buf_trunc          (buf_trunc),
     .occupancy          (occupancy),
     .append             (append),
