@@ -21,11 +21,16 @@ PROOFS = [
     "field_place_payload",
     "cfg_check_fields",
     "field_place_tag",
+    "strobe_tokens",
+    "strobe_ports",
     "time_base_tokens",
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
 ]
+
+# Structural check of the elaborated block, run beside the proofs
+VOTER_CHECK = "voter_readers"
 
 # Voted registers whose copies the flip proofs disturb
 FLIP_COPIES = {
@@ -113,6 +118,26 @@ def proof_depth(sby_text):
     return mode, int(depth.group(1)) if depth else None
 
 
+def run_voter_check(work, timeout):
+    """Elaborate the block at its default parameters and check the readers of every copy flop."""
+    log_path = os.path.join(work, "voter_readers.log")
+    json_path = os.path.join(work, "voter_readers.json")
+    script = (f"read_slang --keep-hierarchy -I rtl/include -f rtl/mt_conc.f --top mt_conc; "
+              f"hierarchy -top mt_conc; proc; opt_clean; write_json {json_path}")
+    with open(log_path, "w") as log:
+        for command in (["yosys", "-q", "-p", script],
+                        [sys.executable, os.path.join(HERE, "check_voters.py"), json_path]):
+            try:
+                done = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return "TIMEOUT", f"stopped after {timeout} s", log_path
+            if done.returncode != 0:
+                return "FAIL", "see the log", log_path
+    with open(log_path) as handle:
+        lines = handle.read().strip().splitlines()
+    return "PASS", lines[-1] if lines else "no summary", log_path
+
+
 def run_proof(name, work, timeout):
     """Result word and detail of one proof; anything but a pass or a found failure is an error."""
     with open(os.path.join(HERE, name + ".sby")) as handle:
@@ -146,7 +171,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("proofs", nargs="*", default=PROOFS)
+    parser.add_argument("proofs", nargs="*", default=PROOFS + [VOTER_CHECK])
     options = parser.parse_args()
 
     # A proof file left out of the list would never run
@@ -167,7 +192,8 @@ def main():
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        runs = [pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
+        runs = [pool.submit(run_voter_check, work, options.timeout) if name == VOTER_CHECK else
+                pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
         for name, run in zip(options.proofs, runs):
             result, detail, log_path = run.result()
             print(f"{name:20s} {result:8s} {detail} ({log_path})", flush=True)
