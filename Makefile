@@ -219,9 +219,9 @@ clean:
 MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad
 MUTANT_TIMEOUT ?= 900
 
-# Formal proofs at small sizes: one line per proof, and any proof that fails or is undecided
-# fails the target
-FORMAL_JOBS ?= 2
+# Formal proofs at small sizes and the check of the voted cells' readers: one line each, and
+# any that fails, times out or is undecided fails the target
+FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 420
 
 .PHONY: formal

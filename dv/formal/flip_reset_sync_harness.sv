@@ -40,14 +40,16 @@ module flip_reset_sync_harness (
   );
 
   // One flipped flop, once per run
-  assign flip_bits = {fault_a_meta, fault_a_sync, fault_b_meta, fault_b_sync, fault_c_meta, fault_c_sync};
-  assign flip_now  = |flip_bits;
+  assign flip_bits = {
+    fault_a_meta, fault_a_sync, fault_b_meta, fault_b_sync, fault_c_meta, fault_c_sync
+  };
+  assign flip_now = |flip_bits;
 
   initial started = 1'b0;
   initial flip_done = 1'b0;
 
   always @(posedge clk) begin
-    started <= 1'b1;
+    started   <= 1'b1;
     flip_done <= flip_done | flip_now;
   end
 

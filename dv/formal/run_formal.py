@@ -9,20 +9,23 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
-# Longest first, so two workers finish close together
+# Longest first, so the workers finish close together
 PROOFS = [
+    "payload_buffer_order",
+    "strobe_ports",
     "link_lock",
     "payload_buffer",
-    "link_lock_steady",
     "field_place_payload",
+    "voter_readers",
+    "link_lock_steady",
+    "strobe_tokens",
     "cfg_check_fields",
     "field_place_tag",
-    "strobe_tokens",
-    "strobe_ports",
     "time_base_tokens",
     "flip_tmr",
     "flip_dice",
@@ -166,16 +169,24 @@ def run_proof(name, work, timeout):
     return status, "undecided", log_path
 
 
+def timed(function, *arguments):
+    start = time.monotonic()
+    return function(*arguments), time.monotonic() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("proofs", nargs="*", default=PROOFS + [VOTER_CHECK])
+    parser.add_argument("proofs", nargs="*", default=PROOFS)
     options = parser.parse_args()
 
     # A proof file left out of the list would never run
     unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) - set(PROOFS))
+    unknown = sorted(set(options.proofs) - set(PROOFS))
+    if unknown:
+        raise SystemExit(f"no such proof: {' '.join(unknown)}")
     if unlisted:
         raise SystemExit(f"proofs not in the list: {' '.join(unlisted)}")
 
@@ -190,16 +201,18 @@ def main():
         write_flip_copy(module, width, os.path.join(work, "gen"))
     write_reset_sync_flip(os.path.join(work, "gen"))
 
+    start = time.monotonic()
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        runs = [pool.submit(run_voter_check, work, options.timeout) if name == VOTER_CHECK else
-                pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
+        runs = [pool.submit(timed, run_voter_check, work, options.timeout) if name == VOTER_CHECK else
+                pool.submit(timed, run_proof, name, work, options.timeout) for name in options.proofs]
         for name, run in zip(options.proofs, runs):
-            result, detail, log_path = run.result()
-            print(f"{name:20s} {result:8s} {detail} ({log_path})", flush=True)
+            (result, detail, log_path), seconds = run.result()
+            print(f"{name:20s} {result:8s} {seconds:4.0f} s  {detail} ({log_path})", flush=True)
             if result != "PASS":
                 failed += 1
-    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs passed")
+    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs and checks passed "
+          f"in {time.monotonic() - start:.0f} s")
     return 1 if failed else 0
 
 

@@ -80,10 +80,10 @@ module strobe_harness #(
 
   always @(posedge clk) begin
     if (!started) begin
-      strobe_seen <= 1'b0;
+      strobe_seen  <= 1'b0;
       since_strobe <= '0;
     end else if (s_link_strobe) begin
-      strobe_seen <= 1'b1;
+      strobe_seen  <= 1'b1;
       since_strobe <= 5'd1;
     end else if (since_strobe != 5'(SLOT)) begin
       since_strobe <= since_strobe + 1'b1;
