@@ -49,19 +49,20 @@ module mt_formal_payload_buffer_checker #(
   else $error("record cut without its flag and the frame flag");
 
   // Reference queue of the record stream, one bit an entry
-  bit                 stream           [$];
-  logic               discard_seen;
-  logic               threshold;
-  logic               normal;
-  logic               training;
-  int                 cap;
-  logic               frame_threshold;
-  logic               flag_owed;
-  logic               expect_flag;
+  bit                   stream          [$];
+  logic                 discard_seen;
+  logic                 threshold;
+  logic                 normal;
+  logic                 training;
+  int                   cap;
+  logic                 frame_threshold;
+  logic                 flag_owed;
+  logic                 expect_flag;
   logic [PAYLOAD_W-1:0] expect_payload;
 
   // The record as the stream holds it: cut to the cells that fit, with its own flag set
-  function automatic int append_record(input logic [RECORD_W-1:0] full, input int length, input int room);
+  function automatic int append_record(input logic [RECORD_W-1:0] full, input int length,
+                                       input int room);
     int kept;
     int seen;
     logic [RECORD_W-1:0] bits;
@@ -117,7 +118,7 @@ module mt_formal_payload_buffer_checker #(
       // goes in behind them, cut to the free space
       if (tok_valid[DRAIN_POS]) begin
         frame_threshold <= threshold;
-        expect_payload <= '0;
+        expect_payload  <= '0;
         take = normal ? (stream.size() < cap ? stream.size() : cap) : 0;
         for (int index = 0; index < take; index++) begin
           expect_payload[index] <= stream.pop_front();
@@ -140,7 +141,7 @@ module mt_formal_payload_buffer_checker #(
   a_formal_payload_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       tok_valid[OUT_POS] && frame_threshold |-> buf_payload == expect_payload)
-  else $error("frame payload %h, the queue's first bits are %h", $sampled(buf_payload), $sampled(expect_payload));
+  else $error("payload %h, queue %h", $sampled(buf_payload), $sampled(expect_payload));
 
   a_formal_loss_flagged :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)

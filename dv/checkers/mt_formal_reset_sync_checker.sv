@@ -20,7 +20,7 @@ module mt_formal_reset_sync_checker (
 
   a_flip_never_reaches_reset :
   assert property (@(posedge clk) rst_n_sync == clean_sync)
-  else $error("voted reset %b differs from the fault-free chain %b", $sampled(rst_n_sync), $sampled(clean_sync));
+  else $error("voted reset %b, fault-free chain %b", $sampled(rst_n_sync), $sampled(clean_sync));
 
 endmodule
 

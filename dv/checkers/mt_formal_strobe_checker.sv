@@ -2,10 +2,10 @@
 `include "mt_defs.vh"
 
 module mt_formal_strobe_checker (
-    input logic          clk,
-    input logic          rst_n,
+    input logic           clk,
+    input logic           rst_n,
     input logic [`MT_L:0] tok_valid,
-    input logic          m_link_strobe
+    input logic           m_link_strobe
 );
 
   localparam int L = `MT_L;
@@ -30,6 +30,7 @@ module mt_formal_strobe_checker (
   // Token starts of the last L cycles
   logic [L-1:0] accepted_history;
   logic         history_known;
+  logic         expected;
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
@@ -40,10 +41,14 @@ module mt_formal_strobe_checker (
     end
   end
 
+  assign expected = accepted_history[L-1];
+
   a_formal_strobe_at_latency :
-  assert property (@(posedge clk) history_known |-> m_link_strobe == accepted_history[L-1])
-  else $error("m_link_strobe is %b, a crossing accepted %0d cycles ago is %b", $sampled(m_link_strobe), L,
-              $sampled(accepted_history[L-1]));
+  assert property (@(posedge clk) history_known |-> m_link_strobe == expected)
+  else
+    $error(
+        "m_link_strobe %b, a crossing accepted L cycles ago %b", $sampled(m_link_strobe), expected
+    );
 
 endmodule
 
