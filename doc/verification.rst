@@ -453,105 +453,218 @@ Formal proofs
 -------------
 
 Some properties are easy to state and hard to hit in simulation, so we prove
-them with SymbiYosys on the smallest unit that carries each one. Every harness
-in ``dv/formal`` instantiates the unchanged RTL, drives its inputs freely
-(fast commands, strobes, link words, tables and records are unconstrained
-unless listed below) and checks the property as an immediate assertion.
-``make formal`` runs all of them, two at a time, and prints one line per
-proof. A proof that fails, times out (``FORMAL_TIMEOUT``, 420 s a proof) or
-ends undecided fails the target. The whole run took 3.5 minutes on two cores,
-most of it in the link lock proof (2.4 minutes), the buffer (1.7 minutes) and
-the payload shifter (1.2 minutes).
+them with SymbiYosys on the smallest design that carries each one. Every
+harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
+freely (fast commands, strobes, link words, tables and records are
+unconstrained unless listed below) and checks the property as an immediate
+assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
+prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+420 s a proof) or ends undecided fails the target. With ``FORMAL_JOBS=3`` the
+whole run took 6.9 minutes on this machine while other jobs loaded it, most of
+it in the buffer's bounded proof (4.3 minutes) and the link lock proof (4.0
+minutes).
 
-Each property is written a second time as concurrent SVA in a bound checker,
-``dv/checkers/mt_formal_*_checker.sv``, so that the simulator checks it in
-the unit testbenches as well.
-
-=================== ======================= ====================================== ==========
-Proof               Unit                    Property                               Result
-=================== ======================= ====================================== ==========
-time_base_tokens    mt_time_base            every token started at position 0      proved
+==================== ====================== ======================================== ============= ======== ========
+Proof                Unit                   Property                                 Method        Result   Run time
+==================== ====================== ======================================== ============= ======== ========
+strobe_tokens        mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   51 s
+                                            after each token start of the time base,
+                                            and at no other time, across resets
+strobe_ports         mt_conc (MAX_LINKS 4)  with one strobe every 13 cycles,         induction     proved   126 s
+                                            m_link_strobe is high exactly L cycles
+                                            after each strobe but the one that locks
+                                            the phase after reset
+time_base_tokens     mt_time_base           every token started at position 0        induction     proved   9 s
                                             reaches position L exactly L cycles
-                                            later, and no two tokens start less
-                                            than 13 cycles apart
-cfg_check_fields    mt_cfg_check            for a table and mode the check         proved
-                    (MAX_LINKS 4)           passes, no two enabled fields share a
-                                            bit and every enabled field ends
-                                            inside the enabled links
-field_place_tag     mt_field_place          the packer's field shifter places      proved
-                    (12-bit value,          every bit of the value at its start
-                    128-bit frame)          bit and clears every other bit
-field_place_payload mt_field_place          the same for the widest payload at     proved
-                    (119-bit value)         MAX_LINKS 4
-payload_buffer      mt_payload_buffer       occupancy never exceeds BUF_DEPTH x P  bounded,
-                    (MAX_LINKS 4,           and a record is cut only with its own  depth 150
-                    BUF_DEPTH 4)            flag and the frame flag
-link_lock           mt_link_lock            an offset that qualifies on LOCK_N     proved
+                                            later, and no two tokens start less than
+                                            13 cycles apart
+cfg_check_fields     mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   68 s
+                     (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+                                            every enabled field ends inside the
+                                            enabled links
+field_place_tag      mt_field_place (12-bit the packer's field shifter places every  induction     proved   11 s
+                     value, 128-bit frame)  bit of the value at its start bit and
+                                            clears every other bit
+field_place_payload  mt_field_place         the same for the widest payload at       induction     proved   158 s
+                     (119-bit value)        MAX_LINKS 4
+payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   259 s
+                     (MAX_LINKS 4,          and a record is cut only with its own    cycles
+                     BUF_DEPTH 4)           flag and the frame flag
+payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   133 s
+                     (MAX_LINKS 4,          at its place in the stream, payload bits cycles
+                     BUF_DEPTH 4)           above the frame's share are zero, the
+                                            share, occupancy and pointers follow the
+                                            queue, and every cut or discard is
+                                            flagged
+link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   242 s
                                             crossings in a row while the link
-                                            searches gives lock in the last of
-                                            them
-link_lock_steady    mt_link_lock            a steady pattern never locks a link    proved
-                                            that is not locked once three words
-                                            of it are captured
-flip_tmr            mt_tmr_reg (4 bits)     one flipped bit in one copy never      proved
+                                            searches gives lock in the last of them
+link_lock_steady     mt_link_lock           a steady pattern never locks a link that induction     proved   54 s
+                                            is not locked once three words of it are
+                                            captured
+flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
                                             changes q
-flip_dice           mt_dice_bit             one flipped copy never changes q       proved
-=================== ======================= ====================================== ==========
+flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   2 s
+flip_reset_sync      mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
+                                            releases the voted reset
+voter_readers        mt_conc (default       every copy flop of a voted cell is read  check of the  passed   52 s
+                     parameters)            only by that cell's voter and mismatch   elaborated
+                                            gates, and q is the majority of the      netlist
+                                            copies
+==================== ====================== ======================================== ============= ======== ========
+
+"Induction" is ABC's PDR, which proves the property for every reachable state.
+"k-induction" is the SMT engine's, with 20 steps unless stated. A bound
+checks every trace of that many cycles from reset and says nothing beyond it.
+
+Assumptions
+~~~~~~~~~~~
 
 The harnesses bring a few assumptions of their own. The first cycle is in
 reset, and settings (LOCK_N, LOSS_N, the packing table, the buffer's mode and
 P) are held from reset on, as a commit would hold them. The link lock harness
 steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
-2 to 7, as the configuration check allows. The buffer harness spaces tokens at
-least 13 cycles apart, presents each record from position 59 with a length
-that matches its cell count, and keeps P between 69 and the widest payload.
-
-The buffer proof is bounded because PDR had not closed it after five minutes.
-A depth of 150 cycles lets the first seven tokens leave the buffer. A record
-adds at most 405 bits and a frame takes P, so the queue can reach its bound of
-4 x P within that depth for P up to about 250, but not for larger P. Longer
-runs are left to the simulator's checks.
+2 to 7, as the configuration check allows. The buffer harnesses space tokens
+at least 13 cycles apart, present each record from position 59 with a length
+that matches its cell count and its own truncation flag clear (the selector
+never sets it), and keep P between 69 and the widest payload.
 
 The steady-pattern proof starts counting at the third captured word because
 the words are zero after reset. A steady word with the marker set and tag 1
 follows the zero word at offset 0, so with LOCK_N 1 or 2 the link may lock in
 the first two crossings after reset, as the specification's rules require.
 
-For the single-flip proofs, ``run_formal.py`` writes a copy of
-``mt_tmr_reg`` and ``mt_dice_bit`` into the build folder with one fault input
-per copy XORed into that copy's next value (reset value included). Each edit
-must match exactly once, or the run stops. The harness runs the flipped copy
-beside an untouched one with the same inputs, allows one flipped bit in one
-copy once per run, and checks that the two voted outputs never differ. The
-product RTL has no port, parameter or define for this.
+One frame per crossing
+~~~~~~~~~~~~~~~~~~~~~~
 
-The concurrent twins run in these testbenches:
+The strobe proofs take the whole block at MAX_LINKS 4 from its pins, with the
+reset synchronizer, the time base and the packer's strobe output as they are.
+The harness models the core reset from the pins alone: the core is in reset
+while rst_n is low and until the second edge that samples it high. A crossing
+counts as accepted when the time base starts its token (``strobe_tokens``) or,
+with the strobe arriving every 13 cycles, at every strobe after the one that
+locks the phase (``strobe_ports``). Between the two they cover relocks, missing
+and extra strobes and resets at any time, and the plain case stated at the
+ports.
 
-======================================== =========================================
-Checker                                  Testbench
-======================================== =========================================
-mt_formal_time_base_checker              tb_mt_time_base
-mt_formal_link_lock_checker              tb_mt_link_aligner
-mt_formal_tmr_reg_checker                tb_mt_tmr_reg (against a fault-free
-                                         register, under the test's own upsets)
-mt_formal_dice_bit_checker               tb_mt_dice_bit (likewise)
-mt_formal_cfg_check_checker              none yet
-mt_formal_payload_buffer_checker         none yet
-mt_formal_field_place_checker            none yet
-======================================== =========================================
+Before the proof, the nets from the aligner and the configuration unit into
+the time base (``link_deliver``, ``link_tag``, ``link_error``,
+``cfg_tag_offset`` and ``commit_fire``) are cut to free inputs. They feed the
+tag check, the error flags and the commit bits of the token line, never its
+valid bits, and a free input takes every value the real unit could drive, so
+the cut can only add behaviour and a proof with it holds without it. The keep
+attributes of the hardened copies are then cleared in the proof's own netlist,
+so that Yosys drops everything outside the strobe's cone (the datapath, the
+buffer and the frame itself), which leaves about 150 cells to prove.
 
-The last three are not in a file list yet. They were run once by hand in the
-simulator with tb_mt_cfg_rad, tb_mt_payload_buffer and tb_mt_packer at seed 1,
-and all three tests passed with them.
+Order in the payload buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Some parts of the requirements' properties are not proved yet. The field
-shifter is proved alone, so the packer's OR of the placed fields relies on the
-configuration check's proof that passed fields never share a bit. The single-flip proofs cover the two voted cells themselves, and
-they carry over to a unit only where its control state sits in those cells.
-The frame-per-crossing proof stops at the time base, so the packer's rule that
-a frame leaves with the token at position L is taken from the packer's own
-tests.
+``payload_buffer_order`` keeps its own queue of the record stream as the
+specification describes it: the queue length O, and the RAM positions of the
+next bit to leave and the next bit to arrive. Frame n takes min(O, P) bits, or
+none and empties the queue on a discard, an output link reset or a training
+frame, and record n then goes in behind, cut to its free space
+BUF_DEPTH x P - O'. At the frame of each token the harness checks the buffer's
+share, occupancy and read and write positions against this queue, that a cut
+record keeps exactly the cells that fit, and that every cut and every discarded
+bit raises the frame's truncation flag.
+
+The solver also picks one record and one bit of it. When the record goes in,
+the harness notes where the bit lands in the stream and what it must hold: the
+record's own bit, or for a cut record the cut count and the set truncation
+flag. In the frame whose share covers that place, the payload must hold the
+bit at its offset from the start of the share, and every payload bit above the
+share must be zero. Because the record and the bit are free, this covers every
+bit of every record, and a bit that arrived early, late, twice or from
+another record would break it for some choice. The address map is left out of
+the chosen bits, because its cut is decided by a prefix count that the solver
+could not close. Its bits are checked in simulation (below).
+
+Tokens enter the harness's token line at position 47, because the buffer reads
+no earlier position, which saves 47 cycles of depth. Even so the proof only
+reaches 30 cycles, which holds the first two frames after reset: an empty one,
+and the first that takes bits of a record (straight from the append path,
+before any of them is read back from the RAM). A bound that fills the buffer
+and wraps the RAM rows at every P of the harness would need about 10 tokens (the queue of 4 x 69 bits
+fills from the first two records, the 512 bits of RAM wrap after about six,
+and the record that wraps needs up to four frames to leave), that is about
+150 cycles, and at this depth a single step took minutes. The order of full and
+wrapped queues is therefore checked by the concurrent twin in the unit tests,
+not proved.
+
+Single flips in every instance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For the single-flip proofs, ``run_formal.py`` writes copies of
+``mt_tmr_reg``, ``mt_dice_bit`` and ``mt_reset_sync`` into the build folder
+with one fault input per copy flop XORed into the value the flop loads (the
+reset value included for the two voted registers). Each edit must match
+exactly once, or the run stops. The harness runs the flipped copy beside an
+untouched one with the same inputs, allows one flip in one flop once per run,
+and checks that the two voted outputs never differ. The reset synchronizer's
+flops are held clear while rst_n is low, so only flips after release are
+modelled. The product RTL has no port, parameter or define for this.
+
+These proofs hold for any inputs of the cell, so they carry over to every
+instance in the block on three conditions, which together cover the claim of
+the requirements:
+
+1. Every protected bit is one of these cells. The configuration bank holds
+   every bit in an ``mt_dice_bit``, and all triplicated control state sits in
+   ``mt_tmr_reg`` and ``mt_reset_sync`` instances. ``make synth`` counts
+   the first two in the netlist (5,855 and 115 instances at the default
+   parameters, three flops per RTL bit), the block has one reset synchronizer,
+   and the upset campaign flips each of those flops.
+2. Nothing outside a cell reads its copies. The cells keep their hierarchy, so
+   a reader elsewhere could only use the ports, and ``voter_readers`` checks on
+   the elaborated block (Yosys, hierarchy kept, default parameters) that every
+   copy flop is read only by its own voter and mismatch gates, that the
+   synchronizer's first flops feed only their own chain, that the cell has no
+   outputs but the voted one and ``mismatch``, and that the voted output is
+   the bitwise majority of the three copies.
+3. The voted output is the only one that carries data. ``mismatch`` does change
+   under a flip, by design, and only feeds the upset counters
+   (UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT), which the specification
+   expects to count one for each corrected flip.
+
+Given these, a flip in any instance leaves the voted output as it would have
+been, so the rest of the block sees the same values cycle by cycle. Condition
+3 is read from the RTL, where every ``mismatch`` is ORed into its unit's upset
+output and those reach only the two counters. No script checks it.
+
+Concurrent twins
+~~~~~~~~~~~~~~~~
+
+Each proved property is written a second time as concurrent SVA in a bound
+checker, ``dv/checkers/mt_formal_*_checker.sv``, which these testbenches run:
+
+========================================= ==========================================
+Checker                                   Testbench
+========================================= ==========================================
+mt_formal_strobe_checker                  every top-level test (``mt_conc_tb``)
+mt_formal_time_base_checker               tb_mt_time_base
+mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
+mt_formal_field_place_checker             tb_mt_packer
+mt_formal_payload_buffer_checker          tb_mt_payload_buffer, tb_mt_payload_buffer_min,
+                                          tb_mt_payload_buffer_max
+mt_formal_link_lock_checker               tb_mt_link_aligner
+mt_formal_tmr_reg_checker                 tb_mt_tmr_reg (against a fault-free
+                                          register, under the test's own upsets)
+mt_formal_dice_bit_checker                tb_mt_dice_bit (likewise)
+mt_formal_reset_sync_checker              tb_mt_reset_sync (against a fault-free
+                                          chain, under the test's own upsets)
+========================================= ==========================================
+
+The buffer's twin goes further than its proofs. It keeps the whole stream as a
+queue of bits, and checks every payload bit of every frame (the address map
+included) and the flag of every frame in which bits were cut or discarded, over
+full and wrapped queues. Where the unit testbench changes the mode by a commit
+it checks only frames in the threshold-sum mode.
+
+The voter check has no twin, because it is a check of the netlist, not of a
+trace.
 
 Upset campaign
 --------------
