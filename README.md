@@ -82,7 +82,8 @@ runs the test that must catch it. `make synth` synthesizes the whole block for
 ASAP7 at the slow corner and 520 MHz, times it by unit and counts the copies of
 every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
 `make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
-proofs". `make upsets`
+proofs", and checks that every copy flop of a voted cell is read only by its
+own voter. `make upsets`
 injects single flips into the protected flops (a sample of 300, or every one
 with `UPSET_ALL=1`) and classifies each run. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
@@ -108,7 +109,7 @@ and the cycle in which it leaves.
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
-| Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
+| Formal proofs | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30), and every copy flop of the 5,971 voted cells read only by its own voter; 6.9 minutes with 3 jobs | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -139,11 +140,16 @@ syn/README.rst).
   no fast command or relock fell inside an injection window, and no injection
   produced a flagged frame, so that outcome class is checked only by the
   classifier's own tests.
-- Of the formal proofs (`make formal`, outside CI), the payload buffer's is
-  bounded at 150 cycles and covers occupancy and cut flags but not record
-  order, the one-frame-per-crossing proof covers the time base's token line
-  but not the packer's strobe, and the single-flip proofs cover one
-  mt_tmr_reg and one mt_dice_bit, not every instance in the block.
+- The payload buffer's order proof (`make formal`, payload_buffer_order) is
+  bounded at 30 cycles, which covers the first frame after reset that carries
+  record bits. It does not fill the buffer or wrap the RAM rows, which would
+  take about 150 cycles, because each step near a frame took minutes of the
+  solver. Full and wrapped queues are checked in order only by the buffer's
+  concurrent twin in the unit tests. The proof also leaves out the address
+  map bits, whose cut the solver could not close.
+- The single-flip argument relies on the `mismatch` outputs of the voted cells
+  feeding nothing but the upset counters, which is read from the RTL by hand
+  and not checked by the voter script.
 - The top-level builds bind the hardened-cell checker to 19 sample cells of
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
