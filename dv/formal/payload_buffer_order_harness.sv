@@ -29,7 +29,6 @@ module payload_buffer_order_harness #(
   localparam int EMPTY_W = `MT_REC_EMPTY_W;
   localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
   localparam int LENGTH_W = `MT_START_W;
-  localparam int CAP_W = `MT_CAP_W;
   localparam int TRUNC_BIT = CNUM_W + COUNT_W;
   localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
@@ -167,7 +166,6 @@ module payload_buffer_order_harness #(
 
   // The chosen record: where it starts, how long it is and the value of its chosen bit
   logic                 chosen;
-  logic                 chosen_cut;
   logic [ADDRESS_W-1:0] chosen_start;
   logic [ADDRESS_W-1:0] chosen_end;
   logic                 chosen_known;
@@ -209,7 +207,6 @@ module payload_buffer_order_harness #(
       head <= '0;
       tail <= '0;
       chosen <= 1'b0;
-      chosen_cut <= 1'b0;
       chosen_start <= '0;
       chosen_end <= '0;
       chosen_known <= 1'b0;
@@ -221,7 +218,6 @@ module payload_buffer_order_harness #(
       tail   <= tail + ADDRESS_W'(appended);
       if (pick && append) begin
         chosen <= 1'b1;
-        chosen_cut <= cut;
         chosen_start <= tail;
         chosen_end <= tail + ADDRESS_W'(appended);
         chosen_known <= pick_known;
