@@ -460,54 +460,54 @@ unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
 prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 420 s a proof) or ends undecided fails the target. With ``FORMAL_JOBS=3`` the
-whole run took 6.9 minutes on this machine while other jobs loaded it, most of
-it in the buffer's bounded proof (4.3 minutes) and the link lock proof (4.0
+whole run took 6.3 minutes on this machine while other jobs loaded it, most of
+it in the link lock proof (3.8 minutes) and the buffer's bounded proof (3.7
 minutes).
 
 ==================== ====================== ======================================== ============= ======== ========
 Proof                Unit                   Property                                 Method        Result   Run time
 ==================== ====================== ======================================== ============= ======== ========
-strobe_tokens        mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   51 s
+strobe_tokens        mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   43 s
                                             after each token start of the time base,
                                             and at no other time, across resets
-strobe_ports         mt_conc (MAX_LINKS 4)  with one strobe every 13 cycles,         induction     proved   126 s
+strobe_ports         mt_conc (MAX_LINKS 4)  with one strobe every 13 cycles,         induction     proved   154 s
                                             m_link_strobe is high exactly L cycles
                                             after each strobe but the one that locks
                                             the phase after reset
-time_base_tokens     mt_time_base           every token started at position 0        induction     proved   9 s
+time_base_tokens     mt_time_base           every token started at position 0        induction     proved   6 s
                                             reaches position L exactly L cycles
                                             later, and no two tokens start less than
                                             13 cycles apart
-cfg_check_fields     mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   68 s
+cfg_check_fields     mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   63 s
                      (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
                                             every enabled field ends inside the
                                             enabled links
-field_place_tag      mt_field_place (12-bit the packer's field shifter places every  induction     proved   11 s
+field_place_tag      mt_field_place (12-bit the packer's field shifter places every  induction     proved   10 s
                      value, 128-bit frame)  bit of the value at its start bit and
                                             clears every other bit
-field_place_payload  mt_field_place         the same for the widest payload at       induction     proved   158 s
+field_place_payload  mt_field_place         the same for the widest payload at       induction     proved   105 s
                      (119-bit value)        MAX_LINKS 4
-payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   259 s
+payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   222 s
                      (MAX_LINKS 4,          and a record is cut only with its own    cycles
                      BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   133 s
+payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   137 s
                      (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                      BUF_DEPTH 4)           above the frame's share are zero, the
                                             share, occupancy and pointers follow the
                                             queue, and every cut or discard is
                                             flagged
-link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   242 s
+link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   228 s
                                             crossings in a row while the link
                                             searches gives lock in the last of them
-link_lock_steady     mt_link_lock           a steady pattern never locks a link that induction     proved   54 s
+link_lock_steady     mt_link_lock           a steady pattern never locks a link that induction     proved   55 s
                                             is not locked once three words of it are
                                             captured
 flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
                                             changes q
-flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   2 s
+flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
 flip_reset_sync      mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
                                             releases the voted reset
-voter_readers        mt_conc (default       every copy flop of a voted cell is read  check of the  passed   52 s
+voter_readers        mt_conc (default       every copy flop of a voted cell is read  check of the  passed   44 s
                      parameters)            only by that cell's voter and mismatch   elaborated
                                             gates, and q is the majority of the      netlist
                                             copies
