@@ -109,7 +109,7 @@ and the cycle in which it leaves.
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
-| Formal proofs | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30), and every copy flop of the 5,971 voted cells read only by its own voter; 6.9 minutes with 3 jobs | `make formal` |
+| Formal proofs | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30), and every copy flop of the 5,971 voted cells read only by its own voter; 6.3 minutes with 3 jobs | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
