@@ -527,8 +527,9 @@ steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
 at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count and its own truncation flag clear (the selector
-never sets it), and keep P between 69 and the widest payload.
+that matches its cell count, and keep P between 69 and the widest payload. The
+order harness also keeps each record's own truncation flag clear, because the
+selector never sets it.
 
 The steady-pattern proof starts counting at the third captured word because
 the words are zero after reset. A steady word with the marker set and tag 1
