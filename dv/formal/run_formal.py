@@ -9,22 +9,31 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
-# Longest first, so two workers finish close together
+# Longest first, so the workers finish close together
 PROOFS = [
+    "payload_buffer_order",
+    "strobe_ports",
     "link_lock",
     "payload_buffer",
-    "link_lock_steady",
     "field_place_payload",
+    "voter_readers",
+    "link_lock_steady",
+    "strobe_tokens",
     "cfg_check_fields",
     "field_place_tag",
     "time_base_tokens",
     "flip_tmr",
     "flip_dice",
+    "flip_reset_sync",
 ]
+
+# Structural check of the elaborated block, run beside the proofs
+VOTER_CHECK = "voter_readers"
 
 # Voted registers whose copies the flip proofs disturb
 FLIP_COPIES = {
@@ -47,6 +56,30 @@ def write_flip_copy(module, width, folder):
     for copy in "abc":
         edits.append((rf"(copy_{copy}_reg <= )RESET_VALUE;", rf"\1RESET_VALUE ^ fault_{copy};"))
         edits.append((rf"(copy_{copy}_reg <= )copy_{copy}_next;", rf"\1copy_{copy}_next ^ fault_{copy};"))
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
+    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
+        handle.write(text)
+
+
+def write_reset_sync_flip(folder):
+    """Copy of mt_reset_sync with one fault input per chain flop XORed into the value it loads.
+
+    Only the clocked loads are disturbed. While rst_n_async is low every flop is
+    held clear, so a flip there does not last.
+    """
+    module = "mt_reset_sync"
+    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+        text = handle.read()
+    ports = "".join(f"\\1input  wire fault_{c}_{stage},\n" for c in "abc" for stage in ("meta", "sync"))
+    edits = [(rf"^module {module} \(", f"module {module}_flip (")]
+    edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
+    for copy in "abc":
+        edits.append((rf"(chain_{copy}_meta_reg <= )1'b1;", rf"\g<1>1'b1 ^ fault_{copy}_meta;"))
+        edits.append((rf"(chain_{copy}_sync_reg <= )chain_{copy}_meta_reg;",
+                      rf"\1chain_{copy}_meta_reg ^ fault_{copy}_sync;"))
     for pattern, replacement in edits:
         text, count = re.subn(pattern, replacement, text, flags=re.M)
         if count != 1:
@@ -88,6 +121,26 @@ def proof_depth(sby_text):
     return mode, int(depth.group(1)) if depth else None
 
 
+def run_voter_check(work, timeout):
+    """Elaborate the block at its default parameters and check the readers of every copy flop."""
+    log_path = os.path.join(work, "voter_readers.log")
+    json_path = os.path.join(work, "voter_readers.json")
+    script = (f"read_slang --keep-hierarchy -I rtl/include -f rtl/mt_conc.f --top mt_conc; "
+              f"hierarchy -top mt_conc; proc; opt_clean; write_json {json_path}")
+    with open(log_path, "w") as log:
+        for command in (["yosys", "-q", "-p", script],
+                        [sys.executable, os.path.join(HERE, "check_voters.py"), json_path]):
+            try:
+                done = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return "TIMEOUT", f"stopped after {timeout} s", log_path
+            if done.returncode != 0:
+                return "FAIL", "see the log", log_path
+    with open(log_path) as handle:
+        lines = handle.read().strip().splitlines()
+    return "PASS", lines[-1] if lines else "no summary", log_path
+
+
 def run_proof(name, work, timeout):
     """Result word and detail of one proof; anything but a pass or a found failure is an error."""
     with open(os.path.join(HERE, name + ".sby")) as handle:
@@ -116,6 +169,11 @@ def run_proof(name, work, timeout):
     return status, "undecided", log_path
 
 
+def timed(function, *arguments):
+    start = time.monotonic()
+    return function(*arguments), time.monotonic() - start
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True)
@@ -126,6 +184,9 @@ def main():
 
     # A proof file left out of the list would never run
     unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) - set(PROOFS))
+    unknown = sorted(set(options.proofs) - set(PROOFS))
+    if unknown:
+        raise SystemExit(f"no such proof: {' '.join(unknown)}")
     if unlisted:
         raise SystemExit(f"proofs not in the list: {' '.join(unlisted)}")
 
@@ -138,16 +199,20 @@ def main():
                     ignore=shutil.ignore_patterns("__pycache__", "*.py"))
     for module, width in FLIP_COPIES.items():
         write_flip_copy(module, width, os.path.join(work, "gen"))
+    write_reset_sync_flip(os.path.join(work, "gen"))
 
+    start = time.monotonic()
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        runs = [pool.submit(run_proof, name, work, options.timeout) for name in options.proofs]
+        runs = [pool.submit(timed, run_voter_check, work, options.timeout) if name == VOTER_CHECK else
+                pool.submit(timed, run_proof, name, work, options.timeout) for name in options.proofs]
         for name, run in zip(options.proofs, runs):
-            result, detail, log_path = run.result()
-            print(f"{name:20s} {result:8s} {detail} ({log_path})", flush=True)
+            (result, detail, log_path), seconds = run.result()
+            print(f"{name:20s} {result:8s} {seconds:4.0f} s  {detail} ({log_path})", flush=True)
             if result != "PASS":
                 failed += 1
-    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs passed")
+    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs and checks passed "
+          f"in {time.monotonic() - start:.0f} s")
     return 1 if failed else 0
 
 
