@@ -30,3 +30,12 @@ SYNTH_LOG_NOTES = grep -E '^(Note|Warning): \[(FLOW-040|FLOW-042|PROOF-001)\]'
 # Equivalence of the synthesized netlist with the RTL, through tools/eqcheck.sh; only a proof passes
 # $(call EQ_CHECK,top,work dir,netlist,stages dir,include dir,defines,extra sources,file list) liberty files..
 EQ_CHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)" "$(7)" $(8)
+
+# Netlist runs: the kit's cell models with their specify blocks off, and a time
+# unit for the netlist, which carries none. GATE_SIM_DUT_RANDOM starts every
+# flop of the netlist at a random value, the way SIM_DUT_RANDOM starts the RTL;
+# the two-state form of SIM_DUT_RANDOM ran the netlist at about 9 cycles a
+# second. The empty GATE_SIM_DUT_X leaves every flop and RAM row at X.
+GATE_SIM_TEMPLATE := poppy sim --threads 2 -nospecify --timescale 1ns/1ps -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
+GATE_SIM_DUT_RANDOM := -initreg random:{seed}
+GATE_SIM_DUT_X :=
