@@ -149,7 +149,8 @@ class Runner:
             if not rtl_list.exists():
                 raise Failure(f"no {rtl_list}, the block is not there yet")
             entries += read_file_list(rtl_list, root=root)
-        entries += read_file_list(TB_LIST)
+        tb_list = Path(self.options.tb_list).resolve() if self.options.tb_list else TB_LIST
+        entries += read_file_list(tb_list)
         path = self.folder / f"args_{'b' if with_dut else 'a'}.f"
         path.write_text("\n".join(entries) + "\n")
         return path, entries
@@ -310,6 +311,8 @@ def main():
     parser.add_argument("--expected", help="expected file to use instead of the reference model")
     parser.add_argument("--rtl-root", help="folder holding a copy of rtl/ to build in pass B instead of "
                         "the repository's own (planted bugs)")
+    parser.add_argument("--tb-list", help="testbench file list to use instead of "
+                        f"{TB_LIST.relative_to(REPO)} (the netlist's testbench)")
     parser.add_argument("--coverage", action="store_true", help="Verilator line coverage in pass B")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
