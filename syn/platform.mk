@@ -11,5 +11,9 @@ MACRO_CELLS = $(basename $(notdir $(ADDITIONAL_LIBS)))
 
 include $(PLATFORM_DIR)/config.mk
 
+# Cell models for simulating the netlist: the RVT libraries synthesis maps to,
+# and empty modules for the physical-only cells
+CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
 print-%:
 	@echo $($*)
