@@ -107,6 +107,76 @@ eqcheck: synth
 	$(call EQ_CHECK,mt_conc,$(BUILD)/eqcheck,$(SYN_DIR)/mt_conc_net.v,$(SYN_DIR)/stages,$(RTL_INC),$(SYN_DEFINES),$(SYN_SOURCES),$(RTL_F)) \
 	  $$(cat $(SYN_DIR)/liberty.txt)
 
+# Gate-level runs of the netlist of make synth, outside CI because they need
+# the netlist and take many minutes each. The netlist's top is renamed so that
+# dv/tb/gate/mt_conc_gate.sv can stand in for mt_conc with its parameters.
+# mode_changes commits every mode twice under mixed cells, so every unit's
+# result reaches the frames, the payload buffer's RAM included.
+GATE_DIR := $(BUILD)/gate
+GATE_TEST ?= mode_changes
+GATE_SEED ?= 33
+GATE_TIMEOUT ?= 43200
+
+$(SYN_DIR)/mt_conc_net.v:
+	@echo "no netlist in $(SYN_DIR), run make synth first"; exit 1
+
+$(GATE_DIR)/rtl/mt_conc.f: $(SYN_DIR)/mt_conc_net.v syn/platform.mk
+	@mkdir -p $(GATE_DIR)/rtl
+	sed -e 's/^module mt_conc(/module mt_conc_netlist(/' $< > $(GATE_DIR)/mt_conc_netlist.v
+	@[ "$$(grep -c '^module mt_conc_netlist(' $(GATE_DIR)/mt_conc_netlist.v)" = 1 ] || { echo "netlist has no single top mt_conc"; exit 1; }
+	@models="$(call SYN_PLATFORM,CELL_MODELS)"; \
+	for model in $$models; do [ -f "$$model" ] || { echo "no cell model $$model"; exit 1; }; echo "-v $$model"; done > $@.tmp; \
+	[ -s $@.tmp ] || { echo "no cell models found"; exit 1; }; \
+	echo "$(abspath $(GATE_DIR))/mt_conc_netlist.v" >> $@.tmp && mv $@.tmp $@
+
+# $(call gate_run,name,testbench list,start state options)
+define gate_run
+	@mkdir -p $(GATE_DIR)
+	@start=$$(date +%s); \
+	$(PYTHON) dv/run_top_test.py --test $(GATE_TEST) --seed $(GATE_SEED) --build $(GATE_DIR)/$(1) \
+	  --rtl-root $(GATE_DIR) --tb-list $(2) --sim-cmd "$(GATE_SIM_TEMPLATE)" --sim-dut-opts "$(3)" \
+	  --timeout $(GATE_TIMEOUT) > $(GATE_DIR)/$(1).log 2>&1; status=$$?; \
+	cat $(GATE_DIR)/$(1).log; \
+	grep -h "^x check" $(GATE_DIR)/$(1)/$(GATE_TEST)_$(GATE_SEED)/pass_b.log 2>/dev/null; \
+	echo "$(1) took $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] && grep -q "^PASS" $(GATE_DIR)/$(1).log
+endef
+
+# One top-level test on the netlist from a random start, checked word for word
+# against the model like the RTL
+.PHONY: gate-test gate-xstart gate-xstart-planted
+gate-test: $(GATE_DIR)/rtl/mt_conc.f
+	$(call gate_run,gate_test,dv/tb/gate/mt_conc_gate_tb.f,$(GATE_SIM_DUT_RANDOM))
+
+# The same test from X in every flop and RAM row: every output must be known
+# from the second rising edge after rst_n falls
+gate-xstart: $(GATE_DIR)/rtl/mt_conc.f
+	$(call gate_run,gate_xstart,dv/tb/gate/mt_conc_xstart_tb.f,$(GATE_SIM_DUT_X))
+
+# The unknown-value check must see a planted X: in a copy of the netlist the
+# output flop of bit 0 of link 0 loads its own output, so it never leaves X.
+# The target passes only when the run fails and names that link.
+GATE_PLANTED_TEST ?= zero_sum
+GATE_PLANTED_SEED ?= 3
+
+gate-xstart-planted: $(GATE_DIR)/rtl/mt_conc.f
+	@mkdir -p $(GATE_DIR)/planted/rtl
+	perl -0777 -pe '$$n = s/(\\u_packer\.link_data_reg\[0\]\$$\S*\s+\(\s*\.QN\((\w+)\),\s*\.CLK\(clk\),\s*\.D\()\w+\)/$$1$$2)/; \
+	  END { exit($$n == 1 ? 0 : 1) }' $(GATE_DIR)/mt_conc_netlist.v > $(GATE_DIR)/planted/mt_conc_netlist.v \
+	  || { echo "output flop of link 0 bit 0 not found once in the netlist"; exit 1; }
+	sed -e 's|$(abspath $(GATE_DIR))/mt_conc_netlist.v|$(abspath $(GATE_DIR))/planted/mt_conc_netlist.v|' \
+	  $(GATE_DIR)/rtl/mt_conc.f > $(GATE_DIR)/planted/rtl/mt_conc.f
+	@! $(PYTHON) dv/run_top_test.py --test $(GATE_PLANTED_TEST) --seed $(GATE_PLANTED_SEED) \
+	  --build $(GATE_DIR)/planted/run --rtl-root $(GATE_DIR)/planted --tb-list dv/tb/gate/mt_conc_xstart_tb.f \
+	  --sim-cmd "$(GATE_SIM_TEMPLATE)" --sim-dut-opts "$(GATE_SIM_DUT_X)" --timeout $(GATE_TIMEOUT) \
+	  > $(GATE_DIR)/planted.log 2>&1 || { cat $(GATE_DIR)/planted.log; echo "planted X not caught"; exit 1; }
+	@cat $(GATE_DIR)/planted.log
+	@grep "^x check" $(GATE_DIR)/planted/run/$(GATE_PLANTED_TEST)_$(GATE_PLANTED_SEED)/pass_b.log
+	@grep -q "^x check: m_link_data link 0 unknown" \
+	  $(GATE_DIR)/planted/run/$(GATE_PLANTED_TEST)_$(GATE_PLANTED_SEED)/pass_b.log \
+	  || { echo "the run failed, but not on link 0"; exit 1; }
+	@echo "PASS planted X caught"
+
 # One line per test in $(RESULTS): PASS or FAIL and the name
 define record
 	@if ( $(2) ) > $(BUILD)/$(1).log 2>&1 && grep -q "^PASS" $(BUILD)/$(1).log; then \
