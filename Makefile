@@ -158,11 +158,12 @@ gate-xstart: $(GATE_DIR)/rtl/mt_conc.f
 # The target passes only when the run fails and names that link.
 GATE_PLANTED_TEST ?= zero_sum
 GATE_PLANTED_SEED ?= 3
+GATE_PLANTED_EDIT := s/(\\u_packer\.link_data_reg\[0\]\$$\S*\s+\(\s*\.QN\((\w+)\),\s*\.CLK\(clk\),\s*\.D\()\w+\)/$$1$$2)/
 
 gate-xstart-planted: $(GATE_DIR)/rtl/mt_conc.f
 	@mkdir -p $(GATE_DIR)/planted/rtl
-	perl -0777 -pe '$$n = s/(\\u_packer\.link_data_reg\[0\]\$$\S*\s+\(\s*\.QN\((\w+)\),\s*\.CLK\(clk\),\s*\.D\()\w+\)/$$1$$2)/; \
-	  END { exit($$n == 1 ? 0 : 1) }' $(GATE_DIR)/mt_conc_netlist.v > $(GATE_DIR)/planted/mt_conc_netlist.v \
+	perl -0777 -pe '$$n = $(GATE_PLANTED_EDIT); END { exit($$n == 1 ? 0 : 1) }' \
+	  $(GATE_DIR)/mt_conc_netlist.v > $(GATE_DIR)/planted/mt_conc_netlist.v \
 	  || { echo "output flop of link 0 bit 0 not found once in the netlist"; exit 1; }
 	sed -e 's|$(abspath $(GATE_DIR))/mt_conc_netlist.v|$(abspath $(GATE_DIR))/planted/mt_conc_netlist.v|' \
 	  $(GATE_DIR)/rtl/mt_conc.f > $(GATE_DIR)/planted/rtl/mt_conc.f
