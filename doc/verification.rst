@@ -160,6 +160,111 @@ top-level build holds the same bank and compiles in about two minutes, so
 ``commit_live`` takes its place and runs the configuration unit in Verilator
 through the I2C port.
 
+Gate-level checks
+-----------------
+
+The netlist of ``make synth`` runs the same top-level flow as the RTL. Pass A
+and the reference model are unchanged, and pass B builds the testbench around
+the netlist instead of ``rtl/``. Both targets run outside continuous
+integration, because they need a netlist from ``make synth`` first and take
+minutes each.
+
+=============================== =============================================
+Target                          Run
+=============================== =============================================
+``make gate-test``              one top-level test from random flop values,
+                                every frame and I2C read checked against the
+                                model
+``make gate-xstart``            the same test from X in every flop and RAM
+                                row, with the unknown-value check below
+``make gate-xstart-planted``    a copy of the netlist with one output flop
+                                that never leaves X, which the check must
+                                catch
+=============================== =============================================
+
+The netlist is simulated with the kit's behavioural models of the RVT cells,
+with their specify blocks off, so every cell has zero delay and no timing
+check runs. The register-file macro runs on the same testbench model that
+``tb_mt_ram_1r1w`` uses, which returns X for a read of the row being written
+and while the read is off. In the build folder the netlist's top is renamed,
+and ``dv/tb/gate/mt_conc_gate.sv`` stands in for ``mt_conc`` with its three
+parameters, so ``mt_conc_tb`` compiles unchanged. Synthesis builds only the
+default parameters, and the wrapper stops with an error for any others.
+
+The unit checkers are not compiled in these runs
+(``dv/tb/gate/mt_conc_gate_tb.f``), because they bind to RTL modules and name
+signals that synthesis has flattened or renamed. The port checker is
+instantiated on the ports and stays. The netlist is therefore checked by the
+scoreboard and the port assertions alone.
+
+Every top-level test starts with about 125,000 cycles of I2C configuration,
+so what a test reaches matters more than its length. We run ``mode_changes``
+with seed 33 (``GATE_TEST``, ``GATE_SEED``). It commits each of the five modes
+twice in random order, with random tables, and feeds showers, random,
+pedestal, maximum and zero cells. The encoder, the three selection units and
+the payload buffer with its RAM macro therefore all fill frames that the
+scoreboard compares word for word. An encoder test would leave the payload
+buffer empty. The run is 336,891 cycles long.
+
+``make gate-test`` starts every flop of the netlist at a seeded random value,
+as the RTL runs start the block. The RTL runs use the simulator's two-state
+mode for this, which ran the netlist far too slowly, so the netlist run draws
+the flops' start values and stays in four states. RAM rows start at X.
+
+Unknown values after reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification (Reset) says every output is known from the second rising
+edge of clk after rst_n falls, and that i2c_sda_oe goes low as soon as rst_n
+falls. ``make gate-xstart`` runs the test from X, with
+``mt_conc_x_checker`` bound to the wrapper (``dv/tb/gate/mt_conc_xstart_tb.f``).
+It samples the outputs at every falling edge of clk and fails the run when
+
+* i2c_sda_oe is not 0 while rst_n is low, from the first falling edge on,
+  which comes before any rising edge;
+* m_link_strobe, i2c_sda_oe or any bit of m_link_data is X or Z from the
+  second rising edge after rst_n falls to the end of the run, in reset and
+  after it.
+
+The first unknown of each signal, and of each output link's word, is reported
+with its cycle. At the end the checker prints every unknown signal with its
+first and last cycle, the number of cycles and the bits, which is what a
+designer needs to trace it. It also fails if it saw no frame. Note that the
+scoreboard copies each frame into two-state bits, where an X reads as 0, so
+only this checker sees an unknown bit where the model expects a 0.
+
+``make gate-xstart-planted`` shows that the check can fail. In a copy of the
+netlist, the output flop behind bit 0 of link 0 takes its own output as its
+next value, so it never leaves X. The target passes only if ``zero_sum``
+(seed 3) then fails with the checker naming link 0.
+
+Results
+~~~~~~~
+
+Measured on the netlist of this branch (309,431 cells) with ``mode_changes``
+seed 33. The times are wall-clock on a shared machine, with the first two
+runs side by side, and include pass A, the model and the simulator's build
+of the netlist.
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 25,907 frames and 60 I2C reads equal   6 min 19 s
+                                 to the model, every mode committed
+                                 (encoder 4,806 frames after bring-up,
+                                 threshold-sum 3,192, best-choice 1,750,
+                                 super-trigger-cell 2,317, repeater 3,479)
+``make gate-xstart``             pass: the same frames and reads, and every   6 min 10 s
+                                 output known in all 336,890 cycles from the
+                                 second edge after rst_n fell
+``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 32 s
+                                 of link 0 unknown from cycle 2 to the end
+================================ ============================================ ==========
+
+No X survived reset, so there is no finding to pass on. Note that this does
+not cover the other parameter sets, whose netlists are not built, nor any
+timing, because the cells have zero delay.
+
 Continuous integration
 ----------------------
 
