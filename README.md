@@ -84,11 +84,15 @@ every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
 `make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
 proofs". `make upsets`
 injects single flips into the protected flops (a sample of 300, or every one
-with `UPSET_ALL=1`) and classifies each run. The commands of the team's
+with `UPSET_ALL=1`) and classifies each run. `make gate-test` runs one
+top-level test on the netlist of `make synth` from random flop values, and
+`make gate-xstart` runs it from X and checks that every output is known from
+the second clock edge of reset on. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
 lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
-`make upsets` and `make encoder-accuracy` run outside it.
+`make upsets`, `make encoder-accuracy`, `make gate-test` and
+`make gate-xstart` run outside it.
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
@@ -107,6 +111,8 @@ and the cycle in which it leaves.
 | Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
+| Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 6 min 19 s | `make gate-test` |
+| Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 6 min 10 s | `make gate-xstart` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
@@ -144,6 +150,10 @@ syn/README.rst).
   order, the one-frame-per-crossing proof covers the time base's token line
   but not the packer's strobe, and the single-flip proofs cover one
   mt_tmr_reg and one mt_dice_bit, not every instance in the block.
+- The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
+  the default parameters, with zero-delay cell models and without the unit
+  checkers, which cannot bind to the flattened netlist. The port checker and
+  the scoreboard are the only checks there.
 - The top-level builds bind the hardened-cell checker to 19 sample cells of
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
