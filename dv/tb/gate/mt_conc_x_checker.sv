@@ -14,22 +14,22 @@ module mt_conc_x_checker #(
   // i2c_sda_oe must already be low before that edge, while rst_n is low.
   localparam int KNOWN_AFTER_EDGES = 2;
 
-  longint cycle = 0;
-  int     edges_since_fall = 0;
-  bit     reset_seen = 1'b0;
-  longint checked = 0;
-  longint frames = 0;
+  longint                    cycle = 0;
+  int                        edges_since_fall = 0;
+  bit                        reset_seen = 1'b0;
+  longint                    checked = 0;
+  longint                    frames = 0;
 
   // First cycle, last cycle and count of cycles with an unknown, per signal
-  longint                  strobe_first = -1;
-  longint                  strobe_last = -1;
-  longint                  strobe_count = 0;
-  longint                  sda_first = -1;
-  longint                  sda_last = -1;
-  longint                  sda_count = 0;
-  longint                  word_first[MAX_LINKS];
-  longint                  word_last[MAX_LINKS];
-  longint                  word_count[MAX_LINKS];
+  longint                    strobe_first = -1;
+  longint                    strobe_last = -1;
+  longint                    strobe_count = 0;
+  longint                    sda_first = -1;
+  longint                    sda_last = -1;
+  longint                    sda_count = 0;
+  longint                    word_first           [MAX_LINKS];
+  longint                    word_last            [MAX_LINKS];
+  longint                    word_count           [MAX_LINKS];
   logic   [MAX_LINKS*32-1:0] data_bits_seen = '0;
 
   initial begin
@@ -47,7 +47,8 @@ module mt_conc_x_checker #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (reset_seen && edges_since_fall < KNOWN_AFTER_EDGES) edges_since_fall <= edges_since_fall + 1;
+    if (reset_seen && edges_since_fall < KNOWN_AFTER_EDGES)
+      edges_since_fall <= edges_since_fall + 1;
   end
 
   // Unknown bits of a value: 1 where the bit is X or Z
@@ -62,8 +63,10 @@ module mt_conc_x_checker #(
     logic [MAX_LINKS*32-1:0] bits;
     if (reset_seen) begin
       if (rst_n !== 1'b1 && i2c_sda_oe !== 1'b0) begin
-        if (sda_first < 0) $error("i2c_sda_oe is %b at cycle %0d while rst_n is low", i2c_sda_oe, cycle);
-        if (sda_first < 0) sda_first = cycle;
+        if (sda_first < 0) begin
+          $error("i2c_sda_oe is %b at cycle %0d while rst_n is low", i2c_sda_oe, cycle);
+          sda_first = cycle;
+        end
         sda_last = cycle;
         sda_count++;
       end
@@ -72,14 +75,18 @@ module mt_conc_x_checker #(
       checked++;
       if (m_link_strobe === 1'b1) frames++;
       if ($isunknown(m_link_strobe)) begin
-        if (strobe_first < 0) $error("m_link_strobe is %b at cycle %0d", m_link_strobe, cycle);
-        if (strobe_first < 0) strobe_first = cycle;
+        if (strobe_first < 0) begin
+          $error("m_link_strobe is %b at cycle %0d", m_link_strobe, cycle);
+          strobe_first = cycle;
+        end
         strobe_last = cycle;
         strobe_count++;
       end
       if (rst_n === 1'b1 && $isunknown(i2c_sda_oe)) begin
-        if (sda_first < 0) $error("i2c_sda_oe is %b at cycle %0d", i2c_sda_oe, cycle);
-        if (sda_first < 0) sda_first = cycle;
+        if (sda_first < 0) begin
+          $error("i2c_sda_oe is %b at cycle %0d", i2c_sda_oe, cycle);
+          sda_first = cycle;
+        end
         sda_last = cycle;
         sda_count++;
       end
@@ -88,9 +95,10 @@ module mt_conc_x_checker #(
         data_bits_seen |= bits;
         for (int k = 0; k < MAX_LINKS; k++) begin
           if (bits[32*k+:32] != '0) begin
-            if (word_first[k] < 0)
+            if (word_first[k] < 0) begin
               $error("m_link_data link %0d is %h at cycle %0d", k, m_link_data[32*k+:32], cycle);
-            if (word_first[k] < 0) word_first[k] = cycle;
+              word_first[k] = cycle;
+            end
             word_last[k] = cycle;
             word_count[k]++;
           end
@@ -101,16 +109,32 @@ module mt_conc_x_checker #(
 
   // Summary for the log, pass or fail
   final begin
-    $display("x check: %0d cycles checked from the second edge after rst_n fell, %0d frames", checked, frames);
+    $display("x check: %0d cycles checked from the second edge after rst_n fell, %0d frames",
+             checked, frames);
     if (strobe_first >= 0)
-      $display("x check: m_link_strobe unknown in %0d cycles, %0d to %0d", strobe_count, strobe_first, strobe_last);
+      $display(
+          "x check: m_link_strobe unknown in %0d cycles, %0d to %0d",
+          strobe_count,
+          strobe_first,
+          strobe_last
+      );
     if (sda_first >= 0)
-      $display("x check: i2c_sda_oe unknown or high in reset in %0d cycles, %0d to %0d", sda_count, sda_first,
-               sda_last);
+      $display(
+          "x check: i2c_sda_oe unknown or high in reset in %0d cycles, %0d to %0d",
+          sda_count,
+          sda_first,
+          sda_last
+      );
     for (int k = 0; k < MAX_LINKS; k++) begin
       if (word_first[k] >= 0)
-        $display("x check: m_link_data link %0d unknown in %0d cycles, %0d to %0d, bits %h", k, word_count[k],
-                 word_first[k], word_last[k], data_bits_seen[32*k+:32]);
+        $display(
+            "x check: m_link_data link %0d unknown in %0d cycles, %0d to %0d, bits %h",
+            k,
+            word_count[k],
+            word_first[k],
+            word_last[k],
+            data_bits_seen[32*k+:32]
+        );
     end
     if (checked == 0 || frames == 0) $error("x check: no frame was checked");
   end
