@@ -230,8 +230,10 @@ The first unknown of each signal, and of each output link's word, is reported
 with its cycle. At the end the checker prints every unknown signal with its
 first and last cycle, the number of cycles and the bits, which is what a
 designer needs to trace it. It also fails if it saw no frame. Note that the
-scoreboard copies each frame into two-state bits, where an X reads as 0, so
-only this checker sees an unknown bit where the model expects a 0.
+scoreboard copies each frame into two-state bits, where an X reads as 0. Out
+of reset the port checker already asserts known outputs (m_link_data from the
+first frame on), so this checker adds the cycles in reset, the words before
+the first frame and a report by cycle and bit.
 
 ``make gate-xstart-planted`` shows that the check can fail. In a copy of the
 netlist, the output flop behind bit 0 of link 0 takes its own output as its
@@ -249,17 +251,29 @@ of the netlist.
 ================================ ============================================ ==========
 Target                           Result                                       Time
 ================================ ============================================ ==========
-``make gate-test``               pass: 25,907 frames and 60 I2C reads equal   6 min 19 s
+``make gate-test``               pass: 25,907 frames and 60 I2C reads equal   7 min 35 s
                                  to the model, every mode committed
                                  (encoder 4,806 frames after bring-up,
                                  threshold-sum 3,192, best-choice 1,750,
                                  super-trigger-cell 2,317, repeater 3,479)
-``make gate-xstart``             pass: the same frames and reads, and every   6 min 10 s
+``make gate-xstart``             pass: the same frames and reads, and every   7 min 26 s
                                  output known in all 336,890 cycles from the
                                  second edge after rst_n fell
-``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 32 s
+``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 35 s
                                  of link 0 unknown from cycle 2 to the end
 ================================ ============================================ ==========
+
+Two longer tests were also run once, with ``GATE_TEST`` and ``GATE_SEED``
+set on the command line:
+
+==================== ================== ==== =================================== ==========
+Target               Test               Seed Result                              Time
+==================== ================== ==== =================================== ==========
+``make gate-test``   ``encoder_long``   1    pass: 30,641 frames, 20,000 of them 6 min 4 s
+                                             at a latency of exactly 64
+``make gate-xstart`` ``threshold_long`` 40   pass: 29,075 frames, every output   6 min 12 s
+                                             known in 378,082 cycles
+==================== ================== ==== =================================== ==========
 
 No X survived reset, so there is no finding to pass on. Note that this does
 not cover the other parameter sets, whose netlists are not built, nor any

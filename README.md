@@ -111,8 +111,8 @@ and the cycle in which it leaves.
 | Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
-| Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 6 min 19 s | `make gate-test` |
-| Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 6 min 10 s | `make gate-xstart` |
+| Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 7 min 35 s | `make gate-test` |
+| Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 7 min 26 s | `make gate-xstart` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
