@@ -7,6 +7,8 @@ import numpy as np
 from . import constants as k
 
 WORD_MASK = np.uint64(0xFFFFFFFF)
+ALL_OFFSETS = np.uint64((1 << k.OFFSETS) - 1)
+OFFSET_ZERO = np.uint64(1)
 CHUNK = 2048
 
 
@@ -40,6 +42,19 @@ def qualify(before_previous, previous, current):
     return masks
 
 
+def valid_offsets(tokens):
+    """Offsets whose words, now and one crossing earlier, were all captured with a strobe.
+
+    Offset 0 reads cur and follows prev, the others read {prev, cur} and follow
+    {before_previous, prev}.
+    """
+    current = np.array([not token.missing_strobe for token in tokens], dtype=bool)
+    previous = np.array([token.previous_valid for token in tokens], dtype=bool)
+    before = np.array([token.before_previous_valid for token in tokens], dtype=bool)
+    return np.where(current & previous & before, ALL_OFFSETS,
+                    np.where(current & previous, OFFSET_ZERO, np.uint64(0))).astype(np.uint64)
+
+
 def lowest_runs(masks):
     """For each crossing, link and run length m (1 to 7), the lowest offset whose run reaches m."""
     count = len(masks)
@@ -64,9 +79,7 @@ def align(tokens):
     previous = np.array([token.previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
     before = np.array([token.before_previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
     masks = qualify(before, previous, current)
-    # No offset qualifies on a crossing without its strobe
-    missing = np.array([getattr(token, "missing_strobe", False) for token in tokens], dtype=bool)
-    masks[missing] = 0
+    masks &= valid_offsets(tokens)[:, None]
     lowest = lowest_runs(masks).tolist()
     masks = masks.tolist()
 

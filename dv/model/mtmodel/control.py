@@ -30,6 +30,9 @@ class Token:
     config: object
     strobe_error: bool = False
     missing_strobe: bool = False
+    # Captured at the start of a token with its strobe; never for the words after reset
+    previous_valid: bool = False
+    before_previous_valid: bool = False
 
     @property
     def frame_cycle(self):
@@ -42,6 +45,7 @@ class Segment:
     end: int = None
     tokens: list = field(default_factory=list)
     history: list = field(default_factory=lambda: [ZERO_WORDS, ZERO_WORDS])
+    valid: list = field(default_factory=lambda: [False, False])
 
 
 @dataclass(eq=False)
@@ -235,8 +239,11 @@ class Control:
             config=self.configuration,
             strobe_error=record is None,
             missing_strobe=record is None,
+            previous_valid=segment.valid[-1],
+            before_previous_valid=segment.valid[-2],
         )
         segment.history.append(words)
+        segment.valid.append(record is not None)
         segment.tokens.append(token)
         self.slot = Slot(token, record is not None)
 

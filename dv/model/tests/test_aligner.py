@@ -13,24 +13,37 @@ ZERO = (0,) * 12
 LINK_0 = replace(RESET_CONFIG, link_enable=1)
 
 
-def run(link_words, config=RESET_CONFIG, commands=None, crossings=None):
-    """link_words[j] lists the deserializer words of link j, one per crossing; other links send 0."""
+def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=(), lock_n=None):
+    """link_words[j] lists the deserializer words of link j, one per crossing; other links send 0.
+
+    The first crossing is the first token after reset. Crossings in missing come
+    without a strobe, so their words are taken as zero. lock_n maps a crossing to
+    the LOCK_N in force from it on.
+    """
     count = max(len(words) for words in link_words.values())
     history = [ZERO, ZERO]
+    valid = [False, False]
     tokens = []
     for n in range(count):
-        words = tuple(link_words.get(j, [0] * count)[n] for j in range(12))
+        if lock_n and n in lock_n:
+            config = replace(config, lock_n=lock_n[n])
+        strobe = n not in missing
+        words = tuple(link_words.get(j, [0] * count)[n] if strobe else 0 for j in range(12))
         tokens.append(
             SimpleNamespace(
                 words=words,
                 previous=history[-1],
                 before_previous=history[-2],
+                missing_strobe=not strobe,
+                previous_valid=valid[-1],
+                before_previous_valid=valid[-2],
                 config=config,
                 command=(commands or {}).get(n, FCMD_IDLE),
                 crossing=crossings[n] if crossings else n,
             )
         )
         history.append(words)
+        valid.append(strobe)
     return align(tokens)
 
 
@@ -153,5 +166,69 @@ def test_tag_wrap_of_front_end():
     # Front-end counter 3561, 3562, 3563, 0, 1: tags 1, 2, 3, 0, 1 still qualify.
     aligned = [header(tag, CODES) for tag in (1, 2, 3, 0, 1, 2, 3, 4)]
     result = run({0: deserialize(aligned, 0)}, replace(RESET_CONFIG, lock_n=4))
-    # the tag 1 of crossing 0 follows the empty word's 0: runs 1, 2, 3, 4
-    assert first_locked(result) == 3
+    # crossing 0 follows the empty word of the reset, so the runs are 1 to 4 on crossings 1 to 4
+    assert first_locked(result) == 4
+
+
+# Steady marker and tag 1 at offset 0, and that word seen at a bit slip
+STEADY = header(1, (0x55, 0x2A, 0x7F, 0x01))
+
+
+def rotate(word, offset):
+    return ((word << offset) | (word >> (32 - offset))) & 0xFFFFFFFF if offset else word
+
+
+@pytest.mark.parametrize("lock_n", [1, 2])
+@pytest.mark.parametrize("offset", [0, 1, 5, 31])
+def test_steady_word_after_reset_never_locks(lock_n, offset):
+    word = rotate(STEADY, offset)
+    result = run({0: [word] * 40}, replace(RESET_CONFIG, lock_n=lock_n, link_enable=1))
+    assert not any(flags & 1 for flags in result.locked)
+    assert result.link_error.all()
+    assert result.codes.sum() == 0
+
+
+@pytest.mark.parametrize("lock_n", [1, 2])
+@pytest.mark.parametrize("offset", [0, 1, 5, 31])
+@pytest.mark.parametrize("gap", [1, 2])
+def test_steady_word_after_missing_strobe_never_locks(lock_n, offset, gap):
+    # LOCK_N 7 until the steady runs have died out, then the low LOCK_N from crossing 4
+    word = rotate(STEADY, offset)
+    missing = set(range(12, 12 + gap))
+    result = run({0: [word] * 40}, replace(RESET_CONFIG, lock_n=7, link_enable=1),
+                 missing=missing, lock_n={4: lock_n})
+    assert not any(flags & 1 for flags in result.locked)
+    assert result.codes.sum() == 0
+
+
+@pytest.mark.parametrize("lock_n", [1, 2, 3, 7])
+@pytest.mark.parametrize("offset", [0, 9])
+def test_clean_link_after_reset_locks_at_first_allowed(lock_n, offset):
+    # Clean from the first token on, tag 1 after the reset's zero word. Offset 0
+    # qualifies from crossing 1 and every other offset from crossing 2, when
+    # the three words it reads were all captured.
+    result = run({0: clean(16, 0, 1, offset)}, replace(RESET_CONFIG, lock_n=lock_n))
+    first = 1 if offset == 0 else 2
+    assert first_locked(result) == first + lock_n - 1
+    assert first_locked(result) + 1 <= lock_n + 2
+
+
+@pytest.mark.parametrize("lock_n", [1, 2, 4])
+@pytest.mark.parametrize("offset", [0, 23])
+def test_clean_link_after_missing_strobe_locks_at_first_allowed(lock_n, offset):
+    # Zero words until crossing 10, clean from 10 on, and no strobe on 10
+    result = run({0: clean(24, 10, 2, offset)}, replace(RESET_CONFIG, lock_n=lock_n), missing={10})
+    first = 12 if offset == 0 else 13
+    assert first_locked(result) == first + lock_n - 1
+
+
+@pytest.mark.parametrize("offset", [0, 14])
+def test_locked_link_fails_while_the_missing_word_is_in_its_window(offset):
+    # LOSS_N 7 keeps the lock. Offset 0 fails on the missing crossing and the
+    # next one; a slipped offset also on the one after, whose earlier window
+    # still holds the missing word.
+    config = replace(RESET_CONFIG, link_enable=1, loss_n=7)
+    result = run({0: clean(30, 0, 0, offset)}, config, missing={15})
+    assert all(result.locked[n] & 1 for n in range(6, 30))
+    failing = [n for n in range(6, 30) if result.link_error[n]]
+    assert failing == ([15, 16] if offset == 0 else [15, 16, 17])
