@@ -7,7 +7,7 @@ module tb_aligner;
   localparam int WRAP = 3564;
   localparam int MAX_CROSSINGS = 64;
   localparam int MAX_TRIES = 400;
-  localparam int MAX_REPORTS = 40;
+  localparam int MAX_REPORTS = 12;
 
   // plan states of a link after its lock decision
   localparam int ANY = 0;
@@ -82,6 +82,7 @@ module tb_aligner;
   logic [35:0]  got_tag[MAX_CROSSINGS];
 
   int errors = 0;
+  int case_errors = 0;
 
   function automatic bit follows(input logic [2:0] tag, input logic [2:0] last);
     return tag == 3'(last + 3'd1) || (tag == 3'd0 && last == 3'd3);
@@ -94,7 +95,8 @@ module tb_aligner;
 
   task automatic fail(input int n, input int j, input string what);
     errors++;
-    if (errors <= MAX_REPORTS)
+    case_errors++;
+    if (case_errors <= MAX_REPORTS)
       $error("case %s seed %0d crossing %0d link %0d: %s", case_name, case_seed, n, j, what);
   endtask
 
@@ -111,8 +113,13 @@ module tb_aligner;
     int          offset;
     int          loss;
     int          hit;
+    bit          cur_valid;
+    bit          prev_valid;
+    bit          before_valid;
 
     prev = '0;
+    prev_valid = 1'b0;
+    before_valid = 1'b0;
     locked = 0;
     offset = 0;
     loss = 0;
@@ -122,12 +129,14 @@ module tb_aligner;
     end
 
     for (int n = 0; n < crossings; n++) begin
-      // Zero the whole window on a missing strobe, not only cur, because every
-      // locked link must fail its header on that crossing at any offset.
-      window = strobe_on[n] ? {prev, link_word[n][j]} : '0;
+      // Offset 0 reads cur and follows prev. Every other offset reads prev as
+      // well and follows the word before it, so all three must be captured.
+      cur_valid = strobe_on[n];
+      window = {prev, cur_valid ? link_word[n][j] : 32'd0};
       for (int k = 0; k < OFFSETS; k++) begin
         word[k] = window[k+:32];
-        pass[k] = word[k][31] && follows(word[k][30:28], last[k]);
+        pass[k] = word[k][31] && follows(word[k][30:28], last[k]) && cur_valid && prev_valid &&
+            (k == 0 || before_valid);
       end
 
       if (restart[n]) begin
@@ -159,6 +168,8 @@ module tb_aligner;
       model_word[n][j] = word[offset];
       for (int k = 0; k < OFFSETS; k++) last[k] = word[k][30:28];
       prev = window[31:0];
+      before_valid = prev_valid;
+      prev_valid = cur_valid;
     end
   endfunction
 
@@ -373,6 +384,40 @@ module tb_aligner;
         plan_state(j, 21, 23, ANY);
       end
 
+      // From the first token after reset, steady marker and tag 1 on links 0
+      // to 5 and clean words on the others, each at offset 0 on its first link
+      11: begin
+        if (j % 6 == 0) set_cut(j, 0, crossings, 0);
+        if (j < 6) begin
+          send_word(j, 0, crossings, {1'b1, 3'd1, 28'($urandom())}, 1'b0);
+          plan_state(j, 0, crossings, DARK);
+        end else begin
+          send(j, 0, crossings, counter);
+          first = (j == 6) ? 1 : 2;
+          plan_state(j, 0, first + case_lock - 1, DARK);
+          plan_front(j, first + case_lock - 1, crossings);
+        end
+      end
+
+      // No strobe at 20: steady marker and tag 1 on links 0 to 3, locked links
+      // on 4 to 7, and clean words from 20 on links 8 to 11
+      12: begin
+        if (j % 4 == 0) set_cut(j, 0, crossings, 0);
+        if (j < 4) begin
+          send_word(j, 0, crossings, {1'b1, 3'd1, 28'($urandom())}, 1'b0);
+          plan_state(j, 0, crossings, DARK);
+        end else if (j < 8) begin
+          send(j, 3, crossings, counter);
+          plan_lock(j, 3);
+          plan_state(j, 20, (j == 4) ? 22 : 23, HOLD);
+        end else begin
+          send(j, 20, crossings, counter);
+          first = (j == 8) ? 22 : 23;
+          plan_state(j, 0, first + case_lock - 1, DARK);
+          plan_front(j, first + case_lock - 1, crossings);
+        end
+      end
+
       // link 5 dead and link 8 slipping one bit from 20 on
       default: begin
         send(j, 3, crossings, counter);
@@ -496,21 +541,22 @@ module tb_aligner;
     case_lock = lock;
     case_loss = loss;
     crossings = count;
+    case_errors = 0;
     void'($urandom(case_seed));
 
-    // The first two crossings are zero words under LOCK_N 7, so that history
-    // left from before the reset cannot lock a link.
+    // The first crossing runs under LOCK_N 7 except in the cases after reset,
+    // which check that the words of the reset never qualify.
     for (int n = 0; n < MAX_CROSSINGS; n++) begin
       strobe_on[n] = 1'b1;
       restart[n] = 1'b0;
       spacing[n] = $urandom_range(0, 5) == 0 ? $urandom_range(SLOT + 1, SLOT + 7) : SLOT;
       enable[n] = '1;
-      lock_n[n] = n == 0 ? 7 : lock;
+      lock_n[n] = (n == 0 && id != 11) || (n < 3 && id == 12) ? 7 : lock;
       loss_n[n] = n == 0 ? 7 : loss;
     end
     if (id == 7) restart[20] = 1'b1;
     if (id == 8) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = n < 30 ? 12'hdf7 : 12'hd7f;
-    if (id == 9) strobe_on[20] = 1'b0;
+    if (id == 9 || id == 12) strobe_on[20] = 1'b0;
 
     for (int j = 0; j < LINKS; j++) begin
       done = 1'b0;
@@ -525,7 +571,7 @@ module tb_aligner;
 
     run_plan();
     check_plan();
-    $display("case %s seed %0d done, %0d errors so far", name, case_seed, errors);
+    $display("case %s seed %0d done, %0d errors", name, case_seed, case_errors);
   endtask
 
   initial begin
@@ -543,6 +589,10 @@ module tb_aligner;
     run_case(8, 0, "disabled", 2, 2, 40);
     run_case(9, 0, "no_strobe", 2, 7, 32);
     run_case(10, 0, "isolation", 3, 3, 44);
+    run_case(11, 0, "steady_after_reset", 1, 3, 40);
+    run_case(11, 1, "steady_after_reset", 2, 3, 40);
+    run_case(12, 0, "steady_no_strobe", 1, 7, 44);
+    run_case(12, 1, "steady_no_strobe", 2, 7, 44);
 
     if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
     $display("PASS tb_aligner");
