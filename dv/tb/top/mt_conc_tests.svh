@@ -1485,6 +1485,389 @@
       check_planned();
     endtask
 
+    // Cover-point tests: latent widths, link counts, field edges, I2C access,
+    // fast commands, every input link and every event counter
+
+    // A byte read in pass B, compared with a value the test knows as well as
+    // with the model
+    task read_expect(int address, bit [7:0] value, string what);
+      mt_i2c_request request;
+      request = new(I2C_READ, address, 1);
+      i2c(request);
+      if (WITH_DUT != 0 && request.data[0] !== value)
+        tb_log.error($sformatf("%s: register %04h reads %02h, expected %02h", what, address, request.data[0], value));
+    endtask
+
+    // A rejected commit would miss the cover point, so the test asks for done
+    // alone after each one.
+    task expect_committed(string what);
+      read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, what);
+    endtask
+
+    // Enabled fields in a random order over exactly `links` links. The field
+    // `first` starts at bit 0 and `last` ends on the last bit when given.
+    function bit spread_fields(mt_tb_config next, int links, int first = -1, int last = -1);
+      int order [$];
+      int total;
+      int slack;
+      int position;
+      int gap;
+      next.out_links = links;
+      total = 0;
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (!next.field_enable[k]) begin
+          next.field_start[k] = rng.range(0, 511);
+          continue;
+        end
+        total += next.field_width(k);
+        if (k != first && k != last) order.insert(rng.range(0, order.size()), k);
+      end
+      if (total > 32 * links) return 1'b0;
+      if (first >= 0) order.push_front(first);
+      if (last >= 0) order.push_back(last);
+      slack = 32 * links - total;
+      position = 0;
+      foreach (order[i]) begin
+        gap = (slack > 0 && rng.chance(50)) ? rng.range(0, slack) : 0;
+        if (i == 0 && first >= 0) gap = 0;
+        if (i == order.size() - 1 && last >= 0) gap = slack;
+        position += gap;
+        slack -= gap;
+        next.field_start[order[i]] = position;
+        position += next.field_width(order[i]);
+      end
+      return 1'b1;
+    endfunction
+
+    function int links_for(mt_tb_config next);
+      int total;
+      total = 0;
+      for (int k = 0; k < `MT_FIELDS; k++) if (next.field_enable[k]) total += next.field_width(k);
+      return (total + 31) / 32;
+    endfunction
+
+    // Encoder table at one latent width. Fields outside keep are dropped until
+    // the table fits, and 0 is returned when it cannot.
+    function bit encoder_table(mt_tb_config next, int width, bit [`MT_FIELDS-1:0] keep);
+      int links;
+      next.mode = `MT_MODE_ENCODER;
+      next.latent_width = width;
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) next.field_enable[k] = keep[k] || rng.chance(80);
+      next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      next.payload_cap = `MT_LATENTS * width + (rng.chance(50) ? 0 : rng.range(1, 24));
+      if (links_for(next) > MAX_LINKS) next.payload_cap = `MT_LATENTS * width;
+      for (int k = 0; k < `MT_FIELD_PAYLOAD && links_for(next) > MAX_LINKS; k++)
+        if (!keep[k]) next.field_enable[k] = 1'b0;
+      links = links_for(next);
+      if (links > MAX_LINKS) return 1'b0;
+      return spread_fields(next, rng.range(links, (links < MAX_LINKS) ? links + 1 : links));
+    endfunction
+
+    // Every latent width from 3 to 9 in a random order, each committed under
+    // encoder traffic
+    task test_latent_widths();
+      mt_tb_config next;
+      int          widths [$];
+      int          done;
+      u_source.bc0_at_wrap = 1'b1;
+      bring_up(FIELD_TAG);
+      for (int w = `MT_LW_MIN; w <= `MT_LW_MAX; w++) widths.insert(rng.range(0, widths.size()), w);
+      next = new();
+      done = 0;
+      foreach (widths[i]) begin
+        next.copy_from(shadow);
+        if (!encoder_table(next, widths[i], FIELD_TAG)) begin
+          $display("latent width %0d skipped: %0d links cannot carry it", widths[i], MAX_LINKS);
+          continue;
+        end
+        commit_table(next, 250);
+        expect_committed($sformatf("latent width %0d", widths[i]));
+        mixed_cells(200);
+        done++;
+      end
+      $display("latent_widths: %0d widths committed", done);
+      if (MAX_LINKS >= 6 && done != `MT_LW_MAX - `MT_LW_MIN + 1)
+        tb_log.error($sformatf("only %0d latent widths committed", done));
+    endtask
+
+    // Best-choice with N = 1 on a single link and N = 16 over every link, then
+    // the encoder over every link
+    task test_bc_n_out_links();
+      mt_tb_config next;
+      int          modes [$];
+      bring_up_mode(`MT_MODE_BEST_CHOICE, FIELD_TAG | FIELD_MODE);
+      start_mode_watch();
+      wait_periods(20);
+      next = new();
+
+      // tag, mode, flags and one 13-bit pair fill the one link exactly
+      next.copy_from(shadow);
+      next.bc_n = 1;
+      next.payload_cap = `MT_BC_PAIR_W;
+      foreach (next.field_enable[k]) next.field_enable[k] = 1'b0;
+      next.field_enable[`MT_FIELD_TAG] = 1'b1;
+      next.field_enable[`MT_FIELD_MODE] = 1'b1;
+      next.field_enable[`MT_FIELD_FLAGS] = 1'b1;
+      next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      if (!spread_fields(next, 1)) $fatal(1, "N = 1 does not fit one link");
+      commit_table(next, 250);
+      expect_committed("BC_N 1 on one link");
+      mixed_cells(300);
+
+      // N = 16, or the most the build carries, over MAX_LINKS links
+      next.copy_from(shadow);
+      next.bc_n = fit_bc_n(`MT_BC_N_MAX);
+      foreach (next.field_enable[k]) next.field_enable[k] = 1'b1;
+      next.field_enable[`MT_FIELD_POINTER] = rng.chance(50);
+      next.payload_cap = `MT_BC_PAIR_W * next.bc_n;
+      for (int k = 0; k < `MT_FIELD_PAYLOAD && links_for(next) > MAX_LINKS; k++)
+        if (k != `MT_FIELD_TAG && k != `MT_FIELD_MODE) next.field_enable[k] = 1'b0;
+      if (!spread_fields(next, MAX_LINKS)) $fatal(1, "N = %0d does not fit %0d links", next.bc_n, MAX_LINKS);
+      commit_table(next, 250);
+      expect_committed($sformatf("BC_N %0d on %0d links", next.bc_n, MAX_LINKS));
+      mixed_cells(300);
+
+      // N = 1 over every link
+      next.copy_from(shadow);
+      next.bc_n = 1;
+      next.payload_cap = `MT_BC_PAIR_W + rng.range(0, 20);
+      void'(spread_fields(next, MAX_LINKS));
+      commit_table(next, 250);
+      expect_committed($sformatf("BC_N 1 on %0d links", MAX_LINKS));
+      mixed_cells(200);
+
+      // the encoder over every link
+      next.copy_from(shadow);
+      if (!encoder_table(next, rng.range(`MT_LW_MIN, `MT_LW_MAX), FIELD_TAG | FIELD_MODE)) begin
+        if (!encoder_table(next, `MT_LW_MIN, FIELD_TAG | FIELD_MODE)) $fatal(1, "no encoder table fits");
+      end
+      void'(spread_fields(next, MAX_LINKS));
+      commit_table(next, 250);
+      expect_committed($sformatf("encoder on %0d links", MAX_LINKS));
+      mixed_cells(200);
+      modes.push_back(`MT_MODE_BEST_CHOICE);
+      modes.push_back(`MT_MODE_ENCODER);
+      report_modes(modes);
+    endtask
+
+    // Every field kind enabled, each placed once at bit 0 and once ending on
+    // the last bit of the last enabled link
+    task test_field_edges();
+      mt_tb_config next;
+      int          kinds [$];
+      int          links;
+      int          width;
+      bring_up(FIELD_TAG);
+      for (int k = 0; k < `MT_FIELDS; k++) kinds.insert(rng.range(0, kinds.size()), k);
+      next = new();
+      foreach (kinds[i]) begin
+        next.copy_from(shadow);
+        next.mode = `MT_MODE_ENCODER;
+        foreach (next.field_enable[k]) next.field_enable[k] = 1'b1;
+        width = rng.range(`MT_LW_MIN, `MT_LW_MAX);
+        do begin
+          next.latent_width = width;
+          next.payload_cap = `MT_LATENTS * width + (rng.chance(50) ? 0 : rng.range(1, 24));
+          if (links_for(next) > MAX_LINKS) next.payload_cap = `MT_LATENTS * width;
+          width--;
+        end while (links_for(next) > MAX_LINKS && width >= `MT_LW_MIN);
+        links = links_for(next);
+        if (links > MAX_LINKS) $fatal(1, "every field does not fit %0d links", MAX_LINKS);
+        links = rng.range(links, (links < MAX_LINKS) ? links + 1 : links);
+        void'(spread_fields(next, links, kinds[i], kinds[(i+1)%kinds.size()]));
+        $display("field table %0d: kind %0d at bit 0, kind %0d ends at bit %0d", i, kinds[i],
+                 kinds[(i+1)%kinds.size()], 32 * links - 1);
+        commit_table(next, 250);
+        expect_committed($sformatf("field table %0d", i));
+        mixed_cells(150);
+      end
+    endtask
+
+    // Writes and reads of the register map, with refused and odd accesses
+    task test_i2c_access();
+      mt_tb_config   next;
+      mt_i2c_request request;
+      bit [7:0]      value;
+      bit [7:0]      used;
+      int            picked;
+      bring_up();
+      wait_periods(10);
+
+      // a block written and read back
+      next = new();
+      next.copy_from(shadow);
+      next.draw_frame_words(rng);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_WORD + 3);
+      shadow.copy_from(next);
+      read_regs(`MT_REG_TRAIN_COUNT, 11);
+      read_expect(`MT_REG_HEADER, next.header, "header written");
+      read_expect(`MT_REG_TRAIN_WORD + 3, next.train_word[31:24], "training word written");
+
+      // one gain written byte by byte, with junk in its unused bits
+      picked = rng.range(0, `MT_CELLS - 1);
+      next.gain[picked] = rng.range(0, 2047);
+      write_reg(`MT_REG_GAIN_BASE + 2 * picked, 8'(next.gain[picked]));
+      write_reg(`MT_REG_GAIN_BASE + 2 * picked + 1, 8'(next.gain[picked] >> 8) | 8'hF8);
+      shadow.copy_from(next);
+      void'(next.reg_byte(`MT_REG_GAIN_BASE + 2 * picked + 1, value, used));
+      read_expect(`MT_REG_GAIN_BASE + 2 * picked + 1, value, "gain high byte");
+      read_regs(`MT_REG_GAIN_BASE + 2 * picked, 2);
+
+      // read-only, build and write-only registers
+      read_expect(`MT_REG_ID, 8'h4D, "ID");
+      read_regs(`MT_REG_ID, 5);
+      write_reg(`MT_REG_REVISION, 8'(rng.next()));
+      read_expect(`MT_REG_REVISION, 8'h01, "REVISION after a write");
+      write_reg(`MT_REG_MAX_LINKS, 8'(rng.next()));
+      read_expect(`MT_REG_MAX_LINKS, 8'(MAX_LINKS), "MAX_LINKS after a write");
+      read_regs(`MT_REG_COMMIT_CTRL, 1);
+      read_regs(`MT_REG_COUNTER_CLEAR, 1);
+
+      // unmapped addresses take writes and read 0
+      write_reg(16'h010B, 8'(rng.next()));
+      read_expect(16'h010B, 8'h00, "unmapped 010B");
+      write_reg(16'h0015 + rng.range(0, 2), 8'(rng.next()));
+      read_regs(16'h0014, 5);
+      write_reg(16'h8000 + rng.range(0, 16'h7FFF), 8'(rng.next()));
+      read_regs(16'h0600 + rng.range(0, 255), 2);
+
+      // current-address read after the last access, and the address wrap
+      read_regs(`MT_REG_TAG_OFFSET, 1);
+      request = new(I2C_READ_CURRENT, 0, 3);
+      i2c(request);
+      read_regs(16'hFFFE, 4);
+
+      // another device address is not acknowledged, and the target answers after it
+      request = new(I2C_PROBE, 0);
+      i2c(request);
+      read_expect(`MT_REG_HEADER, next.header, "header after another device's address");
+      request = new(I2C_PROBE, 0);
+      i2c(request);
+      value = 8'(rng.next());
+      write_reg(`MT_REG_IDLE_WORD, value);
+      next.idle_word[7:0] = value;
+      shadow.copy_from(next);
+      read_regs(`MT_REG_IDLE_WORD, 4);
+      wait_periods(20);
+    endtask
+
+    // Each fast command on a planned crossing under traffic, the crossing
+    // reset both off and on the wrap
+    task test_fast_commands();
+      bit [7:0] codes [5] = '{`MT_FCMD_IDLE, `MT_FCMD_CROSSING_RESET, `MT_FCMD_ORBIT_RESET, `MT_FCMD_IN_LINK_RESET,
+                              `MT_FCMD_OUT_LINK_RESET};
+      longint at;
+      bring_up(FIELD_TAG | FIELD_FLAGS);
+      wait_periods(10);
+      at = u_source.period_next() + 3;
+      u_source.fcmd_plan[at] = `MT_FCMD_IDLE;
+      u_source.fcmd_plan[at+4] = `MT_FCMD_ORBIT_RESET;
+      u_source.fcmd_plan[at+8] = `MT_FCMD_CROSSING_RESET;
+      u_source.fcmd_plan[at+12] = `MT_FCMD_IN_LINK_RESET;
+      u_source.fcmd_plan[at+30] = `MT_FCMD_OUT_LINK_RESET;
+      u_source.fcmd_plan[at+50] = codes[rng.range(0, 4)] ^ (8'h01 << rng.range(0, 7));
+      u_source.fcmd_plan[at+52] = 8'h55;
+      wait_periods(70);
+      read_regs(`MT_REG_FCMD_INVALID_COUNT, 2);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 3);
+      read_regs(`MT_REG_TIME_STATUS, 1);
+
+      // an orbit reset and an input link reset on one crossing each, back to back
+      at = u_source.period_next() + 3;
+      u_source.fcmd_plan[at] = `MT_FCMD_ORBIT_RESET;
+      u_source.fcmd_plan[at+1] = `MT_FCMD_IN_LINK_RESET;
+      u_source.fcmd_plan[at+2] = `MT_FCMD_IN_LINK_RESET;
+      wait_periods(30);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 3);
+
+      // the counter reaches 3563 and the front end's crossing reset lands on the wrap
+      u_source.bc0_at_wrap = 1'b1;
+      wait_periods(`MT_CROSSINGS - u_source.crossing_next() + 20);
+      read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
+      read_regs(`MT_REG_ORBIT_COUNT, 1);
+    endtask
+
+    // Every input link lost to zero words and found again, one at a time, in
+    // a random order, half of them at a new bit offset
+    task test_link_each();
+      mt_tb_config next;
+      int          order [$];
+      int          link;
+      bit [11:0]   all;
+      bring_up();
+      if (shadow.link_enable != 12'hFFF) begin
+        next = new();
+        next.copy_from(shadow);
+        next.link_enable = 12'hFFF;
+        write_block(next, `MT_REG_LINK_ENABLE_LO, `MT_REG_LINK_ENABLE_HI);
+        shadow.copy_from(next);
+        commit_and_wait();
+      end
+      wait_periods(20);
+      all = 12'hFFF;
+      for (int j = 0; j < `MT_IN_LINKS; j++) order.insert(rng.range(0, order.size()), j);
+      foreach (order[i]) begin
+        link = order[i];
+        u_source.link_state[link] = LINK_DEAD_ZERO;
+        wait_periods(active.loss_n + 4);
+        read_expect(`MT_REG_LINK_LOCKED_LO, 8'(all & ~(12'd1 << link)), $sformatf("link %0d lost", link));
+        read_expect(`MT_REG_LINK_LOCKED_HI, 8'((all & ~(12'd1 << link)) >> 8), $sformatf("link %0d lost", link));
+        if (i % 2 == 1) u_source.slip[link] = (u_source.slip[link] + rng.range(1, 31)) % 32;
+        u_source.link_state[link] = LINK_ALIVE;
+        wait_periods(active.lock_n + 6);
+        read_expect(`MT_REG_LINK_LOCKED_LO, 8'(all), $sformatf("link %0d found again", link));
+        read_expect(`MT_REG_LINK_LOCKED_HI, 8'(all >> 8), $sformatf("link %0d found again", link));
+      end
+    endtask
+
+    // Every event counter of the status block counted, one of them to its
+    // saturation, then cleared one at a time
+    task test_event_counters();
+      mt_tb_config next;
+      longint      first;
+      int          phase;
+      bring_up(FIELD_TAG | FIELD_FLAGS);
+      wait_periods(10);
+
+      // strobe errors: a missing strobe, an off-phase one, then 260 doubled slots
+      first = u_source.period_next() + 3;
+      u_source.slot_plan[first] = SLOT_MISSING;
+      u_source.slot_plan[first+6] = SLOT_OFF_PHASE;
+      u_source.extra_phase_plan[first+6] = rng.range(1, 12);
+      phase = rng.range(1, 12);
+      for (int i = 0; i < 260; i++) begin
+        u_source.slot_plan[first+12+i] = SLOT_DOUBLED;
+        u_source.extra_phase_plan[first+12+i] = phase;
+      end
+
+      // invalid words and crossing resets off the wrap
+      for (int i = 0; i < 5; i++) u_source.fcmd_plan[first+300+3*i] = 8'(8'h11 << (i % 2)) ^ 8'h80;
+      for (int i = 0; i < 3; i++) u_source.fcmd_plan[first+320+4*i] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(340);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 6);
+
+      // tag mismatches under a wrong TAG_OFFSET
+      next = new();
+      next.copy_from(shadow);
+      next.tag_offset = (shadow.tag_offset + rng.range(1, 7)) % 16;
+      write_reg(`MT_REG_TAG_OFFSET, 8'(next.tag_offset));
+      shadow.copy_from(next);
+      commit_and_wait();
+      wait_periods(30);
+      next.tag_offset = u_source.fe_delay;
+      write_reg(`MT_REG_TAG_OFFSET, 8'(next.tag_offset));
+      shadow.copy_from(next);
+      commit_and_wait();
+      wait_periods(10);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 6);
+
+      // clears, one counter at a time
+      for (int b = 0; b < 6; b++) begin
+        write_reg(`MT_REG_COUNTER_CLEAR, 8'h01 << b);
+        read_regs(`MT_REG_STROBE_ERR_COUNT, 6);
+      end
+    endtask
+
     task run_test(string name);
       case (name)
         "encoder_long":            test_encoder_long();
@@ -1519,6 +1902,13 @@
         "threshold_shrink_p":      test_threshold_shrink_p();
         "threshold_out_link_reset": test_threshold_out_link_reset();
         "threshold_link_loss":     test_threshold_link_loss();
+        "latent_widths":           test_latent_widths();
+        "bc_n_out_links":          test_bc_n_out_links();
+        "field_edges":             test_field_edges();
+        "i2c_access":              test_i2c_access();
+        "fast_commands":           test_fast_commands();
+        "link_each":               test_link_each();
+        "event_counters":          test_event_counters();
         default:                   $fatal(1, "unknown test %s", name);
       endcase
     endtask
