@@ -1539,6 +1539,15 @@
       return 1'b1;
     endfunction
 
+    // Showers, then random codes, so that every payload bit can toggle
+    task live_cells(int periods);
+      u_source.cells.kind = CELLS_SHOWER;
+      wait_periods(periods / 2);
+      u_source.cells.kind = CELLS_RANDOM;
+      wait_periods(periods - periods / 2);
+      u_source.cells.kind = CELLS_SHOWER;
+    endtask
+
     function int links_for(mt_tb_config next);
       int total;
       total = 0;
@@ -1582,7 +1591,7 @@
         end
         commit_table(next, 250);
         expect_committed($sformatf("latent width %0d", widths[i]));
-        mixed_cells(200);
+        live_cells(200);
         done++;
       end
       $display("latent_widths: %0d widths committed", done);
@@ -1612,7 +1621,7 @@
       if (!spread_fields(next, 1)) $fatal(1, "N = 1 does not fit one link");
       commit_table(next, 250);
       expect_committed("BC_N 1 on one link");
-      mixed_cells(300);
+      live_cells(300);
 
       // N = 16, or the most the build carries, over MAX_LINKS links
       next.copy_from(shadow);
@@ -1625,7 +1634,7 @@
       if (!spread_fields(next, MAX_LINKS)) $fatal(1, "N = %0d does not fit %0d links", next.bc_n, MAX_LINKS);
       commit_table(next, 250);
       expect_committed($sformatf("BC_N %0d on %0d links", next.bc_n, MAX_LINKS));
-      mixed_cells(300);
+      live_cells(300);
 
       // N = 1 over every link
       next.copy_from(shadow);
@@ -1634,7 +1643,7 @@
       void'(spread_fields(next, MAX_LINKS));
       commit_table(next, 250);
       expect_committed($sformatf("BC_N 1 on %0d links", MAX_LINKS));
-      mixed_cells(200);
+      live_cells(200);
 
       // the encoder over every link
       next.copy_from(shadow);
@@ -1644,7 +1653,7 @@
       void'(spread_fields(next, MAX_LINKS));
       commit_table(next, 250);
       expect_committed($sformatf("encoder on %0d links", MAX_LINKS));
-      mixed_cells(200);
+      live_cells(200);
       modes.push_back(`MT_MODE_BEST_CHOICE);
       modes.push_back(`MT_MODE_ENCODER);
       report_modes(modes);
@@ -1679,7 +1688,7 @@
                  kinds[(i+1)%kinds.size()], 32 * links - 1);
         commit_table(next, 250);
         expect_committed($sformatf("field table %0d", i));
-        mixed_cells(150);
+        live_cells(150);
       end
     endtask
 
