@@ -148,10 +148,18 @@ syn/README.rst).
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- After reset, or a crossing without a strobe, a steady input word with its
-  marker set and tag 1 qualifies once or twice, so a link with LOCK_N 1 or 2
-  can lock on such a pattern (specification, "Qualifying offsets"). The reset
-  value of LOCK_N is 3.
+- The link aligner still lets an offset qualify on the zero words of reset and
+  of a crossing without a strobe, which the rule of "Qualifying offsets" no
+  longer allows (every word an offset reads, now and one crossing earlier, must
+  have been captured with a strobe). Until the aligner follows it, these tests
+  fail where the two rules part, that is in the first crossings after reset and
+  in the second and third crossing after one without a strobe at phase 0:
+  tb_aligner (cases no_strobe, steady_after_reset and steady_no_strobe), and
+  the top-level counters, strobe_missing, strobe_off_phase, relock,
+  reset_mid_traffic and event_counters. They are listed in KNOWN_FAIL.
+- No top-level test makes UPSET_CONFIG_COUNT or UPSET_CONTROL_COUNT count,
+  because only a flip inside the block can. They are read as zero in
+  event_counters and counted in the upset campaign (`make upsets`).
 - The specification does not fix the outcome when a commit that enters,
   leaves or changes the table of the threshold-sum mode lands on a training
   frame or on the first data frame after training. The model refuses such a
