@@ -160,10 +160,6 @@ syn/README.rst).
 - No top-level test makes UPSET_CONFIG_COUNT or UPSET_CONTROL_COUNT count,
   because only a flip inside the block can. They are read as zero in
   event_counters and counted in the upset campaign (`make upsets`).
-- The specification does not fix the outcome when a commit that enters,
-  leaves or changes the table of the threshold-sum mode lands on a training
-  frame or on the first data frame after training. The model refuses such a
-  stimulus and the tests keep these events apart.
 - The write-enable flop in front of the RAM macro (mt_ram_macro) has no reset,
   because the RAM wrapper has no reset port. It follows the wrapper's write
   enable on every edge, so only a write on the first edge after power-up can
