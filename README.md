@@ -156,7 +156,9 @@ syn/README.rst).
   in the second and third crossing after one without a strobe at phase 0:
   tb_aligner (cases no_strobe, steady_after_reset and steady_no_strobe), and
   the top-level counters, strobe_missing, strobe_off_phase, relock,
-  reset_mid_traffic and event_counters. They are listed in KNOWN_FAIL.
+  reset_mid_traffic and event_counters. They are listed in KNOWN_FAIL. Other
+  seeds of other tests can fail in their first crossings after power-up in the
+  same way (link_each 59 of `dv/run_top_test.py --all`).
 - No top-level test makes UPSET_CONFIG_COUNT or UPSET_CONTROL_COUNT count,
   because only a flip inside the block can. They are read as zero in
   event_counters and counted in the upset campaign (`make upsets`).
