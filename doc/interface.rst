@@ -720,3 +720,7 @@ with any control-state mismatch in UPSET_CONTROL_COUNT.
 Datapath registers are not protected. Each holds one crossing's data and is
 overwritten within two crossings, so an upset there can spoil at most the
 current and the next crossing.
+The one exception is a threshold-sum record. A bit flipped in a record before
+it is appended to the buffer travels with the record, and spoils the one frame
+that takes that bit from the queue. That frame can leave up to BUF_DEPTH + 1
+crossings after the record's own crossing.
