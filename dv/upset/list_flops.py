@@ -7,6 +7,9 @@ import sys
 
 HARDENED = ("mt_dice_bit", "mt_tmr_reg")
 COPIES = ("copy_a_reg", "copy_b_reg", "copy_c_reg")
+# Wrappers whose flops are a RAM macro or a synchronizer after synthesis, not datapath
+WRAPPERS = ("mt_ram_1r1w", "mt_ram_macro", "mt_sync", "mt_reset_sync")
+FLOP_CELLS = ("$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe")
 
 
 def base_module(name):
@@ -75,6 +78,41 @@ def datapath(modules, top, wanted):
     return rows
 
 
+def unprotected(modules, top):
+    """Rows for every flop bit outside the hardened cells and the wrappers.
+
+    A flop bit is named by the register (a net ending in _reg) that its
+    output drives, so that the testbench can force it.
+    """
+    rows = []
+    skipped = 0
+    for path, name in instances(modules, top):
+        kind = base_module(name)
+        if kind in HARDENED or not path:
+            continue
+        module = modules[name]
+        owner = {}
+        for net, info in module["netnames"].items():
+            if info.get("hide_name") or not net.endswith("_reg"):
+                continue
+            for bit, signal in enumerate(info["bits"]):
+                if isinstance(signal, int):
+                    owner.setdefault(signal, []).append((net, bit, len(info["bits"])))
+        for cell in module["cells"].values():
+            if cell["type"] not in FLOP_CELLS:
+                continue
+            if kind in WRAPPERS:
+                skipped += len(cell["connections"]["Q"])
+                continue
+            for signal in cell["connections"]["Q"]:
+                names = owner.get(signal, [])
+                if len(names) != 1:
+                    fail(f"{path}: flop output {signal} drives {len(names)} registers")
+                register, bit, width = names[0]
+                rows.append((path.split(".")[0], "datapath", path, register, bit, width))
+    return sorted(rows, key=lambda row: (row[2], row[3], row[4])), skipped
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--elab", required=True, help="JSON of the elaborated design, hierarchy kept")
@@ -82,6 +120,8 @@ def main():
     parser.add_argument("--out", required=True, help="list of protected copies")
     parser.add_argument("--datapath", help="cases file of unprotected registers (instance register bit)")
     parser.add_argument("--datapath-out", help="list of the unprotected registers")
+    parser.add_argument("--unprotected-out", help="list of every flop bit outside the hardened cells and wrappers "
+                        "(the elaborated JSON must keep its flop cells)")
     args = parser.parse_args()
 
     with open(args.elab) as handle:
@@ -109,6 +149,16 @@ def main():
             for row in extra:
                 out.write(" ".join(str(word) for word in row) + "\n")
         print(f"{len(extra)} unprotected datapath flops")
+
+    if args.unprotected_out:
+        rows, skipped = unprotected(modules, args.top)
+        if not rows:
+            fail("no flop cell outside the hardened cells: was the JSON written with its flops?")
+        with open(args.unprotected_out, "w") as out:
+            out.write(header)
+            for row in rows:
+                out.write(" ".join(str(word) for word in row) + "\n")
+        print(f"{len(rows)} unprotected flops, {skipped} more in RAM and synchronizer wrappers left out")
 
 
 if __name__ == "__main__":
