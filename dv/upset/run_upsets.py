@@ -2,6 +2,7 @@
 """Single-upset campaign on mt_conc: force and release one flop copy at a time in pass B of a top-level test."""
 
 import argparse
+import bisect
 import concurrent.futures
 import random
 import re
@@ -14,7 +15,9 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 sys.path.insert(0, str(REPO / "dv"))
+sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
+import events  # noqa: E402
 import run_top_test  # noqa: E402
 
 TB_LIST = REPO / "dv" / "tb" / "upset" / "mt_upset_tb.f"
@@ -36,6 +39,10 @@ LATENCY = define("MT_L")
 SPACING = 12
 DRAW = 2
 RECOVERY = 2
+# Units that build threshold-sum records and carry them into the buffer
+RECORD_UNITS = ("u_threshold_sel", "u_payload_buffer")
+# Crossings simulated after the frame of an event run's injected crossing
+EVENT_TAIL = 12
 # An injection is judged again in a later simulation when the previous one
 # left events this close to the end of its window
 TAINT = 3
@@ -132,7 +139,7 @@ def write_list(folder, targets, cycles, check_from, finish_at):
     (folder / "mt_upset_list.svh").write_text("\n".join(lines))
 
 
-def classify(events, start, stop):
+def classify(events, start, stop, target=None):
     """Outcome of one injection from the monitor's events in [start, stop)."""
     inside = [e for e in events if start <= e[1] < stop]
     output = [e for e in inside if e[0] in OUTPUT_EVENTS]
@@ -151,9 +158,60 @@ def classify(events, start, stop):
     return ("detected_counted" if counted else "masked"), note
 
 
+def frame_of(frames, event):
+    """Index in frames (expected frame cycles, ascending) of the frame an output event belongs to."""
+    if event[0] == "bad":
+        return bisect.bisect_left(frames, event[1])
+    return bisect.bisect_right(frames, event[1]) - 1
+
+
+def datapath_classifier(frames, carry):
+    """Outcome of a flip of an unprotected flop.
+
+    The wrong words must lie in the frames of one crossing in flight at the
+    injection and of the crossing after it. A crossing is in flight from the
+    slot in which its link words arrive to the end of the slot in which its
+    frame is held. With carry > 0, a flop of the record path may spoil one
+    further frame up to carry crossings after that crossing, the one that
+    takes the flipped record bit from the queue.
+    """
+    def judge(events, start, stop, target=None):
+        output = [e for e in events if start <= e[1] < stop and e[0] in OUTPUT_EVENTS]
+        if not output:
+            return "masked", ""
+        flying = [n for n, cycle in enumerate(frames) if cycle - LATENCY - SLOT <= start < cycle + SLOT]
+        wrong = sorted({frame_of(frames, e) for e in output if e[0] in ("bad", "hold")})
+        note = "wrong frames " + ",".join(str(frames[n]) for n in wrong if 0 <= n < len(frames))
+        if flying:
+            note += f"; in flight {frames[flying[0]]} to {frames[flying[-1]]}"
+        lost = [e for e in output if e[0] not in ("bad", "hold")]
+        if lost:
+            return "finding", f"{lost[0][0]} at cycle {lost[0][1]}; " + note
+        for crossing in flying:
+            if all(n in (crossing, crossing + 1) for n in wrong):
+                return "confined", note
+        if carry and target is not None and target["unit"] in RECORD_UNITS:
+            for crossing in flying:
+                rest = [n for n in wrong if n not in (crossing, crossing + 1)]
+                if len(rest) == 1 and crossing + 1 < rest[0] <= crossing + carry:
+                    return "carried", note
+        return "finding", note
+    return judge
+
+
+def expected_frames(path):
+    frames = []
+    for line in Path(path).read_text().splitlines():
+        words = line.split(maxsplit=2)
+        if words and words[0] == "frame":
+            frames.append(int(words[1]))
+    return frames
+
+
 class Simulation:
-    def __init__(self, options, number, targets, cycles, check_from, finish_at, reference):
+    def __init__(self, options, number, targets, cycles, check_from, finish_at, reference, classifier=None):
         self.options = options
+        self.classifier = classifier or classify
         self.folder = Path(options.build).resolve() / "runs" / f"sim_{number:04d}"
         self.targets = targets
         self.cycles = cycles
@@ -236,11 +294,12 @@ class Simulation:
                 results.append(("error", "injection not made at its cycle"))
                 continue
             stop = self.cycles[index + 1] if index + 1 < len(self.cycles) else self.finish_at
+            # Once a window ends with output events, no later window of this
+            # simulation can be told apart from them
             if tainted:
                 results.append(None)
-                tainted = False
                 continue
-            outcome, note = classify(events, self.cycles[index], stop)
+            outcome, note = self.classifier(events, self.cycles[index], stop, self.targets[index])
             results.append((outcome, note))
             tainted = any(e[1] >= stop - TAINT * SLOT for e in events
                           if self.cycles[index] <= e[1] < stop and e[0] in OUTPUT_EVENTS)
@@ -258,18 +317,18 @@ def reference(options):
     return folder / f"{options.test}_{options.seed}"
 
 
-def plan(targets, region, seed):
+def plan(targets, region, seed, spacing=SPACING):
     """Split the targets over simulations and draw each one's injection cycle."""
     rng = random.Random(seed)
     first, last = region
-    per_run = (last - first) // (SPACING * SLOT) - 1
+    per_run = (last - first) // (spacing * SLOT) - 1
     if per_run < 1:
         raise Failure(f"quiet time of {last - first} cycles holds no injection")
     runs = []
     for offset in range(0, len(targets), per_run):
         chunk = targets[offset:offset + per_run]
-        cycles = [first + i * SPACING * SLOT + rng.randrange(DRAW * SLOT) for i in range(len(chunk))]
-        finish = first + len(chunk) * SPACING * SLOT + LATENCY + SLOT
+        cycles = [first + i * spacing * SLOT + rng.randrange(DRAW * SLOT) for i in range(len(chunk))]
+        finish = first + len(chunk) * spacing * SLOT + LATENCY + SLOT
         runs.append((chunk, cycles, first - 20 * SLOT, finish))
     return runs
 
@@ -283,6 +342,59 @@ def plan_single(targets, region, seed):
         cycle = rng.randrange(first, last - LATENCY - 4 * SLOT)
         runs.append(([target], [cycle], first, last))
     return runs
+
+
+def plan_events(options, targets):
+    """One simulation per run: a flop of the unit that handles an event, at a cycle inside that event."""
+    groups = {name: [t for t in targets if re.search(pattern, t["instance"])]
+              for name, pattern in events.FLOP_GROUPS.items()}
+    for name, members in groups.items():
+        if not members:
+            raise Failure(f"no protected flop matches the {name} group")
+    rng = random.Random(options.sample_seed)
+    runs = []
+    for word in options.event_tests.split():
+        test, seed = word.split(":")
+        if test not in events.EVENT_TESTS:
+            raise Failure(f"no events listed for test {test}")
+        local = argparse.Namespace(**vars(options))
+        local.test, local.seed, local.single = test, int(seed), True
+        folder = reference(local)
+        first, stop = live_region(folder / "stim.txt", folder / "expected.txt")
+        spans = events.usable_spans(events.event_spans(folder / "stim.txt"), first, stop - LATENCY - 4 * SLOT)
+        pairs = [(kind, group) for kind, group in events.EVENT_TESTS[test] if spans[kind]]
+        missing = [kind for kind, _ in events.EVENT_TESTS[test] if not spans[kind]]
+        if missing:
+            raise Failure(f"{test}: the model sees no {', '.join(missing)} event")
+        print(f"{test} seed {seed}: " + ", ".join(f"{len(spans[kind])} {kind}" for kind, _ in pairs), flush=True)
+        for _ in range(options.event_runs):
+            kind, group = rng.choice(pairs)
+            low, high = rng.choice(spans[kind])
+            cycle = rng.randrange(low, high)
+            finish = min(stop, cycle + LATENCY + EVENT_TAIL * SLOT)
+            runs.append((local, f"{test} {kind} {group}", rng.choice(groups[group]), cycle, first, finish, folder))
+    return runs
+
+
+def run_events(options):
+    targets = read_targets(options.list)
+    started = time.time()
+    runs = plan_events(options, targets)
+    simulations = [Simulation(local, number, [target], [cycle], first, finish, folder)
+                   for number, (local, _, target, cycle, first, finish, folder) in enumerate(runs)]
+    print(f"{len(simulations)} simulations, {options.jobs} at a time", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        outcomes = list(pool.map(lambda s: s.run(), simulations))
+    with open(options.out, "w") as out:
+        out.write("# unit kind instance register bit outcome simulation cycle note group\n")
+        for (local, label, target, cycle, *_), simulation, (verdicts, done) in zip(runs, simulations, outcomes):
+            outcome, note = verdicts[0] or ("error", "no verdict")
+            print(f"  {simulation.folder.name}: {label}, {target['instance']}.{target['register']}"
+                  f"[{target['bit']}] at {cycle}: {outcome} in {simulation.seconds:.0f} s", flush=True)
+            out.write("\t".join([target["unit"], target["kind"], target["instance"], target["register"],
+                                 str(target["bit"]), outcome, simulation.folder.name, str(cycle), note,
+                                 label]) + "\n")
+    print(f"{len(simulations)} injections judged in {time.time() - started:.0f} s, results in {options.out}")
 
 
 def main():
@@ -303,7 +415,18 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--rounds", type=int, default=3, help="simulations rounds for injections judged again")
     parser.add_argument("--out", required=True, help="result file, one line per injection")
+    parser.add_argument("--event-tests", default="",
+                        help="event runs: test:seed words, one injection per simulation inside the test's events")
+    parser.add_argument("--event-runs", type=int, default=10, help="event runs per test")
+    parser.add_argument("--datapath", action="store_true",
+                        help="unprotected flops: wrong words allowed in the frames of the crossing in flight "
+                             "and the next one")
+    parser.add_argument("--spacing", type=int, default=SPACING, help="crossings between injections")
+    parser.add_argument("--carry", type=int, default=0,
+                        help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
+    if options.event_tests:
+        return run_events(options)
 
     targets = read_targets(options.list)
     if options.sample and options.sample < len(targets):
@@ -318,7 +441,11 @@ def main():
     else:
         region = quiet_region(folder / "stim.txt")
     if options.per_sim:
-        region = (region[0], min(region[1], region[0] + (options.per_sim + 1) * SPACING * SLOT))
+        region = (region[0], min(region[1], region[0] + (options.per_sim + 1) * options.spacing * SLOT))
+
+    classifier = None
+    if options.datapath:
+        classifier = datapath_classifier(expected_frames(folder / "expected.txt"), options.carry)
 
     results = {}
     pending = list(range(len(targets)))
@@ -326,12 +453,14 @@ def main():
     for round_number in range(options.rounds):
         if not pending:
             break
-        draw = plan_single if options.single else plan
-        runs = draw([targets[i] for i in pending], region, options.seed * 1000 + round_number)
+        if options.single:
+            runs = plan_single([targets[i] for i in pending], region, options.seed * 1000 + round_number)
+        else:
+            runs = plan([targets[i] for i in pending], region, options.seed * 1000 + round_number, options.spacing)
         order = []
         simulations = []
         for chunk, cycles, check_from, finish in runs:
-            simulations.append(Simulation(options, number, chunk, cycles, check_from, finish, folder))
+            simulations.append(Simulation(options, number, chunk, cycles, check_from, finish, folder, classifier))
             order.append(pending[:len(chunk)])
             pending = pending[len(chunk):]
             number += 1

@@ -5,6 +5,7 @@ from pathlib import Path
 from types import SimpleNamespace
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+import events  # noqa: E402
 import run_upsets  # noqa: E402
 from run_upsets import SLOT, classify  # noqa: E402
 
@@ -50,9 +51,14 @@ def test_judge_windows(tmp_path):
     results, done = simulation(tmp_path, cycles, 1600, lines)
     assert done
     assert results[0][0] == "hang"
-    # the second injection follows events at the end of the first window
+    # every later injection follows events at the end of the first window
     assert results[1] is None
-    assert results[2][0] == "detected_counted"
+    assert results[2] is None
+    # with a clean end to the first window the others are judged
+    lines = ["start 0 3", "inject 0 1000", "inject 1 1200", "inject 2 1400",
+             "bad 1070 1 0001", "upset 1402 0 1", "done 1600"]
+    results, _ = simulation(tmp_path, cycles, 1600, lines)
+    assert [r[0] for r in results] == ["detected_flagged", "masked", "detected_counted"]
 
 
 def test_judge_refuses(tmp_path):
@@ -73,3 +79,83 @@ def test_judge_reads(tmp_path):
     other = "MISMATCH test t: stimulus differs from pass A at its line 9\n"
     results, _ = simulation(tmp_path, [1000], 1200, ["inject 0 1000", "done 1200"], single=True, sim_log=other)
     assert results[0][0] == "error"
+
+
+# Frames every slot from cycle 1000; at the injection at 1100 the frames at
+# 1091 (held) to 1169 (link words arriving) are in flight
+RECORD_FLOP = {"unit": "u_threshold_sel"}
+FRAMES = [1000 + n * SLOT for n in range(40)]
+
+
+def test_frame_of():
+    assert run_upsets.frame_of(FRAMES, ("bad", 1013, "0", "1")) == 1
+    # words changed after the strobe belong to the frame before
+    assert run_upsets.frame_of(FRAMES, ("hold", 1020, "0", "1")) == 1
+
+
+def test_datapath_confined():
+    judge = run_upsets.datapath_classifier(FRAMES, 0)
+    assert judge([], 1100, 1400)[0] == "masked"
+    assert judge([("bad", 1143, "0", "1")], 1100, 1400)[0] == "confined"
+    two = [("bad", 1143, "0", "1"), ("hold", 1160, "0", "1")]
+    assert judge(two, 1100, 1400)[0] == "confined"
+    # three crossings, or a crossing not yet in flight, are findings
+    three = two + [("bad", 1169, "0", "1")]
+    assert judge(three, 1100, 1400)[0] == "finding"
+    assert judge([("bad", 1169, "0", "1"), ("bad", 1182, "0", "1")], 1100, 1400)[0] == "confined"
+    assert judge([("bad", 1195, "0", "1")], 1100, 1400)[0] == "finding"
+    assert judge([("missing", 1143)], 1100, 1400)[0] == "finding"
+    # words held after the strobe of the frame just sent
+    assert judge([("hold", 1101, "0", "1")], 1100, 1400)[0] == "confined"
+
+
+def test_datapath_carried():
+    later = [("bad", 1143, "0", "1"), ("bad", 1260, "0", "1")]
+    assert run_upsets.datapath_classifier(FRAMES, 0)(later, 1100, 1400, RECORD_FLOP)[0] == "finding"
+    assert run_upsets.datapath_classifier(FRAMES, 13)(later, 1100, 1400, RECORD_FLOP)[0] == "carried"
+    # only one later frame, only within the carry, and only from the record path
+    more = later + [("bad", 1273, "0", "1")]
+    assert run_upsets.datapath_classifier(FRAMES, 13)(more, 1100, 1400, RECORD_FLOP)[0] == "finding"
+    assert run_upsets.datapath_classifier(FRAMES, 5)(later, 1100, 1400, RECORD_FLOP)[0] == "finding"
+    assert run_upsets.datapath_classifier(FRAMES, 13)(later, 1100, 1400, {"unit": "u_packer"})[0] == "finding"
+
+
+def tokens(commands, train_count):
+    config = SimpleNamespace(train_count=train_count)
+    return [SimpleNamespace(cycle=100 + n * SLOT, frame_cycle=100 + n * SLOT + run_upsets.LATENCY,
+                            command=command, config=config) for n, command in enumerate(commands)]
+
+
+def test_training_spans():
+    reset = events.k.FCMD_OUT_LINK_RESET
+    line = tokens([0, reset, 0, 0, 0, 0, 0], 3)
+    # from the reset token to a slot past the first data frame
+    assert events._training_spans(line) == [(line[1].cycle, line[4].frame_cycle + SLOT)]
+    # a second reset during training extends the span
+    line = tokens([0, reset, 0, reset, 0, 0, 0, 0], 3)
+    assert events._training_spans(line) == [(line[1].cycle, line[6].frame_cycle + SLOT)]
+    # with TRAIN_COUNT 0 the reset frame is the first data frame
+    line = tokens([0, reset, 0], 0)
+    assert events._training_spans(line) == [(line[1].cycle, line[1].frame_cycle + SLOT)]
+
+
+def test_usable_spans():
+    spans = {"commit": [(50, 150), (300, 400), (900, 1000)]}
+    assert events.usable_spans(spans, 100, 950) == {"commit": [(100, 150), (300, 400), (900, 950)]}
+    assert events.usable_spans(spans, 500, 800) == {"commit": []}
+
+
+def table_verdict(tmp_path, outcomes):
+    import write_table
+    results = tmp_path / "results.tsv"
+    results.write_text("".join(f"u_packer\tdatapath\tu_packer\tlink_data_reg\t{n}\t{outcome}\tsim_0000\t{1000 + n}\t\n"
+                               for n, outcome in enumerate(outcomes)))
+    return write_table.datapath(SimpleNamespace(results=str(results), listing=None))
+
+
+def test_datapath_verdict(tmp_path):
+    assert table_verdict(tmp_path, ["masked", "confined", "carried"]) == 0
+    # a finding, a run without verdict, or no visible effect at all fails
+    assert table_verdict(tmp_path, ["masked", "confined", "finding"]) == 1
+    assert table_verdict(tmp_path, ["confined", "error"]) == 1
+    assert table_verdict(tmp_path, ["masked", "masked"]) == 1

@@ -7,33 +7,42 @@ from collections import Counter, defaultdict
 
 CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
 GOOD = ("masked", "detected_counted", "detected_flagged")
+# Unprotected flops: wrong words only in the frames of the crossing in flight
+# and the next one, or one later frame of a queued record
+DATAPATH_CLASSES = ("masked", "confined", "carried", "finding", "error")
+DATAPATH_GOOD = ("masked", "confined", "carried")
 
 
-def read(path):
+def read(path, classes=CLASSES):
     rows = []
     with open(path) as handle:
         for line in handle:
             if line.startswith("#") or not line.strip():
                 continue
             words = line.rstrip("\n").split("\t")
-            unit, kind, instance, register, bit, outcome, run, cycle, note = words
-            if outcome not in CLASSES:
+            if len(words) not in (9, 10):
+                raise SystemExit(f"{path}: line not understood: {line.strip()}")
+            unit, kind, instance, register, bit, outcome, run, cycle, note = words[:9]
+            if outcome not in classes:
                 raise SystemExit(f"{path}: unknown outcome {outcome}")
             rows.append({"unit": unit, "kind": kind, "flop": f"{instance}.{register}[{bit}]",
-                         "outcome": outcome, "run": run, "cycle": cycle, "note": note})
+                         "outcome": outcome, "run": run, "cycle": cycle, "note": note,
+                         "test": words[9].split()[0] if len(words) == 10 else "",
+                         "group": words[9] if len(words) == 10 else ""})
     return rows
 
 
-def table(title, rows, key):
+def table(title, rows, key, classes=CLASSES, good_classes=GOOD):
     counts = defaultdict(Counter)
     for row in rows:
         counts[row[key]][row["outcome"]] += 1
-    header = [title] + list(CLASSES) + ["total", "share"]
+    counts["total"] = sum(counts.values(), Counter())
+    header = [title] + list(classes) + ["total", "share"]
     lines = [header]
-    for name in sorted(counts):
+    for name in sorted(counts, key=lambda name: (name == "total", name)):
         total = sum(counts[name].values())
-        good = sum(counts[name][c] for c in GOOD)
-        lines.append([name] + [str(counts[name][c]) for c in CLASSES] + [str(total), f"{100 * good / total:.2f}%"])
+        good = sum(counts[name][c] for c in good_classes)
+        lines.append([name] + [str(counts[name][c]) for c in classes] + [str(total), f"{100 * good / total:.2f}%"])
     widths = [max(len(line[i]) for line in lines) for i in range(len(header))]
     rule = " ".join("=" * w for w in widths)
     out = [rule, " ".join(h.ljust(w) for h, w in zip(header, widths)), rule]
@@ -49,7 +58,12 @@ def main():
     parser.add_argument("--expect-propagated", action="store_true",
                         help="unprotected flops: fail unless some run shows a wrong word")
     parser.add_argument("--listing", help="file listing every run that was not masked")
+    parser.add_argument("--by-test", action="store_true", help="tables by test and by event instead of by cell")
+    parser.add_argument("--datapath", action="store_true",
+                        help="unprotected flops: confinement of the wrong words to their crossings")
     args = parser.parse_args()
+    if args.datapath:
+        return datapath(args)
 
     rows = read(args.results)
     if not rows:
@@ -60,7 +74,12 @@ def main():
     share = 100 * good / len(rows)
     print(table("unit", rows, "unit"))
     print()
-    print(table("cell", rows, "kind"))
+    if args.by_test:
+        print(table("test", rows, "test"))
+        print()
+        print(table("event and flops", rows, "group"))
+    else:
+        print(table("cell", rows, "kind"))
     print()
     print(f"{good} of {len(rows)} runs ({share:.2f}%) gave no unflagged wrong word and recovered "
           f"within 2 crossings")
@@ -91,6 +110,42 @@ def main():
         print(f"FAIL share {share:.2f}% below {args.target}%")
         return 1
     print(f"PASS share {share:.2f}%, target {args.target}%")
+    return 0
+
+
+def datapath(args):
+    rows = read(args.results, DATAPATH_CLASSES)
+    if not rows:
+        print("FAIL no injection results")
+        return 1
+    print(table("unit", rows, "unit", DATAPATH_CLASSES, DATAPATH_GOOD))
+    print()
+    counts = Counter(row["outcome"] for row in rows)
+    effect = counts["confined"] + counts["carried"] + counts["finding"]
+    print(f"{len(rows)} runs: {counts['masked']} masked, {counts['confined']} confined to the crossing in flight "
+          f"and the next, {counts['carried']} with one later frame of a queued record, "
+          f"{counts['finding']} findings, {counts['error']} without verdict")
+    listed = [row for row in rows if row["outcome"] in ("carried", "finding", "error")]
+    if listed:
+        print()
+        print("runs beyond the crossing in flight and the next, or without verdict:")
+        for row in listed:
+            print(f"  {row['outcome']:<8} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
+    if args.listing:
+        with open(args.listing, "w") as out:
+            for row in rows:
+                if row["outcome"] != "masked":
+                    out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
+    if counts["error"]:
+        print(f"FAIL {counts['error']} runs could not be classified")
+        return 1
+    if not effect:
+        print("FAIL no run changed the output, so the monitor is not shown to see wrong words")
+        return 1
+    if counts["finding"]:
+        print(f"FAIL {counts['finding']} runs spoil frames beyond the crossing in flight and the next")
+        return 1
+    print(f"PASS every wrong word of {effect} runs lies in its allowed frames")
     return 0
 
 
