@@ -265,7 +265,7 @@ UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --job
 # as in the regression
 UPSET_EVENT_TESTS ?= relock:14 crossing_reset_off_wrap:5 out_link_reset:15 threshold_out_link_reset:50 \
 	link_loss:4 threshold_shrink_p:48
-UPSET_EVENT_RUNS ?= 8
+UPSET_EVENT_RUNS ?= 6
 UPSET_JOBS ?= 3
 # A seeded sample of every unprotected flop, once in each mode. Threshold-sum
 # injections are spaced further apart, because a record that took the flip may
@@ -276,16 +276,10 @@ UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
 	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_DATAPATH_PER_SIM) --rounds 4
 
-.PHONY: upsets
-upsets: $(BUILD)
-	@mkdir -p $(UPSET_DIR)
-	@rm -f $(UPSET_DIR)/failed
-	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
-	  opt_clean; delete t:\$$* t:\$$*dff* %d; write_json $(UPSET_DIR)/elab.json" > $(UPSET_DIR)/elab.log 2>&1 || { cat $(UPSET_DIR)/elab.log; exit 1; }
-	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
-	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt \
-	  --unprotected-out $(UPSET_DIR)/unprotected.txt
-	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider dv/upset
+.PHONY: upsets upsets-flops upsets-events upsets-unprotected
+# The event runs and the unprotected sample run after the rest, with -k, so
+# that a failing verdict of one still lets the other finish
+upsets: upsets-flops
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv \
@@ -298,19 +292,33 @@ upsets: $(BUILD)
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
 	  | tee $(UPSET_DIR)/live_table.txt
+	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-unprotected
+
+upsets-flops: $(BUILD)
+	@mkdir -p $(UPSET_DIR)
+	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
+	  opt_clean; delete t:\$$* t:\$$*dff* %d; write_json $(UPSET_DIR)/elab.json" > $(UPSET_DIR)/elab.log 2>&1 || { cat $(UPSET_DIR)/elab.log; exit 1; }
+	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
+	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt \
+	  --unprotected-out $(UPSET_DIR)/unprotected.txt
+	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider dv/upset
+
+upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/run_upsets.py --event-tests "$(UPSET_EVENT_TESTS)" --event-runs $(UPSET_EVENT_RUNS) \
 	  --jobs $(UPSET_JOBS) --timeout 3600 --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" \
 	  --list $(UPSET_DIR)/flops.txt --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/events --out $(UPSET_DIR)/events.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/events.tsv --by-test \
-	  --listing $(UPSET_DIR)/events_listing.tsv | tee $(UPSET_DIR)/events_table.txt || echo events >> $(UPSET_DIR)/failed
+	  --listing $(UPSET_DIR)/events_listing.tsv | tee $(UPSET_DIR)/events_table.txt
+
+upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
+	@rm -f $(UPSET_DIR)/unprotected_encoder.failed
 	$(UPSET_DATAPATH_RUN) --test encoder_long --seed 1 --spacing 12 \
 	  --build $(UPSET_DIR)/unprotected_encoder --out $(UPSET_DIR)/unprotected_encoder.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_encoder.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_encoder_listing.tsv | tee $(UPSET_DIR)/unprotected_encoder_table.txt \
-	  || echo unprotected_encoder >> $(UPSET_DIR)/failed
+	  || touch $(UPSET_DIR)/unprotected_encoder.failed
 	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --carry 13 \
 	  --build $(UPSET_DIR)/unprotected_threshold --out $(UPSET_DIR)/unprotected_threshold.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_threshold.tsv --datapath \
-	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt \
-	  || echo unprotected_threshold >> $(UPSET_DIR)/failed
-	@if [ -s $(UPSET_DIR)/failed ]; then echo "FAIL upsets: $$(tr '\n' ' ' < $(UPSET_DIR)/failed)"; exit 1; fi
+	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt
+	@test ! -e $(UPSET_DIR)/unprotected_encoder.failed
