@@ -366,7 +366,8 @@ def plan_events(options, targets):
         missing = [kind for kind, _ in events.EVENT_TESTS[test] if not spans[kind]]
         if missing:
             raise Failure(f"{test}: the model sees no {', '.join(missing)} event")
-        print(f"{test} seed {seed}: " + ", ".join(f"{len(spans[kind])} {kind}" for kind, _ in pairs), flush=True)
+        kinds = dict.fromkeys(kind for kind, _ in pairs)
+        print(f"{test} seed {seed}: " + ", ".join(f"{len(spans[kind])} {kind}" for kind in kinds), flush=True)
         for _ in range(options.event_runs):
             kind, group = rng.choice(pairs)
             low, high = rng.choice(spans[kind])
