@@ -48,9 +48,12 @@ EVENT_TAIL = 12
 TAINT = 3
 # The events that mean a wrong, missing or unexpected output
 OUTPUT_EVENTS = ("bad", "hold", "missing", "extra", "xstrobe", "read")
-# Scoreboard lines of a wrong I2C read, and of frames, which the monitor sees itself
+# Scoreboard lines of a wrong I2C read, and of frames, which the monitor sees
+# itself. The threshold-sum stream check parses the records of wrong frames,
+# so its complaints follow from them.
 READ_MISMATCH = re.compile(r"^MISMATCH .*: I2C read of [0-9a-f]+ at cycle (\d+): expected")
-FRAME_MISMATCH = re.compile(r"^MISMATCH .*: (frame at cycle|no frame at cycle|unexpected frame at cycle) ")
+FRAME_MISMATCH = re.compile(r"^MISMATCH .*: (frame at cycle|no frame at cycle|unexpected frame at cycle) |"
+                            r"^MISMATCH .*: block stream: ")
 UPSET_CONFIG_COUNT = 0x1D
 
 

@@ -70,6 +70,13 @@ def test_judge_refuses(tmp_path):
     blind = "MISMATCH test t: frame at cycle 1070 (crossing 3), link 0: expected 0, got 1\n"
     results, _ = simulation(tmp_path, [1000], 1200, ["inject 0 1000", "done 1200"], sim_log=blind)
     assert results[0][0] == "error"
+    # the stream check of threshold-sum records follows from wrong frames
+    stream = "MISMATCH test t: block stream: record of crossing 5 has 4 cells in its map and a count of 36\n"
+    results, _ = simulation(tmp_path, [1000], 1200, ["inject 0 1000", "done 1200"], sim_log=stream)
+    assert results[0][0] == "error"
+    results, _ = simulation(tmp_path, [1000], 1200, ["inject 0 1000", "bad 1070 0 0001", "done 1200"],
+                            sim_log=stream)
+    assert results[0][0] == "propagated"
 
 
 def test_judge_reads(tmp_path):
