@@ -271,10 +271,13 @@ UPSET_JOBS ?= 3
 # injections are spaced further apart, because a record that took the flip may
 # leave up to BUF_DEPTH + 1 crossings later (13 at the default build).
 UPSET_DATAPATH_SAMPLE ?= 1000
+# A flip that shifts the threshold-sum stream spoils every later window of its
+# simulation, whose injections are then run again, so those simulations are short
 UPSET_DATAPATH_PER_SIM ?= 334
+UPSET_THRESHOLD_PER_SIM ?= 100
 UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout 3600 \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
-	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_DATAPATH_PER_SIM) --rounds 4
+	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8
 
 .PHONY: upsets upsets-flops upsets-events upsets-unprotected
 # The event runs and the unprotected sample run after the rest, with -k, so
@@ -312,12 +315,12 @@ upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 
 upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	@rm -f $(UPSET_DIR)/unprotected_encoder.failed
-	$(UPSET_DATAPATH_RUN) --test encoder_long --seed 1 --spacing 12 \
+	$(UPSET_DATAPATH_RUN) --test encoder_long --seed 1 --spacing 12 --per-sim $(UPSET_DATAPATH_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_encoder --out $(UPSET_DIR)/unprotected_encoder.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_encoder.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_encoder_listing.tsv | tee $(UPSET_DIR)/unprotected_encoder_table.txt \
 	  || touch $(UPSET_DIR)/unprotected_encoder.failed
-	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --carry 13 \
+	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --carry 13 --per-sim $(UPSET_THRESHOLD_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_threshold --out $(UPSET_DIR)/unprotected_threshold.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_threshold.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt
