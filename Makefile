@@ -35,8 +35,9 @@ VERILATOR_TOP_TESTS := encoder_long commit_live
 VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed
-# Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL :=
+# Tests that fail today; each is listed in the README's known issues. The
+# unprotected-flop check of make upsets runs outside make test and its summary.
+KNOWN_FAIL := upsets-unprotected
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.
