@@ -571,7 +571,10 @@ total         5,970            24,060
 ============= ========= ====== ==================
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
-the injections and ``dv/upset/write_table.py`` writes the result table.
+the injections and ``dv/upset/write_table.py`` writes the result table. The
+same script lists every unprotected flop from the flop cells of the elaborated
+block. Yosys's ``opt_clean`` runs first, because ``read_slang`` turns loop
+indices and function variables into registers that nothing reads.
 
 Injection
 ~~~~~~~~~
@@ -606,6 +609,68 @@ writes, and two commits change the weights and the packing table under
 traffic, so these runs reach the I2C target, the held writes and the commit
 machine while they work. The I2C reads are checked too, by the testbench's own
 scoreboard, and a wrong byte counts as a wrong output word.
+
+Runs inside events
+~~~~~~~~~~~~~~~~~~
+
+In the shared runs no fast command (other than the crossing reset at the
+wrap), relock, output link reset, lost link or commit falls inside an injection
+window. A third kind of run aims at them. Each run is one injection in its own
+simulation of a top-level test in which these events happen. The flop belongs
+to the unit that handles the event, and the cycle lies inside the event:
+
+================================= ============== ===========================
+Test (seed)                       Event          Flops
+================================= ============== ===========================
+``relock`` (14)                   relock         time base
+``crossing_reset_off_wrap`` (5)   crossing reset time base
+\                                 commit         commit machine
+``out_link_reset`` (15)           training       training count
+\                                 commit         commit machine
+``threshold_out_link_reset`` (50) training       training count
+\                                 training       payload buffer
+``link_loss`` (4)                 lock change    link aligner
+``threshold_shrink_p`` (48)       commit         payload buffer
+\                                 commit         commit machine
+================================= ============== ===========================
+
+The flop groups are the hardened copies under these instances:
+
+============== ================================================== =====
+Group          Instances                                          Flops
+============== ================================================== =====
+time base      ``u_time_base``                                    1,236
+commit machine ``u_cfg_rad.u_commit``, ``u_time_base.u_commit``   285
+training count ``u_packer.u_train_left``, ``u_time_base.u_train`` 198
+payload buffer ``u_payload_buffer``                               834
+link aligner   ``u_link_aligner``                                 3,780
+============== ================================================== =====
+
+The events are taken from the reference model's run of the test
+(``dv/upset/events.py``), not from the block. Each one covers the cycles in
+which its unit works on it:
+
+============== ==============================================================
+Event          Cycles
+============== ==============================================================
+relock         from three slots before the relocking strobe (the stray
+               strobes that lead to it) to two slots after it
+crossing reset from one slot before the token that carries the command to two
+               slots after it
+training       from the token of an output link reset to one slot past the
+               first data frame after the training frames
+lock change    from LOSS_N (or LOCK_N) crossings before a link is lost (or
+               locks) to two slots after
+commit         from one slot before the commit decision to one slot past the
+               pack group's switch, 58 cycles after it
+============== ==============================================================
+
+For each run a row of the test is drawn, then one of its events, a cycle inside
+it and a flop of the group, all from ``UPSET_SAMPLE_SEED``. The simulation
+starts at reset, like the test, and stops 12 crossings after the frame of the
+injected crossing, or at the end of the test. Frames are checked from the
+first one, and I2C reads as in the single runs. The lock changes of the
+bring-up are events too, since the checked frames start before them.
 
 Outcome of a run
 ~~~~~~~~~~~~~~~~
@@ -647,6 +712,50 @@ as a second list, each at 8 crossings. These runs do not count toward the
 target. The check fails unless at least one of them changes the output and
 every one has a verdict.
 
+The specification allows an upset in an unprotected flop to spoil the frames
+of the current and the next crossing only, plus one later frame when the flip
+is in a threshold-sum record on its way into the buffer (Interface
+specification, "Radiation hardening"). We check this on a seeded sample of
+1,000 of the 23,853 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
+RAM and synchronizer wrappers are left out, because they become a macro or a
+synchronizer cell after synthesis. The injections share simulations, 12
+crossings apart in the encoder mode and 24 in the threshold-sum mode. The wider
+spacing gives a record that took the flip time to leave the buffer before the
+next injection. An encoder simulation takes up to 334 injections
+(``UPSET_DATAPATH_PER_SIM``), a threshold-sum one 100
+(``UPSET_THRESHOLD_PER_SIM``), because a flip that shifts the record stream
+spoils every later window of its simulation.
+
+A crossing is in flight from the slot in which its link words arrive to the
+end of the slot in which its frame is held, so about six crossings are in
+flight at any cycle. The classifier maps every wrong word to its frame (a word
+that changes after the strobe belongs to the frame of that strobe) and gives
+one of these outcomes:
+
+========= ====================================================================
+Outcome   Meaning
+========= ====================================================================
+masked    every frame right
+confined  every wrong frame is that of a crossing in flight at the injection,
+          or of the crossing after it
+carried   as confined, plus exactly one later frame, at most BUF_DEPTH + 1
+          crossings on (13 at the default build), for a flop of
+          ``u_threshold_sel`` or ``u_payload_buffer`` in ``threshold_long``
+finding   anything else, such as a third crossing, a later frame from another
+          unit, or a missing or unexpected frame
+error     no verdict, as for the protected flops
+========= ====================================================================
+
+Each injection is judged on the frames up to the next one. Once a window ends
+with wrong words in its last 3 crossings, every later injection of that
+simulation is judged again in a new one (up to 8 rounds), so that each wrong
+word is charged to exactly one injection. The testbench's own check of the
+threshold-sum record stream complains about the records of wrong frames. Its
+lines are accepted where the monitor saw wrong words, and make the run an
+error where it did not. ``write_table.py --datapath`` fails on any finding or
+run without a verdict, and when no run changed the output.
+
 Running it
 ~~~~~~~~~~
 
@@ -654,17 +763,30 @@ Running it
 monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
-(``UPSET_LIVE``, ``UPSET_LIVE_TEST``). Each of the three lists has its own
-table and verdict. ``make upsets UPSET_ALL=1`` takes the whole list instead of
-the sample, in 15 simulations of up to 1,672 injections, run two at a time.
-``UPSET_TEST`` names the test of the shared simulations (``encoder_long`` by
-default). The tables are written to ``$(BUILD)/upsets``, and the listing files
-there give every run that was not masked.
+(``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
+for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
+and ``UPSET_EVENT_TESTS``) and the 1,000 unprotected flops in each mode
+(``make upsets-unprotected``). These two run three simulations at a time
+(``UPSET_JOBS``), and with ``make -k``, so that a failing verdict of one still
+lets the other finish. Each list has its own table and verdict.
+``make upsets UPSET_ALL=1`` takes the whole protected
+list instead of the sample, in 15 simulations of up to 1,672 injections, run
+two at a time. ``UPSET_TEST`` names the test of the shared simulations
+(``encoder_long`` by default). The tables are written to ``$(BUILD)/upsets``,
+and the listing files there give every run that was not masked.
+
+Each event run simulates the whole bring-up of its test, about 130,000
+cycles, because the events come after it. That took 2 to 2.5 minutes per run
+on a loaded machine, so six runs per test keep the 36 runs near half an hour at
+three simulations at a time. Note that 36 runs without a failure bound the
+failing share only below 8% (95% confidence). They show that the events are
+handled, while the 99.5% figure rests on the shared runs.
 
 ========================================== ========== =============
 Run                                        Injections Time
 ========================================== ========== =============
-``make upsets`` (300, 80 and 24)           404        2 min 38 s
+``make upsets`` before the event runs and
+the unprotected sample (300, 80 and 24)    404        2 min 38 s
 whole list in ``encoder_long``             24,060     5 min 25 s
 whole list in ``threshold_long``           24,060     3 min 38 s
 single runs in ``commit_live``             200        18 min
@@ -702,5 +824,90 @@ their injection cycles, 171 fell inside an I2C transfer (within one byte time
 of a byte of the stimulus).
 
 Note that no output link reset, relock or fast command other than the
-crossing reset at the wrap falls inside an injection window. No injection gave
-a flagged wrong frame, so that class is only exercised by the class tests.
+crossing reset at the wrap falls inside an injection window of these runs. The
+runs inside events (``make upsets-events``, sample seed 1) cover them:
+
+================================ ============== ============== ==== ================
+Test                             Event          Flops          Runs detected_counted
+================================ ============== ============== ==== ================
+``relock``                       relock         time base      6    6
+``crossing_reset_off_wrap``      crossing reset time base      4    4
+\                                commit         commit machine 2    2
+``out_link_reset``               training       training count 3    3
+\                                commit         commit machine 3    3
+``threshold_out_link_reset``     training       training count 2    2
+\                                training       payload buffer 4    4
+``link_loss``                    lock change    link aligner   6    6
+``threshold_shrink_p``           commit         payload buffer 3    3
+\                                commit         commit machine 3    3
+total                                                          36   36
+================================ ============== ============== ==== ================
+
+All 36 were corrected and counted, with every frame and every checked I2C read
+right (100%, target 99.5%), so no run is listed. The draw is thin in places:
+the five training-count runs all hit the time base's training line (174 of the
+group's 198 flops) and none the packer's ``u_train_left``, and five of the six
+link-loss runs hit the run counters. The 36 runs took 27 min 27 s
+at three simulations at a time, on a machine that other jobs kept busy. No
+injection of any kind gave a flagged wrong frame, so that class is only
+exercised by the class tests.
+
+The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
+1,000 flops in both tests:
+
+======================= ===== ====== ======== ======= ======== =====
+Test (seed)             Runs  masked confined carried findings error
+======================= ===== ====== ======== ======= ======== =====
+``encoder_long`` (1)    1,000 916    84       0       0        0
+``threshold_long`` (40) 1,000 919    65       3       13       0
+======================= ===== ====== ======== ======= ======== =====
+
+In the encoder mode every wrong word lay in its allowed frames. Of the 84
+runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
+super-trigger-cell, threshold-sum and buffer units changed nothing there,
+since those units are idle in that mode. In the threshold-sum mode the three
+carried runs each spoiled one frame 9 to 13 crossings on, from
+``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg`` and
+``u_threshold_sel.packed_code_reg``. The 13 findings are listed below, with
+the span of frames in flight at the injection (by frame cycle) and the wrong
+frames:
+
+================================================ ======= ================ ===== ================
+Flop                                             Cycle   In flight        Wrong Frames
+================================================ ======= ================ ===== ================
+``u_threshold_sel.partial_reg[188]``             124,003 124002 to 124080 5     124041 to 124093
+``u_threshold_sel.partial_reg[43]``              118,075 118074 to 118152 4     118113 to 118152
+``u_threshold_sel.partial_reg[189]``             125,237 125237 to 125302 21    125276 to 125536
+``u_threshold_sel.partial_reg[47]``              130,223 130216 to 130294 16    130255 to 130450
+``u_threshold_sel.map_reg[39]``                  126,182 126173 to 126251 19    126251 to 126485
+``u_threshold_sel.map_reg[24]``                  121,799 121792 to 121870 25    121870 to 122182
+``u_link_aligner.g_link[8].u_lock.cur_reg[13]``  110,580 110573 to 110651 3     110651 to 110677
+``u_link_aligner.g_link[8].u_lock.prev_reg[13]`` 123,989 123989 to 124054 4     124054 to 124093
+``u_link_aligner.g_link[6].u_lock.cur_reg[9]``   133,032 133024 to 133102 16    133102 to 133336
+``u_unpack_calib.collect_reg[333]``              123,354 123352 to 123430 20    123430 to 123677
+``u_unpack_calib.collect_reg[561]``              129,597 129592 to 129670 3     129657 to 129683
+``u_unpack_calib.collect_reg[568]``              137,410 137405 to 137483 1     137613
+``u_conv_engine.activation_reg[10]``             119,923 119920 to 119998 11    119972 to 120232
+================================================ ======= ================ ===== ================
+
+Most of them spoil many frames in a row, which fits a flip that changes a
+record's cell count or map, so that the rest of the queue no longer lines up
+with the model's until it drains. A flip in the aligner's word registers
+spoils three or four crossings, because each link word takes part in the
+qualification of three crossings. ``collect_reg[568]`` gives the carried
+pattern (one frame 10 crossings on) from the calibration unit, upstream of
+the units that the exception names. We have not found why a flip of the
+convolution engine, which the threshold-sum frames do not use, spoils them.
+Each finding needs a designer's look, and the check fails until the design or
+the specification changes.
+
+Wall times of the new parts, on a machine that other jobs kept busy (load 35
+to 45 on 8 cores):
+
+================================================ ========== =============
+Run                                              Injections Time
+================================================ ========== =============
+``make upsets-events`` (36 runs)                 36         27 min 27 s
+unprotected sample in ``encoder_long``           1,000      8 min 44 s
+unprotected sample in ``threshold_long``         1,000      11 min 45 s
+================================================ ========== =============
