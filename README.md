@@ -84,7 +84,9 @@ every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
 `make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
 proofs". `make upsets`
 injects single flips into the protected flops (a sample of 300, or every one
-with `UPSET_ALL=1`) and classifies each run. The commands of the team's
+with `UPSET_ALL=1`), also inside relocks, fast commands, link loss, training
+and commits, and checks that flips of 1,000 unprotected flops spoil no frame
+beyond the crossings that the specification allows. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
 lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
@@ -110,6 +112,9 @@ and the cycle in which it leaves.
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
+| Single upsets inside relocks, crossing resets, output link resets, link loss and commits, in the unit that handles each | 36 of 36 runs (six per test) corrected and counted, every frame and checked I2C read right (target 99.5%) | `make upsets` (`upsets-events`) |
+| Upsets in 1,000 unprotected flops, wrong words only in the frames of the crossing in flight and the next | encoder_long: 84 runs with wrong words, all confined, 916 masked, no finding | `make upsets` (`upsets-unprotected`) |
+| The same 1,000 unprotected flops in the threshold-sum mode | threshold_long: 81 runs with wrong words, 65 confined, 3 with one later frame of a queued record, 13 findings (below), 919 masked | `make upsets` (`upsets-unprotected`) |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -135,10 +140,25 @@ syn/README.rst).
   takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
   it only in the team's simulator (`make vunit-tb_mt_cfg_rad` runs it in
   Verilator).
-- The upset campaign injects only into idle I2C traffic in its shared runs,
-  no fast command or relock fell inside an injection window, and no injection
-  produced a flagged frame, so that outcome class is checked only by the
-  classifier's own tests.
+- The upset campaign injects only into idle I2C traffic in its shared runs.
+  Relocks, fast commands, output link resets, link loss and commits are
+  reached only by 36 runs inside events (six per test), which bound the
+  failing share below 8% rather than show the 99.5% target, and whose draw put
+  no injection into the packer's training count (`u_train_left`). No
+  injection has produced a flagged frame, so that outcome class is checked
+  only by the classifier's own tests.
+- Upsets in unprotected flops: in threshold_long, 13 of 1,000 sampled flops
+  spoil frames beyond the crossing in flight and the next, so
+  `make upsets-unprotected` fails. Six are in `u_threshold_sel.partial_reg`
+  and `map_reg` (up to 25 frames in a row, as if the record stream shifted),
+  three in the aligner's word registers `cur_reg` and `prev_reg` (3 to 16
+  frames), three in `u_unpack_calib.collect_reg` (one of them a single frame
+  10 crossings on) and one in `u_conv_engine.activation_reg` (11 frames), with
+  the flop, cycle and frames of each in "Mountaintop-CONC verification", "Upset
+  campaign". The encoder mode had no finding.
+- The unprotected-flop check covers a sample of 1,000 of the 23,853
+  unprotected flops, in two tests, and leaves out the 74 flops of the RAM and
+  synchronizer wrappers.
 - Of the formal proofs (`make formal`, outside CI), the payload buffer's is
   bounded at 150 cycles and covers occupancy and cut flags but not record
   order, the one-frame-per-crossing proof covers the time base's token line
