@@ -659,8 +659,8 @@ crossing reset from one slot before the token that carries the command to two
                slots after it
 training       from the token of an output link reset to one slot past the
                first data frame after the training frames
-lock change    from LOSS_N (or LOCK_N) crossings before a link is lost (or
-               locks) to two slots after
+lock change    from the larger of LOSS_N and LOCK_N crossings before a link
+               is lost or locks to two slots after
 commit         from one slot before the commit decision to one slot past the
                pack group's switch, 58 cycles after it
 ============== ==============================================================
