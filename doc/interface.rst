@@ -110,18 +110,45 @@ Qualifying offsets
 ~~~~~~~~~~~~~~~~~~
 
 Every crossing, each link is searched at all 32 offsets. Offset k qualifies on a
-crossing when the word at offset k has its marker set and its tag follows the
-tag of the word at offset k one crossing earlier. A tag t follows t' when
-t = (t' + 1) mod 8, or when t = 0 and t' = 3 (the front end's counter wraps
-from 3563 to 0). Any other pair fails, so a steady pattern never qualifies.
+crossing when all three of these hold:
 
-Note that the captured words are zero after reset and for a crossing without
-a strobe, and a zero word reads as tag 0 at every offset. A steady word with
-its marker set and tag 1 therefore qualifies once after such a crossing (and
-at most once more while the zero word is still inside the window), so with
-LOCK_N = 1 or 2 a link fed such a pattern can lock on it. A steady pattern
-never qualifies again once three of its words have been captured. LOCK_N of 3
-or more (the reset value) avoids the case.
+* the word at offset k has its marker set,
+* its tag follows the tag of the word at offset k one crossing earlier,
+* every captured word that these two words are cut from is valid.
+
+A tag t follows t' when t = (t' + 1) mod 8, or when t = 0 and t' = 3 (the
+front end's counter wraps from 3563 to 0). Any other pair fails, so a steady
+pattern never qualifies.
+
+Each captured word carries a valid bit. A word is valid when it was captured
+at the start of a token with s_link_strobe high, that is, at phase 0 of a real
+crossing. The zero words held after reset are not valid, and neither is the
+zero word captured for a crossing without a strobe at its phase 0. The valid
+bits are cleared only by reset. An input link reset or a crossing reset leaves
+them alone, and a locking or relocking strobe captures nothing, so it changes
+no valid bit either.
+
+With cur, prev and prev2 the words captured for this crossing's token and for
+the two tokens before it, the offsets read these words:
+
+======= ============================ ============================= ================
+Offset  Word at offset k             Word one crossing earlier     Valid words
+======= ============================ ============================= ================
+0       cur                          prev                          cur, prev
+1 to 31 bits 31+k:k of {prev, cur}   bits 31+k:k of {prev2, prev}  cur, prev, prev2
+======= ============================ ============================= ================
+
+The rule goes by whole words, not by the bits that hold the marker and the
+tags. Offset 1 needs prev2 valid although both of its headers lie in cur and
+prev, and offset 31 needs cur valid although both of its headers lie in prev
+and prev2.
+
+For example, if reset is followed by tokens whose words are all captured with
+a strobe, the first valid word is that of the first token (crossing c0).
+Offset 0 can qualify from crossing c0 + 1 on, and offsets 1 to 31 from c0 + 2
+on. A missing strobe on crossing m makes its word invalid, so no offset
+qualifies on m, offset 0 qualifies again from m + 2 and offsets 1 to 31 from
+m + 3.
 
 Lock and loss
 ~~~~~~~~~~~~~
@@ -142,11 +169,14 @@ and when it reaches LOSS_N the lock is dropped in this crossing. The run
 counters are held at zero during lock, so a dropped lock starts a new search
 from the next crossing.
 
-A link whose words are clean at one offset from crossing c0 on is therefore
-locked no later than crossing c0 + LOCK_N, within LOCK_N + 2 crossings of the
-start of clean words, unless a lower offset qualifies LOCK_N times first. A
-crossing reset off the counter wrap breaks the tag sequence, so it costs a
-locked link one loss count and restarts the runs of a searching link.
+The lock bound is counted from the first valid word. Let the word captured
+for crossing c0 and every later word be valid, and let the link carry headers
+with consecutive tags at offset k from the word of c0 on. Offset 0 then
+qualifies from c0 + 1 and the link locks no later than crossing c0 + LOCK_N.
+Offsets 1 to 31 qualify from c0 + 2 and lock no later than c0 + LOCK_N + 1.
+Either way the link is locked within LOCK_N + 2 crossings counted from c0
+itself, unless a lower offset qualifies LOCK_N times first. A crossing reset off the counter wrap breaks the tag sequence, so it
+costs a locked link one loss count and restarts the runs of a searching link.
 
 An input link reset fast command unlocks every link and clears every run
 counter before the qualification of the crossing that carries it, so that
@@ -171,12 +201,14 @@ mismatch sets the frame's link error flag and is counted once per crossing in
 TAG_MISMATCH_COUNT. The cells are still delivered and the lock is kept.
 
 A crossing without a strobe at its phase 0 (see below) is processed with all
-twelve input words taken as zero, and no offset qualifies on it, so no link
-delivers and every locked link counts one failure. The zero words are its
-captured words, so the next two crossings can fail too (their windows and the
-tags they follow reach back into the zero words). One missing strobe can
-therefore cost a locked link up to three failures, and LOSS_N should be 4 or
-more where strobes may be lost.
+twelve input words taken as zero. These words are not valid, so no offset
+qualifies on that crossing, no link delivers and every locked link counts one
+failure. The invalid word stays in the window of the next two crossings (see
+Qualifying offsets). A link locked at offset 0 therefore fails on the missing
+crossing and the next one, and a link locked at offsets 1 to 31 fails on the
+missing crossing and the next two, whatever the words. One missing strobe
+costs a link locked at offsets 1 to 31 three failures, so LOSS_N should be 4
+or more where strobes may be lost.
 
 Time base
 ---------

@@ -1,9 +1,10 @@
 `include "mt_defs.vh"
 
-// Alignment of one input link. We keep the last three words, qualify all 32
-// offsets at token position 1, step the lock machine once per crossing at
-// position 2, and register the four codes at the lock offset at the end of
-// position 3. The lock state and the run counters are triplicated.
+// Alignment of one input link. We keep the last three words with a valid bit
+// each, qualify all 32 offsets at token position 1, step the lock machine once
+// per crossing at position 2, and register the four codes at the lock offset at
+// the end of position 3. The valid bits, the lock state and the run counters
+// are triplicated.
 module mt_link_lock (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -47,9 +48,12 @@ module mt_link_lock (
   localparam [RUN_W-1:0] RUN_STEP = 1;
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
   localparam [LOSS_W:0] LOSS_STEP = 1;
+  localparam CAPTURED_N = 3;
+  localparam CUR_WORD = 0;
+  localparam PREV_WORD = 1;
+  localparam PREV2_WORD = 2;
 
   // Word capture
-  reg                strobe_reg;
   reg  [ WORD_W-1:0] cur_reg;
   reg  [ WORD_W-1:0] prev_reg;
   reg  [PREV2_W-1:0] prev2_reg;
@@ -59,14 +63,12 @@ module mt_link_lock (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      strobe_reg <= 1'b0;
-      cur_reg <= {WORD_W{1'b0}};
-      prev_reg <= {WORD_W{1'b0}};
+      cur_reg   <= {WORD_W{1'b0}};
+      prev_reg  <= {WORD_W{1'b0}};
       prev2_reg <= {PREV2_W{1'b0}};
     end else if (capture_step) begin
-      strobe_reg <= strobe;
-      cur_reg <= strobe ? link_data : {WORD_W{1'b0}};
-      prev_reg <= cur_reg;
+      cur_reg   <= strobe ? link_data : {WORD_W{1'b0}};
+      prev_reg  <= cur_reg;
       prev2_reg <= prev_reg[PREV2_W-1:0];
     end
   end
@@ -74,12 +76,37 @@ module mt_link_lock (
   assign pair       = {prev_reg, cur_reg};
   assign prior_tags = {prev2_reg, prev_reg[WORD_W-1:TAG_LO]};
 
+  // Valid bits of the captured words
+  wire [CAPTURED_N-1:0] captured_valid;
+  wire [CAPTURED_N-1:0] captured_valid_next;
+  wire                  captured_valid_mismatch;
+
+  assign captured_valid_next = {captured_valid[CAPTURED_N-2:0], strobe};
+
+  mt_tmr_reg #(
+      .WIDTH      (CAPTURED_N),
+      .RESET_VALUE({CAPTURED_N{1'b0}})
+  ) u_captured_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (capture_step),
+      .d       (captured_valid_next),
+      .q       (captured_valid),
+      .mismatch(captured_valid_mismatch)
+  );
+
   // Offset qualification
-  // A crossing without a strobe fails at every offset. The zero word alone
-  // would not do it, because from offset 4 up the header lies in the
-  // previous word.
+  // Offset 0 reads only this crossing's word and follows the previous one.
+  // Every other offset reaches one word further back on both sides, so it
+  // needs all three words valid. The zero words of reset and of a missing
+  // strobe would otherwise pass as tag 0.
+  wire               window_valid_first;
+  wire               window_valid_rest;
   wire [OFFSETS-1:0] qualify;
   reg  [OFFSETS-1:0] qualify_reg;
+
+  assign window_valid_first = captured_valid[CUR_WORD] & captured_valid[PREV_WORD];
+  assign window_valid_rest  = window_valid_first & captured_valid[PREV2_WORD];
 
   genvar offset;
   generate
@@ -94,7 +121,11 @@ module mt_link_lock (
       assign tag_before = prior_tags[offset+:TAG_W];
       assign follows = (tag_now == tag_before + TAG_STEP) |
           ((tag_now == TAG_WRAP_TO) & (tag_before == TAG_WRAP_FROM));
-      assign qualify[offset] = strobe_reg & marker & follows;
+      if (offset == 0) begin : g_first
+        assign qualify[offset] = window_valid_first & marker & follows;
+      end else begin : g_rest
+        assign qualify[offset] = window_valid_rest & marker & follows;
+      end
     end
   endgenerate
 
@@ -168,8 +199,8 @@ module mt_link_lock (
       .mismatch(run_counts_mismatch)
   );
 
-  assign upset = lock_flag_mismatch | lock_offset_mismatch | loss_count_mismatch |
-      run_counts_mismatch;
+  assign upset = captured_valid_mismatch | lock_flag_mismatch | lock_offset_mismatch |
+      loss_count_mismatch | run_counts_mismatch;
 
   // Run counters and lock candidates
   // An input link reset clears the runs before this crossing is counted.
