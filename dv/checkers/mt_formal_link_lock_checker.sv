@@ -20,23 +20,23 @@ module mt_formal_link_lock_checker (
   localparam int MARKER_BIT = 31;
   localparam int RUN_MAX = 15;
 
-  // Captured words and strobes
+  // Captured words and their valid bits
   logic [WORD_W-1:0] word_now;
   logic [WORD_W-1:0] word_before;
   logic [WORD_W-1:0] word_before2;
-  logic [       2:0] strobes;
+  logic [       2:0] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       word_now <= '0;
       word_before <= '0;
       word_before2 <= '0;
-      strobes <= '0;
+      valid <= '0;
     end else if (capture_step) begin
       word_now <= strobe ? link_data : '0;
       word_before <= word_now;
       word_before2 <= word_before;
-      strobes <= {strobes[1:0], strobe};
+      valid <= {valid[1:0], strobe};
     end
   end
 
@@ -62,7 +62,8 @@ module mt_formal_link_lock_checker (
       aligned_before = pair_before[offset+:WORD_W];
       tag_now = aligned_now[TAG_LO+:TAG_W];
       tag_before = aligned_before[TAG_LO+:TAG_W];
-      clean[offset] = strobes[0] && aligned_now[MARKER_BIT] &&
+      clean[offset] = (offset == 0 ? valid[1:0] == 2'b11 : valid == 3'b111) &&
+          aligned_now[MARKER_BIT] &&
           (tag_now == TAG_W'(tag_before + 1) || (tag_now == 3'd0 && tag_before == 3'd3));
     end
   end
@@ -94,7 +95,11 @@ module mt_formal_link_lock_checker (
     end
   end
 
-  assign steady = strobes == 3'b111 && word_now == word_before && word_before == word_before2;
+  // Every valid word in the window is the same one, which includes the first
+  // crossings after reset and those next to a missing strobe
+  assign steady = (!valid[0] || !valid[1] || word_now == word_before) &&
+      (!valid[0] || !valid[2] || word_now == word_before2) &&
+      (!valid[1] || !valid[2] || word_before == word_before2);
 
   a_lock_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) decided && reached |-> locked)
@@ -102,7 +107,7 @@ module mt_formal_link_lock_checker (
 
   a_steady_never_locks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide_step && steady && !locked |=> !locked)
+      decide_step && steady && (!locked || restart) |=> !locked)
   else $error("link locked on a steady pattern");
 
 endmodule

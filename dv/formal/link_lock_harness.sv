@@ -1,4 +1,4 @@
-// Lock within LOCK_N searching crossings of clean words at one offset, for mt_link_lock
+// Lock within LOCK_N qualifying crossings at one offset, and no lock on a steady pattern, for mt_link_lock
 `include "mt_defs.vh"
 
 module link_lock_harness #(
@@ -72,20 +72,23 @@ module link_lock_harness #(
       .upset       (upset)
   );
 
-  // Captured words as the specification defines them
+  // Captured words and their valid bits as the specification defines them
   logic [WORD_W-1:0] word_now;
   logic [WORD_W-1:0] word_before;
   logic [WORD_W-1:0] word_before2;
+  logic [       2:0] word_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       word_now <= '0;
       word_before <= '0;
       word_before2 <= '0;
+      word_valid <= '0;
     end else if (capture_step) begin
       word_now <= strobe ? link_data : '0;
       word_before <= word_now;
       word_before2 <= word_before;
+      word_valid <= {word_valid[1:0], strobe};
     end
   end
 
@@ -96,7 +99,7 @@ module link_lock_harness #(
   logic [WORD_W-1:0] aligned_before;
   logic [TAG_W-1:0] tag_now;
   logic [TAG_W-1:0] tag_before;
-  logic strobe_seen;
+  logic window_valid;
   logic target_clean;
 
   assign pair_now = {word_before, word_now};
@@ -105,16 +108,9 @@ module link_lock_harness #(
   assign aligned_before = pair_before[target+:WORD_W];
   assign tag_now = aligned_now[TAG_LO+:TAG_W];
   assign tag_before = aligned_before[TAG_LO+:TAG_W];
-  assign target_clean = strobe_seen && aligned_now[MARKER_BIT] &&
+  assign window_valid = target == '0 ? word_valid[1:0] == 2'b11 : word_valid == 3'b111;
+  assign target_clean = window_valid && aligned_now[MARKER_BIT] &&
       (tag_now == tag_before + 1'b1 || (tag_now == 3'd0 && tag_before == 3'd3));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      strobe_seen <= 1'b0;
-    end else if (capture_step) begin
-      strobe_seen <= strobe;
-    end
-  end
 
   // Searching crossings in a row on which the target qualified
   logic [3:0] clean_run;
@@ -141,24 +137,6 @@ module link_lock_harness #(
     end
   end
 
-  // Steady pattern: the same word with every strobe
-  logic [1:0] steady_captures;
-  logic       locked_before;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      steady_captures <= '0;
-      locked_before <= 1'b0;
-    end else begin
-      if (capture_step && steady_captures != 2'd3) begin
-        steady_captures <= steady_captures + 1'b1;
-      end
-      if (decide_step) begin
-        locked_before <= locked;
-      end
-    end
-  end
-
   // Settings and target offset held for the whole run
   logic started;
   logic [RUN_W+LOSS_W+OFFSET_W+WORD_W-1:0] settings;
@@ -180,8 +158,8 @@ module link_lock_harness #(
     end
     assume (lock_n >= 3'd1);
     assume (loss_n >= 3'd2);
-    if (STEADY != 0) begin
-      assume (strobe);
+    // Strobes may be missing, and every word that comes with one is the same
+    if (STEADY != 0 && strobe) begin
       assume (link_data == steady_word);
     end
   end
@@ -195,12 +173,10 @@ module link_lock_harness #(
     end
   end
 
-  // A steady pattern qualifies nowhere once three words of it are captured
+  // A steady pattern never locks, from the first captured word on
   always @(posedge clk) begin
-    if (started && rst_n && decided && STEADY != 0 && steady_captures == 2'd3) begin
-      if (!locked_before) begin
-        assert (!locked);
-      end
+    if (started && rst_n && STEADY != 0) begin
+      assert (!locked);
     end
   end
 
