@@ -94,6 +94,8 @@ module tb_mt_link_aligner;
   int               garbage_rate;
   int               offset_move_rate;
   int               stray_rate;
+  bit               steady_on;
+  logic [     31:0] steady_word;
 
   // Settings of the next crossing
   bit               next_strobe;
@@ -121,6 +123,7 @@ module tb_mt_link_aligner;
   logic [31:0] ref_cur              [  LINKS];
   logic [31:0] ref_prev             [  LINKS];
   logic [31:0] ref_prev2            [  LINKS];
+  logic [ 2:0] ref_valid            [  LINKS];
   bit          ref_locked           [  LINKS];
   int          ref_offset           [  LINKS];
   int          ref_loss             [  LINKS];
@@ -148,6 +151,7 @@ module tb_mt_link_aligner;
       ref_cur[link]    = '0;
       ref_prev[link]   = '0;
       ref_prev2[link]  = '0;
+      ref_valid[link]  = '0;
       ref_locked[link] = 1'b0;
       ref_offset[link] = 0;
       ref_loss[link]   = 0;
@@ -170,13 +174,16 @@ module tb_mt_link_aligner;
       ref_prev2[link] = ref_prev[link];
       ref_prev[link]  = ref_cur[link];
       ref_cur[link]   = words[link];
+      ref_valid[link] = {ref_valid[link][1:0], strobe};
       for (int offset = 0; offset < OFFSETS; offset++) begin
         logic [31:0] now;
         logic [31:0] earlier;
+        bit          words_valid;
         now = window_of(ref_prev[link], ref_cur[link], offset);
         earlier = window_of(ref_prev2[link], ref_prev[link], offset);
-        // Every header fails on a crossing without a strobe.
-        qualifies[offset] = strobe && now[31] && tag_follows(now[30:28], earlier[30:28]);
+        // Offset 0 reads cur and prev, every other offset cur, prev and prev2.
+        words_valid = offset == 0 ? ref_valid[link][1:0] == 2'b11 : ref_valid[link] == 3'b111;
+        qualifies[offset] = words_valid && now[31] && tag_follows(now[30:28], earlier[30:28]);
       end
 
       was_locked = ref_locked[link];
@@ -294,6 +301,9 @@ module tb_mt_link_aligner;
       if (chance(garbage_rate)) begin
         words[link] = rand32();
       end
+      if (steady_on) begin
+        words[link] = steady_word;
+      end
       taken[link] = next_strobe ? words[link] : 32'h0;
     end
     result = ref_crossing(taken, next_strobe, next_restart, next_enable, next_lock_n, next_loss_n);
@@ -395,6 +405,8 @@ module tb_mt_link_aligner;
     garbage_rate = 0;
     offset_move_rate = 0;
     stray_rate = 0;
+    steady_on = 1'b0;
+    steady_word = '0;
     next_strobe = 1'b1;
     next_restart = 1'b0;
     next_enable = '1;
@@ -487,7 +499,18 @@ module tb_mt_link_aligner;
       expect_bit(link_locked[link], 1'b1, "lock on a missing strobe", link);
       expect_bit(link_error[link], link != DISABLED_LINK, "error on a missing strobe", link);
     end
-    repeat (6) run_crossing();
+
+    // Its invalid word fails offset 0 once more and offsets 1 to 31 twice more.
+    // Link 0 is locked at offset 0, every other link at a higher one.
+    for (int after = 1; after <= 3; after++) begin
+      run_crossing();
+      for (int link = 0; link < LINKS; link++) begin
+        expect_bit(link_locked[link], 1'b1, "lock after a missing strobe", link);
+        expect_bit(link_error[link], link != DISABLED_LINK && after < (link == 0 ? 2 : 3),
+                   "error after a missing strobe", link);
+      end
+    end
+    repeat (3) run_crossing();
 
     // A flipped copy of the lock state is reported and voted away
     // Writes into the register copies make the Verilator build very slow, so
@@ -513,6 +536,21 @@ module tb_mt_link_aligner;
       expect_bit(link_locked[link], 1'b1, "lock through a restart with LOCK_N 1", link);
       expect_bit(link_error[link], 1'b0, "error through a restart with LOCK_N 1", link);
     end
+
+    // A steady word with its marker set and tag 1 never locks, even at LOCK_N
+    // 1 right after reset or around a missing strobe
+    apply_reset();
+    steady_on   = 1'b1;
+    steady_word = {1'b1, 3'd1, 28'h0A5_5A5A};
+    for (int index = 0; index < 8; index++) begin
+      next_strobe = index != 4;
+      run_crossing();
+      for (int link = 0; link < LINKS; link++) begin
+        expect_bit(link_locked[link], 1'b0, "lock on a steady word", link);
+        expect_bit(link_deliver[link], 1'b0, "delivery of a steady word", link);
+      end
+    end
+    steady_on = 1'b0;
 
     // Random run
     corrupt_rate = 15;
