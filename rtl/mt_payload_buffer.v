@@ -292,6 +292,7 @@ module mt_payload_buffer #(
       .DEPTH(ROWS)
   ) u_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .s_wr_en  (write_en),
       .s_wr_addr(write_row_reg),
       .s_wr_data(write_data),

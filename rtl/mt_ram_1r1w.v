@@ -1,5 +1,6 @@
 // One-read one-write RAM, one cycle read latency; m_rd_data holds while s_rd_en is low.
-// Read-during-write to the same address returns the old data.
+// Read-during-write to the same address returns the old data. No read or write is taken while
+// rst_n is low, and the stored words keep their values through reset.
 // Above MACRO_MIN_BITS, and only when MT_RAM_MACRO is defined, mt_ram_macro replaces the array. An
 // array it cannot hold stops elaboration there rather than turning into flops.
 module mt_ram_1r1w #(
@@ -7,6 +8,7 @@ module mt_ram_1r1w #(
     parameter DEPTH = 64
 ) (
     input  wire                     clk,
+    input  wire                     rst_n,
     input  wire                     s_wr_en,
     input  wire [$clog2(DEPTH)-1:0] s_wr_addr,
     input  wire [        WIDTH-1:0] s_wr_data,
@@ -31,6 +33,7 @@ module mt_ram_1r1w #(
           .DEPTH(DEPTH)
       ) u_macro (
           .clk      (clk),
+          .rst_n    (rst_n),
           .s_wr_en  (s_wr_en),
           .s_wr_addr(s_wr_addr),
           .s_wr_data(s_wr_data),
@@ -40,19 +43,23 @@ module mt_ram_1r1w #(
       );
 `endif
     end else begin : g_array
-      reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
-      reg [WIDTH-1:0] rd_data_reg;
+      reg  [WIDTH-1:0] mem_reg     [0:DEPTH-1];
+      reg  [WIDTH-1:0] rd_data_reg;
+      wire             write_en;
+      wire             read_en;
 
+      assign write_en  = s_wr_en & rst_n;
+      assign read_en   = s_rd_en & rst_n;
       assign m_rd_data = rd_data_reg;
 
       always @(posedge clk) begin
-        if (s_wr_en) begin
+        if (write_en) begin
           mem_reg[s_wr_addr] <= s_wr_data;
         end
       end
 
       always @(posedge clk) begin
-        if (s_rd_en) begin
+        if (read_en) begin
           rd_data_reg <= mem_reg[s_rd_addr];
         end
       end

@@ -3,12 +3,13 @@
 // data on the clock edge, so the one-cycle latency comes for free. Its Liberty says nothing about a
 // read and a write to the same row on one edge, nor about the outputs while the read is off, so we
 // hold every write for a cycle and serve a read of that row from the held copy, and a side register
-// keeps m_rd_data steady between reads.
+// keeps m_rd_data steady between reads and through reset.
 module mt_ram_macro #(
     parameter WIDTH = 64,
     parameter DEPTH = 128
 ) (
     input  wire                     clk,
+    input  wire                     rst_n,
     input  wire                     s_wr_en,
     input  wire [$clog2(DEPTH)-1:0] s_wr_addr,
     input  wire [        WIDTH-1:0] s_wr_data,
@@ -38,13 +39,25 @@ module mt_ram_macro #(
       reg  [ WIDTH-1:0] side_data_reg;
       wire [ WIDTH-1:0] macro_rd_data;
       wire [ WIDTH-1:0] write_mask;
+      wire              write_en;
+      wire              read_en;
+
+      assign write_en = s_wr_en & rst_n;
+      assign read_en  = s_rd_en & rst_n;
 
       // Write held one cycle
-      // pending_en_reg has no reset because it follows s_wr_en on every edge. A stray write on the
-      // first edge after power-up only lands in rows that nobody has written yet.
+      // A write taken on the last edge before reset still reaches the macro on the first edge in
+      // reset, because the macro samples the held enable before reset clears it.
       always @(posedge clk) begin
-        pending_en_reg <= s_wr_en;
-        if (s_wr_en) begin
+        if (!rst_n) begin
+          pending_en_reg <= 1'b0;
+        end else begin
+          pending_en_reg <= s_wr_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write_en) begin
           pending_addr_reg <= s_wr_addr;
           pending_data_reg <= s_wr_data;
         end
@@ -55,11 +68,17 @@ module mt_ram_macro #(
 
       // Side register for bypass and hold
       always @(posedge clk) begin
-        if (s_rd_en) begin
-          side_sel_reg  <= pending_hit;
+        if (!rst_n) begin
+          side_sel_reg <= 1'b1;
+        end else begin
+          side_sel_reg <= s_rd_en ? pending_hit : 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_en) begin
           side_data_reg <= pending_data_reg;
         end else begin
-          side_sel_reg  <= 1'b1;
           side_data_reg <= m_rd_data;
         end
       end
@@ -71,7 +90,7 @@ module mt_ram_macro #(
 
       fakeregfile_128x64 u_regfile (
           .rclk     (clk),
-          .ren_in   (s_rd_en),
+          .ren_in   (read_en),
           .raddr_in (s_rd_addr),
           .rdata_out(macro_rd_data),
           .wclk     (clk),
