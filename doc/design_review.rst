@@ -26,10 +26,14 @@ Findings
        to payload and send shifted cells.
      - high
      - A tag follows only if it is one more modulo 8, or 0 after 3. Lower
-       offset wins a tie. The lock bound counts from clean words or the last
-       off-wrap crossing reset. LOSS_N is at least 2.
+       offset wins a tie. Every captured word carries a valid bit, and the
+       zero words of reset and of a missing strobe are not valid, so they
+       never pass as tag 0. The lock bound counts from the first valid word
+       or the last off-wrap crossing reset. LOSS_N is at least 2.
      - tb_aligner (steady patterns never lock, lock bound at all 32 offsets,
-       tie), top_crossing_reset_off_wrap
+       tie), tb_mt_link_aligner (steady word with tag 1 at LOCK_N 1 after
+       reset and around a missing strobe), link_lock_steady,
+       top_crossing_reset_off_wrap
    * - 2
      - Threshold-sum with 800 bits queued and a commit that shrinks P from
        320 to 64: even an empty record no longer fits.

@@ -409,6 +409,10 @@ packer gained the selection payloads, left the table because its line is gone,
 and M26 took its place. M20 survived at first, because no test flipped a copy
 of the held-write register in the configuration bank. The configuration
 unit's testbench now does and expects one more control upset, which kills it.
+M04 zeroed the aligner's strobe flop, which the valid bits of the captured
+words replaced, so it left the table and M32 was drawn in its place. The
+aligner's three rows were then run alone (``run_mutants.py --units
+link_aligner``), and all three were killed.
 
 ===== ============== ======== ==================== ==========
 Row   Unit           Kind     Test                 Outcome
@@ -416,7 +420,6 @@ Row   Unit           Kind     Test                 Outcome
 M01   time_base      control  tb_mt_time_base      equivalent
 M02   time_base      control  tb_mt_time_base      killed
 M03   time_base      datapath tb_mt_time_base      killed
-M04   link_aligner   datapath tb_mt_link_aligner   killed
 M05   link_aligner   control  tb_mt_link_aligner   killed
 M06   link_aligner   control  tb_mt_link_aligner   killed
 M07   unpack_calib   datapath tb_mt_unpack_calib   killed
@@ -443,6 +446,7 @@ M28   threshold_sel  control  tb_mt_threshold_sel  killed
 M29   threshold_sel  datapath tb_mt_threshold_sel  killed
 M30   payload_buffer control  tb_mt_payload_buffer killed
 M31   payload_buffer control  tb_mt_payload_buffer killed
+M32   link_aligner   datapath tb_mt_link_aligner   killed
 ===== ============== ======== ==================== ==========
 
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
@@ -490,9 +494,9 @@ link_lock           mt_link_lock            an offset that qualifies on LOCK_N  
                                             crossings in a row while the link
                                             searches gives lock in the last of
                                             them
-link_lock_steady    mt_link_lock            a steady pattern never locks a link    proved
-                                            that is not locked once three words
-                                            of it are captured
+link_lock_steady    mt_link_lock            a steady pattern never locks a link,   proved
+                                            from the first captured word on, at
+                                            any LOCK_N and with missing strobes
 flip_tmr            mt_tmr_reg (4 bits)     one flipped bit in one copy never      proved
                                             changes q
 flip_dice           mt_dice_bit             one flipped copy never changes q       proved
@@ -513,10 +517,11 @@ adds at most 405 bits and a frame takes P, so the queue can reach its bound of
 4 x P within that depth for P up to about 250, but not for larger P. Longer
 runs are left to the simulator's checks.
 
-The steady-pattern proof starts counting at the third captured word because
-the words are zero after reset. A steady word with the marker set and tag 1
-follows the zero word at offset 0, so with LOCK_N 1 or 2 the link may lock in
-the first two crossings after reset, as the specification's rules require.
+In the steady-pattern proof every word that comes with a strobe is the same
+free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
+input link reset are free. The lock flag must stay low from reset on. Its
+concurrent twin asserts that a searching link does not lock on a crossing
+whose valid captured words are all equal.
 
 For the single-flip proofs, ``run_formal.py`` writes a copy of
 ``mt_tmr_reg`` and ``mt_dice_bit`` into the build folder with one fault input
