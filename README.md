@@ -104,8 +104,8 @@ and the cycle in which it leaves.
 | Threshold-sum, Poisson occupancy at 90% of P | no truncated crossing at P = 103, 199 and 391 bits (target fewer than 1 in 1,000) | `make test` (top_threshold_poisson) |
 | Encoder sums against an integer ONNX graph (onnxruntime) | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
 | Latents within 1 LSB of a floating-point network | 99.33% of 160,000 latents from 10,000 synthetic showers at latent width 5 (target 99%) | `make encoder-accuracy` |
-| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
-| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
+| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +125.4 ps (normalizer), no failing endpoint, 312,346 cells, 47,205 registers, 39,252 um² | `make synth` |
+| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
@@ -148,18 +148,13 @@ syn/README.rst).
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- After reset, or a crossing without a strobe, a steady input word with its
-  marker set and tag 1 qualifies once or twice, so a link with LOCK_N 1 or 2
-  can lock on such a pattern (specification, "Qualifying offsets"). The reset
-  value of LOCK_N is 3.
 - The specification does not fix the outcome when a commit that enters,
   leaves or changes the table of the threshold-sum mode lands on a training
   frame or on the first data frame after training. The model refuses such a
   stimulus and the tests keep these events apart.
-- The write-enable flop in front of the RAM macro (mt_ram_macro) has no reset,
-  because the RAM wrapper has no reset port. It follows the wrapper's write
-  enable on every edge, so only a write on the first edge after power-up can
-  be stray, and it lands in a row that is written before it is read.
+- The single-upset campaign (24,060 flops) ran before the aligner's captured
+  words got their triplicated valid bits, so the 108 copy flops of those 12
+  registers have not been injected yet.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
