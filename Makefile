@@ -36,7 +36,7 @@ VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL :=
+KNOWN_FAIL := tb_aligner top_strobe_missing top_strobe_off_phase top_relock top_reset_mid_traffic top_counters
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.

@@ -152,6 +152,14 @@ syn/README.rst).
   leaves or changes the table of the threshold-sum mode lands on a training
   frame or on the first data frame after training. The model refuses such a
   stimulus and the tests keep these events apart.
+- The reference model (dv/model) and the model inside tb_aligner still follow
+  the earlier qualification rule, in which the zero words after reset and of a
+  crossing without a strobe read as tag 0. Until they follow the
+  specification's "Qualifying offsets", these tests fail on the crossings just
+  after a missing strobe or a reset and are listed in the Makefile's
+  KNOWN_FAIL: tb_aligner (case no_strobe, links 5 and 9 two crossings after
+  the missing strobe), top_strobe_missing, top_strobe_off_phase, top_relock,
+  top_counters and top_reset_mid_traffic.
 - The single-upset campaign (24,060 flops) ran before the aligner's captured
   words got their triplicated valid bits, so the 108 copy flops of those 12
   registers have not been injected yet.
