@@ -250,9 +250,13 @@ module tb_mt_ram_1r1w;
       drive_small_big();
     end
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    s_rd_en = 1'b0;
+    b_rd_en = 1'b0;
+    m_rd_en = 1'b0;
 
-    // Fill every memory so that each later read has a known word.
+    // Fill every memory so that each later read has a known word. The macro's
+    // address stays inside its rows, because the first random read may reuse it.
     for (int a = 0; a < B_DEPTH; a++) begin
       @(negedge clk);
       s_wr_en   = (a < S_DEPTH);
@@ -262,7 +266,7 @@ module tb_mt_ram_1r1w;
       b_wr_addr = B_ADDR_W'(a);
       b_wr_data = $urandom();
       m_wr_en   = (a < M_DEPTH);
-      m_wr_addr = M_ADDR_W'(a);
+      m_wr_addr = M_ADDR_W'(a % M_DEPTH);
       m_wr_data = {$urandom(), $urandom()};
     end
     for (int i = 0; i < CYCLES; i++) begin
@@ -308,6 +312,7 @@ bind mt_ram_macro mt_ram_1r1w_checker #(
     .DEPTH(DEPTH)
 ) u_mt_ram_macro_checker (
     .clk(clk),
+    .rst_n(rst_n),
     .s_wr_en(s_wr_en),
     .s_wr_addr(s_wr_addr),
     .s_wr_data(s_wr_data),
