@@ -528,6 +528,10 @@ packer gained the selection payloads, left the table because its line is gone,
 and M26 took its place. M20 survived at first, because no test flipped a copy
 of the held-write register in the configuration bank. The configuration
 unit's testbench now does and expects one more control upset, which kills it.
+M04 zeroed the aligner's strobe flop, which the valid bits of the captured
+words replaced, so it left the table and M32 was drawn in its place. The
+aligner's three rows were then run alone (``run_mutants.py --units
+link_aligner``), and all three were killed.
 
 ===== ============== ======== ==================== ==========
 Row   Unit           Kind     Test                 Outcome
@@ -535,7 +539,6 @@ Row   Unit           Kind     Test                 Outcome
 M01   time_base      control  tb_mt_time_base      equivalent
 M02   time_base      control  tb_mt_time_base      killed
 M03   time_base      datapath tb_mt_time_base      killed
-M04   link_aligner   datapath tb_mt_link_aligner   killed
 M05   link_aligner   control  tb_mt_link_aligner   killed
 M06   link_aligner   control  tb_mt_link_aligner   killed
 M07   unpack_calib   datapath tb_mt_unpack_calib   killed
@@ -562,6 +565,7 @@ M28   threshold_sel  control  tb_mt_threshold_sel  killed
 M29   threshold_sel  datapath tb_mt_threshold_sel  killed
 M30   payload_buffer control  tb_mt_payload_buffer killed
 M31   payload_buffer control  tb_mt_payload_buffer killed
+M32   link_aligner   datapath tb_mt_link_aligner   killed
 ===== ============== ======== ==================== ==========
 
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
@@ -618,9 +622,9 @@ payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leav
 link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   228 s
                                             crossings in a row while the link
                                             searches gives lock in the last of them
-link_lock_steady     mt_link_lock           a steady pattern never locks a link that induction     proved   55 s
-                                            is not locked once three words of it are
-                                            captured
+link_lock_steady     mt_link_lock           a steady pattern never locks a link,     induction     proved   see
+                                            from the first captured word on, at                             below
+                                            any LOCK_N and with missing strobes
 flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
                                             changes q
 flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
@@ -650,10 +654,11 @@ that matches its cell count, and keep P between 69 and the widest payload. The
 order harness also keeps each record's own truncation flag clear, because the
 selector never sets it.
 
-The steady-pattern proof starts counting at the third captured word because
-the words are zero after reset. A steady word with the marker set and tag 1
-follows the zero word at offset 0, so with LOCK_N 1 or 2 the link may lock in
-the first two crossings after reset, as the specification's rules require.
+In the steady-pattern proof every word that comes with a strobe is the same
+free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
+input link reset are free. The lock flag must stay low from reset on. Its
+concurrent twin asserts that a searching link does not lock on a crossing
+whose valid captured words are all equal.
 
 One frame per crossing
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -112,8 +112,8 @@ and the cycle in which it leaves.
 | Threshold-sum, Poisson occupancy at 90% of P | no truncated crossing at P = 103, 199 and 391 bits (target fewer than 1 in 1,000) | `make test` (top_threshold_poisson) |
 | Encoder sums against an integer ONNX graph (onnxruntime) | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
 | Latents within 1 LSB of a floating-point network | 99.33% of 160,000 latents from 10,000 synthetic showers at latent width 5 (target 99%) | `make encoder-accuracy` |
-| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
-| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
+| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +125.4 ps (normalizer), no failing endpoint, 312,346 cells, 47,205 registers, 39,252 um² | `make synth` |
+| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 7 min 35 s | `make gate-test` |
 | Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 7 min 26 s | `make gate-xstart` |
@@ -185,24 +185,12 @@ syn/README.rst).
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- The link aligner still lets an offset qualify on the zero words of reset and
-  of a crossing without a strobe, which the rule of "Qualifying offsets" no
-  longer allows (every word an offset reads, now and one crossing earlier, must
-  have been captured with a strobe). Until the aligner follows it, these tests
-  fail where the two rules part, that is in the first crossings after reset and
-  in the second and third crossing after one without a strobe at phase 0:
-  tb_aligner (cases no_strobe, steady_after_reset and steady_no_strobe), and
-  the top-level counters, strobe_missing, strobe_off_phase, relock,
-  reset_mid_traffic and event_counters. They are listed in KNOWN_FAIL. Other
-  seeds of other tests can fail in their first crossings after power-up in the
-  same way (link_each 59 of `dv/run_top_test.py --all`).
 - No top-level test makes UPSET_CONFIG_COUNT or UPSET_CONTROL_COUNT count,
   because only a flip inside the block can. They are read as zero in
   event_counters and counted in the upset campaign (`make upsets`).
-- The write-enable flop in front of the RAM macro (mt_ram_macro) has no reset,
-  because the RAM wrapper has no reset port. It follows the wrapper's write
-  enable on every edge, so only a write on the first edge after power-up can
-  be stray, and it lands in a row that is written before it is read.
+- The single-upset campaign (24,060 flops) ran before the aligner's captured
+  words got their triplicated valid bits, so the 108 copy flops of those 12
+  registers have not been injected yet.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
