@@ -51,4 +51,4 @@ report_cell_usage > $out_dir/cells.txt
 report_worst_slack -max > $out_dir/worst_slack.txt
 report_checks -path_count 1000000 -format end > $out_dir/endpoints.txt
 report_checks -path_count 500 > $out_dir/paths.txt
-write_netlist $out_dir/mt_conc_net.v
+write_netlist $out_dir/${top}_net.v

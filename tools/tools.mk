@@ -30,3 +30,15 @@ SYNTH_LOG_NOTES = grep -E '^(Note|Warning): \[(FLOW-040|FLOW-042|PROOF-001)\]'
 # Equivalence of the synthesized netlist with the RTL, through tools/eqcheck.sh; only a proof passes
 # $(call EQ_CHECK,top,work dir,netlist,stages dir,include dir,defines,extra sources,file list) liberty files..
 EQ_CHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)" "$(7)" $(8)
+
+# Layout: the stock OpenROAD flow with the router in OpenROAD's place and a
+# netlist from SYNTH_BLOCK. The flow redoes every stage after its synthesis
+# step unless make is told the copied netlist and SDC are old (-o), so every
+# call after the first passes them.
+# $(call LAYOUT_FLOW,design,netlist,config.mk,work dir,cores,flow targets)
+LAYOUT_EXE := /usr/local/bin/laypnr
+LAYOUT_RESULTS = $(4)/results/asap7/$(1)/base
+LAYOUT_FLOW = results=$(call LAYOUT_RESULTS,$(1),$(2),$(3),$(4)); \
+	old=""; [ -f $$results/1_2_yosys.v ] && old="-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc"; \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $$old DESIGN_CONFIG=$(abspath $(3)) DESIGN_NAME=$(1) \
+	  WORK_HOME=$(4) OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(5) $(6)
