@@ -281,3 +281,76 @@ upsets: $(BUILD)
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
 	  | tee $(UPSET_DIR)/live_table.txt
+
+# Layout, unit by unit, each from the same configuration and SDC at the
+# default parameters. A unit is synthesized on its own, placed and routed by
+# the stock flow at the WC and BC corners, its routed netlist proved equal to
+# its RTL and its hardened copies counted again.
+PNR_UNITS := mt_time_base mt_unpack_calib mt_normalizer mt_conv_engine mt_dense_quant mt_best_choice \
+	mt_stc_repeater mt_threshold_sel mt_link_aligner mt_payload_buffer mt_packer mt_cfg_rad
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG := syn/config.mk
+PNR_SDC := syn/unit.sdc
+PNR_CORES ?= 4
+PNR_JOBS ?= 2
+RTL_FILES := $(filter rtl/%,$(shell cat $(RTL_F))) $(wildcard $(RTL_INC)/*.vh) $(SYN_SOURCES)
+PNR_NETLIST = $(PNR_DIR)/$(1)/synth/$(1)_net.v
+PNR_RESULTS = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+
+.PHONY: pnr eqcheck-pnr
+.SECONDARY:
+
+pnr: $(BUILD)
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
+	set -o pipefail; $(PYTHON) syn/signoff.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/signoff.txt
+
+eqcheck-pnr: $(addprefix $(PNR_DIR)/,$(addsuffix /eqcheck.txt,$(PNR_UNITS)))
+
+pnr-%: $(PNR_DIR)/%/eqcheck.txt $(PNR_DIR)/%/hardened.txt
+	$(PYTHON) syn/signoff.py --dir $(PNR_DIR) $*
+
+# Synthesis of one unit, with the layout SDC
+$(PNR_DIR)/%/synth/done: $(RTL_FILES) $(PNR_SDC) syn/platform.mk tools/synth.tcl
+	@mkdir -p $(@D) && rm -rf $@ $(@D)/stages
+	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES) $(call SYN_PLATFORM,ADDITIONAL_LIBS)"; \
+	lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF) $(call SYN_PLATFORM,ADDITIONAL_LEFS)"; \
+	dont_use="$(call SYN_PLATFORM,DONT_USE_CELLS)"; \
+	[ -n "$$libs" ] || { echo "no slow-corner Liberty files found"; exit 1; }; \
+	echo "$$libs" > $(@D)/liberty.txt; \
+	start=$$(date +%s); \
+	$(call SYNTH_BLOCK,$*,$(RTL_F),$(RTL_INC),$(PNR_SDC),$(@D),$$libs,$$lefs,$$dont_use,$(SYN_DEFINES),$(SYN_SOURCES)) \
+	  > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; echo "synthesis of $* failed"; exit 1; }; \
+	echo "synthesis of $* took $$(( $$(date +%s) - start )) s"; \
+	date +%s > $@
+
+# Placement and routing. A new netlist, configuration or SDC starts the unit's
+# flow folder afresh; otherwise the flow goes on from its last finished stage.
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/done $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl
+	@results=$(call PNR_RESULTS,$*); \
+	for input in $^; do \
+	  [ -f $$results/1_synth.odb ] && [ ! $$input -nt $$results/1_synth.odb ] || { rm -rf $(@D); break; }; \
+	done
+	@mkdir -p $(@D) && rm -f $@
+	@start=$$(date +%s); \
+	( $(call LAYOUT_FLOW,$*,$(call PNR_NETLIST,$*),$(PNR_CONFIG),$(@D),$(PNR_CORES),finish) ) > $(@D)/flow.log 2>&1 \
+	  || { tail -n 30 $(@D)/flow.log; echo "layout of $* failed"; exit 1; }; \
+	echo "layout of $* took $$(( $$(date +%s) - start )) s"; \
+	date +%s > $@
+
+# Routed netlist against the RTL of the unit
+$(PNR_DIR)/%/eqcheck.txt: $(PNR_DIR)/%/flow/done
+	@rm -f $@
+	set -o pipefail; $(call EQ_CHECK,$*,$(PNR_DIR)/$*/eqcheck,$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(RTL_INC),$(SYN_DEFINES),$(SYN_SOURCES),$(RTL_F)) \
+	  $$(cat $(PNR_DIR)/$*/synth/liberty.txt) | tee $@.part
+	@mv $@.part $@
+
+# Three flops per RTL bit in every hardened cell of the routed netlist
+$(PNR_DIR)/%/hardened.txt: $(PNR_DIR)/%/flow/done
+	@rm -f $@
+	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top $*; hierarchy -top $*; \
+	  memory_collect; delete t:\$$* t:\$$mem_v2 %d; write_json $(PNR_DIR)/$*/elab.json" > $(PNR_DIR)/$*/elab.log 2>&1 \
+	  || { cat $(PNR_DIR)/$*/elab.log; exit 1; }
+	set -o pipefail; $(PYTHON) syn/count_hardened.py --top $* --elab $(PNR_DIR)/$*/elab.json --flat \
+	  --netlist $(call PNR_RESULTS,$*)/6_final.v --lib $$(cat $(PNR_DIR)/$*/synth/liberty.txt) | tee $@.part
+	@mv $@.part $@

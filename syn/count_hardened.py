@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that every hardened cell keeps its three copies in the synthesized netlist."""
+"""Check that every hardened cell keeps its three copies in a synthesized or routed netlist."""
 
 import argparse
 import gzip
@@ -129,18 +129,56 @@ def netlist_counts(netlist, top, flops):
     return found
 
 
+def flat_counts(netlist, top, flops, expected):
+    """The same map for a flat netlist, whose instance names carry the path up to a '/'."""
+    module_re = re.compile(r"^module\s+(\S+?)\s*\(")
+    instance_re = re.compile(r"^\s+(\S+)\s+(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\($")
+    modules = []
+    found = {}
+    current = None
+    with open(netlist) as handle:
+        for line in handle:
+            match = module_re.match(line)
+            if match:
+                current = match.group(1)
+                modules.append(current)
+                continue
+            if line.startswith("endmodule"):
+                current = None
+                continue
+            if current != top:
+                continue
+            match = instance_re.match(line)
+            if not match or match.group(1) not in flops:
+                continue
+            name = match.group(2).lstrip("\\")
+            parent = ".".join(name.split("/")[:-1])
+            if parent in expected:
+                kind, count = found.get(parent, (expected[parent][0], 0))
+                found[parent] = (kind, count + 1)
+    if top not in modules:
+        fail(f"top module {top} missing from {netlist}")
+    if len(modules) != 1:
+        fail(f"{netlist} holds {len(modules)} modules, not one flat module")
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--top", default="mt_conc")
     parser.add_argument("--elab", required=True, help="JSON hierarchy of the elaborated RTL")
-    parser.add_argument("--netlist", required=True, help="hierarchical gate netlist")
+    parser.add_argument("--netlist", required=True, help="gate netlist, hierarchical unless --flat")
     parser.add_argument("--lib", nargs="+", required=True, help="Liberty files of the netlist")
+    parser.add_argument("--flat", action="store_true", help="the netlist is one flat module (routed)")
     args = parser.parse_args()
 
     expected = rtl_expected(args.elab, args.top)
-    found = netlist_counts(args.netlist, args.top, liberty_flops(args.lib))
     if not expected:
         fail("no mt_dice_bit or mt_tmr_reg instance in the elaborated RTL")
+    if args.flat:
+        found = flat_counts(args.netlist, args.top, liberty_flops(args.lib), expected)
+    else:
+        found = netlist_counts(args.netlist, args.top, liberty_flops(args.lib))
 
     # Matched by path, so a dropped copy, a merged instance and a flattened one all show
     errors = []

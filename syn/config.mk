@@ -1,0 +1,31 @@
+# Layout of one unit on ASAP7; the unit comes in as DESIGN_NAME
+ifeq ($(strip $(DESIGN_NAME)),)
+$(error DESIGN_NAME must name the unit to lay out)
+endif
+
+settings_dir := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export SDC_FILE = $(settings_dir)unit.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file macro of the payload buffer. Its Liberty has one view only
+# (TT, 0.7 V, 25 C), which serves at both corners.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Per-corner slack and the routing count for the sign-off script
+export POST_FINAL_REPORT_TCL = $(settings_dir)signoff_report.tcl
