@@ -294,7 +294,7 @@ PNR_SDC := syn/unit.sdc
 PNR_CORES ?= 4
 PNR_JOBS ?= 2
 RTL_FILES := $(filter rtl/%,$(shell cat $(RTL_F))) $(wildcard $(RTL_INC)/*.vh) $(SYN_SOURCES)
-PNR_NETLIST = $(PNR_DIR)/$(1)/synth/$(1)_net.v
+PNR_NETLIST = $(PNR_DIR)/$(1)/synth/netlist.v
 PNR_RESULTS = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 
 .PHONY: pnr eqcheck-pnr
@@ -310,23 +310,33 @@ eqcheck-pnr: $(addprefix $(PNR_DIR)/,$(addsuffix /eqcheck.txt,$(PNR_UNITS)))
 pnr-%: $(PNR_DIR)/%/eqcheck.txt $(PNR_DIR)/%/hardened.txt
 	$(PYTHON) syn/signoff.py --dir $(PNR_DIR) $*
 
-# Synthesis of one unit, with the layout SDC
+# Synthesis of one unit, with the layout SDC. A netlist that comes out the same
+# as the last one keeps its date, so a change in another unit's RTL does not
+# restart this unit's layout.
 $(PNR_DIR)/%/synth/done: $(RTL_FILES) $(PNR_SDC) syn/platform.mk tools/synth.tcl
-	@mkdir -p $(@D) && rm -rf $@ $(@D)/stages
+	@mkdir -p $(@D) && rm -rf $@ $(@D)/new && mkdir -p $(@D)/new
 	@libs="$(call SYN_PLATFORM,WC_NLDM_LIB_FILES) $(call SYN_PLATFORM,ADDITIONAL_LIBS)"; \
 	lefs="$(call SYN_PLATFORM,TECH_LEF) $(call SYN_PLATFORM,SC_LEF) $(call SYN_PLATFORM,ADDITIONAL_LEFS)"; \
 	dont_use="$(call SYN_PLATFORM,DONT_USE_CELLS)"; \
 	[ -n "$$libs" ] || { echo "no slow-corner Liberty files found"; exit 1; }; \
-	echo "$$libs" > $(@D)/liberty.txt; \
+	echo "$$libs" > $(@D)/new/liberty.txt; \
 	start=$$(date +%s); \
-	$(call SYNTH_BLOCK,$*,$(RTL_F),$(RTL_INC),$(PNR_SDC),$(@D),$$libs,$$lefs,$$dont_use,$(SYN_DEFINES),$(SYN_SOURCES)) \
-	  > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; echo "synthesis of $* failed"; exit 1; }; \
-	echo "synthesis of $* took $$(( $$(date +%s) - start )) s"; \
-	date +%s > $@
+	$(call SYNTH_BLOCK,$*,$(RTL_F),$(RTL_INC),$(PNR_SDC),$(@D)/new,$$libs,$$lefs,$$dont_use,$(SYN_DEFINES),$(SYN_SOURCES)) \
+	  > $(@D)/new/synth.log 2>&1 || { tail -n 30 $(@D)/new/synth.log; echo "synthesis of $* failed"; exit 1; }; \
+	echo "synthesis of $* took $$(( $$(date +%s) - start )) s"
+	@if cmp -s $(@D)/new/$*_net.v $(@D)/netlist.v; then \
+	  echo "netlist of $* unchanged"; rm -rf $(@D)/new; \
+	else \
+	  rm -rf $(@D)/stages && mv $(@D)/new/stages $(@D)/stages && mv $(@D)/new/* $(@D)/ && rmdir $(@D)/new && \
+	  cp $(@D)/$*_net.v $(@D)/netlist.v; \
+	fi
+	@date +%s > $@
+
+$(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done ;
 
 # Placement and routing. A new netlist, configuration or SDC starts the unit's
 # flow folder afresh; otherwise the flow goes on from its last finished stage.
-$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/done $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl
 	@results=$(call PNR_RESULTS,$*); \
 	for input in $^; do \
 	  [ -f $$results/1_synth.odb ] && [ ! $$input -nt $$results/1_synth.odb ] || { rm -rf $(@D); break; }; \

@@ -132,7 +132,7 @@ def netlist_counts(netlist, top, flops):
 def flat_counts(netlist, top, flops, expected):
     """The same map for a flat netlist, whose instance names carry the path up to a '/'."""
     module_re = re.compile(r"^module\s+(\S+?)\s*\(")
-    instance_re = re.compile(r"^\s+(\S+)\s+(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\($")
+    instance_re = re.compile(r"^\s+(\S+)\s+(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\(")
     modules = []
     found = {}
     current = None
@@ -156,6 +156,9 @@ def flat_counts(netlist, top, flops, expected):
             if parent in expected:
                 kind, count = found.get(parent, (expected[parent][0], 0))
                 found[parent] = (kind, count + 1)
+            elif re.match(r"copy_[abc]_reg", name.split("/")[-1]):
+                kind, count = found.get(parent, ("unknown", 0))
+                found[parent] = (kind, count + 1)
     if top not in modules:
         fail(f"top module {top} missing from {netlist}")
     if len(modules) != 1:
@@ -173,7 +176,8 @@ def main():
     args = parser.parse_args()
 
     expected = rtl_expected(args.elab, args.top)
-    if not expected:
+    # A unit may hold no hardened cell, but the whole block must
+    if not expected and args.top == "mt_conc":
         fail("no mt_dice_bit or mt_tmr_reg instance in the elaborated RTL")
     if args.flat:
         found = flat_counts(args.netlist, args.top, liberty_flops(args.lib), expected)
