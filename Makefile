@@ -332,11 +332,12 @@ $(PNR_DIR)/%/synth/done: $(RTL_FILES) $(PNR_SDC) syn/platform.mk tools/synth.tcl
 	fi
 	@date +%s > $@
 
-$(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done ;
+$(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done
+	@test -f $@ || { echo "no netlist for $*: remove $< and run again"; exit 1; }
 
 # Placement and routing. A new netlist, configuration or SDC starts the unit's
 # flow folder afresh; otherwise the flow goes on from its last finished stage.
-$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl
 	@results=$(call PNR_RESULTS,$*); \
 	for input in $^; do \
 	  [ -f $$results/1_synth.odb ] && [ ! $$input -nt $$results/1_synth.odb ] || { rm -rf $(@D); break; }; \

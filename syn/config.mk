@@ -30,6 +30,7 @@ export PLACE_DENSITY = 0.60
 # Hold is repaired on global-route parasitics, and the detailed route then
 # moves short paths by a few ps either way, so repair aims 20 ps above zero.
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(settings_dir)hold_repair.tcl
 
 # Per-corner slack and the routing count for the sign-off script
 export POST_FINAL_REPORT_TCL = $(settings_dir)signoff_report.tcl
