@@ -18,7 +18,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # (TT, 0.7 V, 25 C), which serves at both corners.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
+# With a 2 um halo the router left end-of-line and spacing faults at three
+# macro pins that sit 24 nm from the macro's own power straps, because cells
+# crowded their access. A 5 um halo routes them clean.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
