@@ -82,12 +82,14 @@ runs the test that must catch it. `make synth` synthesizes the whole block for
 ASAP7 at the slow corner and 520 MHz, times it by unit and counts the copies of
 every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
 `make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
-proofs". `make upsets`
+proofs". `make pnr` lays out every unit on its own at the WC and BC corners,
+proves each routed netlist equal to the unit's RTL and counts the hardened
+copies again (syn/README.rst, "Layout"). `make upsets`
 injects single flips into the protected flops (a sample of 300, or every one
 with `UPSET_ALL=1`) and classifies each run. The commands of the team's
-simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
+simulator, synthesis, router and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
-lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
+lint, test, elab and mutants. `make synth`, `make eqcheck`, `make pnr`, `make formal`,
 `make upsets` and `make encoder-accuracy` run outside it.
 
 A top-level test runs the testbench's stimulus once without the block, lets
@@ -107,6 +109,9 @@ and the cycle in which it leaves.
 | Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +103.2 ps (normalizer), no failing endpoint, 313,602 cells, 47,098 registers, 39,414 um² | `make synth` |
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
+| Layout of every unit at 520 MHz, ASAP7 WC and BC corners | worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC, worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), every net routed, no DRC violation, 12 of 12 units, 433,464 cells | `make pnr` |
+| Routed unit netlists equal to their RTL | 12 of 12 proved | `make pnr` (`make eqcheck-pnr`) |
+| Hardened copies in the routed netlists | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make pnr` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
@@ -125,9 +130,23 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- Timing is measured only by synthesis before layout. `make pnr` (placement,
-  routing, both corners, hold) is not built, and the RAM macro's Liberty has
-  only a typical view, which synthesis uses at the slow corner.
+- The block is laid out unit by unit and the units are not assembled. The
+  reset synchronizer and the wires between units are not laid out, and each
+  unit port is timed against a budget of 15% of the period on the far side
+  (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
+  such as the time base's event pulses and `tok_commit`, so a path across
+  two units is bounded as a whole only by the synthesis timing of the block
+  (+103.2 ps), not by a routed layout.
+- Unit inputs are timed for hold from an ideal launch edge against the
+  propagated clock and 50 ps of uncertainty, so every input is padded by
+  about the clock insertion delay. The normalizer took about 6,500 hold
+  buffers, most of which an assembled block with a balanced clock would not
+  need.
+- The RAM macro's Liberty has only a typical view, which synthesis uses at
+  the slow corner and the layout at both WC and BC.
+- A change to any RTL file synthesizes every unit again for `make pnr`
+  (about 4 minutes for the configuration unit). Only a unit whose netlist
+  changes is laid out again.
 - Line and branch coverage is not measured yet. The top-level testbench
   builds and runs in Verilator (`make test` runs encoder_long and commit_live
   there), which coverage needs.
