@@ -139,7 +139,7 @@ syn/README.rst).
   (+103.2 ps), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
-  about the clock insertion delay. The normalizer took about 6,500 hold
+  about the clock insertion delay. The normalizer took about 7,200 hold
   buffers, most of which an assembled block with a balanced clock would not
   need.
 - The RAM macro's Liberty has only a typical view, which synthesis uses at
