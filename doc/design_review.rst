@@ -140,9 +140,11 @@ Second review
        elaborated RTL and fails unless there are three per RTL bit. With the
        payload buffer and its triplicated pointers in the block, the
        synthesized netlist (before layout) holds 5,855 mt_dice_bit and 115
-       mt_tmr_reg instances, 24,060 flops, all found. The routed netlist is
-       not counted yet (no layout run). ``make upsets`` injects into the RTL
-       copies, not into a netlist.
+       mt_tmr_reg instances, 24,060 flops, all found. ``make pnr`` counts
+       them again on the routed netlist of every unit, which is flat, by the
+       instance path in each flop's name. The twelve units hold the same
+       5,855 and 115 instances and 24,060 flops, three per RTL bit in every
+       one. ``make upsets`` injects into the RTL copies, not into a netlist.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of
        every protected register at once.
