@@ -335,19 +335,25 @@ $(PNR_DIR)/%/synth/done: $(RTL_FILES) $(PNR_SDC) syn/platform.mk tools/synth.tcl
 $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done
 	@test -f $@ || { echo "no netlist for $*: remove $< and run again"; exit 1; }
 
-# Placement and routing. A new netlist, configuration or SDC starts the unit's
-# flow folder afresh; otherwise the flow goes on from its last finished stage.
-$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl
-	@results=$(call PNR_RESULTS,$*); \
+# Placement and routing. A netlist, configuration, SDC or hook whose content
+# differs from the last run starts the unit's flow folder afresh; otherwise the
+# flow goes on from its last finished stage. The stamp keeps its date unless
+# the routed result changes, so the checks after it are not run again.
+PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl
+
+$(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_INPUTS)
+	@used=$(@D)/inputs; \
 	for input in $^; do \
-	  [ -f $$results/1_synth.odb ] && [ ! $$input -nt $$results/1_synth.odb ] || { rm -rf $(@D); break; }; \
+	  cmp -s $$input $$used/$$(basename $$input) || { echo "layout of $* starts afresh"; rm -rf $(@D); break; }; \
 	done
-	@mkdir -p $(@D) && rm -f $@
+	@mkdir -p $(@D)/inputs && cp $^ $(@D)/inputs/
 	@start=$$(date +%s); \
 	( $(call LAYOUT_FLOW,$*,$(call PNR_NETLIST,$*),$(PNR_CONFIG),$(@D),$(PNR_CORES),finish) ) > $(@D)/flow.log 2>&1 \
 	  || { tail -n 30 $(@D)/flow.log; echo "layout of $* failed"; exit 1; }; \
-	echo "layout of $* took $$(( $$(date +%s) - start )) s"; \
-	date +%s > $@
+	echo "layout of $* took $$(( $$(date +%s) - start )) s"
+	@results=$(call PNR_RESULTS,$*); reports=$(@D)/reports/asap7/$*/base; \
+	sha1sum $$results/6_final.v $$reports/6_signoff.rpt $$reports/5_route_drc.rpt > $@.new; \
+	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 # Routed netlist against the RTL of the unit
 $(PNR_DIR)/%/eqcheck.txt: $(PNR_DIR)/%/flow/done
