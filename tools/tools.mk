@@ -39,3 +39,15 @@ EQ_CHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)" "$(7)" $(8)
 GATE_SIM_TEMPLATE := poppy sim --threads 2 -nospecify --timescale 1ns/1ps -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
 GATE_SIM_DUT_RANDOM := -initreg random:{seed}
 GATE_SIM_DUT_X :=
+
+# Layout: the stock OpenROAD flow with the router in OpenROAD's place and a
+# netlist from SYNTH_BLOCK. The flow redoes every stage after its synthesis
+# step unless make is told the copied netlist and SDC are old (-o), so every
+# call after the first passes them.
+# $(call LAYOUT_FLOW,design,netlist,config.mk,work dir,cores,flow targets)
+LAYOUT_EXE := /usr/local/bin/laypnr
+LAYOUT_RESULTS = $(4)/results/asap7/$(1)/base
+LAYOUT_FLOW = results=$(call LAYOUT_RESULTS,$(1),$(2),$(3),$(4)); \
+	old=""; [ -f $$results/1_2_yosys.v ] && old="-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc"; \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $$old DESIGN_CONFIG=$(abspath $(3)) DESIGN_NAME=$(1) \
+	  WORK_HOME=$(4) OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(5) $(6)

@@ -83,20 +83,17 @@ ASAP7 at the slow corner and 520 MHz, times it by unit and counts the copies of
 every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
 `make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
 proofs", and checks that every copy flop of a voted cell is read only by its
-own voter. `make upsets`
-injects single flips into the protected flops (a sample of 300, or every one
-with `UPSET_ALL=1`) and classifies each run. `make gate-test` runs one
-top-level test on the netlist of `make synth` from random flop values, and
-`make gate-xstart` runs it from X and checks that every output is known from
-the second clock edge of reset on. 
-`make upsets` also injects inside relocks, fast commands, link loss, training
-and commits, and checks that flips of 1,000 unprotected flops spoil no frame
-beyond the crossings that the specification allows. The commands of the team's
-simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
-Continuous integration runs `.ci/run`, which installs the packages and calls
-lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
-`make upsets`, `make encoder-accuracy`, `make gate-test` and
-`make gate-xstart` run outside it.
+own voter. `make pnr` lays out every unit on its own at the WC and BC corners,
+proves each routed netlist equal to the unit's RTL and counts the hardened
+copies again (syn/README.rst, "Layout"). `make upsets` injects single flips
+into the protected flops (a sample of 300, or every one with `UPSET_ALL=1`),
+also inside relocks, fast commands, link loss, training and commits, and checks
+that flips of 1,000 unprotected flops spoil no frame beyond the crossings that
+the specification allows. `make gate-test` runs one top-level test on the
+netlist of `make synth` from random flop values, and `make gate-xstart` runs it
+from X and checks that every output is known from the second clock edge of
+reset on. The commands of the team's simulator, synthesis, router and
+equivalence tools are in [tools/](tools/README.rst).
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
@@ -117,6 +114,9 @@ and the cycle in which it leaves.
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 7 min 35 s | `make gate-test` |
 | Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 7 min 26 s | `make gate-xstart` |
+| Layout of every unit at 520 MHz, ASAP7 WC and BC corners | worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC, worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), every net routed, no DRC violation, 12 of 12 units, 433,464 cells | `make pnr` |
+| Routed unit netlists equal to their RTL | 12 of 12 proved | `make pnr` (`make eqcheck-pnr`) |
+| Hardened copies in the routed netlists | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make pnr` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30), and every copy flop of the 5,971 voted cells read only by its own voter; 6.3 minutes with 3 jobs | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
@@ -138,9 +138,23 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- Timing is measured only by synthesis before layout. `make pnr` (placement,
-  routing, both corners, hold) is not built, and the RAM macro's Liberty has
-  only a typical view, which synthesis uses at the slow corner.
+- The block is laid out unit by unit and the units are not assembled. The
+  reset synchronizer and the wires between units are not laid out, and each
+  unit port is timed against a budget of 15% of the period on the far side
+  (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
+  such as the time base's event pulses and `tok_commit`, so a path across
+  two units is bounded as a whole only by the synthesis timing of the block
+  (+103.2 ps), not by a routed layout.
+- Unit inputs are timed for hold from an ideal launch edge against the
+  propagated clock and 50 ps of uncertainty, so every input is padded by
+  about the clock insertion delay. The normalizer took about 7,200 hold
+  buffers, most of which an assembled block with a balanced clock would not
+  need.
+- The RAM macro's Liberty has only a typical view, which synthesis uses at
+  the slow corner and the layout at both WC and BC.
+- A change to any RTL file synthesizes every unit again for `make pnr`
+  (about 4 minutes for the configuration unit). Only a unit whose netlist
+  changes is laid out again.
 - Line and branch coverage is not measured yet. The top-level testbench
   builds and runs in Verilator (`make test` runs encoder_long and commit_live
   there), which coverage needs.
