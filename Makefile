@@ -189,6 +189,52 @@ vblock-%: $(BUILD)
 valigner-%: $(BUILD)
 	$(call verilator_tb,$*,aligner)
 
+# Line, branch and cover-point coverage of rtl/ in Verilator: every case of
+# dv/tests/cases/top_tests.txt, one build per parameter set, with the stimulus
+# pass in the simulator, and the unit, block and aligner testbenches. The
+# configuration unit's own testbench is left out for its compile time.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_JOBS ?= 4
+COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad,$(UNIT_TESTS))
+COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+
+.PHONY: coverage coverage-top coverage-report
+
+coverage: $(BUILD)
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RESULTS) $(COVERAGE_DIR)/top/*/coverage.dat
+	@mkdir -p $(COVERAGE_DIR)/data
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) RESULTS=$(COVERAGE_RESULTS) coverage-top \
+	  $(addprefix cblock-,$(BLOCK_TESTS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner; \
+	echo "coverage runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory RESULTS=$(COVERAGE_RESULTS) summary
+
+coverage-top: $(BUILD)
+	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
+	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
+
+coverage-report:
+	@files=$$(find $(COVERAGE_DIR)/data $(COVERAGE_DIR)/top -name '*.dat'); \
+	[ -n "$$files" ] || { echo "no coverage data in $(COVERAGE_DIR)"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files > $(COVERAGE_DIR)/merge.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/merge.log; exit 1; }
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
+	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
+
+coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(VERILATOR_SIM) --coverage-line \
+	-I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
+	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
+
+cunit-%: $(BUILD)
+	$(call coverage_tb,$*,units)
+
+cblock-%: $(BUILD)
+	$(call coverage_tb,$*,blocks)
+
+caligner-%: $(BUILD)
+	$(call coverage_tb,$*,aligner)
+
 # Every unit, block and aligner testbench in Verilator (not part of make test)
 verilator-all: $(BUILD)
 	@rm -f $(RESULTS)

@@ -19,6 +19,7 @@ TB_LIST = REPO / "dv" / "tb" / "top" / "mt_conc_tb.f"
 RTL_LIST = REPO / "rtl" / "mt_conc.f"
 MODEL_DIR = REPO / "dv" / "model"
 CASES = REPO / "dv" / "tests" / "cases" / "top_tests.txt"
+COVERAGE_CONFIG = REPO / "dv" / "coverage" / "top.vlt"
 TOP = "mt_conc_tb"
 DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 
@@ -163,7 +164,9 @@ class Runner:
     def verilator_binary(self, args, entries, with_dut):
         build = VERILATOR_BUILD + verilator_make_flags()
         if self.options.coverage and with_dut:
-            build.append("--coverage-line")
+            # One compiler run per C++ file: the instrumented configuration bank gives files of
+            # 10 MB, and the default groups queue several of them behind one another
+            build += ["--coverage-line", "--coverage-user", "--output-groups", "0", str(COVERAGE_CONFIG)]
         key = hashlib.sha1(("\n".join(build + entries)).encode()).hexdigest()[:12]
         objects = Path(self.options.build).resolve() / "obj" / f"verilator_{key}"
         objects.mkdir(parents=True, exist_ok=True)
@@ -186,6 +189,8 @@ class Runner:
         log = self.folder / f"pass_{'b' if with_dut else 'a'}.log"
         plusargs = self.plusargs(with_dut)
         template = self.options.sim_cmd
+        if not with_dut and self.options.stim_sim_cmd:
+            template = self.options.stim_sim_cmd
         if template:
             dut_options = self.options.sim_dut_opts if with_dut else ""
             command = shlex.split(template.format(args=args, top=TOP, seed=self.seed,
@@ -301,6 +306,9 @@ def main():
     parser.add_argument("--sim-cmd", default=os.environ.get("MT_SIM_CMD", ""),
                         help="command template with {args} {top} {seed} {plusargs} {dut_opts} "
                              "(default $MT_SIM_CMD); Verilator needs none")
+    parser.add_argument("--stim-sim-cmd", default="",
+                        help="command template for pass A only, so that pass B alone runs in the "
+                             "simulator of --sim or --sim-cmd (coverage runs)")
     parser.add_argument("--sim-dut-opts", default=os.environ.get("MT_SIM_DUT_OPTS", ""),
                         help="{dut_opts} of pass B, such as a random start state, {seed} filled in "
                              "(default $MT_SIM_DUT_OPTS)")
@@ -310,7 +318,7 @@ def main():
     parser.add_argument("--expected", help="expected file to use instead of the reference model")
     parser.add_argument("--rtl-root", help="folder holding a copy of rtl/ to build in pass B instead of "
                         "the repository's own (planted bugs)")
-    parser.add_argument("--coverage", action="store_true", help="Verilator line coverage in pass B")
+    parser.add_argument("--coverage", action="store_true", help="Verilator line, branch and cover-point coverage in pass B")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")

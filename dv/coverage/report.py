@@ -1,0 +1,229 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point figures of the RTL from a merged Verilator coverage file."""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent.parent
+RTL_LIST = REPO / "rtl" / "mt_conc.f"
+COVER_FILE = "mt_conc_cover.sv"
+TARGET = 90.0
+
+
+class Failure(Exception):
+    pass
+
+
+def parse_point(key):
+    """Fields of one point key: \\x01 separates them, \\x02 splits name from value."""
+    fields = {}
+    for item in key.split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise Failure(f"coverage point field not understood: {item!r}")
+        name, value = item.split("\x02", 1)
+        fields[name] = value
+    return fields
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
+        match = pattern.match(line)
+        if not match:
+            raise Failure(f"{path.name} line {number} not understood")
+        points.append((parse_point(match.group(1)), int(match.group(2))))
+    if not points:
+        raise Failure(f"{path} holds no coverage points")
+    return points
+
+
+def expand_lines(spec, first):
+    lines = set()
+    for part in (spec or "").split(","):
+        if not part:
+            continue
+        if "-" in part:
+            low, high = part.split("-")
+            lines.update(range(int(low), int(high) + 1))
+        else:
+            lines.add(int(part))
+    return lines or {first}
+
+
+def rtl_files():
+    files = []
+    for line in RTL_LIST.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.endswith(".v"):
+            files.append(Path(line).name)
+    return files
+
+
+def read_exclusions(path):
+    """FILE LINE KIND "TEXT" REASON, where TEXT must appear on that source line."""
+    rules = []
+    pattern = re.compile(r'^(\S+)\s+(\d+)\s+(line|if|else|branch)\s+"([^"]+)"\s+(.+)$')
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = pattern.match(line)
+        if not match:
+            raise Failure(f"{path.name} line {number} not understood: {raw}")
+        name, at, kind, text, reason = match.groups()
+        source = REPO / "rtl" / name
+        if not source.exists():
+            raise Failure(f"{path.name} line {number}: no rtl/{name}")
+        lines = source.read_text().splitlines()
+        at = int(at)
+        if at > len(lines) or text not in lines[at - 1]:
+            raise Failure(f"{path.name} line {number}: rtl/{name} line {at} no longer reads \"{text}\"")
+        rules.append((name, at, kind, reason))
+    return rules
+
+
+def excluded(rules, name, line, kind, branch_side):
+    for rule_name, rule_line, rule_kind, _ in rules:
+        if rule_name != name or rule_line != line:
+            continue
+        if rule_kind == kind or (kind == "branch" and rule_kind == branch_side):
+            return True
+    return False
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", type=Path, help="merged coverage file of verilator_coverage --write")
+    parser.add_argument("--exclusions", type=Path, required=True)
+    parser.add_argument("--table", type=Path, help="also write the table to this file")
+    parser.add_argument("--misses", type=Path, help="write every missed line and branch to this file")
+    options = parser.parse_args()
+
+    try:
+        points = read_points(options.data)
+        rules = read_exclusions(options.exclusions)
+        files = rtl_files()
+    except Failure as failure:
+        print(f"coverage report: {failure}")
+        return 1
+
+    # Points of the same source position add up over instances, builds and runs
+    line_points = defaultdict(int)
+    branch_points = defaultdict(int)
+    user_bins = defaultdict(int)
+    for fields, count in points:
+        name = Path(fields.get("f", "")).name
+        kind = fields.get("t")
+        if kind == "covergroup" and name == COVER_FILE:
+            user_bins[(int(fields["l"]), fields["h"])] += count
+            continue
+        if name not in files or "/rtl/" not in "/" + fields.get("f", ""):
+            continue
+        position = (name, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+        if kind == "line":
+            line_points[position + (tuple(sorted(expand_lines(fields.get("S"), int(fields["l"])))),)] += count
+        elif kind == "branch":
+            branch_points[position] += count
+
+    # A line counts once, and as covered only when every block that holds it ran
+    line_state = defaultdict(dict)
+    used_rules = set()
+    for (name, first, _, _, lines), count in line_points.items():
+        for line in lines:
+            if excluded(rules, name, line, "line", ""):
+                used_rules.add((name, line, "line"))
+                continue
+            line_state[name][line] = line_state[name].get(line, True) and count > 0
+    branch_state = defaultdict(dict)
+    for (name, line, column, side), count in branch_points.items():
+        if excluded(rules, name, line, "branch", side):
+            used_rules.add((name, line, side))
+            continue
+        branch_state[name][(line, column, side)] = count > 0
+
+    failures = []
+    for rule_name, rule_line, rule_kind, _ in rules:
+        if not any(u[0] == rule_name and u[1] == rule_line for u in used_rules):
+            failures.append(f"exclusion of rtl/{rule_name} line {rule_line} matches no coverage point")
+
+    rows = []
+    totals = [0, 0, 0, 0]
+    for name in files:
+        lines = line_state.get(name, {})
+        branches = branch_state.get(name, {})
+        if not lines:
+            failures.append(f"no line coverage data for rtl/{name}")
+        line_hit = sum(lines.values())
+        branch_hit = sum(branches.values())
+        totals[0] += line_hit
+        totals[1] += len(lines)
+        totals[2] += branch_hit
+        totals[3] += len(branches)
+        rows.append((name, line_hit, len(lines), branch_hit, len(branches)))
+
+    out = []
+    out.append(f"{'File':<24} {'Lines':>15} {'%':>6}   {'Branches':>15} {'%':>6}")
+    for name, line_hit, line_total, branch_hit, branch_total in rows:
+        branch_text = f"{branch_hit:>6} / {branch_total:<6} {percent(branch_hit, branch_total):6.1f}" \
+            if branch_total else f"{'-':>15} {'-':>6}"
+        out.append(f"{name:<24} {line_hit:>6} / {line_total:<6} {percent(line_hit, line_total):6.1f}   "
+                   f"{branch_text}")
+    line_percent = percent(totals[0], totals[1])
+    branch_percent = percent(totals[2], totals[3])
+    out.append(f"{'block':<24} {totals[0]:>6} / {totals[1]:<6} {line_percent:6.1f}   "
+               f"{totals[2]:>6} / {totals[3]:<6} {branch_percent:6.1f}")
+    out.append(f"exclusions: {len(rules)} (see {options.exclusions})")
+
+    if totals[1] == 0 or totals[3] == 0:
+        failures.append("no line or branch points of the RTL in the data")
+    if line_percent < TARGET:
+        failures.append(f"line coverage {line_percent:.1f}% is below {TARGET:.0f}%")
+    if branch_percent < TARGET:
+        failures.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
+
+    # Cover points of the top-level testbench
+    out.append("")
+    if not user_bins:
+        failures.append(f"no cover points of {COVER_FILE} in the data (build without --coverage-user?)")
+    missed_bins = [key for key, count in user_bins.items() if count == 0]
+    out.append(f"cover points: {len(user_bins) - len(missed_bins)} of {len(user_bins)} hit")
+    for (line, name), count in sorted(user_bins.items()):
+        if count == 0:
+            out.append(f"  never hit: {name} ({COVER_FILE} line {line})")
+    if missed_bins:
+        failures.append(f"{len(missed_bins)} cover points never hit")
+
+    text = "\n".join(out)
+    print(text)
+    if options.table:
+        options.table.write_text(text + "\n")
+    if options.misses:
+        with open(options.misses, "w") as misses:
+            for name in files:
+                for line, hit in sorted(line_state.get(name, {}).items()):
+                    if not hit:
+                        misses.write(f"{name}:{line} line\n")
+                for (line, column, side), hit in sorted(branch_state.get(name, {}).items()):
+                    if not hit:
+                        misses.write(f"{name}:{line} branch {side} (column {column})\n")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if not failures:
+        print("PASS coverage targets met")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
