@@ -25,5 +25,6 @@ dv/checkers/mt_ram_1r1w_checker.sv
 dv/tb/top/mt_conc_binds.sv
 dv/tb/top/mt_link_source.sv
 dv/tb/top/mt_i2c_ctrl.sv
+dv/tb/top/mt_conc_cover.sv
 +incdir+dv/tb/top
 dv/tb/top/mt_conc_tb.sv

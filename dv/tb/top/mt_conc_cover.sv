@@ -1,0 +1,339 @@
+// Functional cover points of the top level, bound into mt_conc
+`include "mt_defs.vh"
+
+module mt_conc_cover #(
+    parameter int MAX_LINKS = 13
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   m_link_strobe,
+    input logic [                   `MT_L:0]      tok_valid,
+    input logic [         `MT_MODE_W-1:0]         cfg_mode,
+    input logic [           `MT_LW_W-1:0]         cfg_latent_width,
+    input logic [         `MT_BC_N_W-1:0]         cfg_bc_n,
+    input logic [                    3:0]         cfg_out_links,
+    input logic [`MT_FIELDS*`MT_START_W-1:0]      cfg_field_start,
+    input logic [         `MT_FIELDS-1:0]         cfg_field_enable,
+    input logic [         `MT_START_W-1:0]        cfg_payload_cap,
+    input logic [       `MT_IN_LINKS-1:0]         link_locked,
+    input logic                                   align_restart,
+    input logic                                   strobe_missing,
+    input logic                                   strobe_off,
+    input logic                                   strobe_seen_zero,
+    input logic                                   relock,
+    input logic                                   relock_early,
+    input logic                                   fcmd_take,
+    input logic [         `MT_FCMD_W-1:0]         fast_cmd,
+    input logic                                   cut_step,
+    input logic                                   append,
+    input logic                                   cut_short,
+    input logic [    `MT_REC_COUNT_W-1:0]         fit_count,
+    input logic                                   buf_discard,
+    input logic [         `MT_MODE_W-1:0]         shadow_mode,
+    input logic                                   pack_train,
+    input logic [         `MT_MODE_W-1:0]         buf_mode,
+    input logic                                   commit_fire,
+    input logic                                   commit_reject_check,
+    input logic                                   commit_arm,
+    input logic                                   commit_target_bad,
+    input logic                                   commit_cancel,
+    input logic                                   commit_armed,
+    input logic                                   write_valid,
+    input logic                                   window_hold,
+    input logic                                   read_take,
+    input logic [                    2:0]         i2c_state,
+    input logic [                    2:0]         i2c_state_next,
+    input logic [                    3:0]         i2c_count,
+    input logic                                   i2c_scl_rise,
+    input logic [         `MT_COUNTERS-1:0]       counter_event
+);
+
+  localparam int LINK_W = `MT_LINK_W;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int COUNTER_UPSET_CONFIG = 4;
+  localparam int COUNTER_UPSET_CONTROL = 5;
+  localparam logic [2:0] I2C_ADDRESS_STATE = 3'd1;
+  localparam logic [2:0] I2C_IDLE_STATE = 3'd0;
+  localparam logic [3:0] I2C_LAST_BIT = 4'd7;
+  localparam int FIELD_WIDTH[`MT_FIELDS-1] = '{
+      `MT_HEADER_W,
+      `MT_CNUM_W,
+      `MT_MODE_W,
+      `MT_FLAGS_W,
+      `MT_SCODE_W,
+      `MT_POINTER_W
+  };
+
+  function automatic int change(int from, int to);
+    return from * 8 + to;
+  endfunction
+
+  // Frames
+  covergroup cg_frame_mode with function sample (int mode);
+    mode: coverpoint mode {
+      bins encoder = {`MT_MODE_ENCODER};
+      bins threshold_sum = {`MT_MODE_THRESHOLD};
+      bins best_choice = {`MT_MODE_BEST_CHOICE};
+      bins super_cell = {`MT_MODE_STC};
+      bins repeater = {`MT_MODE_REPEATER};
+    }
+  endgroup
+
+  covergroup cg_mode_change with function sample (int from_to);
+    mode_change: coverpoint from_to {
+      bins encoder_to_threshold_sum = {'o01};
+      bins encoder_to_best_choice = {'o02};
+      bins encoder_to_super_cell = {'o03};
+      bins encoder_to_repeater = {'o04};
+      bins threshold_sum_to_encoder = {'o10};
+      bins threshold_sum_to_best_choice = {'o12};
+      bins threshold_sum_to_super_cell = {'o13};
+      bins threshold_sum_to_repeater = {'o14};
+      bins best_choice_to_encoder = {'o20};
+      bins best_choice_to_threshold_sum = {'o21};
+      bins best_choice_to_super_cell = {'o23};
+      bins best_choice_to_repeater = {'o24};
+      bins super_cell_to_encoder = {'o30};
+      bins super_cell_to_threshold_sum = {'o31};
+      bins super_cell_to_best_choice = {'o32};
+      bins super_cell_to_repeater = {'o34};
+      bins repeater_to_encoder = {'o40};
+      bins repeater_to_threshold_sum = {'o41};
+      bins repeater_to_best_choice = {'o42};
+      bins repeater_to_super_cell = {'o43};
+    }
+  endgroup
+
+  covergroup cg_field with function sample (int kind, bit top_edge);
+    enabled: coverpoint kind {bins kind[] = {[0 : `MT_FIELDS - 1]};}
+    at_top_edge: coverpoint kind iff (top_edge) {bins kind[] = {[0 : `MT_FIELDS - 1]};}
+  endgroup
+
+  covergroup cg_table with function sample (int out_links, int mode, int latent_width, int bc_n);
+    out_links: coverpoint out_links {
+      bins one = {1};
+      bins max_links = {MAX_LINKS};
+    }
+    latent_width: coverpoint latent_width iff (mode == `MT_MODE_ENCODER) {
+      bins width[] = {[`MT_LW_MIN : `MT_LW_MAX]};
+    }
+    bc_n: coverpoint bc_n iff (mode == `MT_MODE_BEST_CHOICE) {
+      bins one = {`MT_BC_N_MIN};
+      bins sixteen = {`MT_BC_N_MAX};
+    }
+  endgroup
+
+  // Time base
+  typedef enum int {
+    STROBE_MISSING,
+    STROBE_OFF_PHASE,
+    STROBE_DOUBLED,
+    RELOCK_LATE,
+    RELOCK_EARLY
+  } strobe_event_e;
+
+  covergroup cg_strobe with function sample (strobe_event_e event_kind);
+    strobe: coverpoint event_kind {
+      bins missing = {STROBE_MISSING};
+      bins off_phase = {STROBE_OFF_PHASE};
+      bins doubled = {STROBE_DOUBLED};
+      bins relock_late = {RELOCK_LATE};
+      bins relock_early = {RELOCK_EARLY};
+    }
+  endgroup
+
+  covergroup cg_fast_command with function sample (logic [`MT_FCMD_W-1:0] command);
+    fast_command: coverpoint command {
+      bins idle = {`MT_FCMD_IDLE};
+      bins crossing_reset = {`MT_FCMD_CROSSING_RESET};
+      bins orbit_reset = {`MT_FCMD_ORBIT_RESET};
+      bins input_link_reset = {`MT_FCMD_IN_LINK_RESET};
+      bins output_link_reset = {`MT_FCMD_OUT_LINK_RESET};
+      bins invalid = default;
+    }
+  endgroup
+
+  // Link lock and loss
+  covergroup cg_link with function sample (int link, bit lock);
+    lock: coverpoint link iff (lock) {bins link[] = {[0 : `MT_IN_LINKS - 1]};}
+    loss: coverpoint link iff (!lock) {bins link[] = {[0 : `MT_IN_LINKS - 1]};}
+  endgroup
+
+  // Payload buffer
+  typedef enum int {
+    RECORD_CUT,
+    BUFFER_FULL,
+    DISCARD_LEAVE,
+    DISCARD_TABLE,
+    DISCARD_TRAINING
+  } buffer_event_e;
+
+  covergroup cg_buffer with function sample (buffer_event_e event_kind);
+    buffer: coverpoint event_kind {
+      bins record_cut = {RECORD_CUT};
+      bins full = {BUFFER_FULL};
+      bins discard_leave_mode = {DISCARD_LEAVE};
+      bins discard_table_change = {DISCARD_TABLE};
+      bins discard_output_link_reset = {DISCARD_TRAINING};
+    }
+  endgroup
+
+  // Configuration unit
+  typedef enum int {
+    COMMIT_ACCEPTED,
+    COMMIT_REJECTED_TARGET,
+    COMMIT_REJECTED_CHECK,
+    COMMIT_CANCELLED,
+    WRITE_HELD,
+    I2C_WRITE,
+    I2C_READ,
+    I2C_REFUSED,
+    UPSET_CONFIG_COUNTED,
+    UPSET_CONTROL_COUNTED
+  } config_event_e;
+
+  covergroup cg_config with function sample (config_event_e event_kind);
+    config_event: coverpoint event_kind {
+      bins commit_accepted = {COMMIT_ACCEPTED};
+      bins commit_rejected_target = {COMMIT_REJECTED_TARGET};
+      bins commit_rejected_check = {COMMIT_REJECTED_CHECK};
+      bins commit_cancelled = {COMMIT_CANCELLED};
+      bins write_held_in_window = {WRITE_HELD};
+      bins i2c_write = {I2C_WRITE};
+      bins i2c_read = {I2C_READ};
+      bins i2c_refused = {I2C_REFUSED};
+      bins upset_config_counted = {UPSET_CONFIG_COUNTED};
+      bins upset_control_counted = {UPSET_CONTROL_COUNTED};
+    }
+  endgroup
+
+  cg_frame_mode   frame_mode_cover = new();
+  cg_mode_change  mode_change_cover = new();
+  cg_field        field_cover = new();
+  cg_table        table_cover = new();
+  cg_strobe       strobe_cover = new();
+  cg_fast_command fast_command_cover = new();
+  cg_link         link_cover = new();
+  cg_buffer       buffer_cover = new();
+  cg_config       config_cover = new();
+
+  // Sampling
+  logic [`MT_MODE_W-1:0] last_mode;
+  logic                  last_mode_valid;
+  logic [`MT_IN_LINKS-1:0] locked_before;
+  int                    since_restart;
+
+  function automatic int field_end(int kind);
+    int width;
+    width = (kind == `MT_FIELD_PAYLOAD) ? int'(cfg_payload_cap) : FIELD_WIDTH[kind];
+    return int'(cfg_field_start[kind*`MT_START_W+:`MT_START_W]) + width;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_mode_valid <= 1'b0;
+      locked_before   <= '0;
+      since_restart   <= 0;
+    end else begin
+      // Frames and the table that formed them
+      if (m_link_strobe) begin
+        frame_mode_cover.sample(int'(cfg_mode));
+        if (last_mode_valid && cfg_mode != last_mode && link_locked != '0)
+          mode_change_cover.sample(change(int'(last_mode), int'(cfg_mode)));
+        last_mode       <= cfg_mode;
+        last_mode_valid <= 1'b1;
+        for (int kind = 0; kind < `MT_FIELDS; kind++)
+          if (cfg_field_enable[kind]) field_cover.sample(kind, field_end(kind) == LINK_W * int'(cfg_out_links));
+        table_cover.sample(int'(cfg_out_links), int'(cfg_mode), int'(cfg_latent_width), int'(cfg_bc_n));
+      end
+
+      // Strobe errors and relocks
+      if (strobe_missing) strobe_cover.sample(STROBE_MISSING);
+      if (strobe_off && !strobe_seen_zero) strobe_cover.sample(STROBE_OFF_PHASE);
+      if (strobe_off && strobe_seen_zero) strobe_cover.sample(STROBE_DOUBLED);
+      if (relock) strobe_cover.sample(relock_early ? RELOCK_EARLY : RELOCK_LATE);
+      if (fcmd_take) fast_command_cover.sample(fast_cmd);
+
+      // A lock dropped by an input link reset is not a loss
+      since_restart <= align_restart ? 0 : (since_restart < 2 * SLOT ? since_restart + 1 : since_restart);
+      locked_before <= link_locked;
+      for (int link = 0; link < `MT_IN_LINKS; link++) begin
+        if (link_locked[link] && !locked_before[link]) link_cover.sample(link, 1'b1);
+        if (!link_locked[link] && locked_before[link] && since_restart >= 2 * SLOT && !align_restart)
+          link_cover.sample(link, 1'b0);
+      end
+
+      // Payload buffer. A record cut to no cells at all means the queue left no room beyond an
+      // empty record, which we count as a full buffer.
+      if (cut_step && append && cut_short) begin
+        buffer_cover.sample(RECORD_CUT);
+        if (fit_count == '0) buffer_cover.sample(BUFFER_FULL);
+      end
+      if (buf_discard) buffer_cover.sample(shadow_mode == `MT_MODE_THRESHOLD ? DISCARD_TABLE : DISCARD_LEAVE);
+      if (tok_valid[`MT_TP_BUFFER] && pack_train && buf_mode == `MT_MODE_THRESHOLD)
+        buffer_cover.sample(DISCARD_TRAINING);
+
+      // Commits, register writes and I2C
+      if (commit_fire) config_cover.sample(COMMIT_ACCEPTED);
+      if (commit_reject_check) config_cover.sample(COMMIT_REJECTED_CHECK);
+      if (commit_arm && commit_target_bad) config_cover.sample(COMMIT_REJECTED_TARGET);
+      if (commit_cancel && commit_armed) config_cover.sample(COMMIT_CANCELLED);
+      if (write_valid && window_hold) config_cover.sample(WRITE_HELD);
+      if (write_valid) config_cover.sample(I2C_WRITE);
+      if (read_take) config_cover.sample(I2C_READ);
+      if (i2c_scl_rise && i2c_state == I2C_ADDRESS_STATE && i2c_count == I2C_LAST_BIT &&
+          i2c_state_next == I2C_IDLE_STATE)
+        config_cover.sample(I2C_REFUSED);
+      if (counter_event[COUNTER_UPSET_CONFIG]) config_cover.sample(UPSET_CONFIG_COUNTED);
+      if (counter_event[COUNTER_UPSET_CONTROL]) config_cover.sample(UPSET_CONTROL_COUNTED);
+    end
+  end
+
+endmodule
+
+bind mt_conc mt_conc_cover #(
+    .MAX_LINKS(MAX_LINKS)
+) u_cover (
+    .clk                (clk),
+    .rst_n              (core_rst_n),
+    .m_link_strobe      (m_link_strobe),
+    .tok_valid          (tok_valid),
+    .cfg_mode           (cfg_mode),
+    .cfg_latent_width   (cfg_pack_latent_width),
+    .cfg_bc_n           (cfg_pack_bc_n),
+    .cfg_out_links      (cfg_out_links),
+    .cfg_field_start    (cfg_field_start),
+    .cfg_field_enable   (cfg_field_enable),
+    .cfg_payload_cap    (cfg_payload_cap),
+    .link_locked        (link_locked),
+    .align_restart      (align_restart),
+    .strobe_missing     (u_time_base.strobe_missing),
+    .strobe_off         (u_time_base.strobe_off),
+    .strobe_seen_zero   (u_time_base.seen_zero_reg),
+    .relock             (u_time_base.relock),
+    .relock_early       (u_time_base.relock_early),
+    .fcmd_take          (u_time_base.fcmd_take),
+    .fast_cmd           (s_fast_cmd),
+    .cut_step           (u_payload_buffer.u_cut.en),
+    .append             (u_payload_buffer.append),
+    .cut_short          (u_payload_buffer.short_next),
+    .fit_count          (u_payload_buffer.fit_count),
+    .buf_discard        (buf_discard),
+    .shadow_mode        (u_cfg_rad.shadow_mode),
+    .pack_train         (pack_train),
+    .buf_mode           (cfg_buf_mode),
+    .commit_fire        (commit_fire),
+    .commit_reject_check(u_cfg_rad.u_commit.reject_check),
+    .commit_arm         (u_cfg_rad.u_commit.arm),
+    .commit_target_bad  (u_cfg_rad.u_commit.target_bad),
+    .commit_cancel      (u_cfg_rad.u_commit.cancel),
+    .commit_armed       (u_cfg_rad.u_commit.armed_reg),
+    .write_valid        (u_cfg_rad.write_valid),
+    .window_hold        (u_cfg_rad.window_hold),
+    .read_take          (u_cfg_rad.u_i2c.read_take_reg),
+    .i2c_state          (u_cfg_rad.u_i2c.state_reg),
+    .i2c_state_next     (u_cfg_rad.u_i2c.state_next),
+    .i2c_count          (u_cfg_rad.u_i2c.count_reg),
+    .i2c_scl_rise       (u_cfg_rad.u_i2c.scl_rise),
+    .counter_event      (u_cfg_rad.u_counters.event_pulse)
+);
