@@ -27,7 +27,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
 	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes \
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
-	threshold_link_loss
+	threshold_link_loss upset_counters mode_crosses threshold_full
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its

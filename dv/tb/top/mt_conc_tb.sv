@@ -64,6 +64,15 @@ module mt_conc_tb #(
       .sda_pull(sda_pull)
   );
 
+  // Upsets that pass B injects, by cycle
+  typedef enum int {
+    UPSET_CONFIG,
+    UPSET_CONFIG_OTHER,
+    UPSET_CONTROL
+  } upset_kind_e;
+  upset_kind_e upset_plan[longint];
+  int          upsets_done = 0;
+
   if (WITH_DUT != 0) begin : g_dut
     mt_conc #(
         .MAX_LINKS(MAX_LINKS),
@@ -94,6 +103,41 @@ module mt_conc_tb #(
         .m_link_data  (m_link_data),
         .m_link_strobe(m_link_strobe)
     );
+
+    // Upset injection for the counter tests: one copy of a hardened cell holds
+    // its inverted bit from just after a falling edge to just before the
+    // rising edge, so exactly one edge sees the flip. The forced value is
+    // taken first, because a force follows its right-hand side.
+    logic [7:0] upset_value;
+
+    always @(negedge clk) begin
+      upset_kind_e kind;
+      if (upset_plan.exists(cycle)) begin
+        kind = upset_plan[cycle];
+        #0.1;
+        case (kind)
+          UPSET_CONFIG: begin
+            upset_value = {7'd0, !u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg};
+            force u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg = upset_value[0];
+          end
+          UPSET_CONFIG_OTHER: begin
+            upset_value = {7'd0, !u_dut.u_cfg_rad.u_active.u_tag.g_bit[0].u_bit.copy_a_reg};
+            force u_dut.u_cfg_rad.u_active.u_tag.g_bit[0].u_bit.copy_a_reg = upset_value[0];
+          end
+          default: begin
+            upset_value = u_dut.u_time_base.u_orbit.copy_c_reg ^ 8'd1;
+            force u_dut.u_time_base.u_orbit.copy_c_reg = upset_value;
+          end
+        endcase
+        #0.8;
+        case (kind)
+          UPSET_CONFIG:       release u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
+          UPSET_CONFIG_OTHER: release u_dut.u_cfg_rad.u_active.u_tag.g_bit[0].u_bit.copy_a_reg;
+          default:            release u_dut.u_time_base.u_orbit.copy_c_reg;
+        endcase
+        upsets_done++;
+      end
+    end
   end else begin : g_no_dut
     assign m_link_data   = '0;
     assign m_link_strobe = 1'b0;

@@ -1485,6 +1485,116 @@
       check_planned();
     endtask
 
+    // Coverage holes
+    //
+    // Upset counters. Pass B flips one copy of a configuration cell or of the
+    // orbit counter's triplicated register for one edge at a time. The cell
+    // corrects it in that edge, so each flip is one cycle with a mismatch and
+    // one count. The model sees no upset, so the test adds its own flips to
+    // the expected counter values and checks that a clear takes them back.
+    task inject_upsets(int config_flips, int control_flips);
+      longint at;
+      int     done_before;
+      upset_kind_e kinds [$];
+      repeat (config_flips) kinds.push_back(UPSET_CONFIG);
+      repeat (control_flips) kinds.push_back(UPSET_CONTROL);
+      kinds.shuffle();
+      done_before = upsets_done;
+      at = cycle + 2 * SLOT;
+      foreach (kinds[i]) begin
+        upset_plan[at] = kinds[i];
+        at += rng.range(1, 3 * SLOT);
+      end
+      wait_cycle(at + SLOT);
+      if (WITH_DUT != 0 && upsets_done - done_before != kinds.size())
+        tb_log.error($sformatf("%0d upsets injected, %0d planned", upsets_done - done_before, kinds.size()));
+    endtask
+
+    task test_upset_counters();
+      int config_count;
+      int control_count;
+      bring_up();
+      wait_periods(10);
+      read_counters();
+
+      config_count  = rng.range(1, 5);
+      control_count = rng.range(1, 5);
+      inject_upsets(config_count, control_count);
+      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT]  = config_count;
+      tb_log.read_offset[`MT_REG_UPSET_CONTROL_COUNT] = control_count;
+      read_counters();
+
+      // Flips of two cells in two cycles in a row count twice
+      upset_plan[cycle + 2 * SLOT]     = UPSET_CONFIG;
+      upset_plan[cycle + 2 * SLOT + 1] = UPSET_CONFIG_OTHER;
+      config_count += 2;
+      wait_periods(4);
+      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT] = config_count;
+      read_regs(`MT_REG_UPSET_CONFIG_COUNT, 2);
+
+      // Clear one counter, then the other
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'h10);
+      tb_log.read_offset.delete(`MT_REG_UPSET_CONFIG_COUNT);
+      read_counters();
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'h20);
+      tb_log.read_offset.delete(`MT_REG_UPSET_CONTROL_COUNT);
+      read_counters();
+
+      // Counting again after the clear, with traffic checked throughout
+      inject_upsets(1, 1);
+      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT]  = 1;
+      tb_log.read_offset[`MT_REG_UPSET_CONTROL_COUNT] = 1;
+      read_counters();
+      wait_periods(10);
+    endtask
+
+    // Every change between two modes, once each, in one walk that starts and
+    // ends in the encoder mode. A mode the build cannot carry is left out, and
+    // so is every change to or from it.
+    task test_mode_crosses();
+      int          walk [21] = '{0, 1, 2, 1, 3, 1, 4, 1, 0, 2, 3, 2, 4, 2, 0, 3, 4, 3, 0, 4, 0};
+      int          modes [$];
+      int          current;
+      mt_tb_config next;
+      usable_modes(modes, FIELD_MODE);
+      bring_up(FIELD_MODE);
+      start_mode_watch();
+      current = `MT_MODE_ENCODER;
+      next = new();
+      for (int i = 1; i < $size(walk); i++) begin
+        if (walk[i] == current || !(walk[i] inside {modes})) continue;
+        next.copy_from(shadow);
+        next.bc_n = fit_bc_n(rng.range(1, 16));
+        if (walk[i] == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, FIELD_MODE);
+        else draw_mode(next, walk[i], FIELD_MODE);
+        commit_table(next, rng.range(300, 400));
+        current = walk[i];
+        mixed_cells(rng.range(20, 60));
+      end
+      report_modes(modes);
+    endtask
+
+    // A full buffer. With P below an empty record plus one cell, a full queue
+    // leaves room for no cell at all, so records are cut down to no cells.
+    // Records of about three frames each keep the queue full.
+    task test_threshold_full();
+      mt_tb_config next;
+      bring_up_threshold(FIELD_TAG);
+      set_load(1.0);
+      wait_periods(50);
+      next = new();
+      next.copy_from(shadow);
+      next.payload_cap = rng.range(`MT_REC_EMPTY_W, `MT_REC_EMPTY_W + `MT_ECODE_W - 1);
+      if (next.payload_cap == shadow.payload_cap) next.payload_cap = shadow.payload_cap == `MT_REC_EMPTY_W ?
+          `MT_REC_EMPTY_W + 1 : `MT_REC_EMPTY_W;
+      write_block(next, `MT_REG_PAYLOAD_CAP, `MT_REG_PAYLOAD_CAP + 1);
+      commit_planned(next, 1'b1, 1'b1, 1'b1, 400, 1'b0, 3.0);
+      wait_periods(300);
+      report_stream("threshold_full");
+      check_planned();
+      read_back(2);
+    endtask
+
     task run_test(string name);
       case (name)
         "encoder_long":            test_encoder_long();
@@ -1519,6 +1629,9 @@
         "threshold_shrink_p":      test_threshold_shrink_p();
         "threshold_out_link_reset": test_threshold_out_link_reset();
         "threshold_link_loss":     test_threshold_link_loss();
+        "upset_counters":          test_upset_counters();
+        "mode_crosses":            test_mode_crosses();
+        "threshold_full":          test_threshold_full();
         default:                   $fatal(1, "unknown test %s", name);
       endcase
     endtask

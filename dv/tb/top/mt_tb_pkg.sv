@@ -922,6 +922,10 @@ package mt_tb_pkg;
     local int                   expected_addr [longint];
     local bit [7:0]             expected_data [longint];
 
+    // Counts the model cannot see, such as upsets injected by a test, added to
+    // what the expected file gives for a register
+    int unsigned                read_offset [int];
+
     function new(string test, int seed, bit with_dut, int max_links);
       this.test      = test;
       this.seed      = seed;
@@ -1105,9 +1109,10 @@ package mt_tb_pkg;
       if (expected_addr[at] != address)
         error($sformatf("I2C read at cycle %0d: expected file has address %0d, the read was of %0d",
                         at, expected_addr[at], address));
-      else if (data !== expected_data[at])
+      else if (data !== expected_data[at] + 8'(read_offset.exists(address) ? read_offset[address] : 0))
         error($sformatf("I2C read of %04h at cycle %0d: expected %02h, got %02h",
-                        address, at, expected_data[at], data));
+                        address, at, expected_data[at] + 8'(read_offset.exists(address) ? read_offset[address] : 0),
+                        data));
       expected_addr.delete(at);
       reads_checked++;
     endfunction
