@@ -326,6 +326,13 @@ def main():
 
     if options.all:
         cases = read_cases()
+        # The first case of every parameter set goes first, so that the builds of the sets
+        # run side by side instead of one after another behind the shared build lock
+        firsts = []
+        for case in cases:
+            if all(case[2] != other[2] for other in firsts):
+                firsts.append(case)
+        order = firsts + [case for case in cases if case not in firsts]
     elif options.test and options.seed is not None:
         cases = [(options.test, options.seed,
                   {"MAX_LINKS": options.max_links, "ACC_W": options.acc_w, "BUF_DEPTH": options.buf_depth})]
@@ -334,7 +341,7 @@ def main():
 
     passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_case, options, *case) for case in cases]
+        futures = [pool.submit(run_case, options, *case) for case in (order if options.all else cases)]
         for future in futures:
             ok, line, note, seconds = future.result()
             passed += ok
