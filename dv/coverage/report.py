@@ -68,9 +68,9 @@ def rtl_files():
 
 
 def read_exclusions(path):
-    """FILE LINE KIND "TEXT" REASON, where TEXT must appear on that source line."""
+    """FILE LINE[-LAST] KIND "TEXT" REASON, where TEXT must appear on the first source line."""
     rules = []
-    pattern = re.compile(r'^(\S+)\s+(\d+)\s+(line|if|else|branch)\s+"([^"]+)"\s+(.+)$')
+    pattern = re.compile(r'^(\S+)\s+(\d+)(?:-(\d+))?\s+(line|if|else|branch)\s+"([^"]+)"\s+(.+)$')
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
@@ -78,7 +78,7 @@ def read_exclusions(path):
         match = pattern.match(line)
         if not match:
             raise Failure(f"{path.name} line {number} not understood: {raw}")
-        name, at, kind, text, reason = match.groups()
+        name, at, last, kind, text, reason = match.groups()
         source = REPO / "rtl" / name
         if not source.exists():
             raise Failure(f"{path.name} line {number}: no rtl/{name}")
@@ -86,17 +86,25 @@ def read_exclusions(path):
         at = int(at)
         if at > len(lines) or text not in lines[at - 1]:
             raise Failure(f"{path.name} line {number}: rtl/{name} line {at} no longer reads \"{text}\"")
-        rules.append((name, at, kind, reason))
+        last = int(last) if last else at
+        if last < at or last > len(lines):
+            raise Failure(f"{path.name} line {number}: bad line range {at}-{last}")
+        rules.append((name, at, last, kind, reason))
     return rules
 
 
 def excluded(rules, name, line, kind, branch_side):
-    for rule_name, rule_line, rule_kind, _ in rules:
-        if rule_name != name or rule_line != line:
+    for rule_name, first, last, rule_kind, _ in rules:
+        if rule_name != name or not first <= line <= last:
             continue
         if rule_kind == kind or (kind == "branch" and rule_kind == branch_side):
             return True
     return False
+
+
+def procedural(name):
+    text = (REPO / "rtl" / name).read_text()
+    return re.search(r"^\s*(always|initial|function|task)\b", text, re.MULTILINE) is not None
 
 
 def percent(hit, total):
@@ -139,31 +147,32 @@ def main():
 
     # A line counts once, and as covered only when every block that holds it ran
     line_state = defaultdict(dict)
-    used_rules = set()
+    used_lines = set()
     for (name, first, _, _, lines), count in line_points.items():
         for line in lines:
             if excluded(rules, name, line, "line", ""):
-                used_rules.add((name, line, "line"))
+                used_lines.add((name, line))
                 continue
             line_state[name][line] = line_state[name].get(line, True) and count > 0
     branch_state = defaultdict(dict)
     for (name, line, column, side), count in branch_points.items():
         if excluded(rules, name, line, "branch", side):
-            used_rules.add((name, line, side))
+            used_lines.add((name, line))
             continue
         branch_state[name][(line, column, side)] = count > 0
 
     failures = []
-    for rule_name, rule_line, rule_kind, _ in rules:
-        if not any(u[0] == rule_name and u[1] == rule_line for u in used_rules):
-            failures.append(f"exclusion of rtl/{rule_name} line {rule_line} matches no coverage point")
+    for rule_name, first, last, rule_kind, _ in rules:
+        if not any(u[0] == rule_name and first <= u[1] <= last for u in used_lines):
+            failures.append(f"exclusion of rtl/{rule_name} line {first} matches no coverage point")
 
     rows = []
     totals = [0, 0, 0, 0]
     for name in files:
         lines = line_state.get(name, {})
         branches = branch_state.get(name, {})
-        if not lines:
+        # A file of instances and continuous assignments alone has no line point
+        if not lines and procedural(name):
             failures.append(f"no line coverage data for rtl/{name}")
         line_hit = sum(lines.values())
         branch_hit = sum(branches.values())
@@ -176,6 +185,9 @@ def main():
     out = []
     out.append(f"{'File':<24} {'Lines':>15} {'%':>6}   {'Branches':>15} {'%':>6}")
     for name, line_hit, line_total, branch_hit, branch_total in rows:
+        if not line_total and not branch_total:
+            out.append(f"{name:<24} {'no procedural code':>15}")
+            continue
         branch_text = f"{branch_hit:>6} / {branch_total:<6} {percent(branch_hit, branch_total):6.1f}" \
             if branch_total else f"{'-':>15} {'-':>6}"
         out.append(f"{name:<24} {line_hit:>6} / {line_total:<6} {percent(line_hit, line_total):6.1f}   "
