@@ -223,7 +223,7 @@ coverage-report:
 	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
 
 coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(VERILATOR_SIM) --coverage-line \
-	-I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
+	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
 	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
 
 cunit-%: $(BUILD)

@@ -19,7 +19,7 @@ TB_LIST = REPO / "dv" / "tb" / "top" / "mt_conc_tb.f"
 RTL_LIST = REPO / "rtl" / "mt_conc.f"
 MODEL_DIR = REPO / "dv" / "model"
 CASES = REPO / "dv" / "tests" / "cases" / "top_tests.txt"
-COVERAGE_CONFIG = REPO / "dv" / "coverage" / "top.vlt"
+COVERAGE_CONFIG = REPO / "dv" / "coverage" / "hardened_cell_off.vlt"
 TOP = "mt_conc_tb"
 DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 
@@ -277,6 +277,10 @@ def run_case(options, test, seed, params):
         note = runner.go()
         return True, f"PASS {runner.name}", note, time.time() - started
     except Failure as failure:
+        # A failed case keeps its coverage data under another name, out of the merge
+        data = runner.folder / "coverage.dat"
+        if data.exists():
+            data.replace(runner.folder / "coverage.dat.failed")
         return False, f"FAIL {runner.name}: {failure}", "", time.time() - started
 
 
