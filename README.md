@@ -88,7 +88,10 @@ with `UPSET_ALL=1`) and classifies each run. The commands of the team's
 simulator, synthesis and equivalence tools are in [tools/](tools/README.rst).
 Continuous integration runs `.ci/run`, which installs the packages and calls
 lint, test, elab and mutants. `make synth`, `make eqcheck`, `make formal`,
-`make upsets` and `make encoder-accuracy` run outside it.
+`make upsets` and `make encoder-accuracy` run outside it. `make coverage` runs
+every top-level case and the unit testbenches in Verilator and reports line,
+branch and cover-point coverage of the RTL (doc/verification.rst,
+"Coverage").
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
@@ -108,6 +111,8 @@ and the cycle in which it leaves.
 | Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make synth` |
 | Netlist equal to the RTL | whole block proved | `make eqcheck` |
 | Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
+| Line and branch coverage of the RTL, Verilator | 100.0% of lines and 99.7% of branches (target 90% each), over 32 passing top-level cases at the default parameters and MAX_LINKS 4, and 17 unit testbenches | `make coverage` (partial run, see known issues) |
+| Functional cover points | 98 of 100 hit | `make coverage` (partial run) |
 | Formal proofs | 8 proved, 1 bounded at depth 150 (payload buffer) | `make formal` |
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
 
@@ -128,9 +133,26 @@ syn/README.rst).
 - Timing is measured only by synthesis before layout. `make pnr` (placement,
   routing, both corners, hold) is not built, and the RAM macro's Liberty has
   only a typical view, which synthesis uses at the slow corner.
-- Line and branch coverage is not measured yet. The top-level testbench
-  builds and runs in Verilator (`make test` runs encoder_long and commit_live
-  there), which coverage needs.
+- `make coverage` did not run whole here. The machine was shared and loaded
+  (load average 24 to 57 on 8 cores), and one top-level coverage build took
+  about 42 minutes of wall time (7 of them in Verilator, the rest in clang++).
+  The list has 12 parameter sets, so the whole target takes far more than
+  10 minutes on such a machine. The figures above come from the default
+  parameter set (34 cases) and MAX_LINKS 4 (5 cases). The 16 cases at MAX_LINKS 11 and 14, ACC_W 14 and 24
+  and BUF_DEPTH 4 and 16 were not run, and neither was tb_mt_cfg_rad_modes,
+  stopped in Verilator before the hardened cell was left out of unit builds.
+- Seven cases fail in Verilator at the second clock edge on the
+  synchronizer checker (`a_two_edges` of mt_sync_checker), because
+  `$past` reaches back before time 0 into the random start state of the
+  reset synchronizer: params 20 and best_choice_long 39 at MAX_LINKS 4, and
+  mode_changes 33, threshold_link_loss 51, zero_sum 3, link_loss 4 and
+  target_3564 8. Their scoreboards pass every frame and read. Their
+  coverage data is left out of the figures, so `make coverage` fails until
+  the checker is fixed.
+- Cover points never hit in the passing runs: OUT_LINKS 1, and a commit
+  rejected for its target (made only by target_3564, one of the failed
+  cases). One branch is missed, the hold of the relock run counter at its top
+  value in mt_time_base (99.7% of branches).
 - The configuration unit's own testbench passes in Verilator, but its build
   takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
   it only in the team's simulator (`make vunit-tb_mt_cfg_rad` runs it in
