@@ -215,8 +215,8 @@ coverage-top: $(BUILD)
 	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
 
 coverage-report:
-	@files=$$(find $(COVERAGE_DIR)/data $(COVERAGE_DIR)/top -name '*.dat'); \
-	[ -n "$$files" ] || { echo "no coverage data in $(COVERAGE_DIR)"; exit 1; }; \
+	@files="$$(find $(COVERAGE_DIR)/data -name '*.dat') $$(find $(COVERAGE_DIR)/top -name coverage.dat)"; \
+	[ -n "$${files// /}" ] || { echo "no coverage data in $(COVERAGE_DIR)"; exit 1; }; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files > $(COVERAGE_DIR)/merge.log 2>&1 || \
 	  { cat $(COVERAGE_DIR)/merge.log; exit 1; }
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
