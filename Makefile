@@ -28,7 +28,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes \
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss threshold_train_commits latent_widths bc_n_out_links field_edges i2c_access fast_commands \
-	link_each event_counters
+	link_each event_counters \
+	upset_counters mode_crosses threshold_full
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
@@ -220,7 +221,7 @@ test-units: $(addprefix unit-,$(UNIT_TESTS))
 # at the ends of MAX_LINKS and BUF_DEPTH (test, seed, MAX_LINKS, BUF_DEPTH)
 TOP_PARAM_RUNS := 4,14 14,24
 BUFFER_PARAM_RUNS := threshold_long,41,4,4 threshold_long,42,14,16 threshold_poisson,45,4,4 \
-	threshold_poisson,44,14,16 threshold_train_commits,53,4,4
+	threshold_poisson,44,14,16 threshold_train_commits,53,4,4 threshold_full,64,4,4
 
 test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS)) \
 	$(addprefix bparams-,$(BUFFER_PARAM_RUNS))
@@ -260,6 +261,52 @@ vblock-%: $(BUILD)
 
 valigner-%: $(BUILD)
 	$(call verilator_tb,$*,aligner)
+
+# Line, branch and cover-point coverage of rtl/ in Verilator: every case of
+# dv/tests/cases/top_tests.txt, one build per parameter set, with the stimulus
+# pass in the simulator, and the unit, block and aligner testbenches. The
+# configuration unit's own testbench is left out for its compile time.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_JOBS ?= 4
+COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad,$(UNIT_TESTS))
+COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+
+.PHONY: coverage coverage-top coverage-report
+
+coverage: $(BUILD)
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RESULTS) $(COVERAGE_DIR)/top/*/coverage.dat
+	@mkdir -p $(COVERAGE_DIR)/data
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) RESULTS=$(COVERAGE_RESULTS) coverage-top \
+	  $(addprefix cblock-,$(BLOCK_TESTS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner; \
+	echo "coverage runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory coverage-report
+	@$(MAKE) --no-print-directory RESULTS=$(COVERAGE_RESULTS) summary
+
+coverage-top: $(BUILD)
+	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
+	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
+
+coverage-report:
+	@files="$$(find $(COVERAGE_DIR)/data -name '*.dat') $$(find $(COVERAGE_DIR)/top -name coverage.dat)"; \
+	[ -n "$${files// /}" ] || { echo "no coverage data in $(COVERAGE_DIR)"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files > $(COVERAGE_DIR)/merge.log 2>&1 || \
+	  { cat $(COVERAGE_DIR)/merge.log; exit 1; }
+	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
+	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
+
+coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(VERILATOR_SIM) --coverage-line \
+	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
+	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
+
+cunit-%: $(BUILD)
+	$(call coverage_tb,$*,units)
+
+cblock-%: $(BUILD)
+	$(call coverage_tb,$*,blocks)
+
+caligner-%: $(BUILD)
+	$(call coverage_tb,$*,aligner)
 
 # Every unit, block and aligner testbench in Verilator (not part of make test)
 verilator-all: $(BUILD)

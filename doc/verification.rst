@@ -1065,87 +1065,4 @@ Note that no output link reset, relock or fast command other than the
 crossing reset at the wrap falls inside an injection window of these runs. The
 runs inside events (``make upsets-events``, sample seed 1) cover them:
 
-================================ ============== ============== ==== ================
-Test                             Event          Flops          Runs detected_counted
-================================ ============== ============== ==== ================
-``relock``                       relock         time base      6    6
-``crossing_reset_off_wrap``      crossing reset time base      4    4
-\                                commit         commit machine 2    2
-``out_link_reset``               training       training count 3    3
-\                                commit         commit machine 3    3
-``threshold_out_link_reset``     training       training count 2    2
-\                                training       payload buffer 4    4
-``link_loss``                    lock change    link aligner   6    6
-``threshold_shrink_p``           commit         payload buffer 3    3
-\                                commit         commit machine 3    3
-total                                                          36   36
-================================ ============== ============== ==== ================
-
-All 36 were corrected and counted, with every frame and every checked I2C read
-right (100%, target 99.5%), so no run is listed. The draw is thin in places:
-the five training-count runs all hit the time base's training line (174 of the
-group's 198 flops) and none the packer's ``u_train_left``, and five of the six
-link-loss runs hit the run counters. The 36 runs took 27 min 27 s
-at three simulations at a time, on a machine that other jobs kept busy. No
-injection of any kind gave a flagged wrong frame, so that class is only
-exercised by the class tests.
-
-The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
-1,000 flops in both tests:
-
-======================= ===== ====== ======== ======= ======== =====
-Test (seed)             Runs  masked confined carried findings error
-======================= ===== ====== ======== ======= ======== =====
-``encoder_long`` (1)    1,000 916    84       0       0        0
-``threshold_long`` (40) 1,000 919    65       3       13       0
-======================= ===== ====== ======== ======= ======== =====
-
-In the encoder mode every wrong word lay in its allowed frames. Of the 84
-runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
-super-trigger-cell, threshold-sum and buffer units changed nothing there,
-since those units are idle in that mode. In the threshold-sum mode the three
-carried runs each spoiled one frame 9 to 13 crossings on, from
-``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg`` and
-``u_threshold_sel.packed_code_reg``. The 13 findings are listed below, with
-the span of frames in flight at the injection (by frame cycle) and the wrong
-frames:
-
-================================================ ======= ================ ===== ================
-Flop                                             Cycle   In flight        Wrong Frames
-================================================ ======= ================ ===== ================
-``u_threshold_sel.partial_reg[188]``             124,003 124002 to 124080 5     124041 to 124093
-``u_threshold_sel.partial_reg[43]``              118,075 118074 to 118152 4     118113 to 118152
-``u_threshold_sel.partial_reg[189]``             125,237 125237 to 125302 21    125276 to 125536
-``u_threshold_sel.partial_reg[47]``              130,223 130216 to 130294 16    130255 to 130450
-``u_threshold_sel.map_reg[39]``                  126,182 126173 to 126251 19    126251 to 126485
-``u_threshold_sel.map_reg[24]``                  121,799 121792 to 121870 25    121870 to 122182
-``u_link_aligner.g_link[8].u_lock.cur_reg[13]``  110,580 110573 to 110651 3     110651 to 110677
-``u_link_aligner.g_link[8].u_lock.prev_reg[13]`` 123,989 123989 to 124054 4     124054 to 124093
-``u_link_aligner.g_link[6].u_lock.cur_reg[9]``   133,032 133024 to 133102 16    133102 to 133336
-``u_unpack_calib.collect_reg[333]``              123,354 123352 to 123430 20    123430 to 123677
-``u_unpack_calib.collect_reg[561]``              129,597 129592 to 129670 3     129657 to 129683
-``u_unpack_calib.collect_reg[568]``              137,410 137405 to 137483 1     137613
-``u_conv_engine.activation_reg[10]``             119,923 119920 to 119998 11    119972 to 120232
-================================================ ======= ================ ===== ================
-
-Most of them spoil many frames in a row, which fits a flip that changes a
-record's cell count or map, so that the rest of the queue no longer lines up
-with the model's until it drains. A flip in the aligner's word registers
-spoils three or four crossings, because each link word takes part in the
-qualification of three crossings. ``collect_reg[568]`` gives the carried
-pattern (one frame 10 crossings on) from the calibration unit, upstream of
-the units that the exception names. We have not found why a flip of the
-convolution engine, which the threshold-sum frames do not use, spoils them.
-Each finding needs a designer's look, and the check fails until the design or
-the specification changes.
-
-Wall times of the new parts, on a machine that other jobs kept busy (load 35
-to 45 on 8 cores):
-
-================================================ ========== =============
-Run                                              Injections Time
-================================================ ========== =============
-``make upsets-events`` (36 runs)                 36         27 min 27 s
-unprotected sample in ``encoder_long``           1,000      8 min 44 s
-unprotected sample in ``threshold_long``         1,000      11 min 45 s
-================================================ ========== =============
+================================ ============== ============== ==== =========

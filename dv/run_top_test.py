@@ -19,6 +19,7 @@ TB_LIST = REPO / "dv" / "tb" / "top" / "mt_conc_tb.f"
 RTL_LIST = REPO / "rtl" / "mt_conc.f"
 MODEL_DIR = REPO / "dv" / "model"
 CASES = REPO / "dv" / "tests" / "cases" / "top_tests.txt"
+COVERAGE_CONFIG = REPO / "dv" / "coverage" / "hardened_cell_off.vlt"
 TOP = "mt_conc_tb"
 DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 
@@ -164,7 +165,9 @@ class Runner:
     def verilator_binary(self, args, entries, with_dut):
         build = VERILATOR_BUILD + verilator_make_flags()
         if self.options.coverage and with_dut:
-            build.append("--coverage-line")
+            # One compiler run per C++ file: the instrumented configuration bank gives files of
+            # 10 MB, and the default groups queue several of them behind one another
+            build += ["--coverage-line", "--coverage-user", "--output-groups", "0", str(COVERAGE_CONFIG)]
         key = hashlib.sha1(("\n".join(build + entries)).encode()).hexdigest()[:12]
         objects = Path(self.options.build).resolve() / "obj" / f"verilator_{key}"
         objects.mkdir(parents=True, exist_ok=True)
@@ -187,6 +190,8 @@ class Runner:
         log = self.folder / f"pass_{'b' if with_dut else 'a'}.log"
         plusargs = self.plusargs(with_dut)
         template = self.options.sim_cmd
+        if not with_dut and self.options.stim_sim_cmd:
+            template = self.options.stim_sim_cmd
         if template:
             dut_options = self.options.sim_dut_opts if with_dut else ""
             command = shlex.split(template.format(args=args, top=TOP, seed=self.seed,
@@ -273,6 +278,10 @@ def run_case(options, test, seed, params):
         note = runner.go()
         return True, f"PASS {runner.name}", note, time.time() - started
     except Failure as failure:
+        # A failed case keeps its coverage data under another name, out of the merge
+        data = runner.folder / "coverage.dat"
+        if data.exists():
+            data.replace(runner.folder / "coverage.dat.failed")
         return False, f"FAIL {runner.name}: {failure}", "", time.time() - started
 
 
@@ -302,6 +311,9 @@ def main():
     parser.add_argument("--sim-cmd", default=os.environ.get("MT_SIM_CMD", ""),
                         help="command template with {args} {top} {seed} {plusargs} {dut_opts} "
                              "(default $MT_SIM_CMD); Verilator needs none")
+    parser.add_argument("--stim-sim-cmd", default="",
+                        help="command template for pass A only, so that pass B alone runs in the "
+                             "simulator of --sim or --sim-cmd (coverage runs)")
     parser.add_argument("--sim-dut-opts", default=os.environ.get("MT_SIM_DUT_OPTS", ""),
                         help="{dut_opts} of pass B, such as a random start state, {seed} filled in "
                              "(default $MT_SIM_DUT_OPTS)")
@@ -313,7 +325,7 @@ def main():
                         "the repository's own (planted bugs)")
     parser.add_argument("--tb-list", help="testbench file list to use instead of "
                         f"{TB_LIST.relative_to(REPO)} (the netlist's testbench)")
-    parser.add_argument("--coverage", action="store_true", help="Verilator line coverage in pass B")
+    parser.add_argument("--coverage", action="store_true", help="Verilator line, branch and cover-point coverage in pass B")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
@@ -321,6 +333,13 @@ def main():
 
     if options.all:
         cases = read_cases()
+        # The first case of every parameter set goes first, so that the builds of the sets
+        # run side by side instead of one after another behind the shared build lock
+        firsts = []
+        for case in cases:
+            if all(case[2] != other[2] for other in firsts):
+                firsts.append(case)
+        order = firsts + [case for case in cases if case not in firsts]
     elif options.test and options.seed is not None:
         cases = [(options.test, options.seed,
                   {"MAX_LINKS": options.max_links, "ACC_W": options.acc_w, "BUF_DEPTH": options.buf_depth})]
@@ -329,7 +348,7 @@ def main():
 
     passed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_case, options, *case) for case in cases]
+        futures = [pool.submit(run_case, options, *case) for case in (order if options.all else cases)]
         for future in futures:
             ok, line, note, seconds = future.result()
             passed += ok
