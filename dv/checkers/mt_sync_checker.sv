@@ -12,8 +12,13 @@ module mt_sync_checker #(
   a_reset_value :
   assert property (@(posedge clk) !rst_n |=> q == RESET_VALUE);
 
+  // Edges seen since time 0. Before the second one $past reads the start
+  // state, which a random initial state can make look like a released reset.
+  int unsigned edges = 0;
+  always @(posedge clk) if (edges < 2) edges <= edges + 1;
+
   a_two_edges :
-  assert property (@(posedge clk) $past(rst_n, 1) && $past(rst_n, 2) |-> q == $past(d, 2));
+  assert property (@(posedge clk) edges == 2 && $past(rst_n, 1) && $past(rst_n, 2) |-> q == $past(d, 2));
 
 endmodule
 
