@@ -1961,6 +1961,8 @@
         write_reg(`MT_REG_COUNTER_CLEAR, 8'h01 << b);
         read_regs(`MT_REG_STROBE_ERR_COUNT, 6);
       end
+    endtask
+
     // Coverage holes
     //
     // Upset counters. Pass B flips one copy of a configuration cell or of the
