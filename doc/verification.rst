@@ -1065,4 +1065,249 @@ Note that no output link reset, relock or fast command other than the
 crossing reset at the wrap falls inside an injection window of these runs. The
 runs inside events (``make upsets-events``, sample seed 1) cover them:
 
-================================ ============== ============== ==== =========
+================================ ============== ============== ==== ================
+Test                             Event          Flops          Runs detected_counted
+================================ ============== ============== ==== ================
+``relock``                       relock         time base      6    6
+``crossing_reset_off_wrap``      crossing reset time base      4    4
+\                                commit         commit machine 2    2
+``out_link_reset``               training       training count 3    3
+\                                commit         commit machine 3    3
+``threshold_out_link_reset``     training       training count 2    2
+\                                training       payload buffer 4    4
+``link_loss``                    lock change    link aligner   6    6
+``threshold_shrink_p``           commit         payload buffer 3    3
+\                                commit         commit machine 3    3
+total                                                          36   36
+================================ ============== ============== ==== ================
+
+All 36 were corrected and counted, with every frame and every checked I2C read
+right (100%, target 99.5%), so no run is listed. The draw is thin in places:
+the five training-count runs all hit the time base's training line (174 of the
+group's 198 flops) and none the packer's ``u_train_left``, and five of the six
+link-loss runs hit the run counters. The 36 runs took 27 min 27 s
+at three simulations at a time, on a machine that other jobs kept busy. No
+injection of any kind gave a flagged wrong frame, so that class is only
+exercised by the class tests.
+
+The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
+1,000 flops in both tests:
+
+======================= ===== ====== ======== ======= ======== =====
+Test (seed)             Runs  masked confined carried findings error
+======================= ===== ====== ======== ======= ======== =====
+``encoder_long`` (1)    1,000 916    84       0       0        0
+``threshold_long`` (40) 1,000 919    65       3       13       0
+======================= ===== ====== ======== ======= ======== =====
+
+In the encoder mode every wrong word lay in its allowed frames. Of the 84
+runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
+super-trigger-cell, threshold-sum and buffer units changed nothing there,
+since those units are idle in that mode. In the threshold-sum mode the three
+carried runs each spoiled one frame 9 to 13 crossings on, from
+``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg`` and
+``u_threshold_sel.packed_code_reg``. The 13 findings are listed below, with
+the span of frames in flight at the injection (by frame cycle) and the wrong
+frames:
+
+================================================ ======= ================ ===== ================
+Flop                                             Cycle   In flight        Wrong Frames
+================================================ ======= ================ ===== ================
+``u_threshold_sel.partial_reg[188]``             124,003 124002 to 124080 5     124041 to 124093
+``u_threshold_sel.partial_reg[43]``              118,075 118074 to 118152 4     118113 to 118152
+``u_threshold_sel.partial_reg[189]``             125,237 125237 to 125302 21    125276 to 125536
+``u_threshold_sel.partial_reg[47]``              130,223 130216 to 130294 16    130255 to 130450
+``u_threshold_sel.map_reg[39]``                  126,182 126173 to 126251 19    126251 to 126485
+``u_threshold_sel.map_reg[24]``                  121,799 121792 to 121870 25    121870 to 122182
+``u_link_aligner.g_link[8].u_lock.cur_reg[13]``  110,580 110573 to 110651 3     110651 to 110677
+``u_link_aligner.g_link[8].u_lock.prev_reg[13]`` 123,989 123989 to 124054 4     124054 to 124093
+``u_link_aligner.g_link[6].u_lock.cur_reg[9]``   133,032 133024 to 133102 16    133102 to 133336
+``u_unpack_calib.collect_reg[333]``              123,354 123352 to 123430 20    123430 to 123677
+``u_unpack_calib.collect_reg[561]``              129,597 129592 to 129670 3     129657 to 129683
+``u_unpack_calib.collect_reg[568]``              137,410 137405 to 137483 1     137613
+``u_conv_engine.activation_reg[10]``             119,923 119920 to 119998 11    119972 to 120232
+================================================ ======= ================ ===== ================
+
+Most of them spoil many frames in a row, which fits a flip that changes a
+record's cell count or map, so that the rest of the queue no longer lines up
+with the model's until it drains. A flip in the aligner's word registers
+spoils three or four crossings, because each link word takes part in the
+qualification of three crossings. ``collect_reg[568]`` gives the carried
+pattern (one frame 10 crossings on) from the calibration unit, upstream of
+the units that the exception names. We have not found why a flip of the
+convolution engine, which the threshold-sum frames do not use, spoils them.
+Each finding needs a designer's look, and the check fails until the design or
+the specification changes.
+
+Wall times of the new parts, on a machine that other jobs kept busy (load 35
+to 45 on 8 cores):
+
+================================================ ========== =============
+Run                                              Injections Time
+================================================ ========== =============
+``make upsets-events`` (36 runs)                 36         27 min 27 s
+unprotected sample in ``encoder_long``           1,000      8 min 44 s
+unprotected sample in ``threshold_long``         1,000      11 min 45 s
+================================================ ========== =============
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL in Verilator,
+together with the functional cover points of the top-level testbench. It runs
+every case of ``dv/tests/cases/top_tests.txt`` (every mode, the error and
+reset cases, and the parameter runs at the ends of MAX_LINKS, ACC_W and
+BUF_DEPTH) and the unit, block and aligner testbenches. The configuration
+unit's own testbench (``tb_mt_cfg_rad``) is left out, because its C++ alone
+takes 15 to 30 minutes to compile. The configuration unit is measured through
+``tb_mt_cfg_rad_modes`` and the top-level tests instead.
+
+A top-level case runs its first pass (the stimulus) in the team's simulator
+and its checking pass in Verilator, built with ``--coverage-line`` and
+``--coverage-user``. There is one Verilator build per parameter set, and every
+case of that set reuses it. The unit testbenches are built with
+``--coverage-line`` only. ``verilator_coverage`` merges the data of all runs,
+and ``dv/coverage/report.py`` reads the merged file and writes the table to
+``build/coverage/table.txt`` and every missed line and branch to
+``build/coverage/misses.txt``.
+
+How the figures are counted
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL is the files of ``rtl/mt_conc.f``. ``mt_ram_macro.v`` is the
+synthesis wrapper of the RAM macro and is not in that list. Verilator puts a
+line point on every block of statements and a branch point on each side of
+every ``if``, ``case`` item and ``?:``. Points at the same place in a file add
+up over instances, builds and runs, so a branch counts as taken when any
+instance took it in any run. A line counts as covered only when every block
+that holds it ran. Continuous assignments carry no line point, so the line
+figure is about procedural code.
+
+The target is 90% of lines and 90% of branches over the whole block, and
+every file's figures are printed. The report fails below the target, when a
+file of the list has no data, when the data holds a line it cannot read, and
+when a cover point of the testbench was never hit.
+
+Every coverage build but the cell's own leaves ``mt_dice_bit`` out
+(``dv/coverage/hardened_cell_off.vlt``).
+With its 5,855 instances the instrumented C++ grew from 163 MB to 221 MB, and
+that build did not finish in 25 minutes on a loaded machine. The cell's own testbench
+(``tb_mt_dice_bit``) measures it, so its figures come from there.
+
+Exclusions
+~~~~~~~~~~
+
+A point that no legal parameter set can reach, or a defensive default, may be
+left out of the figures in ``dv/coverage/exclusions.txt``, one line each with
+the file, the line, the kind, a piece of the source text and the reason. The
+report stops when the text is no longer on that line, or when an exclusion
+matches no point. An exclusion is never added to reach the target. Today the
+file holds the constant functions of ``mt_packer``, ``mt_cfg_regs`` and
+``mt_csa_tree``. They are called only in localparam declarations, so they run
+at elaboration, but Verilator still gives their lines points that no
+simulation can reach.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/tb/top/mt_conc_cover.sv`` holds the cover points as covergroups and binds
+itself into ``mt_conc``, so the team's simulator and Verilator build the same
+testbench. Frame points are sampled at ``m_link_strobe`` with the packer's
+active table, which is the table of that frame.
+
+==================== ========================================================
+Covergroup           Bins
+==================== ========================================================
+cg_frame_mode        a frame in each of the five modes
+cg_mode_change       each of the 20 changes from one mode to another, with a
+                     link locked
+cg_field             each field kind enabled, and each field kind ending at
+                     the top of the enabled links (bit 32 OUT_LINKS - 1)
+cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
+                     encoder mode, BC_N 1 and 16 in the best-choice mode
+cg_strobe            a missing, an off-phase and a doubled strobe (a second
+                     strobe in a slot that had one at phase 0), a late and
+                     an early relock
+cg_fast_command      each of the five commands and an invalid word, taken
+                     with a token
+cg_link              lock and loss on each of the 12 input links. A lock
+                     dropped within two crossings of an input link reset is
+                     not a loss.
+cg_buffer            a record cut, a full buffer, and the three discards: a
+                     commit that leaves the mode, a commit that changes the
+                     table, and an output link reset in the mode
+cg_config            a commit accepted, rejected for its target, rejected by
+                     the check and cancelled, a register write held by the
+                     commit window, an I2C write, read and refused address,
+                     and each upset counter counting
+==================== ========================================================
+
+We count a buffer as full when a record is cut down to no cells, because the
+queue then leaves no room beyond an empty record. That happens once the queue
+fills with P below 76 bits (an empty record plus one cell).
+
+Tests added for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three top-level tests fill points that the other tests reach only by chance:
+
+================ ===========================================================
+Test             What it does
+================ ===========================================================
+upset_counters   flips one copy of a configuration cell, or of the orbit
+                 counter's triplicated register, for one clock edge, and
+                 reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
+mode_crosses     walks through all 20 mode changes under traffic, one
+                 commit each
+threshold_full   sets P to 69 to 75 bits under records of three frames each,
+                 so records are cut and the buffer fills (also at
+                 MAX_LINKS 4 and BUF_DEPTH 4)
+================ ===========================================================
+
+The reference model knows nothing of an injected upset, so in
+``upset_counters`` the scoreboard adds the number of flips to the model's
+value of each upset counter. Each flip is one cycle with a mismatch, and so
+one count. The test also flips two cells in two cycles in a row (two counts)
+and checks that COUNTER_CLEAR takes each counter back to the model's value.
+The forced copy keeps its inverted bit for one edge only, as in the upset
+campaign, so the single-upset assertions of the bound checkers stay on.
+
+A failed case keeps its data as ``coverage.dat.failed``, out of the merge, so
+the figures come from passing runs only.
+
+Results
+~~~~~~~
+
+The whole list has not run yet. On a machine shared with other jobs (load
+average 24 to 57 on 8 cores) one top-level coverage build took about 42
+minutes, 7 of them in Verilator and the rest in clang++, with four builds
+side by side. The first run therefore built two of the 12 parameter sets, the
+defaults (34 cases) and MAX_LINKS 4 (5 cases), from 20:36 to 21:47 of wall
+time, and ran 17 of the 18 unit, block and aligner testbenches.
+``tb_mt_cfg_rad_modes`` was stopped after 19 minutes in Verilator, because it
+holds the whole configuration bank and was built before the bank was left
+out of unit builds. The other 16 cases, at MAX_LINKS 11 and 14, ACC_W 14 and
+24 and BUF_DEPTH 4 and 16, were not run.
+
+Seven cases failed in Verilator on one assertion at the second clock edge,
+before reset is released: ``a_two_edges`` of ``mt_sync_checker`` reaches back
+with ``$past`` into the random start state of the reset synchronizer. Their
+scoreboards passed every frame and read. These are params 20 and
+best_choice_long 39 at MAX_LINKS 4, and mode_changes 33,
+threshold_link_loss 51, zero_sum 3, link_loss 4 and target_3564 8.
+
+==================================== ============== ============== ============
+Runs merged                          Lines          Branches       Cover points
+==================================== ============== ============== ============
+32 passing cases and 17 testbenches  410 of 410     333 of 334     98 of 100
+                                     (100.0%)       (99.7%)
+the same and the 7 failed cases      410 of 410     333 of 334     99 of 100
+                                     (100.0%)       (99.7%)
+==================================== ============== ============== ============
+
+The missed branch is the hold of the relock run counter at its top value in
+``mt_time_base`` (line 159). No test reaches it, and we have not yet worked
+out whether any strobe pattern can. The cover points never hit are OUT_LINKS 1 and, among passing
+runs, a commit rejected for its target (only ``target_3564``, one of the
+failed cases, makes one).
+
