@@ -772,7 +772,16 @@ with any control-state mismatch in UPSET_CONTROL_COUNT.
 Datapath registers are not protected. Each holds one crossing's data and is
 overwritten within two crossings, so an upset there can spoil at most the
 current and the next crossing.
-The one exception is a threshold-sum record. A bit flipped in a record before
-it is appended to the buffer travels with the record, and spoils the one frame
-that takes that bit from the queue. That frame can leave up to BUF_DEPTH + 1
-crossings after the record's own crossing.
+
+In the threshold-sum mode the data of a crossing is its record, and an upset
+may spoil the records of the current and the next crossing wherever in the
+stream they leave. A bit flipped in a record before it is appended to the
+buffer travels with the record, and spoils the one frame that takes that bit
+from the queue, up to BUF_DEPTH + 1 crossings after the record's own crossing.
+Where the upset changes the length of one of these records, every later record
+moves to other bit positions and frames but must arrive intact, at the place
+that the record pointers of the frames give. The other fields (header, crossing
+tag, mode, error flags, module sum) and the idle bits may be wrong only in the
+frames of the current and the next crossing. A later record must therefore
+never be cut because of the upset, and no later frame may change its
+truncation flag.
