@@ -393,7 +393,7 @@ upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_encoder.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_encoder_listing.tsv | tee $(UPSET_DIR)/unprotected_encoder_table.txt \
 	  || touch $(UPSET_DIR)/unprotected_encoder.failed
-	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --carry 13 --per-sim $(UPSET_THRESHOLD_PER_SIM) \
+	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --records --per-sim $(UPSET_THRESHOLD_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_threshold --out $(UPSET_DIR)/unprotected_threshold.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_threshold.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt

@@ -19,6 +19,7 @@ sys.path.insert(0, str(HERE))
 sys.dont_write_bytecode = True
 import events  # noqa: E402
 import run_top_test  # noqa: E402
+import stream  # noqa: E402
 
 TB_LIST = REPO / "dv" / "tb" / "upset" / "mt_upset_tb.f"
 RTL_LIST = REPO / "rtl" / "mt_conc.f"
@@ -122,7 +123,7 @@ def hier(target):
     return f"u_tb.g_dut.u_dut.{target['instance']}.{target['register']}"
 
 
-def write_list(folder, targets, cycles, check_from, finish_at):
+def list_text(targets, cycles, check_from, finish_at):
     lines = [f"localparam int UPSETS = {len(targets)};",
              f"longint check_from = {check_from};",
              f"longint finish_at = {finish_at};",
@@ -139,7 +140,7 @@ def write_list(folder, targets, cycles, check_from, finish_at):
     for index, target in enumerate(targets):
         lines.append(f"    {index}: release {hier(target)};")
     lines += ["    default: $fatal(1, \"no injection %0d\", index);", "  endcase", "endtask", ""]
-    (folder / "mt_upset_list.svh").write_text("\n".join(lines))
+    return "\n".join(lines)
 
 
 def classify(events, start, stop, target=None):
@@ -168,7 +169,60 @@ def frame_of(frames, event):
     return bisect.bisect_right(frames, event[1]) - 1
 
 
-def datapath_classifier(frames, carry):
+def record_verdict(events, start, stop, frames, contents, flying):
+    """None when the threshold-sum record rule holds for one of the crossings in flight, else why not."""
+    layouts = [e for e in events if e[0] == "layout" and e[1] < stop]
+    if not layouts or layouts[0][1] >= start:
+        return "no packing table logged before the injection"
+    before = [e for e in layouts if e[1] < start][-1]
+    if any(e[2:] != before[2:] for e in layouts if e[1] >= start):
+        return "packing table changed in the window"
+    try:
+        layout = stream.Layout(before[2:])
+    except ValueError as error:
+        return str(error)
+
+    # Sync on the last frame ahead of the injection that starts a record
+    sync = None
+    for index in range(flying[0] - 1, max(-1, flying[0] - 40), -1):
+        if frames[index] < start and layout.value(contents[frames[index]], stream.POINTER) < layout.cap:
+            sync = index
+            break
+    if sync is None:
+        return "no frame with a record pointer ahead of the injection"
+    last = bisect.bisect_left(frames, stop) - 1
+    expected = [contents[frames[index]] for index in range(sync, last + 1)]
+    block = list(expected)
+    for event in events:
+        if not start <= event[1] < stop:
+            continue
+        if event[0] not in ("bad", "hold"):
+            continue
+        index = frame_of(frames, event)
+        if not sync <= index <= last:
+            return f"{event[0]} at cycle {event[1]} outside the frames read"
+        if event[0] == "bad":
+            if len(event) < 5:
+                return f"no frame contents logged at cycle {event[1]}"
+            block[index - sync] = int(event[4], 16)
+
+    spoil = stream.Spoil(expected, block, layout, frames[sync:last + 1])
+    holds = {frame_of(frames, e) - sync for e in events if e[0] == "hold" and start <= e[1] < stop}
+    for crossing in flying:
+        allowed = {crossing - sync, crossing + 1 - sync}
+        if holds <= allowed and not spoil.beyond(allowed):
+            return None
+
+    # Name what changed, so that the run can be traced
+    if spoil.error:
+        return spoil.error
+    found = [f"record of crossing {crossing} changed ({where})" for crossing, where in sorted(spoil.records.items())]
+    found += [text for index in sorted(spoil.frames) for text in spoil.frames[index]]
+    found += [f"words changed after the strobe of frame {frames[index + sync]}" for index in sorted(holds)]
+    return ", ".join(found[:6]) + (f" and {len(found) - 6} more" if len(found) > 6 else "")
+
+
+def datapath_classifier(frames, carry, contents=None):
     """Outcome of a flip of an unprotected flop.
 
     The wrong words must lie in the frames of one crossing in flight at the
@@ -176,7 +230,9 @@ def datapath_classifier(frames, carry):
     slot in which its link words arrive to the end of the slot in which its
     frame is held. With carry > 0, a flop of the record path may spoil one
     further frame up to carry crossings after that crossing, the one that
-    takes the flipped record bit from the queue.
+    takes the flipped record bit from the queue. With the expected frames'
+    contents given, a threshold-sum run that breaks these rules is judged by
+    its records instead (record_verdict), which replaces the carry rule.
     """
     def judge(events, start, stop, target=None):
         output = [e for e in events if start <= e[1] < stop and e[0] in OUTPUT_EVENTS]
@@ -193,6 +249,13 @@ def datapath_classifier(frames, carry):
         for crossing in flying:
             if all(n in (crossing, crossing + 1) for n in wrong):
                 return "confined", note
+        if contents is not None:
+            if not flying:
+                return "finding", "no crossing in flight; " + note
+            reason = record_verdict(events, start, stop, frames, contents, flying)
+            if reason is None:
+                return "records", note
+            return "finding", reason + "; " + note
         if carry and target is not None and target["unit"] in RECORD_UNITS:
             for crossing in flying:
                 rest = [n for n in wrong if n not in (crossing, crossing + 1)]
@@ -211,6 +274,16 @@ def expected_frames(path):
     return frames
 
 
+def expected_contents(path):
+    """Expected frames by cycle, as one integer with link k in bits 32k up."""
+    contents = {}
+    for line in Path(path).read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "frame":
+            contents[int(words[1])] = sum(int(word, 16) << (32 * k) for k, word in enumerate(words[2:]))
+    return contents
+
+
 class Simulation:
     def __init__(self, options, number, targets, cycles, check_from, finish_at, reference, classifier=None):
         self.options = options
@@ -225,12 +298,19 @@ class Simulation:
 
     def run(self):
         self.folder.mkdir(parents=True, exist_ok=True)
-        write_list(self.folder, self.targets, self.cycles, self.check_from, self.finish_at)
+        listing = self.folder / "mt_upset_list.svh"
+        text = list_text(self.targets, self.cycles, self.check_from, self.finish_at)
+        log = self.folder / "upsets.log"
+        # A finished simulation of the same injections is judged again from its log
+        if (self.options.reuse and listing.exists() and listing.read_text() == text and log.exists()
+                and any(line.startswith("done ") for line in log.read_text().splitlines())):
+            self.seconds = 0
+            return self.judge(log)
+        listing.write_text(text)
         entries = run_top_test.read_file_list(RTL_LIST) + run_top_test.read_file_list(TB_LIST)
         entries.append(f"+incdir+{self.folder}")
         args = self.folder / "args.f"
         args.write_text("\n".join(entries) + "\n")
-        log = self.folder / "upsets.log"
         log.unlink(missing_ok=True)
         plusargs = [f"+test={self.options.test}", f"+seed={self.options.seed}",
                     f"+stim={self.reference / 'stim.txt'}", f"+expected={self.reference / 'expected.txt'}",
@@ -263,7 +343,7 @@ class Simulation:
                 injected[int(words[1])] = int(words[2])
             elif words[0] == "done":
                 done = True
-            elif words[0] in OUTPUT_EVENTS + ("upset",):
+            elif words[0] in OUTPUT_EVENTS + ("upset", "layout"):
                 events.append((words[0], int(words[1])) + tuple(words[2:]))
         results = []
         before = [e for e in events if e[0] in OUTPUT_EVENTS and e[1] < self.cycles[0]]
@@ -426,6 +506,10 @@ def main():
                         help="unprotected flops: wrong words allowed in the frames of the crossing in flight "
                              "and the next one")
     parser.add_argument("--spacing", type=int, default=SPACING, help="crossings between injections")
+    parser.add_argument("--reuse", action="store_true",
+                        help="judge again from the logs of finished simulations with the same injections")
+    parser.add_argument("--records", action="store_true",
+                        help="with --datapath, judge threshold-sum runs by their records where frames do not do")
     parser.add_argument("--carry", type=int, default=0,
                         help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
@@ -449,7 +533,8 @@ def main():
 
     classifier = None
     if options.datapath:
-        classifier = datapath_classifier(expected_frames(folder / "expected.txt"), options.carry)
+        contents = expected_contents(folder / "expected.txt") if options.records else None
+        classifier = datapath_classifier(expected_frames(folder / "expected.txt"), options.carry, contents)
 
     results = {}
     pending = list(range(len(targets)))

@@ -8,9 +8,10 @@ from collections import Counter, defaultdict
 CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
 GOOD = ("masked", "detected_counted", "detected_flagged")
 # Unprotected flops: wrong words only in the frames of the crossing in flight
-# and the next one, or one later frame of a queued record
-DATAPATH_CLASSES = ("masked", "confined", "carried", "finding", "error")
-DATAPATH_GOOD = ("masked", "confined", "carried")
+# and the next one, one later frame of a queued record, or in threshold-sum
+# runs only in the records of those two crossings
+DATAPATH_CLASSES = ("masked", "confined", "carried", "records", "finding", "error")
+DATAPATH_GOOD = ("masked", "confined", "carried", "records")
 
 
 def read(path, classes=CLASSES):
@@ -121,11 +122,12 @@ def datapath(args):
     print(table("unit", rows, "unit", DATAPATH_CLASSES, DATAPATH_GOOD))
     print()
     counts = Counter(row["outcome"] for row in rows)
-    effect = counts["confined"] + counts["carried"] + counts["finding"]
-    print(f"{len(rows)} runs: {counts['masked']} masked, {counts['confined']} confined to the crossing in flight "
-          f"and the next, {counts['carried']} with one later frame of a queued record, "
+    effect = counts["confined"] + counts["carried"] + counts["records"] + counts["finding"]
+    print(f"{len(rows)} runs: {counts['masked']} masked, {counts['confined']} confined to the frames of the crossing "
+          f"in flight and the next, {counts['carried']} with one later frame of a queued record, "
+          f"{counts['records']} confined to the records of those crossings, "
           f"{counts['finding']} findings, {counts['error']} without verdict")
-    listed = [row for row in rows if row["outcome"] in ("carried", "finding", "error")]
+    listed = [row for row in rows if row["outcome"] in ("carried", "records", "finding", "error")]
     if listed:
         print()
         print("runs beyond the crossing in flight and the next, or without verdict:")

@@ -69,6 +69,17 @@ module mt_upset_tb #(
   bit [FRAME_BITS-1:0] last_frame;
   bit [FRAME_BITS-1:0] last_expected;
   longint              last_strobe = -1;
+  string               last_layout = "";
+
+  // Packing table of the frames, for the runner's decoding of the record stream
+  function automatic string layout_words();
+    string text;
+    if (u_tb.active == null) return "";
+    text = $sformatf("%0d %0d", u_tb.active.mode, u_tb.active.payload_cap);
+    for (int kind = 0; kind < `MT_FIELDS; kind++)
+      text = {text, $sformatf(" %0d %0d", u_tb.active.field_start[kind], u_tb.active.field_enable[kind])};
+    return text;
+  endfunction
 
   always @(negedge u_tb.clk) begin
     bit [FRAME_BITS-1:0] frame;
@@ -78,12 +89,16 @@ module mt_upset_tb #(
       frame = '0;
       frame[MAX_LINKS*32-1:0] = u_tb.m_link_data;
       if (u_tb.m_link_strobe === 1'b1) begin
+        if (layout_words() != last_layout) begin
+          last_layout = layout_words();
+          $fdisplay(log_fd, "layout %0d %s", at, last_layout);
+        end
         if (!expected_frame.exists(at)) begin
           $fdisplay(log_fd, "extra %0d", at);
         end else begin
           if (frame != expected_frame[at])
-            $fdisplay(log_fd, "bad %0d %0d %h", at, flagged(frame, expected_frame[at]),
-                      links_differ(frame, expected_frame[at]));
+            $fdisplay(log_fd, "bad %0d %0d %h %h", at, flagged(frame, expected_frame[at]),
+                      links_differ(frame, expected_frame[at]), frame);
           last_expected = expected_frame[at];
         end
         last_frame  = frame;
