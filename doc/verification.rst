@@ -946,9 +946,10 @@ target. The check fails unless at least one of them changes the output and
 every one has a verdict.
 
 The specification allows an upset in an unprotected flop to spoil the frames
-of the current and the next crossing only, plus one later frame when the flip
-is in a threshold-sum record on its way into the buffer (Interface
-specification, "Radiation hardening"). We check this on a seeded sample of
+of the current and the next crossing only. In the threshold-sum mode it may
+instead spoil the records of those two crossings wherever they leave, and
+move the later records within the stream as long as each arrives intact
+(Interface specification, "Radiation hardening"). We check this on a seeded sample of
 1,000 of the 23,853 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
 once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
 RAM and synchronizer wrappers are left out, because they become a macro or a
@@ -971,14 +972,40 @@ Outcome   Meaning
 ========= ====================================================================
 masked    every frame right
 confined  every wrong frame is that of a crossing in flight at the injection,
-          or of the crossing after it
-carried   as confined, plus exactly one later frame, at most BUF_DEPTH + 1
-          crossings on (13 at the default build), for a flop of
-          ``u_threshold_sel`` or ``u_payload_buffer`` in ``threshold_long``
-finding   anything else, such as a third crossing, a later frame from another
-          unit, or a missing or unexpected frame
+          or of the crossing after it (confined by frames)
+records   not confined by frames, but in ``threshold_long`` every change lies
+          in the records of such a pair of crossings, or in the other fields
+          of their two frames (confined by records, see below)
+finding   anything else, such as a changed later record, a third crossing's
+          frame in the encoder mode, or a missing or unexpected frame
 error     no verdict, as for the protected flops
 ========= ====================================================================
+
+A run is judged by its records only where the frames alone do not confine
+it. The monitor then logs the whole of every wrong frame and the packing
+table, and ``dv/upset/stream.py`` reads the block's stream and the expected
+stream from the same sync frame. The sync frame is the last one ahead of the
+injection whose record pointer is set. Records are matched by their order
+from there, since every crossing appends exactly one record, and a record
+ends where its cell count says or where the next record pointer starts the
+next one. For some crossing in flight and the crossing after it, the run
+is confined by records when all of these hold:
+
+* every other record is bit for bit the expected one, whatever frame and bit
+  position it leaves at (a record that the window ends in is compared on the
+  part that both streams have sent);
+* every other frame has the expected header, crossing tag, mode, error flags,
+  module sum and idle bits, so that a later record cut because the spoiled
+  record took its room shows as a finding, through its own truncation bit and
+  through the frame's truncation flag;
+* the record pointer of every other frame gives the first record start of the
+  block's own stream, and no payload bit is set after the last record due;
+* no word changes after the strobe, other than in the two frames.
+
+A run without frame contents or packing table in its log, or whose expected
+stream does not read back, is a finding. The runner's ``--carry`` option still
+gives the older frame rule (one later frame of a queued record, the
+``carried`` outcome), but the make targets no longer use it.
 
 Each injection is judged on the frames up to the next one. Once a window ends
 with wrong words in its last 3 crossings, every later injection of that
@@ -1089,50 +1116,49 @@ The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
 1,000 flops in both tests:
 
 ======================= ===== ====== ======== ======= ======== =====
-Test (seed)             Runs  masked confined carried findings error
+Test (seed)             Runs  masked confined records findings error
 ======================= ===== ====== ======== ======= ======== =====
 ``encoder_long`` (1)    1,000 916    84       0       0        0
-``threshold_long`` (40) 1,000 919    65       3       13       0
+``threshold_long`` (40) 1,000 919    65       14      2        0
 ======================= ===== ====== ======== ======= ======== =====
 
 In the encoder mode every wrong word lay in its allowed frames. Of the 84
 runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
 super-trigger-cell, threshold-sum and buffer units changed nothing there,
-since those units are idle in that mode. In the threshold-sum mode the three
-carried runs each spoiled one frame 9 to 13 crossings on, from
-``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg`` and
-``u_threshold_sel.packed_code_reg``. The 13 findings are listed below, with
-the span of frames in flight at the injection (by frame cycle) and the wrong
-frames:
+since those units are idle in that mode.
 
-================================================ ======= ================ ===== ================
-Flop                                             Cycle   In flight        Wrong Frames
-================================================ ======= ================ ===== ================
-``u_threshold_sel.partial_reg[188]``             124,003 124002 to 124080 5     124041 to 124093
-``u_threshold_sel.partial_reg[43]``              118,075 118074 to 118152 4     118113 to 118152
-``u_threshold_sel.partial_reg[189]``             125,237 125237 to 125302 21    125276 to 125536
-``u_threshold_sel.partial_reg[47]``              130,223 130216 to 130294 16    130255 to 130450
-``u_threshold_sel.map_reg[39]``                  126,182 126173 to 126251 19    126251 to 126485
-``u_threshold_sel.map_reg[24]``                  121,799 121792 to 121870 25    121870 to 122182
-``u_link_aligner.g_link[8].u_lock.cur_reg[13]``  110,580 110573 to 110651 3     110651 to 110677
-``u_link_aligner.g_link[8].u_lock.prev_reg[13]`` 123,989 123989 to 124054 4     124054 to 124093
-``u_link_aligner.g_link[6].u_lock.cur_reg[9]``   133,032 133024 to 133102 16    133102 to 133336
-``u_unpack_calib.collect_reg[333]``              123,354 123352 to 123430 20    123430 to 123677
-``u_unpack_calib.collect_reg[561]``              129,597 129592 to 129670 3     129657 to 129683
-``u_unpack_calib.collect_reg[568]``              137,410 137405 to 137483 1     137613
-``u_conv_engine.activation_reg[10]``             119,923 119920 to 119998 11    119972 to 120232
-================================================ ======= ================ ===== ================
+In the threshold-sum mode 14 runs are confined by records and not by frames.
+Ten of them spoil 3 to 25 frames, from ``u_threshold_sel`` (``partial_reg``
+and ``map_reg``), the aligner's word registers (``cur_reg`` and ``prev_reg``)
+and ``u_unpack_calib.collect_reg``. In each, the records of one or two
+crossings change, and every later record of the window arrives intact at a
+new position, with matching record pointers. The three aligner runs also
+set the link error flag and change the module sum in the pair's own frames. The other four spoil a single
+frame several crossings on, where the flipped record leaves
+(``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg``,
+``u_threshold_sel.packed_code_reg`` and ``u_unpack_calib.collect_reg``).
+Two findings remain:
 
-Most of them spoil many frames in a row, which fits a flip that changes a
-record's cell count or map, so that the rest of the queue no longer lines up
-with the model's until it drains. A flip in the aligner's word registers
-spoils three or four crossings, because each link word takes part in the
-qualification of three crossings. ``collect_reg[568]`` gives the carried
-pattern (one frame 10 crossings on) from the calibration unit, upstream of
-the units that the exception names. We have not found why a flip of the
-convolution engine, which the threshold-sum frames do not use, spoils them.
-Each finding needs a designer's look, and the check fails until the design or
-the specification changes.
+==================================== ======= ============ ================================
+Flop                                 Cycle   In flight    Changed beyond the allowed pair
+==================================== ======= ============ ================================
+``u_threshold_sel.partial_reg[43]``  118,075 1944 to 1950 records of crossings 1946 to 1948
+``u_conv_engine.activation_reg[10]`` 119,923 2086 to 2092 records of 11 crossings, 2088 to
+                                                          2108
+==================================== ======= ============ ================================
+
+After the flip of ``partial_reg[43]`` the record of crossing 1946 carries a
+cell count of 62, above the 48 cells, and leaves as 503 bits. The 138 bits
+that follow, where the empty records of crossings 1947 and 1948 belong, hold
+other bits and have a record pointer for only one record. The record of
+crossing 1949 is intact again, so three crossings' records are spoiled. After
+the flip of ``activation_reg[10]``, in 11 frames from crossing 2090 to 2110
+only the payload bits ahead of the record pointer are wrong. These are the
+tails of records that run on from the previous frame, so each of those 11
+records is changed, while their lengths and every pointer stay right. We have
+not found why a unit that the threshold-sum frames do not use reaches them.
+Both need a designer's look, and the check fails until the design or the
+specification changes.
 
 Wall times of the new parts, on a machine that other jobs kept busy (load 35
 to 45 on 8 cores):
@@ -1144,3 +1170,6 @@ Run                                              Injections Time
 unprotected sample in ``encoder_long``           1,000      8 min 44 s
 unprotected sample in ``threshold_long``         1,000      11 min 45 s
 ================================================ ========== =============
+
+The threshold-sum sample, run again to judge it by records, took 12 min 1 s
+at a load of about 20.

@@ -122,7 +122,7 @@ and the cycle in which it leaves.
 | Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
 | Single upsets inside relocks, crossing resets, output link resets, link loss and commits, in the unit that handles each | 36 of 36 runs (six per test) corrected and counted, every frame and checked I2C read right (target 99.5%) | `make upsets` (`upsets-events`) |
 | Upsets in 1,000 unprotected flops, wrong words only in the frames of the crossing in flight and the next | encoder_long: 84 runs with wrong words, all confined, 916 masked, no finding | `make upsets` (`upsets-unprotected`) |
-| The same 1,000 unprotected flops in the threshold-sum mode | threshold_long: 81 runs with wrong words, 65 confined, 3 with one later frame of a queued record, 13 findings (below), 919 masked | `make upsets` (`upsets-unprotected`) |
+| The same 1,000 unprotected flops in the threshold-sum mode, where the records of those two crossings may be spoiled wherever they leave and later records must arrive intact | threshold_long: 81 runs with wrong words, 65 confined by frames, 14 confined by records, 2 findings (below), 919 masked | `make upsets` (`upsets-unprotected`) |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -155,15 +155,20 @@ syn/README.rst).
   no injection into the packer's training count (`u_train_left`). No
   injection has produced a flagged frame, so that outcome class is checked
   only by the classifier's own tests.
-- Upsets in unprotected flops: in threshold_long, 13 of 1,000 sampled flops
-  spoil frames beyond the crossing in flight and the next, so
-  `make upsets-unprotected` fails. Six are in `u_threshold_sel.partial_reg`
-  and `map_reg` (up to 25 frames in a row, as if the record stream shifted),
-  three in the aligner's word registers `cur_reg` and `prev_reg` (3 to 16
-  frames), three in `u_unpack_calib.collect_reg` (one of them a single frame
-  10 crossings on) and one in `u_conv_engine.activation_reg` (11 frames), with
-  the flop, cycle and frames of each in "Mountaintop-CONC verification", "Upset
-  campaign". The encoder mode had no finding.
+- Upsets in unprotected flops: in threshold_long, 2 of 1,000 sampled flops
+  spoil records beyond those of the crossing in flight and the next, so
+  `make upsets-unprotected` fails. A flip of `u_threshold_sel.partial_reg[43]`
+  at cycle 118,075 gives the record of crossing 1946 a cell count of 62 and
+  garbles the records of crossings 1947 and 1948. A flip of
+  `u_conv_engine.activation_reg[10]` at cycle 119,923, in a unit that
+  threshold-sum frames do not use, changes the record tails that run on into
+  the next frame in 11 frames (crossings 2090 to 2110). Details are in
+  "Mountaintop-CONC verification", "Upset campaign". The encoder mode had no
+  finding.
+- The record check of the unprotected sample sees only the frames of the
+  injection's own window (24 crossings). A record that is still queued when
+  the window ends is compared on the part already sent, and the frames after
+  the window are not judged for that injection.
 - The unprotected-flop check covers a sample of 1,000 of the 23,853
   unprotected flops, in two tests, and leaves out the 74 flops of the RAM and
   synchronizer wrappers.
