@@ -184,3 +184,9 @@ def test_judge_by_records():
     carried = [shifted[0], ("bad", cycles[SPOILED + 1], "0", "1", f"{expected[SPOILED + 1]:x}"),
                ("bad", cycles[SPOILED + 8], "0", "1", f"{expected[SPOILED + 8] ^ (1 << 12):x}")]
     assert judge(carried, start, stop, {"unit": "u_threshold_sel"})[0] == "finding"
+
+
+def test_records_verdict(tmp_path):
+    from test_classify import table_verdict
+    assert table_verdict(tmp_path, ["masked", "confined", "records"]) == 0
+    assert table_verdict(tmp_path, ["masked", "records", "finding"]) == 1
