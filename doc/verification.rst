@@ -282,12 +282,20 @@ timing, because the cells have zero delay.
 Continuous integration
 ----------------------
 
+``.ci/run`` installs what the checks import, stops at once if a tool is
+missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
+``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
+run in the background beside the others, because neither needs much of the
+machine, and the run waits for both before it ends. Each target's log is kept
+in ``build/ci/<target>.log``. The run prints one verdict line per target, with
+its time and the target's own pass count where it has one, and ends with the
+line ``N passed, N failed`` over the six targets. Any failing target fails the
+run.
+
 ``make lint`` runs Verilator and slang on every parameter set at once, one job
-each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``.ci/run`` starts
-``make lint`` in the background, runs ``make test`` meanwhile, and then waits
-for lint, so that a failure of either fails the run. ``make test`` runs
+each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
 ``JOBS`` tests at a time, half the number of cores by default, because each
-simulation runs two threads. ``make elab`` and ``make mutants`` follow.
+simulation runs two threads.
 
 Encoder checks
 --------------
