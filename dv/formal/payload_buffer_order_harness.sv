@@ -164,7 +164,9 @@ module payload_buffer_order_harness #(
   assign appended = !append ? '0 : cut ? OCC_W'(EMPTY_W + ECODE_W * fit_count) :
       OCC_W'(record_length);
 
-  // The chosen record: where it starts, how long it is and the value of its chosen bit
+  // The chosen record: where it starts, how long it is and the value of its chosen bit. It is
+  // tracked only while some of it is queued. Stream positions repeat every 2^ADDRESS_W bits, so
+  // a record kept after it left would alias a later one once the stream wraps.
   logic                 chosen;
   logic [ADDRESS_W-1:0] chosen_start;
   logic [ADDRESS_W-1:0] chosen_end;
@@ -173,7 +175,6 @@ module payload_buffer_order_harness #(
   logic                 pick_known;
   logic                 pick_value;
   logic                 flag_owed;
-  logic                 in_queue;
   logic                 lost;
   logic [ADDRESS_W-1:0] pick_place;
 
@@ -197,8 +198,7 @@ module payload_buffer_order_harness #(
     end
   end
 
-  assign in_queue = chosen && chosen_end - head != '0 && OCC_W'(chosen_end - head) <= queued;
-  assign lost = !normal && in_queue;
+  assign lost = !normal && chosen;
   assign pick_place = chosen_start + ADDRESS_W'(pick_bit);
 
   always @(posedge clk) begin
@@ -222,6 +222,8 @@ module payload_buffer_order_harness #(
         chosen_end <= tail + ADDRESS_W'(appended);
         chosen_known <= pick_known;
         chosen_value <= pick_value;
+      end else if (!normal || OCC_W'(chosen_end - head) <= take) begin
+        chosen <= 1'b0;
       end
       flag_owed <= training_line && (flag_owed || lost);
     end
