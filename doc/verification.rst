@@ -577,7 +577,10 @@ the harness notes where the bit lands in the stream and what it must hold: the
 record's own bit, or for a cut record the cut count and the set truncation
 flag. In the frame whose share covers that place, the payload must hold the
 bit at its offset from the start of the share, and every payload bit above the
-share must be zero. Because the record and the bit are free, this covers every
+share must be zero. The record is followed only while some of its bits are
+queued. Once it has left or been discarded the solver may pick another, and
+its old place is no longer checked, because stream positions repeat every 512
+bits and a later record can land on it. Because the record and the bit are free, this covers every
 bit of every record, and a bit that arrived early, late, twice or from
 another record would break it for some choice. The address map is left out of
 the chosen bits, because its cut is decided by a prefix count that the solver
