@@ -594,9 +594,20 @@ before any of them is read back from the RAM). A bound that fills the buffer
 and wraps the RAM rows at every P of the harness would need about 10 tokens (the queue of 4 x 69 bits
 fills from the first two records, the 512 bits of RAM wrap after about six,
 and the record that wraps needs up to four frames to leave), that is about
-150 cycles, and at this depth a single step took minutes. The order of full and
-wrapped queues is therefore checked by the concurrent twin in the unit tests,
-not proved.
+150 cycles, and at this depth a single step took minutes.
+
+We also ran the harness without a bound, with ABC's PDR. While the harness
+still followed a record after it had left, PDR returned a 93-cycle trace in
+which a discarded record was checked again after the stream wrapped. With that
+corrected, PDR ran 24 minutes without an answer,
+and a bound of 120 cycles with ABC's BMC reached 40 cycles in 17 minutes and no
+further in the next 7. Both stall on the same thing. The chosen bit's place
+goes through symbolic shifts in the append path, the RAM rows and the fetch
+funnel, and the solver has to work out again at every frame how they line up.
+Closing the proof needs helper invariants that say where the chosen bit sits
+at each stage (cut record, append rows, tail row or RAM row, fetch window),
+tied to the harness queue. The order of full and wrapped queues is therefore
+checked by the concurrent twin in the unit tests, not proved.
 
 Single flips in every instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

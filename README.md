@@ -143,10 +143,13 @@ syn/README.rst).
 - The payload buffer's order proof (`make formal`, payload_buffer_order) is
   bounded at 30 cycles, which covers the first frame after reset that carries
   record bits. It does not fill the buffer or wrap the RAM rows, which would
-  take about 150 cycles, because each step near a frame took minutes of the
-  solver. Full and wrapped queues are checked in order only by the buffer's
-  concurrent twin in the unit tests. The proof also leaves out the address
-  map bits, whose cut the solver could not close.
+  take about 150 cycles. Without a bound, ABC's PDR ran 24 minutes without an
+  answer, and ABC's BMC reached 40 cycles in 17 minutes, because every frame
+  makes the solver line up the symbolic shifts of the append path, the RAM and
+  the fetch window again. Closing it needs helper invariants that place the
+  chosen bit at each stage of the buffer. Full and wrapped queues are checked
+  in order only by the buffer's concurrent twin in the unit tests. The proof
+  also leaves out the address map bits, whose cut the solver could not close.
 - The single-flip argument relies on the `mismatch` outputs of the voted cells
   feeding nothing but the upset counters, which is read from the RTL by hand
   and not checked by the voter script.
