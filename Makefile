@@ -248,7 +248,7 @@ top-%: $(BUILD)
 test-verilator: $(addprefix vtop-,$(VERILATOR_TOP_TESTS)) $(addprefix vunit-,$(VERILATOR_UNIT_TESTS))
 
 vtop-%: $(BUILD)
-	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --build $(BUILD)/top_verilator --timeout 1800)
+	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator --timeout 1800)
 
 verilator_tb = $(call record,$(1)_verilator,mkdir -p $(BUILD)/verilator/$(1) && $(VERILATOR_SIM) -I$(RTL_INC) \
 	-f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(BUILD)/verilator/$(1) && $(BUILD)/verilator/$(1)/V$(1) $(VERILATOR_RUN))
