@@ -283,14 +283,21 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what the checks import, stops at once if a tool is
-missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
-``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
-run in the background beside the others, because neither needs much of the
-machine, and the run waits for both before it ends. Each target's log is kept
-in ``build/ci/<target>.log``. The run prints one verdict line per target, with
+missing, and then runs five make targets: ``lint``, ``test``, ``elab``,
+``formal`` and ``mutants``. ``make lint`` and ``make formal`` run in the
+background beside the others, because much of their time is single-threaded,
+and the run waits for both before it ends. Each target's log is kept in
+``build/ci/<target>.log``. The run prints one verdict line per target, with
 its time and the target's own pass count where it has one, and ends with the
-line ``N passed, N failed`` over the six targets. Any failing target fails the
-run.
+line ``N passed, N failed`` over the five targets. Any failing target fails
+the run.
+
+``make coverage`` is not part of the run. Each of its twelve Verilator builds
+of the top-level testbench (one per parameter set of the list) took 20 to 40
+minutes of wall time on this machine under load, nearly all of it clang++ on
+the configuration bank's generated functions, so the target alone runs far
+past the half hour that CI aims at. It runs on its own, and its state is in
+"Coverage" below.
 
 ``make lint`` runs Verilator and slang on every parameter set at once, one job
 each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
@@ -1345,7 +1352,10 @@ before reset is released: ``a_two_edges`` of ``mt_sync_checker`` reaches back
 with ``$past`` into the random start state of the reset synchronizer. Their
 scoreboards passed every frame and read. These are params 20 and
 best_choice_long 39 at MAX_LINKS 4, and mode_changes 33,
-threshold_link_loss 51, zero_sum 3, link_loss 4 and target_3564 8.
+threshold_link_loss 51, zero_sum 3, link_loss 4 and target_3564 8. The
+checker now checks the latency only once two edges have been sampled, and
+``make top-zero_sum`` and ``make vtop-zero_sum`` pass with it, but these
+seven cases have not been run again in the coverage build.
 
 ==================================== ============== ============== ============
 Runs merged                          Lines          Branches       Cover points
@@ -1360,5 +1370,9 @@ The missed branch is the hold of the relock run counter at its top value in
 ``mt_time_base`` (line 159). No test reaches it, and we have not yet worked
 out whether any strobe pattern can. The cover points never hit are OUT_LINKS 1 and, among passing
 runs, a commit rejected for its target (only ``target_3564``, one of the
-failed cases, makes one).
+failed cases, makes one). The run predates the top-level tests that commit
+OUT_LINKS 1 (``bc_n_out_links``) and the other cover-point tests of the list
+(``latent_widths``, ``field_edges``, ``i2c_access``, ``fast_commands``,
+``link_each``, ``event_counters``), which pass in ``make test`` but have not
+run in the coverage build.
 
