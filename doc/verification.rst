@@ -1117,6 +1117,19 @@ corrected and counted as well, with every frame and every I2C read right. Of
 their injection cycles, 171 fell inside an I2C transfer (within one byte time
 of a byte of the stimulus).
 
+The aligner's captured-word valid bits (12 mt_tmr_reg of 3 bits, 108 copy
+flops) joined the block after the whole-list runs above. Their flops were
+injected on their own, in ``encoder_long`` with seed 1, 54 injections to a
+simulation, with the list of ``make upsets-flops`` cut to the lines of
+``u_captured_valid``::
+
+   (head -1 build/upsets/flops.txt; grep u_captured_valid build/upsets/flops.txt) > build/upsets/valid_flops.txt
+   python3 dv/upset/run_upsets.py --test encoder_long --seed 1 --jobs 2 --list build/upsets/valid_flops.txt \
+     --per-sim 54 --build build/upsets/valid --out build/upsets/valid.tsv --sim-cmd ... --sim-dut-opts ...
+
+with the simulator command and start-state options of the Makefile's
+``UPSET_RUN``. All 108 were corrected and counted, with no wrong frame.
+
 Note that no output link reset, relock or fast command other than the
 crossing reset at the wrap falls inside an injection window of these runs. The
 runs inside events (``make upsets-events``, sample seed 1) cover them:
