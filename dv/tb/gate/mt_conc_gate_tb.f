@@ -1,6 +1,7 @@
 // Top-level testbench around the synthesized netlist. The bound unit checkers
 // name RTL signals that synthesis flattens away, so only the port checker stays.
 +incdir+rtl/include
++define+MT_GATE_LEVEL
 dv/tb/top/mt_tb_pkg.sv
 dv/checkers/mt_conc_port_checker.sv
 dv/tb/top/mt_link_source.sv

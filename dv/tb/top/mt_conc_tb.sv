@@ -104,6 +104,9 @@ module mt_conc_tb #(
         .m_link_strobe(m_link_strobe)
     );
 
+    // The netlist keeps no RTL hierarchy, so its build leaves the injection
+    // out and the upset counter test cannot run on it.
+`ifndef MT_GATE_LEVEL
     // Upset injection for the counter tests: one copy of a hardened cell holds
     // its inverted bit from just after a falling edge to just before the
     // rising edge, so exactly one edge sees the flip. The forced value is
@@ -138,6 +141,7 @@ module mt_conc_tb #(
         upsets_done++;
       end
     end
+`endif
   end else begin : g_no_dut
     assign m_link_data   = '0;
     assign m_link_strobe = 1'b0;
