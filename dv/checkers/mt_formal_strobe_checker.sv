@@ -27,7 +27,8 @@ module mt_formal_strobe_checker (
 
   assign in_reset = !(rst_n && rst_n_1 && rst_n_2);
 
-  // Token starts of the last L cycles
+  // Token starts of the last L cycles. The check waits for the first reset,
+  // because a random start state can set history_known before it.
   logic [L-1:0] accepted_history;
   logic         history_known;
   logic         expected;
@@ -44,7 +45,7 @@ module mt_formal_strobe_checker (
   assign expected = accepted_history[L-1];
 
   a_formal_strobe_at_latency :
-  assert property (@(posedge clk) history_known |-> m_link_strobe == expected)
+  assert property (@(posedge clk) !in_reset && history_known |-> m_link_strobe == expected)
   else
     $error(
         "m_link_strobe %b, a crossing accepted L cycles ago %b", $sampled(m_link_strobe), expected
