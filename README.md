@@ -40,8 +40,9 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
 - Best-choice ranks from parallel comparisons, four cells a cycle over the
   slot, ties to the lower address.
 - Link aligner with all 32 bit offsets searched in parallel, a tag-follow rule
-  that never locks on payload, lock within LOCK_N + 2 crossings and loss after
-  LOSS_N failures. A bad link gives zero cells and a flagged frame from its
+  that counts only words captured with a strobe, so it never locks on payload
+  at any LOCK_N, lock within LOCK_N + 2 crossings and loss after LOSS_N
+  failures. A bad link gives zero cells and a flagged frame from its
   first bad crossing.
 - Time base with strobe error detection (missing, off-phase, doubled), a relock
   rule that never restarts the pipeline, crossing and orbit counters and
@@ -50,7 +51,9 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
   record pointer, payload), idle and training words, 1 to MAX_LINKS links.
 - Configuration over I2C in shadow copies, committed at a programmed crossing
   group by group as that crossing reaches each unit, with a validity check,
-  rejection, cancel and writes held back during the window.
+  rejection, cancel and writes held back during the window. Every commit has
+  a specified outcome, also on training frames and on the first data frame
+  after them.
 - Every configuration bit is a self-correcting three-copy cell, all control
   state is triplicated with voting and refresh, and the reset synchronizer is
   three voted chains. Corrected upsets are counted.
@@ -67,7 +70,7 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
@@ -76,27 +79,32 @@ every unit's assertions bound (two top-level tests also in Verilator), two
 planted checker bugs that must fail, the reference model's own tests, the
 encoder's checks against an integer ONNX graph and a floating-point network,
 and the register header check. `make elab` runs the synthesis lint (no latch,
-combinational loop, undriven or multiply driven net). `make mutants` applies
-each of the 30 planted faults of dv/mutants/table.tsv to a copy of the RTL and
-runs the test that must catch it. `make synth` synthesizes the whole block for
-ASAP7 at the slow corner and 520 MHz, times it by unit and counts the copies of
-every hardened cell, `make eqcheck` proves the netlist equal to the RTL, and
-`make formal` runs the SymbiYosys proofs of doc/verification.rst, "Formal
-proofs", and checks that every copy flop of a voted cell is read only by its
-own voter. `make pnr` lays out every unit on its own at the WC and BC corners,
+combinational loop, undriven or multiply driven net). `make formal` runs the
+SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks that
+every copy flop of a voted cell is read only by its own voter. `make mutants`
+applies each of the 30 planted faults of dv/mutants/table.tsv to a copy of the
+RTL and runs the test that must catch it. Continuous integration runs
+`.ci/run`, which installs the packages and runs these five targets.
+
+`make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
+testbenches in Verilator and reports line, branch and cover-point coverage of
+the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
+twelve Verilator builds take far longer than CI's half hour (known issues). The
+sign-off targets run outside CI as well. `make synth` synthesizes the whole
+block for ASAP7 at the slow corner and 520 MHz, times it by unit and counts the
+copies of every hardened cell, and `make eqcheck` proves that netlist equal to
+the RTL. `make pnr` lays out every unit on its own at the WC and BC corners,
 proves each routed netlist equal to the unit's RTL and counts the hardened
-copies again (syn/README.rst, "Layout"). `make upsets` injects single flips
-into the protected flops (a sample of 300, or every one with `UPSET_ALL=1`),
-also inside relocks, fast commands, link loss, training and commits, and checks
-that flips of 1,000 unprotected flops spoil no frame beyond the crossings that
-the specification allows. `make gate-test` runs one top-level test on the
-netlist of `make synth` from random flop values, and `make gate-xstart` runs it
-from X and checks that every output is known from the second clock edge of
-reset on. The commands of the team's simulator, synthesis, router and
+copies again (syn/README.rst, "Layout"). `make gate-test` runs one top-level
+test on the netlist of `make synth` from random flop values, and `make
+gate-xstart` runs it from X and checks that every output is known from the
+second clock edge of reset on. `make upsets` injects single flips into the
+protected flops (a sample of 300, or every one with `UPSET_ALL=1`), also inside
+relocks, fast commands, link loss, training and commits, and checks that flips
+of 1,000 unprotected flops spoil nothing beyond what the specification allows.
+`make encoder-accuracy` compares the latents with a floating-point network at
+every latent width. The commands of the team's simulator, synthesis, router and
 equivalence tools are in [tools/](tools/README.rst).
-`make coverage` runs every top-level case and the unit testbenches in
-Verilator and reports line, branch and cover-point coverage of the RTL
-(doc/verification.rst, "Coverage").
 
 A top-level test runs the testbench's stimulus once without the block, lets
 the Python reference model (dv/model) compute every expected frame, and runs
@@ -105,29 +113,33 @@ and the cycle in which it leaves.
 
 ## Measured results
 
-| Result | Figure | Measured by |
+Each row gives a target of the requirements, what was measured against it,
+and the make target that measured it. Figures from outside CI
+were taken on this RTL on a machine that other jobs kept busy.
+
+| Target | Measured | Measured by |
 |---|---|---|
-| Latency, strobe to frame | 64 cycles (limit 65), the same for every frame in every mode | `make test` (top_encoder_long, top_threshold_long, top_best_choice_long, top_stc_long, top_repeater_long) |
-| Every mode bit-exact to the model | over 20,000 consecutive crossings each, every word of every frame | `make test` (the same five tests) |
-| Threshold-sum, Poisson occupancy at 90% of P | no truncated crossing at P = 103, 199 and 391 bits (target fewer than 1 in 1,000) | `make test` (top_threshold_poisson) |
-| Encoder sums against an integer ONNX graph (onnxruntime) | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
-| Latents within 1 LSB of a floating-point network | 99.33% of 160,000 latents from 10,000 synthetic showers at latent width 5 (target 99%) | `make encoder-accuracy` |
-| Setup timing at 520 MHz, ASAP7 slow corner, synthesis | worst slack +125.4 ps (normalizer), no failing endpoint, 312,346 cells, 47,205 registers, 39,252 um² | `make synth` |
-| Hardened copies in the synthesized netlist | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit | `make synth` |
-| Netlist equal to the RTL | whole block proved | `make eqcheck` |
-| Netlist against the model, from random flop values | mode_changes (seed 33), every mode: 25,907 frames and 60 I2C reads equal, in 7 min 35 s | `make gate-test` |
-| Netlist outputs from an X start | every output known from the second clock edge after rst_n falls, in all 336,890 cycles, with the same frames and reads equal, in 7 min 26 s | `make gate-xstart` |
-| Layout of every unit at 520 MHz, ASAP7 WC and BC corners | worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC, worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), every net routed, no DRC violation, 12 of 12 units, 433,464 cells | `make pnr` |
-| Routed unit netlists equal to their RTL | 12 of 12 proved | `make pnr` (`make eqcheck-pnr`) |
-| Hardened copies in the routed netlists | 5,855 mt_dice_bit and 115 mt_tmr_reg instances, 24,060 flops, three per RTL bit | `make pnr` |
-| Planted faults caught | 29 of 30 killed, 1 proved equivalent | `make mutants` |
-| Line and branch coverage of the RTL, Verilator | 100.0% of lines and 99.7% of branches (target 90% each), over 32 passing top-level cases at the default parameters and MAX_LINKS 4, and 17 unit testbenches | `make coverage` (partial run, see known issues) |
-| Functional cover points | 98 of 100 hit | `make coverage` (partial run) |
-| Formal proofs | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30), and every copy flop of the 5,971 voted cells read only by its own voter; 6.3 minutes with 3 jobs | `make formal` |
-| Single upsets on every protected flop, one at a time | 24,060 of 24,060 corrected and counted with no wrong word, missing frame or late recovery, in encoder_long and again in threshold_long (target 99.5%) | `make upsets UPSET_ALL=1` |
-| Single upsets inside relocks, crossing resets, output link resets, link loss and commits, in the unit that handles each | 36 of 36 runs (six per test) corrected and counted, every frame and checked I2C read right (target 99.5%) | `make upsets` (`upsets-events`) |
-| Upsets in 1,000 unprotected flops, wrong words only in the frames of the crossing in flight and the next | encoder_long: 84 runs with wrong words, all confined, 916 masked, no finding | `make upsets` (`upsets-unprotected`) |
-| The same 1,000 unprotected flops in the threshold-sum mode, where the records of those two crossings may be spoiled wherever they leave and later records must arrive intact | threshold_long: 81 runs with wrong words, 65 confined by frames, 14 confined by records, 2 findings (below), 919 masked | `make upsets` (`upsets-unprotected`) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the five modes equal to the model, word for word | `make test` (top_encoder_long, top_threshold_long, top_best_choice_long, top_stc_long, top_repeater_long) |
+| Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link | `make test` (the scoreboard checks the cycle of every frame) |
+| Latents bit-exact to the model | every latent of every frame of every encoder test | `make test` |
+| Encoder sums checked by an integer ONNX graph in onnxruntime | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
+| At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
+| Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
+| Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
+| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test`, `make coverage` |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
+| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
+| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
+| SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 433,894 cells, no unrouted net, no DRC violation | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 5 min 28 s | `make gate-xstart` |
+| CI in about half an hour | 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), without `make coverage`; the make test step alone took 28 min 38 s; a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -143,13 +155,55 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
+- Upsets in unprotected flops, threshold-sum mode: 2 of the 1,000 sampled
+  flops spoil more than the records of the crossing in flight and the next
+  (`make upsets-unprotected` fails on them). A flip of
+  `u_threshold_sel.partial_reg[43]` at cycle 118,075 gives the record of
+  crossing 1946 a cell count of 62 and garbles the records of crossings 1947
+  and 1948. A flip of `u_conv_engine.activation_reg[10]` at cycle 119,923, in
+  a unit that threshold-sum frames do not use, changes the record tails that
+  run on into the next frame in 11 frames (crossings 2090 to 2110). Neither
+  cause has been found yet. Details are in "Mountaintop-CONC verification",
+  "Upset campaign". The encoder mode had no finding.
+- CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
+  even without coverage. Most of it is `make test` (28 min 38 s), whose two
+  Verilator top-level runs need one Verilator build of the testbench with the
+  configuration bank, which took about 20 minutes in a separate run here.
+- Coverage is not in CI and has not run whole. Each of the twelve Verilator
+  builds of `make coverage` (one per parameter set of the list) took 20 to 40
+  minutes on this machine under load, nearly all of it clang++ on the
+  configuration bank's generated functions. The one run so far covered the
+  default parameters and MAX_LINKS 4 (figures above) and left out the 16
+  cases at MAX_LINKS 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16, the
+  cover-point tests added since, and tb_mt_cfg_rad_modes. In it two cover
+  points were never hit (OUT_LINKS 1, which bc_n_out_links now commits, and a
+  commit rejected for its target), one branch was missed (the relock run
+  counter held at its top value in mt_time_base), and seven cases failed on a
+  checker fault that is now fixed (doc/verification.rst, "Coverage").
+- The payload buffer's order proof (`make formal`, payload_buffer_order) is
+  bounded at 30 cycles, which covers the first frame after reset that carries
+  record bits. It does not fill the buffer or wrap the RAM rows, which would
+  take about 150 cycles. Without a bound, ABC's PDR ran 24 minutes without an
+  answer, and ABC's BMC reached 40 cycles in 17 minutes. Closing it needs
+  helper invariants that place the chosen bit at each stage of the buffer.
+  Full and wrapped queues are checked in order only by the buffer's
+  concurrent twin in the unit tests. The proof also leaves out the address
+  map bits, whose cut the solver could not close. The occupancy proof
+  (payload_buffer) stays bounded at 150 cycles for the same reason.
+- The one-frame-per-crossing proof at the port (strobe_ports) assumes strobes
+  exactly 13 cycles apart. Relocks, missing and irregular strobes are covered
+  against the time base's token start (strobe_tokens), not against the port.
+- The single-flip argument relies on the `mismatch` outputs of the voted cells
+  feeding nothing but the upset counters, which is read from the RTL and not
+  checked by the voter script. The voter check runs at the default
+  parameters only.
 - The block is laid out unit by unit and the units are not assembled. The
   reset synchronizer and the wires between units are not laid out, and each
   unit port is timed against a budget of 15% of the period on the far side
   (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
   such as the time base's event pulses and `tok_commit`, so a path across
   two units is bounded as a whole only by the synthesis timing of the block
-  (+103.2 ps), not by a routed layout.
+  (+154.6 ps), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
   about the clock insertion delay. The normalizer took about 7,200 hold
@@ -159,31 +213,14 @@ syn/README.rst).
   the slow corner and the layout at both WC and BC.
 - A change to any RTL file synthesizes every unit again for `make pnr`
   (about 4 minutes for the configuration unit). Only a unit whose netlist
-  changes is laid out again.
-- `make coverage` did not run whole here. The machine was shared and loaded
-  (load average 24 to 57 on 8 cores), and one top-level coverage build took
-  about 42 minutes of wall time (7 of them in Verilator, the rest in clang++).
-  The list has 12 parameter sets, so the whole target takes far more than
-  10 minutes on such a machine. The figures above come from the default
-  parameter set (34 cases) and MAX_LINKS 4 (5 cases). The 16 cases at MAX_LINKS 11 and 14, ACC_W 14 and 24
-  and BUF_DEPTH 4 and 16 were not run, and neither was tb_mt_cfg_rad_modes,
-  stopped in Verilator before the hardened cell was left out of unit builds.
-- Seven cases fail in Verilator at the second clock edge on the
-  synchronizer checker (`a_two_edges` of mt_sync_checker), because
-  `$past` reaches back before time 0 into the random start state of the
-  reset synchronizer: params 20 and best_choice_long 39 at MAX_LINKS 4, and
-  mode_changes 33, threshold_link_loss 51, zero_sum 3, link_loss 4 and
-  target_3564 8. Their scoreboards pass every frame and read. Their
-  coverage data is left out of the figures, so `make coverage` fails until
-  the checker is fixed.
-- Cover points never hit in the passing runs: OUT_LINKS 1, and a commit
-  rejected for its target (made only by target_3564, one of the failed
-  cases). One branch is missed, the hold of the relock run counter at its top
-  value in mt_time_base (99.7% of branches).
-- The configuration unit's own testbench passes in Verilator, but its build
-  takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
-  it only in the team's simulator (`make vunit-tb_mt_cfg_rad` runs it in
-  Verilator).
+  changes is laid out again. A unit laid out afresh can stop in the flow's
+  own make on a missing rule for a later stage's SDC (5_1_grt.sdc); calling
+  `make pnr` again goes on from the last finished stage, which the aligner and
+  the buffer needed twice.
+- The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
+  the default parameters, with zero-delay cell models and without the unit
+  checkers, which cannot bind to the flattened netlist. The port checker and
+  the scoreboard are the only checks there.
 - The upset campaign injects only into idle I2C traffic in its shared runs.
   Relocks, fast commands, output link resets, link loss and commits are
   reached only by 36 runs inside events (six per test), which bound the
@@ -191,50 +228,32 @@ syn/README.rst).
   no injection into the packer's training count (`u_train_left`). No
   injection has produced a flagged frame, so that outcome class is checked
   only by the classifier's own tests.
-- Upsets in unprotected flops: in threshold_long, 2 of 1,000 sampled flops
-  spoil records beyond those of the crossing in flight and the next, so
-  `make upsets-unprotected` fails. A flip of `u_threshold_sel.partial_reg[43]`
-  at cycle 118,075 gives the record of crossing 1946 a cell count of 62 and
-  garbles the records of crossings 1947 and 1948. A flip of
-  `u_conv_engine.activation_reg[10]` at cycle 119,923, in a unit that
-  threshold-sum frames do not use, changes the record tails that run on into
-  the next frame in 11 frames (crossings 2090 to 2110). Details are in
-  "Mountaintop-CONC verification", "Upset campaign". The encoder mode had no
-  finding.
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
-  the window ends is compared on the part already sent, and the frames after
-  the window are not judged for that injection.
+  the window ends is compared on the part already sent.
 - The unprotected-flop check covers a sample of 1,000 of the 23,853
   unprotected flops, in two tests, and leaves out the 74 flops of the RAM and
   synchronizer wrappers.
-- The payload buffer's order proof (`make formal`, payload_buffer_order) is
-  bounded at 30 cycles, which covers the first frame after reset that carries
-  record bits. It does not fill the buffer or wrap the RAM rows, which would
-  take about 150 cycles. Without a bound, ABC's PDR ran 24 minutes without an
-  answer, and ABC's BMC reached 40 cycles in 17 minutes, because every frame
-  makes the solver line up the symbolic shifts of the append path, the RAM and
-  the fetch window again. Closing it needs helper invariants that place the
-  chosen bit at each stage of the buffer. Full and wrapped queues are checked
-  in order only by the buffer's concurrent twin in the unit tests. The proof
-  also leaves out the address map bits, whose cut the solver could not close.
-- The single-flip argument relies on the `mismatch` outputs of the voted cells
-  feeding nothing but the upset counters, which is read from the RTL by hand
-  and not checked by the voter script.
-- The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
-  the default parameters, with zero-delay cell models and without the unit
-  checkers, which cannot bind to the flattened netlist. The port checker and
-  the scoreboard are the only checks there.
+- The reset of the RAM wrapper's held write enable (mt_ram_macro) cannot be
+  seen at the ports except at power-up, because a held write that is not
+  cleared only writes a row with its own data again, so no test or mutant
+  can catch its loss.
 - The top-level builds bind the hardened-cell checker to 19 sample cells of
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- No top-level test makes UPSET_CONFIG_COUNT or UPSET_CONTROL_COUNT count,
-  because only a flip inside the block can. They are read as zero in
-  event_counters and counted in the upset campaign (`make upsets`).
-- The single-upset campaign (24,060 flops) ran before the aligner's captured
-  words got their triplicated valid bits, so the 108 copy flops of those 12
-  registers have not been injected yet.
+- The configuration unit's own testbench passes in Verilator, but its build
+  takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
+  it only in the team's simulator and `make coverage` leaves it out
+  (`make vunit-tb_mt_cfg_rad` runs it in Verilator).
+- The top-level I2C controller cannot stop a write after the high address
+  byte, so that case of the specification's register pointer is tested only
+  in the configuration unit's own testbench.
+- `make elab` passes with one warning: a read of the RAM wrapper's array
+  (mt_ram_1r1w, 78 rows at the defaults) can pass its end, which simulation
+  gives as X and a netlist as any value. The payload buffer's row pointers
+  stay inside its rows in every test, but no proof or assertion covers the
+  read address.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
