@@ -92,10 +92,7 @@ def main():
             print(f"  {row['outcome']:<17} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
 
     if args.listing:
-        with open(args.listing, "w") as out:
-            for row in rows:
-                if row["outcome"] != "masked":
-                    out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
+        write_listing(args.listing, rows)
 
     if args.expect_propagated:
         seen = sum(row["outcome"] in ("propagated", "hang", "detected_flagged") for row in rows)
@@ -112,6 +109,14 @@ def main():
         return 1
     print(f"PASS share {share:.2f}%, target {args.target}%")
     return 0
+
+
+def write_listing(path, rows):
+    """Every run that was not masked, one tab-separated line each."""
+    with open(path, "w") as out:
+        for row in rows:
+            if row["outcome"] != "masked":
+                out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
 
 
 def datapath(args):
@@ -134,10 +139,7 @@ def datapath(args):
         for row in listed:
             print(f"  {row['outcome']:<8} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
     if args.listing:
-        with open(args.listing, "w") as out:
-            for row in rows:
-                if row["outcome"] != "masked":
-                    out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
+        write_listing(args.listing, rows)
     if counts["error"]:
         print(f"FAIL {counts['error']} runs could not be classified")
         return 1
