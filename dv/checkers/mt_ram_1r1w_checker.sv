@@ -1,5 +1,5 @@
-// Bound checker for mt_ram_1r1w: read latency, hold while idle, old data on read-during-write,
-// no access taken in reset.
+// Bound checker for mt_ram_1r1w: addresses inside the rows, read latency, hold while idle, old data
+// on read-during-write, no access taken in reset.
 module mt_ram_1r1w_checker #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64
@@ -21,6 +21,20 @@ module mt_ram_1r1w_checker #(
 
   assign write_taken = rst_n && s_wr_en;
   assign read_taken  = rst_n && s_rd_en;
+
+  // Every address taken is known and below DEPTH
+  a_read_addr_in_rows :
+  assert property (@(posedge clk) read_taken |-> !$isunknown(s_rd_addr) && s_rd_addr < DEPTH)
+  else $error("read of row %0d, the RAM has %0d rows", s_rd_addr, DEPTH);
+
+  a_write_addr_in_rows :
+  assert property (@(posedge clk) write_taken |-> !$isunknown(s_wr_addr) && s_wr_addr < DEPTH)
+  else $error("write of row %0d, the RAM has %0d rows", s_wr_addr, DEPTH);
+
+  c_read_last_row :
+  cover property (@(posedge clk) read_taken && s_rd_addr == DEPTH - 1);
+  c_write_last_row :
+  cover property (@(posedge clk) write_taken && s_wr_addr == DEPTH - 1);
 
   // A read is taken only outside reset, so the output holds in reset as well.
   a_hold_when_idle :
