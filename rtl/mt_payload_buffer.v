@@ -67,7 +67,9 @@ module mt_payload_buffer #(
   localparam OCC_W = $clog2(BUF_DEPTH * CAP_MAX + 1);
   localparam TAKE_W = CAP_W;
   localparam [ROW_ADDR_W:0] ROWS_WRAP = ROWS[ROW_ADDR_W:0];
-  localparam [ROWS_W:0] ONE_ROW = 1;
+  localparam [ROW_ADDR_W-1:0] ROW_LAST = ROWS_WRAP[ROW_ADDR_W-1:0] - 1'b1;
+  // Widest pointer step: a full capacity from the last bit of a row
+  localparam STEP_MAX = (CAP_MAX + ROW_W - 1) / ROW_W;
   localparam BUF_DEPTH_WIDE = BUF_DEPTH + 1;
   localparam [OCC_W:0] BUF_DEPTH_PLUS_ONE = BUF_DEPTH_WIDE[OCC_W:0];
 
@@ -83,6 +85,19 @@ module mt_payload_buffer #(
   localparam POS_ADVANCE = `MT_TP_PAYLOAD;
   localparam POS_CUT = POS_ADVANCE + 1;
 
+  // One row on, back to row 0 from the last row or from any value past it
+  function [ROW_ADDR_W-1:0] row_next;
+    input [ROW_ADDR_W-1:0] row;
+    begin
+      if (row >= ROW_LAST) begin
+        row_next = {ROW_ADDR_W{1'b0}};
+      end else begin
+        row_next = row + 1'b1;
+      end
+    end
+  endfunction
+
+  // A step of up to ROWS rows from a row in range; one subtraction wraps it
   function [ROW_ADDR_W-1:0] row_plus;
     input [ROW_ADDR_W-1:0] row;
     input [ROWS_W:0] step;
@@ -96,6 +111,12 @@ module mt_payload_buffer #(
       end
     end
   endfunction
+
+  generate
+    if (ROWS < STEP_MAX) begin : g_few_rows
+      $error("mt_payload_buffer: %0d RAM rows, fewer than a pointer step of %0d", ROWS, STEP_MAX);
+    end
+  endgenerate
 
   // Bits below a count
   function [WINDOW_W-1:0] below;
@@ -134,7 +155,7 @@ module mt_payload_buffer #(
   // came in is not in the RAM yet, so it comes from a copy of the tail register taken at
   // POS_TAIL_COPY, before record n-1 is merged into it. The fetch steps its own copy of the read
   // pointer, taken at the same time, to keep the triplicated pointer off the wide fanout; an upset in
-  // the copy spoils one frame only. The old tail row number is read live, because the previous
+  // the copy spoils one frame only, and a copy knocked past the last row steps back to row 0. The old tail row number is read live, because the previous
   // token loads it in this very cycle when tokens are one slot apart.
   reg     [     ROW_W-1:0] tail_reg;
   reg     [     ROW_W-1:0] tail_copy_reg;
@@ -175,13 +196,21 @@ module mt_payload_buffer #(
   always @(posedge clk) begin
     if (tok_valid[POS_TAIL_COPY]) begin
       tail_copy_reg <= tail_reg;
-      read_row_reg  <= head_row;
       read_off_reg  <= head_off;
-    end else if (read_en) begin
-      read_row_reg <= row_plus(read_row_reg, ONE_ROW);
     end
     if (read_en) begin
       read_tail_reg <= read_tail;
+    end
+  end
+
+  // Read row
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_row_reg <= {ROW_ADDR_W{1'b0}};
+    end else if (tok_valid[POS_TAIL_COPY]) begin
+      read_row_reg <= head_row;
+    end else if (read_en) begin
+      read_row_reg <= row_next(read_row_reg);
     end
   end
 
@@ -280,10 +309,12 @@ module mt_payload_buffer #(
   assign write_data = append_row_reg[ROW_W-1:0];
 
   always @(posedge clk) begin
-    if (tok_valid[POS_MERGE]) begin
+    if (!rst_n) begin
+      write_row_reg <= {ROW_ADDR_W{1'b0}};
+    end else if (tok_valid[POS_MERGE]) begin
       write_row_reg <= append_row;
     end else if (write_slot) begin
-      write_row_reg <= row_plus(write_row_reg, ONE_ROW);
+      write_row_reg <= row_next(write_row_reg);
     end
   end
 

@@ -1,4 +1,5 @@
-// Invariants of the payload buffer: bound, order, truncation flag, one drain and one append a token
+// Invariants of the payload buffer: bound, row pointers, order, truncation flag, one drain and one
+// append a token
 `include "mt_defs.vh"
 
 module mt_payload_buffer_checker #(
@@ -7,6 +8,7 @@ module mt_payload_buffer_checker #(
     parameter int PAYLOAD_W  = 407,
     parameter int OCC_W      = 13,
     parameter int ROW_ADDR_W = 7,
+    parameter int ROWS       = 78,
     parameter int INDEX_W    = 4
 ) (
     input logic                                             clk,
@@ -28,6 +30,11 @@ module mt_payload_buffer_checker #(
     input logic [                          `MT_START_W-1:0] cut_length,
     input logic                                             write_en,
     input logic [                                      2:0] append_rows,
+    input logic [                           ROW_ADDR_W-1:0] head_row,
+    input logic [                           ROW_ADDR_W-1:0] tail_row,
+    input logic [                           ROW_ADDR_W-1:0] append_row,
+    input logic [                           ROW_ADDR_W-1:0] read_row,
+    input logic [                           ROW_ADDR_W-1:0] write_row,
     input logic                                             bounds_push,
     input logic [                            BUF_DEPTH-1:0] bounds_valid,
     input logic [                              INDEX_W-1:0] bounds_push_index
@@ -42,7 +49,38 @@ module mt_payload_buffer_checker #(
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam int ADVANCE_POS = `MT_TP_PAYLOAD;
+  localparam int TAIL_COPY_POS = `MT_TP_BUFFER - 11;
+  localparam int MERGE_POS = `MT_TP_BUFFER - 7;
   localparam logic [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
+
+  // Row pointers inside the RAM from the first edge after reset on
+  a_head_row_in_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(head_row) < ROWS)
+  else $error("head row %0d of %0d rows", head_row, ROWS);
+
+  a_tail_row_in_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tail_row) < ROWS)
+  else $error("tail row %0d of %0d rows", tail_row, ROWS);
+
+  a_append_row_in_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(append_row) < ROWS)
+  else $error("append row %0d of %0d rows", append_row, ROWS);
+
+  a_read_row_in_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(read_row) < ROWS)
+  else $error("read row %0d of %0d rows", read_row, ROWS);
+
+  a_write_row_in_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(write_row) < ROWS)
+  else $error("write row %0d of %0d rows", write_row, ROWS);
+
+  // Both pointers step from the last row to row 0
+  c_read_row_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      int'(read_row) == ROWS - 1 && !tok_valid[TAIL_COPY_POS] ##1 read_row == '0);
+  c_write_row_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      int'(write_row) == ROWS - 1 && !tok_valid[MERGE_POS] ##1 write_row == '0);
 
   // Occupancy never above BUF_DEPTH x P once the record is in
   a_occupancy_bound :
@@ -198,6 +236,7 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .PAYLOAD_W (PAYLOAD_W),
     .OCC_W     (OCC_W),
     .ROW_ADDR_W(ROW_ADDR_W),
+    .ROWS      (ROWS),
     .INDEX_W   ($clog2(BUF_DEPTH))
 ) u_mt_payload_buffer_checker (
     .clk                (clk),
@@ -219,6 +258,11 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .cut_length         (cut_length),
     .write_en           (write_en),
     .append_rows        (append_rows),
+    .head_row           (head_row),
+    .tail_row           (tail_row),
+    .append_row         (append_row),
+    .read_row           (read_row_reg),
+    .write_row          (write_row_reg),
     .bounds_push        (u_bounds.push),
     .bounds_valid       (u_bounds.entry_valid),
     .bounds_push_index  (u_bounds.push_index)
