@@ -21,6 +21,7 @@ PROOFS = [
     "link_lock",
     "payload_buffer",
     "field_place_payload",
+    "payload_buffer_rows",
     "voter_readers",
     "link_lock_steady",
     "strobe_tokens",

@@ -1,0 +1,136 @@
+// Payload buffer with a row count that is not a power of two: every row pointer stays below it
+`include "mt_defs.vh"
+
+module payload_buffer_rows_harness #(
+    parameter int MAX_LINKS = 5,
+    parameter int BUF_DEPTH = 4
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             token_start,
+    input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
+    input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic                                             discard,
+    input logic                                             output_reset,
+    input logic                                             training,
+    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] next_record
+);
+
+  localparam int L = `MT_L;
+  localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int CNUM_W = `MT_CNUM_W;
+  localparam int COUNT_W = `MT_REC_COUNT_W;
+  localparam int RECORD_W = `MT_REC_EMPTY_W + `MT_CELLS * `MT_ECODE_W;
+  localparam int LENGTH_W = `MT_START_W;
+  localparam int DECIDE_POS = `MT_TP_BUFFER;
+  localparam int RECORD_POS = `MT_TP_RECORD;
+  localparam int PAYLOAD_W = MAX_LINKS * `MT_LINK_W - `MT_POINTER_W;
+  localparam int ROWS = (BUF_DEPTH * MAX_LINKS * `MT_LINK_W + 63) / 64;
+  localparam int ROW_ADDR_W = $clog2(ROWS);
+
+  // The proof is only worth its name where the address has codes past the last row
+  if (ROWS == (1 << ROW_ADDR_W)) begin : g_power_of_two
+    $error("payload_buffer_rows_harness: %0d rows fill the address, pick other sizes", ROWS);
+  end
+
+  // Token line with starts at least one slot apart
+  logic [L:0] tok_valid;
+  logic [L:1] line;
+  logic [4:0] since_start;
+
+  assign tok_valid = {line, token_start};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line <= '0;
+      since_start <= 5'(SLOT);
+    end else begin
+      line <= tok_valid[L-1:0];
+      if (token_start) begin
+        since_start <= 5'd1;
+      end else if (since_start != 5'(SLOT)) begin
+        since_start <= since_start + 1'b1;
+      end
+    end
+  end
+
+  // Record presented from position RECORD_POS, its length from its cell count
+  logic [RECORD_W-1:0] record;
+  logic [ COUNT_W-1:0] record_count;
+  logic [LENGTH_W-1:0] record_length;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record <= '0;
+    end else if (tok_valid[RECORD_POS-1]) begin
+      record <= next_record;
+    end
+  end
+
+  assign record_count  = record[CNUM_W+:COUNT_W];
+  assign record_length = LENGTH_W'(`MT_REC_EMPTY_W + `MT_ECODE_W * record_count);
+
+  logic [PAYLOAD_W-1:0] buf_payload;
+  logic [`MT_POINTER_W-1:0] buf_pointer;
+  logic buf_trunc;
+  logic upset;
+
+  mt_payload_buffer #(
+      .MAX_LINKS(MAX_LINKS),
+      .BUF_DEPTH(BUF_DEPTH)
+  ) u_buffer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tok_valid          (tok_valid),
+      .cfg_buf_mode       (cfg_buf_mode),
+      .cfg_buf_payload_cap(cfg_buf_payload_cap),
+      .buf_discard        (tok_valid[DECIDE_POS-1] && discard),
+      .pack_train         (tok_valid[DECIDE_POS] && output_reset),
+      .frame_training     (tok_valid[DECIDE_POS] && training),
+      .record             (record),
+      .record_length      (record_length),
+      .buf_payload        (buf_payload),
+      .buf_pointer        (buf_pointer),
+      .buf_trunc          (buf_trunc),
+      .upset              (upset)
+  );
+
+  // Settings held from reset on, a capacity the configuration check accepts
+  logic [`MT_MODE_W+`MT_CAP_W-1:0] settings;
+  logic [`MT_MODE_W+`MT_CAP_W-1:0] settings_before;
+  logic started;
+
+  assign settings = {cfg_buf_mode, cfg_buf_payload_cap};
+
+  initial started = 1'b0;
+  always @(posedge clk) begin
+    started <= 1'b1;
+    settings_before <= settings;
+  end
+
+  always @(*) begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (settings == settings_before);
+    end
+    if (token_start) begin
+      assume (since_start == 5'(SLOT));
+    end
+    assume (next_record[CNUM_W+:COUNT_W] <= `MT_CELLS);
+    assume (cfg_buf_payload_cap >= `MT_REC_EMPTY_W);
+    assume (cfg_buf_payload_cap <= PAYLOAD_W);
+  end
+
+  // Rows of the RAM ports and the pointers they come from, in reset as well
+  always @(*) begin
+    if (started) begin
+      assert (int'(u_buffer.head_row) < ROWS);
+      assert (int'(u_buffer.tail_row) < ROWS);
+      assert (int'(u_buffer.append_row) < ROWS);
+      assert (int'(u_buffer.read_row_reg) < ROWS);
+      assert (int'(u_buffer.write_row_reg) < ROWS);
+    end
+  end
+
+endmodule
