@@ -338,14 +338,15 @@ clean:
 MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad
 MUTANT_TIMEOUT ?= 900
 
-# Formal proofs at small sizes and the check of the voted cells' readers: one line each, and
-# any that fails, times out or is undecided fails the target
+# Formal proofs at small sizes and the check of the voted cells' readers at every lint parameter
+# set: one line each, and any that fails, times out or is undecided fails the target
 FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 420
 
 .PHONY: formal
 formal: $(BUILD)
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
+	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
 
 .PHONY: mutants
 mutants: $(BUILD)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check on the elaborated block that every copy flop of a voted cell is read only by that cell's voter."""
+"""Check on the elaborated block that every copy flop of a voted cell is read only by that cell's voter,
+and that every mismatch output reaches the upset counters' flag registers and nothing else."""
 
 import argparse
 import itertools
@@ -17,6 +18,11 @@ CELLS = {
         "chain_c_sync_reg": ["chain_c_meta_reg"],
     }),
 }
+# Flag registers of the upset counters in the configuration unit: the only logic a mismatch may reach
+UPSET_FLAGS = ("u_cfg_rad.u_control_upset", "u_cfg_rad.u_config_block")
+UPSET_FLAG_PORT = "d"
+# Gates that collect mismatches on their way to the flag registers
+COLLECTORS = {"$or", "$reduce_or", "$logic_or", "$reduce_bool"}
 FLOPS = {"$dff", "$adff", "$sdff", "$dffe", "$adffe", "$sdffe", "$sdffce", "$aldff", "$aldffe", "$dffsr",
          "$dffsre"}
 GATES = {
@@ -157,12 +163,78 @@ def check_cell(name, module, errors):
     return kind, len(voted)
 
 
+def check_mismatch_readers(modules, top_name, errors):
+    """Follow every mismatch output forward through the flattened top.
+
+    A bit on the way may be read by a collecting OR gate, whose output is followed in turn, or by the d
+    input of an upset flag register, where the way ends. Any other reader (a multiplexer, a compare, a
+    flop, another voted cell, a port of the block) is an error, and so is a mismatch that never reaches
+    a flag register.
+    """
+    top = modules.get(top_name)
+    if top is None:
+        errors.append(f"no top module {top_name}")
+        return 0
+    readers = defaultdict(list)
+    for cell_name, cell in top["cells"].items():
+        directions = cell.get("port_directions")
+        if directions is None:
+            errors.append(f"{top_name}: cell {cell_name} ({cell['type']}) without port directions")
+            continue
+        for port, bits in cell["connections"].items():
+            if directions.get(port) != "output":
+                for bit in bits:
+                    if not isinstance(bit, str):
+                        readers[bit].append((cell_name, port))
+    port_bits = {}
+    for port, info in top["ports"].items():
+        if info["direction"] != "input":
+            for bit in info["bits"]:
+                port_bits[bit] = port
+
+    flags = set(UPSET_FLAGS)
+    found_flags = {name for name in top["cells"] if name in flags}
+    for name in sorted(flags - found_flags):
+        errors.append(f"{top_name}: no upset flag register {name}")
+
+    sources = [(name, cell) for name, cell in top["cells"].items() if base_name(cell["type"]) in CELLS]
+    for source_name, source in sources:
+        reached = False
+        seen = set()
+        stack = [b for b in source["connections"]["mismatch"] if not isinstance(b, str)]
+        if len(stack) != len(source["connections"]["mismatch"]):
+            errors.append(f"{source_name}: mismatch tied to a constant")
+        while stack:
+            bit = stack.pop()
+            if bit in seen:
+                continue
+            seen.add(bit)
+            if bit in port_bits:
+                errors.append(f"{source_name}: mismatch reaches the port {port_bits[bit]}")
+            for cell_name, port in readers[bit]:
+                cell = top["cells"][cell_name]
+                if cell_name in flags and port == UPSET_FLAG_PORT:
+                    reached = True
+                elif cell["type"] in COLLECTORS:
+                    stack.extend(b for b in cell["connections"]["Y"] if not isinstance(b, str))
+                else:
+                    errors.append(f"{source_name}: mismatch read by {cell_name} ({cell['type']}, port {port})")
+        if not reached:
+            errors.append(f"{source_name}: mismatch reaches no upset flag register")
+    return len(sources)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("elab", help="JSON of the elaborated block, hierarchy kept")
+    parser.add_argument("elab", help="JSON of the elaborated block, flattened but for the voted cells")
+    parser.add_argument("--top", default="mt_conc")
     options = parser.parse_args()
-    with open(options.elab) as handle:
-        modules = json.load(handle)["modules"]
+    try:
+        with open(options.elab) as handle:
+            modules = json.load(handle)["modules"]
+    except (OSError, ValueError, KeyError) as error:
+        print(f"error: cannot read the netlist {options.elab}: {error}")
+        return 1
 
     errors = []
     counts = defaultdict(lambda: [0, 0])
@@ -175,13 +247,17 @@ def main():
     for kind in CELLS:
         if counts[kind][0] == 0:
             errors.append(f"no {kind} found")
+    sources = check_mismatch_readers(modules, options.top, errors)
+    if sources == 0:
+        errors.append(f"no voted cell in {options.top}")
     for error in errors[:20]:
         print(f"error: {error}")
     if errors:
         print(f"{len(errors)} errors")
         return 1
     summary = ", ".join(f"{kind} {count} ({bits} voted bits)" for kind, (count, bits) in counts.items())
-    print(f"every copy flop is read only by its own voter and mismatch gates: {summary}")
+    print(f"every copy flop is read only by its own voter and mismatch gates: {summary}; "
+          f"the mismatch of each of the {sources} cells reaches only {' and '.join(UPSET_FLAGS)}")
     return 0
 
 

@@ -33,7 +33,7 @@ PROOFS = [
     "flip_reset_sync",
 ]
 
-# Structural check of the elaborated block, run beside the proofs
+# Structural check of the elaborated block, run beside the proofs once for each parameter set
 VOTER_CHECK = "voter_readers"
 
 # Voted registers whose copies the flip proofs disturb
@@ -122,12 +122,14 @@ def proof_depth(sby_text):
     return mode, int(depth.group(1)) if depth else None
 
 
-def run_voter_check(work, timeout):
-    """Elaborate the block at its default parameters and check the readers of every copy flop."""
-    log_path = os.path.join(work, "voter_readers.log")
-    json_path = os.path.join(work, "voter_readers.json")
-    script = (f"read_slang --keep-hierarchy -I rtl/include -f rtl/mt_conc.f --top mt_conc; "
-              f"hierarchy -top mt_conc; proc; opt_clean; write_json {json_path}")
+def run_voter_check(work, timeout, name, parameters):
+    """Elaborate the block at one parameter set, flatten all but the voted cells, and check the readers
+    of every copy flop and of every mismatch output."""
+    log_path = os.path.join(work, name + ".log")
+    json_path = os.path.join(work, name + ".json")
+    overrides = "".join(f" -G {parameter}" for parameter in parameters)
+    script = (f"read_slang --keep-hierarchy -I rtl/include -f rtl/mt_conc.f --top mt_conc{overrides}; "
+              f"hierarchy -top mt_conc; proc; opt_clean; flatten; opt_clean; write_json {json_path}")
     with open(log_path, "w") as log:
         for command in (["yosys", "-q", "-p", script],
                         [sys.executable, os.path.join(HERE, "check_voters.py"), json_path]):
@@ -180,8 +182,21 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--voter-set", action="append", default=[], metavar="NAME:PARAMETERS",
+                        help="a parameter set of the voter check, such as 'small:MAX_LINKS=4 BUF_DEPTH=4'")
     parser.add_argument("proofs", nargs="*", default=PROOFS)
     options = parser.parse_args()
+
+    voter_sets = {}
+    for entry in options.voter_set:
+        set_name, _, parameters = entry.partition(":")
+        well_formed = re.fullmatch(r"\w+", set_name) and all(
+            re.fullmatch(r"\w+=\w+", parameter) for parameter in parameters.split())
+        if not well_formed:
+            raise SystemExit(f"bad voter set '{entry}'")
+        voter_sets[f"{VOTER_CHECK}_{set_name}"] = parameters.split()
+    if VOTER_CHECK in options.proofs and not voter_sets:
+        raise SystemExit("the voter check needs at least one --voter-set")
 
     # A proof file left out of the list would never run
     unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) - set(PROOFS))
@@ -202,17 +217,22 @@ def main():
         write_flip_copy(module, width, os.path.join(work, "gen"))
     write_reset_sync_flip(os.path.join(work, "gen"))
 
+    names = []
+    for name in options.proofs:
+        names.extend(voter_sets if name == VOTER_CHECK else [name])
+
     start = time.monotonic()
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        runs = [pool.submit(timed, run_voter_check, work, options.timeout) if name == VOTER_CHECK else
-                pool.submit(timed, run_proof, name, work, options.timeout) for name in options.proofs]
-        for name, run in zip(options.proofs, runs):
+        runs = [pool.submit(timed, run_voter_check, work, options.timeout, name, voter_sets[name])
+                if name in voter_sets else
+                pool.submit(timed, run_proof, name, work, options.timeout) for name in names]
+        for name, run in zip(names, runs):
             (result, detail, log_path), seconds = run.result()
-            print(f"{name:20s} {result:8s} {seconds:4.0f} s  {detail} ({log_path})", flush=True)
+            print(f"{name:24s} {result:8s} {seconds:4.0f} s  {detail} ({log_path})", flush=True)
             if result != "PASS":
                 failed += 1
-    print(f"{len(options.proofs) - failed} of {len(options.proofs)} proofs and checks passed "
+    print(f"{len(names) - failed} of {len(names)} proofs and checks passed "
           f"in {time.monotonic() - start:.0f} s")
     return 1 if failed else 0
 
