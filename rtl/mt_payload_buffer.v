@@ -155,8 +155,9 @@ module mt_payload_buffer #(
   // came in is not in the RAM yet, so it comes from a copy of the tail register taken at
   // POS_TAIL_COPY, before record n-1 is merged into it. The fetch steps its own copy of the read
   // pointer, taken at the same time, to keep the triplicated pointer off the wide fanout; an upset in
-  // the copy spoils one frame only, and a copy knocked past the last row steps back to row 0. The old tail row number is read live, because the previous
-  // token loads it in this very cycle when tokens are one slot apart.
+  // the copy spoils one frame only, and a copy knocked past the last row steps back to row 0. The
+  // old tail row number is read live, because the previous token loads it in this very cycle when
+  // tokens are one slot apart.
   reg     [     ROW_W-1:0] tail_reg;
   reg     [     ROW_W-1:0] tail_copy_reg;
   reg                      read_tail_reg;
