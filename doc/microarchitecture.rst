@@ -410,7 +410,11 @@ u_bounds            14 x  start offsets of the records not yet reached by a
 
 The fetch steps its own copies of the read pointer and offset, and the writes
 their own copy of the write row. They are loaded from the triplicated state
-every slot, so an upset in one spoils a single frame.
+every slot, so an upset in one spoils a single frame. Both row copies are
+cleared by reset and step to row 0 from the last row or from any value past
+it, because the RAM's row count (78 at the defaults) does not fill its
+address. The RAM wrapper's flop array takes no read or write past its last
+row either.
 
 ======================= === ========= ==========================================
 Port                    Dir Width     Use

@@ -81,7 +81,7 @@ mt_conv_engine_checker               mt_conv_engine
 mt_dense_quant_checker               mt_dense_quant
 mt_packer_checker                    mt_packer
 mt_threshold_sel_checker             mt_threshold_sel (record count, length)
-mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts)
+mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts, rows)
 mt_best_choice_checker               mt_best_choice (ranks, sorted pairs)
 mt_stc_repeater_checker              mt_stc_repeater
 mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions)
@@ -92,7 +92,7 @@ mt_tmr_reg_checker                   every mt_tmr_reg
 mt_sync_checker                      every mt_sync
 mt_reset_sync_checker                mt_reset_sync
 mt_dice_bit_checker                  a sample of mt_dice_bit cells, see below
-mt_ram_1r1w_checker                  every mt_ram_1r1w (the payload buffer's RAM)
+mt_ram_1r1w_checker                  every mt_ram_1r1w (addresses, read rules)
 ==================================== =============================================
 
 The configuration bank holds about 5,800 mt_dice_bit cells. With a checker on
@@ -597,10 +597,12 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
 prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-420 s a proof) or ends undecided fails the target. With ``FORMAL_JOBS=3`` the
-whole run took 6.3 minutes on this machine while other jobs loaded it, most of
-it in the link lock proof (3.8 minutes) and the buffer's bounded proof (3.7
-minutes).
+420 s a proof) or ends undecided fails the target. The last whole run, with
+``FORMAL_JOBS=2`` while other jobs loaded the machine, passed all 17 proofs and
+checks in 12.0 minutes, most of it in the buffer's bounded proof (243 s), the
+link lock proof (238 s) and ``strobe_ports`` (209 s). The run times in the
+table come from an earlier run with three jobs, except those of
+``payload_buffer_rows`` and ``voter_readers``.
 
 ==================== ====================== ======================================== ============= ======== ========
 Proof                Unit                   Property                                 Method        Result   Run time
@@ -628,6 +630,9 @@ field_place_payload  mt_field_place         the same for the widest payload at  
 payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   222 s
                      (MAX_LINKS 4,          and a record is cut only with its own    cycles
                      BUF_DEPTH 4)           flag and the frame flag
+payload_buffer_rows  mt_payload_buffer      head, tail, append, read and write rows  induction     proved   6 s
+                     (MAX_LINKS 5,          stay below the 10 RAM rows in every
+                     BUF_DEPTH 4)           cycle after the first, reset included
 payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   137 s
                      (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                      BUF_DEPTH 4)           above the frame's share are zero, the
@@ -645,10 +650,11 @@ flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never   
 flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
 flip_reset_sync      mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
                                             releases the voted reset
-voter_readers        mt_conc (default       every copy flop of a voted cell is read  check of the  passed   44 s
-                     parameters)            only by that cell's voter and mismatch   elaborated
-                                            gates, and q is the majority of the      netlist
-                                            copies
+voter_readers        mt_conc (default,      every copy flop of a voted cell is read  check of the  passed   see
+                     small and large lint   only by that cell's voter and mismatch   elaborated             below
+                     parameters)            gates, q is the majority of the copies,  netlist
+                                            and every mismatch reaches only the
+                                            upset flag registers
 ==================== ====================== ======================================== ============= ======== ========
 
 "Induction" is ABC's PDR, which proves the property for every reachable state.
@@ -748,6 +754,50 @@ at each stage (cut record, append rows, tail row or RAM row, fetch window),
 tied to the harness queue. The order of full and wrapped queues is therefore
 checked by the concurrent twin in the unit tests, not proved.
 
+Rows of the payload buffer's RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the defaults the buffer's RAM has 78 rows behind a 7-bit address, so 50
+addresses lie past the last row. A read there gives X in simulation and any
+value in a netlist, and a write there could reach a real row in a netlist that
+decodes the address only partly. The rows come from the triplicated head, tail
+and append rows and from two unprotected copies, the fetch's read row and the
+write row, which are loaded from them every slot and stepped one row a cycle.
+A read issued while the queue is empty starts at the head row like any other,
+so it needs no case of its own. The copies were where a row could leave the
+range: they had no reset, and their one-row step wrapped only from the last
+row, so a power-up value or an upset past the end stayed there for the rest
+of the fetch.
+
+The copies are now cleared by reset and step to row 0 from the last row or
+from any value past it, so a flipped copy is back in range at its next step.
+The multi-row steps of the head and tail rows wrap with one subtraction, which
+is enough because a step is at most eight rows (P = 511 from the last bit of a
+row) and every build has at least eight rows. The buffer stops elaboration
+otherwise. The wrapper's flop array takes no read or write past its last row,
+so a read there leaves m_rd_data as it was and a write is dropped. Each row
+compare is an ``if`` of its own right around the index, where the synthesis
+lint can see that the index stays inside the array, and ``make elab`` no
+longer warns. The macro has all 128 rows, so there a stray row only reaches a
+row the buffer never uses.
+
+``payload_buffer_rows`` proves at MAX_LINKS 5 and BUF_DEPTH 4, where the RAM
+has 10 rows behind a 4-bit address, that the head, tail and append rows and
+both copies stay below 10 in every cycle after the first, reset included. P is
+any value from 69 to the widest payload (151 bits), and records, discards,
+output link resets and training frames are free, under the assumptions of the
+other buffer harnesses. The proof is ABC's PDR, so it has no depth and covers
+every wrap of every reachable state. The harness refuses sizes whose row count
+fills the address. To see that the proof can fail, we ran it on a copy of the
+buffer whose one-row step goes on past the last row, and it gave a
+counterexample at step 83. The same five rows and both RAM addresses are
+concurrent assertions in mt_payload_buffer_checker and mt_ram_1r1w_checker,
+so every unit and top-level test checks them at its own size (78 rows at the
+defaults, 8 at MAX_LINKS 4 and BUF_DEPTH 4, 112 at MAX_LINKS 14 and
+BUF_DEPTH 16). With the same planted copy, ``tb_mt_payload_buffer`` failed on
+``a_read_row_in_rows``, ``a_write_row_in_rows`` and both address assertions
+of the wrapper, from the first read of row 78 on.
+
 Single flips in every instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -773,20 +823,51 @@ the requirements:
    and the upset campaign flips each of those flops.
 2. Nothing outside a cell reads its copies. The cells keep their hierarchy, so
    a reader elsewhere could only use the ports, and ``voter_readers`` checks on
-   the elaborated block (Yosys, hierarchy kept, default parameters) that every
-   copy flop is read only by its own voter and mismatch gates, that the
-   synchronizer's first flops feed only their own chain, that the cell has no
-   outputs but the voted one and ``mismatch``, and that the voted output is
-   the bitwise majority of the three copies.
+   the elaborated block that every copy flop is read only by its own voter and
+   mismatch gates, that the synchronizer's first flops feed only their own
+   chain, that the cell has no outputs but the voted one and ``mismatch``, and
+   that the voted output is the bitwise majority of the three copies.
 3. The voted output is the only one that carries data. ``mismatch`` does change
    under a flip, by design, and only feeds the upset counters
    (UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT), which the specification
    expects to count one for each corrected flip.
 
 Given these, a flip in any instance leaves the voted output as it would have
-been, so the rest of the block sees the same values cycle by cycle. Condition
-3 is read from the RTL, where every ``mismatch`` is ORed into its unit's upset
-output and those reach only the two counters. No script checks it.
+been, so the rest of the block sees the same values cycle by cycle.
+
+``voter_readers`` checks conditions 2 and 3 at the three parameter sets of
+``make lint`` (defaults, MAX_LINKS 4 with ACC_W 14 and BUF_DEPTH 4, and
+MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16). For each set Yosys elaborates
+the block and flattens everything but the voted cells, which keep their
+hierarchy. Condition 2 is checked inside each cell. For condition 3 the script
+follows every ``mismatch`` output forward through the flattened block, bit by
+bit. A net on the way may be read only by an OR gate (``$or``,
+``$reduce_or``, ``$logic_or`` or ``$reduce_bool``), whose output is followed
+in turn, or by the ``d`` input of one of the two upset flag registers of the
+configuration unit: ``u_control_upset``, which feeds UPSET_CONTROL_COUNT, and
+``u_config_block``, which feeds UPSET_CONFIG_COUNT through
+``u_config_upset``. Any other reader, such as a multiplexer, a compare, a
+plain flop, another voted cell or a port of the block, fails the check, and so
+does a mismatch that reaches neither flag register or is tied to a constant.
+So every corrected flip can set an upset flag, and nothing else in the block
+ever sees it. A set whose netlist cannot be elaborated or read fails.
+
+================ ============================ ================ ========
+Parameter set    Voted cells                  Mismatch outputs Run time
+================ ============================ ================ ========
+defaults         5,855 mt_dice_bit, 127       5,983            83 s
+                 mt_tmr_reg, 1 mt_reset_sync
+small            5,855 mt_dice_bit, 119       5,975            115 s
+                 mt_tmr_reg, 1 mt_reset_sync
+large            5,855 mt_dice_bit, 131       5,987            111 s
+                 mt_tmr_reg, 1 mt_reset_sync
+================ ============================ ================ ========
+
+The times are from the whole run above, most of each in Yosys's elaboration
+and flattening. To see that the check can fail, we added a
+multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
+of the small set's netlist, and the check named it. The check reads Yosys's
+elaboration of the RTL, not the synthesized netlist.
 
 Concurrent twins
 ~~~~~~~~~~~~~~~~

@@ -80,10 +80,11 @@ planted checker bugs that must fail, the reference model's own tests, the
 encoder's checks against an integer ONNX graph and a floating-point network,
 and the register header check. `make elab` runs the synthesis lint (no latch,
 combinational loop, undriven or multiply driven net). `make formal` runs the
-SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks that
-every copy flop of a voted cell is read only by its own voter. `make mutants`
-applies each of the 30 planted faults of dv/mutants/table.tsv to a copy of the
-RTL and runs the test that must catch it. Continuous integration runs
+SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks at the
+three lint parameter sets that every copy flop of a voted cell is read only by
+its own voter and that every mismatch output reaches only the upset counters.
+`make mutants` applies each of the 30 planted faults of dv/mutants/table.tsv
+to a copy of the RTL and runs the test that must catch it. Continuous integration runs
 `.ci/run`, which installs the packages and runs these five targets.
 
 `make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
@@ -130,7 +131,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
-| SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
+| SymbiYosys proofs of the five properties | 13 proved (the payload buffer's row pointers inside its RAM among them), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,983 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 17 of 17 proofs and checks passed in 719 s with 2 jobs | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
@@ -193,10 +194,8 @@ syn/README.rst).
 - The one-frame-per-crossing proof at the port (strobe_ports) assumes strobes
   exactly 13 cycles apart. Relocks, missing and irregular strobes are covered
   against the time base's token start (strobe_tokens), not against the port.
-- The single-flip argument relies on the `mismatch` outputs of the voted cells
-  feeding nothing but the upset counters, which is read from the RTL and not
-  checked by the voter script. The voter check runs at the default
-  parameters only.
+- The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
+  the RTL at the three lint parameter sets, not the synthesized netlist.
 - The block is laid out unit by unit and the units are not assembled. The
   reset synchronizer and the wires between units are not laid out, and each
   unit port is timed against a budget of 15% of the period on the far side
@@ -249,11 +248,15 @@ syn/README.rst).
 - The top-level I2C controller cannot stop a write after the high address
   byte, so that case of the specification's register pointer is tested only
   in the configuration unit's own testbench.
-- `make elab` passes with one warning: a read of the RAM wrapper's array
-  (mt_ram_1r1w, 78 rows at the defaults) can pass its end, which simulation
-  gives as X and a netlist as any value. The payload buffer's row pointers
-  stay inside its rows in every test, but no proof or assertion covers the
-  read address.
+- The proof that the payload buffer's row pointers stay inside the RAM
+  (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
+  BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
+  are covered by the concurrent assertions of the unit and top-level tests.
+- The four cover points added for the RAM's last row and the wrap of the
+  buffer's row copies have not been through `make coverage` yet.
+- No test drives the RAM wrapper's flop array with a row past its end (the
+  read is not taken, the write is dropped), because its checker fails any
+  such address.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
