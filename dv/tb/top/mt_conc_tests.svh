@@ -2073,6 +2073,8 @@
       read_back(2);
     endtask
 
+    `include "mt_conc_tests_soak.svh"
+
     task run_test(string name);
       case (name)
         "encoder_long":            test_encoder_long();
@@ -2118,7 +2120,7 @@
         "upset_counters":          test_upset_counters();
         "mode_crosses":            test_mode_crosses();
         "threshold_full":          test_threshold_full();
-        default:                   $fatal(1, "unknown test %s", name);
+        default:                   run_soak_test(name);
       endcase
     endtask
   endclass
