@@ -8,6 +8,7 @@
     bit          soak_busy [longint];
     longint      soak_link_changed_at;
     int          soak_active_tag;
+    bit          soak_links_clean;
     longint      soak_tag_wrong_since;
     int          soak_commits;
     int          soak_outcomes [$];
@@ -18,7 +19,8 @@
       SOAK_CANCEL,
       SOAK_REARM,
       SOAK_BAD_TARGET,
-      SOAK_BAD_CHECK
+      SOAK_BAD_CHECK,
+      SOAK_JUMPED
     } soak_outcome_e;
 
     // Shuffled with the test's generator, so that both passes draw alike
@@ -52,10 +54,19 @@
       return 1'b0;
     endfunction
 
-    // TAG_MISMATCH_COUNT is still when no link sends random words and the
-    // active offset is right, or has been wrong long enough to saturate
+    // A link that searches may lock for a while at an offset where payload
+    // bits pass for headers, mostly at a low LOCK_N or on a repeating payload,
+    // and then fail now and then or mismatch its tag. Any event that makes a
+    // link search again leaves the lock flags and the tag mismatch count
+    // unsure until every link has locked afresh (soak_reacquire).
+    function bit soak_locks_still();
+      return soak_links_clean && !soak_random_link();
+    endfunction
+
+    // TAG_MISMATCH_COUNT is still when the locks are, and the active offset
+    // is right, or has been wrong long enough to saturate
     function bit soak_tag_still();
-      if (soak_random_link()) return 1'b0;
+      if (!soak_locks_still()) return 1'b0;
       return soak_active_tag == 0 || cycle - soak_tag_wrong_since > 300 * SLOT;
     endfunction
 
@@ -125,13 +136,13 @@
       int count;
       if (rng.chance(30)) begin
         first = rng.range(0, `MT_CELLS - 1);
-        count = rng.range(1, 16);
+        count = rng.range(1, 8);
         for (int i = first; i < first + count && i < `MT_CELLS; i++)
           next.gain[i] = rng.chance(75) ? rng.range(700, 1400) : rng.range(0, 2047);
       end
       if (rng.chance(30)) begin
         first = rng.range(0, `MT_CELLS - 1);
-        count = rng.range(1, 24);
+        count = rng.range(1, 12);
         for (int i = first; i < first + count && i < `MT_CELLS; i++)
           next.threshold[i] = rng.chance(60) ? rng.range(0, 400) : rng.range(0, 4095);
       end
@@ -146,10 +157,9 @@
         count = 4 * rng.range(1, 16);
         for (int w = first; w < first + count && w < `MT_DENSE_WEIGHTS; w++) next.dense_weight[w] = rng.next() & 3;
       end
-      if (rng.chance(15)) begin
-        foreach (next.dense_scale[j]) next.dense_scale[j] = rng.range(0, 15);
+      if (rng.chance(10)) foreach (next.dense_scale[j]) next.dense_scale[j] = rng.range(0, 15);
+      if (rng.chance(10))
         foreach (next.dense_shift[j]) next.dense_shift[j] = rng.chance(90) ? rng.range(2, 11) : rng.range(0, 15);
-      end
     endfunction
 
     // Fewest links that hold every enabled field where it starts
@@ -266,6 +276,7 @@
       case (kind)
         0: begin
           for (int i = 0; i < count; i++) u_source.slot_plan[first+i] = SLOT_MISSING;
+          soak_links_clean = 1'b0;
           soak_count("missing strobes");
         end
         1: begin
@@ -282,6 +293,7 @@
               u_source.extra_phase_plan[first+i] = phase;
             end
           end
+          soak_links_clean = 1'b0;
           soak_count("off-phase strobes");
         end
         2: begin
@@ -313,6 +325,7 @@
         end
         5: begin
           u_source.fcmd_plan[first] = `MT_FCMD_IN_LINK_RESET;
+          soak_links_clean = 1'b0;
           soak_count("input link resets");
         end
         6: begin
@@ -334,6 +347,7 @@
                 u_source.link_state[j] = LINK_ALIVE;
               end
             end
+            soak_links_clean = 1'b0;
             soak_count("input links restored");
           end else begin
             u_source.link_state[link] = rng.chance(60) ? LINK_DEAD_ZERO : LINK_DEAD_RANDOM;
@@ -428,6 +442,7 @@
       if (pick < 20) return SOAK_BAD_TARGET;
       if (pick < 32) return SOAK_CANCEL;
       if (pick < 40) return SOAK_REARM;
+      if (pick < 48) return SOAK_JUMPED;
       return SOAK_APPLY;
     endfunction
 
@@ -439,11 +454,15 @@
       longint        target_period;
       longint        second_period;
       longint        reset_period;
+      int            target;
       soak_outcome_e outcome;
       next = new();
       soak_draw(next);
       outcome = force_apply ? SOAK_APPLY : soak_next_outcome();
-      if (force_apply) next.tag_offset = 0;
+      if (force_apply) begin
+        next.tag_offset = 0;
+        next.lock_n = rng.range(5, 7);
+      end
       // events spread over the register writes as well
       repeat (rng.range(0, 3)) soak_disturb(150);
       soak_write_changes(next);
@@ -483,6 +502,26 @@
           wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
           soak_applied(next);
           soak_count("commits replaced by a second arm");
+        end
+        SOAK_JUMPED: begin
+          // A crossing reset before the counter reaches the target jumps over
+          // it, so the commit fires when the count from 0 gets there
+          do target = rng.range(300, 900);
+          while ((target - u_source.crossing_next() + CROSSINGS) % CROSSINGS < 450);
+          arm(target);
+          reset_period = u_source.period_next() + 3;
+          if (reset_period <= soak_planned_until + 1) reset_period = soak_planned_until + 2;
+          if ((target - u_source.crossing_next() + CROSSINGS) % CROSSINGS <= reset_period - u_source.period_next() + 2)
+            $fatal(1, "the counter reaches commit target %0d before the crossing reset", target);
+          u_source.fcmd_plan[reset_period] = `MT_FCMD_CROSSING_RESET;
+          soak_take_periods(reset_period, reset_period);
+          target_period = reset_period + target;
+          read_regs(`MT_REG_COMMIT_STATUS, 1);
+          if (rng.chance(50)) soak_disturb();
+          wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
+          soak_link_changed_at = cycle;
+          soak_applied(next);
+          soak_count("commits delayed by a crossing reset");
         end
         default: begin
           commit(rng.range(350, 450), target_period);
@@ -526,6 +565,7 @@
       soak_take_periods(at, at);
       wait_periods(5);
       soak_link_changed_at = cycle;
+      soak_links_clean = 1'b0;
       soak_count("relocks");
     endtask
 
@@ -560,25 +600,44 @@
       soak_take_periods(u_source.period_next() + 4, u_source.period_next() + 4);
       wait_periods(8);
       soak_link_changed_at = cycle;
+      soak_links_clean = 1'b0;
       read_regs(`MT_REG_ID, 5);
       soak_count("block resets");
+    endtask
+
+    // Every link searches afresh under showers or random codes. At LOCK_N 5
+    // or more no offset but the header's qualifies that many crossings in a
+    // row, so every live link locks at its header and stays there.
+    task soak_reacquire();
+      longint at;
+      if (soak_links_clean || active.lock_n < 5) return;
+      soak_wait_planned();
+      u_source.cells.kind = rng.chance(50) ? CELLS_SHOWER : CELLS_RANDOM;
+      at = u_source.period_next() + 3;
+      u_source.fcmd_plan[at] = `MT_FCMD_IN_LINK_RESET;
+      soak_take_periods(at, at);
+      wait_cycle(u_source.phase0_of(at + active.lock_n + 4));
+      soak_link_changed_at = cycle;
+      soak_links_clean = 1'b1;
+      soak_count("input links locked afresh");
     endtask
 
     // Status registers and counters, each read only where the model can fix
     // its value, then some counters cleared and read again
     task soak_status();
       bit [7:0] clear;
+      soak_reacquire();
       soak_wait_still();
       if (u_source.crossing_next() > 40 && u_source.crossing_next() < 3300) read_regs(`MT_REG_ORBIT_COUNT, 1);
       read_regs(`MT_REG_COMMIT_STATUS, 2);
       read_regs(`MT_REG_STROBE_ERR_COUNT, 3);
       if (soak_tag_still()) read_regs(`MT_REG_TAG_MISMATCH_COUNT, 3);
       else read_regs(`MT_REG_UPSET_CONFIG_COUNT, 2);
-      if (!soak_random_link()) read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+      if (soak_locks_still()) read_regs(`MT_REG_LINK_LOCKED_LO, 2);
       read_regs(`MT_REG_TIME_STATUS, 1);
       if (rng.chance(50)) begin
         clear = 8'(rng.range(1, 63));
-        if (!(soak_active_tag == 0 && !soak_random_link())) clear[`MT_CLEAR_TAG_MISMATCH] = 1'b0;
+        if (!(soak_active_tag == 0 && soak_locks_still())) clear[`MT_CLEAR_TAG_MISMATCH] = 1'b0;
         write_reg(`MT_REG_COUNTER_CLEAR, clear | (rng.chance(30) ? 8'hC0 : 8'h00));
         read_regs(`MT_REG_STROBE_ERR_COUNT, 3);
         if (soak_tag_still() && soak_active_tag == 0) read_regs(`MT_REG_TAG_MISMATCH_COUNT, 1);
@@ -638,12 +697,17 @@
       u_source.cells.kind = CELLS_SHOWER;
     endtask
 
-    // Links back, the right tag offset, every event passed and the orbit
-    // counter away from its change, so that end_run reads fixed values
+    // Links back, the right tag offset, every link locked afresh, every event
+    // passed and the orbit counter away from its change, so that end_run
+    // reads fixed values
     task soak_finish();
-      foreach (u_source.link_state[j]) u_source.link_state[j] = LINK_ALIVE;
+      foreach (u_source.link_state[j]) begin
+        if (u_source.link_state[j] != LINK_ALIVE) soak_links_clean = 1'b0;
+        u_source.link_state[j] = LINK_ALIVE;
+      end
       soak_link_changed_at = cycle;
-      if (soak_good.tag_offset != 0 || soak_active_tag != 0) soak_commit(1'b1);
+      if (soak_good.tag_offset != 0 || soak_active_tag != 0 || active.lock_n < 5) soak_commit(1'b1);
+      soak_reacquire();
       soak_wait_still();
       while (u_source.crossing_next() < 40 || u_source.crossing_next() > 2800) wait_periods(20);
     endtask
@@ -660,13 +724,15 @@
       soak_planned_until = 0;
       soak_link_changed_at = 0;
       soak_active_tag = 0;
+      soak_links_clean = 1'b1;
       soak_tag_wrong_since = 0;
       soak_commits = 0;
       usable_modes(soak_modes, '0);
-      soak_outcomes = '{SOAK_APPLY, SOAK_CANCEL, SOAK_BAD_CHECK, SOAK_REARM, SOAK_BAD_TARGET};
+      soak_outcomes = '{SOAK_APPLY, SOAK_CANCEL, SOAK_BAD_CHECK, SOAK_REARM, SOAK_BAD_TARGET, SOAK_JUMPED};
       soak_shuffle(soak_outcomes);
       first_mode = soak_pick_mode();
       soak_bring_up(first_mode);
+      soak_links_clean = 1'b0;
       start = u_source.period_next();
       round = 0;
       while (u_source.period_next() - start < crossings) begin
