@@ -29,7 +29,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss threshold_train_commits latent_widths bc_n_out_links field_edges i2c_access fast_commands \
 	link_each event_counters \
-	upset_counters mode_crosses threshold_full
+	upset_counters mode_crosses threshold_full soak soak_threshold
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
@@ -313,6 +313,16 @@ verilator-all: $(BUILD)
 	@rm -f $(RESULTS)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix vblock-,$(BLOCK_TESTS)) $(addprefix vunit-,$(UNIT_TESTS)) valigner-tb_aligner
 	@$(MAKE) --no-print-directory summary
+
+# Soak runs: every case of the soak tests in dv/tests/cases/top_tests.txt, at its
+# seed and build parameters. Outside CI, since each case takes about 3 to 5 minutes.
+SOAK_TESTS := soak,soak_threshold
+SOAK_JOBS ?= 2
+
+.PHONY: soak
+soak: $(BUILD)
+	$(PYTHON) dv/run_top_test.py --all --only $(SOAK_TESTS) --jobs $(SOAK_JOBS) --build $(BUILD)/soak \
+	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800
 
 test-planted: $(addprefix planted-,$(PLANTED_BUGS))
 

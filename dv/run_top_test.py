@@ -329,10 +329,16 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
+    parser.add_argument("--only", help="with --all, only the cases of these tests (comma-separated)")
     options = parser.parse_args()
 
     if options.all:
         cases = read_cases()
+        if options.only:
+            names = options.only.split(",")
+            cases = [case for case in cases if case[0] in names]
+            if not cases:
+                parser.error(f"no case of {options.only} in {CASES.relative_to(REPO)}")
         # The first case of every parameter set goes first, so that the builds of the sets
         # run side by side instead of one after another behind the shared build lock
         firsts = []
