@@ -707,6 +707,11 @@
       end
       soak_link_changed_at = cycle;
       if (soak_good.tag_offset != 0 || soak_active_tag != 0 || active.lock_n < 5) soak_commit(1'b1);
+      // the commit's own events may have lost a link again
+      foreach (u_source.link_state[j]) begin
+        if (u_source.link_state[j] != LINK_ALIVE) soak_links_clean = 1'b0;
+        u_source.link_state[j] = LINK_ALIVE;
+      end
       soak_reacquire();
       soak_wait_still();
       while (u_source.crossing_next() < 40 || u_source.crossing_next() > 2800) wait_periods(20);
