@@ -60,6 +60,117 @@ The model refuses a stimulus whose outcome the specification leaves open, for
 example a register write presented within a few cycles of a commit decision,
 and says why, so the test generator must keep such events apart.
 
+Soak tests
+----------
+
+The other top-level tests drive one kind of event at a time. The two soak
+tests mix them all under traffic, the way the block will meet them in the
+detector, and check every frame and every register read against the model.
+``soak`` draws each new packing table in any mode the build carries, and
+``soak_threshold`` draws the threshold-sum mode for most of them. After
+bring-up a run goes through rounds of shuffled actions until 12,000 crossings
+have passed. The round under way is finished, so a run takes 14,000 to 19,000
+crossings. Every round holds these actions:
+
+================== ============================================================
+Action             What it does
+================== ============================================================
+commit (3)         draws a legal configuration from the last valid one (now
+                   and then a new mode and field table, and new LATENT_WIDTH,
+                   BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
+                   frame words and slices of the gains, thresholds and
+                   weights), writes the bytes that differ from the shadow and
+                   arms it. The commit is then applied, cancelled (alone or
+                   with arm), replaced by a second arm, rejected for its target,
+                   rejected by the check after one rule of the table check is
+                   broken, or delayed by a crossing reset that jumps over its
+                   target. An applied commit may take a shadow write inside its
+                   window, and an output link reset on its target crossing or
+                   up to three crossings before it.
+events (2)         plans missing, off-phase or doubled strobes, invalid
+                   fast-command words, an orbit, input link or output link
+                   reset, loses an input link to zero or random words, or
+                   brings the lost links back at a new bit offset. Each commit
+                   plans a few more, spread over its register writes.
+relock or          moves the strobe by 1 to 6 cycles either way and follows the
+crossing reset     relock with a crossing reset, or sends a crossing reset off
+                   the wrap
+status             reads ORBIT_COUNT, COMMIT_STATUS, CHECK_STATUS, the event
+                   counters, LINK_LOCKED and TIME_STATUS, and now and then
+                   clears some counters and reads them again
+shadow             reads parts of the shadow, with a current-address read, an
+                   access to another device, a write to a read-only or an
+                   unmapped register, or a read across the address wrap
+block reset        in about two rounds of five, half the time with a commit armed
+                   that the reset drops
+================== ============================================================
+
+Cell data changes between showers, random codes, pedestals, all codes at
+their maximum and all zero. A run ends with every link back, the right tag
+offset and every counter still, so that the last reads of the run are fixed.
+
+The tests keep apart the events whose outcome the specification leaves open,
+as the model asks:
+
+* Status registers and counters are read only after every planned event has
+  passed by 24 crossings. A link that searches can lock for a while at an
+  offset where payload bits pass for headers (likely at a low LOCK_N, and for
+  as long as the payload repeats, as with every code at its maximum), and then
+  fail now and then and mismatch its tag. After any event that makes a link
+  search, LINK_LOCKED and TAG_MISMATCH_COUNT are therefore read only once an
+  input link reset under showers or random codes, at an active LOCK_N of 5 or
+  more, has made every link lock afresh, and never while a link sends random
+  words. ORBIT_COUNT is read away from crossing 0.
+* A wrong TAG_OFFSET is never a multiple of 4, so it mismatches on nearly every
+  crossing, and TAG_MISMATCH_COUNT is read under it only once the count has
+  saturated. It is cleared only under the right offset.
+* No register write is under way while the slot phase jumps (a relock, or the
+  lock after a reset), and the crossing number jumps only in the actions that
+  make it jump, never while a commit is armed, except in the commit that a
+  crossing reset delays.
+* Planned strobe errors and fast commands keep a free crossing between them,
+  so two runs of off-phase strobes never join into the four slots of a relock.
+
+``make soak`` runs every soak case of the list, two at a time, outside CI,
+and ``make test`` runs both tests at seed 1.
+
+Soak results
+~~~~~~~~~~~~
+
+Every run below passed: every frame and every read equal to the model, with
+every unit checker bound. Crossings are counted after bring-up.
+
+============== ==== ====================================== ========= ====== =====
+Test           Seed Parameters                             Crossings Frames Reads
+============== ==== ====================================== ========= ====== =====
+soak           1    defaults                               16,041    24,742 117
+soak           65   defaults                               18,520    27,298 118
+soak           66   defaults                               14,787    23,387 77
+soak           67   defaults                               16,653    25,347 121
+soak           68   MAX_LINKS 4                            18,675    27,270 107
+soak           69   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   15,507    24,010 88
+soak_threshold 1    defaults                               17,770    26,502 105
+soak_threshold 70   defaults                               14,296    23,115 85
+soak_threshold 71   defaults                               17,654    26,153 109
+soak_threshold 72   defaults                               17,670    26,202 129
+soak_threshold 73   MAX_LINKS 4, BUF_DEPTH 4               14,442    22,884 89
+soak_threshold 74   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   18,384    26,884 124
+============== ==== ====================================== ========= ====== =====
+
+Together the twelve runs took 200,399 crossings, 303,794 frames and 1,269
+reads. They made 105 commits: 29 applied (7 with a write in the window and 9
+with an output link reset on or just before the target), 15 cancelled, 15
+replaced by a second arm, 16 rejected for the target, 17 rejected by the check
+and 13 delayed by a crossing reset. They drew 41 tables (16 threshold-sum, 8
+super-trigger-cell, 6 encoder, 6 repeater and 5 best-choice), and sent 35 runs of
+missing strobes, 44 of off-phase and 40 of doubled strobes, 17 relocks, 15
+crossing resets off the wrap, 34 runs of invalid fast-command words, 25 orbit,
+34 input link and 34 output link resets, lost an input link 56 times and
+brought lost links back 36 times, and reset the block 10 times (6 of them
+dropping an armed commit). A run took 2.6 to 9.3 minutes of wall time on this
+machine at a load average of 36 to 50, about 2 to 3 minutes of it processor
+time.
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -292,10 +403,11 @@ its time and the target's own pass count where it has one, and ends with the
 line ``N passed, N failed`` over the five targets. Any failing target fails
 the run.
 
-``make coverage`` is not part of the run. Each of its twelve Verilator builds
-of the top-level testbench (one per parameter set of the list) took 20 to 40
-minutes of wall time on this machine under load, nearly all of it clang++ on
-the configuration bank's generated functions, so the target alone runs far
+``make coverage`` is not part of the run. Each of its Verilator builds of
+the top-level testbench (one per parameter set of the list, thirteen since the
+soak runs were added) took 20 to 40 minutes of wall time where measured on
+this machine under load, nearly all of it clang++ on the configuration bank's
+generated functions, so the target alone runs far
 past the half hour that CI aims at. It runs on its own, and its state is in
 "Coverage" below.
 

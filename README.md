@@ -89,16 +89,18 @@ RTL and runs the test that must catch it. Continuous integration runs
 `make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
 testbenches in Verilator and reports line, branch and cover-point coverage of
 the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
-twelve Verilator builds take far longer than CI's half hour (known issues). The
-sign-off targets run outside CI as well. `make synth` synthesizes the whole
-block for ASAP7 at the slow corner and 520 MHz, times it by unit and counts the
-copies of every hardened cell, and `make eqcheck` proves that netlist equal to
-the RTL. `make pnr` lays out every unit on its own at the WC and BC corners,
-proves each routed netlist equal to the unit's RTL and counts the hardened
-copies again (syn/README.rst, "Layout"). `make gate-test` runs one top-level
-test on the netlist of `make synth` from random flop values, and `make
-gate-xstart` runs it from X and checks that every output is known from the
-second clock edge of reset on. `make upsets` injects single flips into the
+thirteen Verilator builds take far longer than CI's half hour (known issues).
+`make soak` runs the randomized soak tests at every seed and parameter set of
+that list, two at a time, and is not in CI either (doc/verification.rst, "Soak
+tests"). The sign-off targets run outside CI as well. `make synth` synthesizes
+the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
+counts the copies of every hardened cell, and `make eqcheck` proves that
+netlist equal to the RTL. `make pnr` lays out every unit on its own at the WC
+and BC corners, proves each routed netlist equal to the unit's RTL and counts
+the hardened copies again (syn/README.rst, "Layout"). `make gate-test` runs one
+top-level test on the netlist of `make synth` from random flop values, and
+`make gate-xstart` runs it from X and checks that every output is known from
+the second clock edge of reset on. `make upsets` injects single flips into the
 protected flops (a sample of 300, or every one with `UPSET_ALL=1`), also inside
 relocks, fast commands, link loss, training and commits, and checks that flips
 of 1,000 unprotected flops spoil nothing beyond what the specification allows.
@@ -169,17 +171,42 @@ syn/README.rst).
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
   configuration bank, which took about 20 minutes in a separate run here.
-- Coverage is not in CI and has not run whole. Each of the twelve Verilator
-  builds of `make coverage` (one per parameter set of the list) took 20 to 40
-  minutes on this machine under load, nearly all of it clang++ on the
+  That run was made before `make test` took in the two soak tests at seed 1,
+  which took 4 to 6 minutes each here.
+- Coverage is not in CI and has not run whole. Each Verilator build of `make
+  coverage` (one per parameter set of the list, thirteen since the soak runs
+  added MAX_LINKS 14 with BUF_DEPTH 16 and ACC_W 24) took 20 to 40 minutes
+  where measured on this machine under load, nearly all of it clang++ on the
   configuration bank's generated functions. The one run so far covered the
-  default parameters and MAX_LINKS 4 (figures above) and left out the 16
-  cases at MAX_LINKS 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16, the
-  cover-point tests added since, and tb_mt_cfg_rad_modes. In it two cover
-  points were never hit (OUT_LINKS 1, which bc_n_out_links now commits, and a
-  commit rejected for its target), one branch was missed (the relock run
-  counter held at its top value in mt_time_base), and seven cases failed on a
-  checker fault that is now fixed (doc/verification.rst, "Coverage").
+  default parameters and MAX_LINKS 4 (figures above) and left out the 16 cases
+  at MAX_LINKS 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16, the
+  cover-point tests and soak tests added since, and tb_mt_cfg_rad_modes. In it
+  two cover points were never hit (OUT_LINKS 1, which bc_n_out_links now
+  commits, and a commit rejected for its target), one branch was missed (the
+  relock run counter held at its top value in mt_time_base), and seven cases
+  failed on a checker fault that is now fixed (doc/verification.rst,
+  "Coverage").
+- The soak tests read LINK_LOCKED and TAG_MISMATCH_COUNT only after every
+  link has locked afresh at an active LOCK_N of 5 or more, and the other status
+  registers and counters only once every planned event has passed, because
+  the model refuses a read whose value the specification does not fix. The
+  lock flags are therefore never read in the middle of a disturbance.
+- The link source does not skip the crossing that an early relock passes
+  over, so its tags run one behind the block's count until the next crossing
+  reset. The soak tests send one right after every relock, and never let an
+  early relock pass over an armed commit's target (which would delay the
+  commit by an orbit).
+- In the soak tests the crossing number jumps only while no commit is armed,
+  except in the commit that a planned crossing reset delays. A shadow write
+  inside a commit window came up 7 times in the 29 applied commits of the
+  twelve runs, each one byte of HEADER, IDLE_WORD, TRAIN_WORD, a gain or a
+  dense scale.
+- The soak tests compare threshold-sum frames with the model word for word,
+  but do not run the stream and discard-rule checks of the threshold-sum tests
+  on them. They draw TRAIN_COUNT from 0 to 40 only and inject no upsets.
+- A soak run took 2.6 to 9.3 minutes of wall time (about 2 to 3 minutes of
+  processor time) on this machine at a load average of 36 to 50, against an
+  aim of under about 4 minutes.
 - The payload buffer's order proof (`make formal`, payload_buffer_order) is
   bounded at 30 cycles, which covers the first frame after reset that carries
   record bits. It does not fill the buffer or wrap the RAM rows, which would
