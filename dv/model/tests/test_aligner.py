@@ -232,3 +232,23 @@ def test_locked_link_fails_while_the_missing_word_is_in_its_window(offset):
     assert all(result.locked[n] & 1 for n in range(6, 30))
     failing = [n for n in range(6, 30) if result.link_error[n]]
     assert failing == ([15, 16] if offset == 0 else [15, 16, 17])
+
+
+def test_tag_offset_above_the_crossing_number():
+    # TAG_OFFSET 15 on crossings 0 to 19: the expected tag is ((n - 15) mod 3564) mod 8,
+    # 5 on crossing 0, 3 on crossing 14 (3563) and 0 on crossing 15, where the
+    # front end's counter wraps. Taking n - 15 modulo 8 alone would give 7 on crossing 14.
+    aligned = [header(((n - 15) % 3564) % 8, CODES) for n in range(20)]
+    assert [((n - 15) % 3564) % 8 for n in (0, 14, 15)] == [5, 3, 0]
+    config = replace(RESET_CONFIG, link_enable=1, tag_offset=15)
+    result = run({0: deserialize(aligned, 0)}, config)
+    locked = first_locked(result)
+    assert locked <= config.lock_n + 1
+    assert not result.tag_mismatch[locked:].any()
+    assert not result.link_error[locked:].any()
+    # Under TAG_OFFSET 7 the two offsets lie 8 apart, except where only one of
+    # n - 7 and n - 15 has wrapped (crossings 7 to 14), and 3564 is 4 modulo 8.
+    result = run({0: deserialize(aligned, 0)}, replace(config, tag_offset=7))
+    assert first_locked(result) < 7
+    assert result.tag_mismatch[first_locked(result):].tolist() == [7 <= n <= 14 for n in
+                                                                   range(first_locked(result), 20)]

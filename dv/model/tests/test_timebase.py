@@ -242,3 +242,19 @@ def test_reset_in_mid_run_restores_registers_and_counters():
     assert result.reads[260] == 0xA5
     assert result.reads[280] == 0
     assert result.reads[300] == 0
+
+
+def test_orbit_counter_wraps_under_crossing_resets():
+    # A crossing reset on tokens 0 to 259. Token 0 is the first after reset: it
+    # neither counts an orbit nor an off-wrap reset. Tokens 1 to 259 are each
+    # numbered 0 after a crossing numbered 0, so each counts one orbit (259
+    # modulo 256 is 3) and one reset off the wrap (saturated at 255).
+    bench = Bench(max_links=4)
+    steady(bench, -1, 266, commands={n: 0x0F for n in range(260)})
+    probe = token_cycle(264) + 5
+    bench.read(probe, 0x0022)  # ORBIT_COUNT
+    bench.read(probe + 13, 0x001B)  # OFF_WRAP_COUNT
+    result = bench.run(frame_cycle(266))
+    assert [crossing(result.frames[frame_cycle(n)]) for n in (0, 1, 259, 260, 261)] == [0, 0, 0, 1, 2]
+    assert result.reads[probe] == 3
+    assert result.reads[probe + 13] == 255
