@@ -29,7 +29,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss threshold_train_commits latent_widths bc_n_out_links field_edges i2c_access fast_commands \
 	link_each event_counters \
-	upset_counters mode_crosses threshold_full
+	upset_counters mode_crosses threshold_full \
+	check_ranges commit_targets counters_saturate train_count_edges relock_each_q lock_edges tag_wrap threshold_strobes
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
