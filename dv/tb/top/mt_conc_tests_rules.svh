@@ -494,6 +494,97 @@
       check_planned();
     endtask
 
+    // Strobes at another phase of the slot that a locking or relocking strobe
+    // starts, which owns no token: each is counted and flags no crossing.
+    // The extra strobe of a doubled slot lands in that slot at power-up, after
+    // a reset in mid-run and after a relock, where it lands past the old slot
+    // and so does not stop the relock.
+    task test_lock_slot_strobes();
+      longint period;
+      longint release_at;
+      int     late;
+      u_source.slot_plan[0] = SLOT_DOUBLED;
+      u_source.extra_phase_plan[0] = rng.range(1, 12);
+      bring_up(FIELD_TAG | FIELD_FLAGS);
+      read_expect(`MT_REG_STROBE_ERR_COUNT, 8'd1, "second strobe in the locking slot at power-up");
+      write_reg(`MT_REG_COUNTER_CLEAR, 8'h01 << `MT_CLEAR_STROBE_ERR);
+      wait_periods(20);
+
+      // the fourth late strobe relocks; its slot carries a second strobe
+      late = rng.range(1, 6);
+      period = u_source.period_next() + 2;
+      u_source.shift_plan[period] = late;
+      u_source.slot_plan[period+3] = SLOT_DOUBLED;
+      u_source.extra_phase_plan[period+3] = rng.range(`MT_SLOT_CYCLES - late, `MT_SLOT_CYCLES - 1);
+      wait_periods(40);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      read_expect(`MT_REG_TIME_STATUS, 8'h01, "slot phase locked after the relock");
+      wait_periods(20);
+
+      // a reset in mid-run, and the locking strobe's slot doubled
+      period = u_source.period_next() + 30;
+      release_at = u_source.phase0_of(period) - 2;
+      u_source.slot_plan[period] = SLOT_DOUBLED;
+      u_source.extra_phase_plan[period] = rng.range(1, 12);
+      reset_block(release_at - rng.range(3, 40), release_at);
+      shadow.set_reset();
+      active.set_reset();
+      wait_periods(20);
+      read_expect(`MT_REG_STROBE_ERR_COUNT, 8'd1, "second strobe in the locking slot after a reset");
+      read_regs(`MT_REG_TIME_STATUS, 1);
+      wait_periods(20);
+    endtask
+
+    // A reset in the threshold-sum mode during training, with records queued
+    // before the output link reset: the owed truncation flag is dropped, the
+    // training ends and the buffer is empty when the mode is entered again.
+    task test_threshold_reset();
+      mt_tb_config next;
+      mt_tb_config reset_table;
+      longint      period;
+      longint      lock_period;
+      longint      release_at;
+      int          train;
+      bring_up_threshold(FIELD_TAG);
+
+      // a longer training, committed under a light load so that no record is cut
+      set_load(0.3);
+      wait_periods(60);
+      next = new();
+      next.copy_from(shadow);
+      next.train_count = rng.range(6, 12);
+      write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
+      commit_planned(next, 1'b0, 1'b0, 1'b0);
+      train = active.train_count;
+      set_load(1.1);
+      wait_periods(100);
+
+      // output link reset, then the block reset after its second training frame
+      period = u_source.period_next() + 3;
+      u_source.fcmd_plan[period] = `MT_FCMD_OUT_LINK_RESET;
+      watch.plan_skip(u_source.phase0_of(period) + L, u_source.phase0_of(period + train - 1) + L);
+      lock_period = period + train + 20;
+      release_at = u_source.phase0_of(lock_period) - 2;
+      reset_table = new();
+      watch.plan_table(u_source.phase0_of(period + 1) + L + 1, reset_table);
+      watch.plan_check(u_source.phase0_of(lock_period + 1) + L, 1'b0, 1'b0);
+      reset_block(u_source.phase0_of(period + 1) + L + rng.range(1, SLOT), release_at);
+      shadow.set_reset();
+      active.set_reset();
+      wait_periods(20);
+      read_regs(`MT_REG_COMMIT_STATUS, 2);
+
+      // back into the mode from the reset values
+      next = new();
+      draw_threshold_table(next, FIELD_TAG);
+      write_settings(next);
+      write_thresholds(next);
+      commit_planned(next, 1'b0, 1'b1, 1'b1, 400, 1'b0, 0.9);
+      wait_periods(100);
+      report_stream("threshold_reset");
+      check_planned();
+    endtask
+
     task run_rules_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -505,6 +596,8 @@
         "lock_edges":         test_lock_edges();
         "tag_wrap":           test_tag_wrap();
         "threshold_strobes":  test_threshold_strobes();
+        "lock_slot_strobes":  test_lock_slot_strobes();
+        "threshold_reset":    test_threshold_reset();
         default:              found = 1'b0;
       endcase
     endtask
