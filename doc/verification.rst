@@ -1389,3 +1389,100 @@ OUT_LINKS 1 (``bc_n_out_links``) and the other cover-point tests of the list
 ``link_each``, ``event_counters``), which pass in ``make test`` but have not
 run in the coverage build.
 
+
+Rules and their tests
+---------------------
+
+Every number, bound and outcome of the interface specification is checked by
+the scoreboard whenever a test drives it, because the model gives every frame
+and every read. The table names, for each rule, the tests whose stimulus
+reaches it (top-level tests by name, model tests by file in
+``dv/model/tests``). Where the specification gives a range or several cases,
+the tests reach each end or each case. The I2C target and its register pointer
+are left to the I2C tests and are not listed.
+
+=================================== ===============================================================
+Rule                                Tests
+=================================== ===============================================================
+Latency of 64 cycles, one frame per every top-level test (scoreboard, cycle of each frame);
+crossing, zero outputs before the   ``encoder_long``, ``threshold_long`` and the three other long
+first frame (Timing at the ports)   runs over 20,000 crossings
+Reset release, reset values,        ``reset_mid_traffic``, ``counters_saturate`` (every counter 0
+counters and armed commit cleared,  after a reset, a crossing reset on the first token not counted,
+strobe in the first cycle (Reset)   orbit 0); ``test_timebase.py``, ``test_registers.py``
+Qualifying offsets and valid words, ``strobe_missing``, ``lock_edges`` (offsets 0, 1 and 31 with one,
+offsets 0, 1 and 31                 two and three missing strobes); ``test_aligner.py``
+LOCK_N 1 to 7, LOSS_N 2 to 7,       ``lock_edges`` (1 and 2, 7 and 7, a random pair), ``link_loss``,
+lock bound, loss (Lock and loss)    ``link_each``; ``test_aligner.py`` (every LOCK_N and offset)
+Input link reset                    ``fast_commands``, ``fcmd_invalid``, ``lock_edges``
+Delivery, link error flag, disabled ``link_loss``, ``link_each``, ``threshold_link_loss``,
+link searched but silent            ``lock_edges`` (a disabled link dies, LINK_LOCKED shows it)
+Tag check, TAG_OFFSET 0 to 15,      ``tag_offset``, ``event_counters``, ``tag_wrap`` (TAG_OFFSET 8
+mismatch count                      to 15 across the 3563 to 0 wrap, no mismatch counted);
+                                    ``test_aligner.py`` (TAG_OFFSET above the crossing number)
+Slot phase lock, strobe errors      ``strobe_missing``, ``strobe_off_phase``, ``strobe_doubled``,
+(missing, off-phase, doubled)       ``event_counters``, ``threshold_strobes`` (record flags)
+A second strobe in the slot of a    ``lock_slot_strobes`` (at power-up, after a reset in mid-run
+locking or relocking strobe         and after a late relock)
+Relock at phase q, late 1 to 6,     ``relock``, ``relock_each_q`` (every q from 1 to 12, latency
+early 7 to 12, flags in flight      checked after each)
+Crossing and orbit counters, wrap   ``fast_commands``, ``crossing_reset_off_wrap``, ``tag_wrap``,
+modulo 3564 and 256                 ``counters_saturate`` (orbit counter past 255);
+                                    ``test_timebase.py``
+Fast-command codes, invalid words,  ``fcmd_invalid``, ``fast_commands``, ``counters``,
+off-wrap crossing resets            ``counters_saturate``; ``test_fast_commands.py``
+Calibration, normalizer,            ``encoder_long``, ``max_code``, ``zero_sum``, ``latent_widths``,
+convolution, dense, latent widths   ``params`` (ACC_W 14 and 24); ``test_numbers.py``,
+3 to 9 and saturation, energy codes ``test_encoder.py``, encoder_onnx
+Frame fields, placement, idle fill, ``field_edges``, ``bc_n_out_links``, ``commit_live``,
+OUT_LINKS 1 to MAX_LINKS            ``check_ranges``; ``test_frame.py``
+Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
+255, count fixed at the reset       during training), ``train_count_edges`` (255 with a commit of a
+                                    new count inside it, then 1); ``test_frame.py``
+Best-choice order and ties, BC_N 1  ``best_choice_long`` (equal gains), ``bc_n_out_links``;
+to 16                               ``test_selection.py``
+Super-trigger-cell groups and       ``stc_long`` (equal gains), ``max_code_modes``;
+positions, ties                     ``test_selection.py``
+Repeater codes, dead link zero      ``repeater_long``, ``repeater``; ``test_modes.py``
+Record format, stream, pointer,     ``threshold_long``, ``threshold_poisson``, ``threshold_full``
+cut, BUF_DEPTH 4 to 16              (also at BUF_DEPTH 4 and 16); ``test_buffer.py``
+Discards, owed truncation flag,     ``threshold_mode_switch``, ``threshold_shrink_p``,
+commits during training, a reset    ``threshold_out_link_reset``, ``threshold_train_commits``,
+clears an owed flag                 ``threshold_reset`` (a reset during training with records
+                                    queued); ``test_buffer.py``, ``test_modes.py``
+Record flags of link and strobe     ``threshold_link_loss``, ``threshold_strobes``
+errors
+Packing table check, every          ``bad_table``, ``repeater``, ``check_ranges`` (every value of
+CHECK_STATUS bit                    LATENT_WIDTH, BC_N, OUT_LINKS, LOCK_N, LOSS_N and MODE, the
+                                    payload rule of each mode at W = P and W = P + 1, P = 68 in
+                                    threshold-sum); ``test_registers.py``, ``test_modes.py``
+Register map, read-only and         ``counters``, ``i2c_access``, ``event_counters``; register
+unmapped addresses, counter         header check, ``test_defines.py``, ``test_registers.py``
+saturation and clear                ``counters_saturate`` (four counters to 255 and cleared)
+Commit: targets, check, window,     ``commit_live``, ``cancel``, ``target_3564``,
+cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wrap``,
+                                    ``commit_targets`` (target rewritten while armed, a rejected
+                                    arm over an armed commit, target 0 by a crossing reset),
+                                    ``tag_wrap`` (target 3563)
+Upset counters                      ``upset_counters``; the upset campaign
+=================================== ===============================================================
+
+These rules are still not checked at the ports, or only in part:
+
+* An event in the cycle of a counter clear is lost. The specification fixes
+  neither the cycle in which an event is counted nor the cycle of the clear, so
+  the model refuses a read that depends on it and no test can place the two
+  together.
+* Reads see the registers without a held write. A write is held for at most
+  one commit window (58 cycles) or a few cycles outside one, while an I2C read
+  after a write takes far longer than that at the I2C timing minimum, so the
+  case cannot be made at the ports.
+* An early relock that passes over a commit's target, which must delay the
+  commit to the next time the counter reaches it. No test arms a commit for the
+  crossing number that is passed over, and none was written in the time given
+  to this list.
+* An early relock in the threshold-sum mode. The testbench's record reader
+  requires consecutive crossing numbers in the stream, so
+  ``threshold_strobes`` makes a late relock only.
+* The orbit counter is taken past 255 by a run of crossing resets, not by 256
+  orbits of 3,564 crossings (12 million cycles).
