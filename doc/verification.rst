@@ -1463,7 +1463,8 @@ Commit: targets, check, window,     ``commit_live``, ``cancel``, ``target_3564``
 cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wrap``,
                                     ``commit_targets`` (target rewritten while armed, a rejected
                                     arm over an armed commit, target 0 by a crossing reset),
-                                    ``tag_wrap`` (target 3563)
+                                    ``tag_wrap`` (target 3563), ``commit_passed_over`` (a target
+                                    that an early relock passes over waits for the counter)
 Upset counters                      ``upset_counters``; the upset campaign
 =================================== ===============================================================
 
@@ -1477,10 +1478,6 @@ These rules are still not checked at the ports, or only in part:
   one commit window (58 cycles) or a few cycles outside one, while an I2C read
   after a write takes far longer than that at the I2C timing minimum, so the
   case cannot be made at the ports.
-* An early relock that passes over a commit's target, which must delay the
-  commit to the next time the counter reaches it. No test arms a commit for the
-  crossing number that is passed over, and none was written in the time given
-  to this list.
 * An early relock in the threshold-sum mode. The testbench's record reader
   requires consecutive crossing numbers in the stream, so
   ``threshold_strobes`` makes a late relock only.

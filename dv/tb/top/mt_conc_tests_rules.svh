@@ -585,6 +585,49 @@
       check_planned();
     endtask
 
+    // An early relock passes over one crossing number. A commit armed for
+    // that number waits for the next time the counter reaches it, which a
+    // second crossing reset brings 34 crossings later.
+    //
+    // With the strobe early by e from period p0 on, the slots of periods p0 to
+    // p0 + 3 each carry one strobe at phase 13 - e, so the strobe of period
+    // p0 + 4 relocks and period p0 + 5 carries the next token. The crossing
+    // reset on period r numbers period p0 + 4 as p0 + 4 - r.
+    task test_commit_passed_over();
+      mt_tb_config next;
+      longint      reset_period;
+      longint      shift_period;
+      longint      again;
+      int          target;
+      bring_up(FIELD_TAG | FIELD_FLAGS);
+      wait_periods(10);
+      while (u_source.crossing_next() > CROSSINGS - 400 || u_source.crossing_next() < 100) wait_periods(100);
+      next = new();
+      next.copy_from(shadow);
+      next.header = rng.next();
+      write_reg(`MT_REG_HEADER, next.header);
+      shadow.copy_from(next);
+
+      reset_period = u_source.period_next() + 300;
+      shift_period = reset_period + 30;
+      target = shift_period + 4 - reset_period;
+      u_source.fcmd_plan[reset_period] = `MT_FCMD_CROSSING_RESET;
+      u_source.shift_plan[shift_period] = -rng.range(1, 6);
+      arm(target);
+      if (cycle + 4 * SLOT > u_source.phase0_of(reset_period)) $fatal(1, "commit to crossing %0d armed too late", target);
+      wait_cycle(u_source.phase0_of(shift_period + 40) + L);
+      read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_ARMED, "target passed over by an early relock");
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+
+      // the counter reaches the target again after a second crossing reset
+      again = u_source.period_next() + 20;
+      u_source.fcmd_plan[again] = `MT_FCMD_CROSSING_RESET;
+      wait_cycle(u_source.phase0_of(again + target) + L + SLOT);
+      active.copy_from(shadow);
+      read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "commit on the target reached again");
+      wait_periods(20);
+    endtask
+
     task run_rules_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -598,6 +641,7 @@
         "threshold_strobes":  test_threshold_strobes();
         "lock_slot_strobes":  test_lock_slot_strobes();
         "threshold_reset":    test_threshold_reset();
+        "commit_passed_over": test_commit_passed_over();
         default:              found = 1'b0;
       endcase
     endtask
