@@ -31,7 +31,7 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	link_each event_counters \
 	upset_counters mode_crosses threshold_full \
 	check_ranges commit_targets counters_saturate train_count_edges relock_each_q lock_edges tag_wrap threshold_strobes \
-	lock_slot_strobes threshold_reset commit_passed_over
+	lock_slot_strobes threshold_reset commit_passed_over threshold_relock
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its

@@ -1425,7 +1425,8 @@ Slot phase lock, strobe errors      ``strobe_missing``, ``strobe_off_phase``, ``
 A second strobe in the slot of a    ``lock_slot_strobes`` (at power-up, after a reset in mid-run
 locking or relocking strobe         and after a late relock)
 Relock at phase q, late 1 to 6,     ``relock``, ``relock_each_q`` (every q from 1 to 12, latency
-early 7 to 12, flags in flight      checked after each)
+early 7 to 12, flags in flight      checked after each), ``threshold_relock`` (records queued, the
+                                    crossing passed over has no record)
 Crossing and orbit counters, wrap   ``fast_commands``, ``crossing_reset_off_wrap``, ``tag_wrap``,
 modulo 3564 and 256                 ``counters_saturate`` (orbit counter past 255);
                                     ``test_timebase.py``
@@ -1478,8 +1479,5 @@ These rules are still not checked at the ports, or only in part:
   one commit window (58 cycles) or a few cycles outside one, while an I2C read
   after a write takes far longer than that at the I2C timing minimum, so the
   case cannot be made at the ports.
-* An early relock in the threshold-sum mode. The testbench's record reader
-  requires consecutive crossing numbers in the stream, so
-  ``threshold_strobes`` makes a late relock only.
 * The orbit counter is taken past 255 by a run of crossing resets, not by 256
   orbits of 3,564 crossings (12 million cycles).

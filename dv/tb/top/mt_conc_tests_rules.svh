@@ -628,6 +628,31 @@
       wait_periods(20);
     endtask
 
+    // Relocks in the threshold-sum mode with records queued. The early relock
+    // passes over the crossing of the fourth period after the change (see
+    // test_commit_passed_over), which has no token and so no record. The
+    // stream readers are told to step over its number.
+    task test_threshold_relock();
+      int late;
+      int early;
+      bring_up_threshold(FIELD_TAG);
+      set_load(1.0);
+      wait_periods(100);
+      late = rng.range(1, 6);
+      u_source.shift_plan[u_source.period_next()+2] = late;
+      wait_periods(60);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      early = rng.range(1, 6);
+      u_source.shift_plan[u_source.period_next()+2] = late - early;
+      watch.expected_meter.passed_over[(u_source.crossing_next() + 6) % CROSSINGS] = 1'b1;
+      watch.block_meter.passed_over[(u_source.crossing_next() + 6) % CROSSINGS] = 1'b1;
+      wait_periods(60);
+      read_regs(`MT_REG_STROBE_ERR_COUNT, 1);
+      read_regs(`MT_REG_TIME_STATUS, 1);
+      report_stream("threshold_relock");
+      check_planned();
+    endtask
+
     task run_rules_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -642,6 +667,7 @@
         "lock_slot_strobes":  test_lock_slot_strobes();
         "threshold_reset":    test_threshold_reset();
         "commit_passed_over": test_commit_passed_over();
+        "threshold_relock":   test_threshold_relock();
         default:              found = 1'b0;
       endcase
     endtask

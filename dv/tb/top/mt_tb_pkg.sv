@@ -603,6 +603,8 @@ package mt_tb_pkg;
     int     record_length;
     int     record_frame;
     int     last_crossing;
+    // Crossing numbers that an early relock passes over, which have no record
+    bit     passed_over [int];
     string  problems [$];
     int     problem_count;
 
@@ -648,6 +650,14 @@ package mt_tb_pkg;
       resync();
     endfunction
 
+    // Crossing of the record that follows the last one read
+    local function int next_crossing();
+      int next;
+      next = (last_crossing + 1) % `MT_CROSSINGS;
+      if (passed_over.exists(next)) next = (next + 1) % `MT_CROSSINGS;
+      return next;
+    endfunction
+
     local function int record_field(int first, int width);
       int value;
       value = 0;
@@ -669,7 +679,7 @@ package mt_tb_pkg;
                           count));
         return;
       end
-      if (last_crossing >= 0 && crossing != (last_crossing + 1) % `MT_CROSSINGS) begin
+      if (last_crossing >= 0 && crossing != next_crossing()) begin
         problem($sformatf("record of crossing %0d follows the record of crossing %0d", crossing, last_crossing));
         return;
       end
@@ -719,7 +729,7 @@ package mt_tb_pkg;
       first_start = `MT_POINTER_NONE;
       while (position < cap) begin
         if (!in_record) begin
-          if (last_crossing >= 0 && (last_crossing + 1) % `MT_CROSSINGS == crossing) break;
+          if (last_crossing >= 0 && next_crossing() == crossing) break;
           in_record = 1'b1;
           record_length = `MT_REC_EMPTY_W;
           record_frame = crossing;
