@@ -1456,7 +1456,8 @@ errors
 Packing table check, every          ``bad_table``, ``repeater``, ``check_ranges`` (every value of
 CHECK_STATUS bit                    LATENT_WIDTH, BC_N, OUT_LINKS, LOCK_N, LOSS_N and MODE, the
                                     payload rule of each mode at W = P and W = P + 1, P = 68 in
-                                    threshold-sum); ``test_registers.py``, ``test_modes.py``
+                                    threshold-sum, also at MAX_LINKS 4); ``test_registers.py``,
+                                    ``test_modes.py``
 Register map, read-only and         ``counters``, ``i2c_access``, ``event_counters``; register
 unmapped addresses, counter         header check, ``test_defines.py``, ``test_registers.py``
 saturation and clear                ``counters_saturate`` (four counters to 255 and cleared)
