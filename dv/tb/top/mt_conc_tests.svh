@@ -2074,8 +2074,10 @@
     endtask
 
     `include "mt_conc_tests_soak.svh"
+    `include "mt_conc_tests_rules.svh"
 
     task run_test(string name);
+      bit found;
       case (name)
         "encoder_long":            test_encoder_long();
         "max_code":                test_max_code();
@@ -2120,7 +2122,10 @@
         "upset_counters":          test_upset_counters();
         "mode_crosses":            test_mode_crosses();
         "threshold_full":          test_threshold_full();
-        default:                   run_soak_test(name);
+        default: begin
+          run_rules_test(name, found);
+          if (!found) run_soak_test(name);
+        end
       endcase
     endtask
   endclass
