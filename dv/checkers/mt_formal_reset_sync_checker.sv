@@ -8,6 +8,15 @@ module mt_formal_reset_sync_checker (
   logic clean_meta;
   logic clean_sync;
 
+  // Both chains start from random values, so the comparison waits for the first reset
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
       clean_meta <= 1'b0;
@@ -19,7 +28,7 @@ module mt_formal_reset_sync_checker (
   end
 
   a_flip_never_reaches_reset :
-  assert property (@(posedge clk) rst_n_sync == clean_sync)
+  assert property (@(posedge clk) reset_seen |-> rst_n_sync == clean_sync)
   else $error("voted reset %b, fault-free chain %b", $sampled(rst_n_sync), $sampled(clean_sync));
 
 endmodule

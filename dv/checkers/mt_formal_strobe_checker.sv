@@ -28,12 +28,12 @@ module mt_formal_strobe_checker (
   assign in_reset = !(rst_n && rst_n_1 && rst_n_2);
 
   // Token starts of the last L cycles. The check waits for the first reset,
-  // because a random start state can set history_known before it.
+  // so history_known starts low here rather than at a random value.
   logic [L-1:0] accepted_history;
-  logic         history_known;
+  logic         history_known = 1'b0;
   logic         expected;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (in_reset) begin
       accepted_history <= '0;
       history_known <= 1'b1;

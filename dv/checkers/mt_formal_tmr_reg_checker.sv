@@ -11,9 +11,12 @@ module mt_formal_tmr_reg_checker #(
 );
 
   logic [WIDTH-1:0] clean_q;
-  logic             out_of_reset;
 
-  always_ff @(posedge clk) begin
+  // The twin's own flag starts low, so a random start state before the first
+  // reset is never compared
+  logic out_of_reset = 1'b0;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       clean_q <= RESET_VALUE;
       out_of_reset <= 1'b0;

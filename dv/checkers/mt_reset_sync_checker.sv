@@ -27,22 +27,20 @@ module mt_reset_sync_checker (
   a_async_assert :
   assert property (@(posedge clk) !rst_n_async |-> !rst_n_sync && !mismatch);
 
+  // Edges seen since time 0. Before the second one $past and $rose read the
+  // random start state of the chains, not a released reset.
+  int unsigned edges = 0;
+  always @(posedge clk) if (edges < 2) edges <= edges + 1;
+
   // Released only after two edges sampled rst_n_async high, and always by the edge after those two.
   a_release_not_early :
-  assert property (@(posedge clk) $rose(
-      rst_n_sync
-  ) |-> $past(
-      rst_n_async, 1
-  ) && $past(
+  assert property (@(posedge clk) edges == 2 && $rose(rst_n_sync) |-> $past(rst_n_async, 1) && $past(
       rst_n_async, 2
   ));
 
   a_release_not_late :
-  assert property (@(posedge clk) $past(
-      rst_n_async, 1
-  ) && $past(
-      rst_n_async, 2
-  ) && rst_n_async |-> rst_n_sync);
+  assert property (@(posedge clk) edges == 2 && $past(rst_n_async, 1) && $past(rst_n_async, 2) &&
+      rst_n_async |-> rst_n_sync);
 
   // Single-upset model: a disagreement is repaired by the next edge.
   a_repair :
