@@ -14,7 +14,7 @@ module mt_conc_port_checker #(
 
   // The core leaves reset after two rising edges that sample rst_n high.
   logic [1:0] high_edges = 2'd0;
-  logic [1:0] reset_cycles = 2'd0;
+  logic       reset_seen = 1'b0;
   logic       seen_frame = 1'b0;
   logic       in_reset;
 
@@ -25,11 +25,9 @@ module mt_conc_port_checker #(
     else if (high_edges != 2'd2) high_edges <= high_edges + 2'd1;
   end
 
-  // Control flops are reset synchronously, so i2c_sda_oe is given two edges
-  // to follow a reset assertion.
-  always @(posedge clk) begin
-    if (!in_reset) reset_cycles <= 2'd0;
-    else if (reset_cycles != 2'd3) reset_cycles <= reset_cycles + 2'd1;
+  // Before rst_n first falls the I2C target holds a random start state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -59,9 +57,10 @@ module mt_conc_port_checker #(
   assert property (@(posedge clk) disable iff (in_reset) seen_frame |-> !$isunknown(m_link_data))
   else $error("m_link_data unknown after the first frame");
 
-  // I2C target silent in reset
+  // I2C target silent in reset. i2c_sda_oe drops as soon as rst_n falls, so
+  // it is low at every edge that samples the core in reset.
   sda_released_in_reset :
-  assert property (@(posedge clk) in_reset && reset_cycles >= 2'd2 |-> i2c_sda_oe == 1'b0)
+  assert property (@(posedge clk) reset_seen && in_reset |-> i2c_sda_oe == 1'b0)
   else $error("i2c_sda_oe high while the core is in reset");
 
   // Every strobe of running traffic is followed by a frame
