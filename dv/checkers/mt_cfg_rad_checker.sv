@@ -1,5 +1,6 @@
 // Unit invariants: active copies move only at their commit positions
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_cfg_rad_checker (
     input logic           clk,
@@ -25,16 +26,20 @@ module mt_cfg_rad_checker (
     buffer_with_pack : assert (`MT_TP_BUFFER == `MT_TP_PACK);
   end
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_on_token, clk, !rst_n, commit_fire)
   fire_on_token :
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> tok_valid[0]);
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_outside_window, clk, !rst_n, commit_fire)
   fire_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_fire |-> !(|tok_commit[`MT_TP_PACK-1:1]));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, no_ack_in_reset, clk, 1'b0, !rst_n)
   no_ack_in_reset :
   assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, align_at_position, clk, !rst_n, $past(rst_n) && align_group != $past(align_group))
   align_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -44,6 +49,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_ALIGN_CFG-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, tag_at_position, clk, !rst_n, $past(rst_n) && tag_group != $past(tag_group))
   tag_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -53,6 +59,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_TAG_CFG-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, calib_at_position, clk, !rst_n, $past(rst_n) && calib_group != $past(calib_group))
   calib_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -62,6 +69,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CALIB-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, select_at_position, clk, !rst_n, $past(rst_n) && select_group != $past(select_group))
   select_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -71,6 +79,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_SELECT-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, conv_at_position, clk, !rst_n, $past(rst_n) && conv_group != $past(conv_group))
   conv_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -80,6 +89,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CONV-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, dense_at_position, clk, !rst_n, $past(rst_n) && dense_group != $past(dense_group))
   dense_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -89,6 +99,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_DENSE-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, pack_at_position, clk, !rst_n, $past(rst_n) && pack_group != $past(pack_group))
   pack_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -98,6 +109,7 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_PACK-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, buffer_at_position, clk, !rst_n, $past(rst_n) && buffer_group != $past(buffer_group))
   buffer_at_position :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -107,9 +119,11 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_BUFFER-1]
   ));
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_at_load, clk, !rst_n, buf_discard)
   discard_at_load :
   assert property (@(posedge clk) disable iff (!rst_n) buf_discard |-> tok_commit[`MT_TP_BUFFER-1]);
 
+  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_leaves_threshold_sum, clk, !rst_n, buf_discard)
   discard_leaves_threshold_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       buf_discard |-> buffer_mode == `MT_MODE_THRESHOLD);

@@ -1,4 +1,6 @@
 // Register write path invariants
+`include "mt_antecedent.svh"
+
 module mt_cfg_regs_checker (
     input logic       clk,
     input logic       rst_n,
@@ -9,10 +11,12 @@ module mt_cfg_regs_checker (
     input logic       held_valid
 );
 
+  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_in_phase, clk, !rst_n, apply_valid)
   writes_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid |-> phase >= 4'd3 && phase <= 4'd9);
 
+  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_outside_window, clk, !rst_n, apply_valid)
   writes_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> !window_hold);
 
@@ -20,6 +24,7 @@ module mt_cfg_regs_checker (
   one_write_waits :
   assert property (@(posedge clk) disable iff (!rst_n) !(held_valid && write_valid && !apply_valid));
 
+  `MT_ANTECEDENT(mt_cfg_regs_checker, held_write_goes_first, clk, !rst_n, held_valid && apply_valid)
   held_write_goes_first :
   assert property (@(posedge clk) disable iff (!rst_n) held_valid && apply_valid |=> !held_valid || $past(
       write_valid

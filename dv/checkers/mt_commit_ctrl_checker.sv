@@ -1,4 +1,6 @@
 // Commit machine invariants
+`include "mt_antecedent.svh"
+
 module mt_commit_ctrl_checker (
     input logic        clk,
     input logic        rst_n,
@@ -17,26 +19,33 @@ module mt_commit_ctrl_checker (
 
   localparam int CROSSINGS = 3564;
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_needs_arm_and_check, clk, !rst_n, commit_fire)
   fire_needs_arm_and_check :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_fire |-> token_start && armed_reg && check_ok);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, one_window_at_a_time, clk, !rst_n, commit_fire)
   one_window_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> !window_hold);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_disarms, clk, !rst_n, commit_fire)
   fire_disarms :
   assert property (@(posedge clk) disable iff (!rst_n) commit_fire |=> !armed_reg);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, no_arm_in_window, clk, !rst_n, window_hold)
   no_arm_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_hold |-> !armed_reg);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, control_writes_outside_window, clk, !rst_n, ctrl_write || target_lo_write || target_hi_write)
   control_writes_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_write || target_lo_write || target_hi_write |-> !window_hold && !token_start);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n, armed_reg)
   armed_target_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) armed_reg |-> armed_target_reg < CROSSINGS);
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, done_after_pack, clk, !rst_n, pack_loaded)
   done_after_pack :
   assert property (@(posedge clk) disable iff (!rst_n) pack_loaded |=> commit_status[1]);
 
@@ -44,6 +53,7 @@ module mt_commit_ctrl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_status[5] == (commit_fire || window_hold));
 
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, rejected_target_not_armed, clk, !rst_n, $rose(commit_status[3]))
   rejected_target_not_armed :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(commit_status[3]) |-> !armed_reg);
 

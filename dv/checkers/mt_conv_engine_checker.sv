@@ -1,5 +1,6 @@
 // Invariants of the convolution engine
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_conv_engine_checker (
     input logic                          clk,
@@ -19,6 +20,7 @@ module mt_conv_engine_checker (
     @(posedge clk) disable iff (!rst_n)
         tok_valid[FIRST_POS] |-> !(|tok_valid[FIRST_POS+SLOT-1:FIRST_POS+1]);
   endproperty
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_token_spacing, clk, !rst_n, tok_valid[FIRST_POS])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot inside the convolution positions");
@@ -29,6 +31,7 @@ module mt_conv_engine_checker (
         activation
     );
   endproperty
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_window_stable, clk, !rst_n, |tok_valid[LAST_POS:VALID_POS+1])
   a_window_stable :
   assert property (p_window_stable)
   else $error("activation changed inside its validity window");
@@ -43,6 +46,7 @@ module mt_conv_engine_checker (
         activation
     );
   endproperty
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_load_only, clk, !rst_n, $past(rst_n) && !$past(tok_valid[LOAD_POS]))
   a_load_only :
   assert property (p_load_only)
   else $error("activation changed without a load");

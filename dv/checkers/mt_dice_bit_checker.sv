@@ -1,4 +1,6 @@
 // Bound checker for mt_dice_bit: vote, mismatch, write and single-upset repair.
+`include "mt_antecedent.svh"
+
 module mt_dice_bit_checker #(
     parameter bit RESET_VALUE = 1'b0
 ) (
@@ -22,24 +24,30 @@ module mt_dice_bit_checker #(
   a_q_is_majority :
   assert property (@(posedge clk) q === vote);
 
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_mismatch_means_differ, clk, !rst_n, mismatch)
   a_mismatch_means_differ :
   assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> differ);
 
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_differ_means_mismatch, clk, !rst_n, differ)
   a_differ_means_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n) differ |-> mismatch);
 
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_reset_value, clk, 1'b0, !rst_n)
   a_reset_value :
   assert property (@(posedge clk) !rst_n |=> (q == RESET_VALUE) && !mismatch);
 
   // The reset wins at the edge that releases it, where disable iff already sees
   // rst_n high, so the load also needs rst_n sampled high.
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_write, clk, !rst_n, rst_n && we)
   a_write :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && we |=> q == $past(d));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_repair, clk, !rst_n, mismatch)
   a_repair :
   assert property (@(posedge clk) disable iff (!rst_n) mismatch |=> !mismatch);
 
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_hold, clk, !rst_n, $past(rst_n) && !we)
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !we |=> q == $past(q));
 

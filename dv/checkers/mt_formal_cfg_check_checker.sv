@@ -1,5 +1,6 @@
 // A table that mt_cfg_check passes places no two fields on one bit and every field inside the links
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_formal_cfg_check_checker (
     input logic                              clk,
@@ -65,10 +66,12 @@ module mt_formal_cfg_check_checker (
     end
   end
 
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_no_overlap, clk, !rst_n, steady && check_ok)
   a_passed_table_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) steady && check_ok |-> !overlap)
   else $error("table passed the check with two fields on one bit");
 
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_inside_links, clk, !rst_n, steady && check_ok)
   a_passed_table_inside_links :
   assert property (@(posedge clk) disable iff (!rst_n) steady && check_ok |-> !outside)
   else $error("table passed the check with a field past the enabled links");

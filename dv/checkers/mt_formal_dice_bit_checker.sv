@@ -1,4 +1,6 @@
 // A flip of one copy of mt_dice_bit never reaches q, checked against a fault-free register
+`include "mt_antecedent.svh"
+
 module mt_formal_dice_bit_checker #(
     parameter logic RESET_VALUE = 1'b0
 ) (
@@ -27,6 +29,7 @@ module mt_formal_dice_bit_checker #(
     end
   end
 
+  `MT_ANTECEDENT(mt_formal_dice_bit_checker, a_flip_never_reaches_q, clk, !rst_n, out_of_reset)
   a_flip_never_reaches_q :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> q == clean_q)
   else $error("voted output %b differs from the fault-free value %b", $sampled(q), $sampled(clean_q));

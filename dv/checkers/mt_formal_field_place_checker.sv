@@ -1,5 +1,6 @@
 // The field shifter puts every bit of a field at its start bit, the twin of its proof
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_formal_field_place_checker #(
     parameter int VALUE_W = 8,
@@ -47,6 +48,7 @@ module mt_formal_field_place_checker #(
   assign expected = WIDE_W'(mid_value) << start;
 
   // A start changed between the loads mixes two tables, which only a commit mid-token can do
+  `MT_ANTECEDENT(mt_formal_field_place_checker, a_field_at_start, clk, 1'b0, mid_valid && start == mid_start)
   a_field_at_start :
   assert property (@(posedge clk) mid_valid && start == mid_start |-> placed == expected[FRAME_W-1:0])
   else $error("field placed at the wrong bits for start %0d", $sampled(start));

@@ -1,5 +1,6 @@
 // Lock bound and steady pattern of one link, from the specification's lock rules
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_formal_link_lock_checker (
     input logic                   clk,
@@ -101,10 +102,12 @@ module mt_formal_link_lock_checker (
       (!valid[0] || !valid[2] || word_now == word_before2) &&
       (!valid[1] || !valid[2] || word_before == word_before2);
 
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n, decided && reached)
   a_lock_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n) decided && reached |-> locked)
   else $error("an offset qualified on LOCK_N searching crossings but the link is not locked");
 
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n, decide_step && steady && (!locked || restart))
   a_steady_never_locks :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_step && steady && (!locked || restart) |=> !locked)

@@ -1,4 +1,6 @@
 // A flip in one chain flop of mt_reset_sync never reaches rst_n_sync, checked against a fault-free chain
+`include "mt_antecedent.svh"
+
 module mt_formal_reset_sync_checker (
     input logic clk,
     input logic rst_n_async,
@@ -27,6 +29,7 @@ module mt_formal_reset_sync_checker (
     end
   end
 
+  `MT_ANTECEDENT(mt_formal_reset_sync_checker, a_flip_never_reaches_reset, clk, 1'b0, reset_seen)
   a_flip_never_reaches_reset :
   assert property (@(posedge clk) reset_seen |-> rst_n_sync == clean_sync)
   else $error("voted reset %b, fault-free chain %b", $sampled(rst_n_sync), $sampled(clean_sync));

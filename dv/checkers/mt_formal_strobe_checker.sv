@@ -1,5 +1,6 @@
 // One output frame per accepted crossing: m_link_strobe exactly L cycles after each token start
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_formal_strobe_checker (
     input logic           clk,
@@ -44,6 +45,7 @@ module mt_formal_strobe_checker (
 
   assign expected = accepted_history[L-1];
 
+  `MT_ANTECEDENT(mt_formal_strobe_checker, a_formal_strobe_at_latency, clk, 1'b0, !in_reset && history_known)
   a_formal_strobe_at_latency :
   assert property (@(posedge clk) !in_reset && history_known |-> m_link_strobe == expected)
   else

@@ -1,5 +1,6 @@
 // One frame per crossing: each token leaves position L exactly L cycles after it starts
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_formal_time_base_checker (
     input logic          clk,
@@ -26,6 +27,7 @@ module mt_formal_time_base_checker (
   else $error("position %0d is %b, a token started %0d cycles ago is %b", L, $sampled(tok_valid[L]), L,
               $sampled(starts[L-1]));
 
+  `MT_ANTECEDENT(mt_formal_time_base_checker, a_tokens_one_slot_apart, clk, !rst_n, tok_valid[0])
   a_tokens_one_slot_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       tok_valid[0] |=> !tok_valid[0] [* SLOT - 1])

@@ -1,4 +1,6 @@
 // A flip of one copy of mt_tmr_reg never reaches q, checked against a fault-free register
+`include "mt_antecedent.svh"
+
 module mt_formal_tmr_reg_checker #(
     parameter int WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -28,6 +30,7 @@ module mt_formal_tmr_reg_checker #(
     end
   end
 
+  `MT_ANTECEDENT(mt_formal_tmr_reg_checker, a_flip_never_reaches_q, clk, !rst_n, out_of_reset)
   a_flip_never_reaches_q :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> q == clean_q)
   else $error("voted output %h differs from the fault-free value %h", $sampled(q), $sampled(clean_q));

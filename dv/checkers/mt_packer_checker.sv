@@ -1,5 +1,6 @@
 // Invariants of the packer and framer
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_packer_checker #(
     parameter int MAX_LINKS     = 13,
@@ -87,6 +88,7 @@ module mt_packer_checker #(
   property p_token_spacing;
     @(posedge clk) disable iff (!rst_n) tok_valid[L] |-> !(|tok_valid[L-1:L-SLOT+1]);
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_token_spacing, clk, !rst_n, tok_valid[L])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot in the packer positions");
@@ -107,6 +109,7 @@ module mt_packer_checker #(
         m_link_data
     ) |-> m_link_strobe;
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_data_hold, clk, !rst_n, $past(rst_n) && $changed(m_link_data))
   a_data_hold :
   assert property (p_data_hold)
   else $error("m_link_data changed without m_link_strobe");
@@ -115,6 +118,7 @@ module mt_packer_checker #(
   property p_zero_before_frame;
     @(posedge clk) disable iff (!rst_n) !framed_reg && !m_link_strobe |-> m_link_data == '0;
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_zero_before_frame, clk, !rst_n, !framed_reg && !m_link_strobe)
   a_zero_before_frame :
   assert property (p_zero_before_frame)
   else $error("m_link_data not zero before the first frame after reset");
@@ -125,6 +129,7 @@ module mt_packer_checker #(
         m_link_data, cfg_out_links, cfg_idle_word
     );
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_idle_links, clk, !rst_n, m_link_strobe)
   a_idle_links :
   assert property (p_idle_links)
   else $error("a link from OUT_LINKS %0d up does not carry the idle word", cfg_out_links);
@@ -139,6 +144,7 @@ module mt_packer_checker #(
         tok_valid[PACK_POS]
     );
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_train_load, clk, !rst_n, $past(rst_n) && $changed(train_left))
   a_train_load :
   assert property (p_train_load)
   else $error("training counter changed away from position 58");
@@ -148,6 +154,7 @@ module mt_packer_checker #(
   property p_train_bound;
     @(posedge clk) disable iff (!rst_n) train_left != '0 |-> train_left < run_count_reg;
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_train_bound, clk, !rst_n, train_left != '0)
   a_train_bound :
   assert property (p_train_bound)
   else $error("training counter %0d not below the run's count %0d", train_left, run_count_reg);
@@ -158,6 +165,7 @@ module mt_packer_checker #(
         payload_next, payload_width(cfg_mode, cfg_latent_width, cfg_bc_n)
     );
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_payload_width, clk, !rst_n, tok_valid[PACK_POS])
   a_payload_width :
   assert property (p_payload_width)
   else $error("payload of mode %0d not zero above its width", cfg_mode);
@@ -177,6 +185,7 @@ module mt_packer_checker #(
         (buf_payload >> cfg_payload_cap) == '0 &&
         (buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
   endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n, tok_valid[BUF_POS] && threshold_reg)
   a_buffer_inside_field :
   assert property (p_buffer_inside_field)
   else $error("buffer payload or pointer 0x%0h beyond P %0d", buf_pointer, cfg_payload_cap);

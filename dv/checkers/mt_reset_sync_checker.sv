@@ -1,4 +1,6 @@
 // Bound checker for mt_reset_sync: vote, mismatch, asynchronous assertion, release on the 2nd edge.
+`include "mt_antecedent.svh"
+
 module mt_reset_sync_checker (
     input logic clk,
     input logic rst_n_async,
@@ -18,12 +20,15 @@ module mt_reset_sync_checker (
   a_out_is_majority :
   assert property (@(posedge clk) rst_n_sync === vote);
 
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_mismatch_means_differ, clk, !rst_n_async, mismatch)
   a_mismatch_means_differ :
   assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |-> differ);
 
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_differ_means_mismatch, clk, !rst_n_async, differ)
   a_differ_means_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n_async) differ |-> mismatch);
 
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_async_assert, clk, 1'b0, !rst_n_async)
   a_async_assert :
   assert property (@(posedge clk) !rst_n_async |-> !rst_n_sync && !mismatch);
 
@@ -33,16 +38,19 @@ module mt_reset_sync_checker (
   always @(posedge clk) if (edges < 2) edges <= edges + 1;
 
   // Released only after two edges sampled rst_n_async high, and always by the edge after those two.
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_early, clk, 1'b0, edges == 2 && $rose(rst_n_sync))
   a_release_not_early :
   assert property (@(posedge clk) edges == 2 && $rose(rst_n_sync) |-> $past(rst_n_async, 1) && $past(
       rst_n_async, 2
   ));
 
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_late, clk, 1'b0, edges == 2 && $past(rst_n_async, 1) && $past(rst_n_async, 2) && rst_n_async)
   a_release_not_late :
   assert property (@(posedge clk) edges == 2 && $past(rst_n_async, 1) && $past(rst_n_async, 2) &&
       rst_n_async |-> rst_n_sync);
 
   // Single-upset model: a disagreement is repaired by the next edge.
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_repair, clk, !rst_n_async, mismatch)
   a_repair :
   assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |=> !mismatch);
 

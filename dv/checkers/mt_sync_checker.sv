@@ -1,4 +1,6 @@
 // Bound checker for mt_sync: two-edge latency and reset value.
+`include "mt_antecedent.svh"
+
 module mt_sync_checker #(
     parameter int WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
@@ -9,6 +11,7 @@ module mt_sync_checker #(
     input logic [WIDTH-1:0] q
 );
 
+  `MT_ANTECEDENT(mt_sync_checker, a_reset_value, clk, 1'b0, !rst_n)
   a_reset_value :
   assert property (@(posedge clk) !rst_n |=> q == RESET_VALUE);
 
@@ -17,6 +20,7 @@ module mt_sync_checker #(
   int unsigned edges = 0;
   always @(posedge clk) if (edges < 2) edges <= edges + 1;
 
+  `MT_ANTECEDENT(mt_sync_checker, a_two_edges, clk, 1'b0, edges == 2 && $past(rst_n, 1) && $past(rst_n, 2))
   a_two_edges :
   assert property (@(posedge clk) edges == 2 && $past(rst_n, 1) && $past(rst_n, 2) |-> q == $past(d, 2));
 

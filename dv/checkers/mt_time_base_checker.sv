@@ -1,5 +1,6 @@
 // Time base invariants: token spacing, the shifting line and per-position flags
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_time_base_checker (
     input logic                  clk,
@@ -59,24 +60,29 @@ module mt_time_base_checker (
   end
 
   // token spacing and phase
+  `MT_ANTECEDENT(mt_time_base_checker, a_spacing, clk, !rst_n, tok_valid[0])
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[0] |=> !tok_valid[0] [* SLOT - 1]);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_start_phase, clk, !rst_n, tok_valid[0])
   a_start_phase :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[0] |-> phase == 4'd0 && phase_locked);
 
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n) phase <= LAST_PHASE);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_lock_kept, clk, !rst_n, past_run && past_locked)
   a_lock_kept :
   assert property (@(posedge clk) disable iff (!rst_n) past_run && past_locked |-> phase_locked);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_phase_steps, clk, !rst_n, past_run && !phase_jump)
   a_phase_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_run && !phase_jump |-> phase == (past_phase == LAST_PHASE ? 4'd0 : past_phase + 4'd1));
 
   // settle counts from the cycle after the jump, so the first token of the new
   // rhythm sits at position 0 when settle reaches 11
+  `MT_ANTECEDENT(mt_time_base_checker, a_one_in_window, clk, !rst_n, phase_locked && !phase_jump && settle >= SETTLE_MIN)
   a_one_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_locked && !phase_jump && settle >= SETTLE_MIN |-> $onehot(
@@ -85,6 +91,7 @@ module mt_time_base_checker (
 
   // the line only shifts
   for (genvar pos = 1; pos <= L; pos++) begin : g_shift
+    `MT_ANTECEDENT(mt_time_base_checker, a_shift, clk, !rst_n, past_run)
     a_shift :
     assert property (@(posedge clk) disable iff (!rst_n) past_run |-> tok_valid[pos] == $past(
         tok_valid[pos-1]
@@ -98,25 +105,31 @@ module mt_time_base_checker (
   assert property (@(posedge clk) disable iff (!rst_n) tok_commit[0] == (tok_valid[0] && commit_fire));
 
   // flags only at their token positions
+  `MT_ANTECEDENT(mt_time_base_checker, a_restart_valid, clk, !rst_n, align_restart)
   a_restart_valid :
   assert property (@(posedge clk) disable iff (!rst_n) align_restart |-> tok_valid[2]);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_valid, clk, !rst_n, pack_strobe_err || pack_link_err || pack_train)
   a_pack_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       pack_strobe_err || pack_link_err || pack_train |-> tok_valid[`MT_TP_PACK]);
 
   // events
+  `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n, tok_crossing_reset)
   a_crossing_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       tok_crossing_reset |-> tok_valid[0] && s_link_strobe &&
           s_fast_cmd == `MT_FCMD_CROSSING_RESET);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_fcmd_invalid, clk, !rst_n, ev_fcmd_invalid)
   a_fcmd_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) ev_fcmd_invalid |-> tok_valid[0] && s_link_strobe);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_off_wrap, clk, !rst_n, ev_off_wrap)
   a_off_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) ev_off_wrap |-> tok_crossing_reset);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_tag_mismatch, clk, !rst_n, ev_tag_mismatch)
   a_tag_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n) ev_tag_mismatch |-> tok_valid[`MT_TP_CELLS]);
 
@@ -129,6 +142,7 @@ module mt_time_base_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       cnum_next < `MT_CROSSINGS && crossing_number < `MT_CROSSINGS);
 
+  `MT_ANTECEDENT(mt_time_base_checker, a_cnum_next_stable, clk, !rst_n, past_run && phase != 4'd1)
   a_cnum_next_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_run && phase != 4'd1 |-> cnum_next == $past(

@@ -1,6 +1,7 @@
 // Invariants of the calibration unit
 
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_unpack_calib_checker (
     input logic                              clk,
@@ -71,16 +72,19 @@ module mt_unpack_calib_checker (
       tok_valid[POS_OUT-1:POS_IN]
   ));
 
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_spacing, clk, !rst_n, tok_valid[POS_IN])
   a_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     tok_valid[POS_IN] |=> !tok_valid[POS_IN] [* WINDOW]);
 
   // Outputs
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_known, clk, !rst_n, tok_valid[POS_OUT])
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> !$isunknown(
       {energy, sum_save, sum_carry}
   ));
 
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_stable, clk, !rst_n, tok_valid[POS_OUT])
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |=> ($stable(
       energy
@@ -90,13 +94,16 @@ module mt_unpack_calib_checker (
       sum_carry
   )) [* WINDOW]);
 
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_sum, clk, !rst_n, tok_valid[POS_OUT])
   a_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
     tok_valid[POS_OUT] |-> carry_save_sum == energy_total);
 
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_range, clk, !rst_n, tok_valid[POS_OUT])
   a_range :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> energy_in_range);
 
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_bounded, clk, !rst_n, tok_valid[POS_OUT])
   a_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> energy_bounded(
       $past(cell_code, LATENCY), $past(cfg_gain, LATENCY), energy

@@ -1,4 +1,5 @@
 rtl/mt_tmr_reg.v
++incdir+dv/checkers
 dv/checkers/mt_tmr_reg_checker.sv
 dv/checkers/mt_formal_tmr_reg_checker.sv
 dv/tb/blocks/tb_mt_tmr_reg.sv

@@ -6,6 +6,7 @@ rtl/mt_stc_repeater.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_packer.v
++incdir+dv/checkers
 dv/checkers/mt_best_choice_checker.sv
 dv/checkers/mt_stc_repeater_checker.sv
 dv/checkers/mt_packer_checker.sv

@@ -11,6 +11,7 @@ rtl/mt_commit_ctrl.v
 rtl/mt_event_counters.v
 rtl/mt_i2c_target.v
 rtl/mt_cfg_rad.v
++incdir+dv/checkers
 dv/checkers/mt_i2c_target_checker.sv
 dv/checkers/mt_commit_ctrl_checker.sv
 dv/checkers/mt_cfg_regs_checker.sv

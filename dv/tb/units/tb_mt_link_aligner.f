@@ -1,6 +1,7 @@
 rtl/mt_tmr_reg.v
 rtl/mt_link_lock.v
 rtl/mt_link_aligner.v
++incdir+dv/checkers
 dv/checkers/mt_link_aligner_checker.sv
 dv/checkers/mt_formal_link_lock_checker.sv
 dv/tb/units/tb_mt_link_aligner.sv

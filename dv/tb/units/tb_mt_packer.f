@@ -3,6 +3,7 @@ rtl/mt_energy_code.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_packer.v
++incdir+dv/checkers
 dv/checkers/mt_packer_checker.sv
 dv/checkers/mt_formal_field_place_checker.sv
 dv/tb/units/tb_mt_packer.sv

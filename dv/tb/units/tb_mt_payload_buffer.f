@@ -3,6 +3,7 @@ rtl/mt_ram_1r1w.v
 rtl/mt_record_bounds.v
 rtl/mt_record_cut.v
 rtl/mt_payload_buffer.v
++incdir+dv/checkers
 dv/checkers/mt_tmr_reg_checker.sv
 dv/checkers/mt_ram_1r1w_checker.sv
 dv/checkers/mt_payload_buffer_checker.sv
