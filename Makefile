@@ -308,6 +308,13 @@ cblock-%: $(BUILD)
 caligner-%: $(BUILD)
 	$(call coverage_tb,$*,aligner)
 
+# Antecedent hits of the checkers' implications, added over the simulator's logs
+# in $(BUILD) of the last make test or of single test targets
+.PHONY: antecedents
+antecedents:
+	set -o pipefail; $(PYTHON) dv/coverage/antecedents.py $(BUILD) --table $(BUILD)/antecedents.txt \
+	  | tee $(BUILD)/antecedents_summary.txt
+
 # Every unit, block and aligner testbench in Verilator (not part of make test)
 verilator-all: $(BUILD)
 	@rm -f $(RESULTS)

@@ -7,24 +7,23 @@ from collections import defaultdict
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-LABEL = re.compile(r"^\s*(\w+)\s*:\s*$")
+ASSERTION = re.compile(r"^\s*(\w+)\s*:\s*\n\s*assert property\s*\((.*?)\)\s*(?:else|;)", re.M | re.S)
+PROPERTY = re.compile(r"property\s+(\w+);(.*?)endproperty", re.S)
 COVER = re.compile(r"`MT_ANTECEDENT\(\s*(\w+)\s*,\s*(\w+)\s*,")
 HITS = re.compile(r"^antecedent (\w+)\.(\w+) (\d+)\s*$")
 
 
 def read_checkers(folder):
-    """Assertions and antecedent covers of every checker, in file order."""
-    assertions = []
+    """Assertions of every checker, each marked as an implication or not, and the antecedent covers."""
+    assertions = {}
     covers = set()
     for path in sorted(folder.glob("*.sv")):
-        lines = path.read_text().splitlines()
-        for index, line in enumerate(lines):
-            label = LABEL.match(line)
-            if label and index + 1 < len(lines) and "assert property" in lines[index + 1]:
-                assertions.append((path.stem, label.group(1)))
-            cover = COVER.search(line)
-            if cover:
-                covers.add((cover.group(1), cover.group(2)))
+        text = path.read_text()
+        properties = dict((name, body) for name, body in PROPERTY.findall(text))
+        for name, body in ASSERTION.findall(text):
+            body = properties.get(body.strip(), body)
+            assertions[(path.stem, name)] = "|->" in body or "|=>" in body
+        covers |= set(COVER.findall(text))
     return assertions, covers
 
 
@@ -56,18 +55,23 @@ def main():
         return 1
 
     unknown = sorted(seen - covers)
+    unknown += sorted(covers - set(assertions))
     never_run = sorted(covers - seen)
     never_hit = sorted(key for key in covers & seen if hits[key] == 0)
     hit = len(covers & seen) - len(never_hit)
-    plain = sorted(set(assertions) - covers)
+    implications = sorted(key for key, implication in assertions.items() if implication)
+    uncovered = sorted(set(implications) - covers)
+    invariants = len(assertions) - len(implications)
 
-    print(f"{len(assertions)} assertions in {args.checkers.name}, {len(covers)} with an antecedent cover, "
-          f"{len(plain)} without an antecedent")
+    print(f"{len(assertions)} assertions in {args.checkers.name}: {len(implications)} implications, "
+          f"{invariants} without an antecedent; {len(covers)} antecedent covers")
     print(f"{logs} logs: {hit} antecedents hit, {len(never_hit)} never hit, {len(never_run)} not in any log")
     for checker, name in never_hit:
         print(f"never hit: {checker}.{name}")
     for checker, name in never_run:
         print(f"not run: {checker}.{name}")
+    for checker, name in uncovered:
+        print(f"implication without a cover: {checker}.{name}")
     for checker, name in unknown:
         print(f"not in the checkers: {checker}.{name}")
     if args.table:
