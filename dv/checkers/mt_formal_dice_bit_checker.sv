@@ -13,16 +13,18 @@ module mt_formal_dice_bit_checker #(
 
   logic clean_q;
 
-  // The twin's own flag starts low, so a random start state before the first
-  // reset is never compared
+  // Both the cell and its twin start from random values, so the comparison
+  // starts after the first reset
+  logic reset_seen = 1'b0;
   logic out_of_reset = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       clean_q <= RESET_VALUE;
+      reset_seen <= 1'b1;
       out_of_reset <= 1'b0;
     end else begin
-      out_of_reset <= 1'b1;
+      out_of_reset <= reset_seen;
       if (we) begin
         clean_q <= d;
       end

@@ -14,28 +14,33 @@ module mt_reset_sync_checker (
   logic vote;
   logic differ;
 
+  // Edges seen since time 0. Before the second one $past and $rose read the
+  // random start state of the chains, not a released reset.
+  int unsigned edges = 0;
+  always @(posedge clk) if (edges < 2) edges <= edges + 1;
+
+  // Before the first reset the chains can disagree in more than one flop, which
+  // the single-upset checks do not allow for
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n_async) if (!rst_n_async) reset_seen <= 1'b1;
+
   assign vote   = (chain_a & chain_b) | (chain_a & chain_c) | (chain_b & chain_c);
   assign differ = (chain_a !== chain_b) || (chain_a !== chain_c);
 
   a_out_is_majority :
   assert property (@(posedge clk) rst_n_sync === vote);
 
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_mismatch_means_differ, clk, !rst_n_async, mismatch)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_mismatch_means_differ, clk, !rst_n_async || !reset_seen, mismatch)
   a_mismatch_means_differ :
-  assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |-> differ);
+  assert property (@(posedge clk) disable iff (!rst_n_async || !reset_seen) mismatch |-> differ);
 
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_differ_means_mismatch, clk, !rst_n_async, differ)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_differ_means_mismatch, clk, !rst_n_async || !reset_seen, differ)
   a_differ_means_mismatch :
-  assert property (@(posedge clk) disable iff (!rst_n_async) differ |-> mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n_async || !reset_seen) differ |-> mismatch);
 
   `MT_ANTECEDENT(mt_reset_sync_checker, a_async_assert, clk, 1'b0, !rst_n_async)
   a_async_assert :
   assert property (@(posedge clk) !rst_n_async |-> !rst_n_sync && !mismatch);
-
-  // Edges seen since time 0. Before the second one $past and $rose read the
-  // random start state of the chains, not a released reset.
-  int unsigned edges = 0;
-  always @(posedge clk) if (edges < 2) edges <= edges + 1;
 
   // Released only after two edges sampled rst_n_async high, and always by the edge after those two.
   `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_early, clk, 1'b0, edges == 2 && $rose(rst_n_sync))
@@ -50,9 +55,9 @@ module mt_reset_sync_checker (
       rst_n_async |-> rst_n_sync);
 
   // Single-upset model: a disagreement is repaired by the next edge.
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_repair, clk, !rst_n_async, mismatch)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_repair, clk, !rst_n_async || !reset_seen, mismatch)
   a_repair :
-  assert property (@(posedge clk) disable iff (!rst_n_async) mismatch |=> !mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n_async || !reset_seen) mismatch |=> !mismatch);
 
 endmodule
 
