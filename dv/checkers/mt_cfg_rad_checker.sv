@@ -21,27 +21,36 @@ module mt_cfg_rad_checker (
     input logic           buf_discard
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // The discard compares the shadow with the pack group before that group loads
   initial begin
     buffer_with_pack : assert (`MT_TP_BUFFER == `MT_TP_PACK);
   end
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_on_token, clk, !rst_n, commit_fire)
+  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_on_token, clk, !rst_n || !reset_seen, commit_fire)
   fire_on_token :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> tok_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_fire |-> tok_valid[0]);
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_outside_window, clk, !rst_n, commit_fire)
+  `MT_ANTECEDENT(mt_cfg_rad_checker, fire_outside_window, clk, !rst_n || !reset_seen, commit_fire)
   fire_outside_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_fire |-> !(|tok_commit[`MT_TP_PACK-1:1]));
 
   `MT_ANTECEDENT(mt_cfg_rad_checker, no_ack_in_reset, clk, 1'b0, !rst_n)
   no_ack_in_reset :
   assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, align_at_position, clk, !rst_n, $past(rst_n) && align_group != $past(align_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, align_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && align_group != $past(align_group))
   align_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && align_group != $past(
       align_group
@@ -49,9 +58,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_ALIGN_CFG-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, tag_at_position, clk, !rst_n, $past(rst_n) && tag_group != $past(tag_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, tag_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && tag_group != $past(tag_group))
   tag_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && tag_group != $past(
       tag_group
@@ -59,9 +68,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_TAG_CFG-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, calib_at_position, clk, !rst_n, $past(rst_n) && calib_group != $past(calib_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, calib_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && calib_group != $past(calib_group))
   calib_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && calib_group != $past(
       calib_group
@@ -69,9 +78,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CALIB-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, select_at_position, clk, !rst_n, $past(rst_n) && select_group != $past(select_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, select_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && select_group != $past(select_group))
   select_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && select_group != $past(
       select_group
@@ -79,9 +88,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_SELECT-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, conv_at_position, clk, !rst_n, $past(rst_n) && conv_group != $past(conv_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, conv_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && conv_group != $past(conv_group))
   conv_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && conv_group != $past(
       conv_group
@@ -89,9 +98,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CONV-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, dense_at_position, clk, !rst_n, $past(rst_n) && dense_group != $past(dense_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, dense_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && dense_group != $past(dense_group))
   dense_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && dense_group != $past(
       dense_group
@@ -99,9 +108,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_DENSE-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, pack_at_position, clk, !rst_n, $past(rst_n) && pack_group != $past(pack_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, pack_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && pack_group != $past(pack_group))
   pack_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && pack_group != $past(
       pack_group
@@ -109,9 +118,9 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_PACK-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, buffer_at_position, clk, !rst_n, $past(rst_n) && buffer_group != $past(buffer_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, buffer_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && buffer_group != $past(buffer_group))
   buffer_at_position :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && buffer_group != $past(
       buffer_group
@@ -119,13 +128,13 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_BUFFER-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_at_load, clk, !rst_n, buf_discard)
+  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_at_load, clk, !rst_n || !reset_seen, buf_discard)
   discard_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_discard |-> tok_commit[`MT_TP_BUFFER-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) buf_discard |-> tok_commit[`MT_TP_BUFFER-1]);
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_leaves_threshold_sum, clk, !rst_n, buf_discard)
+  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_leaves_threshold_sum, clk, !rst_n || !reset_seen, buf_discard)
   discard_leaves_threshold_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       buf_discard |-> buffer_mode == `MT_MODE_THRESHOLD);
 
 endmodule

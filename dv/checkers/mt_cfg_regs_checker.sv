@@ -11,22 +11,31 @@ module mt_cfg_regs_checker (
     input logic       held_valid
 );
 
-  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_in_phase, clk, !rst_n, apply_valid)
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_in_phase, clk, !rst_n || !reset_seen, apply_valid)
   writes_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apply_valid |-> phase >= 4'd3 && phase <= 4'd9);
 
-  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_outside_window, clk, !rst_n, apply_valid)
+  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_outside_window, clk, !rst_n || !reset_seen, apply_valid)
   writes_outside_window :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_valid |-> !window_hold);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apply_valid |-> !window_hold);
 
   // The I2C timing leaves room for one waiting write only
   one_write_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) !(held_valid && write_valid && !apply_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(held_valid && write_valid && !apply_valid));
 
-  `MT_ANTECEDENT(mt_cfg_regs_checker, held_write_goes_first, clk, !rst_n, held_valid && apply_valid)
+  `MT_ANTECEDENT(mt_cfg_regs_checker, held_write_goes_first, clk, !rst_n || !reset_seen, held_valid && apply_valid)
   held_write_goes_first :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid && apply_valid |=> !held_valid || $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_valid && apply_valid |=> !held_valid || $past(
       write_valid
   ));
 

@@ -17,45 +17,54 @@ module mt_commit_ctrl_checker (
     input logic [ 5:0] commit_status
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int CROSSINGS = 3564;
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_needs_arm_and_check, clk, !rst_n, commit_fire)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_needs_arm_and_check, clk, !rst_n || !reset_seen, commit_fire)
   fire_needs_arm_and_check :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_fire |-> token_start && armed_reg && check_ok);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, one_window_at_a_time, clk, !rst_n, commit_fire)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, one_window_at_a_time, clk, !rst_n || !reset_seen, commit_fire)
   one_window_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |-> !window_hold);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_fire |-> !window_hold);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_disarms, clk, !rst_n, commit_fire)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_disarms, clk, !rst_n || !reset_seen, commit_fire)
   fire_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_fire |=> !armed_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_fire |=> !armed_reg);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, no_arm_in_window, clk, !rst_n, window_hold)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, no_arm_in_window, clk, !rst_n || !reset_seen, window_hold)
   no_arm_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) window_hold |-> !armed_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_hold |-> !armed_reg);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, control_writes_outside_window, clk, !rst_n, ctrl_write || target_lo_write || target_hi_write)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, control_writes_outside_window, clk, !rst_n || !reset_seen, ctrl_write || target_lo_write || target_hi_write)
   control_writes_outside_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ctrl_write || target_lo_write || target_hi_write |-> !window_hold && !token_start);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n, armed_reg)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n || !reset_seen, armed_reg)
   armed_target_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_reg |-> armed_target_reg < CROSSINGS);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) armed_reg |-> armed_target_reg < CROSSINGS);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, done_after_pack, clk, !rst_n, pack_loaded)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, done_after_pack, clk, !rst_n || !reset_seen, pack_loaded)
   done_after_pack :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_loaded |=> commit_status[1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_loaded |=> commit_status[1]);
 
   window_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_status[5] == (commit_fire || window_hold));
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, rejected_target_not_armed, clk, !rst_n, $rose(commit_status[3]))
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, rejected_target_not_armed, clk, !rst_n || !reset_seen, $rose(commit_status[3]))
   rejected_target_not_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(commit_status[3]) |-> !armed_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(commit_status[3]) |-> !armed_reg);
 
 endmodule
 

@@ -20,14 +20,15 @@ module mt_conc_port_checker #(
   logic       seen_frame = 1'b0;
   logic       in_reset;
 
-  assign in_reset = !rst_n || high_edges != 2'd2;
+  assign in_reset = !rst_n || high_edges != 2'd2 || !reset_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) high_edges <= 2'd0;
     else if (high_edges != 2'd2) high_edges <= high_edges + 2'd1;
   end
 
-  // Before rst_n first falls the I2C target holds a random start state
+  // Before rst_n first falls the block holds a random start state, so every
+  // check waits for it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_seen <= 1'b1;
   end

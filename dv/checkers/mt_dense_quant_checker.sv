@@ -10,6 +10,15 @@ module mt_dense_quant_checker (
     input logic [`MT_LATENTS*`MT_LATENT_MAX_W-1:0] latent
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int LATENTS = `MT_LATENTS;
@@ -47,28 +56,28 @@ module mt_dense_quant_checker (
 
   // Tokens one slot apart over the unit's positions
   property p_token_spacing;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !reset_seen)
         tok_valid[FIRST_POS] |-> !(|tok_valid[FIRST_POS+SLOT-1:FIRST_POS+1]);
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_token_spacing, clk, !rst_n, tok_valid[FIRST_POS])
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_token_spacing, clk, !rst_n || !reset_seen, tok_valid[FIRST_POS])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot inside the dense positions");
 
   // Stable over the validity window
   property p_window_stable;
-    @(posedge clk) disable iff (!rst_n) |window_tokens |-> $stable(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) |window_tokens |-> $stable(
         latent
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_window_stable, clk, !rst_n, |window_tokens)
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_window_stable, clk, !rst_n || !reset_seen, |window_tokens)
   a_window_stable :
   assert property (p_window_stable)
   else $error("latent changed inside its validity window");
 
   // Changes only after the load position
   property p_load_only;
-    @(posedge clk) disable iff (!rst_n) $past(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         rst_n
     ) && !$past(
         tok_valid[LOAD_POS]
@@ -76,18 +85,18 @@ module mt_dense_quant_checker (
         latent
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_load_only, clk, !rst_n, $past(rst_n) && !$past(tok_valid[LOAD_POS]))
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_load_only, clk, !rst_n || !reset_seen, $past(rst_n) && !$past(tok_valid[LOAD_POS]))
   a_load_only :
   assert property (p_load_only)
   else $error("latent changed without a load");
 
   // Within 2^LW - 1 while the dense copy of LATENT_WIDTH is still this crossing's
   property p_within_limit;
-    @(posedge clk) disable iff (!rst_n) |tok_valid[FIRST_POS+SLOT-1:VALID_POS] |-> within_limit(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) |tok_valid[FIRST_POS+SLOT-1:VALID_POS] |-> within_limit(
         latent, cfg_latent_width
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_within_limit, clk, !rst_n, |tok_valid[FIRST_POS+SLOT-1:VALID_POS])
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_within_limit, clk, !rst_n || !reset_seen, |tok_valid[FIRST_POS+SLOT-1:VALID_POS])
   a_within_limit :
   assert property (p_within_limit)
   else $error("latent above 2^LW - 1 (LW %0d)", cfg_latent_width);

@@ -15,6 +15,15 @@ module mt_dice_bit_checker #(
     input logic copy_c
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic vote;
   logic differ;
 
@@ -24,13 +33,13 @@ module mt_dice_bit_checker #(
   a_q_is_majority :
   assert property (@(posedge clk) q === vote);
 
-  `MT_ANTECEDENT(mt_dice_bit_checker, a_mismatch_means_differ, clk, !rst_n, mismatch)
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_mismatch_means_differ, clk, !rst_n || !reset_seen, mismatch)
   a_mismatch_means_differ :
-  assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> differ);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mismatch |-> differ);
 
-  `MT_ANTECEDENT(mt_dice_bit_checker, a_differ_means_mismatch, clk, !rst_n, differ)
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_differ_means_mismatch, clk, !rst_n || !reset_seen, differ)
   a_differ_means_mismatch :
-  assert property (@(posedge clk) disable iff (!rst_n) differ |-> mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) differ |-> mismatch);
 
   `MT_ANTECEDENT(mt_dice_bit_checker, a_reset_value, clk, 1'b0, !rst_n)
   a_reset_value :
@@ -38,18 +47,18 @@ module mt_dice_bit_checker #(
 
   // The reset wins at the edge that releases it, where disable iff already sees
   // rst_n high, so the load also needs rst_n sampled high.
-  `MT_ANTECEDENT(mt_dice_bit_checker, a_write, clk, !rst_n, rst_n && we)
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_write, clk, !rst_n || !reset_seen, rst_n && we)
   a_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && we |=> q == $past(d));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && we |=> q == $past(d));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
-  `MT_ANTECEDENT(mt_dice_bit_checker, a_repair, clk, !rst_n, mismatch)
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_repair, clk, !rst_n || !reset_seen, mismatch)
   a_repair :
-  assert property (@(posedge clk) disable iff (!rst_n) mismatch |=> !mismatch);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mismatch |=> !mismatch);
 
-  `MT_ANTECEDENT(mt_dice_bit_checker, a_hold, clk, !rst_n, $past(rst_n) && !we)
+  `MT_ANTECEDENT(mt_dice_bit_checker, a_hold, clk, !rst_n || !reset_seen, $past(rst_n) && !we)
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !we |=> q == $past(q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) && !we |=> q == $past(q));
 
 endmodule
 

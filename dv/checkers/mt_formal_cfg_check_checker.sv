@@ -12,6 +12,15 @@ module mt_formal_cfg_check_checker (
     input logic                              check_ok
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int FIELDS = `MT_FIELDS;
   localparam int START_W = `MT_START_W;
   localparam int MAP_W = 1024;
@@ -66,14 +75,14 @@ module mt_formal_cfg_check_checker (
     end
   end
 
-  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_no_overlap, clk, !rst_n, steady && check_ok)
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_no_overlap, clk, !rst_n || !reset_seen, steady && check_ok)
   a_passed_table_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && check_ok |-> !overlap)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) steady && check_ok |-> !overlap)
   else $error("table passed the check with two fields on one bit");
 
-  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_inside_links, clk, !rst_n, steady && check_ok)
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_inside_links, clk, !rst_n || !reset_seen, steady && check_ok)
   a_passed_table_inside_links :
-  assert property (@(posedge clk) disable iff (!rst_n) steady && check_ok |-> !outside)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) steady && check_ok |-> !outside)
   else $error("table passed the check with a field past the enabled links");
 
 endmodule

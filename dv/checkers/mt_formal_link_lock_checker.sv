@@ -14,6 +14,15 @@ module mt_formal_link_lock_checker (
     input logic                   locked
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int WORD_W = `MT_LINK_W;
   localparam int OFFSETS = `MT_OFFSETS;
   localparam int TAG_W = `MT_TAG_W;
@@ -102,14 +111,14 @@ module mt_formal_link_lock_checker (
       (!valid[0] || !valid[2] || word_now == word_before2) &&
       (!valid[1] || !valid[2] || word_before == word_before2);
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n, decided && reached)
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n || !reset_seen, decided && reached)
   a_lock_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) decided && reached |-> locked)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) decided && reached |-> locked)
   else $error("an offset qualified on LOCK_N searching crossings but the link is not locked");
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n, decide_step && steady && (!locked || restart))
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n || !reset_seen, decide_step && steady && (!locked || restart))
   a_steady_never_locks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decide_step && steady && (!locked || restart) |=> !locked)
   else $error("link locked on a steady pattern");
 

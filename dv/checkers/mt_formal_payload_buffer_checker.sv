@@ -25,6 +25,15 @@ module mt_formal_payload_buffer_checker #(
     input logic                                             cut_short
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int CELLS = `MT_CELLS;
   localparam int ECODE_W = `MT_ECODE_W;
   localparam int CNUM_W = `MT_CNUM_W;
@@ -38,16 +47,16 @@ module mt_formal_payload_buffer_checker #(
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_occupancy_bound, clk, !rst_n, tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_occupancy_bound, clk, !rst_n || !reset_seen, tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD)
   a_formal_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD |->
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", $sampled(occupancy));
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk, !rst_n, tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W])
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W])
   a_formal_cut_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W] |-> cut_short && buf_trunc)
   else $error("record cut without its flag and the frame flag");
 
@@ -141,15 +150,15 @@ module mt_formal_payload_buffer_checker #(
     end
   end
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_payload_in_order, clk, !rst_n, tok_valid[OUT_POS] && frame_threshold)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_payload_in_order, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && frame_threshold)
   a_formal_payload_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && frame_threshold |-> buf_payload == expect_payload)
   else $error("payload %h, queue %h", $sampled(buf_payload), $sampled(expect_payload));
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_loss_flagged, clk, !rst_n, tok_valid[OUT_POS] && expect_flag)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_loss_flagged, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && expect_flag)
   a_formal_loss_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)
   else $error("queued bits discarded without the truncation flag");
 
 endmodule

@@ -8,6 +8,15 @@ module mt_formal_time_base_checker (
     input logic [`MT_L:0] tok_valid
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
 
@@ -23,13 +32,13 @@ module mt_formal_time_base_checker (
   end
 
   a_one_end_per_start :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[L] == starts[L-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[L] == starts[L-1])
   else $error("position %0d is %b, a token started %0d cycles ago is %b", L, $sampled(tok_valid[L]), L,
               $sampled(starts[L-1]));
 
-  `MT_ANTECEDENT(mt_formal_time_base_checker, a_tokens_one_slot_apart, clk, !rst_n, tok_valid[0])
+  `MT_ANTECEDENT(mt_formal_time_base_checker, a_tokens_one_slot_apart, clk, !rst_n || !reset_seen, tok_valid[0])
   a_tokens_one_slot_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[0] |=> !tok_valid[0] [* SLOT - 1])
   else $error("two tokens started less than %0d cycles apart", SLOT);
 

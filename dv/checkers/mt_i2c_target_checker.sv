@@ -15,6 +15,15 @@ module mt_i2c_target_checker (
     input logic       stop_cond
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [2:0] S_WRITE = 3'd4;
   localparam logic [2:0] S_READ = 3'd5;
 
@@ -24,40 +33,40 @@ module mt_i2c_target_checker (
   assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
 
   state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg <= S_READ);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_reg <= S_READ);
 
   count_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 4'd9);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_reg <= 4'd9);
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, write_one_cycle, clk, !rst_n, write_valid_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, write_one_cycle, clk, !rst_n || !reset_seen, write_valid_reg)
   write_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |=> !write_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_valid_reg |=> !write_valid_reg);
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, read_one_cycle, clk, !rst_n, read_take_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, read_one_cycle, clk, !rst_n || !reset_seen, read_take_reg)
   read_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) read_take_reg |=> !read_take_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_take_reg |=> !read_take_reg);
 
   write_read_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_valid_reg && read_take_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(write_valid_reg && read_take_reg));
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, write_in_write_state, clk, !rst_n, write_valid_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, write_in_write_state, clk, !rst_n || !reset_seen, write_valid_reg)
   write_in_write_state :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid_reg |-> state_reg == S_WRITE);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_valid_reg |-> state_reg == S_WRITE);
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, read_in_read_state, clk, !rst_n, read_take_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, read_in_read_state, clk, !rst_n || !reset_seen, read_take_reg)
   read_in_read_state :
-  assert property (@(posedge clk) disable iff (!rst_n) read_take_reg |-> state_reg == S_READ);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_take_reg |-> state_reg == S_READ);
 
   // A receiving target only drives SDA for its acknowledge
-  `MT_ANTECEDENT(mt_i2c_target_checker, drive_only_ack_or_read, clk, !rst_n, sda_oe_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, drive_only_ack_or_read, clk, !rst_n || !reset_seen, sda_oe_reg)
   drive_only_ack_or_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sda_oe_reg |-> state_reg == S_READ || count_reg >= 4'd8);
 
   // SDA is only moved while SCL is low, so the target never makes a START or STOP
-  `MT_ANTECEDENT(mt_i2c_target_checker, drive_changes_with_scl_low, clk, !rst_n, sda_oe_reg != $past(sda_oe_reg) && $past(rst_n))
+  `MT_ANTECEDENT(mt_i2c_target_checker, drive_changes_with_scl_low, clk, !rst_n || !reset_seen, sda_oe_reg != $past(sda_oe_reg) && $past(rst_n))
   drive_changes_with_scl_low :
-  assert property (@(posedge clk) disable iff (!rst_n) sda_oe_reg != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sda_oe_reg != $past(
       sda_oe_reg
   ) && $past(
       rst_n
@@ -66,7 +75,7 @@ module mt_i2c_target_checker (
   ));
 
   start_stop_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(start_cond && stop_cond));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(start_cond && stop_cond));
 
 endmodule
 

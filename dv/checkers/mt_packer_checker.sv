@@ -27,6 +27,15 @@ module mt_packer_checker #(
     input logic [         `MT_START_W-1:0] cfg_payload_cap
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int LINK_W = `MT_LINK_W;
@@ -86,16 +95,16 @@ module mt_packer_checker #(
 
   // Tokens one slot apart at the output position
   property p_token_spacing;
-    @(posedge clk) disable iff (!rst_n) tok_valid[L] |-> !(|tok_valid[L-1:L-SLOT+1]);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[L] |-> !(|tok_valid[L-1:L-SLOT+1]);
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_token_spacing, clk, !rst_n, tok_valid[L])
+  `MT_ANTECEDENT(mt_packer_checker, a_token_spacing, clk, !rst_n || !reset_seen, tok_valid[L])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot in the packer positions");
 
   // Strobe exactly at position 64
   property p_strobe_position;
-    @(posedge clk) disable iff (!rst_n) m_link_strobe == tok_valid[L];
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe == tok_valid[L];
   endproperty
   a_strobe_position :
   assert property (p_strobe_position)
@@ -103,40 +112,40 @@ module mt_packer_checker #(
 
   // Frame changes only with the strobe
   property p_data_hold;
-    @(posedge clk) disable iff (!rst_n) $past(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         rst_n
     ) && $changed(
         m_link_data
     ) |-> m_link_strobe;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_data_hold, clk, !rst_n, $past(rst_n) && $changed(m_link_data))
+  `MT_ANTECEDENT(mt_packer_checker, a_data_hold, clk, !rst_n || !reset_seen, $past(rst_n) && $changed(m_link_data))
   a_data_hold :
   assert property (p_data_hold)
   else $error("m_link_data changed without m_link_strobe");
 
   // Zero before the first frame
   property p_zero_before_frame;
-    @(posedge clk) disable iff (!rst_n) !framed_reg && !m_link_strobe |-> m_link_data == '0;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !framed_reg && !m_link_strobe |-> m_link_data == '0;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_zero_before_frame, clk, !rst_n, !framed_reg && !m_link_strobe)
+  `MT_ANTECEDENT(mt_packer_checker, a_zero_before_frame, clk, !rst_n || !reset_seen, !framed_reg && !m_link_strobe)
   a_zero_before_frame :
   assert property (p_zero_before_frame)
   else $error("m_link_data not zero before the first frame after reset");
 
   // Links from OUT_LINKS up carry the idle word
   property p_idle_links;
-    @(posedge clk) disable iff (!rst_n) m_link_strobe |-> idle_above(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe |-> idle_above(
         m_link_data, cfg_out_links, cfg_idle_word
     );
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_idle_links, clk, !rst_n, m_link_strobe)
+  `MT_ANTECEDENT(mt_packer_checker, a_idle_links, clk, !rst_n || !reset_seen, m_link_strobe)
   a_idle_links :
   assert property (p_idle_links)
   else $error("a link from OUT_LINKS %0d up does not carry the idle word", cfg_out_links);
 
   // Training counter loads only at position 58
   property p_train_load;
-    @(posedge clk) disable iff (!rst_n) $past(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         rst_n
     ) && $changed(
         train_left
@@ -144,7 +153,7 @@ module mt_packer_checker #(
         tok_valid[PACK_POS]
     );
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_train_load, clk, !rst_n, $past(rst_n) && $changed(train_left))
+  `MT_ANTECEDENT(mt_packer_checker, a_train_load, clk, !rst_n || !reset_seen, $past(rst_n) && $changed(train_left))
   a_train_load :
   assert property (p_train_load)
   else $error("training counter changed away from position 58");
@@ -152,27 +161,27 @@ module mt_packer_checker #(
   // The run never owes more frames than TRAIN_COUNT of the crossing that started it, so it is
   // below cfg_train_count whenever no commit has changed that since.
   property p_train_bound;
-    @(posedge clk) disable iff (!rst_n) train_left != '0 |-> train_left < run_count_reg;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) train_left != '0 |-> train_left < run_count_reg;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_train_bound, clk, !rst_n, train_left != '0)
+  `MT_ANTECEDENT(mt_packer_checker, a_train_bound, clk, !rst_n || !reset_seen, train_left != '0)
   a_train_bound :
   assert property (p_train_bound)
   else $error("training counter %0d not below the run's count %0d", train_left, run_count_reg);
 
   // The payload is zero above the mode's width
   property p_payload_width;
-    @(posedge clk) disable iff (!rst_n) tok_valid[PACK_POS] |-> zero_above(
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[PACK_POS] |-> zero_above(
         payload_next, payload_width(cfg_mode, cfg_latent_width, cfg_bc_n)
     );
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_payload_width, clk, !rst_n, tok_valid[PACK_POS])
+  `MT_ANTECEDENT(mt_packer_checker, a_payload_width, clk, !rst_n || !reset_seen, tok_valid[PACK_POS])
   a_payload_width :
   assert property (p_payload_width)
   else $error("payload of mode %0d not zero above its width", cfg_mode);
 
   // Training flag with the token at 58 when a reset with a count arrives or a run owes frames
   property p_training_flag;
-    @(posedge clk) disable iff (!rst_n) frame_training == (tok_valid[PACK_POS] && (pack_train ?
+    @(posedge clk) disable iff (!rst_n || !reset_seen) frame_training == (tok_valid[PACK_POS] && (pack_train ?
         cfg_train_count != 0 : train_left != 0));
   endproperty
   a_training_flag :
@@ -181,11 +190,11 @@ module mt_packer_checker #(
 
   // The buffer's bits stay inside the payload field, and its pointer inside the bits taken
   property p_buffer_inside_field;
-    @(posedge clk) disable iff (!rst_n) tok_valid[BUF_POS] && threshold_reg |->
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && threshold_reg |->
         (buf_payload >> cfg_payload_cap) == '0 &&
         (buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n, tok_valid[BUF_POS] && threshold_reg)
+  `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n || !reset_seen, tok_valid[BUF_POS] && threshold_reg)
   a_buffer_inside_field :
   assert property (p_buffer_inside_field)
   else $error("buffer payload or pointer 0x%0h beyond P %0d", buf_pointer, cfg_payload_cap);

@@ -25,6 +25,15 @@ module mt_time_base_checker (
     input logic                  ev_tag_mismatch
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int SETTLE_W = 5;
@@ -60,91 +69,91 @@ module mt_time_base_checker (
   end
 
   // token spacing and phase
-  `MT_ANTECEDENT(mt_time_base_checker, a_spacing, clk, !rst_n, tok_valid[0])
+  `MT_ANTECEDENT(mt_time_base_checker, a_spacing, clk, !rst_n || !reset_seen, tok_valid[0])
   a_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[0] |=> !tok_valid[0] [* SLOT - 1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[0] |=> !tok_valid[0] [* SLOT - 1]);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_start_phase, clk, !rst_n, tok_valid[0])
+  `MT_ANTECEDENT(mt_time_base_checker, a_start_phase, clk, !rst_n || !reset_seen, tok_valid[0])
   a_start_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[0] |-> phase == 4'd0 && phase_locked);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[0] |-> phase == 4'd0 && phase_locked);
 
   a_phase_range :
-  assert property (@(posedge clk) disable iff (!rst_n) phase <= LAST_PHASE);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phase <= LAST_PHASE);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_lock_kept, clk, !rst_n, past_run && past_locked)
+  `MT_ANTECEDENT(mt_time_base_checker, a_lock_kept, clk, !rst_n || !reset_seen, past_run && past_locked)
   a_lock_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) past_run && past_locked |-> phase_locked);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) past_run && past_locked |-> phase_locked);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_phase_steps, clk, !rst_n, past_run && !phase_jump)
+  `MT_ANTECEDENT(mt_time_base_checker, a_phase_steps, clk, !rst_n || !reset_seen, past_run && !phase_jump)
   a_phase_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       past_run && !phase_jump |-> phase == (past_phase == LAST_PHASE ? 4'd0 : past_phase + 4'd1));
 
   // settle counts from the cycle after the jump, so the first token of the new
   // rhythm sits at position 0 when settle reaches 11
-  `MT_ANTECEDENT(mt_time_base_checker, a_one_in_window, clk, !rst_n, phase_locked && !phase_jump && settle >= SETTLE_MIN)
+  `MT_ANTECEDENT(mt_time_base_checker, a_one_in_window, clk, !rst_n || !reset_seen, phase_locked && !phase_jump && settle >= SETTLE_MIN)
   a_one_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       phase_locked && !phase_jump && settle >= SETTLE_MIN |-> $onehot(
       tok_valid[SLOT-1:0]
   ));
 
   // the line only shifts
   for (genvar pos = 1; pos <= L; pos++) begin : g_shift
-    `MT_ANTECEDENT(mt_time_base_checker, a_shift, clk, !rst_n, past_run)
+    `MT_ANTECEDENT(mt_time_base_checker, a_shift, clk, !rst_n || !reset_seen, past_run)
     a_shift :
-    assert property (@(posedge clk) disable iff (!rst_n) past_run |-> tok_valid[pos] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) past_run |-> tok_valid[pos] == $past(
         tok_valid[pos-1]
     ));
   end
 
   a_commit_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (tok_commit & ~tok_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (tok_commit & ~tok_valid) == '0);
 
   a_commit_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_commit[0] == (tok_valid[0] && commit_fire));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_commit[0] == (tok_valid[0] && commit_fire));
 
   // flags only at their token positions
-  `MT_ANTECEDENT(mt_time_base_checker, a_restart_valid, clk, !rst_n, align_restart)
+  `MT_ANTECEDENT(mt_time_base_checker, a_restart_valid, clk, !rst_n || !reset_seen, align_restart)
   a_restart_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) align_restart |-> tok_valid[2]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_restart |-> tok_valid[2]);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_pack_valid, clk, !rst_n, pack_strobe_err || pack_link_err || pack_train)
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_valid, clk, !rst_n || !reset_seen, pack_strobe_err || pack_link_err || pack_train)
   a_pack_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pack_strobe_err || pack_link_err || pack_train |-> tok_valid[`MT_TP_PACK]);
 
   // events
-  `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n, tok_crossing_reset)
+  `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n || !reset_seen, tok_crossing_reset)
   a_crossing_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_crossing_reset |-> tok_valid[0] && s_link_strobe &&
           s_fast_cmd == `MT_FCMD_CROSSING_RESET);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_fcmd_invalid, clk, !rst_n, ev_fcmd_invalid)
+  `MT_ANTECEDENT(mt_time_base_checker, a_fcmd_invalid, clk, !rst_n || !reset_seen, ev_fcmd_invalid)
   a_fcmd_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_fcmd_invalid |-> tok_valid[0] && s_link_strobe);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_fcmd_invalid |-> tok_valid[0] && s_link_strobe);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_off_wrap, clk, !rst_n, ev_off_wrap)
+  `MT_ANTECEDENT(mt_time_base_checker, a_off_wrap, clk, !rst_n || !reset_seen, ev_off_wrap)
   a_off_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_off_wrap |-> tok_crossing_reset);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_off_wrap |-> tok_crossing_reset);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_tag_mismatch, clk, !rst_n, ev_tag_mismatch)
+  `MT_ANTECEDENT(mt_time_base_checker, a_tag_mismatch, clk, !rst_n || !reset_seen, ev_tag_mismatch)
   a_tag_mismatch :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_tag_mismatch |-> tok_valid[`MT_TP_CELLS]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ev_tag_mismatch |-> tok_valid[`MT_TP_CELLS]);
 
   a_strobe_err :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ev_strobe_err == (phase_locked && (tok_valid[0] ? !s_link_strobe : s_link_strobe)));
 
   // crossing numbers
   a_cnum_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cnum_next < `MT_CROSSINGS && crossing_number < `MT_CROSSINGS);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_cnum_next_stable, clk, !rst_n, past_run && phase != 4'd1)
+  `MT_ANTECEDENT(mt_time_base_checker, a_cnum_next_stable, clk, !rst_n || !reset_seen, past_run && phase != 4'd1)
   a_cnum_next_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       past_run && phase != 4'd1 |-> cnum_next == $past(
       cnum_next
   ));

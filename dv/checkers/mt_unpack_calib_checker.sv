@@ -14,6 +14,15 @@ module mt_unpack_calib_checker (
     input logic [             `MT_SUM_W-1:0] sum_carry
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int CELLS = `MT_CELLS;
   localparam int CODE_W = `MT_CODE_W;
   localparam int GAIN_W = `MT_GAIN_W;
@@ -68,25 +77,25 @@ module mt_unpack_calib_checker (
 
   // Token line
   a_line :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT:POS_IN+1] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT:POS_IN+1] == $past(
       tok_valid[POS_OUT-1:POS_IN]
   ));
 
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_spacing, clk, !rst_n, tok_valid[POS_IN])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_spacing, clk, !rst_n || !reset_seen, tok_valid[POS_IN])
   a_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tok_valid[POS_IN] |=> !tok_valid[POS_IN] [* WINDOW]);
 
   // Outputs
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_known, clk, !rst_n, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_known, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> !$isunknown(
       {energy, sum_save, sum_carry}
   ));
 
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_stable, clk, !rst_n, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_stable, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
   a_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |=> ($stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |=> ($stable(
       energy
   ) && $stable(
       sum_save
@@ -94,18 +103,18 @@ module mt_unpack_calib_checker (
       sum_carry
   )) [* WINDOW]);
 
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_sum, clk, !rst_n, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_sum, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
   a_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tok_valid[POS_OUT] |-> carry_save_sum == energy_total);
 
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_range, clk, !rst_n, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_range, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
   a_range :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> energy_in_range);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> energy_in_range);
 
-  `MT_ANTECEDENT(mt_unpack_calib_checker, a_bounded, clk, !rst_n, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_unpack_calib_checker, a_bounded, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
   a_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_valid[POS_OUT] |-> energy_bounded(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> energy_bounded(
       $past(cell_code, LATENCY), $past(cfg_gain, LATENCY), energy
   ));
 
