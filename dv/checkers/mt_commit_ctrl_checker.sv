@@ -45,10 +45,17 @@ module mt_commit_ctrl_checker (
   no_arm_in_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_hold |-> !armed_reg);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, control_writes_outside_window, clk, !rst_n || !reset_seen, ctrl_write || target_lo_write || target_hi_write)
-  control_writes_outside_window :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ctrl_write || target_lo_write || target_hi_write |-> !window_hold && !token_start);
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, ctrl_write_outside_window, clk, !rst_n || !reset_seen, ctrl_write)
+  ctrl_write_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ctrl_write |-> !window_hold && !token_start);
+
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_lo_write_outside_window, clk, !rst_n || !reset_seen, target_lo_write)
+  target_lo_write_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) target_lo_write |-> !window_hold && !token_start);
+
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_hi_write_outside_window, clk, !rst_n || !reset_seen, target_hi_write)
+  target_hi_write_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) target_hi_write |-> !window_hold && !token_start);
 
   `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n || !reset_seen, armed_reg)
   armed_target_in_range :

@@ -118,10 +118,17 @@ module mt_time_base_checker (
   a_restart_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_restart |-> tok_valid[2]);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_pack_valid, clk, !rst_n || !reset_seen, pack_strobe_err || pack_link_err || pack_train)
-  a_pack_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pack_strobe_err || pack_link_err || pack_train |-> tok_valid[`MT_TP_PACK]);
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_strobe_err_valid, clk, !rst_n || !reset_seen, pack_strobe_err)
+  a_pack_strobe_err_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_strobe_err |-> tok_valid[`MT_TP_PACK]);
+
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_link_err_valid, clk, !rst_n || !reset_seen, pack_link_err)
+  a_pack_link_err_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_link_err |-> tok_valid[`MT_TP_PACK]);
+
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_train_valid, clk, !rst_n || !reset_seen, pack_train)
+  a_pack_train_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_train |-> tok_valid[`MT_TP_PACK]);
 
   // events
   `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n || !reset_seen, tok_crossing_reset)
