@@ -103,18 +103,22 @@ module mt_best_choice_checker (
 
   // One token at most in the issue, compare and count positions
   a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(tok_valid[POS_IN+WINDOW:POS_IN]))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+      tok_valid[POS_IN+WINDOW:POS_IN]
+  ))
   else $error("two tokens in the sorter's issue positions");
 
   // Rank bank
-  `MT_ANTECEDENT(mt_best_choice_checker, a_rank_permutation, clk, !rst_n || !reset_seen, tok_valid[POS_SELECT])
+  `MT_ANTECEDENT(mt_best_choice_checker, a_rank_permutation, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_SELECT])
   a_rank_permutation :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_SELECT] |-> ranks_permutation(
       rank_bank
   ))
   else $error("ranks are not a permutation of 0 to 47");
 
-  `MT_ANTECEDENT(mt_best_choice_checker, a_rank_codes, clk, !rst_n || !reset_seen, tok_valid[POS_SELECT])
+  `MT_ANTECEDENT(mt_best_choice_checker, a_rank_codes, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_SELECT])
   a_rank_codes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_SELECT] |-> codes_follow_ranks(
       rank_bank, code_bank
@@ -122,28 +126,32 @@ module mt_best_choice_checker (
   else $error("a lower rank holds a smaller code");
 
   // Pairs at position 58 and for the slot after
-  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_known, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_known, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_pairs_known :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> !$isunknown(
       bc_payload
   ))
   else $error("best-choice pairs unknown at position 58");
 
-  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_sorted, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_sorted, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_pairs_sorted :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> pairs_sorted(
       $past(energy, LATENCY), bc_payload
   ))
   else $error("best-choice pairs are not the top 16 of the crossing's energies");
 
-  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_stable, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_pairs_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |=> $stable(
       bc_payload
   ) [* WINDOW])
   else $error("best-choice pairs changed within the slot");
 
-  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_change, clk, !rst_n || !reset_seen, $past(rst_n) && $changed(bc_payload))
+  `MT_ANTECEDENT(mt_best_choice_checker, a_pairs_change, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && $changed(bc_payload))
   a_pairs_change :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n

@@ -48,7 +48,8 @@ module mt_cfg_rad_checker (
   no_ack_in_reset :
   assert property (@(posedge clk) !rst_n |-> !i2c_sda_oe);
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, align_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && align_group != $past(align_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, align_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && align_group != $past(align_group))
   align_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -58,7 +59,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_ALIGN_CFG-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, tag_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && tag_group != $past(tag_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, tag_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && tag_group != $past(tag_group))
   tag_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -68,7 +70,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_TAG_CFG-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, calib_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && calib_group != $past(calib_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, calib_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && calib_group != $past(calib_group))
   calib_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -78,7 +81,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CALIB-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, select_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && select_group != $past(select_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, select_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && select_group != $past(select_group))
   select_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -88,7 +92,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_SELECT-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, conv_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && conv_group != $past(conv_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, conv_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && conv_group != $past(conv_group))
   conv_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -98,7 +103,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_CONV-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, dense_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && dense_group != $past(dense_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, dense_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && dense_group != $past(dense_group))
   dense_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -108,7 +114,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_DENSE-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, pack_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && pack_group != $past(pack_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, pack_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && pack_group != $past(pack_group))
   pack_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -118,7 +125,8 @@ module mt_cfg_rad_checker (
       tok_commit[`MT_TP_PACK-1]
   ));
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, buffer_at_position, clk, !rst_n || !reset_seen, $past(rst_n) && buffer_group != $past(buffer_group))
+  `MT_ANTECEDENT(mt_cfg_rad_checker, buffer_at_position, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && buffer_group != $past(buffer_group))
   buffer_at_position :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
@@ -132,7 +140,8 @@ module mt_cfg_rad_checker (
   discard_at_load :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) buf_discard |-> tok_commit[`MT_TP_BUFFER-1]);
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_leaves_threshold_sum, clk, !rst_n || !reset_seen, buf_discard)
+  `MT_ANTECEDENT(mt_cfg_rad_checker, discard_leaves_threshold_sum, clk, !rst_n || !reset_seen,
+                 buf_discard)
   discard_leaves_threshold_sum :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       buf_discard |-> buffer_mode == `MT_MODE_THRESHOLD);

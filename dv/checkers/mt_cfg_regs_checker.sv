@@ -25,7 +25,8 @@ module mt_cfg_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       apply_valid |-> phase >= 4'd3 && phase <= 4'd9);
 
-  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_outside_window, clk, !rst_n || !reset_seen, apply_valid)
+  `MT_ANTECEDENT(mt_cfg_regs_checker, writes_outside_window, clk, !rst_n || !reset_seen,
+                 apply_valid)
   writes_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) apply_valid |-> !window_hold);
 
@@ -33,7 +34,8 @@ module mt_cfg_regs_checker (
   one_write_waits :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(held_valid && write_valid && !apply_valid));
 
-  `MT_ANTECEDENT(mt_cfg_regs_checker, held_write_goes_first, clk, !rst_n || !reset_seen, held_valid && apply_valid)
+  `MT_ANTECEDENT(mt_cfg_regs_checker, held_write_goes_first, clk, !rst_n || !reset_seen,
+                 held_valid && apply_valid)
   held_write_goes_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_valid && apply_valid |=> !held_valid || $past(
       write_valid

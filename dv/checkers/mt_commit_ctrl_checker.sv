@@ -28,12 +28,14 @@ module mt_commit_ctrl_checker (
 
   localparam int CROSSINGS = 3564;
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_needs_arm_and_check, clk, !rst_n || !reset_seen, commit_fire)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, fire_needs_arm_and_check, clk, !rst_n || !reset_seen,
+                 commit_fire)
   fire_needs_arm_and_check :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_fire |-> token_start && armed_reg && check_ok);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, one_window_at_a_time, clk, !rst_n || !reset_seen, commit_fire)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, one_window_at_a_time, clk, !rst_n || !reset_seen,
+                 commit_fire)
   one_window_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) commit_fire |-> !window_hold);
 
@@ -45,19 +47,23 @@ module mt_commit_ctrl_checker (
   no_arm_in_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) window_hold |-> !armed_reg);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, ctrl_write_outside_window, clk, !rst_n || !reset_seen, ctrl_write)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, ctrl_write_outside_window, clk, !rst_n || !reset_seen,
+                 ctrl_write)
   ctrl_write_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ctrl_write |-> !window_hold && !token_start);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_lo_write_outside_window, clk, !rst_n || !reset_seen, target_lo_write)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_lo_write_outside_window, clk,
+                 !rst_n || !reset_seen, target_lo_write)
   target_lo_write_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) target_lo_write |-> !window_hold && !token_start);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_hi_write_outside_window, clk, !rst_n || !reset_seen, target_hi_write)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, target_hi_write_outside_window, clk,
+                 !rst_n || !reset_seen, target_hi_write)
   target_hi_write_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) target_hi_write |-> !window_hold && !token_start);
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n || !reset_seen, armed_reg)
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, armed_target_in_range, clk, !rst_n || !reset_seen,
+                 armed_reg)
   armed_target_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) armed_reg |-> armed_target_reg < CROSSINGS);
 
@@ -69,9 +75,12 @@ module mt_commit_ctrl_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_status[5] == (commit_fire || window_hold));
 
-  `MT_ANTECEDENT(mt_commit_ctrl_checker, rejected_target_not_armed, clk, !rst_n || !reset_seen, $rose(commit_status[3]))
+  `MT_ANTECEDENT(mt_commit_ctrl_checker, rejected_target_not_armed, clk, !rst_n || !reset_seen,
+                 $rose(commit_status[3]))
   rejected_target_not_armed :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(commit_status[3]) |-> !armed_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
+      commit_status[3]
+  ) |-> !armed_reg);
 
 endmodule
 

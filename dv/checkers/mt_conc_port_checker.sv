@@ -49,7 +49,8 @@ module mt_conc_port_checker #(
   assert property (@(posedge clk) disable iff (in_reset) !m_link_strobe |-> $stable(m_link_data))
   else $error("m_link_data changed without m_link_strobe");
 
-  `MT_ANTECEDENT(mt_conc_port_checker, data_zero_before_first_frame, clk, in_reset, !seen_frame && !m_link_strobe)
+  `MT_ANTECEDENT(mt_conc_port_checker, data_zero_before_first_frame, clk, in_reset,
+                 !seen_frame && !m_link_strobe)
   data_zero_before_first_frame :
   assert property (@(posedge clk) disable iff (in_reset) !seen_frame && !m_link_strobe |-> m_link_data == '0)
   else $error("m_link_data not zero before the first frame after reset");
@@ -72,7 +73,8 @@ module mt_conc_port_checker #(
   else $error("i2c_sda_oe high while the core is in reset");
 
   // Every strobe of running traffic is followed by a frame
-  `MT_ANTECEDENT(mt_conc_port_checker, frame_follows_strobe, clk, in_reset, s_link_strobe && watch_en)
+  `MT_ANTECEDENT(mt_conc_port_checker, frame_follows_strobe, clk, in_reset,
+                 s_link_strobe && watch_en)
   frame_follows_strobe :
   assert property (@(posedge clk) disable iff (in_reset) s_link_strobe && watch_en |-> ##[1:64] m_link_strobe)
   else $error("no frame within 64 cycles of a strobe");

@@ -29,7 +29,8 @@ module mt_conv_engine_checker (
     @(posedge clk) disable iff (!rst_n || !reset_seen)
         tok_valid[FIRST_POS] |-> !(|tok_valid[FIRST_POS+SLOT-1:FIRST_POS+1]);
   endproperty
-  `MT_ANTECEDENT(mt_conv_engine_checker, a_token_spacing, clk, !rst_n || !reset_seen, tok_valid[FIRST_POS])
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_token_spacing, clk, !rst_n || !reset_seen,
+                 tok_valid[FIRST_POS])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot inside the convolution positions");
@@ -40,7 +41,8 @@ module mt_conv_engine_checker (
         activation
     );
   endproperty
-  `MT_ANTECEDENT(mt_conv_engine_checker, a_window_stable, clk, !rst_n || !reset_seen, |tok_valid[LAST_POS:VALID_POS+1])
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_window_stable, clk, !rst_n || !reset_seen,
+                 |tok_valid[LAST_POS:VALID_POS+1])
   a_window_stable :
   assert property (p_window_stable)
   else $error("activation changed inside its validity window");
@@ -55,7 +57,8 @@ module mt_conv_engine_checker (
         activation
     );
   endproperty
-  `MT_ANTECEDENT(mt_conv_engine_checker, a_load_only, clk, !rst_n || !reset_seen, $past(rst_n) && !$past(tok_valid[LOAD_POS]))
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_load_only, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && !$past(tok_valid[LOAD_POS]))
   a_load_only :
   assert property (p_load_only)
   else $error("activation changed without a load");

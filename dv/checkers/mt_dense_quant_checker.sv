@@ -59,7 +59,8 @@ module mt_dense_quant_checker (
     @(posedge clk) disable iff (!rst_n || !reset_seen)
         tok_valid[FIRST_POS] |-> !(|tok_valid[FIRST_POS+SLOT-1:FIRST_POS+1]);
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_token_spacing, clk, !rst_n || !reset_seen, tok_valid[FIRST_POS])
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_token_spacing, clk, !rst_n || !reset_seen,
+                 tok_valid[FIRST_POS])
   a_token_spacing :
   assert property (p_token_spacing)
   else $error("two tokens closer than a slot inside the dense positions");
@@ -70,7 +71,8 @@ module mt_dense_quant_checker (
         latent
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_window_stable, clk, !rst_n || !reset_seen, |window_tokens)
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_window_stable, clk, !rst_n || !reset_seen,
+                 |window_tokens)
   a_window_stable :
   assert property (p_window_stable)
   else $error("latent changed inside its validity window");
@@ -85,7 +87,8 @@ module mt_dense_quant_checker (
         latent
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_load_only, clk, !rst_n || !reset_seen, $past(rst_n) && !$past(tok_valid[LOAD_POS]))
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_load_only, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && !$past(tok_valid[LOAD_POS]))
   a_load_only :
   assert property (p_load_only)
   else $error("latent changed without a load");
@@ -96,7 +99,8 @@ module mt_dense_quant_checker (
         latent, cfg_latent_width
     );
   endproperty
-  `MT_ANTECEDENT(mt_dense_quant_checker, a_within_limit, clk, !rst_n || !reset_seen, |tok_valid[FIRST_POS+SLOT-1:VALID_POS])
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_within_limit, clk, !rst_n || !reset_seen,
+                 |tok_valid[FIRST_POS+SLOT-1:VALID_POS])
   a_within_limit :
   assert property (p_within_limit)
   else $error("latent above 2^LW - 1 (LW %0d)", cfg_latent_width);

@@ -49,7 +49,9 @@ module mt_dice_bit_checker #(
   // rst_n high, so the load also needs rst_n sampled high.
   `MT_ANTECEDENT(mt_dice_bit_checker, a_write, clk, !rst_n || !reset_seen, rst_n && we)
   a_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && we |=> q == $past(d));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && we |=> q == $past(
+      d
+  ));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
   `MT_ANTECEDENT(mt_dice_bit_checker, a_repair, clk, !rst_n || !reset_seen, mismatch)
@@ -58,7 +60,11 @@ module mt_dice_bit_checker #(
 
   `MT_ANTECEDENT(mt_dice_bit_checker, a_hold, clk, !rst_n || !reset_seen, $past(rst_n) && !we)
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) && !we |=> q == $past(q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+      rst_n
+  ) && !we |=> q == $past(
+      q
+  ));
 
 endmodule
 

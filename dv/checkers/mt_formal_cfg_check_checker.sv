@@ -5,10 +5,10 @@
 module mt_formal_cfg_check_checker (
     input logic                              clk,
     input logic                              rst_n,
-    input logic [   `MT_OUT_LINKS_W-1:0]     out_links,
+    input logic [       `MT_OUT_LINKS_W-1:0] out_links,
     input logic [`MT_FIELDS*`MT_START_W-1:0] field_start,
-    input logic [        `MT_FIELDS-1:0]     field_enable,
-    input logic [         `MT_CAP_W-1:0]     payload_cap,
+    input logic [            `MT_FIELDS-1:0] field_enable,
+    input logic [             `MT_CAP_W-1:0] payload_cap,
     input logic                              check_ok
 );
 
@@ -42,8 +42,8 @@ module mt_formal_cfg_check_checker (
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
 
   always_comb begin
-    overlap = 1'b0;
-    outside = 1'b0;
+    overlap   = 1'b0;
+    outside   = 1'b0;
     link_bits = ~({MAP_W{1'b1}} << (11'(out_links) * 11'd32));
     for (int field = 0; field < FIELDS; field++) begin
       covered[field] = field_enable[field] ?
@@ -67,7 +67,7 @@ module mt_formal_cfg_check_checker (
   assign steady = settled == 2'd3 && table_now == table_before;
 
   always_ff @(posedge clk) begin
-    table_before  <= table_now;
+    table_before <= table_now;
     if (!rst_n || table_now != table_before) begin
       settled <= '0;
     end else if (settled != 2'd3) begin
@@ -75,12 +75,14 @@ module mt_formal_cfg_check_checker (
     end
   end
 
-  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_no_overlap, clk, !rst_n || !reset_seen, steady && check_ok)
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_no_overlap, clk,
+                 !rst_n || !reset_seen, steady && check_ok)
   a_passed_table_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) steady && check_ok |-> !overlap)
   else $error("table passed the check with two fields on one bit");
 
-  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_inside_links, clk, !rst_n || !reset_seen, steady && check_ok)
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_passed_table_inside_links, clk,
+                 !rst_n || !reset_seen, steady && check_ok)
   a_passed_table_inside_links :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) steady && check_ok |-> !outside)
   else $error("table passed the check with a field past the enabled links");

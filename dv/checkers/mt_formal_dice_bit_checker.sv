@@ -34,7 +34,8 @@ module mt_formal_dice_bit_checker #(
   `MT_ANTECEDENT(mt_formal_dice_bit_checker, a_flip_never_reaches_q, clk, !rst_n, out_of_reset)
   a_flip_never_reaches_q :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> q == clean_q)
-  else $error("voted output %b differs from the fault-free value %b", $sampled(q), $sampled(clean_q));
+  else
+    $error("voted output %b differs from the fault-free value %b", $sampled(q), $sampled(clean_q));
 
 endmodule
 

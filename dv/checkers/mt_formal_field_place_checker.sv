@@ -48,7 +48,8 @@ module mt_formal_field_place_checker #(
   assign expected = WIDE_W'(mid_value) << start;
 
   // A start changed between the loads mixes two tables, which only a commit mid-token can do
-  `MT_ANTECEDENT(mt_formal_field_place_checker, a_field_at_start, clk, 1'b0, mid_valid && start == mid_start)
+  `MT_ANTECEDENT(mt_formal_field_place_checker, a_field_at_start, clk, 1'b0,
+                 mid_valid && start == mid_start)
   a_field_at_start :
   assert property (@(posedge clk) mid_valid && start == mid_start |-> placed == expected[FRAME_W-1:0])
   else $error("field placed at the wrong bits for start %0d", $sampled(start));

@@ -3,15 +3,15 @@
 `include "mt_antecedent.svh"
 
 module mt_formal_link_lock_checker (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   capture_step,
-    input logic                   decide_step,
-    input logic                   strobe,
-    input logic [ `MT_LINK_W-1:0] link_data,
-    input logic                   restart,
-    input logic [  `MT_RUN_W-1:0] lock_n,
-    input logic                   locked
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  capture_step,
+    input logic                  decide_step,
+    input logic                  strobe,
+    input logic [`MT_LINK_W-1:0] link_data,
+    input logic                  restart,
+    input logic [ `MT_RUN_W-1:0] lock_n,
+    input logic                  locked
 );
 
   // Off until the first reset, because the state before it is random
@@ -66,8 +66,8 @@ module mt_formal_link_lock_checker (
     for (int offset = 0; offset < OFFSETS; offset++) begin
       logic [WORD_W-1:0] aligned_now;
       logic [WORD_W-1:0] aligned_before;
-      logic [TAG_W-1:0] tag_now;
-      logic [TAG_W-1:0] tag_before;
+      logic [ TAG_W-1:0] tag_now;
+      logic [ TAG_W-1:0] tag_before;
       aligned_now = pair_now[offset+:WORD_W];
       aligned_before = pair_before[offset+:WORD_W];
       tag_now = aligned_now[TAG_LO+:TAG_W];
@@ -111,12 +111,14 @@ module mt_formal_link_lock_checker (
       (!valid[0] || !valid[2] || word_now == word_before2) &&
       (!valid[1] || !valid[2] || word_before == word_before2);
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n || !reset_seen, decided && reached)
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n || !reset_seen,
+                 decided && reached)
   a_lock_within_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) decided && reached |-> locked)
   else $error("an offset qualified on LOCK_N searching crossings but the link is not locked");
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n || !reset_seen, decide_step && steady && (!locked || restart))
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n || !reset_seen,
+                 decide_step && steady && (!locked || restart))
   a_steady_never_locks :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decide_step && steady && (!locked || restart) |=> !locked)

@@ -47,14 +47,16 @@ module mt_formal_payload_buffer_checker #(
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_occupancy_bound, clk, !rst_n || !reset_seen, tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_occupancy_bound, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD)
   a_formal_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD |->
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", $sampled(occupancy));
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W])
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W])
   a_formal_cut_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W] |-> cut_short && buf_trunc)
@@ -150,13 +152,15 @@ module mt_formal_payload_buffer_checker #(
     end
   end
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_payload_in_order, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && frame_threshold)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_payload_in_order, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS] && frame_threshold)
   a_formal_payload_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && frame_threshold |-> buf_payload == expect_payload)
   else $error("payload %h, queue %h", $sampled(buf_payload), $sampled(expect_payload));
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_loss_flagged, clk, !rst_n || !reset_seen, tok_valid[OUT_POS] && expect_flag)
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_loss_flagged, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS] && expect_flag)
   a_formal_loss_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)
   else $error("queued bits discarded without the truncation flag");

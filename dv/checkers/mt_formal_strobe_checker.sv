@@ -45,7 +45,8 @@ module mt_formal_strobe_checker (
 
   assign expected = accepted_history[L-1];
 
-  `MT_ANTECEDENT(mt_formal_strobe_checker, a_formal_strobe_at_latency, clk, 1'b0, !in_reset && history_known)
+  `MT_ANTECEDENT(mt_formal_strobe_checker, a_formal_strobe_at_latency, clk, 1'b0,
+                 !in_reset && history_known)
   a_formal_strobe_at_latency :
   assert property (@(posedge clk) !in_reset && history_known |-> m_link_strobe == expected)
   else

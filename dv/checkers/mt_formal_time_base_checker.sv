@@ -3,8 +3,8 @@
 `include "mt_antecedent.svh"
 
 module mt_formal_time_base_checker (
-    input logic          clk,
-    input logic          rst_n,
+    input logic           clk,
+    input logic           rst_n,
     input logic [`MT_L:0] tok_valid
 );
 
@@ -33,10 +33,21 @@ module mt_formal_time_base_checker (
 
   a_one_end_per_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[L] == starts[L-1])
-  else $error("position %0d is %b, a token started %0d cycles ago is %b", L, $sampled(tok_valid[L]), L,
-              $sampled(starts[L-1]));
+  else
+    $error(
+        "position %0d is %b, a token started %0d cycles ago is %b",
+        L,
+        $sampled(
+            tok_valid[L]
+        ),
+        L,
+        $sampled(
+            starts[L-1]
+        )
+    );
 
-  `MT_ANTECEDENT(mt_formal_time_base_checker, a_tokens_one_slot_apart, clk, !rst_n || !reset_seen, tok_valid[0])
+  `MT_ANTECEDENT(mt_formal_time_base_checker, a_tokens_one_slot_apart, clk, !rst_n || !reset_seen,
+                 tok_valid[0])
   a_tokens_one_slot_apart :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[0] |=> !tok_valid[0] [* SLOT - 1])

@@ -35,7 +35,8 @@ module mt_formal_tmr_reg_checker #(
   `MT_ANTECEDENT(mt_formal_tmr_reg_checker, a_flip_never_reaches_q, clk, !rst_n, out_of_reset)
   a_flip_never_reaches_q :
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> q == clean_q)
-  else $error("voted output %h differs from the fault-free value %h", $sampled(q), $sampled(clean_q));
+  else
+    $error("voted output %h differs from the fault-free value %h", $sampled(q), $sampled(clean_q));
 
 endmodule
 

@@ -38,7 +38,8 @@ module mt_i2c_target_checker (
   count_legal :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count_reg <= 4'd9);
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, write_one_cycle, clk, !rst_n || !reset_seen, write_valid_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, write_one_cycle, clk, !rst_n || !reset_seen,
+                 write_valid_reg)
   write_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_valid_reg |=> !write_valid_reg);
 
@@ -49,22 +50,26 @@ module mt_i2c_target_checker (
   write_read_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(write_valid_reg && read_take_reg));
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, write_in_write_state, clk, !rst_n || !reset_seen, write_valid_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, write_in_write_state, clk, !rst_n || !reset_seen,
+                 write_valid_reg)
   write_in_write_state :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_valid_reg |-> state_reg == S_WRITE);
 
-  `MT_ANTECEDENT(mt_i2c_target_checker, read_in_read_state, clk, !rst_n || !reset_seen, read_take_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, read_in_read_state, clk, !rst_n || !reset_seen,
+                 read_take_reg)
   read_in_read_state :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_take_reg |-> state_reg == S_READ);
 
   // A receiving target only drives SDA for its acknowledge
-  `MT_ANTECEDENT(mt_i2c_target_checker, drive_only_ack_or_read, clk, !rst_n || !reset_seen, sda_oe_reg)
+  `MT_ANTECEDENT(mt_i2c_target_checker, drive_only_ack_or_read, clk, !rst_n || !reset_seen,
+                 sda_oe_reg)
   drive_only_ack_or_read :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sda_oe_reg |-> state_reg == S_READ || count_reg >= 4'd8);
 
   // SDA is only moved while SCL is low, so the target never makes a START or STOP
-  `MT_ANTECEDENT(mt_i2c_target_checker, drive_changes_with_scl_low, clk, !rst_n || !reset_seen, sda_oe_reg != $past(sda_oe_reg) && $past(rst_n))
+  `MT_ANTECEDENT(mt_i2c_target_checker, drive_changes_with_scl_low, clk, !rst_n || !reset_seen,
+                 sda_oe_reg != $past(sda_oe_reg) && $past(rst_n))
   drive_changes_with_scl_low :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sda_oe_reg != $past(
       sda_oe_reg

@@ -36,20 +36,23 @@ module mt_link_aligner_checker (
   default disable iff (!rst_n || !reset_seen);
 
   // Environment
-  `MT_ANTECEDENT(mt_link_aligner_checker, a_restart_at_decision, clk, !rst_n || !reset_seen, align_restart)
+  `MT_ANTECEDENT(mt_link_aligner_checker, a_restart_at_decision, clk, !rst_n || !reset_seen,
+                 align_restart)
   a_restart_at_decision :
   assert property (align_restart |-> tok_valid[`MT_TP_ALIGN_CFG])
   else $error("align_restart outside token position 2");
 
   // Outputs move only when a crossing's result is loaded
-  `MT_ANTECEDENT(mt_link_aligner_checker, a_outputs_hold, clk, !rst_n || !reset_seen, !tok_valid[`MT_TP_CELLS])
+  `MT_ANTECEDENT(mt_link_aligner_checker, a_outputs_hold, clk, !rst_n || !reset_seen,
+                 !tok_valid[`MT_TP_CELLS])
   a_outputs_hold :
   assert property (!tok_valid[`MT_TP_CELLS] |-> $stable(
       {cell_code, link_deliver, link_error, link_tag}
   ))
   else $error("aligner outputs changed outside token position 4");
 
-  `MT_ANTECEDENT(mt_link_aligner_checker, a_locked_moves_at_decision, clk, !rst_n || !reset_seen, !tok_valid[`MT_TP_ALIGN_CFG+1])
+  `MT_ANTECEDENT(mt_link_aligner_checker, a_locked_moves_at_decision, clk, !rst_n || !reset_seen,
+                 !tok_valid[`MT_TP_ALIGN_CFG+1])
   a_locked_moves_at_decision :
   assert property (!tok_valid[`MT_TP_ALIGN_CFG+1] |-> $stable(link_locked))
   else $error("link_locked changed outside the lock decision");
@@ -74,17 +77,20 @@ module mt_link_aligner_checker (
     assign runs    = g_link[link].u_lock.run_counts;
 
     // Delivery and the error flag
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_deliver_needs_lock, clk, !rst_n || !reset_seen, tok_valid[`MT_TP_CELLS] && deliver)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_deliver_needs_lock, clk, !rst_n || !reset_seen,
+                   tok_valid[`MT_TP_CELLS] && deliver)
     a_deliver_needs_lock :
     assert property (tok_valid[`MT_TP_CELLS] && deliver |-> locked && enable)
     else $error("link %0d delivers while unlocked or disabled", link);
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_error_rule, clk, !rst_n || !reset_seen, tok_valid[`MT_TP_CELLS])
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_error_rule, clk, !rst_n || !reset_seen,
+                   tok_valid[`MT_TP_CELLS])
     a_error_rule :
     assert property (tok_valid[`MT_TP_CELLS] |-> error == (enable && !deliver))
     else $error("link %0d error flag is not enabled and not delivering", link);
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_disabled_silent, clk, !rst_n || !reset_seen, tok_valid[`MT_TP_CELLS] && !enable)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_disabled_silent, clk, !rst_n || !reset_seen,
+                   tok_valid[`MT_TP_CELLS] && !enable)
     a_disabled_silent :
     assert property (tok_valid[`MT_TP_CELLS] && !enable |-> !deliver && !error)
     else $error("disabled link %0d delivers or flags", link);
@@ -111,22 +117,26 @@ module mt_link_aligner_checker (
       restarted     <= align_restart;
     end
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_offset_moves_on_lock, clk, !rst_n || !reset_seen, offset != offset_before)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_offset_moves_on_lock, clk, !rst_n || !reset_seen,
+                   offset != offset_before)
     a_offset_moves_on_lock :
     assert property (offset != offset_before |-> decided && locked && (!locked_before || restarted))
     else $error("link %0d lock offset changed outside a new lock", link);
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_runs_zero_while_locked, clk, !rst_n || !reset_seen, locked)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_runs_zero_while_locked, clk, !rst_n || !reset_seen,
+                   locked)
     a_runs_zero_while_locked :
     assert property (locked |-> runs == '0)
     else $error("link %0d run counters nonzero during lock", link);
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_loss_zero_while_searching, clk, !rst_n || !reset_seen, !locked)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_loss_zero_while_searching, clk, !rst_n || !reset_seen,
+                   !locked)
     a_loss_zero_while_searching :
     assert property (!locked |-> loss == '0)
     else $error("link %0d loss count nonzero while searching", link);
 
-    `MT_ANTECEDENT(mt_link_aligner_checker, a_loss_below_limit, clk, !rst_n || !reset_seen, tok_valid[`MT_TP_ALIGN_CFG+1] && locked)
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_loss_below_limit, clk, !rst_n || !reset_seen,
+                   tok_valid[`MT_TP_ALIGN_CFG+1] && locked)
     a_loss_below_limit :
     assert property (tok_valid[`MT_TP_ALIGN_CFG+1] && locked |-> loss == '0 || loss < cfg_loss_n)
     else $error("link %0d kept its lock with the loss count at LOSS_N", link);

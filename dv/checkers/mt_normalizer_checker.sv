@@ -82,7 +82,8 @@ module mt_normalizer_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tok_valid[POS_IN] |=> !tok_valid[POS_IN] [* WINDOW]);
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_inputs_stable, clk, !rst_n || !reset_seen, tok_valid[POS_IN])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_inputs_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_IN])
   a_inputs_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_IN] |=> ($stable(
       energy
@@ -91,44 +92,51 @@ module mt_normalizer_checker (
   )) [* WINDOW]);
 
   // Fractions
-  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_known, clk, !rst_n || !reset_seen, tok_valid[POS_FRAC])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_known, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_FRAC])
   a_fraction_known :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_FRAC] |-> !$isunknown(
       fraction
   ));
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_stable, clk, !rst_n || !reset_seen, tok_valid[POS_FRAC])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_FRAC])
   a_fraction_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_FRAC] |=> $stable(
       fraction
   ) [* WINDOW]);
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_zero_sum, clk, !rst_n || !reset_seen, tok_valid[POS_FRAC] && $past(input_sum, FRAC_LATENCY) == 0)
+  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_zero_sum, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_FRAC] && $past(input_sum, FRAC_LATENCY) == 0)
   a_fraction_zero_sum :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_FRAC] && $past(
       input_sum, FRAC_LATENCY
   ) == 0 |-> fraction == 0);
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_total, clk, !rst_n || !reset_seen, tok_valid[POS_FRAC] && $past(input_sum, FRAC_LATENCY) != 0)
+  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_total, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_FRAC] && $past(input_sum, FRAC_LATENCY) != 0)
   a_fraction_total :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_FRAC] && $past(
       input_sum, FRAC_LATENCY
   ) != 0 |-> fraction_total inside {[TOTAL_LOW : TOTAL_HIGH]});
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_cells, clk, !rst_n || !reset_seen, tok_valid[POS_FRAC])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_fraction_cells, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_FRAC])
   a_fraction_cells :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_FRAC] |-> cells_consistent(
       $past(energy, FRAC_LATENCY), $past(input_sum, FRAC_LATENCY), fraction
   ));
 
   // Module sum and zero flag
-  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_known, clk, !rst_n || !reset_seen, tok_valid[POS_PACK])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_known, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_PACK])
   a_sum_known :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_PACK] |-> !$isunknown(
       {module_sum, zero_sum}
   ));
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_stable, clk, !rst_n || !reset_seen, tok_valid[POS_PACK])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_PACK])
   a_sum_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_PACK] |=> ($stable(
       module_sum
@@ -136,13 +144,15 @@ module mt_normalizer_checker (
       zero_sum
   )) [* WINDOW]);
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_delay, clk, !rst_n || !reset_seen, tok_valid[POS_PACK])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_sum_delay, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_PACK])
   a_sum_delay :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_PACK] |-> module_sum == $past(
       input_sum, SUM_LATENCY
   ));
 
-  `MT_ANTECEDENT(mt_normalizer_checker, a_zero_flag, clk, !rst_n || !reset_seen, tok_valid[POS_PACK])
+  `MT_ANTECEDENT(mt_normalizer_checker, a_zero_flag, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_PACK])
   a_zero_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tok_valid[POS_PACK] |-> zero_sum == (module_sum == 0));

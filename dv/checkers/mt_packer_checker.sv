@@ -118,7 +118,8 @@ module mt_packer_checker #(
         m_link_data
     ) |-> m_link_strobe;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_data_hold, clk, !rst_n || !reset_seen, $past(rst_n) && $changed(m_link_data))
+  `MT_ANTECEDENT(mt_packer_checker, a_data_hold, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && $changed(m_link_data))
   a_data_hold :
   assert property (p_data_hold)
   else $error("m_link_data changed without m_link_strobe");
@@ -127,7 +128,8 @@ module mt_packer_checker #(
   property p_zero_before_frame;
     @(posedge clk) disable iff (!rst_n || !reset_seen) !framed_reg && !m_link_strobe |-> m_link_data == '0;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_zero_before_frame, clk, !rst_n || !reset_seen, !framed_reg && !m_link_strobe)
+  `MT_ANTECEDENT(mt_packer_checker, a_zero_before_frame, clk, !rst_n || !reset_seen,
+                 !framed_reg && !m_link_strobe)
   a_zero_before_frame :
   assert property (p_zero_before_frame)
   else $error("m_link_data not zero before the first frame after reset");
@@ -153,7 +155,8 @@ module mt_packer_checker #(
         tok_valid[PACK_POS]
     );
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_train_load, clk, !rst_n || !reset_seen, $past(rst_n) && $changed(train_left))
+  `MT_ANTECEDENT(mt_packer_checker, a_train_load, clk, !rst_n || !reset_seen, $past(rst_n)
+                 && $changed(train_left))
   a_train_load :
   assert property (p_train_load)
   else $error("training counter changed away from position 58");
@@ -174,7 +177,8 @@ module mt_packer_checker #(
         payload_next, payload_width(cfg_mode, cfg_latent_width, cfg_bc_n)
     );
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_payload_width, clk, !rst_n || !reset_seen, tok_valid[PACK_POS])
+  `MT_ANTECEDENT(mt_packer_checker, a_payload_width, clk, !rst_n || !reset_seen,
+                 tok_valid[PACK_POS])
   a_payload_width :
   assert property (p_payload_width)
   else $error("payload of mode %0d not zero above its width", cfg_mode);
@@ -194,7 +198,8 @@ module mt_packer_checker #(
         (buf_payload >> cfg_payload_cap) == '0 &&
         (buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n || !reset_seen, tok_valid[BUF_POS] && threshold_reg)
+  `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n || !reset_seen,
+                 tok_valid[BUF_POS] && threshold_reg)
   a_buffer_inside_field :
   assert property (p_buffer_inside_field)
   else $error("buffer payload or pointer 0x%0h beyond P %0d", buf_pointer, cfg_payload_cap);

@@ -30,11 +30,13 @@ module mt_reset_sync_checker (
   a_out_is_majority :
   assert property (@(posedge clk) rst_n_sync === vote);
 
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_mismatch_means_differ, clk, !rst_n_async || !reset_seen, mismatch)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_mismatch_means_differ, clk, !rst_n_async || !reset_seen,
+                 mismatch)
   a_mismatch_means_differ :
   assert property (@(posedge clk) disable iff (!rst_n_async || !reset_seen) mismatch |-> differ);
 
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_differ_means_mismatch, clk, !rst_n_async || !reset_seen, differ)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_differ_means_mismatch, clk, !rst_n_async || !reset_seen,
+                 differ)
   a_differ_means_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n_async || !reset_seen) differ |-> mismatch);
 
@@ -43,16 +45,25 @@ module mt_reset_sync_checker (
   assert property (@(posedge clk) !rst_n_async |-> !rst_n_sync && !mismatch);
 
   // Released only after two edges sampled rst_n_async high, and always by the edge after those two.
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_early, clk, 1'b0, edges == 2 && $rose(rst_n_sync))
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_early, clk, 1'b0, edges == 2 && $rose
+                 (rst_n_sync))
   a_release_not_early :
-  assert property (@(posedge clk) edges == 2 && $rose(rst_n_sync) |-> $past(rst_n_async, 1) && $past(
+  assert property (@(posedge clk) edges == 2 && $rose(
+      rst_n_sync
+  ) |-> $past(
+      rst_n_async, 1
+  ) && $past(
       rst_n_async, 2
   ));
 
-  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_late, clk, 1'b0, edges == 2 && $past(rst_n_async, 1) && $past(rst_n_async, 2) && rst_n_async)
+  `MT_ANTECEDENT(mt_reset_sync_checker, a_release_not_late, clk, 1'b0, edges == 2 && $past
+                 (rst_n_async, 1) && $past(rst_n_async, 2) && rst_n_async)
   a_release_not_late :
-  assert property (@(posedge clk) edges == 2 && $past(rst_n_async, 1) && $past(rst_n_async, 2) &&
-      rst_n_async |-> rst_n_sync);
+  assert property (@(posedge clk) edges == 2 && $past(
+      rst_n_async, 1
+  ) && $past(
+      rst_n_async, 2
+  ) && rst_n_async |-> rst_n_sync);
 
   // Single-upset model: a disagreement is repaired by the next edge.
   `MT_ANTECEDENT(mt_reset_sync_checker, a_repair, clk, !rst_n_async || !reset_seen, mismatch)

@@ -77,21 +77,24 @@ module mt_stc_repeater_checker (
   else $error("two tokens while the energies are read");
 
   // Super-trigger-cell fields at position 58
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_known, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_known, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_stc_known :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> !$isunknown(
       stc_payload
   ))
   else $error("super-trigger-cell fields unknown at position 58");
 
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_fields, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_fields, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_stc_fields :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> fields_match(
       $past(energy, STC_LATENCY), stc_payload
   ))
   else $error("super-trigger-cell fields do not match the crossing's energies");
 
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_stable, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_stc_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_stc_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |=> $stable(
       stc_payload
@@ -99,21 +102,24 @@ module mt_stc_repeater_checker (
   else $error("super-trigger-cell fields changed within the slot");
 
   // Repeater codes at position 58, the aligner's codes of the same crossing
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_raw_delay, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_raw_delay, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_raw_delay :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |-> raw_payload == $past(
       cell_code, RAW_LATENCY
   ))
   else $error("repeater codes differ from the aligner's codes of the crossing");
 
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_raw_stable, clk, !rst_n || !reset_seen, tok_valid[POS_OUT])
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_raw_stable, clk, !rst_n || !reset_seen,
+                 tok_valid[POS_OUT])
   a_raw_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[POS_OUT] |=> $stable(
       raw_payload
   ) [* WINDOW])
   else $error("repeater codes changed within the slot");
 
-  `MT_ANTECEDENT(mt_stc_repeater_checker, a_payload_change, clk, !rst_n || !reset_seen, $past(rst_n) && ($changed(stc_payload) || $changed(raw_payload)))
+  `MT_ANTECEDENT(mt_stc_repeater_checker, a_payload_change, clk, !rst_n || !reset_seen, $past
+                 (rst_n) && ($changed(stc_payload) || $changed(raw_payload)))
   a_payload_change :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n

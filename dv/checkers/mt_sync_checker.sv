@@ -20,9 +20,16 @@ module mt_sync_checker #(
   int unsigned edges = 0;
   always @(posedge clk) if (edges < 2) edges <= edges + 1;
 
-  `MT_ANTECEDENT(mt_sync_checker, a_two_edges, clk, 1'b0, edges == 2 && $past(rst_n, 1) && $past(rst_n, 2))
+  `MT_ANTECEDENT(mt_sync_checker, a_two_edges, clk, 1'b0, edges == 2 && $past(rst_n, 1) && $past
+                 (rst_n, 2))
   a_two_edges :
-  assert property (@(posedge clk) edges == 2 && $past(rst_n, 1) && $past(rst_n, 2) |-> q == $past(d, 2));
+  assert property (@(posedge clk) edges == 2 && $past(
+      rst_n, 1
+  ) && $past(
+      rst_n, 2
+  ) |-> q == $past(
+      d, 2
+  ));
 
 endmodule
 

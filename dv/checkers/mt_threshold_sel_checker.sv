@@ -35,25 +35,29 @@ module mt_threshold_sel_checker (
   assign count        = record[TRUNC_BIT-1:CNUM_W];
   assign above_length = record >> record_length;
 
-  `MT_ANTECEDENT(mt_threshold_sel_checker, a_count_is_map, clk, !rst_n || !reset_seen, tok_valid[VALID_POS])
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_count_is_map, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS])
   a_count_is_map :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |-> count == $countones(
       record[MAP_LSB+:CELLS]
   ))
   else $error("record count does not match its map");
 
-  `MT_ANTECEDENT(mt_threshold_sel_checker, a_length, clk, !rst_n || !reset_seen, tok_valid[VALID_POS])
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_length, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS])
   a_length :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |->
       int'(record_length) == EMPTY_W + ECODE_W * int'(count))
   else $error("record length is not 69 + 7 x count");
 
-  `MT_ANTECEDENT(mt_threshold_sel_checker, a_zero_above_length, clk, !rst_n || !reset_seen, tok_valid[VALID_POS])
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_zero_above_length, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS])
   a_zero_above_length :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |-> above_length == '0)
   else $error("record bits above its length are not zero");
 
-  `MT_ANTECEDENT(mt_threshold_sel_checker, a_not_truncated, clk, !rst_n || !reset_seen, tok_valid[VALID_POS])
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_not_truncated, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS])
   a_not_truncated :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |-> !record[TRUNC_BIT])
   else $error("the selector set a record's truncation flag");

@@ -80,18 +80,21 @@ module mt_time_base_checker (
   a_phase_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) phase <= LAST_PHASE);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_lock_kept, clk, !rst_n || !reset_seen, past_run && past_locked)
+  `MT_ANTECEDENT(mt_time_base_checker, a_lock_kept, clk, !rst_n || !reset_seen,
+                 past_run && past_locked)
   a_lock_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) past_run && past_locked |-> phase_locked);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_phase_steps, clk, !rst_n || !reset_seen, past_run && !phase_jump)
+  `MT_ANTECEDENT(mt_time_base_checker, a_phase_steps, clk, !rst_n || !reset_seen,
+                 past_run && !phase_jump)
   a_phase_steps :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       past_run && !phase_jump |-> phase == (past_phase == LAST_PHASE ? 4'd0 : past_phase + 4'd1));
 
   // settle counts from the cycle after the jump, so the first token of the new
   // rhythm sits at position 0 when settle reaches 11
-  `MT_ANTECEDENT(mt_time_base_checker, a_one_in_window, clk, !rst_n || !reset_seen, phase_locked && !phase_jump && settle >= SETTLE_MIN)
+  `MT_ANTECEDENT(mt_time_base_checker, a_one_in_window, clk, !rst_n || !reset_seen,
+                 phase_locked && !phase_jump && settle >= SETTLE_MIN)
   a_one_in_window :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       phase_locked && !phase_jump && settle >= SETTLE_MIN |-> $onehot(
@@ -118,11 +121,13 @@ module mt_time_base_checker (
   a_restart_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_restart |-> tok_valid[2]);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_pack_strobe_err_valid, clk, !rst_n || !reset_seen, pack_strobe_err)
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_strobe_err_valid, clk, !rst_n || !reset_seen,
+                 pack_strobe_err)
   a_pack_strobe_err_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_strobe_err |-> tok_valid[`MT_TP_PACK]);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_pack_link_err_valid, clk, !rst_n || !reset_seen, pack_link_err)
+  `MT_ANTECEDENT(mt_time_base_checker, a_pack_link_err_valid, clk, !rst_n || !reset_seen,
+                 pack_link_err)
   a_pack_link_err_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_link_err |-> tok_valid[`MT_TP_PACK]);
 
@@ -131,7 +136,8 @@ module mt_time_base_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pack_train |-> tok_valid[`MT_TP_PACK]);
 
   // events
-  `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n || !reset_seen, tok_crossing_reset)
+  `MT_ANTECEDENT(mt_time_base_checker, a_crossing_reset, clk, !rst_n || !reset_seen,
+                 tok_crossing_reset)
   a_crossing_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_crossing_reset |-> tok_valid[0] && s_link_strobe &&
@@ -158,7 +164,8 @@ module mt_time_base_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cnum_next < `MT_CROSSINGS && crossing_number < `MT_CROSSINGS);
 
-  `MT_ANTECEDENT(mt_time_base_checker, a_cnum_next_stable, clk, !rst_n || !reset_seen, past_run && phase != 4'd1)
+  `MT_ANTECEDENT(mt_time_base_checker, a_cnum_next_stable, clk, !rst_n || !reset_seen,
+                 past_run && phase != 4'd1)
   a_cnum_next_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       past_run && phase != 4'd1 |-> cnum_next == $past(

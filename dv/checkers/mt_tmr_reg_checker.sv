@@ -50,7 +50,9 @@ module mt_tmr_reg_checker #(
   // rst_n high, so the load also needs rst_n sampled high.
   `MT_ANTECEDENT(mt_tmr_reg_checker, a_load, clk, !rst_n || !reset_seen, rst_n && en)
   a_load :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && en |=> q == $past(d));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && en |=> q == $past(
+      d
+  ));
 
   // Single-upset model: a disagreement is repaired by the next edge and never moves q.
   `MT_ANTECEDENT(mt_tmr_reg_checker, a_repair, clk, !rst_n || !reset_seen, mismatch)
@@ -59,7 +61,11 @@ module mt_tmr_reg_checker #(
 
   `MT_ANTECEDENT(mt_tmr_reg_checker, a_hold, clk, !rst_n || !reset_seen, $past(rst_n) && !en)
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) && !en |=> q == $past(q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+      rst_n
+  ) && !en |=> q == $past(
+      q
+  ));
 
 endmodule
 
