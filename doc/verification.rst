@@ -120,6 +120,146 @@ Three checkers were wrong when first bound at the top level, and were fixed:
   random contents of the token line before reset cleared it. They are now
   off while rst_n is low, like the other checkers.
 
+Start state and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+Every check is off until the first reset. Each checker keeps a flag, set in
+the first cycle that samples rst_n low, and the flag is part of its disable
+condition, because before that reset the token line and every unit hold
+random values and the specification promises nothing of them. The port
+checker likewise counts the core as in reset until rst_n first falls. Within
+a run every check is off while rst_n is low, and a check that looks back with
+``$past``, ``$rose``, ``$stable`` or ``$changed`` also needs rst_n high in the
+cycle it looks back to.
+
+Every other testbench asserts rst_n before the first clock edge, which hides
+the start state from most checks. ``tb_mt_prereset`` runs the reset synchronizer,
+a voted register and a hardened cell with their checkers for six edges before
+rst_n falls, and then checks the asynchronous assertion, the reset values, the
+release on the second edge and the loads that follow. These checks fired on
+the random start state and were fixed:
+
+============================== ============================ ====================================
+Checker                        Assertion                    Cause
+============================== ============================ ====================================
+mt_sync_checker                a_two_edges                  ``$past`` read the start state at
+                                                            the first two edges
+mt_reset_sync_checker          a_release_not_early,         ``$past`` and ``$rose`` at the first
+                               a_release_not_late           two edges
+mt_reset_sync_checker          a_repair,                    chains that disagree in more than
+                               a_mismatch_means_differ,     one flop before the first reset
+                               a_differ_means_mismatch
+mt_formal_reset_sync_checker   a_flip_never_reaches_reset   a random chain compared with a
+                                                            random twin
+mt_formal_tmr_reg_checker,     a_flip_never_reaches_q       the twin's flag was set by every
+mt_formal_dice_bit_checker                                  edge with rst_n high
+mt_formal_strobe_checker       a_formal_strobe_at_latency   history_known could start high
+every unit checker             every check                  off only while rst_n was low
+============================== ============================ ====================================
+
+With the checkers of before the fix, ``tb_mt_prereset`` failed in the
+simulator at each of three random start states (seeds 1 to 3), on the reset
+synchronizer's checks and its twin or the register's twin. In Verilator
+(seeds 1 and 2) it stopped at the first edge on the twin of the reset
+synchronizer.
+
+With the fix, the checkers were run from random start states in Verilator
+(``+verilator+rand+reset+2``, seeds 1 and 2) on the five block testbenches
+(``tb_mt_sync``, ``tb_mt_reset_sync``, ``tb_mt_dice_bit``, ``tb_mt_tmr_reg``
+and ``tb_mt_prereset``), on ``tb_mt_time_base``, ``tb_mt_threshold_sel``,
+``tb_mt_normalizer``, ``tb_mt_conv_engine``, ``tb_mt_dense_quant``,
+``tb_mt_unpack_calib``, ``tb_mt_link_aligner``, ``tb_mt_packer``,
+``tb_mt_best_choice`` and ``tb_mt_payload_buffer``, and on ``tb_aligner``.
+Every run passed with no assertion failed. In the simulator the same
+testbenches, the two configuration unit testbenches and the three payload
+buffer testbenches passed at seed 1, ``tb_mt_prereset`` passed from X and from
+a random start state (``--two-state=random``) at seeds 1 and 2, and the
+top-level tests ``zero_sum``, ``reset_mid_traffic``, ``i2c_access``,
+``commit_live``, ``out_link_reset``, ``threshold_shrink_p``, ``target_3564``
+and ``fast_commands`` passed at seed 1 from a random start state. No checker
+fired on the design, so there is no finding to pass on. The configuration unit
+testbenches were not run in Verilator, for their build time.
+
+We did not go through every antecedent for unknown values beyond the runs
+from X: the unit and block testbenches start from X in the simulator, and none
+of their checks fired. A check whose consequent is unknown fails, which is
+what we want, and the port checker's ``control_outputs_known`` and
+``data_known_after_first_frame`` look for unknown outputs themselves.
+
+Antecedent covers
+~~~~~~~~~~~~~~~~~
+
+An implication whose antecedent is never true cannot fail, so every
+implication in the checkers has a cover of its antecedent, with the same clock
+and disable condition, written with the ``MT_ANTECEDENT`` macro of
+``dv/checkers/mt_antecedent.svh``. Each cover counts its hits and prints
+``antecedent CHECKER.ASSERTION COUNT`` at the end of the run, and
+``make antecedents`` adds the counts of every instance over the simulator's
+logs in ``build/``. Verilator printed zero for every cover in our builds,
+because it did not run the covers' action, so its builds leave the covers out.
+
+The checkers hold 182 assertions. 22 are invariants without an antecedent
+(``a_q_is_majority``, ``a_phase_range`` and the like), and 160 are
+implications. 147 of these have a cover. The other 13 are those of
+``mt_payload_buffer_checker`` (9) and ``mt_ram_1r1w_checker`` (4), which have
+no covers yet. Two assertions whose antecedent was the OR of three signals,
+the time base's packer flags and the commit machine's control writes, were
+split into one assertion a signal, so that each signal's cover shows on its
+own.
+
+We ran the unit and aligner testbenches of ``make test``, its block
+testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
+``tb_mt_prereset`` in the simulator at seed 1, 20 in all, and the eight
+top-level tests above. Every one of the 147 antecedents was hit at least once, so no
+antecedent is left that no test reaches, and no test case had to be added for
+one. The unit, block and aligner testbenches alone hit 140. The other seven
+are the port checker's six and the strobe twin's one, which only the
+top-level build compiles, and each top-level test hits them. Two logs of the
+top-level tests predate the split of the two assertions above and count the
+old names.
+
+The top-level tests alone never hit 12 of the 134 antecedents they compile:
+the mismatch and repair antecedents of mt_tmr_reg, mt_dice_bit and
+mt_reset_sync (no upset is injected there, while the block testbenches and the
+upset campaign inject them), the tag group's change at its position, the
+packer's strobe error flag and the tag mismatch event, which the unit
+testbenches reach. The rarest antecedents over all runs:
+
+================================================ ===== ==================================
+Antecedent                                       Hits  Reached by
+================================================ ===== ==================================
+mt_cfg_rad_checker.tag_at_position               2     tb_mt_cfg_rad, tb_mt_cfg_rad_modes
+mt_commit_ctrl_checker.rejected_target_not_armed 7     tb_mt_cfg_rad,
+                                                       tb_mt_cfg_rad_modes, target_3564
+mt_cfg_rad_checker.discard_at_load               11    tb_mt_cfg_rad,
+                                                       tb_mt_cfg_rad_modes,
+                                                       threshold_shrink_p
+mt_cfg_rad_checker.align_at_position             16    both configuration testbenches and
+                                                       every top-level test
+================================================ ===== ==================================
+
+``make antecedents`` writes every count to ``build/antecedents.txt``.
+
+Where the checks are weaker than their names
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``frame_follows_strobe`` (port checker) takes any frame within 64 cycles of
+  a strobe, and frames leave every 13 cycles, so it only fails when frames stop.
+  The latency of exactly 64 cycles is checked by ``mt_formal_strobe_checker``
+  against each token start and by the scoreboard against each strobe.
+* ``sda_released_in_reset`` (port checker) gave i2c_sda_oe two edges to fall
+  after a reset. The interface specification drops it as soon as rst_n falls,
+  so the check now holds at every edge that samples the core in reset.
+* ``control_outputs_known`` (port checker) is off while the core is in reset,
+  while the specification has every output known from the second edge after
+  rst_n falls. The netlist's start from X (``make gate-xstart``) checks that.
+* ``a_within_limit`` (dense layer) bounds each latent by 2^LW - 1, which at
+  LATENT_WIDTH 9 is the whole range of the field, so it can fail only at
+  narrower widths.
+* The unit checkers run at the default parameters in the unit testbenches, and
+  at MAX_LINKS 4, 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16 only
+  through the top-level parameter runs.
+
 Deliberate test bugs
 --------------------
 
