@@ -32,6 +32,8 @@ def main():
     parser.add_argument("logs", nargs="+", type=Path, help="simulation logs or folders of them")
     parser.add_argument("--checkers", type=Path, default=REPO / "dv" / "checkers")
     parser.add_argument("--table", type=Path, help="write every antecedent and its hits here")
+    parser.add_argument("--exclude", nargs="*", default=["planted", "mutants", "upsets", "gate", "coverage"],
+                        help="folders under a folder given whose logs are left out (runs of changed designs)")
     args = parser.parse_args()
 
     assertions, covers = read_checkers(args.checkers)
@@ -39,7 +41,10 @@ def main():
     seen = set()
     logs = 0
     for item in args.logs:
-        files = sorted(item.rglob("*.log")) if item.is_dir() else [item]
+        files = [item]
+        if item.is_dir():
+            files = sorted(path for path in item.rglob("*.log")
+                           if not set(path.relative_to(item).parts[:-1]) & set(args.exclude))
         for path in files:
             found = False
             for line in path.read_text(errors="replace").splitlines():
