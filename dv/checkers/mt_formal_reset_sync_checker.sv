@@ -1,4 +1,6 @@
 // A flip in one chain flop of mt_reset_sync never reaches rst_n_sync, checked against a fault-free chain
+`include "mt_antecedent.svh"
+
 module mt_formal_reset_sync_checker (
     input logic clk,
     input logic rst_n_async,
@@ -7,6 +9,15 @@ module mt_formal_reset_sync_checker (
 
   logic clean_meta;
   logic clean_sync;
+
+  // Both chains start from random values, so the comparison waits for the first reset
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
@@ -18,8 +29,9 @@ module mt_formal_reset_sync_checker (
     end
   end
 
+  `MT_ANTECEDENT(mt_formal_reset_sync_checker, a_flip_never_reaches_reset, clk, 1'b0, reset_seen)
   a_flip_never_reaches_reset :
-  assert property (@(posedge clk) rst_n_sync == clean_sync)
+  assert property (@(posedge clk) reset_seen |-> rst_n_sync == clean_sync)
   else $error("voted reset %b, fault-free chain %b", $sampled(rst_n_sync), $sampled(clean_sync));
 
 endmodule
