@@ -1,6 +1,7 @@
 // Invariants of the payload buffer: bound, row pointers, order, truncation flag, one drain and one
 // append a token
 `include "mt_defs.vh"
+`include "mt_antecedent.svh"
 
 module mt_payload_buffer_checker #(
     parameter int MAX_LINKS  = 13,
@@ -40,6 +41,15 @@ module mt_payload_buffer_checker #(
     input logic [                              INDEX_W-1:0] bounds_push_index
 );
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int CELLS = `MT_CELLS;
   localparam int CNUM_W = `MT_CNUM_W;
   localparam int COUNT_W = `MT_REC_COUNT_W;
@@ -55,65 +65,77 @@ module mt_payload_buffer_checker #(
 
   // Row pointers inside the RAM from the first edge after reset on
   a_head_row_in_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(head_row) < ROWS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(head_row) < ROWS)
   else $error("head row %0d of %0d rows", head_row, ROWS);
 
   a_tail_row_in_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tail_row) < ROWS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(tail_row) < ROWS)
   else $error("tail row %0d of %0d rows", tail_row, ROWS);
 
   a_append_row_in_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(append_row) < ROWS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(append_row) < ROWS)
   else $error("append row %0d of %0d rows", append_row, ROWS);
 
   a_read_row_in_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(read_row) < ROWS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(read_row) < ROWS)
   else $error("read row %0d of %0d rows", read_row, ROWS);
 
   a_write_row_in_rows :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(write_row) < ROWS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(write_row) < ROWS)
   else $error("write row %0d of %0d rows", write_row, ROWS);
 
   // Both pointers step from the last row to row 0
   c_read_row_wraps :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(read_row) == ROWS - 1 && !tok_valid[TAIL_COPY_POS] ##1 read_row == '0);
   c_write_row_wraps :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(write_row) == ROWS - 1 && !tok_valid[MERGE_POS] ##1 write_row == '0);
 
   // Occupancy never above BUF_DEPTH x P once the record is in
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_occupancy_bound, clk, !rst_n || !reset_seen,
+                 tok_valid[ADVANCE_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD)
   a_occupancy_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[ADVANCE_POS + 1] && cfg_buf_mode == `MT_MODE_THRESHOLD |->
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", occupancy);
 
   // A record is cut only with its own flag and the frame's flag set
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_cut_has_flags, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && append && cut != record[TRUNC_BIT-1:CNUM_W])
   a_cut_has_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && append && cut != record[TRUNC_BIT-1:CNUM_W] |-> cut_short && buf_trunc)
   else $error("record cut without the truncation flags");
 
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_flag_means_cut, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && append && cut_short)
   a_flag_means_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && append && cut_short |-> cut < record[TRUNC_BIT-1:CNUM_W])
   else $error("record flagged as cut but kept whole");
 
   // Payload stays inside the bits taken, and the pointer points inside them
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_payload_within_take, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS])
   a_payload_within_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] |-> (buf_payload >> take) == '0)
   else $error("payload bits above the bits taken");
 
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_pointer_within_take, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS])
   a_pointer_within_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] |-> buf_pointer == POINTER_NONE || buf_pointer < take)
   else $error("record pointer outside the bits taken");
 
   // The boundary ring never overwrites a start that no frame has taken
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_bounds_no_overflow, clk, !rst_n || !reset_seen,
+                 bounds_push)
   a_bounds_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       bounds_push |-> !bounds_valid[bounds_push_index])
   else $error("record boundary list overflow");
 
@@ -208,13 +230,17 @@ module mt_payload_buffer_checker #(
     end
   end
 
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_order_pointer, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS])
   a_order_pointer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] |-> buf_pointer == pointer_expected)
   else $error("record pointer %h, the next record start is at %h", buf_pointer, pointer_expected);
 
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_order_crossing, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && cnum_checked)
   a_order_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && cnum_checked |-> buf_payload[buf_pointer+:CNUM_W] == cnum_expected)
   else
     $error(
@@ -223,8 +249,10 @@ module mt_payload_buffer_checker #(
         cnum_expected
     );
 
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_written_matches_occupancy, clk,
+                 !rst_n || !reset_seen, tok_valid[ADVANCE_POS+1])
   a_written_matches_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[ADVANCE_POS + 1] |-> longint'(occupancy) == written - taken)
   else $error("occupancy %0d, stream holds %0d bits", occupancy, written - taken);
 

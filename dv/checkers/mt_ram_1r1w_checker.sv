@@ -1,5 +1,7 @@
 // Bound checker for mt_ram_1r1w: addresses inside the rows, read latency, hold while idle, old data
 // on read-during-write, no access taken in reset.
+`include "mt_antecedent.svh"
+
 module mt_ram_1r1w_checker #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64
@@ -16,6 +18,15 @@ module mt_ram_1r1w_checker #(
 
   localparam int ADDR_W = $clog2(DEPTH);
 
+  // Off until the first reset, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic write_taken;
   logic read_taken;
 
@@ -23,12 +34,18 @@ module mt_ram_1r1w_checker #(
   assign read_taken  = rst_n && s_rd_en;
 
   // Every address taken is known and below DEPTH
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_read_addr_in_rows, clk, !reset_seen, read_taken)
   a_read_addr_in_rows :
-  assert property (@(posedge clk) read_taken |-> !$isunknown(s_rd_addr) && s_rd_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen) read_taken |-> !$isunknown(
+      s_rd_addr
+  ) && s_rd_addr < DEPTH)
   else $error("read of row %0d, the RAM has %0d rows", s_rd_addr, DEPTH);
 
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_write_addr_in_rows, clk, !reset_seen, write_taken)
   a_write_addr_in_rows :
-  assert property (@(posedge clk) write_taken |-> !$isunknown(s_wr_addr) && s_wr_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!reset_seen) write_taken |-> !$isunknown(
+      s_wr_addr
+  ) && s_wr_addr < DEPTH)
   else $error("write of row %0d, the RAM has %0d rows", s_wr_addr, DEPTH);
 
   c_read_last_row :
@@ -37,12 +54,17 @@ module mt_ram_1r1w_checker #(
   cover property (@(posedge clk) write_taken && s_wr_addr == DEPTH - 1);
 
   // A read is taken only outside reset, so the output holds in reset as well.
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_hold_when_idle, clk, !reset_seen, !read_taken)
   a_hold_when_idle :
-  assert property (@(posedge clk) !read_taken |=> m_rd_data === $past(m_rd_data));
+  assert property (@(posedge clk) disable iff (!reset_seen) !read_taken |=> m_rd_data === $past(
+      m_rd_data
+  ));
 
   // Written in one cycle, read in the next: the read returns the written word.
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_write_then_read, clk, !reset_seen, $past(write_taken)
+                 && read_taken && (s_rd_addr == $past(s_wr_addr)))
   a_write_then_read :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(
       write_taken
   ) && read_taken && (s_rd_addr == $past(
       s_wr_addr
@@ -51,8 +73,11 @@ module mt_ram_1r1w_checker #(
   ));
 
   // Read-during-write to the same address returns the old word (here the one written a cycle before).
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_read_during_write_old, clk, !reset_seen, $past(write_taken)
+                 && write_taken && read_taken && (s_wr_addr == $past(s_wr_addr)
+                 ) && (s_rd_addr == s_wr_addr))
   a_read_during_write_old :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(
       write_taken
   ) && write_taken && read_taken && (s_wr_addr == $past(
       s_wr_addr
@@ -78,8 +103,10 @@ module mt_ram_1r1w_checker #(
     end
   end
 
+  `MT_ANTECEDENT(mt_ram_1r1w_checker, a_read_last_write, clk, !reset_seen,
+                 written === 1'b1 && read_taken && s_rd_addr == written_addr)
   a_read_last_write :
-  assert property (@(posedge clk) written === 1'b1 && read_taken && s_rd_addr == written_addr |=>
+  assert property (@(posedge clk) disable iff (!reset_seen) written === 1'b1 && read_taken && s_rd_addr == written_addr |=>
       m_rd_data == $past(
       written_data
   ));
