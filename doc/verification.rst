@@ -311,9 +311,11 @@ because it did not run the covers' action, so its builds leave the covers out.
 
 The checkers hold 182 assertions. 22 are invariants without an antecedent
 (``a_q_is_majority``, ``a_phase_range`` and the like), and 160 are
-implications. 147 of these have a cover. The other 13 are those of
-``mt_payload_buffer_checker`` (9) and ``mt_ram_1r1w_checker`` (4), which have
-no covers yet. Two assertions whose antecedent was the OR of three signals,
+implications. 147 of these had a cover for the run below. The 15 of
+``mt_payload_buffer_checker`` (9) and ``mt_ram_1r1w_checker`` (6) got theirs
+afterwards, and ``tb_mt_payload_buffer`` and ``tb_mt_ram_1r1w`` at seed 1 hit
+every one of them (the rarest, ``a_read_during_write_old``, 27 times over the
+RAM testbench's instances). Two assertions whose antecedent was the OR of three signals,
 the time base's packer flags and the commit machine's control writes, were
 split into one assertion a signal, so that each signal's cover shows on its
 own.
