@@ -223,6 +223,33 @@ module mt_conc_tb #(
     end
   end
 
+  // Target timing, in the tests that ask for it: i2c_sda_oe moves only in
+  // the 8 cycles after SCL falls, and never while SCL is high. A change seen
+  // in cycle c left the flop at the edge that started c, so it is judged by
+  // the bus as it was in cycle c - 1, taken at that edge.
+  logic   sda_oe_seen = 1'b0;
+  int     sda_oe_changes = 0;
+  bit     scl_before = 1'b1;
+  longint scl_fell_before = -1;
+
+  always @(posedge clk) begin
+    scl_before      <= u_i2c.scl_level;
+    scl_fell_before <= u_i2c.scl_fell;
+  end
+
+  always @(negedge clk) begin
+    if (WITH_DUT != 0 && tb_log != null && u_i2c.watch_target && rst_n === 1'b1 && cycle > reset_to + 1 &&
+        i2c_sda_oe !== sda_oe_seen) begin
+      sda_oe_changes++;
+      if (scl_before)
+        tb_log.error($sformatf("i2c_sda_oe changed to %b in cycle %0d, while SCL is high", i2c_sda_oe, cycle));
+      else if (cycle > scl_fell_before + 8)
+        tb_log.error($sformatf("i2c_sda_oe changed to %b in cycle %0d, %0d cycles after SCL fell", i2c_sda_oe,
+                               cycle, cycle - scl_fell_before));
+    end
+    sda_oe_seen = i2c_sda_oe;
+  end
+
   // Energy code of the module sum (5-bit exponent)
   function automatic int sum_code(longint sum);
     int lead;

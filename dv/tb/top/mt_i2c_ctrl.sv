@@ -14,6 +14,8 @@ module mt_i2c_ctrl (
   localparam int PHASE = `MT_I2C_MIN_PHASE;
   localparam int DATA_GAP = 4;
   localparam int CONDITION_GAP = 8;
+  localparam int GLITCH_MAX = 2;
+  localparam int ACK_BIT = 8;
 
   typedef enum int {
     NOTE_NONE,
@@ -28,6 +30,23 @@ module mt_i2c_ctrl (
   longint        read_cycle;
   tb_rng         rng;
   mt_i2c_request requests [$];
+
+  // Scripted transactions. A reset cut (reset_cycle, set in the cycle SCL
+  // rises for the step's reset_bit) mutes the controller: no stimulus records
+  // and no checked acknowledge from then on, and the target must leave SDA
+  // alone.
+  i2c_timing_e   timing = I2C_TIMING_RANDOM;
+  i2c_glitch_e   glitch = GLITCH_NONE;
+  bit            cut_here = 1'b0;
+  bit            muted = 1'b0;
+  bit            read_noted = 1'b0;
+  longint        reset_cycle = -1;
+
+  // SCL as the bus means it, without glitches, and the cycle of its last
+  // fall, for the testbench's watch on the target's timing
+  bit            scl_level = 1'b1;
+  longint        scl_fell = -1;
+  bit            watch_target = 1'b0;
 
   initial begin
     scl      = 1'b1;
@@ -46,6 +65,12 @@ module mt_i2c_ctrl (
     return CONDITION_GAP + (3 * 9 + 1 + 9) * 2 * PHASE;
   endfunction
 
+  function automatic void set_scl(bit level);
+    scl       = level;
+    scl_level = level;
+    if (!level) scl_fell = cycle;
+  endfunction
+
   task automatic tick(int n);
     repeat (n) @(negedge clk);
   endtask
@@ -59,42 +84,85 @@ module mt_i2c_ctrl (
   endfunction
 
   // One bit, entered in the first cycle of SCL low and left in the next such
-  // cycle. A bit with rise_at set holds SCL low until that cycle.
+  // cycle. A bit with rise_at set holds SCL low until that cycle. A bit with a
+  // glitch gets phases of three minimums and the pulse in the middle of one.
   task automatic clock_bit(input bit drive, input bit value, input longint rise_at, input note_e note,
                            input int address, input bit [7:0] data, output logic sampled);
     int   change;
+    int   low;
+    int   high;
+    int   pulse;
+    int   pulse_at;
     logic first;
     bit   stable;
-    change = rng.range(DATA_GAP, PHASE - DATA_GAP);
+    bit   cut;
+
+    // Phases and the SDA change
+    low   = PHASE;
+    high  = PHASE;
+    pulse = 0;
+    if (glitch != GLITCH_NONE) begin
+      low   = 3 * PHASE;
+      high  = 3 * PHASE;
+      pulse = rng.range(1, GLITCH_MAX);
+    end else if (timing == I2C_TIMING_SLOW) begin
+      low  = rng.range(PHASE, 3 * PHASE);
+      high = rng.range(PHASE, 3 * PHASE);
+    end
+    if (glitch == GLITCH_SCL_LOW) change = DATA_GAP;
+    else if (timing == I2C_TIMING_LIMITS) change = rng.chance(50) ? DATA_GAP : low - DATA_GAP;
+    else change = rng.range(DATA_GAP, low - DATA_GAP);
+    pulse_at = high / 2 + 6;
+
+    // SCL low
     tick(change);
     sda_pull = drive && !value;
     if (rise_at >= 0) begin
       if (rise_at < cycle + DATA_GAP) $fatal(1, "I2C: a bit cannot rise at cycle %0d (now %0d)", rise_at, cycle);
       wait_cycle(rise_at);
+    end else if (glitch == GLITCH_SCL_LOW) begin
+      tick(low / 2 - change);
+      scl = 1'b1;
+      tick(pulse);
+      scl = 1'b0;
+      tick(low - low / 2 - pulse);
     end else begin
-      tick(PHASE - change);
+      tick(low - change);
     end
 
-    scl = 1'b1;
-    if (note == NOTE_WRITE) tb_log.stim($sformatf("i2c_write %0d %0d %0d", cycle, address, data));
+    // SCL high
+    set_scl(1'b1);
+    cut = cut_here;
+    if (cut) begin
+      reset_cycle = cycle;
+      muted       = 1'b1;
+      cut_here    = 1'b0;
+    end
+    if (note == NOTE_WRITE && !muted) tb_log.stim($sformatf("i2c_write %0d %0d %0d", cycle, address, data));
     stable  = 1'b1;
     first   = sda;
     sampled = sda;
-    for (int i = 0; i < PHASE; i++) begin
-      if (sda !== first) stable = 1'b0;
-      if (i == PHASE / 2) sampled = sda;
+    for (int i = 0; i < high; i++) begin
+      if (glitch == GLITCH_SCL_HIGH && i == pulse_at) scl = 1'b0;
+      if (glitch == GLITCH_SCL_HIGH && i == pulse_at + pulse) scl = 1'b1;
+      if (glitch == GLITCH_SDA && drive && (i == pulse_at || i == pulse_at + pulse)) sda_pull = !sda_pull;
+      if (sda !== first && !(glitch == GLITCH_SDA && drive && i >= pulse_at && i <= pulse_at + pulse)) stable = 1'b0;
+      if (i == high / 2) sampled = sda;
       tick(1);
     end
-    scl = 1'b0;
+    set_scl(1'b0);
 
-    if (note == NOTE_READ) begin
+    if (note == NOTE_READ && !muted) begin
       read_cycle = cycle;
+      read_noted = 1'b1;
       tb_log.stim($sformatf("i2c_read %0d %0d", cycle, address));
     end
-    if (check_acks && !stable)
+    if (check_acks && !stable && !cut)
       tb_log.error($sformatf("I2C: SDA changed while SCL was high, before cycle %0d", cycle));
     if (check_acks && drive && value && sampled !== 1'b1)
       tb_log.error($sformatf("I2C: the target held SDA during a released bit, before cycle %0d", cycle));
+    if (check_acks && muted && !drive && sampled !== 1'b1)
+      tb_log.error($sformatf("I2C: the target drove SDA after a reset cut the transfer, before cycle %0d", cycle));
   endtask
 
   // A byte and the acknowledge bit after it
@@ -119,7 +187,7 @@ module mt_i2c_ctrl (
 
   // START from an idle bus (SDA falls in cycle start_at if set) or a repeated START
   task automatic start_condition(input longint start_at);
-    if (scl) begin
+    if (scl_level) begin
       wait_cycle(idle_since + PHASE);
       if (start_at >= 0) begin
         if (start_at < cycle) $fatal(1, "I2C: START asked for cycle %0d, now %0d", start_at, cycle);
@@ -127,16 +195,16 @@ module mt_i2c_ctrl (
       end
       sda_pull = 1'b1;
       tick(CONDITION_GAP);
-      scl = 1'b0;
+      set_scl(1'b0);
     end else begin
       tick(DATA_GAP);
       sda_pull = 1'b0;
       tick(PHASE - DATA_GAP);
-      scl = 1'b1;
+      set_scl(1'b1);
       tick(CONDITION_GAP);
       sda_pull = 1'b1;
       tick(PHASE - CONDITION_GAP);
-      scl = 1'b0;
+      set_scl(1'b0);
     end
   endtask
 
@@ -144,7 +212,7 @@ module mt_i2c_ctrl (
     tick(DATA_GAP);
     sda_pull = 1'b1;
     tick(PHASE - DATA_GAP);
-    scl = 1'b1;
+    set_scl(1'b1);
     tick(CONDITION_GAP);
     sda_pull = 1'b0;
     idle_since = cycle;
@@ -157,6 +225,17 @@ module mt_i2c_ctrl (
     logic [7:0] value;
     longint     taken;
     int         address;
+
+    timing = r.timing;
+    if (r.kind == I2C_SCRIPT) begin
+      read_noted = 1'b0;
+      foreach (r.steps[i]) run_step(r.steps[i]);
+      if (r.pointer_after >= 0) pointer = r.pointer_after;
+      glitch     = GLITCH_NONE;
+      muted      = 1'b0;
+      read_noted = 1'b0;
+      return;
+    end
 
     start_condition(r.start_at);
     if (r.kind == I2C_PROBE) begin
@@ -197,6 +276,64 @@ module mt_i2c_ctrl (
     stop_condition();
   endtask
 
+  // One step of a scripted transaction
+  task automatic run_step(mt_i2c_step step);
+    logic [7:0] value;
+    logic       seen;
+    bit [7:0]   known;
+    longint     taken;
+    bit         noted;
+
+    case (step.kind)
+      STEP_START: start_condition(-1);
+      STEP_STOP:  stop_condition();
+
+      STEP_SEND, STEP_BITS: begin
+        glitch = step.glitch;
+        for (int i = 7; i > 7 - step.bits; i--) begin
+          cut_here = step.reset_bit == i;
+          clock_bit(1'b1, step.value[i], -1, (i == 0 && step.address >= 0) ? NOTE_WRITE : NOTE_NONE,
+                    step.address, step.value, seen);
+        end
+        if (step.kind == STEP_SEND) begin
+          cut_here = step.reset_bit == ACK_BIT;
+          clock_bit(1'b0, 1'b1, -1, (step.read_address >= 0) ? NOTE_READ : NOTE_NONE, step.read_address, 8'h00,
+                    seen);
+          if (step.ack == 1) expect_ack(seen === 1'b0, $sformatf("byte %02h", step.value));
+          if (step.ack == 0 && check_acks && seen !== 1'b1)
+            tb_log.error($sformatf("I2C: byte %02h acknowledged where no acknowledge is due (cycle %0d)", step.value,
+                                   cycle));
+        end
+        glitch = GLITCH_NONE;
+      end
+
+      STEP_RECEIVE: begin
+        glitch     = step.glitch;
+        noted      = read_noted;
+        taken      = read_cycle;
+        read_noted = 1'b0;
+        known      = 8'h00;
+        for (int i = 7; i >= 0; i--) begin
+          cut_here = step.reset_bit == i;
+          clock_bit(1'b0, 1'b1, -1, NOTE_NONE, 0, 8'h00, seen);
+          value[i] = seen;
+          known[i] = !muted;
+        end
+        cut_here = step.reset_bit == ACK_BIT;
+        clock_bit(1'b1, !step.more, -1, (step.read_address >= 0) ? NOTE_READ : NOTE_NONE, step.read_address, 8'h00,
+                  seen);
+        if (check_acks && noted && known == 8'hFF) tb_log.check_read(taken, step.address, value);
+        else if (check_acks && noted) tb_log.check_read_bits(taken, step.address, value, known);
+        else if (check_acks && !muted && value !== 8'hFF)
+          tb_log.error($sformatf("I2C: the target drove %02h in a byte that no read asked for (cycle %0d)", value,
+                                 cycle));
+        glitch = GLITCH_NONE;
+      end
+
+      default: $fatal(1, "I2C: unknown step");
+    endcase
+  endtask
+
   // Requests are taken at a rising edge and served from the next falling
   // edge, so the cycle a transaction starts in never depends on process order.
   initial begin
@@ -209,6 +346,7 @@ module mt_i2c_ctrl (
           $fatal(1, "I2C: current-address read with no address accessed before");
         @(negedge clk);
         execute(r);
+        timing = I2C_TIMING_RANDOM;
         r.done = 1'b1;
       end
     end

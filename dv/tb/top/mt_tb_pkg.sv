@@ -877,27 +877,134 @@ package mt_tb_pkg;
     I2C_WRITE,
     I2C_READ,
     I2C_READ_CURRENT,
-    I2C_PROBE
+    I2C_PROBE,
+    I2C_SCRIPT
   } i2c_kind_e;
+
+  // Bus timing of a request: phases at the minimum with SDA moved anywhere
+  // allowed, every SDA change exactly at one of its limits, or phases of one
+  // to three minimums
+  typedef enum int {
+    I2C_TIMING_RANDOM,
+    I2C_TIMING_LIMITS,
+    I2C_TIMING_SLOW
+  } i2c_timing_e;
+
+  // Pulses shorter than the target's filter, put into every bit of a step
+  typedef enum int {
+    GLITCH_NONE,
+    GLITCH_SCL_HIGH,
+    GLITCH_SCL_LOW,
+    GLITCH_SDA
+  } i2c_glitch_e;
+
+  typedef enum int {
+    STEP_START,
+    STEP_STOP,
+    STEP_SEND,
+    STEP_BITS,
+    STEP_RECEIVE
+  } i2c_step_e;
+
+  // One step of a scripted transaction. A sent byte may be a register write
+  // (address) or be followed by a byte read (read_address). A received byte is
+  // read from address and may be followed by another (more, read_address).
+  // reset_bit names the bit (7 to 0, or 8 for the acknowledge) in which a
+  // test resets the block; the controller gives the cycle SCL rises for it.
+  class mt_i2c_step;
+    i2c_step_e   kind;
+    bit [7:0]    value;
+    int          bits;
+    int          ack;
+    int          address;
+    int          read_address;
+    bit          more;
+    i2c_glitch_e glitch;
+    int          reset_bit;
+
+    function new(i2c_step_e kind);
+      this.kind     = kind;
+      value         = 8'h00;
+      bits          = 8;
+      ack           = -1;
+      address       = -1;
+      read_address  = -1;
+      more          = 1'b0;
+      glitch        = GLITCH_NONE;
+      reset_bit     = -1;
+    endfunction
+  endclass
 
   // One I2C transaction, queued for the controller model
   class mt_i2c_request;
-    i2c_kind_e kind;
-    int        address;
-    int        count;
-    bit [7:0]  data [$];
-    longint    last_rise_at;
-    longint    start_at;
-    longint    first_read_cycle;
-    bit        done;
+    i2c_kind_e   kind;
+    int          address;
+    int          count;
+    bit [7:0]    data [$];
+    longint      last_rise_at;
+    longint      start_at;
+    longint      first_read_cycle;
+    bit          done;
+    i2c_timing_e timing;
+    mt_i2c_step  steps [$];
+    int          pointer_after;
 
     function new(i2c_kind_e kind, int address, int count = 0);
-      this.kind    = kind;
-      this.address = address;
-      this.count   = count;
-      last_rise_at = -1;
-      start_at     = -1;
-      done         = 1'b0;
+      this.kind     = kind;
+      this.address  = address;
+      this.count    = count;
+      last_rise_at  = -1;
+      start_at      = -1;
+      done          = 1'b0;
+      timing        = I2C_TIMING_RANDOM;
+      pointer_after = -1;
+    endfunction
+
+    // Script building
+    function mt_i2c_step add(i2c_step_e kind);
+      mt_i2c_step step;
+      step = new(kind);
+      steps.push_back(step);
+      return step;
+    endfunction
+
+    function void start();
+      void'(add(STEP_START));
+    endfunction
+
+    function void stop();
+      void'(add(STEP_STOP));
+    endfunction
+
+    // A byte from the controller; ack is 1 (acknowledge expected), 0 (none
+    // expected) or -1 (not checked)
+    function mt_i2c_step send(bit [7:0] value, int ack, int address = -1, int read_address = -1);
+      mt_i2c_step step;
+      step              = add(STEP_SEND);
+      step.value        = value;
+      step.ack          = ack;
+      step.address      = address;
+      step.read_address = read_address;
+      return step;
+    endfunction
+
+    // The first `bits` bits of a byte, cut by the step after it
+    function void partial(bit [7:0] value, int bits);
+      mt_i2c_step step;
+      step       = add(STEP_BITS);
+      step.value = value;
+      step.bits  = bits;
+    endfunction
+
+    // A byte from the target at `address`, then the controller's acknowledge
+    // when another byte follows from `next_address`
+    function mt_i2c_step receive(int address, bit more, int next_address = -1);
+      mt_i2c_step step;
+      step              = add(STEP_RECEIVE);
+      step.address      = address;
+      step.more         = more;
+      step.read_address = more ? next_address : -1;
+      return step;
     endfunction
   endclass
 
@@ -1113,6 +1220,22 @@ package mt_tb_pkg;
         error($sformatf("I2C read of %04h at cycle %0d: expected %02h, got %02h",
                         address, at, expected_data[at] + 8'(read_offset.exists(address) ? read_offset[address] : 0),
                         data));
+      expected_addr.delete(at);
+      reads_checked++;
+    endfunction
+
+    // A read cut by a reset: only the bits in `known` were sent before it
+    function void check_read_bits(longint at, int address, logic [7:0] data, bit [7:0] known);
+      if (!expected_addr.exists(at)) begin
+        error($sformatf("I2C read of %04h at cycle %0d is not in the expected file", address, at));
+        return;
+      end
+      if (expected_addr[at] != address)
+        error($sformatf("I2C read at cycle %0d: expected file has address %0d, the read was of %0d",
+                        at, expected_addr[at], address));
+      else if ((data & known) !== (expected_data[at] & known))
+        error($sformatf("I2C read of %04h at cycle %0d cut by a reset: bits %02h expected %02h, got %02h",
+                        address, at, known, expected_data[at] & known, data & known));
       expected_addr.delete(at);
       reads_checked++;
     endfunction
