@@ -29,7 +29,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
 	threshold_link_loss threshold_train_commits latent_widths bc_n_out_links field_edges i2c_access fast_commands \
 	link_each event_counters \
-	upset_counters mode_crosses threshold_full
+	upset_counters mode_crosses threshold_full \
+	i2c_pointer i2c_map_edges i2c_other_device i2c_reset_cut i2c_timing
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
 # tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its

@@ -2073,7 +2073,10 @@
       read_back(2);
     endtask
 
+    `include "mt_conc_tests_i2c.svh"
+
     task run_test(string name);
+      bit known;
       case (name)
         "encoder_long":            test_encoder_long();
         "max_code":                test_max_code();
@@ -2118,7 +2121,10 @@
         "upset_counters":          test_upset_counters();
         "mode_crosses":            test_mode_crosses();
         "threshold_full":          test_threshold_full();
-        default:                   $fatal(1, "unknown test %s", name);
+        default: begin
+          run_i2c_test(name, known);
+          if (!known) $fatal(1, "unknown test %s", name);
+        end
       endcase
     endtask
   endclass
