@@ -82,6 +82,7 @@
       int            address;
       int            bits;
       bring_up();
+      u_i2c.watch_target = 1'b1;
       write_marks();
 
       // the example of the specification: a read of TAG_OFFSET, a write cut
@@ -215,7 +216,30 @@
       read_current(2);
       read_regs(16'hFFFF, 1);
       read_current(2);
+
+      // START and STOP inside the device address
+      read_regs(mark_address(), 1);
+      pointer_was = u_i2c.pointer;
+      request = script();
+      request.partial({u_i2c.device, 1'b0}, rng.range(1, CUT_BITS_MAX));
+      request.stop();
+      request.pointer_after = pointer_was;
+      i2c(request);
+      read_current(1);
+      address = mark_address();
+      request = script();
+      request.partial({u_i2c.device, 1'b0}, rng.range(1, CUT_BITS_MAX));
+      request.start();
+      send_pointer(request, address);
+      data.delete();
+      data.push_back(8'(rng.next()));
+      send_data(request, address, data);
+      request.stop();
+      request.pointer_after = address + 1;
+      i2c(request);
+      read_regs(address, 1);
       wait_periods(10);
+      report_target_watch();
     endtask
 
     // Reads and writes that run across the ends of the register groups and
@@ -230,6 +254,7 @@
       bit [7:0] data [$];
       int       address;
       bring_up();
+      u_i2c.watch_target = 1'b1;
       write_marks();
 
       // reads across every group end
@@ -276,6 +301,7 @@
       write_bytes(address, data);
       read_regs(address, 12);
       wait_periods(10);
+      report_target_watch();
     endtask
 
     // Other device addresses: no acknowledge, no byte driven, no write, and
@@ -286,6 +312,7 @@
       bit [7:0]      data [$];
       int            address;
       bring_up();
+      u_i2c.watch_target = 1'b1;
       write_marks();
       read_regs(mark_address(), 1);
 
@@ -327,6 +354,7 @@
         end
       end
       wait_periods(10);
+      report_target_watch();
     endtask
 
     // A reset in the middle of a transfer. The target lets SDA go at once,
