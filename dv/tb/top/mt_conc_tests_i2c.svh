@@ -80,7 +80,6 @@
       bit [7:0]      data [$];
       int            pointer_was;
       int            address;
-      int            bits;
       bring_up();
       u_i2c.watch_target = 1'b1;
       write_marks();
@@ -106,7 +105,7 @@
       i2c(request);
       read_current(2);
 
-      // STOP after the high byte of another address
+      // STOP after a high byte
       read_regs(mark_address(), 1);
       pointer_was = u_i2c.pointer;
       request = script();
