@@ -120,6 +120,100 @@ Three checkers were wrong when first bound at the top level, and were fixed:
   random contents of the token line before reset cleared it. They are now
   off while rst_n is low, like the other checkers.
 
+I2C target tests
+----------------
+
+The I2C controller model (``dv/tb/top/mt_i2c_ctrl.sv``) runs whole writes and
+reads, and scripts for everything else a bus master can do. A script is a list
+of STARTs, STOPs, whole and partial bytes sent and bytes received, each with
+the acknowledge it expects. The controller names the register of every byte
+read in the stimulus file, so the reference model gives its value, and the
+test states where the specification leaves the register pointer after each
+script. A later current-address read then shows whether the block agrees.
+
+================ ===========================================================
+Test             What it checks
+================ ===========================================================
+i2c_access       a block written and read back, unused bits, read-only,
+                 build and unmapped registers, a current-address read, the
+                 address wrap and another device's address
+i2c_pointer      the specification's example (a write cut after the high
+                 byte leaves the pointer), STOP after the device address and
+                 after each register address byte, repeated START after the
+                 high byte into a read and after the low byte into a new
+                 write, STOP and START inside the device address, inside
+                 each address byte and inside a data byte, and the pointer
+                 after writes and reads that end at 0xFFFF
+i2c_map_edges    reads across the end of every register group and of the
+                 map, writes to every read-only register and to one address
+                 of every hole, and writes that run through a hole into the
+                 next group and over 0xFFFF into the build registers
+i2c_other_device each device address one bit away from the target's, as a
+                 write of a register and as a read: no acknowledge, no bit
+                 driven, nothing written, and a repeated START to the target
+                 right after is answered
+i2c_reset_cut    a reset in the device address acknowledge, in a 0 bit of
+                 ID being read and inside a written byte. i2c_sda_oe must be
+                 low 0.1 ns after rst_n falls, between clock edges. The
+                 target must ignore the rest of the transfer and answer the
+                 next START
+i2c_timing       whole transfers with every SDA change exactly 4 cycles
+                 after SCL falls or before it rises, and with SCL phases of
+                 16 to 48 cycles, and pulses of 1 and 2 cycles on SCL high,
+                 SCL low and SDA in every bit of a write and of a read
+================ ===========================================================
+
+A STOP or START clocks a bit of its own, because SCL rises before SDA moves.
+A byte cut after 7 bits therefore gets its eighth bit from the condition and
+is whole, and the specification presents that write 6 cycles after the rise,
+before the condition arrives 8 cycles after it. The tests cut a byte after 1
+to 6 bits, where the rule that the condition abandons the byte has one
+reading. A run on a copy of the testbench that cuts the data byte of
+``i2c_pointer`` after exactly 7 bits found the block writing it and moving
+the pointer past it, which agrees with the write timing.
+
+In the reset cases the controller gives the cycle in which SCL rises for the
+chosen bit, and the test drops rst_n in the middle of the second cycle after
+it. The test first checks that the target drives SDA just before, so the
+check of the release cannot pass on an idle line. (The port checker allows
+two clock edges for the release, the specification none.) From the reset on,
+the controller writes no stimulus records and fails any bit that the target
+pulls low. A read cut by the reset is checked on the bits sent before it.
+
+Every I2C test but ``i2c_access`` also watches the target's own timing. A change of
+i2c_sda_oe seen in cycle c is judged against SCL as it was in cycle c - 1,
+and it must lie within the 8 cycles after a fall. The specification gives the
+target no SCL output, so there is no clock stretching by the target to test,
+and the slow timing stretches only the controller's own phases. START and
+STOP keep SDA exactly 8 cycles from the SCL edges in every test.
+
+Two runs on a copy of the testbench showed that these checks can fail. With
+pulses of 4 and 5 cycles, which the filter must pass, ``i2c_timing`` failed
+on missing acknowledges. With the limit of the timing watch set to 3 cycles,
+it failed on changes 6 cycles after the fall.
+
+Every case passed at the default parameters, at seed 1 (``make top-NAME``)
+and at its seed of ``dv/tests/cases/top_tests.txt``. Each run also checks
+every frame against the model.
+
+================ ===== ============= ======================
+Test             Seed  Reads checked i2c_sda_oe changes
+================ ===== ============= ======================
+i2c_pointer      1     63            356
+i2c_pointer      65    63            360
+i2c_map_edges    1     211           940
+i2c_map_edges    66    214           960
+i2c_other_device 1     41            166
+i2c_other_device 67    43            204
+i2c_reset_cut    1     54            270
+i2c_reset_cut    68    57            264
+i2c_timing       1     59            246
+i2c_timing       69    58            238
+i2c_timing       2     61            248
+================ ===== ============= ======================
+
+They have not run at other build parameters or in Verilator.
+
 Deliberate test bugs
 --------------------
 
@@ -1386,6 +1480,6 @@ runs, a commit rejected for its target (only ``target_3564``, one of the
 failed cases, makes one). The run predates the top-level tests that commit
 OUT_LINKS 1 (``bc_n_out_links``) and the other cover-point tests of the list
 (``latent_widths``, ``field_edges``, ``i2c_access``, ``fast_commands``,
-``link_each``, ``event_counters``), which pass in ``make test`` but have not
-run in the coverage build.
+``link_each``, ``event_counters``) and the I2C tests added since, which pass
+in ``make test`` but have not run in the coverage build.
 

@@ -246,9 +246,15 @@ syn/README.rst).
   takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
   it only in the team's simulator and `make coverage` leaves it out
   (`make vunit-tb_mt_cfg_rad` runs it in Verilator).
-- The top-level I2C controller cannot stop a write after the high address
-  byte, so that case of the specification's register pointer is tested only
-  in the configuration unit's own testbench.
+- The top-level I2C tests cut a byte after at most 6 bits. A STOP or START
+  clocks a bit of its own, so a byte cut after 7 bits is whole before the
+  condition arrives, and the block writes it, as the specification's write
+  timing implies. The specification does not say whether its rule that such
+  a condition abandons the byte covers this case.
+- The top-level reset cases of the I2C tests (i2c_reset_cut) drop rst_n only
+  while SCL is high. A reset in an SCL low phase, and a read byte taken
+  within a few cycles of a reset, which the reference model refuses to
+  predict, are not tested.
 - `make elab` passes with one warning: a read of the RAM wrapper's array
   (mt_ram_1r1w, 78 rows at the defaults) can pass its end, which simulation
   gives as X and a netlist as any value. The payload buffer's row pointers
