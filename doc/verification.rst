@@ -212,7 +212,9 @@ i2c_timing       69    58            238
 i2c_timing       2     61            248
 ================ ===== ============= ======================
 
-They have not run at other build parameters or in Verilator.
+At seed 1 all five also passed in Verilator (``make vtop-NAME``), with the
+same reads and changes counted, and ``commit_live`` passed there too on the
+changed controller. They have not run at other build parameters.
 
 Deliberate test bugs
 --------------------
