@@ -214,7 +214,11 @@ i2c_timing       2     61            248
 
 At seed 1 all five also passed in Verilator (``make vtop-NAME``), with the
 same reads and changes counted, and ``commit_live`` passed there too on the
-changed controller. They have not run at other build parameters.
+changed controller. Four runs at the ends of MAX_LINKS also passed, once
+each with ``dv/run_top_test.py``: ``i2c_pointer`` (seed 65) and
+``i2c_map_edges`` (seed 66) at MAX_LINKS 4, and ``i2c_reset_cut`` (seed 68)
+and ``i2c_timing`` (seed 69) at MAX_LINKS 14. They are not in the list of
+parameter runs, and the other ACC_W and BUF_DEPTH values were not run.
 
 Deliberate test bugs
 --------------------
