@@ -2075,6 +2075,7 @@
 
     `include "mt_conc_tests_soak.svh"
     `include "mt_conc_tests_rules.svh"
+    `include "mt_conc_tests_i2c.svh"
 
     task run_test(string name);
       bit found;
@@ -2124,6 +2125,7 @@
         "threshold_full":          test_threshold_full();
         default: begin
           run_rules_test(name, found);
+          if (!found) run_i2c_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
