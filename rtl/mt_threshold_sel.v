@@ -3,6 +3,7 @@
 // cells below it (a log-depth prefix count at positions 32 and 45) and slide each selected code down
 // by that count in six power-of-two steps (positions 46 and 47), which packs the codes without gaps.
 // At position 58 the crossing number and the crossing's own error flags complete the header.
+// The count leaves bounded to 48 cells and the length is worked out from it at the output.
 
 `include "mt_defs.vh"
 
@@ -222,13 +223,11 @@ module mt_threshold_sel (
     end
   endgenerate
 
-  reg  [   CELLS-1:0] packed_map_reg;
-  reg  [   CELLS-1:0] half_map_reg;
-  reg  [ CODES_W-1:0] packed_code_reg;
-  reg  [ COUNT_W-1:0] packed_count_reg;
-  reg  [LENGTH_W-1:0] packed_length_reg;
-  wire [ CODES_W-1:0] packed_code_next;
-  wire [LENGTH_W-1:0] length_next;
+  reg  [  CELLS-1:0] packed_map_reg;
+  reg  [  CELLS-1:0] half_map_reg;
+  reg  [CODES_W-1:0] packed_code_reg;
+  reg  [COUNT_W-1:0] packed_count_reg;
+  wire [CODES_W-1:0] packed_code_next;
 
   always @(posedge clk) begin
     if (tok_valid[POS_SLIDE_LOW]) begin
@@ -248,20 +247,16 @@ module mt_threshold_sel (
     end
   endgenerate
 
-  assign length_next = EMPTY_W[LENGTH_W-1:0] + {half_count_reg, 3'b000} - {3'b000, half_count_reg};
-
   always @(posedge clk) begin
     if (tok_valid[POS_SLIDE_HIGH]) begin
-      packed_map_reg    <= half_map_reg;
-      packed_code_reg   <= packed_code_next;
-      packed_count_reg  <= half_count_reg;
-      packed_length_reg <= length_next;
+      packed_map_reg   <= half_map_reg;
+      packed_code_reg  <= packed_code_next;
+      packed_count_reg <= half_count_reg;
     end
   end
 
-  // Header and output
+  // Header
   reg [RECORD_W-1:0] record_reg;
-  reg [LENGTH_W-1:0] record_length_reg;
 
   always @(posedge clk) begin
     if (tok_valid[POS_RECORD]) begin
@@ -272,11 +267,24 @@ module mt_threshold_sel (
       record_reg[STROBE_BIT]         <= pack_strobe_err;
       record_reg[EMPTY_W-1:MAP_LSB]  <= packed_map_reg;
       record_reg[RECORD_W-1:EMPTY_W] <= packed_code_reg;
-      record_length_reg              <= packed_length_reg;
     end
   end
 
-  assign record        = record_reg;
-  assign record_length = record_length_reg;
+  // Bounded count and its length
+  //
+  // An upset in the prefix count or a count register can leave a count up to 63, and the buffer
+  // sizes its row writes and pointers for 405 bits at most. We bound the count after the last
+  // register and derive the length from it, so no single flip gives a longer record or a length
+  // that its count does not match.
+  wire [ COUNT_W-1:0] stored_count;
+  wire [ COUNT_W-1:0] bounded_count;
+  wire [LENGTH_W-1:0] bounded_length;
+
+  assign stored_count = record_reg[TRUNC_BIT-1:CNUM_W];
+  assign bounded_count = stored_count > CELLS[COUNT_W-1:0] ? CELLS[COUNT_W-1:0] : stored_count;
+  assign bounded_length = EMPTY_W[LENGTH_W-1:0] + {bounded_count, 3'b000} - {3'b000, bounded_count};
+
+  assign record = {record_reg[RECORD_W-1:TRUNC_BIT], bounded_count, record_reg[CNUM_W-1:0]};
+  assign record_length = bounded_length;
 
 endmodule
