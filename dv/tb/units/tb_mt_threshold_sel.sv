@@ -52,6 +52,20 @@ module tb_mt_threshold_sel;
   int                           seen_all = 0;
   int                           seen_saturated = 0;
 
+  // Single upsets, each flipping one bit of a selector register once, for one token: the prefix
+  // count of cell 7 (partial_reg bit 43) on an empty crossing, where it makes 48 minus the
+  // unselected cells underflow, and bit 3 of the count in the prefix stage and in the output
+  // register on a full crossing
+  localparam int UPSETS = 3;
+  localparam int COUNT_LSB = CNUM_W;
+  localparam int UPSET_FULL_SHAPE = 0;
+  localparam int UPSET_EMPTY_SHAPE = 2;
+  localparam int UPSET_TOKEN[UPSETS] = '{TOKENS / 4, TOKENS / 2, 3 * TOKENS / 4};
+  localparam int UPSET_SHAPE[UPSETS] = '{UPSET_EMPTY_SHAPE, UPSET_FULL_SHAPE, UPSET_FULL_SHAPE};
+  localparam int UPSET_POS[UPSETS] = '{`MT_TP_SELECT + 21, `MT_TP_SELECT + 27, RECORD_POS};
+  int upsets_made = 0;
+  int spoiled_checked = 0;
+
   mt_threshold_sel dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -127,6 +141,9 @@ module tb_mt_threshold_sel;
     token.link_err   = ($urandom_range(0, 3) == 0);
     token.strobe_err = ($urandom_range(0, 3) == 0);
     shape            = $urandom_range(0, 9);
+    for (int upset = 0; upset < UPSETS; upset++) begin
+      if (id == UPSET_TOKEN[upset]) shape = UPSET_SHAPE[upset];
+    end
     for (int address = 0; address < CELLS; address++) begin
       case (shape)
         0: begin
@@ -206,11 +223,88 @@ module tb_mt_threshold_sel;
     end
   end
 
+  // Upset injection: the register holds the flipped value from just after a falling edge, so
+  // exactly one rising edge sees it. The map check of the bound checker is off for the spoiled
+  // record, whose count need not match its map.
+  logic    [CELLS*COUNT_W-1:0] held_partial;
+  logic    [      COUNT_W-1:0] held_count;
+  record_t                     held_record;
+
+  task automatic flip(input int upset);
+    #1;
+    $assertoff(0, dut.u_mt_threshold_sel_checker.a_count_is_map);
+    case (upset)
+      0: begin
+        held_partial     = dut.partial_reg;
+        held_partial[43] = ~held_partial[43];
+        force dut.partial_reg = held_partial;
+      end
+      1: begin
+        held_count    = dut.count_reg;
+        held_count[3] = ~held_count[3];
+        force dut.count_reg = held_count;
+      end
+      default: begin
+        held_record              = dut.record_reg;
+        held_record[COUNT_LSB+3] = ~held_record[COUNT_LSB+3];
+        force dut.record_reg = held_record;
+      end
+    endcase
+    #1;
+    case (upset)
+      0: release dut.partial_reg;
+      1: release dut.count_reg;
+      default: release dut.record_reg;
+    endcase
+    upsets_made++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int upset = 0; upset < UPSETS; upset++) begin
+        if (tok_valid[UPSET_POS[upset]] && tok_id[UPSET_POS[upset]] == UPSET_TOKEN[upset]) begin
+          flip(upset);
+        end
+      end
+      if (tok_valid[RECORD_POS+1] && is_spoiled(tok_id[RECORD_POS+1])) begin
+        $asserton(0, dut.u_mt_threshold_sel_checker.a_count_is_map);
+      end
+    end
+  end
+
+  // The specification lets an upset spoil the records of its own and the next crossing, which
+  // must still be records: at most 48 cells, 69 + 7 x count bits, nothing set above them
+  function automatic bit is_spoiled(input int id);
+    for (int upset = 0; upset < UPSETS; upset++) begin
+      if (id == UPSET_TOKEN[upset] || id == UPSET_TOKEN[upset] + 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_spoiled(input int id);
+    int count;
+    count = int'(record[CNUM_W+:COUNT_W]);
+    spoiled_checked++;
+    if (count > CELLS) begin
+      fail($sformatf("token %0d after an upset: cell count %0d", id, count));
+    end
+    if (int'(record_length) != EMPTY_W + ECODE_W * count) begin
+      fail($sformatf("token %0d after an upset: %0d bits, %0d cells", id, record_length, count));
+    end
+    if (int'(record_length) > RECORD_W || (record >> record_length) != '0) begin
+      fail($sformatf("token %0d after an upset: past 405 bits or set above %0d", id, record_length
+           ));
+    end
+  endtask
+
   always @(posedge clk) begin
     record_t expected;
     int      length;
     int      count;
-    if (rst_n && tok_valid[RECORD_POS]) begin
+    if (rst_n && tok_valid[RECORD_POS] && is_spoiled(tok_id[RECORD_POS])) begin
+      check_spoiled(tok_id[RECORD_POS]);
+      tokens.delete(tok_id[RECORD_POS] - 1);
+    end else if (rst_n && tok_valid[RECORD_POS]) begin
       expected = expected_record(tokens[tok_id[RECORD_POS]], length);
       count    = int'(expected[CNUM_W+:COUNT_W]);
       checked++;
@@ -238,7 +332,11 @@ module tb_mt_threshold_sel;
     repeat (L + 2 * SLOT) @(posedge clk);
     $display("tb_mt_threshold_sel: %0d records checked, %0d empty, %0d full, %0d saturated",
              checked, seen_none, seen_all, seen_saturated);
-    if (checked < TOKENS - 10) fail("too few records checked");
+    $display("tb_mt_threshold_sel: %0d upsets, %0d spoiled records checked for form", upsets_made,
+             spoiled_checked);
+    if (checked < TOKENS - 10 - 2 * UPSETS) fail("too few records checked");
+    if (upsets_made != UPSETS || spoiled_checked != 2 * UPSETS)
+      fail("an upset was not made or not checked");
     if (seen_none == 0 || seen_all == 0 || seen_saturated == 0) fail("a record shape was not met");
     if (errors != 0) begin
       $fatal(1, "FAIL tb_mt_threshold_sel: %0d errors", errors);
