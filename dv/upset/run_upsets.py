@@ -49,6 +49,9 @@ EVENT_TAIL = 12
 TAINT = 3
 # The events that mean a wrong, missing or unexpected output
 OUTPUT_EVENTS = ("bad", "hold", "missing", "extra", "xstrobe", "read")
+# Outcomes of an upset that got out of its allowed frames, and may still be
+# in the block's state when the window ends
+ESCAPED = ("finding", "propagated", "hang")
 # Scoreboard lines of a wrong I2C read, and of frames, which the monitor sees
 # itself. The threshold-sum stream check parses the records of wrong frames,
 # so its complaints follow from them.
@@ -63,8 +66,12 @@ class Failure(Exception):
 
 
 def read_targets(path):
+    return read_targets_text(Path(path).read_text().splitlines())
+
+
+def read_targets_text(lines):
     rows = []
-    for line in Path(path).read_text().splitlines():
+    for line in lines:
         if line.startswith("#") or not line.strip():
             continue
         unit, kind, instance, register, bit, width = line.split()
@@ -377,15 +384,16 @@ class Simulation:
                 results.append(("error", "injection not made at its cycle"))
                 continue
             stop = self.cycles[index + 1] if index + 1 < len(self.cycles) else self.finish_at
-            # Once a window ends with output events, no later window of this
-            # simulation can be told apart from them
+            # Once a window ends with output events, or its upset got out of
+            # its allowed frames, no later window of this simulation can be
+            # told apart from it
             if tainted:
                 results.append(None)
                 continue
             outcome, note = self.classifier(events, self.cycles[index], stop, self.targets[index])
             results.append((outcome, note))
-            tainted = any(e[1] >= stop - TAINT * SLOT for e in events
-                          if self.cycles[index] <= e[1] < stop and e[0] in OUTPUT_EVENTS)
+            tainted = outcome in ESCAPED or any(e[1] >= stop - TAINT * SLOT for e in events
+                                                if self.cycles[index] <= e[1] < stop and e[0] in OUTPUT_EVENTS)
         return results, done
 
 
@@ -425,6 +433,27 @@ def plan_single(targets, region, seed):
         cycle = rng.randrange(first, last - LATENCY - 4 * SLOT)
         runs.append(([target], [cycle], first, last))
     return runs
+
+
+def plan_at(targets, region, cycle, spacing=SPACING):
+    """One simulation per target, each injected at the given cycle and judged to spacing crossings after it."""
+    first, last = region
+    if not first <= cycle < last:
+        raise Failure(f"cycle {cycle} lies outside the injection region {first} to {last}")
+    finish = min(last, cycle + spacing * SLOT) + LATENCY + SLOT
+    return [([target], [cycle], first - 20 * SLOT, finish) for target in targets]
+
+
+def pick_flop(targets, name):
+    """The targets named INSTANCE.REGISTER[BIT], as the result tables print them."""
+    match = re.fullmatch(r"(.+)\.([^.\[]+)\[(\d+)\]", name)
+    if not match:
+        raise Failure(f"flop {name} is not written as INSTANCE.REGISTER[BIT]")
+    instance, register, bit = match.group(1), match.group(2), int(match.group(3))
+    chosen = [t for t in targets if (t["instance"], t["register"], t["bit"]) == (instance, register, bit)]
+    if not chosen:
+        raise Failure(f"flop {name} is not in the list")
+    return chosen
 
 
 def plan_events(options, targets):
@@ -510,6 +539,11 @@ def main():
                         help="judge again from the logs of finished simulations with the same injections")
     parser.add_argument("--records", action="store_true",
                         help="with --datapath, judge threshold-sum runs by their records where frames do not do")
+    parser.add_argument("--flop", action="append", default=[],
+                        help="only this flop of the list, as INSTANCE.REGISTER[BIT]; may be given again")
+    parser.add_argument("--at", type=int, default=None,
+                        help="inject every flop at this cycle, each in its own simulation, judged up to "
+                             "--spacing crossings later")
     parser.add_argument("--carry", type=int, default=0,
                         help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
@@ -517,7 +551,9 @@ def main():
         return run_events(options)
 
     targets = read_targets(options.list)
-    if options.sample and options.sample < len(targets):
+    if options.flop:
+        targets = [t for name in options.flop for t in pick_flop(targets, name)]
+    elif options.sample and options.sample < len(targets):
         targets = random.Random(options.sample_seed).sample(targets, options.sample)
     targets = [target for target in targets for _ in range(options.repeat)]
     print(f"{len(targets)} injections from {options.list}, test {options.test} seed {options.seed}", flush=True)
@@ -542,7 +578,9 @@ def main():
     for round_number in range(options.rounds):
         if not pending:
             break
-        if options.single:
+        if options.at is not None:
+            runs = plan_at([targets[i] for i in pending], region, options.at, options.spacing)
+        elif options.single:
             runs = plan_single([targets[i] for i in pending], region, options.seed * 1000 + round_number)
         else:
             runs = plan([targets[i] for i in pending], region, options.seed * 1000 + round_number, options.spacing)

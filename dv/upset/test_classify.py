@@ -61,6 +61,31 @@ def test_judge_windows(tmp_path):
     assert [r[0] for r in results] == ["detected_flagged", "masked", "detected_counted"]
 
 
+def test_judge_after_escape(tmp_path):
+    # an upset that got out of its window may still be in the block's state,
+    # so the next window is judged again even though the first ended clean
+    cycles = [1000, 1200, 1400]
+    lines = ["start 0 3", "inject 0 1000", "inject 1 1200", "inject 2 1400",
+             "bad 1070 0 0001", "done 1600"]
+    results, _ = simulation(tmp_path, cycles, 1600, lines)
+    assert results[0][0] == "propagated"
+    assert results[1] is None and results[2] is None
+
+
+def test_plan_at():
+    targets = run_upsets.read_targets_text(["u_threshold_sel datapath u_threshold_sel partial_reg 43 288",
+                                            "u_threshold_sel datapath u_threshold_sel partial_reg 55 288"])
+    chosen = run_upsets.pick_flop(targets, "u_threshold_sel.partial_reg[43]")
+    assert [t["bit"] for t in chosen] == [43]
+    runs = run_upsets.plan_at(chosen, (1000, 9000), 2000, 24)
+    assert runs == [(chosen, [2000], 1000 - 20 * SLOT, 2000 + 24 * SLOT + run_upsets.LATENCY + SLOT)]
+    try:
+        run_upsets.pick_flop(targets, "u_threshold_sel.partial_reg[44]")
+        assert False, "a flop outside the list was taken"
+    except run_upsets.Failure:
+        pass
+
+
 def test_judge_refuses(tmp_path):
     lines = ["start 0 1", "bad 900 0 0001", "inject 0 1000", "done 1200"]
     results, _ = simulation(tmp_path, [1000], 1200, lines)
