@@ -397,6 +397,12 @@ UPSET_THRESHOLD_PER_SIM ?= 100
 UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout 3600 \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
 	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8
+# Earlier threshold-sum findings, each flop alone at its cycle in threshold_long
+# (seed 40), judged by records up to UPSET_FIXED_SPAN crossings later. The
+# span reaches the later frames that the count flip once spoiled.
+UPSET_FIXED_FLOPS ?= u_threshold_sel.partial_reg[43]
+UPSET_FIXED_AT ?= 118075
+UPSET_FIXED_SPAN ?= 180
 
 .PHONY: upsets upsets-flops upsets-events upsets-unprotected
 # The event runs and the unprotected sample run after the rest, with -k, so
@@ -433,7 +439,13 @@ upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	  --listing $(UPSET_DIR)/events_listing.tsv | tee $(UPSET_DIR)/events_table.txt
 
 upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
-	@rm -f $(UPSET_DIR)/unprotected_encoder.failed
+	@rm -f $(UPSET_DIR)/unprotected_encoder.failed $(UPSET_DIR)/unprotected_fixed.failed
+	$(PYTHON) dv/upset/run_upsets.py --datapath --records --jobs $(UPSET_JOBS) --timeout 3600 \
+	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
+	  --test threshold_long --seed 40 $(foreach flop,$(UPSET_FIXED_FLOPS),--flop '$(flop)') --at $(UPSET_FIXED_AT) \
+	  --spacing $(UPSET_FIXED_SPAN) --build $(UPSET_DIR)/unprotected_fixed --out $(UPSET_DIR)/unprotected_fixed.tsv
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_fixed.tsv --datapath \
+	  | tee $(UPSET_DIR)/unprotected_fixed_table.txt || touch $(UPSET_DIR)/unprotected_fixed.failed
 	$(UPSET_DATAPATH_RUN) --test encoder_long --seed 1 --spacing 12 --per-sim $(UPSET_DATAPATH_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_encoder --out $(UPSET_DIR)/unprotected_encoder.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_encoder.tsv --datapath \
@@ -444,6 +456,7 @@ upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_threshold.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt
 	@test ! -e $(UPSET_DIR)/unprotected_encoder.failed
+	@test ! -e $(UPSET_DIR)/unprotected_fixed.failed
 
 # Layout, unit by unit, each from the same configuration and SDC at the
 # default parameters. A unit is synthesized on its own, placed and routed by
