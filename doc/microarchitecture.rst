@@ -36,7 +36,7 @@ rank select, pair hold               sorter             33 to 57  58
 2x2 sum code, field hold             stc                44 to 57  58
 threshold compare and energy codes   select             19        20
 prefix count of unselected cells     select             32, 45    46
-slide network and record length      select             46, 47    48
+slide network                        select             46, 47    48
 record header                        select             58        59 (MT_TP_RECORD)
 frame fetch, record n-1 shifted in   buffer             47 to 57  58
 rows of record n-1 written           buffer             49 to 58
@@ -332,6 +332,15 @@ slide every selected code down by that count in six power-of-two steps at 46
 and 47, so the codes end up packed in ascending address order without gaps.
 The crossing number and the crossing's own error flags join at 58.
 
+The count leaves through a bound of 48, and the length is worked out from the
+bounded count after the output register rather than kept in a register of its
+own. An upset in the prefix count can make 48 minus the unselected cells
+underflow (a count of 62), and one in a count register can set any of its six
+bits. Either would give the buffer a record longer than 405 bits, which its
+row and pointer arithmetic is not sized for, or a length that does not match
+the count. With the bound, such an upset spoils its own record, which the
+buffer carries like any other.
+
 ======================= === ======== ===========================================
 Port                    Dir Width    Use
 ======================= === ======== ===========================================
@@ -343,7 +352,8 @@ pack_link_err           in  1        seen with tok_valid[58]
 pack_strobe_err         in  1
 record                  out 405      the specification's record, bits above
                                      its length zero, valid from position 59
-record_length           out 9        69 + 7 x count, valid from position 59
+record_length           out 9        69 + 7 x count, from the bounded count,
+                                     valid from position 59
 ======================= === ======== ===========================================
 
 Payload buffer (mt_payload_buffer)
