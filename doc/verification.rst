@@ -864,10 +864,17 @@ Several injections share one simulation, 12 crossings apart, so each is
 judged alone. The injection cycle is drawn (seeded) from the first 26 cycles
 of its 12-crossing slot, which gives every phase of the slot. An injection is
 judged on the frames from its cycle up to the next injection. If the previous
-injection left output events in the last 3 crossings of its own window, the
-next one is judged again in a later simulation. Injections are placed in the
-long stretch of traffic of the test, between the commit of the bring-up and
-the register reads at the end.
+injection left output events in the last 3 crossings of its own window, or got
+out of its allowed frames (propagated, hang or, for unprotected flops,
+finding), the next one is judged again in a later simulation. An upset that
+got out may still sit in the block's state when its window ends, as the
+payload buffer's pointers once did, and show up only in a later window.
+Injections are placed in the long stretch of traffic of the test, between the
+commit of the bring-up and the register reads at the end.
+
+To trace one run, the runner takes a flop alone at a given cycle
+(``--flop INSTANCE.REGISTER[BIT] --at CYCLE``), in a simulation of its own
+that is judged up to ``--spacing`` crossings after the injection.
 
 A second kind of run takes one injection per simulation, at a cycle drawn from
 the whole test, from the first frame to the read of UPSET_CONFIG_COUNT at the
@@ -984,7 +991,7 @@ of the current and the next crossing only. In the threshold-sum mode it may
 instead spoil the records of those two crossings wherever they leave, and
 move the later records within the stream as long as each arrives intact
 (Interface specification, "Radiation hardening"). We check this on a seeded sample of
-1,000 of the 23,853 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+1,000 of the 23,823 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
 once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
 RAM and synchronizer wrappers are left out, because they become a macro or a
 synchronizer cell after synthesis. The injections share simulations, 12
@@ -1042,9 +1049,9 @@ gives the older frame rule (one later frame of a queued record, the
 ``carried`` outcome), but the make targets no longer use it.
 
 Each injection is judged on the frames up to the next one. Once a window ends
-with wrong words in its last 3 crossings, every later injection of that
-simulation is judged again in a new one (up to 8 rounds), so that each wrong
-word is charged to exactly one injection. The testbench's own check of the
+with wrong words in its last 3 crossings, or is a finding, every later
+injection of that simulation is judged again in a new one (up to 8 rounds), so
+that each wrong word is charged to exactly one injection. The testbench's own check of the
 threshold-sum record stream complains about the records of wrong frames. Its
 lines are accepted where the monitor saw wrong words, and make the run an
 error where it did not. ``write_table.py --datapath`` fails on any finding or
@@ -1060,7 +1067,12 @@ monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
 (``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
 and ``UPSET_EVENT_TESTS``) and the 1,000 unprotected flops in each mode
-(``make upsets-unprotected``). These two run three simulations at a time
+(``make upsets-unprotected``). Ahead of its sample, ``make upsets-unprotected``
+runs the flop of an earlier finding alone at its cycle, with its own table and
+verdict: ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
+``threshold_long`` (seed 40), judged by records over 180 crossings
+(``UPSET_FIXED_FLOPS``, ``UPSET_FIXED_AT``, ``UPSET_FIXED_SPAN``), which reach
+the later frames that it once spoiled. These run three simulations at a time
 (``UPSET_JOBS``), and with ``make -k``, so that a failing verdict of one still
 lets the other finish. Each list has its own table and verdict.
 ``make upsets UPSET_ALL=1`` takes the whole protected
@@ -1159,14 +1171,16 @@ at three simulations at a time, on a machine that other jobs kept busy. No
 injection of any kind gave a flagged wrong frame, so that class is only
 exercised by the class tests.
 
-The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
-1,000 flops in both tests:
+The unprotected sample (``make upsets-unprotected``, sample seed 1). The
+encoder row was taken on the flop list before the threshold-sum selector lost
+its two length registers (18 flops more), and the threshold-sum row on the
+present list, so the two rows do not sample the same flops:
 
 ======================= ===== ====== ======== ======= ======== =====
 Test (seed)             Runs  masked confined records findings error
 ======================= ===== ====== ======== ======= ======== =====
 ``encoder_long`` (1)    1,000 916    84       0       0        0
-``threshold_long`` (40) 1,000 919    65       14      2        0
+``threshold_long`` (40) 1,000 920    69       11      0        0
 ======================= ===== ====== ======== ======= ======== =====
 
 In the encoder mode every wrong word lay in its allowed frames. Of the 84
@@ -1174,52 +1188,74 @@ runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
 super-trigger-cell, threshold-sum and buffer units changed nothing there,
 since those units are idle in that mode.
 
-In the threshold-sum mode 14 runs are confined by records and not by frames.
-Ten of them spoil 3 to 25 frames, from ``u_threshold_sel`` (``partial_reg``
-and ``map_reg``), the aligner's word registers (``cur_reg`` and ``prev_reg``)
-and ``u_unpack_calib.collect_reg``. In each, the records of one or two
+In the threshold-sum mode 11 runs are confined by records and not by
+frames, and none is a finding. Three flips of the aligner's word registers
+(``prev_reg``) spoil 2 to 21 frames. In each, the records of one or two
 crossings change, and every later record of the window arrives intact at a
-new position, with matching record pointers. The three aligner runs also
-set the link error flag and change the module sum in the pair's own frames. The other four spoil a single
+new position, with matching record pointers. The other eight spoil a single
 frame several crossings on, where the flipped record leaves
-(``u_payload_buffer.tail_reg``, ``u_record_cut.cut_record_reg``,
-``u_threshold_sel.packed_code_reg`` and ``u_unpack_calib.collect_reg``).
-Two findings remain:
+(``u_unpack_calib.collect_reg`` three times, ``part_carry_reg`` of the
+calibration, ``slide_code_reg``, ``packed_code_reg`` and ``partial_reg`` of
+the selector, and ``u_record_cut.cut_record_reg``). The 42 injections that
+followed a window with wrong words at its end were judged again in a second
+simulation.
 
-==================================== ======= ============ ================================
-Flop                                 Cycle   In flight    Changed beyond the allowed pair
-==================================== ======= ============ ================================
-``u_threshold_sel.partial_reg[43]``  118,075 1944 to 1950 records of crossings 1946 to 1948
-``u_conv_engine.activation_reg[10]`` 119,923 2086 to 2092 records of 11 crossings, 2088 to
-                                                          2108
-==================================== ======= ============ ================================
+The flop of the earlier finding, run alone at its cycle by the same target
+(``u_threshold_sel.partial_reg[43]`` at cycle 118,075, 180 crossings), is
+confined by records. It spoils the frames at cycles 118,113 to 118,139 only.
 
-After the flip of ``partial_reg[43]`` the record of crossing 1946 carries a
-cell count of 62, above the 48 cells, and leaves as 503 bits. The 138 bits
-that follow, where the empty records of crossings 1947 and 1948 belong, hold
-other bits and have a record pointer for only one record. The record of
-crossing 1949 is intact again, so three crossings' records are spoiled. After
-the flip of ``activation_reg[10]``, in 11 frames from crossing 2090 to 2110
-only the payload bits ahead of the record pointer are wrong. These are the
-tails of records that run on from the previous frame, so each of those 11
-records is changed, while their lengths and every pointer stay right. We have
-not found why a unit that the threshold-sum frames do not use reaches them.
-Both need a designer's look, and the check fails until the design or the
-specification changes.
+Earlier findings
+~~~~~~~~~~~~~~~~
+
+A run of the threshold-sum sample before the selector bounded its count had
+two findings, and both came from one flip. After a flip of
+``u_threshold_sel.partial_reg[43]`` at cycle 118,075, the prefix count of
+cell 7 on an empty crossing held two unselected cells too many, so 48 minus
+the unselected cells underflowed to a cell count of 62. The record of crossing
+1946 then had 503 bits. The payload buffer adds the record length to its tail
+offset in 9 bits and counts the rows to write in 3 bits, which is enough for
+405 bits. With a tail offset of 9 or more both wrap, the write pointer falls
+512 bits behind the data that the occupancy counts, and frames that take
+queued bits from the RAM read rows that were not written. The place of the
+record of crossing 1947 held stale bits of crossing 1424, for example.
+
+The second finding was the same fault seen later. Run alone at its cycle and
+judged over 180 crossings, the ``partial_reg[43]`` flip also spoils 24 frames
+from cycle 119,972 to 120,479, where records ran on through the RAM again. In
+the shared simulation these frames fell into the window of
+``u_conv_engine.activation_reg[10]``, six injections on, because the windows
+in between ended without wrong words and nothing made the runner judge the
+later injections again. Alone at cycle 119,923 that flip is masked, as it
+should be in a unit that threshold-sum frames do not use. So the design was
+wrong in the first case, and the campaign charged the second to the wrong
+flop.
+
+The selector now bounds the count to 48 after its output register and works
+out the length from the bounded count (Mountaintop-CONC microarchitecture,
+"Threshold-sum selector"). The runner now judges every later injection of a
+simulation again once a window is a finding, propagated or a hang. The
+selector's unit testbench flips ``partial_reg[43]`` on an empty crossing and
+bit 3 of the count in the prefix stage and in the output register on a full
+crossing, once each. The records of those crossings and the next must still
+be records (at most 48 cells, 69 + 7 x count bits and nothing set above), and
+every other record must be exact. The selector before the change fails it
+with counts of 62, 56 and 56.
 
 Wall times of the new parts, on a machine that other jobs kept busy (load 35
-to 45 on 8 cores):
+to 50 on 8 cores):
 
 ================================================ ========== =============
 Run                                              Injections Time
 ================================================ ========== =============
 ``make upsets-events`` (36 runs)                 36         27 min 27 s
 unprotected sample in ``encoder_long``           1,000      8 min 44 s
-unprotected sample in ``threshold_long``         1,000      11 min 45 s
+earlier finding alone in ``threshold_long``      1          5 min 0 s
+unprotected sample in ``threshold_long``         1,000      38 min 8 s
 ================================================ ========== =============
 
-The threshold-sum sample, run again to judge it by records, took 12 min 1 s
-at a load of about 20.
+The last two ran one simulation at a time, at a load of about 48, where the
+target runs three. The threshold-sum sample had taken 11 min 45 s at three
+at a time before.
 
 Coverage
 --------

@@ -128,7 +128,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
 | Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test`, `make coverage` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
-| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
+| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined (on the flop list before the selector's length registers were removed). In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
@@ -155,16 +155,22 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- Upsets in unprotected flops, threshold-sum mode: 2 of the 1,000 sampled
-  flops spoil more than the records of the crossing in flight and the next
-  (`make upsets-unprotected` fails on them). A flip of
-  `u_threshold_sel.partial_reg[43]` at cycle 118,075 gives the record of
-  crossing 1946 a cell count of 62 and garbles the records of crossings 1947
-  and 1948. A flip of `u_conv_engine.activation_reg[10]` at cycle 119,923, in
-  a unit that threshold-sum frames do not use, changes the record tails that
-  run on into the next frame in 11 frames (crossings 2090 to 2110). Neither
-  cause has been found yet. Details are in "Mountaintop-CONC verification",
-  "Upset campaign". The encoder mode had no finding.
+- The unprotected sample in the encoder mode was not run again after the
+  threshold-sum selector lost its two length registers, because the change
+  does not touch that path. Its figures come from the list before (18 flops
+  more), so the two modes' rows sample different flops.
+- The payload buffer relies on the selector for records of at most 405 bits.
+  Its tail sum and its count of rows to write would wrap on a count above 54,
+  which the selector's bound now keeps out, but the buffer has no bound of its
+  own on the count it takes from the record.
+- An upset that lengthens a record (a count bit set, up to 405 bits) can still
+  take the room of a later record when the buffer is nearly full, and cut it,
+  which the specification forbids. No run of the sample has shown it, and no
+  test aims at it.
+- `make synth`, `make eqcheck` and `make pnr` have not run since the
+  threshold-sum selector bounds its count (a 6-bit compare and a 9-bit add
+  after its output register, and two 9-bit registers fewer). Their figures
+  above come from the RTL before.
 - CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
@@ -231,7 +237,7 @@ syn/README.rst).
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
   the window ends is compared on the part already sent.
-- The unprotected-flop check covers a sample of 1,000 of the 23,853
+- The unprotected-flop check covers a sample of 1,000 of the 23,823
   unprotected flops, in two tests, and leaves out the 74 flops of the RAM and
   synchronizer wrappers.
 - The reset of the RAM wrapper's held write enable (mt_ram_macro) cannot be
