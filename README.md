@@ -170,7 +170,10 @@ syn/README.rst).
 - `make synth`, `make eqcheck` and `make pnr` have not run since the
   threshold-sum selector bounds its count (a 6-bit compare and a 9-bit add
   after its output register, and two 9-bit registers fewer). Their figures
-  above come from the RTL before.
+  above come from the RTL before. Only the selector's own synthesis, the first
+  step of its layout in `make pnr`, was run: worst setup slack +847.8 ps at the
+  slow corner, and +991.6 ps on the `record_length` output against its port
+  budget.
 - CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
