@@ -1171,20 +1171,18 @@ at three simulations at a time, on a machine that other jobs kept busy. No
 injection of any kind gave a flagged wrong frame, so that class is only
 exercised by the class tests.
 
-The unprotected sample (``make upsets-unprotected``, sample seed 1). The
-encoder row was taken on the flop list before the threshold-sum selector lost
-its two length registers (18 flops more), and the threshold-sum row on the
-present list, so the two rows do not sample the same flops:
+The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
+1,000 flops in both tests:
 
 ======================= ===== ====== ======== ======= ======== =====
 Test (seed)             Runs  masked confined records findings error
 ======================= ===== ====== ======== ======= ======== =====
-``encoder_long`` (1)    1,000 916    84       0       0        0
+``encoder_long`` (1)    1,000 912    88       0       0        0
 ``threshold_long`` (40) 1,000 920    69       11      0        0
 ======================= ===== ====== ======== ======= ======== =====
 
-In the encoder mode every wrong word lay in its allowed frames. Of the 84
-runs, 83 spoiled one frame and one spoiled two. Flops of the best-choice,
+In the encoder mode every wrong word lay in its allowed frames. Of the 88
+runs, 87 spoiled one frame and one spoiled two. Flops of the best-choice,
 super-trigger-cell, threshold-sum and buffer units changed nothing there,
 since those units are idle in that mode.
 
@@ -1248,14 +1246,14 @@ to 50 on 8 cores):
 Run                                              Injections Time
 ================================================ ========== =============
 ``make upsets-events`` (36 runs)                 36         27 min 27 s
-unprotected sample in ``encoder_long``           1,000      8 min 44 s
+unprotected sample in ``encoder_long``           1,000      3 min 56 s
 earlier finding alone in ``threshold_long``      1          5 min 0 s
 unprotected sample in ``threshold_long``         1,000      38 min 8 s
 ================================================ ========== =============
 
-The last two ran one simulation at a time, at a load of about 48, where the
-target runs three. The threshold-sum sample had taken 11 min 45 s at three
-at a time before.
+The encoder sample ran two simulations at a time, and the two threshold-sum
+runs one at a time at a load of about 48, where the target runs three. The
+threshold-sum sample had taken 11 min 45 s at three at a time before.
 
 Coverage
 --------

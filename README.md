@@ -128,7 +128,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
 | Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test`, `make coverage` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
-| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined (on the flop list before the selector's length registers were removed). In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
+| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
@@ -155,10 +155,6 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- The unprotected sample in the encoder mode was not run again after the
-  threshold-sum selector lost its two length registers, because the change
-  does not touch that path. Its figures come from the list before (18 flops
-  more), so the two modes' rows sample different flops.
 - The payload buffer relies on the selector for records of at most 405 bits.
   Its tail sum and its count of rows to write would wrap on a count above 54,
   which the selector's bound now keeps out, but the buffer has no bound of its
