@@ -36,7 +36,7 @@ VERILATOR_TOP_TESTS := encoder_long commit_live
 # C++ takes 15 to 30 minutes to compile, so make test leaves it out
 VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
-PLANTED_BUGS := token_before_lock commit_stays_armed
+PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 

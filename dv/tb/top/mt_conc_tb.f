@@ -3,6 +3,7 @@
 dv/tb/top/mt_tb_pkg.sv
 dv/checkers/mt_conc_port_checker.sv
 dv/checkers/mt_formal_strobe_checker.sv
+dv/checkers/mt_formal_strobe_port_checker.sv
 dv/checkers/mt_time_base_checker.sv
 dv/checkers/mt_link_aligner_checker.sv
 dv/checkers/mt_unpack_calib_checker.sv
