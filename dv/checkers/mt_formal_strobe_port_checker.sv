@@ -136,9 +136,7 @@ module mt_formal_strobe_port_checker (
   assert property (@(posedge clk) history_known |-> m_link_strobe == expected)
   else
     $error(
-        "m_link_strobe %b, a crossing accepted at the pins L cycles ago %b",
-        $sampled(m_link_strobe),
-        expected
+        "m_link_strobe %b, pin crossing accepted L cycles ago %b", $sampled(m_link_strobe), expected
     );
 `endif
 
