@@ -197,6 +197,7 @@ def main():
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
     shutil.copytree(HERE, os.path.join(work, "dv", "formal"),
                     ignore=shutil.ignore_patterns("__pycache__", "*.py"))
+    shutil.copytree(os.path.join(ROOT, "dv", "checkers"), os.path.join(work, "dv", "checkers"))
     for module, width in FLIP_COPIES.items():
         write_flip_copy(module, width, os.path.join(work, "gen"))
     write_reset_sync_flip(os.path.join(work, "gen"))

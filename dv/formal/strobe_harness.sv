@@ -1,10 +1,7 @@
 // One output frame per accepted crossing: m_link_strobe of the block exactly L cycles after each token start
 `include "mt_defs.vh"
 
-module strobe_harness #(
-    // 1: strobes one slot apart, and the frame is checked against the strobe at the port
-    parameter bit REGULAR = 1'b0
-) (
+module strobe_harness (
     input logic                               clk,
     input logic                               rst_n,
     input logic [`MT_IN_LINKS*`MT_LINK_W-1:0] s_link_data,
@@ -16,7 +13,6 @@ module strobe_harness #(
 );
 
   localparam int L = `MT_L;
-  localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int MAX_LINKS = 4;
 
   logic [MAX_LINKS*`MT_LINK_W-1:0] m_link_data;
@@ -53,42 +49,22 @@ module strobe_harness #(
 
   assign in_reset = !(rst_n && rst_n_1 && rst_n_2);
 
-  // Crossings accepted in the last L cycles. A token start is the time base's own acceptance.
-  // With regular strobes every strobe after the locking one is accepted.
+  // Token starts of the last L cycles
   logic         token_start;
-  logic         locked;
-  logic         accepted;
   logic [L-1:0] accepted_history;
 
   assign token_start = u_conc.tok_valid[0];
-  assign accepted = REGULAR ? s_link_strobe && locked && !in_reset : token_start;
 
   always @(posedge clk) begin
     if (in_reset) begin
-      locked <= 1'b0;
       accepted_history <= '0;
     end else begin
-      locked <= locked || s_link_strobe;
-      accepted_history <= {accepted_history[L-2:0], accepted};
+      accepted_history <= {accepted_history[L-2:0], token_start};
     end
   end
 
-  // Strobes exactly one slot apart once the first has come
-  logic [4:0] since_strobe;
-  logic       strobe_seen;
-  logic       started;
-
-  always @(posedge clk) begin
-    if (!started) begin
-      strobe_seen  <= 1'b0;
-      since_strobe <= '0;
-    end else if (s_link_strobe) begin
-      strobe_seen  <= 1'b1;
-      since_strobe <= 5'd1;
-    end else if (since_strobe != 5'(SLOT)) begin
-      since_strobe <= since_strobe + 1'b1;
-    end
-  end
+  // First cycle in reset; after it rst_n and the strobe are free
+  logic started;
 
   initial started = 1'b0;
   always @(posedge clk) started <= 1'b1;
@@ -96,9 +72,6 @@ module strobe_harness #(
   always @(*) begin
     if (!started) begin
       assume (!rst_n);
-    end
-    if (REGULAR && started && strobe_seen) begin
-      assume (s_link_strobe == (since_strobe == 5'(SLOT)));
     end
   end
 

@@ -5,12 +5,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -f rtl/mt_conc.f strobe_harness.sv -G REGULAR=1 --top strobe_harness
+read_slang -D FORMAL -f rtl/mt_conc.f strobe_ports_harness.sv mt_formal_strobe_port_checker.sv --top strobe_ports_harness
 cutpoint w:u_conc.link_deliver w:u_conc.link_tag w:u_conc.link_error w:u_conc.cfg_tag_offset w:u_conc.commit_fire
 setattr -unset keep
 opt_clean
-prep -top strobe_harness
+prep -top strobe_ports_harness
 
 [files]
 rtl
-strobe_harness.sv dv/formal/strobe_harness.sv
+strobe_ports_harness.sv dv/formal/strobe_ports_harness.sv
+mt_formal_strobe_port_checker.sv dv/checkers/mt_formal_strobe_port_checker.sv
