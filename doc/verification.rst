@@ -131,14 +131,17 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-=================== ================================== ========= ====================
-Bug                 Change                             Test      Assertion
-=================== ================================== ========= ====================
-token_before_lock   tokens start before the slot phase zero_sum  a_start_phase
-                    locks (``tok_start = phase_zero``)           (token line)
-commit_stays_armed  the commit machine stays armed     zero_sum  fire_disarms
-                    after it fires                               (commit machine)
-=================== ================================== ========= ====================
+====================== ================================== ========= ====================
+Bug                    Change                             Test      Assertion
+====================== ================================== ========= ====================
+token_before_lock      tokens start before the slot phase zero_sum  a_start_phase
+                       locks (``tok_start = phase_zero``)           (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum  fire_disarms
+                       after it fires                               (commit machine)
+relock_after_two_slots the time base relocks after two    relock    a_formal_strobe_port
+                       slots with one strobe at the same            (port checker)
+                       other phase, not four
+====================== ================================== ========= ====================
 
 Verilator builds
 ----------------
@@ -680,23 +683,59 @@ One frame per crossing
 
 The strobe proofs take the whole block at MAX_LINKS 4 from its pins, with the
 reset synchronizer, the time base and the packer's strobe output as they are.
-The harness models the core reset from the pins alone: the core is in reset
-while rst_n is low and until the second edge that samples it high. A crossing
-counts as accepted when the time base starts its token (``strobe_tokens``) or,
-with the strobe arriving every 13 cycles, at every strobe after the one that
-locks the phase (``strobe_ports``). Between the two they cover relocks, missing
-and extra strobes and resets at any time, and the plain case stated at the
-ports.
+The first cycle is in reset. After it rst_n, s_link_strobe and every other pin
+are free, so the solver may drop, double or move strobes, relock the phase and
+reset the block whenever it likes.
 
-Before the proof, the nets from the aligner and the configuration unit into
+``strobe_ports`` states the property at the pins. The port checker
+(``mt_formal_strobe_port_checker``, bound to ``mt_conc``) decides from rst_n
+and s_link_strobe alone which crossings the time base must accept, as the
+specification's "Time base" section describes it:
+
+* the core is in reset from rst_n low until the second edge that samples it
+  high, and a reset drops every frame in flight;
+* the first strobe after reset locks the phase, and a crossing is accepted at
+  every later phase 0, with or without a strobe;
+* the phase relocks on the fourth of four slots in a row that had no strobe at
+  phase 0 and one strobe, at the same phase q. In the fourth slot only the
+  strobes before q can count, because the relock happens at q. A slot that
+  begins at a lock or relock counts as one with a strobe at phase 0.
+
+It then asserts that m_link_strobe is high exactly L cycles after each accepted
+crossing and low at every other cycle. The proof reads the same checker with
+``FORMAL`` defined, which turns its concurrent assertion into an immediate one
+that Yosys reads, so the proof and the simulation check the same model. In
+simulation the checker is bound in every top-level test, and the planted bug
+``relock_after_two_slots`` (the time base relocking after two such slots
+instead of four) must make it fire in the relock test.
+
+PDR did not close the port property alone (it was still working on frame 79
+after seven minutes), so the harness adds helper invariants that tie the
+checker's state to the time base's. They are proved together with the port
+property: the checker's reset is the core reset, its history of accepted
+crossings is the token line's valid bits, and its lock flag, phase, strobe
+counts of the open slot and run of lone strobes equal the time base's. The
+counts are compared at phases 1 to 12 only, because the time base closes a slot
+at phase 12 and the checker at the next phase 0. The helpers name internal
+nets, but the claim is the checker's assertion, which names pins only. With
+the relock bug planted in a copy of the RTL the proof fails, and a BMC run of
+the checker's assertion without the helpers finds the trace at 107 cycles.
+
+``strobe_tokens`` proves the same timing against the time base's own token
+start (tok_valid[0]), which is the smaller proof of the path from the time
+base to the pins.
+
+Before both proofs, the nets from the aligner and the configuration unit into
 the time base (``link_deliver``, ``link_tag``, ``link_error``,
 ``cfg_tag_offset`` and ``commit_fire``) are cut to free inputs. They feed the
 tag check, the error flags and the commit bits of the token line, never its
 valid bits, and a free input takes every value the real unit could drive, so
 the cut can only add behaviour and a proof with it holds without it. The keep
 attributes of the hardened copies are then cleared in the proof's own netlist,
-so that Yosys drops everything outside the strobe's cone (the datapath, the
-buffer and the frame itself), which leaves about 150 cells to prove.
+so that Yosys drops everything outside the strobe's cone. The packer drives
+m_link_strobe from position L of the token line, so the units between the time
+base and the pins (aligner, datapath, buffer and the frame itself) fall out,
+which leaves about 180 cells to prove.
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -798,6 +837,8 @@ checker, ``dv/checkers/mt_formal_*_checker.sv``, which these testbenches run:
 Checker                                   Testbench
 ========================================= ==========================================
 mt_formal_strobe_checker                  every top-level test (``mt_conc_tb``)
+mt_formal_strobe_port_checker             every top-level test (``mt_conc_tb``); the
+                                          proof reads the same file
 mt_formal_time_base_checker               tb_mt_time_base
 mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
 mt_formal_field_place_checker             tb_mt_packer
