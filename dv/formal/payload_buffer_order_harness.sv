@@ -3,8 +3,11 @@
 `include "mt_defs.vh"
 
 module payload_buffer_order_harness #(
-    parameter int MAX_LINKS = 4,
-    parameter int BUF_DEPTH = 4
+    parameter int MAX_LINKS  = 4,
+    parameter int BUF_DEPTH  = 4,
+    // 1: leave out the payload bits and check the queue's bookkeeping alone, with helper
+    // invariants for an unbounded proof
+    parameter bit QUEUE_ONLY = 1'b0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -222,7 +225,7 @@ module payload_buffer_order_harness #(
         chosen_end <= tail + ADDRESS_W'(appended);
         chosen_known <= pick_known;
         chosen_value <= pick_value;
-      end else if (!normal || OCC_W'(chosen_end - head) <= take) begin
+      end else if (!normal || OCC_W'(ADDRESS_W'(chosen_end - head)) <= take) begin
         chosen <= 1'b0;
       end
       flag_owed <= training_line && (flag_owed || lost);
@@ -275,10 +278,10 @@ module payload_buffer_order_harness #(
 
       // Frame n: the queue's first bits in order, zero above them, and the flag
       if (tok_valid[OUT_POS]) begin
-        if (chosen && chosen_known && OCC_W'(pick_place - head) < take) begin
+        if (!QUEUE_ONLY && chosen && chosen_known && OCC_W'(ADDRESS_W'(pick_place - head)) < take) begin
           assert (buf_payload[pick_place-head] == chosen_value);
         end
-        if (OCC_W'(zero_bit) >= take) begin
+        if (!QUEUE_ONLY && OCC_W'(zero_bit) >= take) begin
           assert (!buf_payload[zero_bit]);
         end
         assert (u_buffer.take == TAKE_W'(take));
@@ -294,6 +297,40 @@ module payload_buffer_order_harness #(
         end
         if (!training_line && (flag_owed || lost)) begin
           assert (buf_trunc);
+        end
+      end
+
+      // Helper invariants: the buffer moves occupancy and the write pointer at the frame's
+      // edge like the queue, and the read pointer one cycle earlier
+      if (QUEUE_ONLY) begin
+        assert (u_buffer.occupancy == queued);
+        assert ({u_buffer.tail_row, u_buffer.tail_off} == tail);
+        if (!tok_valid[OUT_POS]) begin
+          assert ({u_buffer.head_row, u_buffer.head_off} == head);
+        end
+        assert (OCC_W'(ADDRESS_W'(tail - head)) == queued);
+        if (threshold) begin
+          assert (queued <= cap_wide * OCC_W'(BUF_DEPTH));
+        end
+        if (tok_valid[OUT_POS-1] || tok_valid[OUT_POS]) begin
+          assert (u_buffer.take == TAKE_W'(take));
+          assert (u_buffer.normal == normal && u_buffer.append == append);
+          assert (u_buffer.keep == left);
+        end
+
+        // An owed flag waits in pending_trunc until the next frame's decision takes it
+        if (flag_owed && !tok_valid[OUT_POS-1] && !tok_valid[OUT_POS]) begin
+          assert (u_buffer.pending_trunc);
+        end
+        if (flag_owed && (tok_valid[OUT_POS-1] || tok_valid[OUT_POS])) begin
+          assert (training_line ? u_buffer.pending_trunc : u_buffer.frame_flag);
+        end
+
+        // The chosen record still has bits queued
+        if (chosen) begin
+          assert (threshold);
+          assert (OCC_W'(ADDRESS_W'(chosen_end - head)) != '0);
+          assert (OCC_W'(ADDRESS_W'(chosen_end - head)) <= queued);
         end
       end
 

@@ -18,6 +18,7 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 PROOFS = [
     "payload_buffer_order",
     "strobe_ports",
+    "payload_buffer_order_queue",
     "link_lock",
     "payload_buffer",
     "field_place_payload",
