@@ -179,6 +179,7 @@ module payload_buffer_order_harness #(
   logic                 pick_value;
   logic                 flag_owed;
   logic                 lost;
+  logic                 in_queue;
   logic [ADDRESS_W-1:0] pick_place;
 
   always @(*) begin
@@ -203,6 +204,10 @@ module payload_buffer_order_harness #(
 
   assign lost = !normal && chosen;
   assign pick_place = chosen_start + ADDRESS_W'(pick_bit);
+
+  // The chosen bit has not left yet. Its stream position, taken modulo the RAM, can
+  // alias a later record's once the read position has passed it.
+  assign in_queue = ADDRESS_W'(pick_place - head) < ADDRESS_W'(chosen_end - head);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -278,7 +283,7 @@ module payload_buffer_order_harness #(
 
       // Frame n: the queue's first bits in order, zero above them, and the flag
       if (tok_valid[OUT_POS]) begin
-        if (!QUEUE_ONLY && chosen && chosen_known && OCC_W'(ADDRESS_W'(pick_place - head)) < take) begin
+        if (!QUEUE_ONLY && chosen && chosen_known && in_queue && OCC_W'(ADDRESS_W'(pick_place - head)) < take) begin
           assert (buf_payload[pick_place-head] == chosen_value);
         end
         if (!QUEUE_ONLY && OCC_W'(zero_bit) >= take) begin
