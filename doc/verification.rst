@@ -600,59 +600,63 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
 prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-420 s a proof) or ends undecided fails the target. With ``FORMAL_JOBS=3`` the
-whole run took 6.3 minutes on this machine while other jobs loaded it, most of
-it in the link lock proof (3.8 minutes) and the buffer's bounded proof (3.7
-minutes).
+420 s a proof) or ends undecided fails the target. The last run, with
+``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
+of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
+(162 s) and the packer's widest field (111 s). The run times below are from it.
 
-==================== ====================== ======================================== ============= ======== ========
-Proof                Unit                   Property                                 Method        Result   Run time
-==================== ====================== ======================================== ============= ======== ========
-strobe_tokens        mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   43 s
-                                            after each token start of the time base,
-                                            and at no other time, across resets
-strobe_ports         mt_conc (MAX_LINKS 4)  with one strobe every 13 cycles,         induction     proved   154 s
-                                            m_link_strobe is high exactly L cycles
-                                            after each strobe but the one that locks
-                                            the phase after reset
-time_base_tokens     mt_time_base           every token started at position 0        induction     proved   6 s
-                                            reaches position L exactly L cycles
-                                            later, and no two tokens start less than
-                                            13 cycles apart
-cfg_check_fields     mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   63 s
-                     (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
-                                            every enabled field ends inside the
-                                            enabled links
-field_place_tag      mt_field_place (12-bit the packer's field shifter places every  induction     proved   10 s
-                     value, 128-bit frame)  bit of the value at its start bit and
-                                            clears every other bit
-field_place_payload  mt_field_place         the same for the widest payload at       induction     proved   105 s
-                     (119-bit value)        MAX_LINKS 4
-payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   222 s
-                     (MAX_LINKS 4,          and a record is cut only with its own    cycles
-                     BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   137 s
-                     (MAX_LINKS 4,          at its place in the stream, payload bits cycles
-                     BUF_DEPTH 4)           above the frame's share are zero, the
-                                            share, occupancy and pointers follow the
-                                            queue, and every cut or discard is
-                                            flagged
-link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   228 s
-                                            crossings in a row while the link
-                                            searches gives lock in the last of them
-link_lock_steady     mt_link_lock           a steady pattern never locks a link,     induction     proved   see
-                                            from the first captured word on, at                             below
-                                            any LOCK_N and with missing strobes
-flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
-                                            changes q
-flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
-flip_reset_sync      mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
-                                            releases the voted reset
-voter_readers        mt_conc (default       every copy flop of a voted cell is read  check of the  passed   44 s
-                     parameters)            only by that cell's voter and mismatch   elaborated
-                                            gates, and q is the majority of the      netlist
-                                            copies
-==================== ====================== ======================================== ============= ======== ========
+========================== ====================== ======================================== ============= ======== ========
+Proof                      Unit                   Property                                 Method        Result   Run time
+========================== ====================== ======================================== ============= ======== ========
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   38 s
+                                                  after each token start of the time base,
+                                                  and at no other time, across resets
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved   60 s
+                                                  m_link_strobe is high exactly L cycles
+                                                  after each crossing that the port
+                                                  checker accepts from the pins, and at
+                                                  no other time
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved   8 s
+                                                  reaches position L exactly L cycles
+                                                  later, and no two tokens start less than
+                                                  13 cycles apart
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   49 s
+                           (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+                                                  every enabled field ends inside the
+                                                  enabled links
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved   6 s
+                           value, 128-bit frame)  bit of the value at its start bit and
+                                                  clears every other bit
+field_place_payload        mt_field_place         the same for the widest payload at       induction     proved   111 s
+                           (119-bit value)        MAX_LINKS 4
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   201 s
+                           (MAX_LINKS 4,          and a record is cut only with its own    cycles
+                           BUF_DEPTH 4)           flag and the frame flag
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   103 s
+                           (MAX_LINKS 4,          at its place in the stream, payload bits cycles
+                           BUF_DEPTH 4)           above the frame's share are zero, the
+                                                  share, occupancy and pointers follow the
+                                                  queue, and every cut or discard is
+                                                  flagged
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved   29 s
+                           (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
+                           BUF_DEPTH 4)           counts and flags follow the queue
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   162 s
+                                                  crossings in a row while the link
+                                                  searches gives lock in the last of them
+link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved   see
+                                                  from the first captured word on, at                             below
+                                                  any LOCK_N and with missing strobes
+flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
+                                                  changes q
+flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
+flip_reset_sync            mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
+                                                  releases the voted reset
+voter_readers              mt_conc (default       every copy flop of a voted cell is read  check of the  passed   41 s
+                           parameters)            only by that cell's voter and mismatch   elaborated
+                                                  gates, and q is the majority of the      netlist
+                                                  copies
+========================== ====================== ======================================== ============= ======== ========
 
 "Induction" is ABC's PDR, which proves the property for every reachable state.
 "k-induction" is the SMT engine's, with 20 steps unless stated. A bound
@@ -769,23 +773,76 @@ no earlier position, which saves 47 cycles of depth. Even so the proof only
 reaches 30 cycles, which holds the first two frames after reset: an empty one,
 and the first that takes bits of a record (straight from the append path,
 before any of them is read back from the RAM). A bound that fills the buffer
-and wraps the RAM rows at every P of the harness would need about 10 tokens (the queue of 4 x 69 bits
-fills from the first two records, the 512 bits of RAM wrap after about six,
-and the record that wraps needs up to four frames to leave), that is about
-150 cycles, and at this depth a single step took minutes.
+and wraps the RAM rows from reset at every P of the harness would need about
+10 tokens (the queue of 4 x 69 bits fills from the first two records, the 512
+bits of RAM wrap after about six, and the record that wraps needs up to four
+frames to leave), that is about 150 cycles, and at this depth a single step
+took minutes.
 
-We also ran the harness without a bound, with ABC's PDR. While the harness
-still followed a record after it had left, PDR returned a 93-cycle trace in
-which a discarded record was checked again after the stream wrapped. With that
-corrected, PDR ran 24 minutes without an answer,
-and a bound of 120 cycles with ABC's BMC reached 40 cycles in 17 minutes and no
-further in the next 7. Both stall on the same thing. The chosen bit's place
-goes through symbolic shifts in the append path, the RAM rows and the fetch
-funnel, and the solver has to work out again at every frame how they line up.
-Closing the proof needs helper invariants that say where the chosen bit sits
-at each stage (cut record, append rows, tail row or RAM row, fetch window),
-tied to the harness queue. The order of full and wrapped queues is therefore
-checked by the concurrent twin in the unit tests, not proved.
+The harness measures the distance from the read position to the chosen bit,
+and to the end of the chosen record, modulo the 512 bits of the RAM. It once
+took these differences at the 11 bits of the occupancy, where a bit past the
+RAM's end came out near 2,000, so it was never checked and its record was
+never let go. It also checks the chosen bit only while the read position has
+not passed it, because once it has, the bit's place modulo 512 can fall inside
+a later record. No run reached the end of the RAM before these fixes, so the
+results above are unchanged by them.
+
+``payload_buffer_order_queue`` proves the bookkeeping half of the same harness
+without a bound: every check above except the two on payload bits, by
+k-induction over 16 steps. That is more than one slot, so every induction
+trace holds a whole pass of a token through the buffer. Helper invariants,
+proved with the rest, make it inductive:
+
+* occupancy and the write position equal the queue's length and write
+  position in every cycle, and the read position equals the queue's except in
+  the frame's own cycle, because the buffer moves it one cycle earlier;
+* the write position less the read position, modulo 512, is the queue length,
+  and the queue never holds more than BUF_DEPTH x P bits;
+* from position 59 to 60 the decision registers hold the frame's take, the
+  bits it keeps, and whether it runs normally and appends;
+* a flag owed to the next frame waits in ``pending_trunc``, and in the frame
+  flag once that frame's decision is taken;
+* a followed record has bits left in the queue.
+
+With the cut test of the buffer changed from ``>`` to ``>=`` in a copy of the
+RTL, the proof fails at step 15.
+
+The bit order itself is still proved only to a bound. We ran the harness
+without a bound with ABC's PDR. While the harness still followed a record
+after it had left, PDR returned a 93-cycle trace in which a discarded record
+was checked again after the stream wrapped. With that corrected, PDR ran 24
+minutes without an answer, and a bound of 120 cycles with ABC's BMC reached 40
+cycles in 17 minutes and no further in the next 7. Both stall on the same
+thing. The chosen bit's place goes through symbolic shifts in the append path,
+the RAM rows and the fetch funnel, and the solver has to work out again at
+every frame how they line up. An induction over the bit would need a helper
+invariant for each place the bit can be in (cut record, append rows, tail row
+or RAM row, fetch window), tied to the queue and to the position of every
+token in flight.
+
+We tried that induction once more, over 16 steps, on the same harness with the
+bookkeeping helpers above and helpers for where the chosen bit sits: in the
+cut record from its cut until its merge, in the row buffer while its row waits
+to be written, in the tail register while it lies between the start of the
+tail row and the end of the merged stream, and in its RAM row otherwise. The
+tail register's row, the append position, the chosen record's bounds and the
+spacing of the token line were tied to the queue as well. Each failed step
+took half a minute to seven minutes and showed a state that no invariant yet
+excluded, for example tokens closer than one slot, a record overlapping the
+one after it, or a head row that shares its RAM row with the tail row. Ten rounds ended
+that way. The eleventh, with all of those excluded, had not finished its
+induction step after 11 minutes and was stopped, so the bit order stays
+bounded.
+Those helpers are not in the harness, because no proof uses them.
+
+We also ran a bound that starts from an empty queue at a free stream position,
+set by assumptions on the buffer's pointers and decision registers, with a
+token about to drain and tokens exactly one slot apart. In 29 cycles it fills
+the buffer and reads it back across the RAM's end in its third frame, at every
+P. ABC's BMC spent more than 11 minutes on the 28th step and was stopped, so
+it is not in the list either. The order of full and wrapped queues is
+therefore checked by the concurrent twin in the unit tests, not proved.
 
 Single flips in every instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

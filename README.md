@@ -75,7 +75,7 @@ make lint test elab formal mutants
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
 sets. `make test` runs the block, unit, aligner and top-level testbenches with
-every unit's assertions bound (two top-level tests also in Verilator), two
+every unit's assertions bound (two top-level tests also in Verilator), three
 planted checker bugs that must fail, the reference model's own tests, the
 encoder's checks against an integer ONNX graph and a floating-point network,
 and the register header check. `make elab` runs the synthesis lint (no latch,
@@ -130,7 +130,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
-| SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
+| SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, and the buffer queue's bookkeeping), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 15 of 15 proofs and checks passed in 826 s with 1 job | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
@@ -183,16 +183,18 @@ syn/README.rst).
 - The payload buffer's order proof (`make formal`, payload_buffer_order) is
   bounded at 30 cycles, which covers the first frame after reset that carries
   record bits. It does not fill the buffer or wrap the RAM rows, which would
-  take about 150 cycles. Without a bound, ABC's PDR ran 24 minutes without an
-  answer, and ABC's BMC reached 40 cycles in 17 minutes. Closing it needs
-  helper invariants that place the chosen bit at each stage of the buffer.
-  Full and wrapped queues are checked in order only by the buffer's
-  concurrent twin in the unit tests. The proof also leaves out the address
-  map bits, whose cut the solver could not close. The occupancy proof
-  (payload_buffer) stays bounded at 150 cycles for the same reason.
-- The one-frame-per-crossing proof at the port (strobe_ports) assumes strobes
-  exactly 13 cycles apart. Relocks, missing and irregular strobes are covered
-  against the time base's token start (strobe_tokens), not against the port.
+  take about 150 cycles from reset. The queue's bookkeeping (share, occupancy,
+  pointers, cut counts and flags) is proved without a bound
+  (payload_buffer_order_queue), but the order of the bits is not. A
+  k-induction with helper invariants for the chosen bit's place ran eleven
+  rounds. Ten showed another unreachable state to exclude, and the last had
+  not finished after 11 minutes.
+  A bound of 29 cycles from an empty queue at any stream position, which fills
+  the buffer and reads it back across the RAM's end in its third frame, was
+  stopped after 11 minutes on its 28th step. Full and wrapped queues are
+  checked in order only by the buffer's concurrent twin in the unit tests. The
+  proof also leaves out the address map bits, whose cut the solver could not
+  close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
 - The single-flip argument relies on the `mismatch` outputs of the voted cells
   feeding nothing but the upset counters, which is read from the RTL and not
   checked by the voter script. The voter check runs at the default
