@@ -739,7 +739,8 @@ attributes of the hardened copies are then cleared in the proof's own netlist,
 so that Yosys drops everything outside the strobe's cone. The packer drives
 m_link_strobe from position L of the token line, so the units between the time
 base and the pins (aligner, datapath, buffer and the frame itself) fall out,
-which leaves about 180 cells to prove.
+which leaves about 110 cells to prove in strobe_tokens and 220 in
+strobe_ports.
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
