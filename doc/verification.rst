@@ -484,14 +484,17 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-=================== ================================== ========= ====================
-Bug                 Change                             Test      Assertion
-=================== ================================== ========= ====================
-token_before_lock   tokens start before the slot phase zero_sum  a_start_phase
-                    locks (``tok_start = phase_zero``)           (token line)
-commit_stays_armed  the commit machine stays armed     zero_sum  fire_disarms
-                    after it fires                               (commit machine)
-=================== ================================== ========= ====================
+====================== ================================== ========= ====================
+Bug                    Change                             Test      Assertion
+====================== ================================== ========= ====================
+token_before_lock      tokens start before the slot phase zero_sum  a_start_phase
+                       locks (``tok_start = phase_zero``)           (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum  fire_disarms
+                       after it fires                               (commit machine)
+relock_after_two_slots the time base relocks after two    relock    a_formal_strobe_port
+                       slots with one strobe at the same            (port checker)
+                       other phase, not four
+====================== ================================== ========= ====================
 
 Verilator builds
 ----------------
@@ -951,65 +954,69 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
 prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-420 s a proof) or ends undecided fails the target. The last whole run, with
-``FORMAL_JOBS=2`` while other jobs loaded the machine, passed all 17 proofs and
-checks in 12.0 minutes, most of it in the buffer's bounded proof (243 s), the
-link lock proof (238 s) and ``strobe_ports`` (209 s). The run times in the
-table come from an earlier run with three jobs, except those of
-``payload_buffer_rows`` and ``voter_readers``.
+420 s a proof) or ends undecided fails the target. The last run, with
+``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
+of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
+(162 s) and the packer's widest field (111 s). The run times below are from it,
+except those of ``payload_buffer_rows`` and ``voter_readers``, which come from a
+run with ``FORMAL_JOBS=2``.
 
-==================== ====================== ======================================== ============= ======== ========
-Proof                Unit                   Property                                 Method        Result   Run time
-==================== ====================== ======================================== ============= ======== ========
-strobe_tokens        mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   43 s
-                                            after each token start of the time base,
-                                            and at no other time, across resets
-strobe_ports         mt_conc (MAX_LINKS 4)  with one strobe every 13 cycles,         induction     proved   154 s
-                                            m_link_strobe is high exactly L cycles
-                                            after each strobe but the one that locks
-                                            the phase after reset
-time_base_tokens     mt_time_base           every token started at position 0        induction     proved   6 s
-                                            reaches position L exactly L cycles
-                                            later, and no two tokens start less than
-                                            13 cycles apart
-cfg_check_fields     mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   63 s
-                     (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
-                                            every enabled field ends inside the
-                                            enabled links
-field_place_tag      mt_field_place (12-bit the packer's field shifter places every  induction     proved   10 s
-                     value, 128-bit frame)  bit of the value at its start bit and
-                                            clears every other bit
-field_place_payload  mt_field_place         the same for the widest payload at       induction     proved   105 s
-                     (119-bit value)        MAX_LINKS 4
-payload_buffer       mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   222 s
-                     (MAX_LINKS 4,          and a record is cut only with its own    cycles
-                     BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_rows  mt_payload_buffer      head, tail, append, read and write rows  induction     proved   6 s
-                     (MAX_LINKS 5,          stay below the 10 RAM rows in every
-                     BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   137 s
-                     (MAX_LINKS 4,          at its place in the stream, payload bits cycles
-                     BUF_DEPTH 4)           above the frame's share are zero, the
-                                            share, occupancy and pointers follow the
-                                            queue, and every cut or discard is
-                                            flagged
-link_lock            mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   228 s
-                                            crossings in a row while the link
-                                            searches gives lock in the last of them
-link_lock_steady     mt_link_lock           a steady pattern never locks a link,     induction     proved   see
-                                            from the first captured word on, at                             below
-                                            any LOCK_N and with missing strobes
-flip_tmr             mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
-                                            changes q
-flip_dice            mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
-flip_reset_sync      mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
-                                            releases the voted reset
-voter_readers        mt_conc (default,      every copy flop of a voted cell is read  check of the  passed   see
-                     small and large lint   only by that cell's voter and mismatch   elaborated             below
-                     parameters)            gates, q is the majority of the copies,  netlist
-                                            and every mismatch reaches only the
-                                            upset flag registers
-==================== ====================== ======================================== ============= ======== ========
+========================== ====================== ======================================== ============= ======== ========
+Proof                      Unit                   Property                                 Method        Result   Run time
+========================== ====================== ======================================== ============= ======== ========
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   38 s
+                                                  after each token start of the time base,
+                                                  and at no other time, across resets
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved   60 s
+                                                  m_link_strobe is high exactly L cycles
+                                                  after each crossing that the port
+                                                  checker accepts from the pins, and at
+                                                  no other time
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved   8 s
+                                                  reaches position L exactly L cycles
+                                                  later, and no two tokens start less than
+                                                  13 cycles apart
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   49 s
+                           (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+                                                  every enabled field ends inside the
+                                                  enabled links
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved   6 s
+                           value, 128-bit frame)  bit of the value at its start bit and
+                                                  clears every other bit
+field_place_payload        mt_field_place         the same for the widest payload at       induction     proved   111 s
+                           (119-bit value)        MAX_LINKS 4
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   201 s
+                           (MAX_LINKS 4,          and a record is cut only with its own    cycles
+                           BUF_DEPTH 4)           flag and the frame flag
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved   6 s
+                           (MAX_LINKS 5,          stay below the 10 RAM rows in every
+                           BUF_DEPTH 4)           cycle after the first, reset included
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   103 s
+                           (MAX_LINKS 4,          at its place in the stream, payload bits cycles
+                           BUF_DEPTH 4)           above the frame's share are zero, the
+                                                  share, occupancy and pointers follow the
+                                                  queue, and every cut or discard is
+                                                  flagged
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved   29 s
+                           (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
+                           BUF_DEPTH 4)           counts and flags follow the queue
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   162 s
+                                                  crossings in a row while the link
+                                                  searches gives lock in the last of them
+link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved   see
+                                                  from the first captured word on, at                             below
+                                                  any LOCK_N and with missing strobes
+flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
+                                                  changes q
+flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
+flip_reset_sync            mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
+                                                  releases the voted reset
+voter_readers              mt_conc (default,      every copy flop of a voted cell is read  check of the  passed   see
+                           small and large lint   only by that cell's voter and mismatch   elaborated             below
+                           parameters)            gates, q is the majority of the copies,  netlist
+                                                  and every mismatch reaches only the
+                                                  upset flag registers
+========================== ====================== ======================================== ============= ======== ========
 
 "Induction" is ABC's PDR, which proves the property for every reachable state.
 "k-induction" is the SMT engine's, with 20 steps unless stated. A bound
@@ -1040,23 +1047,60 @@ One frame per crossing
 
 The strobe proofs take the whole block at MAX_LINKS 4 from its pins, with the
 reset synchronizer, the time base and the packer's strobe output as they are.
-The harness models the core reset from the pins alone: the core is in reset
-while rst_n is low and until the second edge that samples it high. A crossing
-counts as accepted when the time base starts its token (``strobe_tokens``) or,
-with the strobe arriving every 13 cycles, at every strobe after the one that
-locks the phase (``strobe_ports``). Between the two they cover relocks, missing
-and extra strobes and resets at any time, and the plain case stated at the
-ports.
+The first cycle is in reset. After it rst_n, s_link_strobe and every other pin
+are free, so the solver may drop, double or move strobes, relock the phase and
+reset the block whenever it likes.
 
-Before the proof, the nets from the aligner and the configuration unit into
+``strobe_ports`` states the property at the pins. The port checker
+(``mt_formal_strobe_port_checker``, bound to ``mt_conc``) decides from rst_n
+and s_link_strobe alone which crossings the time base must accept, as the
+specification's "Time base" section describes it:
+
+* the core is in reset from rst_n low until the second edge that samples it
+  high, and a reset drops every frame in flight;
+* the first strobe after reset locks the phase, and a crossing is accepted at
+  every later phase 0, with or without a strobe;
+* the phase relocks on the fourth of four slots in a row that had no strobe at
+  phase 0 and one strobe, at the same phase q. In the fourth slot only the
+  strobes before q can count, because the relock happens at q. A slot that
+  begins at a lock or relock counts as one with a strobe at phase 0.
+
+It then asserts that m_link_strobe is high exactly L cycles after each accepted
+crossing and low at every other cycle. The proof reads the same checker with
+``FORMAL`` defined, which turns its concurrent assertion into an immediate one
+that Yosys reads, so the proof and the simulation check the same model. In
+simulation the checker is bound in every top-level test, and the planted bug
+``relock_after_two_slots`` (the time base relocking after two such slots
+instead of four) must make it fire in the relock test.
+
+PDR did not close the port property alone (it was still working on frame 79
+after seven minutes), so the harness adds helper invariants that tie the
+checker's state to the time base's. They are proved together with the port
+property: the checker's reset is the core reset, its history of accepted
+crossings is the token line's valid bits, and its lock flag, phase, strobe
+counts of the open slot and run of lone strobes equal the time base's. The
+counts are compared at phases 1 to 12 only, because the time base closes a slot
+at phase 12 and the checker at the next phase 0. The helpers name internal
+nets, but the claim is the checker's assertion, which names pins only. With
+the relock bug planted in a copy of the RTL the proof fails, and a BMC run of
+the checker's assertion without the helpers finds the trace at 107 cycles.
+
+``strobe_tokens`` proves the same timing against the time base's own token
+start (tok_valid[0]), which is the smaller proof of the path from the time
+base to the pins.
+
+Before both proofs, the nets from the aligner and the configuration unit into
 the time base (``link_deliver``, ``link_tag``, ``link_error``,
 ``cfg_tag_offset`` and ``commit_fire``) are cut to free inputs. They feed the
 tag check, the error flags and the commit bits of the token line, never its
 valid bits, and a free input takes every value the real unit could drive, so
 the cut can only add behaviour and a proof with it holds without it. The keep
 attributes of the hardened copies are then cleared in the proof's own netlist,
-so that Yosys drops everything outside the strobe's cone (the datapath, the
-buffer and the frame itself), which leaves about 150 cells to prove.
+so that Yosys drops everything outside the strobe's cone. The packer drives
+m_link_strobe from position L of the token line, so the units between the time
+base and the pins (aligner, datapath, buffer and the frame itself) fall out,
+which leaves about 110 cells to prove in strobe_tokens and 220 in
+strobe_ports.
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,23 +1134,76 @@ no earlier position, which saves 47 cycles of depth. Even so the proof only
 reaches 30 cycles, which holds the first two frames after reset: an empty one,
 and the first that takes bits of a record (straight from the append path,
 before any of them is read back from the RAM). A bound that fills the buffer
-and wraps the RAM rows at every P of the harness would need about 10 tokens (the queue of 4 x 69 bits
-fills from the first two records, the 512 bits of RAM wrap after about six,
-and the record that wraps needs up to four frames to leave), that is about
-150 cycles, and at this depth a single step took minutes.
+and wraps the RAM rows from reset at every P of the harness would need about
+10 tokens (the queue of 4 x 69 bits fills from the first two records, the 512
+bits of RAM wrap after about six, and the record that wraps needs up to four
+frames to leave), that is about 150 cycles, and at this depth a single step
+took minutes.
 
-We also ran the harness without a bound, with ABC's PDR. While the harness
-still followed a record after it had left, PDR returned a 93-cycle trace in
-which a discarded record was checked again after the stream wrapped. With that
-corrected, PDR ran 24 minutes without an answer,
-and a bound of 120 cycles with ABC's BMC reached 40 cycles in 17 minutes and no
-further in the next 7. Both stall on the same thing. The chosen bit's place
-goes through symbolic shifts in the append path, the RAM rows and the fetch
-funnel, and the solver has to work out again at every frame how they line up.
-Closing the proof needs helper invariants that say where the chosen bit sits
-at each stage (cut record, append rows, tail row or RAM row, fetch window),
-tied to the harness queue. The order of full and wrapped queues is therefore
-checked by the concurrent twin in the unit tests, not proved.
+The harness measures the distance from the read position to the chosen bit,
+and to the end of the chosen record, modulo the 512 bits of the RAM. It once
+took these differences at the 11 bits of the occupancy, where a bit past the
+RAM's end came out near 2,000, so it was never checked and its record was
+never let go. It also checks the chosen bit only while the read position has
+not passed it, because once it has, the bit's place modulo 512 can fall inside
+a later record. No run reached the end of the RAM before these fixes, so the
+results above are unchanged by them.
+
+``payload_buffer_order_queue`` proves the bookkeeping half of the same harness
+without a bound: every check above except the two on payload bits, by
+k-induction over 16 steps. That is more than one slot, so every induction
+trace holds a whole pass of a token through the buffer. Helper invariants,
+proved with the rest, make it inductive:
+
+* occupancy and the write position equal the queue's length and write
+  position in every cycle, and the read position equals the queue's except in
+  the frame's own cycle, because the buffer moves it one cycle earlier;
+* the write position less the read position, modulo 512, is the queue length,
+  and the queue never holds more than BUF_DEPTH x P bits;
+* from position 59 to 60 the decision registers hold the frame's take, the
+  bits it keeps, and whether it runs normally and appends;
+* a flag owed to the next frame waits in ``pending_trunc``, and in the frame
+  flag once that frame's decision is taken;
+* a followed record has bits left in the queue.
+
+With the cut test of the buffer changed from ``>`` to ``>=`` in a copy of the
+RTL, the proof fails at step 15.
+
+The bit order itself is still proved only to a bound. We ran the harness
+without a bound with ABC's PDR. While the harness still followed a record
+after it had left, PDR returned a 93-cycle trace in which a discarded record
+was checked again after the stream wrapped. With that corrected, PDR ran 24
+minutes without an answer, and a bound of 120 cycles with ABC's BMC reached 40
+cycles in 17 minutes and no further in the next 7. Both stall on the same
+thing. The chosen bit's place goes through symbolic shifts in the append path,
+the RAM rows and the fetch funnel, and the solver has to work out again at
+every frame how they line up. An induction over the bit would need a helper
+invariant for each place the bit can be in (cut record, append rows, tail row
+or RAM row, fetch window), tied to the queue and to the position of every
+token in flight.
+
+We tried that induction once more, over 16 steps, on the same harness with the
+bookkeeping helpers above and helpers for where the chosen bit sits: in the
+cut record from its cut until its merge, in the row buffer while its row waits
+to be written, in the tail register while it lies between the start of the
+tail row and the end of the merged stream, and in its RAM row otherwise. The
+tail register's row, the append position, the chosen record's bounds and the
+spacing of the token line were tied to the queue as well. Each failed step
+took half a minute to seven minutes and showed a state that no invariant yet
+excluded, for example tokens closer than one slot, a record overlapping the
+one after it, or a head row that shares its RAM row with the tail row. Ten rounds ended
+that way. The eleventh, with all of those excluded, had not finished its
+induction step after 11 minutes and was stopped, so the bit order stays
+bounded.
+Those helpers are not in the harness, because no proof uses them.
+
+We also ran a bound that starts from an empty queue at a free stream position,
+set by assumptions on the buffer's pointers and decision registers, with a
+token about to drain and tokens exactly one slot apart. In 29 cycles it fills
+the buffer and reads it back across the RAM's end in its third frame, at every
+P. ABC's BMC spent more than 11 minutes on the 28th step and was stopped, so
+it is not in the list either. The order of full and wrapped queues is
+therefore checked by the concurrent twin in the unit tests, not proved.
 
 Rows of the payload buffer's RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1233,6 +1330,8 @@ checker, ``dv/checkers/mt_formal_*_checker.sv``, which these testbenches run:
 Checker                                   Testbench
 ========================================= ==========================================
 mt_formal_strobe_checker                  every top-level test (``mt_conc_tb``)
+mt_formal_strobe_port_checker             every top-level test (``mt_conc_tb``); the
+                                          proof reads the same file
 mt_formal_time_base_checker               tb_mt_time_base
 mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
 mt_formal_field_place_checker             tb_mt_packer
