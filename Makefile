@@ -42,11 +42,20 @@ KNOWN_FAIL :=
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.
-# Each C++ file is compiled on its own (--output-groups 0), because the default
-# groups put several of tb_mt_cfg_rad's largest files into one compiler run.
+# Each C++ file is compiled on its own (--output-groups 0), so the compile
+# spreads over VERILATOR_JOBS. dv/verilator.vlt keeps the bank's mismatch
+# vectors from being folded into a few huge expressions (doc/verification.rst,
+# "Verilator builds"). Coverage builds compile at -O0 (VERILATOR_COVERAGE_OPT),
+# where compile time outweighs the run time of their short simulations.
 VERILATOR_CXX := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c) 2>/dev/null)))
-VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
-	-j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20)"
+VERILATOR_JOBS ?= 4
+VERILATOR_OPT ?= -O1
+VERILATOR_COVERAGE_OPT ?= -O0
+VERILATOR_CONFIG := dv/verilator.vlt
+verilator_sim = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
+	-j $(VERILATOR_JOBS) --output-groups 0 $(VERILATOR_CONFIG) \
+	-MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20)"
+VERILATOR_SIM = $(call verilator_sim,$(VERILATOR_OPT))
 VERILATOR_RUN = +verilator+seed+1 +verilator+rand+reset+2
 
 .PHONY: all lint test elab synth eqcheck clean test-blocks test-units test-aligner test-model test-top test-header summary \
@@ -248,7 +257,8 @@ top-%: $(BUILD)
 test-verilator: $(addprefix vtop-,$(VERILATOR_TOP_TESTS)) $(addprefix vunit-,$(VERILATOR_UNIT_TESTS))
 
 vtop-%: $(BUILD)
-	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator --timeout 1800)
+	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator \
+	  --verilator-opt=$(VERILATOR_OPT) --build-jobs $(VERILATOR_JOBS) --timeout 1800)
 
 verilator_tb = $(call record,$(1)_verilator,mkdir -p $(BUILD)/verilator/$(1) && $(VERILATOR_SIM) -I$(RTL_INC) \
 	-f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(BUILD)/verilator/$(1) && $(BUILD)/verilator/$(1)/V$(1) $(VERILATOR_RUN))
@@ -285,6 +295,7 @@ coverage: $(BUILD)
 
 coverage-top: $(BUILD)
 	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
+	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --build-jobs $(VERILATOR_JOBS) \
 	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
 
 coverage-report:
@@ -295,7 +306,7 @@ coverage-report:
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
 
-coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(VERILATOR_SIM) --coverage-line \
+coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
 	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
 	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
 

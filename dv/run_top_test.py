@@ -20,25 +20,25 @@ RTL_LIST = REPO / "rtl" / "mt_conc.f"
 MODEL_DIR = REPO / "dv" / "model"
 CASES = REPO / "dv" / "tests" / "cases" / "top_tests.txt"
 COVERAGE_CONFIG = REPO / "dv" / "coverage" / "hardened_cell_off.vlt"
+VERILATOR_CONFIG = REPO / "dv" / "verilator.vlt"
 TOP = "mt_conc_tb"
 DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 
 # Verilator flow, used when no command template is given
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
-    "--x-assign", "unique", "--x-initial", "unique",
+    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0", str(VERILATOR_CONFIG),
 ]
-BUILD_JOBS = min(4, os.cpu_count() or 2)
 
 
-def verilator_make_flags():
+def verilator_make_flags(optimize):
     """Compiler settings of the generated C++.
 
     The block's configuration bank becomes single C++ functions of several
     megabytes, which g++ 12 could not compile in 24 GB of memory. clang++ takes
     seconds and little memory on them, so it is used wherever it is installed.
     """
-    flags = "OPT_FAST=-O1 OPT_SLOW=-O0"
+    flags = f"OPT_FAST={optimize} OPT_SLOW=-O0"
     compiler = os.environ.get("MT_VERILATOR_CXX") or next(
         (name for name in ("clang++", "clang++-19", "clang++-14") if shutil.which(name)), "")
     if compiler:
@@ -163,11 +163,9 @@ class Runner:
         return words
 
     def verilator_binary(self, args, entries, with_dut):
-        build = VERILATOR_BUILD + verilator_make_flags()
+        build = VERILATOR_BUILD + verilator_make_flags(self.options.verilator_opt)
         if self.options.coverage and with_dut:
-            # One compiler run per C++ file: the instrumented configuration bank gives files of
-            # 10 MB, and the default groups queue several of them behind one another
-            build += ["--coverage-line", "--coverage-user", "--output-groups", "0", str(COVERAGE_CONFIG)]
+            build += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
         key = hashlib.sha1(("\n".join(build + entries)).encode()).hexdigest()[:12]
         objects = Path(self.options.build).resolve() / "obj" / f"verilator_{key}"
         objects.mkdir(parents=True, exist_ok=True)
@@ -176,7 +174,7 @@ class Runner:
             fcntl.flock(lock, fcntl.LOCK_EX)
             newest = max(p.stat().st_mtime for p in sources_of(entries) + [Path(__file__)])
             if not binary.exists() or binary.stat().st_mtime < newest:
-                code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", str(BUILD_JOBS)],
+                code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", str(self.options.build_jobs)],
                            self.folder / f"build_{'b' if with_dut else 'a'}.log", self.folder,
                            self.options.timeout)
                 if code != 0 or not binary.exists():
@@ -326,6 +324,10 @@ def main():
     parser.add_argument("--tb-list", help="testbench file list to use instead of "
                         f"{TB_LIST.relative_to(REPO)} (the netlist's testbench)")
     parser.add_argument("--coverage", action="store_true", help="Verilator line, branch and cover-point coverage in pass B")
+    parser.add_argument("--verilator-opt", default="-O1",
+                        help="optimization of the generated C++ of Verilator builds (default -O1)")
+    parser.add_argument("--build-jobs", type=int, default=min(4, os.cpu_count() or 2),
+                        help="compile jobs of each Verilator build (default 4)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
