@@ -295,7 +295,7 @@ coverage: $(BUILD)
 
 coverage-top: $(BUILD)
 	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
-	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --build-jobs $(VERILATOR_JOBS) \
+	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --build-jobs $(VERILATOR_JOBS) $(addprefix --also ,$(addsuffix :1,$(VERILATOR_TOP_TESTS))) \
 	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
 
 coverage-report:

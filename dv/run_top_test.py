@@ -330,11 +330,18 @@ def main():
                         help="compile jobs of each Verilator build (default 4)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each step")
     parser.add_argument("--all", action="store_true", help=f"every case of {CASES.relative_to(REPO)}")
+    parser.add_argument("--also", action="append", default=[], metavar="TEST:SEED",
+                        help="with --all, a case at the default parameters to run as well, unless the list has it")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
     options = parser.parse_args()
 
     if options.all:
         cases = read_cases()
+        for extra in options.also:
+            test, _, seed = extra.partition(":")
+            case = (test, int(seed), dict(DEFAULTS))
+            if case not in cases:
+                cases.append(case)
         # The first case of every parameter set goes first, so that the builds of the sets
         # run side by side instead of one after another behind the shared build lock
         firsts = []
