@@ -32,8 +32,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	upset_counters mode_crosses threshold_full
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
-# tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
-# C++ takes 15 to 30 minutes to compile, so make test leaves it out
+# tb_mt_cfg_rad passed in Verilator (make vunit-tb_mt_cfg_rad) after a 15 to 30
+# minute build, so make test and make coverage leave it out
 VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed
@@ -274,8 +274,9 @@ valigner-%: $(BUILD)
 
 # Line, branch and cover-point coverage of rtl/ in Verilator: every case of
 # dv/tests/cases/top_tests.txt, one build per parameter set, with the stimulus
-# pass in the simulator, and the unit, block and aligner testbenches. The
-# configuration unit's own testbench is left out for its compile time.
+# pass in the simulator, make test's Verilator cases, and the unit, block and
+# aligner testbenches. The configuration unit's own testbench is left out for
+# its build time.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
 COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad,$(UNIT_TESTS))

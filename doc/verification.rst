@@ -146,19 +146,49 @@ Verilator builds
 ``make test`` also runs ``encoder_long`` and ``commit_live`` in Verilator, as
 ``top_encoder_long_verilator`` and ``top_commit_live_verilator`` in
 ``build/results.txt``, both from one build of the block with every checker
-bound. The generated C++ is compiled with clang++, because g++ 12 ran out of
-memory on the configuration bank. ``make verilator-all`` builds and runs every
-unit, block and aligner testbench in Verilator, outside ``make test``.
+bound. ``make verilator-all`` builds and runs every unit, block and aligner
+testbench in Verilator, outside ``make test``. The generated C++ is compiled
+with clang++, because g++ 12 ran out of memory on the configuration bank.
 
-The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) builds
-and passes in Verilator, but it is left out of ``make test`` because its build
-is by far the slowest step: 15 minutes on a quiet machine and over 30 under
-load, nearly all of it clang++ on one file. Its testbench compares every
+Every Verilator build reads ``dv/verilator.vlt``. Without it, Verilator folds
+the copy compares of all 5,855 hardened cells, which feed the upset counter
+through the ``mismatch`` outputs, into one C++ expression of about 24,000
+lines. That expression appeared three times in the top-level build at the
+default parameters (the settle, active and NBA regions), in files of 6.5 MB
+each. The whole build took 29 min 25 s of wall time with 4 compile jobs and a
+machine load of 12 to 59. Verilator itself took 55 s, every other C++ file was
+compiled after 11 minutes, and the other 18 minutes went to the two files
+whose copy of the expression is compiled at -O1. The configuration file marks
+the ``bit_mismatch`` vectors of ``mt_cfg_array`` and ``mt_cfg_copy`` as
+public, so they stay variables and every cell's compare becomes a statement of
+its own. The logic is unchanged, only the shape of the C++ differs. The file
+that held the worst function then took 45 s of CPU at -O1 and 8 s at -O0, and
+no function is left with a deep expression.
+
+Test builds compile the C++ at -O1 (``VERILATOR_OPT``) and coverage builds at
+-O0 (``VERILATOR_COVERAGE_OPT``), because a coverage build runs few
+simulations for its compile. ``VERILATOR_JOBS`` (4) sets the compile jobs of
+each build, and every C++ file is compiled on its own (``--output-groups 0``).
+
+Two other levers were tried and dropped. Keeping ``mt_dice_bit`` and
+``mt_tmr_reg`` as classes of their own (``no_inline``) gave 67 MB of C++
+instead of 87 MB, but the compare expression moved whole into a function of
+``mt_tmr_reg``, and every cell instance still got its own functions of about
+1 MB per file. Verilator 5.052 refuses ``no_inline`` on functions, which was
+tried on the model functions of ``tb_mt_cfg_rad``. Hierarchical Verilation of
+the configuration unit was not tried, because the top-level testbench binds
+checkers into it and forces cell copies by hierarchical name.
+
+The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
+left out of ``make test`` and ``make coverage``. Its testbench compares every
 active group, and part of the shadow, with its own model in every cycle, and
-Verilator turns that into a few functions of several megabytes each. The
-top-level build holds the same bank and compiles in about two minutes, so
-``commit_live`` takes its place and runs the configuration unit in Verilator
-through the I2C port.
+Verilator turns those model functions into very large code. It built and
+passed before, in 15 to 30 minutes of clang++. With ``dv/verilator.vlt``, and
+again with the model functions also public (so that they are called instead
+of inlined), Verilator alone had not finished after 19 and 8 minutes of wall
+time at a load of about 50, and both runs were stopped, so the effect of the
+file on this build is not known. ``commit_live`` runs the configuration unit
+in Verilator through the I2C port instead.
 
 Gate-level checks
 -----------------
@@ -283,21 +313,21 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what the checks import, stops at once if a tool is
-missing, and then runs five make targets: ``lint``, ``test``, ``elab``,
-``formal`` and ``mutants``. ``make lint`` and ``make formal`` run in the
-background beside the others, because much of their time is single-threaded,
-and the run waits for both before it ends. Each target's log is kept in
-``build/ci/<target>.log``. The run prints one verdict line per target, with
-its time and the target's own pass count where it has one, and ends with the
-line ``N passed, N failed`` over the five targets. Any failing target fails
-the run.
+missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
+``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
+run in the background beside the others, because much of their time is
+single-threaded, and the run waits for both before it ends. Each target's log
+is kept in ``build/ci/<target>.log``. The run prints one verdict line per
+target, with its time and the target's own pass count where it has one, and
+ends with the line ``N passed, N failed`` over the six targets. Any failing
+target fails the run, and ``make coverage`` fails when a run fails or a
+target of the coverage report is missed.
 
-``make coverage`` is not part of the run. Each of its twelve Verilator builds
-of the top-level testbench (one per parameter set of the list) took 20 to 40
-minutes of wall time on this machine under load, nearly all of it clang++ on
-the configuration bank's generated functions, so the target alone runs far
-past the half hour that CI aims at. It runs on its own, and its state is in
-"Coverage" below.
+In CI, ``make test`` runs with ``VERILATOR_TOP_TESTS`` empty. Its two
+Verilator runs (``encoder_long`` and ``commit_live`` at seed 1) are then made
+by ``make coverage`` from its build at the default parameters, so the
+testbench is not built twice. Every test and parameter set still runs, and
+the coverage build keeps every assertion on.
 
 ``make lint`` runs Verilator and slang on every parameter set at once, one job
 each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
@@ -1228,15 +1258,19 @@ Coverage
 together with the functional cover points of the top-level testbench. It runs
 every case of ``dv/tests/cases/top_tests.txt`` (every mode, the error and
 reset cases, and the parameter runs at the ends of MAX_LINKS, ACC_W and
-BUF_DEPTH) and the unit, block and aligner testbenches. The configuration
-unit's own testbench (``tb_mt_cfg_rad``) is left out, because its C++ alone
-takes 15 to 30 minutes to compile. The configuration unit is measured through
-``tb_mt_cfg_rad_modes`` and the top-level tests instead.
+BUF_DEPTH), the Verilator runs of ``make test`` (``encoder_long`` and
+``commit_live`` at seed 1) and the unit, block and aligner testbenches. The
+configuration unit's own testbench (``tb_mt_cfg_rad``) is left out, because
+Verilator does not get through it in reasonable time (see "Verilator builds").
+The configuration unit is measured through ``tb_mt_cfg_rad_modes`` and the
+top-level tests instead.
 
 A top-level case runs its first pass (the stimulus) in the team's simulator
 and its checking pass in Verilator, built with ``--coverage-line`` and
-``--coverage-user``. There is one Verilator build per parameter set, and every
-case of that set reuses it. The unit testbenches are built with
+``--coverage-user`` and compiled at -O0. There is one Verilator build per
+parameter set, and every case of that set reuses it. ``COVERAGE_JOBS`` (4)
+cases run at once, and the first case of each parameter set goes first, so
+the builds run side by side. The unit testbenches are built with
 ``--coverage-line`` only. ``verilator_coverage`` merges the data of all runs,
 and ``dv/coverage/report.py`` reads the merged file and writes the table to
 ``build/coverage/table.txt`` and every missed line and branch to

@@ -70,7 +70,7 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
@@ -83,14 +83,15 @@ combinational loop, undriven or multiply driven net). `make formal` runs the
 SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks that
 every copy flop of a voted cell is read only by its own voter. `make mutants`
 applies each of the 30 planted faults of dv/mutants/table.tsv to a copy of the
-RTL and runs the test that must catch it. Continuous integration runs
-`.ci/run`, which installs the packages and runs these five targets.
+RTL and runs the test that must catch it. `make coverage` runs every case of
+dv/tests/cases/top_tests.txt, make test's two Verilator cases and the unit,
+block and aligner testbenches in Verilator, and reports line, branch and
+cover-point coverage of the RTL (doc/verification.rst, "Coverage").
+Continuous integration runs `.ci/run`, which installs the packages and runs
+these six targets. There, make test leaves its Verilator cases to make
+coverage, which runs them from its own build.
 
-`make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
-testbenches in Verilator and reports line, branch and cover-point coverage of
-the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
-twelve Verilator builds take far longer than CI's half hour (known issues). The
-sign-off targets run outside CI as well. `make synth` synthesizes the whole
+The sign-off targets run outside CI. `make synth` synthesizes the whole
 block for ASAP7 at the slow corner and 520 MHz, times it by unit and counts the
 copies of every hardened cell, and `make eqcheck` proves that netlist equal to
 the RTL. `make pnr` lays out every unit on its own at the WC and BC corners,
@@ -165,21 +166,17 @@ syn/README.rst).
   run on into the next frame in 11 frames (crossings 2090 to 2110). Neither
   cause has been found yet. Details are in "Mountaintop-CONC verification",
   "Upset campaign". The encoder mode had no finding.
-- CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
-  even without coverage. Most of it is `make test` (28 min 38 s), whose two
-  Verilator top-level runs need one Verilator build of the testbench with the
-  configuration bank, which took about 20 minutes in a separate run here.
-- Coverage is not in CI and has not run whole. Each of the twelve Verilator
-  builds of `make coverage` (one per parameter set of the list) took 20 to 40
-  minutes on this machine under load, nearly all of it clang++ on the
-  configuration bank's generated functions. The one run so far covered the
-  default parameters and MAX_LINKS 4 (figures above) and left out the 16
-  cases at MAX_LINKS 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16, the
-  cover-point tests added since, and tb_mt_cfg_rad_modes. In it two cover
-  points were never hit (OUT_LINKS 1, which bc_n_out_links now commits, and a
-  commit rejected for its target), one branch was missed (the relock run
-  counter held at its top value in mt_time_base), and seven cases failed on a
-  checker fault that is now fixed (doc/verification.rst, "Coverage").
+- CI now runs `make coverage`, with make test's two Verilator cases moved
+  into it, but the new `.ci/run` has not been run, so its time is not known.
+  The last measured run, without coverage, took 34 min 24 s, past the
+  half-hour aim.
+- Coverage has still not run whole. `dv/verilator.vlt` removed the
+  configuration bank's huge generated functions, but on a machine at a load
+  of 40 to 55 each coverage build of the top-level testbench still took
+  26 min of wall time (doc/verification.rst, "Coverage"), so only the
+  default parameters and MAX_LINKS 4 were built and only part of their cases
+  ran. The ten other parameter sets (MAX_LINKS 11 and 14, ACC_W 14 and 24,
+  BUF_DEPTH 4 and 16 and their mixes) have not run in the coverage build.
 - The payload buffer's order proof (`make formal`, payload_buffer_order) is
   bounded at 30 cycles, which covers the first frame after reset that carries
   record bits. It does not fill the buffer or wrap the RAM rows, which would
@@ -242,10 +239,13 @@ syn/README.rst).
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- The configuration unit's own testbench passes in Verilator, but its build
-  takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
-  it only in the team's simulator and `make coverage` leaves it out
-  (`make vunit-tb_mt_cfg_rad` runs it in Verilator).
+- The configuration unit's own testbench runs only in the team's simulator
+  in `make test`, and `make coverage` leaves it out. It built and passed in
+  Verilator before (`make vunit-tb_mt_cfg_rad`, 15 to 30 minutes of
+  clang++). With `dv/verilator.vlt` its build has not been timed: Verilator
+  itself was stopped after 19 minutes of wall time at a load of about 50,
+  before any C++ was compiled. Its per-cycle model functions have not been
+  rewritten.
 - The top-level I2C controller cannot stop a write after the high address
   byte, so that case of the specification's register pointer is tested only
   in the configuration unit's own testbench.
