@@ -281,6 +281,8 @@ COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
 COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad,$(UNIT_TESTS))
 COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+# A unit build that has not finished by then fails, rather than holding the run
+COVERAGE_BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage coverage-top coverage-report
 
@@ -307,7 +309,7 @@ coverage-report:
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
 
-coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
+coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
 	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
 	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
 

@@ -182,13 +182,16 @@ checkers into it and forces cell copies by hierarchical name.
 The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
 left out of ``make test`` and ``make coverage``. Its testbench compares every
 active group, and part of the shadow, with its own model in every cycle, and
-Verilator turns those model functions into very large code. It built and
-passed before, in 15 to 30 minutes of clang++. With ``dv/verilator.vlt``, and
-again with the model functions also public (so that they are called instead
-of inlined), Verilator alone had not finished after 19 and 8 minutes of wall
-time at a load of about 50, and both runs were stopped, so the effect of the
-file on this build is not known. ``commit_live`` runs the configuration unit
-in Verilator through the I2C port instead.
+Verilator turns that testbench into very large code. It built and passed
+before, in 15 to 30 minutes of clang++. On this RTL Verilator itself no longer
+gets through it: with ``dv/verilator.vlt`` it was stopped after 19 minutes of
+wall time at a load of about 50, with the model functions also public (so
+that they are called instead of inlined) after 8 minutes, and without the
+file after 10 minutes at a load of about 12. The coverage build of
+``tb_mt_cfg_rad_modes``, which wraps the same testbench, had spent over 15
+minutes of CPU in Verilator without writing any C++. The testbench's model
+functions have not been rewritten yet. ``commit_live`` runs the configuration
+unit in Verilator through the I2C port.
 
 Gate-level checks
 -----------------

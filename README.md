@@ -242,10 +242,12 @@ syn/README.rst).
 - The configuration unit's own testbench runs only in the team's simulator
   in `make test`, and `make coverage` leaves it out. It built and passed in
   Verilator before (`make vunit-tb_mt_cfg_rad`, 15 to 30 minutes of
-  clang++). With `dv/verilator.vlt` its build has not been timed: Verilator
-  itself was stopped after 19 minutes of wall time at a load of about 50,
-  before any C++ was compiled. Its per-cycle model functions have not been
-  rewritten.
+  clang++), but on this RTL Verilator itself did not finish it in 10 to 19
+  minutes, with or without `dv/verilator.vlt`. The same holds for
+  `tb_mt_cfg_rad_modes`, which wraps it and is in `make coverage`: its
+  coverage build fails after 30 minutes (`COVERAGE_BUILD_TIMEOUT`), so
+  `make coverage`, and with it `.ci/run`, cannot pass until that testbench
+  is rewritten to build.
 - The top-level I2C controller cannot stop a write after the high address
   byte, so that case of the specification's register pointer is tested only
   in the configuration unit's own testbench.
