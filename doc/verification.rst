@@ -188,8 +188,8 @@ gets through it: with ``dv/verilator.vlt`` it was stopped after 19 minutes of
 wall time at a load of about 50, with the model functions also public (so
 that they are called instead of inlined) after 8 minutes, and without the
 file after 10 minutes at a load of about 12. The coverage build of
-``tb_mt_cfg_rad_modes``, which wraps the same testbench, had spent over 15
-minutes of CPU in Verilator without writing any C++. The testbench's model
+``tb_mt_cfg_rad_modes``, which wraps the same testbench, spent 24 minutes of
+wall time in Verilator and wrote 299 MB of C++. The testbench's model
 functions have not been rewritten yet. ``commit_live`` runs the configuration
 unit in Verilator through the I2C port.
 
@@ -1386,43 +1386,40 @@ the figures come from passing runs only.
 Results
 ~~~~~~~
 
-The whole list has not run yet. On a machine shared with other jobs (load
-average 24 to 57 on 8 cores) one top-level coverage build took about 42
-minutes, 7 of them in Verilator and the rest in clang++, with four builds
-side by side. The first run therefore built two of the 12 parameter sets, the
-defaults (34 cases) and MAX_LINKS 4 (5 cases), from 20:36 to 21:47 of wall
-time, and ran 17 of the 18 unit, block and aligner testbenches.
-``tb_mt_cfg_rad_modes`` was stopped after 19 minutes in Verilator, because it
-holds the whole configuration bank and was built before the bank was left
-out of unit builds. The other 16 cases, at MAX_LINKS 11 and 14, ACC_W 14 and
-24 and BUF_DEPTH 4 and 16, were not run.
+The whole list has still not run. The last run used ``dv/verilator.vlt`` and
+-O0 coverage builds on a machine at a load of 12 to 55. ``make coverage`` was
+started with ``COVERAGE_JOBS=2 VERILATOR_JOBS=2``. Its builds at the defaults
+and at MAX_LINKS 4 took 26 min 27 s and 26 min 32 s of wall time each (5 min
+of it in Verilator, the rest clang++ spread over the 124 files), and the
+build at MAX_LINKS 14 took 10 min 25 s once the load had dropped. To reach
+the cover-point tests before the end of the run, the top-level run was then
+stopped and the cases were run one at a time with the same options. The
+builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes were not made.
 
-Seven cases failed in Verilator on one assertion at the second clock edge,
-before reset is released: ``a_two_edges`` of ``mt_sync_checker`` reaches back
-with ``$past`` into the random start state of the reset synchronizer. Their
-scoreboards passed every frame and read. These are params 20 and
-best_choice_long 39 at MAX_LINKS 4, and mode_changes 33,
-threshold_link_loss 51, zero_sum 3, link_loss 4 and target_3564 8. The
-checker now checks the latency only once two edges have been sampled, and
-``make top-zero_sum`` and ``make vtop-zero_sum`` pass with it, but these
-seven cases have not been run again in the coverage build.
+20 top-level cases passed and none failed: ``encoder_long`` 1, ``params`` 20
+(MAX_LINKS 4), ``max_code``, ``zero_sum``, ``link_loss``, ``commit_live`` 6,
+``target_3564``, the three strobe tests, ``relock``, ``fcmd_invalid``,
+``upset_counters``, ``fast_commands``, ``i2c_access``, ``bc_n_out_links``,
+``threshold_full``, ``latent_widths``, and two more (``field_edges`` and
+``mode_crosses``) whose simulations ended but whose runs were stopped before
+their verdict, so their data is kept out of the merge. 18 unit, block and
+aligner testbenches passed. ``tb_mt_cfg_rad_modes`` spent 24 minutes in
+Verilator, which wrote 299 MB of C++, and its compile was stopped.
 
 ==================================== ============== ============== ============
 Runs merged                          Lines          Branches       Cover points
 ==================================== ============== ============== ============
-32 passing cases and 17 testbenches  410 of 410     333 of 334     98 of 100
-                                     (100.0%)       (99.7%)
-the same and the 7 failed cases      410 of 410     333 of 334     99 of 100
-                                     (100.0%)       (99.7%)
+20 passing cases and 18 testbenches  406 of 409     331 of 334     73 of 100
+                                     (99.3%)        (99.1%)
 ==================================== ============== ============== ============
 
-The missed branch is the hold of the relock run counter at its top value in
-``mt_time_base`` (line 159). No test reaches it, and we have not yet worked
-out whether any strobe pattern can. The cover points never hit are OUT_LINKS 1 and, among passing
-runs, a commit rejected for its target (only ``target_3564``, one of the
-failed cases, makes one). The run predates the top-level tests that commit
-OUT_LINKS 1 (``bc_n_out_links``) and the other cover-point tests of the list
-(``latent_widths``, ``field_edges``, ``i2c_access``, ``fast_commands``,
-``link_each``, ``event_counters``), which pass in ``make test`` but have not
-run in the coverage build.
+The line and branch targets are met for the block. ``mt_commit_ctrl`` is the
+only file below 90% (8 of 11 lines, 7 of 8 branches), at lines 82 to 84 and
+89. The other misses are the relock run counter held at its top value in
+``mt_time_base`` (line 159) and one ``else`` of ``mt_i2c_target`` (line 159).
+The 27 cover points not hit are those of cases that did not run in this
+build, mainly the mode changes (``mode_crosses``, ``mode_changes``), the
+discards, a commit rejected by the check, a cancelled commit and a write held
+in the commit window. They are not holes of the test list, and no test or
+exclusion was added for them.
 

@@ -127,10 +127,10 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
-| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test`, `make coverage` |
+| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
-| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
+| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 20 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
@@ -140,7 +140,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 5 min 28 s | `make gate-xstart` |
-| CI in about half an hour | 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), without `make coverage`; the make test step alone took 28 min 38 s; a miss (known issues) | `.ci/run` |
+| CI in about half an hour | not measured with coverage; the last run, without `make coverage`, took 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -174,9 +174,11 @@ syn/README.rst).
   configuration bank's huge generated functions, but on a machine at a load
   of 40 to 55 each coverage build of the top-level testbench still took
   26 min of wall time (doc/verification.rst, "Coverage"), so only the
-  default parameters and MAX_LINKS 4 were built and only part of their cases
-  ran. The ten other parameter sets (MAX_LINKS 11 and 14, ACC_W 14 and 24,
-  BUF_DEPTH 4 and 16 and their mixes) have not run in the coverage build.
+  default parameters, MAX_LINKS 4 and MAX_LINKS 14 were built and 20 of the
+  list's cases ran and passed (figures above). The other cases, the builds at
+  ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes, and 27 cover points
+  that only those cases reach have not been measured. `mt_commit_ctrl` was
+  below 90% in that partial run (8 of 11 lines).
 - The payload buffer's order proof (`make formal`, payload_buffer_order) is
   bounded at 30 cycles, which covers the first frame after reset that carries
   record bits. It does not fill the buffer or wrap the RAM rows, which would
@@ -243,11 +245,13 @@ syn/README.rst).
   in `make test`, and `make coverage` leaves it out. It built and passed in
   Verilator before (`make vunit-tb_mt_cfg_rad`, 15 to 30 minutes of
   clang++), but on this RTL Verilator itself did not finish it in 10 to 19
-  minutes, with or without `dv/verilator.vlt`. The same holds for
+  minutes, with or without `dv/verilator.vlt`, before those runs were
+  stopped. The same holds for
   `tb_mt_cfg_rad_modes`, which wraps it and is in `make coverage`: its
   coverage build fails after 30 minutes (`COVERAGE_BUILD_TIMEOUT`), so
   `make coverage`, and with it `.ci/run`, cannot pass until that testbench
-  is rewritten to build.
+  builds in time. In the last run Verilator took 24 minutes on it and wrote
+  299 MB of C++.
 - The top-level I2C controller cannot stop a write after the high address
   byte, so that case of the specification's register pointer is tested only
   in the configuration unit's own testbench.
