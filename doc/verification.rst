@@ -1396,20 +1396,20 @@ the cover-point tests before the end of the run, the top-level run was then
 stopped and the cases were run one at a time with the same options. The
 builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes were not made.
 
-20 top-level cases passed and none failed: ``encoder_long`` 1, ``params`` 20
+18 top-level cases passed and none failed: ``encoder_long`` 1, ``params`` 20
 (MAX_LINKS 4), ``max_code``, ``zero_sum``, ``link_loss``, ``commit_live`` 6,
 ``target_3564``, the three strobe tests, ``relock``, ``fcmd_invalid``,
 ``upset_counters``, ``fast_commands``, ``i2c_access``, ``bc_n_out_links``,
-``threshold_full``, ``latent_widths``, and two more (``field_edges`` and
-``mode_crosses``) whose simulations ended but whose runs were stopped before
-their verdict, so their data is kept out of the merge. 18 unit, block and
+``threshold_full`` and ``latent_widths``. Two more (``field_edges`` and
+``mode_crosses``) ended their simulations, but their runs were stopped before
+the verdict, so their data is kept out of the merge. 18 unit, block and
 aligner testbenches passed. ``tb_mt_cfg_rad_modes`` spent 24 minutes in
 Verilator, which wrote 299 MB of C++, and its compile was stopped.
 
 ==================================== ============== ============== ============
 Runs merged                          Lines          Branches       Cover points
 ==================================== ============== ============== ============
-20 passing cases and 18 testbenches  406 of 409     331 of 334     73 of 100
+18 passing cases and 18 testbenches  406 of 409     331 of 334     73 of 100
                                      (99.3%)        (99.1%)
 ==================================== ============== ============== ============
 

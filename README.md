@@ -130,7 +130,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 84 runs with wrong words, all confined. In threshold_long: 65 confined by frames, 14 by records, 2 findings (known issues) | `make upsets` (`upsets-unprotected`) |
-| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 20 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
+| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 12 proved, 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and every copy flop of the 5,982 voted cells read only by its own voter; 14 of 14 proofs and checks passed in 326 s with 3 jobs | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
@@ -174,7 +174,7 @@ syn/README.rst).
   configuration bank's huge generated functions, but on a machine at a load
   of 40 to 55 each coverage build of the top-level testbench still took
   26 min of wall time (doc/verification.rst, "Coverage"), so only the
-  default parameters, MAX_LINKS 4 and MAX_LINKS 14 were built and 20 of the
+  default parameters, MAX_LINKS 4 and MAX_LINKS 14 were built and 18 of the
   list's cases ran and passed (figures above). The other cases, the builds at
   ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes, and 27 cover points
   that only those cases reach have not been measured. `mt_commit_ctrl` was
