@@ -35,8 +35,8 @@ TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap co
 	i2c_pointer i2c_map_edges i2c_other_device i2c_reset_cut i2c_timing
 # Run in Verilator as well, for the line and branch coverage build
 VERILATOR_TOP_TESTS := encoder_long commit_live
-# tb_mt_cfg_rad builds and passes in Verilator (make vunit-tb_mt_cfg_rad), but its
-# C++ takes 15 to 30 minutes to compile, so make test leaves it out
+# tb_mt_cfg_rad passed in Verilator (make vunit-tb_mt_cfg_rad) after a 15 to 30
+# minute build, so make test and make coverage leave it out
 VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
@@ -45,11 +45,21 @@ KNOWN_FAIL :=
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.
-# Each C++ file is compiled on its own (--output-groups 0), because the default
-# groups put several of tb_mt_cfg_rad's largest files into one compiler run.
+# Each C++ file is compiled on its own (--output-groups 0), so the compile
+# spreads over VERILATOR_JOBS. dv/verilator.vlt keeps the bank's mismatch
+# vectors from being folded into a few huge expressions (doc/verification.rst,
+# "Verilator builds"). Coverage builds have their own optimization
+# (VERILATOR_COVERAGE_OPT), because their long top-level cases ran for about
+# half an hour each at -O0.
 VERILATOR_CXX := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c) 2>/dev/null)))
-VERILATOR_SIM = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
-	-j 4 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20)"
+VERILATOR_JOBS ?= 4
+VERILATOR_OPT ?= -O1
+VERILATOR_COVERAGE_OPT ?= -O1
+VERILATOR_CONFIG := dv/verilator.vlt
+verilator_sim = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
+	-j $(VERILATOR_JOBS) --output-groups 0 $(VERILATOR_CONFIG) \
+	-MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20)"
+VERILATOR_SIM = $(call verilator_sim,$(VERILATOR_OPT))
 VERILATOR_RUN = +verilator+seed+1 +verilator+rand+reset+2
 
 .PHONY: all lint test elab synth eqcheck clean test-blocks test-units test-aligner test-model test-top test-header summary \
@@ -251,7 +261,8 @@ top-%: $(BUILD)
 test-verilator: $(addprefix vtop-,$(VERILATOR_TOP_TESTS)) $(addprefix vunit-,$(VERILATOR_UNIT_TESTS))
 
 vtop-%: $(BUILD)
-	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator --timeout 1800)
+	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator \
+	  --verilator-opt=$(VERILATOR_OPT) --build-jobs $(VERILATOR_JOBS) --timeout 1800)
 
 verilator_tb = $(call record,$(1)_verilator,mkdir -p $(BUILD)/verilator/$(1) && $(VERILATOR_SIM) -I$(RTL_INC) \
 	-f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(BUILD)/verilator/$(1) && $(BUILD)/verilator/$(1)/V$(1) $(VERILATOR_RUN))
@@ -267,12 +278,15 @@ valigner-%: $(BUILD)
 
 # Line, branch and cover-point coverage of rtl/ in Verilator: every case of
 # dv/tests/cases/top_tests.txt, one build per parameter set, with the stimulus
-# pass in the simulator, and the unit, block and aligner testbenches. The
-# configuration unit's own testbench is left out for its compile time.
+# pass in the simulator, make test's Verilator cases, and the unit, block and
+# aligner testbenches. The configuration unit's own testbench is left out for
+# its build time.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
-COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad,$(UNIT_TESTS))
+COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad tb_mt_cfg_rad_modes,$(UNIT_TESTS))
 COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
+# A unit build that has not finished by then fails, rather than holding the run
+COVERAGE_BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage coverage-top coverage-report
 
@@ -288,6 +302,7 @@ coverage: $(BUILD)
 
 coverage-top: $(BUILD)
 	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
+	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --build-jobs $(VERILATOR_JOBS) $(addprefix --also ,$(addsuffix :1,$(VERILATOR_TOP_TESTS))) \
 	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
 
 coverage-report:
@@ -298,7 +313,7 @@ coverage-report:
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
 
-coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && $(VERILATOR_SIM) --coverage-line \
+coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
 	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
 	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
 
@@ -324,14 +339,14 @@ verilator-all: $(BUILD)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix vblock-,$(BLOCK_TESTS)) $(addprefix vunit-,$(UNIT_TESTS)) valigner-tb_aligner
 	@$(MAKE) --no-print-directory summary
 
-# Soak runs: every case of the soak tests in dv/tests/cases/top_tests.txt, at its
-# seed and build parameters. Outside CI, since each case takes about 3 to 5 minutes.
-SOAK_TESTS := soak,soak_threshold
+# Soak runs: every case of dv/tests/cases/soak_tests.txt, at its seed and build
+# parameters. Outside CI, since each case takes about 3 to 5 minutes; make test
+# runs both soak tests at seed 1.
 SOAK_JOBS ?= 2
 
 .PHONY: soak
 soak: $(BUILD)
-	$(PYTHON) dv/run_top_test.py --all --only $(SOAK_TESTS) --jobs $(SOAK_JOBS) --build $(BUILD)/soak \
+	$(PYTHON) dv/run_top_test.py --all --cases dv/tests/cases/soak_tests.txt --jobs $(SOAK_JOBS) --build $(BUILD)/soak \
 	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800
 
 test-planted: $(addprefix planted-,$(PLANTED_BUGS))

@@ -502,19 +502,54 @@ Verilator builds
 ``make test`` also runs ``encoder_long`` and ``commit_live`` in Verilator, as
 ``top_encoder_long_verilator`` and ``top_commit_live_verilator`` in
 ``build/results.txt``, both from one build of the block with every checker
-bound. The generated C++ is compiled with clang++, because g++ 12 ran out of
-memory on the configuration bank. ``make verilator-all`` builds and runs every
-unit, block and aligner testbench in Verilator, outside ``make test``.
+bound. ``make verilator-all`` builds and runs every unit, block and aligner
+testbench in Verilator, outside ``make test``. The generated C++ is compiled
+with clang++, because g++ 12 ran out of memory on the configuration bank.
 
-The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) builds
-and passes in Verilator, but it is left out of ``make test`` because its build
-is by far the slowest step: 15 minutes on a quiet machine and over 30 under
-load, nearly all of it clang++ on one file. Its testbench compares every
+Every Verilator build reads ``dv/verilator.vlt``. Without it, Verilator folds
+the copy compares of all 5,855 hardened cells, which feed the upset counter
+through the ``mismatch`` outputs, into one C++ expression of about 24,000
+lines. That expression appeared three times in the top-level build at the
+default parameters (the settle, active and NBA regions), in files of 6.5 MB
+each. The whole build took 29 min 25 s of wall time with 4 compile jobs and a
+machine load of 12 to 59. Verilator itself took 55 s, every other C++ file was
+compiled after 11 minutes, and the other 18 minutes went to the two files
+whose copy of the expression is compiled at -O1. The configuration file marks
+the ``bit_mismatch`` vectors of ``mt_cfg_array`` and ``mt_cfg_copy`` as
+public, so they stay variables and every cell's compare becomes a statement of
+its own. The logic is unchanged, only the shape of the C++ differs. The file
+that held the worst function then took 45 s of CPU at -O1 and 8 s at -O0, and
+no function is left with a deep expression.
+
+Test builds compile the C++ at -O1 (``VERILATOR_OPT``), and so do coverage
+builds (``VERILATOR_COVERAGE_OPT``). Coverage builds were first set to -O0 to
+save compile time, but ``encoder_long`` then took about 27 minutes to simulate
+under load, far more than the compile saved. ``VERILATOR_JOBS`` (4) sets the compile jobs of
+each build, and every C++ file is compiled on its own (``--output-groups 0``).
+
+Two other levers were tried and dropped. Keeping ``mt_dice_bit`` and
+``mt_tmr_reg`` as classes of their own (``no_inline``) gave 67 MB of C++
+instead of 87 MB, but the compare expression moved whole into a function of
+``mt_tmr_reg``, and every cell instance still got its own functions of about
+1 MB per file. Verilator 5.052 refuses ``no_inline`` on functions, which was
+tried on the model functions of ``tb_mt_cfg_rad``. Hierarchical Verilation of
+the configuration unit was not tried, because the top-level testbench binds
+checkers into it and forces cell copies by hierarchical name.
+
+The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
+left out of ``make test`` and ``make coverage``, and so is
+``tb_mt_cfg_rad_modes``. Its testbench compares every
 active group, and part of the shadow, with its own model in every cycle, and
-Verilator turns that into a few functions of several megabytes each. The
-top-level build holds the same bank and compiles in about two minutes, so
-``commit_live`` takes its place and runs the configuration unit in Verilator
-through the I2C port.
+Verilator turns that testbench into very large code. It built and passed
+before, in 15 to 30 minutes of clang++. On this RTL Verilator itself no longer
+gets through it: with ``dv/verilator.vlt`` it was stopped after 19 minutes of
+wall time at a load of about 50, with the model functions also public (so
+that they are called instead of inlined) after 8 minutes, and without the
+file after 10 minutes at a load of about 12. The coverage build of
+``tb_mt_cfg_rad_modes``, which wraps the same testbench, spent 24 minutes of
+wall time in Verilator and wrote 299 MB of C++. The testbench's model
+functions have not been rewritten yet. ``commit_live`` runs the configuration
+unit in Verilator through the I2C port.
 
 Gate-level checks
 -----------------
@@ -639,22 +674,21 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs what the checks import, stops at once if a tool is
-missing, and then runs five make targets: ``lint``, ``test``, ``elab``,
-``formal`` and ``mutants``. ``make lint`` and ``make formal`` run in the
-background beside the others, because much of their time is single-threaded,
-and the run waits for both before it ends. Each target's log is kept in
-``build/ci/<target>.log``. The run prints one verdict line per target, with
-its time and the target's own pass count where it has one, and ends with the
-line ``N passed, N failed`` over the five targets. Any failing target fails
-the run.
+missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
+``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
+run in the background beside the others, because much of their time is
+single-threaded, and the run waits for both before it ends. Each target's log
+is kept in ``build/ci/<target>.log``. The run prints one verdict line per
+target, with its time and the target's own pass count where it has one, and
+ends with the line ``N passed, N failed`` over the six targets. Any failing
+target fails the run, and ``make coverage`` fails when a run fails or a
+target of the coverage report is missed.
 
-``make coverage`` is not part of the run. Each of its Verilator builds of
-the top-level testbench (one per parameter set of the list, thirteen since the
-soak runs were added) took 20 to 40 minutes of wall time where measured on
-this machine under load, nearly all of it clang++ on the configuration bank's
-generated functions, so the target alone runs far
-past the half hour that CI aims at. It runs on its own, and its state is in
-"Coverage" below.
+``make coverage`` is not part of the run. Its twelve Verilator builds of the
+top-level testbench (one per parameter set of the list) and their runs took
+far longer than the half hour that CI aims at where measured on this machine
+under load (see "Verilator builds" and "Coverage" below), and the target has
+not yet passed whole. It runs on its own.
 
 ``make lint`` runs Verilator and slang on every parameter set at once, one job
 each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
@@ -1796,15 +1830,19 @@ Coverage
 together with the functional cover points of the top-level testbench. It runs
 every case of ``dv/tests/cases/top_tests.txt`` (every mode, the error and
 reset cases, and the parameter runs at the ends of MAX_LINKS, ACC_W and
-BUF_DEPTH) and the unit, block and aligner testbenches. The configuration
-unit's own testbench (``tb_mt_cfg_rad``) is left out, because its C++ alone
-takes 15 to 30 minutes to compile. The configuration unit is measured through
-``tb_mt_cfg_rad_modes`` and the top-level tests instead.
+BUF_DEPTH), the Verilator runs of ``make test`` (``encoder_long`` and
+``commit_live`` at seed 1) and the unit, block and aligner testbenches. The
+configuration unit's own testbenches (``tb_mt_cfg_rad`` and
+``tb_mt_cfg_rad_modes``, which wraps it) are left out, because Verilator does
+not get through them in reasonable time (see "Verilator builds"). The
+configuration unit is measured through the top-level tests instead.
 
 A top-level case runs its first pass (the stimulus) in the team's simulator
 and its checking pass in Verilator, built with ``--coverage-line`` and
-``--coverage-user``. There is one Verilator build per parameter set, and every
-case of that set reuses it. The unit testbenches are built with
+``--coverage-user`` and compiled at -O1. There is one Verilator build per
+parameter set, and every case of that set reuses it. ``COVERAGE_JOBS`` (4)
+cases run at once, and the first case of each parameter set goes first, so
+the builds run side by side. The unit testbenches are built with
 ``--coverage-line`` only. ``verilator_coverage`` merges the data of all runs,
 and ``dv/coverage/report.py`` reads the merged file and writes the table to
 ``build/coverage/table.txt`` and every missed line and branch to
@@ -1917,45 +1955,42 @@ the figures come from passing runs only.
 Results
 ~~~~~~~
 
-The whole list has not run yet. On a machine shared with other jobs (load
-average 24 to 57 on 8 cores) one top-level coverage build took about 42
-minutes, 7 of them in Verilator and the rest in clang++, with four builds
-side by side. The first run therefore built two of the 12 parameter sets, the
-defaults (34 cases) and MAX_LINKS 4 (5 cases), from 20:36 to 21:47 of wall
-time, and ran 17 of the 18 unit, block and aligner testbenches.
-``tb_mt_cfg_rad_modes`` was stopped after 19 minutes in Verilator, because it
-holds the whole configuration bank and was built before the bank was left
-out of unit builds. The other 16 cases, at MAX_LINKS 11 and 14, ACC_W 14 and
-24 and BUF_DEPTH 4 and 16, were not run.
+The whole list has still not run. The last run used ``dv/verilator.vlt`` and
+-O0 coverage builds on a machine at a load of 12 to 55. ``make coverage`` was
+started with ``COVERAGE_JOBS=2 VERILATOR_JOBS=2``. Its builds at the defaults
+and at MAX_LINKS 4 took 26 min 27 s and 26 min 32 s of wall time each (5 min
+of it in Verilator, the rest clang++ spread over the 124 files), and the
+build at MAX_LINKS 14 took 10 min 25 s once the load had dropped. To reach
+the cover-point tests before the end of the run, the top-level run was then
+stopped and the cases were run one at a time with the same options. The
+builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes were not made.
 
-Seven cases failed in Verilator on one assertion at the second clock edge,
-before reset is released: ``a_two_edges`` of ``mt_sync_checker`` reaches back
-with ``$past`` into the random start state of the reset synchronizer. Their
-scoreboards passed every frame and read. These are params 20 and
-best_choice_long 39 at MAX_LINKS 4, and mode_changes 33,
-threshold_link_loss 51, zero_sum 3, link_loss 4 and target_3564 8. The
-checker now checks the latency only once two edges have been sampled, and
-``make top-zero_sum`` and ``make vtop-zero_sum`` pass with it, but these
-seven cases have not been run again in the coverage build.
+18 top-level cases passed and none failed: ``encoder_long`` 1, ``params`` 20
+(MAX_LINKS 4), ``max_code``, ``zero_sum``, ``link_loss``, ``commit_live`` 6,
+``target_3564``, the three strobe tests, ``relock``, ``fcmd_invalid``,
+``upset_counters``, ``fast_commands``, ``i2c_access``, ``bc_n_out_links``,
+``threshold_full`` and ``latent_widths``. Two more (``field_edges`` and
+``mode_crosses``) ended their simulations, but their runs were stopped before
+the verdict, so their data is kept out of the merge. 18 unit, block and
+aligner testbenches passed. ``tb_mt_cfg_rad_modes`` spent 24 minutes in
+Verilator, which wrote 299 MB of C++, and its compile was stopped.
 
 ==================================== ============== ============== ============
 Runs merged                          Lines          Branches       Cover points
 ==================================== ============== ============== ============
-32 passing cases and 17 testbenches  410 of 410     333 of 334     98 of 100
-                                     (100.0%)       (99.7%)
-the same and the 7 failed cases      410 of 410     333 of 334     99 of 100
-                                     (100.0%)       (99.7%)
+18 passing cases and 18 testbenches  406 of 409     331 of 334     73 of 100
+                                     (99.3%)        (99.1%)
 ==================================== ============== ============== ============
 
-The missed branch is the hold of the relock run counter at its top value in
-``mt_time_base`` (line 159). No test reaches it, and we have not yet worked
-out whether any strobe pattern can. The cover points never hit are OUT_LINKS 1 and, among passing
-runs, a commit rejected for its target (only ``target_3564``, one of the
-failed cases, makes one). The run predates the top-level tests that commit
-OUT_LINKS 1 (``bc_n_out_links``) and the other cover-point tests of the list
-(``latent_widths``, ``field_edges``, ``i2c_access``, ``fast_commands``,
-``link_each``, ``event_counters``) and the I2C tests added since, which pass
-in ``make test`` but have not run in the coverage build.
+The line and branch targets are met for the block. ``mt_commit_ctrl`` is the
+only file below 90% (8 of 11 lines, 7 of 8 branches), at lines 82 to 84 and
+89. The other misses are the relock run counter held at its top value in
+``mt_time_base`` (line 159) and one ``else`` of ``mt_i2c_target`` (line 159).
+The 27 cover points not hit are those of cases that did not run in this
+build, mainly the mode changes (``mode_crosses``, ``mode_changes``), the
+discards, a commit rejected by the check, a cancelled commit and a write held
+in the commit window. They are not holes of the test list, and no test or
+exclusion was added for them.
 
 
 Rules and their tests

@@ -70,7 +70,7 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
@@ -90,9 +90,10 @@ to a copy of the RTL and runs the test that must catch it. Continuous integratio
 `make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
 testbenches in Verilator and reports line, branch and cover-point coverage of
 the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
-thirteen Verilator builds take far longer than CI's half hour (known issues).
+twelve Verilator builds and runs take far longer than CI's half hour (known
+issues).
 `make soak` runs the randomized soak tests at every seed and parameter set of
-that list, two at a time, and is not in CI either (doc/verification.rst, "Soak
+dv/tests/cases/soak_tests.txt, two at a time, and is not in CI either (doc/verification.rst, "Soak
 tests"). The sign-off targets run outside CI as well. `make synth` synthesizes
 the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
 counts the copies of every hardened cell, and `make eqcheck` proves that
@@ -129,10 +130,10 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
-| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test`, `make coverage` |
+| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
-| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 32 passing cases at the default parameters and MAX_LINKS 4 and 17 unit testbenches: 410 of 410 lines (100.0%), 333 of 334 branches (99.7%), 98 of 100 cover points (known issues) | `make coverage` |
+| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,983 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
@@ -142,7 +143,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 5 min 28 s | `make gate-xstart` |
-| CI in about half an hour | 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), without `make coverage`; the make test step alone took 28 min 38 s; a miss (known issues) | `.ci/run` |
+| CI in about half an hour | not measured with coverage; the last run, without `make coverage`, took 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -179,19 +180,17 @@ syn/README.rst).
   configuration bank, which took about 20 minutes in a separate run here.
   That run was made before `make test` took in the two soak tests at seed 1,
   which took 4 to 6 minutes each here.
-- Coverage is not in CI and has not run whole. Each Verilator build of `make
-  coverage` (one per parameter set of the list, thirteen since the soak runs
-  added MAX_LINKS 14 with BUF_DEPTH 16 and ACC_W 24) took 20 to 40 minutes
-  where measured on this machine under load, nearly all of it clang++ on the
-  configuration bank's generated functions. The one run so far covered the
-  default parameters and MAX_LINKS 4 (figures above) and left out the 16 cases
-  at MAX_LINKS 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16, the
-  cover-point tests and soak tests added since, and tb_mt_cfg_rad_modes. In it
-  two cover points were never hit (OUT_LINKS 1, which bc_n_out_links now
-  commits, and a commit rejected for its target), one branch was missed (the
-  relock run counter held at its top value in mt_time_base), and seven cases
-  failed on a checker fault that is now fixed (doc/verification.rst,
-  "Coverage").
+- Coverage is not in CI and has still not run whole. `dv/verilator.vlt`
+  removed the configuration bank's huge generated functions (one expression of
+  about 24,000 lines, compiled three times), but on a machine at a load of 40
+  to 55 each coverage build of the top-level testbench still took 26 minutes
+  of wall time at -O0, and encoder_long then took about 27 minutes to
+  simulate. Only the default parameters, MAX_LINKS 4 and MAX_LINKS 14 were
+  built, and 18 of the list's cases ran and passed (figures above). The other
+  cases, the builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes,
+  the tests added since, and 27 cover points that only those cases reach have
+  not been measured. `mt_commit_ctrl` was below 90% in that partial run (8 of
+  11 lines, 7 of 8 branches).
 - The soak tests read LINK_LOCKED and TAG_MISMATCH_COUNT only after every
   link has locked afresh at an active LOCK_N of 5 or more, and the other status
   registers and counters only once every planned event has passed, because
@@ -275,10 +274,14 @@ syn/README.rst).
   the configuration bank, not all 5,855, because checking every cell made the
   top-level run four times slower. Every cell kind is checked whole in
   tb_mt_dice_bit.
-- The configuration unit's own testbench passes in Verilator, but its build
-  takes 15 to 30 minutes of clang++ on one generated file, so `make test` runs
-  it only in the team's simulator and `make coverage` leaves it out
-  (`make vunit-tb_mt_cfg_rad` runs it in Verilator).
+- The configuration unit's own testbench, and tb_mt_cfg_rad_modes which wraps
+  it, run only in the team's simulator. It built and passed in Verilator
+  before (`make vunit-tb_mt_cfg_rad`, 15 to 30 minutes of clang++), but on
+  this RTL Verilator itself did not finish it in 10 to 19 minutes, with or
+  without `dv/verilator.vlt`, and the coverage build of tb_mt_cfg_rad_modes
+  was stopped after Verilator had taken 24 minutes and written 299 MB of C++.
+  Its per-cycle model functions would need rewriting. Both are left out of
+  `make coverage`.
 - The top-level I2C tests cut a byte after at most 6 bits. A STOP or START
   clocks a bit of its own, so a byte cut after 7 bits is whole before the
   condition arrives, and the block writes it, as the specification's write
