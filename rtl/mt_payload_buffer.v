@@ -339,10 +339,18 @@ module mt_payload_buffer #(
   // discard, an output link reset, a training frame or another mode takes nothing and empties the
   // queue first. We look at pack_train as well as frame_training because with a training count of
   // zero the reset makes no training frame but still empties the queue.
+  //
+  // The arithmetic on P works on a copy of P registered every cycle, because the port arrives late
+  // and too much logic follows it. The copy lags by one cycle, so it differs from P only at the
+  // decision of a commit that changes P. Such a commit either discards the queue or enters the mode
+  // with the queue empty, and both outcomes take nothing, keep nothing and read only BUF_DEPTH x P,
+  // which is still taken from the port. An empty queue counts as under P for the same reason.
   wire              mode_threshold;
   wire              normal_next;
   wire              append_next;
+  wire [ CAP_W-1:0] cap;
   wire [ OCC_W-1:0] cap_wide;
+  wire [ OCC_W-1:0] cap_held_wide;
   wire [   OCC_W:0] excess;
   wire [   OCC_W:0] room_after;
   wire              under;
@@ -359,19 +367,33 @@ module mt_payload_buffer #(
   wire              decide_upset;
   wire              pending_upset;
   wire              discard_upset;
+  wire              cap_upset;
+
+  mt_tmr_reg #(
+      .WIDTH      (CAP_W),
+      .RESET_VALUE({CAP_W{1'b0}})
+  ) u_cap (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (cfg_buf_payload_cap),
+      .q       (cap),
+      .mismatch(cap_upset)
+  );
 
   assign mode_threshold = cfg_buf_mode == `MT_MODE_THRESHOLD;
   assign normal_next = mode_threshold & ~discard_seen & ~pack_train & ~frame_training;
   assign append_next = mode_threshold & ~frame_training;
   assign cap_wide = {{(OCC_W - CAP_W) {1'b0}}, cfg_buf_payload_cap};
+  assign cap_held_wide = {{(OCC_W - CAP_W) {1'b0}}, cap};
   assign room = cap_wide * BUF_DEPTH[OCC_W-1:0];
+  assign queue_held = |occupancy;
 
   // Both outcomes of min(O, P) side by side, so the events only steer the last multiplexers
-  assign excess = {1'b0, occupancy} - {1'b0, cap_wide};
-  assign room_after = {1'b0, cap_wide} * BUF_DEPTH_PLUS_ONE - {1'b0, occupancy};
-  assign under = excess[OCC_W];
-  assign take_next = !normal_next ? {TAKE_W{1'b0}} :
-      under ? occupancy[TAKE_W-1:0] : cfg_buf_payload_cap;
+  assign excess = {1'b0, occupancy} - {1'b0, cap_held_wide};
+  assign room_after = {1'b0, cap_held_wide} * BUF_DEPTH_PLUS_ONE - {1'b0, occupancy};
+  assign under = excess[OCC_W] | ~queue_held;
+  assign take_next = !normal_next ? {TAKE_W{1'b0}} : under ? occupancy[TAKE_W-1:0] : cap;
   assign keep_next = (!normal_next || under) ? {OCC_W{1'b0}} : excess[OCC_W-1:0];
   assign free_next = (!normal_next || under) ? room : room_after[OCC_W-1:0];
   assign room_after_spare = room_after[OCC_W];
@@ -381,7 +403,6 @@ module mt_payload_buffer #(
   // Only a discard that drops a record owes the flag. A commit that enters the mode on an output
   // link reset with a training count of zero finds the queue empty, so that frame stays unflagged.
   // A training frame in this mode always owes the flag, because its own record is dropped.
-  assign queue_held = |occupancy;
   assign frame_flag_next = ~frame_training &
       (pending_trunc | ((discard_seen | pack_train) & queue_held));
   assign pending_next = frame_training &
@@ -605,7 +626,7 @@ module mt_payload_buffer #(
       .cut_record  (cut_record)
   );
 
-  assign upset = discard_upset | pending_upset | decide_upset | cut_upset | head_upset |
-      bounds_upset | occupancy_upset | tail_upset | append_upset;
+  assign upset = discard_upset | cap_upset | pending_upset | decide_upset | cut_upset |
+      head_upset | bounds_upset | occupancy_upset | tail_upset | append_upset;
 
 endmodule
