@@ -765,6 +765,7 @@ module tb_mt_payload_buffer;
     int cap;
     void'($urandom(SEED));
     repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
 
     // Commits of each kind on R, inside the training run and on D, then with no training
