@@ -363,6 +363,22 @@ make the frame take nothing and empty the queue first. We watch pack_train as
 well as frame_training because a reset with a training count of zero makes no
 training frame but still empties the queue.
 
+The arithmetic of the decision on P (O - P and (BUF_DEPTH + 1) x P - O) reads
+u_cap, a copy of cfg_buf_payload_cap loaded in every cycle, because a unit
+input arrives late and carries hold padding, and the port leaves too little of
+the cycle for a subtraction after a multiply. The port itself only feeds
+BUF_DEPTH x P. The buffer group's copy for position 58 is loaded at the end of
+the cycle in which the commit token is at 57, and tokens are at least 13
+cycles apart, so u_cap equals P at every decision except that of a commit
+that changes P, where it still holds the old value. That decision never needs
+it. A commit that changes P in the mode or leaves the mode raises buf_discard
+with tok_commit[57], so the frame takes nothing and record n gets
+BUF_DEPTH x P of the new P. A commit that enters the mode finds the queue
+empty, because the frames of the other mode emptied it, and an empty queue
+counts as under P, which gives the same outcome. A commit that stays out of
+the mode takes nothing in any case. The first decision after reset, with
+u_cap still at zero, finds the queue empty as well.
+
 The truncation flag owed by a discard is kept in u_pending_trunc across the
 training frames and set in the first data frame, whatever its mode. An event
 owes it only when the occupancy is not zero, so a commit that enters the mode
@@ -404,6 +420,7 @@ u_decision          38    frame share, O', room, normal, append, frame flag
 u_cut               7     cells kept of record n, record cut
 u_pending_trunc     1     flag owed across training to the first data frame
 u_discard_seen      1     buf_discard, one cycle later
+u_cap               9     cfg_buf_payload_cap, one cycle later
 u_bounds            14 x  start offsets of the records not yet reached by a
                     12    frame, with head and push index
 =================== ===== =====================================================

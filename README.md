@@ -137,7 +137,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 433,894 cells, no unrouted net, no DRC violation | `make pnr` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 437,901 cells, no unrouted net, no DRC violation | `make pnr` |
 | Routed netlists equal to their RTL | 12 of 12 units proved | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
