@@ -300,6 +300,32 @@ syn/README.rst).
 - No test drives the RAM wrapper's flop array with a row past its end (the
   read is not taken, the write is dropped), because its checker fails any
   such address.
+- Several checks are weaker than their names, as listed in "Mountaintop-CONC
+  verification", "Where the checks are weaker than their names": the port
+  checker's `frame_follows_strobe` fails only if frames stop (the exact
+  latency is checked by the strobe twin and the scoreboard),
+  `control_outputs_known` is off while the core is in reset (only `make
+  gate-xstart` checks the outputs from the second edge of reset), and the
+  dense layer's `a_within_limit` cannot fail at LATENT_WIDTH 9. The antecedent
+  covers count in the team's simulator only, because Verilator builds leave
+  them out.
+- The port proof (`make formal`, strobe_ports) closes only with helper
+  invariants on the time base's internal state, at MAX_LINKS 4, with the
+  aligner and configuration nets into the time base cut to free inputs.
+- `make test` runs every top-level test at seed 1, while
+  dv/tests/cases/top_tests.txt gives each case its own seed, and nothing
+  checks that the two lists name the same tests. The rule tests
+  (check_ranges and the others of "Rules and their tests") ran at the default
+  parameters only, apart from check_ranges at MAX_LINKS 4, and they time their
+  commits and fast commands with fixed margins of 300 to 1,200 crossings that
+  suit the testbench's I2C controller of today.
+- The payload buffer's copy of P (`u_cap`) holds the old P at the decision of
+  a commit that changes it. That decision never reads the copy, because such a
+  commit discards the queue or finds it empty (doc/microarchitecture.rst,
+  "Payload buffer"), but the buffer does not check this itself, and the unit
+  testbench's upset list does not include `u_cap`.
+- dv/run_top_test.py builds every cached Verilator binary again whenever the
+  script itself changes, because its own modification time counts as a source.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
