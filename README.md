@@ -322,7 +322,7 @@ syn/README.rst).
 - The payload buffer's copy of P (`u_cap`) holds the old P at the decision of
   a commit that changes it. That decision never reads the copy, because such a
   commit discards the queue or finds it empty (doc/microarchitecture.rst,
-  "Payload buffer"), but the buffer does not check this itself, and the unit
+  "Payload buffer (mt_payload_buffer)"), but the buffer does not check this itself, and the unit
   testbench's upset list does not include `u_cap`.
 - dv/run_top_test.py builds every cached Verilator binary again whenever the
   script itself changes, because its own modification time counts as a source.
