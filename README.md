@@ -322,8 +322,8 @@ syn/README.rst).
 - The payload buffer's copy of P (`u_cap`) holds the old P at the decision of
   a commit that changes it. That decision never reads the copy, because such a
   commit discards the queue or finds it empty (doc/microarchitecture.rst,
-  "Payload buffer (mt_payload_buffer)"), but the buffer does not check this itself, and the unit
-  testbench's upset list does not include `u_cap`.
+  "Payload buffer (mt_payload_buffer)"), but the buffer does not check this
+  itself, and the unit testbench's upset list does not include `u_cap`.
 - dv/run_top_test.py builds every cached Verilator binary again whenever the
   script itself changes, because its own modification time counts as a source.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
