@@ -136,8 +136,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,983 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +139.7 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,713, 310,653 cells, 47,218 registers, 39,174 um², on the RTL of commit 3e321c8 | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 437,901 cells, no unrouted net, no DRC violation | `make pnr` |
 | Routed netlists equal to their RTL | 12 of 12 units proved | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
@@ -167,13 +167,10 @@ syn/README.rst).
   take the room of a later record when the buffer is nearly full, and cut it,
   which the specification forbids. No run of the sample has shown it, and no
   test aims at it.
-- `make synth`, `make eqcheck` and `make pnr` have not run since the
-  threshold-sum selector bounds its count (a 6-bit compare and a 9-bit add
-  after its output register, and two 9-bit registers fewer). Their figures
-  above come from the RTL before. Only the selector's own synthesis, the first
-  step of its layout in `make pnr`, was run: worst setup slack +847.8 ps at the
-  slow corner, and +991.6 ps on the `record_length` output against its port
-  budget.
+- The layout figures above come from the RTL before the threshold-sum
+  selector bounded its count, and the gate-level figures from the RTL before
+  that change and the payload buffer's registered copy of P. `make synth` and
+  `make eqcheck` ran on commit 3e321c8, which has both.
 - CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
@@ -235,7 +232,7 @@ syn/README.rst).
   (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
   such as the time base's event pulses and `tok_commit`, so a path across
   two units is bounded as a whole only by the synthesis timing of the block
-  (+154.6 ps), not by a routed layout.
+  (+139.7 ps), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
   about the clock insertion delay. The normalizer took about 7,200 hold
