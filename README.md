@@ -241,11 +241,12 @@ syn/README.rst).
 - The RAM macro's Liberty has only a typical view, which synthesis uses at
   the slow corner and the layout at both WC and BC.
 - A change to any RTL file synthesizes every unit again for `make pnr`
-  (about 4 minutes for the configuration unit). Only a unit whose netlist
-  changes is laid out again. A unit laid out afresh can stop in the flow's
-  own make on a missing rule for a later stage's SDC (5_1_grt.sdc); calling
-  `make pnr` again goes on from the last finished stage, which the aligner and
-  the buffer needed twice.
+  (50 s to about 4 minutes for the configuration unit, with the load of the
+  machine). Only a unit whose netlist changes is laid out again. A unit laid
+  out afresh can stop in the flow's own make on a missing rule for a later
+  stage's SDC (5_1_grt.sdc); calling `make pnr` again goes on from the last
+  finished stage, which the aligner and the buffer needed twice. The last
+  layouts of the selector and the buffer ran through in one call each.
 - The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
   the default parameters, with zero-delay cell models and without the unit
   checkers, which cannot bind to the flattened netlist. The port checker and
