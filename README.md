@@ -141,8 +141,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units on the RTL of commit 3e321c8: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 436,925 cells, no unrouted net, no DRC violation. The payload buffer was laid out again on that commit and the threshold-sum selector on ea2a1e7, and the other ten unit netlists are unchanged from earlier layouts | `make pnr` |
 | Routed netlists equal to their RTL | 12 of 12 units proved, on the RTL of commit 3e321c8 (the payload buffer proved again on it, the selector on ea2a1e7) | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 128 mt_tmr_reg instances, 24,195 flops, three per RTL bit, in the synthesized and in the 12 routed netlists, on the RTL of commit 3e321c8 | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 5 min 28 s | `make gate-xstart` |
+| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 2 min 34 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 2 min 33 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-xstart` |
 | CI in about half an hour | not measured with coverage; the last run, without `make coverage`, took 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -167,10 +167,6 @@ syn/README.rst).
   take the room of a later record when the buffer is nearly full, and cut it,
   which the specification forbids. No run of the sample has shown it, and no
   test aims at it.
-- The gate-level figures above come from the RTL before the threshold-sum
-  selector bounded its count and the payload buffer's registered copy of P.
-  `make synth`, `make eqcheck` and `make pnr` ran on commit 3e321c8, which has
-  both.
 - CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
