@@ -136,13 +136,13 @@ were taken on this RTL on a machine that other jobs kept busy.
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,983 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +154.6 ps (normalizer), no failing endpoint of 47,700, 310,995 cells, 47,205 registers, 39,164 um² | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 437,901 cells, no unrouted net, no DRC violation | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 127 mt_tmr_reg instances, 24,168 flops, three per RTL bit, in the synthesized and in the 12 routed netlists | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 33 s | `make gate-test` |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 5 min 28 s | `make gate-xstart` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +139.7 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,713, 310,653 cells, 47,218 registers, 39,174 um², on the RTL of commit 3e321c8 | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units on the RTL of commit 3e321c8: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 436,925 cells, no unrouted net, no DRC violation. The payload buffer was laid out again on that commit and the threshold-sum selector on ea2a1e7, and the other ten unit netlists are unchanged from earlier layouts | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, on the RTL of commit 3e321c8 (the payload buffer proved again on it, the selector on ea2a1e7) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 128 mt_tmr_reg instances, 24,195 flops, three per RTL bit, in the synthesized and in the 12 routed netlists, on the RTL of commit 3e321c8 | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 2 min 34 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 2 min 33 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-xstart` |
 | CI in about half an hour | not measured with coverage; the last run, without `make coverage`, took 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -167,13 +167,6 @@ syn/README.rst).
   take the room of a later record when the buffer is nearly full, and cut it,
   which the specification forbids. No run of the sample has shown it, and no
   test aims at it.
-- `make synth`, `make eqcheck` and `make pnr` have not run since the
-  threshold-sum selector bounds its count (a 6-bit compare and a 9-bit add
-  after its output register, and two 9-bit registers fewer). Their figures
-  above come from the RTL before. Only the selector's own synthesis, the first
-  step of its layout in `make pnr`, was run: worst setup slack +847.8 ps at the
-  slow corner, and +991.6 ps on the `record_length` output against its port
-  budget.
 - CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
   even without coverage. Most of it is `make test` (28 min 38 s), whose two
   Verilator top-level runs need one Verilator build of the testbench with the
@@ -235,7 +228,7 @@ syn/README.rst).
   (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
   such as the time base's event pulses and `tok_commit`, so a path across
   two units is bounded as a whole only by the synthesis timing of the block
-  (+154.6 ps), not by a routed layout.
+  (+139.7 ps), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
   about the clock insertion delay. The normalizer took about 7,200 hold
@@ -244,11 +237,12 @@ syn/README.rst).
 - The RAM macro's Liberty has only a typical view, which synthesis uses at
   the slow corner and the layout at both WC and BC.
 - A change to any RTL file synthesizes every unit again for `make pnr`
-  (about 4 minutes for the configuration unit). Only a unit whose netlist
-  changes is laid out again. A unit laid out afresh can stop in the flow's
-  own make on a missing rule for a later stage's SDC (5_1_grt.sdc); calling
-  `make pnr` again goes on from the last finished stage, which the aligner and
-  the buffer needed twice.
+  (50 s to about 4 minutes for the configuration unit, with the load of the
+  machine). Only a unit whose netlist changes is laid out again. A unit laid
+  out afresh can stop in the flow's own make on a missing rule for a later
+  stage's SDC (5_1_grt.sdc); calling `make pnr` again goes on from the last
+  finished stage, which the aligner and the buffer needed twice. The last
+  layouts of the selector and the buffer ran through in one call each.
 - The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
   the default parameters, with zero-delay cell models and without the unit
   checkers, which cannot bind to the flattened netlist. The port checker and
