@@ -996,7 +996,9 @@ prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
 (162 s) and the packer's widest field (111 s). The run times below are from it,
 except those of ``payload_buffer_rows`` and ``voter_readers``, which come from a
-run with ``FORMAL_JOBS=2``.
+run with ``FORMAL_JOBS=2``. A later run in CI on a clean clone, with the
+default three jobs beside ``make test``, passed all 18 proofs and checks in
+394 s.
 
 ========================== ====================== ======================================== ============= ======== ========
 Proof                      Unit                   Property                                 Method        Result   Run time
@@ -1343,15 +1345,15 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,855 mt_dice_bit, 127       5,983            83 s
+defaults         5,855 mt_dice_bit, 128       5,984            119 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,855 mt_dice_bit, 119       5,975            115 s
+small            5,855 mt_dice_bit, 120       5,976            105 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,855 mt_dice_bit, 131       5,987            111 s
+large            5,855 mt_dice_bit, 132       5,988            143 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The times are from the whole run above, most of each in Yosys's elaboration
+The counts and times are from the CI run, most of each time in Yosys's elaboration
 and flattening. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
