@@ -317,7 +317,14 @@ syn/README.rst).
   a commit that changes it. That decision never reads the copy, because such a
   commit discards the queue or finds it empty (doc/microarchitecture.rst,
   "Payload buffer (mt_payload_buffer)"), but the buffer does not check this
-  itself, and the unit testbench's upset list does not include `u_cap`.
+  itself, and neither the unit testbench's upset list nor the upset campaign
+  (`make upsets`) has injected into the 27 copy flops of `u_cap`.
+- Ten of the twelve unit layouts of `make pnr` come from earlier RTL commits.
+  Their unit netlists on the present RTL were checked to be identical to the
+  ones laid out, so they were not laid out again (syn/README.rst, "Layout").
+  The block's worst setup slack in synthesis moved by about 35 ps between
+  builds with the normalizer's RTL unchanged (+127.0 to +162.4 ps), so the
+  margin of one build can swing by that much.
 - dv/run_top_test.py builds every cached Verilator binary again whenever the
   script itself changes, because its own modification time counts as a source.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
