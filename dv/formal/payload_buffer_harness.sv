@@ -1,9 +1,11 @@
-// Payload buffer at small size: occupancy bound and records cut only with both flags
+// Payload buffer at small size: row pointers inside the RAM, occupancy bound and records cut only
+// with both flags
 `include "mt_defs.vh"
 
 module payload_buffer_harness #(
     parameter int MAX_LINKS = 4,
-    parameter int BUF_DEPTH = 4
+    parameter int BUF_DEPTH = 4,
+    parameter bit ROWS_ONLY = 1'b0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -26,6 +28,13 @@ module payload_buffer_harness #(
   localparam int RECORD_POS = `MT_TP_RECORD;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam int PAYLOAD_W = MAX_LINKS * `MT_LINK_W - `MT_POINTER_W;
+  localparam int ROWS = (BUF_DEPTH * MAX_LINKS * `MT_LINK_W + 63) / 64;
+  localparam int ROW_ADDR_W = $clog2(ROWS);
+
+  // The row proof is only worth its name where the address has codes past the last row
+  if (ROWS_ONLY && ROWS == (1 << ROW_ADDR_W)) begin : g_power_of_two
+    $error("payload_buffer_harness: %0d rows fill the address, pick other sizes", ROWS);
+  end
 
   // Token line with starts at least one slot apart
   logic [L:0] tok_valid;
@@ -116,8 +125,20 @@ module payload_buffer_harness #(
     assume (cfg_buf_payload_cap <= PAYLOAD_W);
   end
 
+  // Rows of the RAM ports and the pointers they come from, in reset as well
+  always @(*) begin
+    if (started) begin
+      assert (int'(u_buffer.head_row) < ROWS);
+      assert (int'(u_buffer.tail_row) < ROWS);
+      assert (int'(u_buffer.append_row) < ROWS);
+      assert (int'(u_buffer.read_row_reg) < ROWS);
+      assert (int'(u_buffer.write_row_reg) < ROWS);
+    end
+  end
+
+  // The unbounded row proof leaves these out, because PDR does not close them
   always @(posedge clk) begin
-    if (started && rst_n) begin
+    if (!ROWS_ONLY && started && rst_n) begin
       if (tok_valid[OUT_POS+1] && cfg_buf_mode == `MT_MODE_THRESHOLD) begin
         assert (u_buffer.occupancy <= BUF_DEPTH * cfg_buf_payload_cap);
       end

@@ -5,8 +5,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . mt_tmr_reg.v mt_ram_1r1w.v mt_record_bounds.v mt_record_cut.v mt_payload_buffer.v payload_buffer_rows_harness.sv --top payload_buffer_rows_harness
-prep -top payload_buffer_rows_harness
+read_slang -I . mt_tmr_reg.v mt_ram_1r1w.v mt_record_bounds.v mt_record_cut.v mt_payload_buffer.v payload_buffer_harness.sv --top payload_buffer_harness -G MAX_LINKS=5 -G ROWS_ONLY=1
+prep -top payload_buffer_harness
 
 [files]
 mt_defs.vh rtl/include/mt_defs.vh
@@ -15,4 +15,4 @@ mt_ram_1r1w.v rtl/mt_ram_1r1w.v
 mt_record_bounds.v rtl/mt_record_bounds.v
 mt_record_cut.v rtl/mt_record_cut.v
 mt_payload_buffer.v rtl/mt_payload_buffer.v
-payload_buffer_rows_harness.sv dv/formal/payload_buffer_rows_harness.sv
+payload_buffer_harness.sv dv/formal/payload_buffer_harness.sv
