@@ -104,14 +104,10 @@ module mt_formal_strobe_port_checker (
   end
 
   // Crossings accepted in the last L cycles. The check waits for the first reset,
-  // because a random start state can set history_known before it.
+  // so history_known starts low here rather than at a random value.
   logic [L-1:0] accepted_history;
-  logic         history_known;
+  logic         history_known = 1'b0;
   logic         expected;
-
-`ifdef FORMAL
-  initial history_known = 1'b0;
-`endif
 
   always_ff @(posedge clk) begin
     if (in_reset) begin
