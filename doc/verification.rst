@@ -265,6 +265,10 @@ mt_formal_reset_sync_checker   a_flip_never_reaches_reset   a random chain compa
 mt_formal_tmr_reg_checker,     a_flip_never_reaches_q       the twin's flag was set by every
 mt_formal_dice_bit_checker                                  edge with rst_n high
 mt_formal_strobe_checker       a_formal_strobe_at_latency   history_known could start high
+mt_formal_strobe_port_checker  a_formal_strobe_port         history_known started low only in
+                                                            the proof, so three parameter runs
+                                                            from random start states fired at
+                                                            their first edges
 every unit checker             every check                  off only while rst_n was low
 ============================== ============================ ====================================
 
