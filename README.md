@@ -70,7 +70,7 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
@@ -91,10 +91,10 @@ to a copy of the RTL and runs the test that must catch it. Continuous integratio
 testbenches in Verilator and reports line, branch and cover-point coverage of
 the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
 twelve Verilator builds and runs take far longer than CI's half hour (known
-issues).
-`make soak` runs the randomized soak tests at every seed and parameter set of
-dv/tests/cases/soak_tests.txt, two at a time, and is not in CI either (doc/verification.rst, "Soak
-tests"). The sign-off targets run outside CI as well. `make synth` synthesizes
+issues). `make soak` runs the randomized soak tests at every seed and
+parameter set of dv/tests/cases/soak_tests.txt, two at a time, and is not in
+CI either (doc/verification.rst, "Soak tests"). The sign-off targets run
+outside CI as well. `make synth` synthesizes
 the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
 counts the copies of every hardened cell, and `make eqcheck` proves that
 netlist equal to the RTL. `make pnr` lays out every unit on its own at the WC
