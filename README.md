@@ -143,7 +143,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 128 mt_tmr_reg instances, 24,195 flops, three per RTL bit, in the synthesized and in the 12 routed netlists, on the RTL of commit 3e321c8 | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 2 min 34 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 2 min 33 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-xstart` |
-| CI in about half an hour | not measured with coverage; the last run, without `make coverage`, took 34 min 24 s on a clean clone with an empty HOME (5 passed, 0 failed), a miss (known issues) | `.ci/run` |
+| CI in about half an hour | 59 min 18 s on a clean clone with an empty HOME (5 passed, 0 failed; make test 101 passed in 51 min 24 s, mutants 29 killed and 1 proved equivalent in 473 s, formal 18 of 18), without `make coverage`, a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -167,12 +167,11 @@ syn/README.rst).
   take the room of a later record when the buffer is nearly full, and cut it,
   which the specification forbids. No run of the sample has shown it, and no
   test aims at it.
-- CI took 34 min 24 s (`.ci/run` on a clean clone), past its half-hour aim,
-  even without coverage. Most of it is `make test` (28 min 38 s), whose two
-  Verilator top-level runs need one Verilator build of the testbench with the
-  configuration bank, which took about 20 minutes in a separate run here.
-  That run was made before `make test` took in the two soak tests at seed 1,
-  which took 4 to 6 minutes each here.
+- CI took 59 min 18 s (`.ci/run` on a clean clone), about twice its
+  half-hour aim, even without coverage. Most of it is `make test` (51 min 24 s
+  for 101 results), which now holds the soak, rule and I2C tests, and whose
+  Verilator build of the top-level testbench took about 14 minutes on a
+  loaded machine in the run before.
 - Coverage is not in CI and has still not run whole. `dv/verilator.vlt`
   removed the configuration bank's huge generated functions (one expression of
   about 24,000 lines, compiled three times), but on a machine at a load of 40
