@@ -383,6 +383,24 @@ formal: $(BUILD)
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
 	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
 
+# Long bounded proofs, outside CI: each result line (passed, failed or undecided, the last step
+# checked, the time) is printed and written to FORMAL_LONG_RESULT, and a timeout or an undecided
+# run fails the target. FORMAL_LONG_RTL runs them on another RTL folder, such as an export of a
+# commit, which FORMAL_LONG_LABEL should then name, and FORMAL_LONG_ENGINE replaces the bmc engine
+# of the proof files (for trials).
+FORMAL_LONG_TIMEOUT ?= 14400
+FORMAL_LONG_RTL ?= rtl
+FORMAL_LONG_BUILD ?= $(BUILD)/formal-long
+FORMAL_LONG_RESULT ?= $(FORMAL_LONG_BUILD)/result.txt
+FORMAL_LONG_ENGINE ?=
+FORMAL_LONG_LABEL ?= RTL last changed in commit $(shell git log -1 --format=%h -- rtl)$(shell git diff --quiet HEAD -- rtl || echo ' with local changes')
+
+.PHONY: formal-long
+formal-long: $(BUILD)
+	$(PYTHON) dv/formal/run_formal.py --long --build $(FORMAL_LONG_BUILD) --rtl $(FORMAL_LONG_RTL) \
+	  --timeout $(FORMAL_LONG_TIMEOUT) --result $(FORMAL_LONG_RESULT) --label "$(FORMAL_LONG_LABEL)" \
+	  $(if $(FORMAL_LONG_ENGINE),--engine "$(FORMAL_LONG_ENGINE)")
+
 .PHONY: mutants
 mutants: $(BUILD)
 	$(PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \

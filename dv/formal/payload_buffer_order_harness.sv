@@ -7,7 +7,11 @@ module payload_buffer_order_harness #(
     parameter int BUF_DEPTH  = 4,
     // 1: leave out the payload bits and check the queue's bookkeeping alone, with helper
     // invariants for an unbounded proof
-    parameter bit QUEUE_ONLY = 1'b0
+    parameter bit QUEUE_ONLY = 1'b0,
+    // 1: start without reset from an empty queue at a free stream position, with a token about to
+    // drain and tokens exactly one slot apart, so that a short bound fills the queue and reads it
+    // back across the end of the RAM
+    parameter bit FREE_START = 1'b0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -243,6 +247,17 @@ module payload_buffer_order_harness #(
   logic [2*`MT_START_W-1:0] bits_before;
   logic started;
 
+  // Free start: where the stream began, and the frames since
+  logic [ADDRESS_W-1:0] origin;
+  logic [          1:0] frames;
+
+  always @(posedge clk) begin
+    origin <= origin;
+    if (tok_valid[OUT_POS] && frames != 2'd3) begin
+      frames <= frames + 1'b1;
+    end
+  end
+
   assign settings = {cfg_buf_mode, cfg_buf_payload_cap};
 
   initial started = 1'b0;
@@ -253,14 +268,42 @@ module payload_buffer_order_harness #(
   end
 
   always @(*) begin
-    if (!started) begin
+    if (!started && !FREE_START) begin
       assume (!rst_n);
-    end else begin
+    end
+    if (!started && FREE_START) begin
+      // One token at the drain, its frame decided on an empty queue, the next due one slot later
+      assume (tok_valid == (L + 1)'(1) << (OUT_POS - 1));
+      assume (since_start == 5'(OUT_POS - 1 - FIRST_POS));
+      assume (record[CNUM_W+:COUNT_W] <= CELLS);
+      assume (!record[TRUNC_BIT]);
+      assume (queued == '0);
+      assume (head == tail);
+      assume (origin == head);
+      assume (frames == '0);
+      assume (!chosen);
+
+      // The buffer at the same place, as the queue proof's invariants tie it to the queue
+      assume (u_buffer.occupancy == '0);
+      assume ({u_buffer.head_row, u_buffer.head_off} == head);
+      assume ({u_buffer.tail_row, u_buffer.tail_off} == tail);
+      assume (u_buffer.take == '0);
+      assume (u_buffer.keep == '0);
+      assume (u_buffer.free == room);
+      assume (u_buffer.normal == normal && u_buffer.append == append);
+      if (flag_owed) begin
+        assume (training_line ? u_buffer.pending_trunc : u_buffer.frame_flag);
+      end
+    end
+    if (started) begin
       assume (settings == settings_before);
       assume ({pick_bit, zero_bit} == bits_before);
     end
     if (token_start) begin
       assume (since_start == 5'(SLOT));
+    end
+    if (FREE_START && since_start == 5'(SLOT)) begin
+      assume (token_start);
     end
     assume (next_record[CNUM_W+:COUNT_W] <= CELLS);
     assume (!next_record[TRUNC_BIT]);
@@ -303,6 +346,12 @@ module payload_buffer_order_harness #(
         if (!training_line && (flag_owed || lost)) begin
           assert (buf_trunc);
         end
+      end
+
+      // The third frame from a free start reads a bit of the first record across the end of the RAM
+      if (FREE_START && tok_valid[OUT_POS] && frames == 2'd2) begin
+        cover (chosen && chosen_known && in_queue && OCC_W'(ADDRESS_W'(pick_place - head)) < take &&
+               chosen_start == origin && pick_place < head);
       end
 
       // Helper invariants: the buffer moves occupancy and the write pointer at the frame's

@@ -34,6 +34,12 @@ PROOFS = [
     "flip_reset_sync",
 ]
 
+# Runs of hours, outside CI (make formal-long). Each is an sby file with a cover task, which
+# must reach its cover statement to show that the start state is not empty, and a bmc task.
+LONG_PROOFS = [
+    "payload_buffer_order_wrap",
+]
+
 # Structural check of the elaborated block, run beside the proofs once for each parameter set
 VOTER_CHECK = "voter_readers"
 
@@ -173,6 +179,114 @@ def run_proof(name, work, timeout):
     return status, "undecided", log_path
 
 
+def bmc_steps(log_text, passed, depth):
+    """Last step whose check finished, from the engine's progress lines, or None."""
+    if passed:
+        return depth - 1
+    # ABC's bmc3 prints a line when a frame is done; its number is the step
+    done = [int(step) for step in re.findall(r"engine_\d+: +(\d+) \+ : Var =", log_text)]
+    if done:
+        return max(done)
+    # smtbmc says which step it begins, so the one before it is done
+    begun = [int(step) for step in re.findall(r"Checking assertions in step (\d+)", log_text)]
+    if begun:
+        return max(begun) - 1
+    # btormc sums up each bound once all properties are done at it
+    bounds = [int(step) for step in re.findall(r"bad state properties at bound k = (\d+)", log_text)]
+    if bounds:
+        return max(bounds)
+    return None
+
+
+def run_long(name, work, timeout, started_at):
+    """Cover task, then the bounded task: result word, detail, last step checked and log path."""
+    sby_file = os.path.join("dv", "formal", name + ".sby")
+    with open(os.path.join(HERE, name + ".sby")) as handle:
+        sby_text = handle.read()
+    depth = int(re.search(r"^depth\s+(\d+)", sby_text, re.M).group(1))
+    for task in ("cover", "bmc"):
+        log_path = os.path.join(work, f"{name}_{task}.log")
+        with open(log_path, "w") as log:
+            process = subprocess.Popen(["sby", "-f", sby_file, task], cwd=work, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            left = max(1, timeout - (time.monotonic() - started_at))
+            try:
+                process.wait(timeout=left)
+                stopped = False
+            except subprocess.TimeoutExpired:
+                stop_tree(process.pid)
+                process.wait()
+                stopped = True
+        with open(log_path) as handle:
+            log_text = handle.read()
+        status_path = os.path.join(work, "dv", "formal", f"{name}_{task}", "status")
+        status = open(status_path).read().split()[0] if os.path.exists(status_path) else "ERROR"
+        if task == "cover":
+            if stopped:
+                return "TIMEOUT", f"cover not reached after {timeout} s", None, log_path
+            if status != "PASS":
+                return "ERROR", f"cover statement not reached ({status})", None, log_path
+            continue
+        steps = bmc_steps(log_text, status == "PASS" and not stopped, depth)
+        reached = f"steps 0 to {steps} of 0 to {depth - 1} checked" if steps is not None else \
+            "no step reported"
+        if stopped:
+            return "TIMEOUT", f"undecided, stopped after {timeout} s, {reached}", steps, log_path
+        if status == "PASS":
+            return "PASS", f"bounded, no failure in {depth} cycles", steps, log_path
+        if status == "FAIL":
+            step = re.search(r"failed assertion .* step (\d+)", log_text)
+            where = f" at step {step.group(1)}" if step else ""
+            return "FAIL", f"counterexample{where}, trace in dv/formal/{name}_bmc/engine_0", steps, log_path
+        return status, f"undecided, {reached}", steps, log_path
+
+
+def main_long(options):
+    """One long proof after another, each result line printed and written to the result file."""
+    work = os.path.abspath(options.build)
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    shutil.copytree(options.rtl, os.path.join(work, "rtl"))
+    shutil.copytree(HERE, os.path.join(work, "dv", "formal"),
+                    ignore=shutil.ignore_patterns("__pycache__", "*.py"))
+    engine = options.engine
+    for name in options.proofs:
+        sby_path = os.path.join(work, "dv", "formal", name + ".sby")
+        with open(sby_path) as handle:
+            text = handle.read()
+        engines = re.search(r"^\[engines\]\n(.*?)(?=^\[)", text, re.M | re.S)
+        line = re.findall(r"^bmc: (.*)$", engines.group(1), re.M) if engines else []
+        if len(line) != 1:
+            raise SystemExit(f"{name}: no single engine line of the bmc task")
+        if engine:
+            start = engines.start(1)
+            text = text[:start] + engines.group(1).replace(f"bmc: {line[0]}", f"bmc: {engine}") + \
+                text[engines.end(1):]
+            with open(sby_path, "w") as handle:
+                handle.write(text)
+        engine = engine or line[0]
+    result_path = os.path.abspath(options.result or os.path.join(work, "result.txt"))
+    label = f" with {engine}" + (f" on {options.label}" if options.label else "")
+    with open(result_path, "w") as handle:
+        handle.write(f"running{label} since {time.strftime('%Y-%m-%d %H:%M:%S')}, pid {os.getpid()}, "
+                     f"timeout {options.timeout} s\n")
+    failed = 0
+    lines = []
+    for name in options.proofs:
+        start = time.monotonic()
+        result, detail, _, log_path = run_long(name, work, options.timeout, start)
+        seconds = time.monotonic() - start
+        line = f"{name:24s} {result:8s} {seconds:6.0f} s  {detail}{label} ({log_path})"
+        print(line, flush=True)
+        lines.append(line)
+        if result != "PASS":
+            failed += 1
+        with open(result_path, "w") as handle:
+            handle.write("".join(entry + "\n" for entry in lines))
+    return 1 if failed else 0
+
+
 def timed(function, *arguments):
     start = time.monotonic()
     return function(*arguments), time.monotonic() - start
@@ -185,8 +299,23 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--voter-set", action="append", default=[], metavar="NAME:PARAMETERS",
                         help="a parameter set of the voter check, such as 'small:MAX_LINKS=4 BUF_DEPTH=4'")
-    parser.add_argument("proofs", nargs="*", default=PROOFS)
+    parser.add_argument("--long", action="store_true",
+                        help="run the long bounded proofs, one after the other, instead of the CI set")
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="RTL folder of a long run")
+    parser.add_argument("--label", default="", help="name of the RTL in the result lines, such as a commit")
+    parser.add_argument("--result", help="file for the result lines of a long run")
+    parser.add_argument("--engine", default="", help="engine line for the bmc task of a long run, "
+                        "such as 'smtbmc yices', in place of the one in its file")
+    parser.add_argument("proofs", nargs="*")
     options = parser.parse_args()
+
+    if options.long:
+        options.proofs = options.proofs or LONG_PROOFS
+        unknown = sorted(set(options.proofs) - set(LONG_PROOFS))
+        if unknown:
+            raise SystemExit(f"no such long proof: {' '.join(unknown)}")
+        return main_long(options)
+    options.proofs = options.proofs or PROOFS
 
     voter_sets = {}
     for entry in options.voter_set:
@@ -200,7 +329,8 @@ def main():
         raise SystemExit("the voter check needs at least one --voter-set")
 
     # A proof file left out of the list would never run
-    unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) - set(PROOFS))
+    unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) -
+                      set(PROOFS) - set(LONG_PROOFS))
     unknown = sorted(set(options.proofs) - set(PROOFS))
     if unknown:
         raise SystemExit(f"no such proof: {' '.join(unknown)}")
