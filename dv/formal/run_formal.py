@@ -198,8 +198,11 @@ def bmc_steps(log_text, passed, depth):
     return None
 
 
-def run_long(name, work, timeout, started_at):
-    """Cover task, then the bounded task: result word, detail, last step checked and log path."""
+def run_long(name, work, timeout, started_at, progress):
+    """Cover task, then the bounded task: result word, detail, last step checked and log path.
+
+    progress is called about once a minute with the last step checked so far.
+    """
     sby_file = os.path.join("dv", "formal", name + ".sby")
     with open(os.path.join(HERE, name + ".sby")) as handle:
         sby_text = handle.read()
@@ -209,14 +212,20 @@ def run_long(name, work, timeout, started_at):
         with open(log_path, "w") as log:
             process = subprocess.Popen(["sby", "-f", sby_file, task], cwd=work, stdout=log,
                                        stderr=subprocess.STDOUT, start_new_session=True)
-            left = max(1, timeout - (time.monotonic() - started_at))
-            try:
-                process.wait(timeout=left)
-                stopped = False
-            except subprocess.TimeoutExpired:
-                stop_tree(process.pid)
-                process.wait()
-                stopped = True
+            stopped = False
+            while process.poll() is None:
+                left = timeout - (time.monotonic() - started_at)
+                if left <= 0:
+                    stop_tree(process.pid)
+                    process.wait()
+                    stopped = True
+                    break
+                try:
+                    process.wait(timeout=min(60, left))
+                except subprocess.TimeoutExpired:
+                    if task == "bmc":
+                        with open(log_path) as handle:
+                            progress(bmc_steps(handle.read(), False, 0))
         with open(log_path) as handle:
             log_text = handle.read()
         status_path = os.path.join(work, "dv", "formal", f"{name}_{task}", "status")
@@ -268,14 +277,22 @@ def main_long(options):
         engine = engine or line[0]
     result_path = os.path.abspath(options.result or os.path.join(work, "result.txt"))
     label = f" with {engine}" + (f" on {options.label}" if options.label else "")
-    with open(result_path, "w") as handle:
-        handle.write(f"running{label} since {time.strftime('%Y-%m-%d %H:%M:%S')}, pid {os.getpid()}, "
-                     f"timeout {options.timeout} s\n")
+    since = time.strftime('%Y-%m-%d %H:%M:%S')
     failed = 0
     lines = []
+
+    def write_running(name, steps, start):
+        reached = f", steps 0 to {steps} checked" if steps is not None else ""
+        with open(result_path, "w") as handle:
+            handle.write("".join(entry + "\n" for entry in lines) +
+                         f"{name} running{label} since {since}, pid {os.getpid()}, timeout "
+                         f"{options.timeout} s, {time.monotonic() - start:.0f} s so far{reached}\n")
+
     for name in options.proofs:
         start = time.monotonic()
-        result, detail, _, log_path = run_long(name, work, options.timeout, start)
+        write_running(name, None, start)
+        result, detail, _, log_path = run_long(name, work, options.timeout, start,
+                                               lambda steps: write_running(name, steps, start))
         seconds = time.monotonic() - start
         line = f"{name:24s} {result:8s} {seconds:6.0f} s  {detail}{label} ({log_path})"
         print(line, flush=True)
