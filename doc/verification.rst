@@ -993,8 +993,8 @@ them with SymbiYosys on the smallest design that carries each one. Every
 harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
 freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
-assertion. ``make formal`` runs all of them, ``FORMAL_JOBS`` at a time, and
-prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
+``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 420 s a proof) or ends undecided fails the target. The last run, with
 ``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
 of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
@@ -1004,66 +1004,73 @@ run with ``FORMAL_JOBS=2``. A later run in CI on a clean clone, with the
 default three jobs beside ``make test``, passed all 18 proofs and checks in
 394 s.
 
-========================== ====================== ======================================== ============= ======== ========
-Proof                      Unit                   Property                                 Method        Result   Run time
-========================== ====================== ======================================== ============= ======== ========
-strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved   38 s
+========================== ====================== ======================================== ============= ========= ========
+Proof                      Unit                   Property                                 Method        Result    Run time
+========================== ====================== ======================================== ============= ========= ========
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    38 s
                                                   after each token start of the time base,
                                                   and at no other time, across resets
-strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved   60 s
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    60 s
                                                   m_link_strobe is high exactly L cycles
                                                   after each crossing that the port
                                                   checker accepts from the pins, and at
                                                   no other time
-time_base_tokens           mt_time_base           every token started at position 0        induction     proved   8 s
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved    8 s
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved   49 s
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    49 s
                            (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
                                                   every enabled field ends inside the
                                                   enabled links
-field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved   6 s
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    6 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
-field_place_payload        mt_field_place         the same for the widest payload at       induction     proved   111 s
+field_place_payload        mt_field_place         the same for the widest payload at       induction     proved    111 s
                            (119-bit value)        MAX_LINKS 4
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed   201 s
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    201 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved   6 s
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    6 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed   103 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    103 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved   29 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    29 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved   162 s
+payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
+                           (MAX_LINKS 4,          from an empty queue at a free stream     cycles                  below
+                           BUF_DEPTH 4)           position with tokens one slot apart,
+                                                  which fills the queue and reads it back
+                                                  across the RAM's end (``make
+                                                  formal-long``, outside CI)
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    162 s
                                                   crossings in a row while the link
                                                   searches gives lock in the last of them
-link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved   see
-                                                  from the first captured word on, at                             below
+link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
+                                                  from the first captured word on, at                              below
                                                   any LOCK_N and with missing strobes
-flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved   1 s
+flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved    1 s
                                                   changes q
-flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved   1 s
-flip_reset_sync            mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved   1 s
+flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved    1 s
+flip_reset_sync            mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved    1 s
                                                   releases the voted reset
-voter_readers              mt_conc (default,      every copy flop of a voted cell is read  check of the  passed   see
-                           small and large lint   only by that cell's voter and mismatch   elaborated             below
+voter_readers              mt_conc (default,      every copy flop of a voted cell is read  check of the  passed    see
+                           small and large lint   only by that cell's voter and mismatch   elaborated              below
                            parameters)            gates, q is the majority of the copies,  netlist
                                                   and every mismatch reaches only the
                                                   upset flag registers
-========================== ====================== ======================================== ============= ======== ========
+========================== ====================== ======================================== ============= ========= ========
 
 "Induction" is ABC's PDR, which proves the property for every reachable state.
 "k-induction" is the SMT engine's, with 20 steps unless stated. A bound
-checks every trace of that many cycles from reset and says nothing beyond it.
+checks every trace of that many cycles from reset (from its own start state
+for ``payload_buffer_order_wrap``) and says nothing beyond it.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1240,13 +1247,66 @@ induction step after 11 minutes and was stopped, so the bit order stays
 bounded.
 Those helpers are not in the harness, because no proof uses them.
 
-We also ran a bound that starts from an empty queue at a free stream position,
-set by assumptions on the buffer's pointers and decision registers, with a
-token about to drain and tokens exactly one slot apart. In 29 cycles it fills
-the buffer and reads it back across the RAM's end in its third frame, at every
-P. ABC's BMC spent more than 11 minutes on the 28th step and was stopped, so
-it is not in the list either. The order of full and wrapped queues is
-therefore checked by the concurrent twin in the unit tests, not proved.
+``payload_buffer_order_wrap`` is the same harness with ``FREE_START`` set. It
+starts from an empty queue at a free stream position instead of from reset. In
+the first cycle one token sits at position 59 with its frame decided on the
+empty queue, and assumptions set the buffer's occupancy, read and write
+positions and decision registers (take, keep, free space, normal, append and
+the owed flag) to match the harness's queue, as the invariants of
+``payload_buffer_order_queue`` tie them. The RAM rows, the tail row and the
+fetch and append registers start with any value, and reset is free in every
+cycle. Tokens then come exactly one slot apart. In 29 cycles the first record
+enters the queue, cut to 4 x P bits where it is longer, the second frame takes
+P of them straight from the append path, and the third frame reads the next
+ones back from the RAM rows and the tail row, across the RAM's end when the
+start lies near it. P is free as in the other buffer harnesses, and the
+assertions are those of ``payload_buffer_order``. A cover task runs first and
+must reach a checked bit of the first record that lies past the RAM's end, in
+the third frame, which shows that the start state is not empty. It does so at
+step 28 in a few seconds.
+
+``make formal-long`` runs the cover and then the bound, with a timeout of
+``FORMAL_LONG_TIMEOUT`` (4 hours), and writes the result line (passed, failed
+or undecided, the last step checked and the time) to
+``build/formal-long/result.txt``. A timeout or an undecided run fails the
+target. ``FORMAL_LONG_RTL`` points it at another RTL folder and
+``FORMAL_LONG_ENGINE`` replaces the engine of the bound.
+
+The engine was chosen by short runs of four minutes each, two at a time on
+the shared machine at a load average of 25 to 35 on 8 cores, so the times are
+rough. Every engine checked steps 0 to 14 in under a minute. Steps 15 and 16
+hold the second frame's checks and step 28 the third frame's.
+
+===================== ================ ============ ======= =======
+Engine                Steps checked in Steps 0 to   Step 15 Step 16
+                      four minutes     27 done at
+===================== ================ ============ ======= =======
+abc bmc3              0 to 27          103 s        50 s    39 s
+abc bmc3 -c (CaDiCaL) 0 to 22                       97 s    33 s
+smtbmc yices          0 to 27          139 s        47 s    37 s
+smtbmc bitwuzla       0 to 27          196 s        11 s    37 s
+smtbmc boolector      0 to 19                       40 s    107 s
+btor btormc           0 to 15                       30 s    over 135 s
+===================== ================ ============ ======= =======
+
+No engine finished step 28 in its four minutes. Bitwuzla took step 15, the
+other step with a payload check, in a quarter of the time of the others, so
+the sby file uses smtbmc with Bitwuzla. ABC's bmc3 reached step 28 first and
+was run beside it.
+
+The bound has not finished yet. On the RTL of commit 3e321c8 Bitwuzla checked
+steps 0 to 27 in 3 minutes and had not finished step 28 after 83 minutes, and
+the run goes on to its 4-hour timeout. ABC's bmc3 beside it checked steps 0 to
+27 in 2.6 minutes and was stopped after 74 minutes on step 28, to leave its
+process to a run on the RTL of commit df51db3, where the buffer takes the
+smaller of the record's count and its length's cells. That run, also with
+Bitwuzla, checked steps 0 to 27 in 4.1 minutes and was on step 28 when this was
+written. The load average was 30 to 40 on 8 cores throughout. An earlier
+version of this bound, whose harness was not kept, was stopped after 11
+minutes on its 28th step. Until the bound passes, the order of full and
+wrapped queues is checked by the concurrent twin in the unit tests, not
+proved. Even then it covers only queues that start empty, with tokens exactly
+one slot apart.
 
 Rows of the payload buffer's RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -93,7 +93,9 @@ the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
 twelve Verilator builds and runs take far longer than CI's half hour (known
 issues). `make soak` runs the randomized soak tests at every seed and
 parameter set of dv/tests/cases/soak_tests.txt, two at a time, and is not in
-CI either (doc/verification.rst, "Soak tests"). The sign-off targets run
+CI either (doc/verification.rst, "Soak tests"). `make formal-long` runs the
+bound of the payload buffer's record order that fills the queue and wraps the
+RAM, which takes hours (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
 the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
 counts the copies of every hardened cell, and `make eqcheck` proves that
@@ -214,8 +216,13 @@ syn/README.rst).
   rounds. Ten showed another unreachable state to exclude, and the last had
   not finished after 11 minutes.
   A bound of 29 cycles from an empty queue at any stream position, which fills
-  the buffer and reads it back across the RAM's end in its third frame, was
-  stopped after 11 minutes on its 28th step. Full and wrapped queues are
+  the buffer and reads it back across the RAM's end in its third frame, runs
+  outside CI (`make formal-long`, payload_buffer_order_wrap, 4-hour timeout).
+  It is undecided so far. On the RTL of commit 3e321c8 it checked steps 0 to
+  27 in 3 minutes and had not finished step 28, the last, after 83 minutes,
+  and a run on the RTL of commit df51db3 had reached step 28 as well (smtbmc
+  with Bitwuzla, at a load average of 30 to 40 on 8 cores). The verification
+  document has the details under "Order in the payload buffer". Until it passes, full and wrapped queues are
   checked in order only by the buffer's concurrent twin in the unit tests. The
   proof also leaves out the address map bits, whose cut the solver could not
   close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
