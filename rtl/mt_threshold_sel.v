@@ -3,7 +3,8 @@
 // cells below it (a log-depth prefix count at positions 32 and 45) and slide each selected code down
 // by that count in six power-of-two steps (positions 46 and 47), which packs the codes without gaps.
 // At position 58 the crossing number and the crossing's own error flags complete the header.
-// The count leaves bounded to 48 cells and the length is worked out from it at the output.
+// The count and the map travel in two separate chains from the compare on, and the record takes
+// the smaller of the count and the map's population count, so no single flip lengthens it.
 
 `include "mt_defs.vh"
 
@@ -79,7 +80,14 @@ module mt_threshold_sel (
   endfunction
 
   // Compare and encode
+  //
+  // The selection is registered twice: map_reg starts the map chain and count_map_reg the count
+  // chain, so a flip in either copy leaves the other one right. Both are kept, so that synthesis
+  // does not merge the two copies into one.
+  (* keep = "true", dont_touch = "true" *)
   reg [  CELLS-1:0] map_reg;
+  (* keep = "true", dont_touch = "true" *)
+  reg [  CELLS-1:0] count_map_reg;
   reg [CODES_W-1:0] code_reg;
 
   genvar index;
@@ -96,6 +104,7 @@ module mt_threshold_sel (
       always @(posedge clk) begin
         if (tok_valid[POS_COMPARE]) begin
           map_reg[index]                   <= cell_energy >= cell_threshold;
+          count_map_reg[index]             <= cell_energy >= cell_threshold;
           code_reg[index*ECODE_W+:ECODE_W] <= energy_code(cell_energy);
         end
       end
@@ -114,7 +123,7 @@ module mt_threshold_sel (
   genvar level;
   generate
     for (index = 0; index < CELLS; index = index + 1) begin : g_unselected
-      assign level_sum[0][index*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, ~map_reg[index]};
+      assign level_sum[0][index*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, ~count_map_reg[index]};
     end
 
     for (level = 0; level < STEPS; level = level + 1) begin : g_level
@@ -255,36 +264,74 @@ module mt_threshold_sel (
     end
   end
 
-  // Header
-  reg [RECORD_W-1:0] record_reg;
+  // Population count of the map chain
+  //
+  // The map's own count is taken in a stage of its own, one position after the slide, so the
+  // 48-bit count and the compare at the record stage each get a cycle.
+  localparam POS_MAP_COUNT = POS_SLIDE_HIGH + 1;
+  localparam TREE_LEAVES = 1 << STEPS;
+
+  wire [TREE_LEAVES*COUNT_W-1:0] tree_sum      [0:STEPS];
+  reg  [            COUNT_W-1:0] map_count_reg;
+
+  generate
+    for (index = 0; index < TREE_LEAVES; index = index + 1) begin : g_leaf
+      if (index < CELLS) begin : g_cell
+        assign tree_sum[0][index*COUNT_W+:COUNT_W] = {
+          {(COUNT_W - 1) {1'b0}}, packed_map_reg[index]
+        };
+      end else begin : g_pad
+        assign tree_sum[0][index*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+      end
+    end
+
+    for (level = 0; level < STEPS; level = level + 1) begin : g_tree
+      localparam NODES = TREE_LEAVES >> (level + 1);
+      for (index = 0; index < TREE_LEAVES; index = index + 1) begin : g_node
+        if (index < NODES) begin : g_add
+          assign tree_sum[level+1][index*COUNT_W+:COUNT_W] =
+              tree_sum[level][2*index*COUNT_W+:COUNT_W] +
+              tree_sum[level][(2*index+1)*COUNT_W+:COUNT_W];
+        end else begin : g_unused
+          assign tree_sum[level+1][index*COUNT_W+:COUNT_W] = {COUNT_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (tok_valid[POS_MAP_COUNT]) begin
+      map_count_reg <= tree_sum[STEPS][COUNT_W-1:0];
+    end
+  end
+
+  // Header and length
+  //
+  // The record takes the smaller of the two counts. A flip in one chain raises or lowers only its
+  // own count, so the smaller one is never above the count of the crossing. The length is then
+  // registered next to the count as its partner, and the buffer again takes the smaller of the two.
+  reg  [RECORD_W-1:0] record_reg;
+  reg  [LENGTH_W-1:0] length_reg;
+  wire [ COUNT_W-1:0] checked_count;
+  wire [LENGTH_W-1:0] checked_length;
+
+  assign checked_count = packed_count_reg < map_count_reg ? packed_count_reg : map_count_reg;
+  assign checked_length = EMPTY_W[LENGTH_W-1:0] + {checked_count, 3'b000} - {3'b000, checked_count};
 
   always @(posedge clk) begin
     if (tok_valid[POS_RECORD]) begin
       record_reg[CNUM_W-1:0]         <= crossing_number;
-      record_reg[TRUNC_BIT-1:CNUM_W] <= packed_count_reg;
+      record_reg[TRUNC_BIT-1:CNUM_W] <= checked_count;
       record_reg[TRUNC_BIT]          <= 1'b0;
       record_reg[LINK_BIT]           <= pack_link_err;
       record_reg[STROBE_BIT]         <= pack_strobe_err;
       record_reg[EMPTY_W-1:MAP_LSB]  <= packed_map_reg;
       record_reg[RECORD_W-1:EMPTY_W] <= packed_code_reg;
+      length_reg                     <= checked_length;
     end
   end
 
-  // Bounded count and its length
-  //
-  // An upset in the prefix count or a count register can leave a count up to 63, and the buffer
-  // sizes its row writes and pointers for 405 bits at most. We bound the count after the last
-  // register and derive the length from it, so no single flip gives a longer record or a length
-  // that its count does not match.
-  wire [ COUNT_W-1:0] stored_count;
-  wire [ COUNT_W-1:0] bounded_count;
-  wire [LENGTH_W-1:0] bounded_length;
-
-  assign stored_count = record_reg[TRUNC_BIT-1:CNUM_W];
-  assign bounded_count = stored_count > CELLS[COUNT_W-1:0] ? CELLS[COUNT_W-1:0] : stored_count;
-  assign bounded_length = EMPTY_W[LENGTH_W-1:0] + {bounded_count, 3'b000} - {3'b000, bounded_count};
-
-  assign record = {record_reg[RECORD_W-1:TRUNC_BIT], bounded_count, record_reg[CNUM_W-1:0]};
-  assign record_length = bounded_length;
+  assign record        = record_reg;
+  assign record_length = length_reg;
 
 endmodule

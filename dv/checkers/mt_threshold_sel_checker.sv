@@ -7,7 +7,9 @@ module mt_threshold_sel_checker (
     input logic                                             rst_n,
     input logic [                                  `MT_L:0] tok_valid,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
-    input logic [                          `MT_START_W-1:0] record_length
+    input logic [                          `MT_START_W-1:0] record_length,
+    input logic [                      `MT_REC_COUNT_W-1:0] packed_count,
+    input logic [                      `MT_REC_COUNT_W-1:0] map_count
 );
 
   // Off until the first reset, because the state before it is random
@@ -28,6 +30,7 @@ module mt_threshold_sel_checker (
   localparam int TRUNC_BIT = CNUM_W + COUNT_W;
   localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int VALID_POS = `MT_TP_RECORD;
+  localparam int HEADER_POS = `MT_TP_RECORD - 1;
 
   logic [ COUNT_W-1:0] count;
   logic [RECORD_W-1:0] above_length;
@@ -62,6 +65,13 @@ module mt_threshold_sel_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |-> !record[TRUNC_BIT])
   else $error("the selector set a record's truncation flag");
 
+  // The count chain and the map chain agree as the record is written
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_chains_agree, clk, !rst_n || !reset_seen,
+                 tok_valid[HEADER_POS])
+  a_chains_agree :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[HEADER_POS] |-> packed_count == map_count)
+  else $error("count %0d, the map holds %0d cells", packed_count, map_count);
+
 endmodule
 
 bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
@@ -69,5 +79,7 @@ bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
     .rst_n        (rst_n),
     .tok_valid    (tok_valid),
     .record       (record),
-    .record_length(record_length)
+    .record_length(record_length),
+    .packed_count (packed_count_reg),
+    .map_count    (map_count_reg)
 );

@@ -52,17 +52,69 @@ module tb_mt_threshold_sel;
   int                           seen_all = 0;
   int                           seen_saturated = 0;
 
-  // Single upsets, each flipping one bit of a selector register once, for one token: the prefix
-  // count of cell 7 (partial_reg bit 43) on an empty crossing, where it makes 48 minus the
-  // unselected cells underflow, and bit 3 of the count in the prefix stage and in the output
-  // register on a full crossing
-  localparam int UPSETS = 3;
+  // Single upsets, each flipping one bit of a selector register once, for one token
+  //
+  // The first three are the prefix count of cell 7 (partial_reg bit 43) on an empty crossing, where
+  // it makes 48 minus the unselected cells underflow, and bit 3 of the count in the prefix stage and
+  // in the record register on a full crossing. The others each set one clear bit on a crossing of
+  // about half the cells: the map before the prefix count and in the slide, both copies of the
+  // count and of the map's own count, and the length.
+  localparam int UPSETS = 10;
   localparam int COUNT_LSB = CNUM_W;
   localparam int UPSET_FULL_SHAPE = 0;
   localparam int UPSET_EMPTY_SHAPE = 2;
-  localparam int UPSET_TOKEN[UPSETS] = '{TOKENS / 4, TOKENS / 2, 3 * TOKENS / 4};
-  localparam int UPSET_SHAPE[UPSETS] = '{UPSET_EMPTY_SHAPE, UPSET_FULL_SHAPE, UPSET_FULL_SHAPE};
-  localparam int UPSET_POS[UPSETS] = '{`MT_TP_SELECT + 21, `MT_TP_SELECT + 27, RECORD_POS};
+  localparam int UPSET_HALF_SHAPE = 3;
+  localparam int POS_MAP_COUNT = `MT_TP_SELECT + 2 * SLOT + 3;
+
+  typedef enum int {
+    UPSET_PARTIAL,
+    UPSET_COUNT,
+    UPSET_RECORD_COUNT,
+    UPSET_MAP,
+    UPSET_COUNT_MAP,
+    UPSET_HALF_MAP,
+    UPSET_PACKED_COUNT,
+    UPSET_MAP_COUNT,
+    UPSET_RECORD_RAISED,
+    UPSET_LENGTH
+  } upset_e;
+
+  localparam int UPSET_TOKEN[UPSETS] = '{
+      TOKENS / 4,
+      TOKENS / 2,
+      3 * TOKENS / 4,
+      TOKENS / 4 + 10,
+      TOKENS / 4 + 20,
+      TOKENS / 4 + 30,
+      TOKENS / 2 + 10,
+      TOKENS / 2 + 20,
+      TOKENS / 2 + 30,
+      3 * TOKENS / 4 + 10
+  };
+  localparam int UPSET_SHAPE[UPSETS] = '{
+      UPSET_EMPTY_SHAPE,
+      UPSET_FULL_SHAPE,
+      UPSET_FULL_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE,
+      UPSET_HALF_SHAPE
+  };
+  localparam int UPSET_POS[UPSETS] = '{
+      `MT_TP_SELECT + 21,
+      `MT_TP_SELECT + 27,
+      RECORD_POS,
+      `MT_TP_SELECT + 5,
+      `MT_TP_SELECT + 5,
+      POS_MAP_COUNT - 1,
+      POS_MAP_COUNT + 2,
+      POS_MAP_COUNT + 2,
+      RECORD_POS,
+      RECORD_POS
+  };
   int upsets_made = 0;
   int spoiled_checked = 0;
 
@@ -224,37 +276,112 @@ module tb_mt_threshold_sel;
   end
 
   // Upset injection: the register holds the flipped value from just after a falling edge, so
-  // exactly one rising edge sees it. The map check of the bound checker is off for the spoiled
-  // record, whose count need not match its map.
+  // exactly one rising edge sees it. The record checks of the bound checker are off for the spoiled
+  // record, whose count need not match its map or its length.
   logic    [CELLS*COUNT_W-1:0] held_partial;
   logic    [      COUNT_W-1:0] held_count;
+  logic    [        CELLS-1:0] held_map;
+  logic    [     LENGTH_W-1:0] held_length;
   record_t                     held_record;
 
-  task automatic flip(input int upset);
-    #1;
+  // Lowest clear bit, or highest when asked
+  function automatic int clear_bit(input logic [CELLS-1:0] value, input int width, input bit high);
+    int found;
+    found = -1;
+    for (int bit_index = 0; bit_index < width; bit_index++) begin
+      if (!value[bit_index] && (found < 0 || high)) found = bit_index;
+    end
+    return found < 0 ? 0 : found;
+  endfunction
+
+  task automatic checks_off();
     $assertoff(0, dut.u_mt_threshold_sel_checker.a_count_is_map);
+    $assertoff(0, dut.u_mt_threshold_sel_checker.a_length);
+    $assertoff(0, dut.u_mt_threshold_sel_checker.a_zero_above_length);
+    $assertoff(0, dut.u_mt_threshold_sel_checker.a_chains_agree);
+  endtask
+
+  task automatic checks_on();
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_count_is_map);
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_length);
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_zero_above_length);
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_chains_agree);
+  endtask
+
+  task automatic flip(input upset_e upset);
+    int bit_index;
+    #1;
+    checks_off();
     case (upset)
-      0: begin
+      UPSET_PARTIAL: begin
         held_partial     = dut.partial_reg;
         held_partial[43] = ~held_partial[43];
         force dut.partial_reg = held_partial;
       end
-      1: begin
+      UPSET_COUNT: begin
         held_count    = dut.count_reg;
         held_count[3] = ~held_count[3];
         force dut.count_reg = held_count;
       end
-      default: begin
+      UPSET_RECORD_COUNT: begin
         held_record              = dut.record_reg;
         held_record[COUNT_LSB+3] = ~held_record[COUNT_LSB+3];
         force dut.record_reg = held_record;
       end
+      UPSET_MAP: begin
+        held_map            = dut.map_reg;
+        bit_index           = clear_bit(held_map, CELLS, 1'b0);
+        held_map[bit_index] = 1'b1;
+        force dut.map_reg = held_map;
+      end
+      UPSET_COUNT_MAP: begin
+        held_map            = dut.count_map_reg;
+        bit_index           = clear_bit(held_map, CELLS, 1'b0);
+        held_map[bit_index] = 1'b1;
+        force dut.count_map_reg = held_map;
+      end
+      UPSET_HALF_MAP: begin
+        held_map            = dut.half_map_reg;
+        bit_index           = clear_bit(held_map, CELLS, 1'b1);
+        held_map[bit_index] = 1'b1;
+        force dut.half_map_reg = held_map;
+      end
+      UPSET_PACKED_COUNT: begin
+        held_count            = dut.packed_count_reg;
+        bit_index             = clear_bit(CELLS'(held_count), COUNT_W, 1'b0);
+        held_count[bit_index] = 1'b1;
+        force dut.packed_count_reg = held_count;
+      end
+      UPSET_MAP_COUNT: begin
+        held_count            = dut.map_count_reg;
+        bit_index             = clear_bit(CELLS'(held_count), COUNT_W, 1'b1);
+        held_count[bit_index] = 1'b1;
+        force dut.map_count_reg = held_count;
+      end
+      UPSET_RECORD_RAISED: begin
+        held_record = dut.record_reg;
+        bit_index = clear_bit(CELLS'(held_record[COUNT_LSB+:COUNT_W]), COUNT_W, 1'b1);
+        held_record[COUNT_LSB+bit_index] = 1'b1;
+        force dut.record_reg = held_record;
+      end
+      default: begin
+        held_length            = dut.length_reg;
+        bit_index              = clear_bit(CELLS'(held_length), LENGTH_W, 1'b1);
+        held_length[bit_index] = 1'b1;
+        force dut.length_reg = held_length;
+      end
     endcase
     #1;
     case (upset)
-      0: release dut.partial_reg;
-      1: release dut.count_reg;
-      default: release dut.record_reg;
+      UPSET_PARTIAL: release dut.partial_reg;
+      UPSET_COUNT: release dut.count_reg;
+      UPSET_RECORD_COUNT, UPSET_RECORD_RAISED: release dut.record_reg;
+      UPSET_MAP: release dut.map_reg;
+      UPSET_COUNT_MAP: release dut.count_map_reg;
+      UPSET_HALF_MAP: release dut.half_map_reg;
+      UPSET_PACKED_COUNT: release dut.packed_count_reg;
+      UPSET_MAP_COUNT: release dut.map_count_reg;
+      default: release dut.length_reg;
     endcase
     upsets_made++;
   endtask
@@ -263,17 +390,18 @@ module tb_mt_threshold_sel;
     if (rst_n) begin
       for (int upset = 0; upset < UPSETS; upset++) begin
         if (tok_valid[UPSET_POS[upset]] && tok_id[UPSET_POS[upset]] == UPSET_TOKEN[upset]) begin
-          flip(upset);
+          flip(upset_e'(upset));
         end
       end
       if (tok_valid[RECORD_POS+1] && is_spoiled(tok_id[RECORD_POS+1])) begin
-        $asserton(0, dut.u_mt_threshold_sel_checker.a_count_is_map);
+        checks_on();
       end
     end
   end
 
-  // The specification lets an upset spoil the records of its own and the next crossing, which
-  // must still be records: at most 48 cells, 69 + 7 x count bits, nothing set above them
+  // The specification lets an upset spoil the records of its own and the next crossing, but never
+  // lengthen them. The buffer takes the smaller of the count and the cells that the length gives,
+  // at most 48, and that must not exceed the cells the crossing selects.
   function automatic bit is_spoiled(input int id);
     for (int upset = 0; upset < UPSETS; upset++) begin
       if (id == UPSET_TOKEN[upset] || id == UPSET_TOKEN[upset] + 1) return 1'b1;
@@ -282,18 +410,32 @@ module tb_mt_threshold_sel;
   endfunction
 
   task automatic check_spoiled(input int id);
-    int count;
-    count = int'(record[CNUM_W+:COUNT_W]);
+    record_t expected;
+    int      length;
+    int      cells;
+    int      taken;
+    expected = expected_record(tokens[id], length);
+    cells    = int'(expected[CNUM_W+:COUNT_W]);
+    taken    = int'(record[CNUM_W+:COUNT_W]);
+    if (int'(record_length) < EMPTY_W) begin
+      taken = 0;
+    end else if ((int'(record_length) - EMPTY_W) / ECODE_W < taken) begin
+      taken = (int'(record_length) - EMPTY_W) / ECODE_W;
+    end
+    if (taken > CELLS) taken = CELLS;
     spoiled_checked++;
-    if (count > CELLS) begin
-      fail($sformatf("token %0d after an upset: cell count %0d", id, count));
-    end
-    if (int'(record_length) != EMPTY_W + ECODE_W * count) begin
-      fail($sformatf("token %0d after an upset: %0d bits, %0d cells", id, record_length, count));
-    end
-    if (int'(record_length) > RECORD_W || (record >> record_length) != '0) begin
-      fail($sformatf("token %0d after an upset: past 405 bits or set above %0d", id, record_length
+    if (taken > cells) begin
+      fail($sformatf(
+           "token %0d after an upset: %0d cells taken (count %0d, %0d bits), %0d selected",
+           id,
+           taken,
+           record[CNUM_W+:COUNT_W],
+           record_length,
+           cells
            ));
+    end
+    if (record[CNUM_W-1:0] !== expected[CNUM_W-1:0]) begin
+      fail($sformatf("token %0d after an upset: crossing number %0d", id, record[CNUM_W-1:0]));
     end
   endtask
 
