@@ -445,10 +445,6 @@ module mt_payload_buffer #(
   );
 
   // Drain at POS_DRAIN: how much of record n fits, frame outputs, read pointer
-  reg     [   COUNT_W-1:0] fit_count;
-  wire    [     CELLS-1:0] fits;
-  wire    [       CELLS:0] fits_top;
-  integer                  fit_index;
   wire                     short_next;
   wire    [   COUNT_W-1:0] cut_next;
   wire    [OFF_W+ROWS_W:0] head_sum;
@@ -459,28 +455,48 @@ module mt_payload_buffer #(
   wire                     head_upset;
   wire                     bounds_upset;
 
+  // Cells of record n
+  //
+  // The record's count and its length are two registers in the selector that must agree, and an
+  // upset can raise either one, so we take the smaller of the two, never more than 48 cells, and
+  // no more than the free space holds. Each bound is a thermometer over the number of cells (bit
+  // k - 1 set when k cells pass), so the smallest bound is their AND and the cut is its top edge.
+  wire    [   COUNT_W-1:0] record_count;
+  wire    [     CELLS-1:0] count_passes;
+  wire    [     CELLS-1:0] length_passes;
+  wire    [     CELLS-1:0] fits;
+  wire    [     CELLS-1:0] wanted;
+  wire    [       CELLS:0] kept_top;
+  reg     [   COUNT_W-1:0] kept_count;
+  integer                  kept_index;
+
+  assign record_count = record[TRUNC_BIT-1:CNUM_W];
+
   genvar cells_kept;
   generate
     for (cells_kept = 1; cells_kept <= CELLS; cells_kept = cells_kept + 1) begin : g_fit
-      localparam FIT_LENGTH = EMPTY_W + ECODE_W * cells_kept;
-      assign fits[cells_kept-1] = free >= FIT_LENGTH[OCC_W-1:0];
+      localparam [COUNT_W-1:0] FIT_COUNT = cells_kept;
+      localparam [LENGTH_W-1:0] FIT_LENGTH = EMPTY_W + ECODE_W * cells_kept;
+      assign count_passes[cells_kept-1]  = record_count >= FIT_COUNT;
+      assign length_passes[cells_kept-1] = record_length >= FIT_LENGTH;
+      assign fits[cells_kept-1]          = free >= {{(OCC_W - LENGTH_W) {1'b0}}, FIT_LENGTH};
     end
   endgenerate
 
-  assign fits_top = {1'b0, fits};
+  assign wanted   = count_passes & length_passes;
+  assign kept_top = {1'b0, wanted & fits};
 
-  // The fits form a thermometer, so its top edge gives the count without an adder tree
   always @(*) begin
-    fit_count = {COUNT_W{1'b0}};
-    for (fit_index = 1; fit_index <= CELLS; fit_index = fit_index + 1) begin
-      if (fits_top[fit_index-1] && !fits_top[fit_index]) begin
-        fit_count = fit_count | fit_index[COUNT_W-1:0];
+    kept_count = {COUNT_W{1'b0}};
+    for (kept_index = 1; kept_index <= CELLS; kept_index = kept_index + 1) begin
+      if (kept_top[kept_index-1] && !kept_top[kept_index]) begin
+        kept_count = kept_count | kept_index[COUNT_W-1:0];
       end
     end
   end
 
-  assign short_next = {{(OCC_W - LENGTH_W) {1'b0}}, record_length} > free;
-  assign cut_next = short_next ? fit_count : record[TRUNC_BIT-1:CNUM_W];
+  assign short_next = |(wanted & ~fits);
+  assign cut_next = kept_count;
 
   assign head_sum = {{(OFF_W + ROWS_W + 1 - TAKE_W) {1'b0}}, take} +
       {{(ROWS_W + 1) {1'b0}}, head_off};

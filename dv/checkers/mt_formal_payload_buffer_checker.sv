@@ -55,11 +55,26 @@ module mt_formal_payload_buffer_checker #(
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", $sampled(occupancy));
 
-  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk, !rst_n || !reset_seen,
-                 tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W])
+  // The record taken whole: the smaller of its count and the cells its length gives, at most 48
+  int whole;
+
+  always_comb begin
+    whole = int'(record[CNUM_W+:COUNT_W]);
+    if (int'(record_length) < EMPTY_W) begin
+      whole = 0;
+    end else if ((int'(record_length) - EMPTY_W) / ECODE_W < whole) begin
+      whole = (int'(record_length) - EMPTY_W) / ECODE_W;
+    end
+    if (whole > CELLS) begin
+      whole = CELLS;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_cut_flagged, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS] && append && int'(cut) != whole)
   a_formal_cut_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] && append && cut != record[CNUM_W+:COUNT_W] |-> cut_short && buf_trunc)
+      tok_valid[OUT_POS] && append && int'(cut) != whole |-> cut_short && buf_trunc)
   else $error("record cut without its flag and the frame flag");
 
   // Reference queue of the record stream, one bit an entry
@@ -74,35 +89,38 @@ module mt_formal_payload_buffer_checker #(
   logic                 expect_flag;
   logic [PAYLOAD_W-1:0] expect_payload;
 
-  // The record as the stream holds it: cut to the cells that fit, with its own flag set
-  function automatic int append_record(input logic [RECORD_W-1:0] full, input int length,
+  // The record as the stream holds it: its count made to match the cells taken, cut to the cells
+  // that fit with its own flag set
+  function automatic int append_record(input logic [RECORD_W-1:0] full, input int cells,
                                        input int room);
     int kept;
     int seen;
+    int length;
     logic [RECORD_W-1:0] bits;
     kept = (room - EMPTY_W) / ECODE_W;
-    if (kept > int'(full[CNUM_W+:COUNT_W])) begin
-      kept = int'(full[CNUM_W+:COUNT_W]);
+    if (kept > cells) begin
+      kept = cells;
     end
     bits = full;
-    if (length > room) begin
-      bits[CNUM_W+:COUNT_W] = COUNT_W'(kept);
-      bits[TRUNC_BIT] = 1'b1;
-      seen = 0;
-      for (int address = 0; address < CELLS; address++) begin
-        if (bits[MAP_LSB+address]) begin
-          seen++;
-          if (seen > kept) begin
-            bits[MAP_LSB+address] = 1'b0;
-          end
+    bits[CNUM_W+:COUNT_W] = COUNT_W'(kept);
+    bits[TRUNC_BIT] = kept < cells;
+    seen = 0;
+    for (int address = 0; address < CELLS; address++) begin
+      if (bits[MAP_LSB+address]) begin
+        seen++;
+        if (seen > kept) begin
+          bits[MAP_LSB+address] = 1'b0;
         end
       end
-      length = EMPTY_W + ECODE_W * kept;
     end
+    for (int slot = kept; slot < CELLS; slot++) begin
+      bits[EMPTY_W+slot*ECODE_W+:ECODE_W] = '0;
+    end
+    length = EMPTY_W + ECODE_W * kept;
     for (int index = 0; index < length; index++) begin
       stream.push_back(bits[index]);
     end
-    return length > room ? 0 : 1;
+    return kept < cells ? 0 : 1;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -145,7 +163,7 @@ module mt_formal_payload_buffer_checker #(
         cut_now = 1'b0;
         if (threshold && !training) begin
           room = BUF_DEPTH * cap - stream.size();
-          cut_now = append_record(record, int'(record_length), room) == 0;
+          cut_now = append_record(record, whole, room) == 0;
         end
         expect_flag <= (!training && (flag_owed || lost)) || cut_now;
       end

@@ -1,5 +1,5 @@
-// Invariants of the payload buffer: bound, row pointers, order, truncation flag, one drain and one
-// append a token
+// Invariants of the payload buffer: bound, row pointers, order, truncation flag, record length,
+// one drain and one append a token
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -18,6 +18,7 @@ module mt_payload_buffer_checker #(
     input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
+    input logic [                          `MT_START_W-1:0] record_length,
     input logic [                            PAYLOAD_W-1:0] buf_payload,
     input logic [                        `MT_POINTER_W-1:0] buf_pointer,
     input logic                                             buf_trunc,
@@ -51,6 +52,8 @@ module mt_payload_buffer_checker #(
   end
 
   localparam int CELLS = `MT_CELLS;
+  localparam int ECODE_W = `MT_ECODE_W;
+  localparam int EMPTY_W = `MT_REC_EMPTY_W;
   localparam int CNUM_W = `MT_CNUM_W;
   localparam int COUNT_W = `MT_REC_COUNT_W;
   localparam int POINTER_W = `MT_POINTER_W;
@@ -101,19 +104,43 @@ module mt_payload_buffer_checker #(
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", occupancy);
 
+  // The record taken whole: the smaller of its count and the cells its length gives, at most 48.
+  // Without an upset in the selector both agree and this is the count.
+  int whole;
+
+  always_comb begin
+    whole = int'(record[TRUNC_BIT-1:CNUM_W]);
+    if (int'(record_length) < EMPTY_W) begin
+      whole = 0;
+    end else if ((int'(record_length) - EMPTY_W) / ECODE_W < whole) begin
+      whole = (int'(record_length) - EMPTY_W) / ECODE_W;
+    end
+    if (whole > CELLS) begin
+      whole = CELLS;
+    end
+  end
+
+  // A record is never appended longer than its count, its length or 48 cells allow
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_cut_within_record, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && append)
+  a_cut_within_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && append |-> int'(cut) <= whole)
+  else $error("%0d cells appended from a record of %0d", cut, whole);
+
   // A record is cut only with its own flag and the frame's flag set
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_cut_has_flags, clk, !rst_n || !reset_seen,
-                 tok_valid[OUT_POS] && append && cut != record[TRUNC_BIT-1:CNUM_W])
+                 tok_valid[OUT_POS] && append && int'(cut) != whole)
   a_cut_has_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] && append && cut != record[TRUNC_BIT-1:CNUM_W] |-> cut_short && buf_trunc)
+      tok_valid[OUT_POS] && append && int'(cut) != whole |-> cut_short && buf_trunc)
   else $error("record cut without the truncation flags");
 
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_flag_means_cut, clk, !rst_n || !reset_seen,
                  tok_valid[OUT_POS] && append && cut_short)
   a_flag_means_cut :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] && append && cut_short |-> cut < record[TRUNC_BIT-1:CNUM_W])
+      tok_valid[OUT_POS] && append && cut_short |-> int'(cut) < whole)
   else $error("record flagged as cut but kept whole");
 
   // Payload stays inside the bits taken, and the pointer points inside them
@@ -273,6 +300,7 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .cfg_buf_mode       (cfg_buf_mode),
     .cfg_buf_payload_cap(cfg_buf_payload_cap),
     .record             (record),
+    .record_length      (record_length),
     .buf_payload        (buf_payload),
     .buf_pointer        (buf_pointer),
     .buf_trunc          (buf_trunc),

@@ -38,6 +38,11 @@ module tb_mt_payload_buffer;
 
   typedef logic [RECORD_W-1:0] record_t;
 
+  // Selector register flipped in a record presented to the buffer
+  localparam int FLIP_NONE = 0;
+  localparam int FLIP_COUNT = 1;
+  localparam int FLIP_LENGTH = 2;
+
   // What happens to one token at the buffer
   typedef struct {
     int         cnum;
@@ -50,6 +55,8 @@ module tb_mt_payload_buffer;
     record_t    record;
     int         length;
     bit         directed;
+    int         flip;
+    int         flip_bit;
   } token_t;
 
   // One token of a directed case, and what its frame must show when check is set
@@ -176,6 +183,10 @@ module tb_mt_payload_buffer;
   int           seen_many_starts = 0;
   int           records_appended = 0;
   int           records_delivered = 0;
+  int           seen_flip_raise          [3] = '{0, 0, 0};
+  int           seen_flip_lower          [3] = '{0, 0, 0};
+  int           seen_flip_over = 0;
+  int           seen_flip_room = 0;
 
   function automatic int poisson(input real mean);
     real limit;
@@ -257,6 +268,8 @@ module tb_mt_payload_buffer;
       end
     end
     token.directed = directed;
+    token.flip     = FLIP_NONE;
+    token.flip_bit = 0;
     token.cnum     = cnum_next;
     cnum_next      = (cnum_next + 1) % CROSSINGS;
     token.commit   = commit_wanted;
@@ -412,6 +425,91 @@ module tb_mt_payload_buffer;
     return bits;
   endfunction
 
+  // Upsets in the selector's count or length register, as the buffer sees them at its port
+  //
+  // One of the two registers that must agree is flipped in one bit. The buffer takes the smaller of
+  // the count and the cells the length gives, at most 48, so a flip that raises either one leaves
+  // the record as it was, and a flip that lowers one appends only the cells left, with the count
+  // made to match and no flag of its own unless the room cuts it further.
+  function automatic int flipped_count(input token_t token);
+    int count;
+    count = int'(token.record[TRUNC_BIT-1:CNUM_W]);
+    return token.flip == FLIP_COUNT ? count ^ (1 << token.flip_bit) : count;
+  endfunction
+
+  function automatic int flipped_length(input token_t token);
+    return token.flip == FLIP_LENGTH ? token.length ^ (1 << token.flip_bit) : token.length;
+  endfunction
+
+  function automatic int cells_taken(input token_t token);
+    int cells;
+    int length;
+    cells  = flipped_count(token);
+    length = flipped_length(token);
+    if (length < EMPTY_W) begin
+      cells = 0;
+    end else if ((length - EMPTY_W) / ECODE_W < cells) begin
+      cells = (length - EMPTY_W) / ECODE_W;
+    end
+    return cells < CELLS ? cells : CELLS;
+  endfunction
+
+  // The first cells of a record, its count set to match
+  function automatic record_t first_cells(input record_t full, input int cells);
+    record_t bits;
+    int      seen;
+    bits = full;
+    seen = 0;
+    for (int address = 0; address < CELLS; address++) begin
+      if (full[MAP_LSB+address]) begin
+        if (seen >= cells) begin
+          bits[MAP_LSB+address] = 1'b0;
+        end
+        seen++;
+      end
+    end
+    for (int slot = cells; slot < CELLS; slot++) begin
+      bits[EMPTY_W+slot*ECODE_W+:ECODE_W] = '0;
+    end
+    bits[TRUNC_BIT-1:CNUM_W] = COUNT_W'(cells);
+    return bits;
+  endfunction
+
+  // Flip one bit of the count or of the length, raising or lowering it as asked
+  task automatic draw_flip(inout token_t token, input bit raise, input int free);
+    int value;
+    int width;
+    int candidates[$];
+    token.flip = $urandom_range(FLIP_COUNT, FLIP_LENGTH);
+    width      = token.flip == FLIP_COUNT ? COUNT_W : LENGTH_W;
+    value      = token.flip == FLIP_COUNT ? int'(token.record[TRUNC_BIT-1:CNUM_W]) : token.length;
+    for (int bit_index = 0; bit_index < width; bit_index++) begin
+      if (value[bit_index] != raise) begin
+        candidates.push_back(bit_index);
+      end
+    end
+    if (candidates.size() == 0) begin
+      token.flip = FLIP_NONE;
+      return;
+    end
+    token.flip_bit = candidates[$urandom_range(0, candidates.size()-1)];
+    if (raise) begin
+      seen_flip_raise[token.flip]++;
+      if (flipped_count(token) > CELLS || flipped_length(token) > RECORD_W) begin
+        seen_flip_over++;
+      end
+      if (token.length <= free && EMPTY_W + ECODE_W * flipped_count(
+              token
+          ) > free || token.length <= free && flipped_length(
+              token
+          ) > free) begin
+        seen_flip_room++;
+      end
+    end else begin
+      seen_flip_lower[token.flip]++;
+    end
+  endtask
+
   task automatic model_token(input int id);
     token_t  token;
     expect_t frame;
@@ -505,7 +603,12 @@ module tb_mt_payload_buffer;
             seen_exact_fit++;
           end
         end
-        bits = cut_record(token.record, free, length, cut);
+        // Now and then an upset in the selector's count or length register
+        if (!measuring && !token.directed && $urandom_range(0, 19) == 0) begin
+          draw_flip(token, $urandom_range(0, 3) != 0, free);
+          tokens[id] = token;
+        end
+        bits = cut_record(first_cells(token.record, cells_taken(token)), free, length, cut);
         if (cut) begin
           frame.trunc = 1'b1;
           seen_cut++;
@@ -541,8 +644,9 @@ module tb_mt_payload_buffer;
       model_token(tok_id[DECIDE_POS]);
     end
     if (tok_valid[RECORD_POS-1]) begin
-      record        <= tokens[tok_id[RECORD_POS-1]].record;
-      record_length <= LENGTH_W'(tokens[tok_id[RECORD_POS-1]].length);
+      record <= tokens[tok_id[RECORD_POS-1]].record;
+      record[TRUNC_BIT-1:CNUM_W] <= COUNT_W'(flipped_count(tokens[tok_id[RECORD_POS-1]]));
+      record_length <= LENGTH_W'(flipped_length(tokens[tok_id[RECORD_POS-1]]));
     end
   end
 
@@ -865,6 +969,11 @@ module tb_mt_payload_buffer;
         seen_leave, seen_change_cap, seen_change_table, seen_enter, seen_reset_zero, seen_training);
     $display("  frames at P = %0d: %0d, at P = %0d: %0d", P_MIN, seen_cap_min, P_MAX, seen_cap_max);
     $display("  upsets injected %0d, reported %0d", upsets_injected, upsets_reported);
+    $display("  selector upsets at the port: count raised %0d, lowered %0d, length raised %0d,",
+             seen_flip_raise[FLIP_COUNT], seen_flip_lower[FLIP_COUNT],
+             seen_flip_raise[FLIP_LENGTH]);
+    $display("    lowered %0d, past 48 cells %0d, past the room %0d", seen_flip_lower[FLIP_LENGTH],
+             seen_flip_over, seen_flip_room);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
     $display("  at P = %0d and a mean record of %0.1f bits: %0d of %0d crossings truncated", P_MAX,
              real'(measured_bits) / measured_crossings, measured_cut, measured_crossings);
@@ -884,6 +993,10 @@ module tb_mt_payload_buffer;
     if (seen_reset_zero == 0 || seen_training == 0) fail("an output link reset case was not met");
     if (seen_cap_min == 0 || seen_cap_max == 0) fail("P was not used at both ends");
     if (upsets_injected < 10) fail("too few upsets injected");
+    if (seen_flip_raise[FLIP_COUNT] < 10 || seen_flip_raise[FLIP_LENGTH] < 10 ||
+        seen_flip_lower[FLIP_COUNT] == 0 || seen_flip_lower[FLIP_LENGTH] == 0 ||
+        seen_flip_over == 0 || seen_flip_room == 0)
+      fail("a case of the selector upsets was not met");
     if (hand_expected != 34 || hand_checked != hand_expected)
       fail($sformatf("%0d of %0d directed frames checked", hand_checked, hand_expected));
     if (measured_crossings < MEASURED_TOKENS * 9 / 10)
