@@ -317,7 +317,7 @@ bind mt_conc mt_conc_cover #(
     .cut_step           (u_payload_buffer.u_cut.en),
     .append             (u_payload_buffer.append),
     .cut_short          (u_payload_buffer.short_next),
-    .fit_count          (u_payload_buffer.fit_count),
+    .fit_count          (u_payload_buffer.cut_next),
     .buf_discard        (buf_discard),
     .shadow_mode        (u_cfg_rad.shadow_mode),
     .pack_train         (pack_train),
