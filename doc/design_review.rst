@@ -185,3 +185,21 @@ Second review
        deserializer word of strobe n, and offset 0 selects that word whole.
        L is 64.
      - tb_aligner (all 32 offsets), top_encoder_long (latency measured)
+   * - R6
+     - An upset in a register between the selector's compare and the
+       buffer's row writes sets a bit of a record's cell count (or of its
+       map before the count is taken). The record is appended up to 405
+       bits longer than the crossing's own, and when the buffer is nearly
+       full it takes the room of a later record, which is then cut.
+     - high
+     - The count and the map travel in two separate chains from the compare
+       on, and the record takes the smaller of the count and the map's
+       population count. Its length is registered next to the count as a
+       partner, and the buffer takes the smaller of the count, the cells that
+       the length gives and 48, against its free space. The count written
+       into the stream is the cut itself, so it matches the appended length.
+     - tb_mt_threshold_sel (ten single upsets in the map, count, map count,
+       record and length registers, every spoiled record no longer than the
+       crossing's), tb_mt_payload_buffer at three sizes (records with one
+       bit of the count or length flipped, against the stream model),
+       top_record_length_upset

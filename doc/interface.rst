@@ -810,6 +810,17 @@ may spoil the records of the current and the next crossing wherever in the
 stream they leave. A bit flipped in a record before it is appended to the
 buffer travels with the record, and spoils the one frame that takes that bit
 from the queue, up to BUF_DEPTH + 1 crossings after the record's own crossing.
+An upset never makes a record longer than the crossing's record without it.
+This covers every register from the threshold compare to the buffer's rows: the
+record's address map and cell count in every copy that the pipeline keeps of
+them, the record's length, and the cut of the record to its free space. A flip
+there may spoil the contents of the record or shorten it, and the record's cell
+count is set to match the cells appended. A flip in the record's bits after
+that, on their way into the buffer's rows, travels with the record as a flipped
+bit like any other, even where it is a bit of the count. An upset before the
+compare, such as a flipped energy that changes which cells pass, acts as a
+different crossing: the record is that of the changed energies, whole and of
+its own length, and the later records follow it as after any other record.
 Where the upset changes the length of one of these records, every later record
 moves to other bit positions and frames but must arrive intact, at the place
 that the record pointers of the frames give. The other fields (header, crossing

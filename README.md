@@ -159,14 +159,15 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- The payload buffer relies on the selector for records of at most 405 bits.
-  Its tail sum and its count of rows to write would wrap on a count above 54,
-  which the selector's bound now keeps out, but the buffer has no bound of its
-  own on the count it takes from the record.
-- An upset that lengthens a record (a count bit set, up to 405 bits) can still
-  take the room of a later record when the buffer is nearly full, and cut it,
-  which the specification forbids. No run of the sample has shown it, and no
-  test aims at it.
+- An upset that clears a bit of a record's cell count, or of its map in the
+  selector, still shortens that record, because the selector and the payload
+  buffer take the smaller of two counts that must agree and cannot tell which
+  one is right. A shorter record leaves more room, so when the buffer is
+  nearly full a later record that would have been cut without the upset can
+  fit whole, and its frame's truncation flag is then clear where the model's
+  is set. The specification forbids any change of a later frame's flag. No
+  test aims at a cleared bit. `record_length_upset` sets bits of an empty
+  record, which can only lengthen it.
 - CI took 59 min 18 s (`.ci/run` on a clean clone), about twice its
   half-hour aim, even without coverage. Most of it is `make test` (51 min 24 s
   for 101 results), which now holds the soak, rule and I2C tests, and whose
