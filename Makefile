@@ -39,7 +39,7 @@ VERILATOR_TOP_TESTS := encoder_long commit_live
 # minute build, so make test and make coverage leave it out
 VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
-PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
+PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
 

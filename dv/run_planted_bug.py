@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Apply a deliberate test bug to a copy of rtl/ and check that its bound assertion catches it."""
+"""Apply a deliberate test bug to a copy of rtl/ and check that its bound assertion, or the test's
+own check, catches it."""
 
 import argparse
 import re
@@ -73,9 +74,16 @@ def main():
     done = subprocess.run([str(word) for word in command], capture_output=True, text=True)
     print(done.stdout + done.stderr, end="")
 
-    # The bug must be caught in pass B, by the named assertion.
+    # The bug must be caught in pass B, by the named assertion, or with "check TEXT" by a mismatch
+    # that the test itself reports and whose message holds TEXT.
     log = folder / "run" / f"{bug['test']}_{bug['seed']}" / "pass_b.log"
-    fired = log.exists() and re.search(r"\." + re.escape(bug["assertion"]) + r"\b", log.read_text(errors="replace"))
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if bug["assertion"].startswith("check "):
+        wanted = bug["assertion"][len("check "):]
+        fired = any(line.startswith(f"MISMATCH test {bug['test']}: ") and wanted in line
+                    for line in text.splitlines())
+    else:
+        fired = re.search(r"\." + re.escape(bug["assertion"]) + r"\b", text)
     if done.returncode == 0:
         print(f"FAIL planted bug {options.bug}: {bug['test']} passed with the bug in place")
         return 1

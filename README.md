@@ -75,8 +75,8 @@ make lint test elab formal mutants
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
 sets. `make test` runs the block, unit, aligner and top-level testbenches with
-every unit's assertions bound (two top-level tests also in Verilator), three
-planted checker bugs that must fail, the reference model's own tests, the
+every unit's assertions bound (two top-level tests also in Verilator), four
+planted test bugs that must fail, the reference model's own tests, the
 encoder's checks against an integer ONNX graph and a floating-point network,
 and the register header check. `make elab` runs the synthesis lint (no latch,
 combinational loop, undriven or multiply driven net). `make formal` runs the
