@@ -381,284 +381,6 @@ length_reg       58        both  69 + 7 x the record's count
 ======================= === ======== ===========================================
 Port                    Dir Width    Use
 ======================= === ======== ===========================================
-s_link_strobe           in  1        crossing strobe
-s_fast_cmd              in  8        fast-command word
-cfg_tag_offset          in  4        tag group
-link_deliver            in  12       from the aligner, valid from position 4
-link_tag                in  36       from the aligner, valid from position 4
-link_error              in  12       from the aligner, valid from position 4
-commit_fire             in  1        from the radiation unit, in cycle 0
-tok_valid               out L+1      token at position p; bit 0 is phase 0
-                                     of a locked slot
-tok_commit              out L+1      commit token at position p
-tok_crossing_reset      out 1        cycle 0 of a token whose command is a
-                                     crossing reset (combinational)
-cnum_next               out 12       number the next token takes without a
-                                     crossing reset, stable from phase 1
-align_restart           out 1        token at position 2 carries an input
-                                     link reset
-pack_strobe_err         out 1        line bits seen at position 58
-pack_link_err           out 1
-pack_train              out 1        token at 58 carries an output link reset
-crossing_number         out 12       valid from position 58
-phase                   out 4        slot phase (free-running while unlocked)
-phase_locked            out 1
-orbit_count             out 8
-ev_strobe_err           out 1        one-cycle pulse per strobe error
-ev_fcmd_invalid         out 1        one-cycle pulse per invalid word
-ev_off_wrap             out 1        one-cycle pulse per off-wrap reset
-ev_tag_mismatch         out 1        one-cycle pulse per mismatching crossing
-upset                   out 1
-======================= === ======== ===========================================
-
-Link aligner (mt_link_aligner)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-s_link_data             in  384      link words
-s_link_strobe           in  1        words are taken when tok_valid[0] and this
-tok_valid               in  L+1
-align_restart           in  1
-cfg_link_enable         in  12       align group
-cfg_lock_n              in  3
-cfg_loss_n              in  3
-cell_code               out 336      cell i at 7i, valid from position 4
-link_deliver            out 12       valid from position 4
-link_error              out 12       enabled and not delivering
-link_tag                out 36       tag at the lock offset
-link_locked             out 12       live lock flags
-upset                   out 1
-======================= === ======== ===========================================
-
-Unpacker and calibration (mt_unpack_calib)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-cell_code               in  336      valid from position 4
-cfg_gain                in  528      calib group, gain i at 11i
-energy                  out 912      cell i at 19i, valid from position 19
-sum_save                out 25       module sum in carry-save form, valid from
-sum_carry               out 25       position 19: S = sum_save + sum_carry
-======================= === ======== ===========================================
-
-Normalizer (mt_normalizer)
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-energy                  in  912      valid from position 19
-sum_save, sum_carry     in  25 each  valid from position 19
-fraction                out 384      cell i at 8i, valid from position 37
-module_sum              out 25       valid from position 58
-zero_sum                out 1        valid from position 58
-======================= === ======== ===========================================
-
-Convolution engine (mt_conv_engine)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-fraction                in  384      valid from position 37
-cfg_conv_weight         in  432      conv group, weight w at 2w
-cfg_conv_shift          in  32       filter f at 4f
-activation              out 256      activation a at 8a, valid from position 49
-======================= === ======== ===========================================
-
-Parameter ACC_W sets the signed width of the sums.
-
-Dense and quantizer (mt_dense_quant)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-activation              in  256      valid from position 49
-cfg_dense_weight        in  1024     dense group, weight w at 2w
-cfg_dense_scale         in  64       latent j at 4j
-cfg_dense_shift         in  64       latent j at 4j
-cfg_latent_width        in  4        dense copy of LATENT_WIDTH
-latent                  out 144      latent j at 9j, zero above LW, valid from
-                                     position 58
-======================= === ======== ===========================================
-
-Parameter ACC_W sets the signed width of the sums.
-
-Best-choice sorter (mt_best_choice)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The sorter gives every cell a rank, the number of cells that beat it. A cell
-beats another when its energy is higher, or equal and its address lower. This
-is a strict order, so the 48 ranks are a permutation of 0 to 47, and the cell
-of rank r is picked with a one-hot match instead of a search.
-
-Four cells are issued per cycle, cells 4k to 4k + 3 at position 19 + k. One
-position later each is compared with all 48 energies. We fold the tie-break
-into the compare by appending one bit: cell j beats issued cell i when
-{E_j, j < i} > {E_i, 0}, a single 20-bit compare that never lets a cell beat
-itself. Whether j < i depends on the group in flight, so that bit comes from
-the token line. At position 21 + k a carry-save tree and one 6-bit add count
-the 48 wins into a rank, and the rank and the 7-bit energy code of each cell
-are written into slot k of the rank and code banks. The banks are complete at
-position 33 (MT_TP_BC_SELECT), where each rank below 16 matches its cell and
-takes its address and code. The pairs are re-registered at 44 and 57, so they
-are valid from position 58 (MT_TP_SEL_PAYLOAD) for the slot, like the latents.
-
-The longest stage is the compare, a 12-to-1 issue mux feeding 192 compares of
-20 bits in the cycle before. The count stage has nine full-adder levels and a
-6-bit add.
-
-Note that the next token writes slot 0 at its own position 21, which is 34 of
-this token at the earliest. The select must therefore stay at position 33 or
-34.
-
-The sorter always sends 16 pairs. The packer keeps the first N with its own
-copy of BC_N and zeroes the rest, so the sorter does not read the select
-group's copy.
-
-For example, with 1000 at cells 5 and 9, 999 at cell 40 and zero elsewhere,
-cells 5, 9 and 40 take ranks 0, 1 and 2. The 45 zero cells take ranks 3 to 47
-in address order, so pair 3 is cell 0 and pair 15 is cell 14.
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-energy                  in  912      valid from position 19
-bc_payload              out 208      pair r at 13r, address in the low 6 bits
-                                     then the 7-bit code, rank order, valid
-                                     from position 58
-======================= === ======== ===========================================
-
-Super-trigger-cell and repeater (mt_stc_repeater)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Group k covers plane k / 4, rows 2 ((k mod 4) / 2) and the next, columns
-2 (k mod 2) and the next. Group 5, for example, holds cells 18, 19, 22 and 23,
-and its member p = 2 dr + dc is the cell at row offset dr and column offset dc.
-
-A group sum reaches 21 bits, too wide for two chained adds in a cycle. At
-position 30 each group is compressed to carry-save form by two full-adder
-levels, and its members are compared pairwise in six 19-bit compares. At 31
-the sum is resolved by one 21-bit add and the position of the largest member
-is encoded. A member wins when it is above every member at a lower position
-and at least every member at a higher one, so ties go to the lower position.
-The sum waits in its register until position 44, where it becomes its 8-bit
-code, and the field is re-registered at 57. We start at position 30 instead of
-19 so that the 21-bit sums, not the 120-bit fields, carry the crossing across
-the extra slot.
-
-The repeater path holds the aligner's 48 codes in five registers loaded at
-positions 5, 18, 31, 44 and 57. Each is loaded inside the window of the one
-before, and five is the least that spans positions 4 to 58.
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
-tok_valid               in  L+1
-cell_code               in  336      valid from position 4
-energy                  in  912      valid from position 19
-stc_payload             out 120      field k at 10k, 8-bit code of the sum then
-                                     the 2-bit position, valid from position 58
-raw_payload             out 336      code of cell i at 7i, valid from position
-                                     58
-======================= === ======== ===========================================
-
-Packer and framer (mt_packer)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-======================= === ============ =======================================
-Port                    Dir Width        Use
-======================= === ============ =======================================
-tok_valid               in  L+1
-pack_strobe_err         in  1            seen with tok_valid[58]
-pack_link_err           in  1
-pack_train              in  1
-crossing_number         in  12           valid from position 58
-module_sum              in  25           valid from position 58
-zero_sum                in  1            valid from position 58
-latent                  in  144          valid from position 58
-bc_payload              in  208          valid from position 58
-stc_payload             in  120          valid from position 58
-raw_payload             in  336          valid from position 58
-buf_payload             in  PAYLOAD_W    from the buffer, valid from position
-                                         60
-buf_pointer             in  9            valid from position 60
-buf_trunc               in  1            valid from position 60
-cfg_mode                in  3            pack group
-cfg_latent_width        in  4
-cfg_bc_n                in  5
-cfg_out_links           in  4
-cfg_train_count         in  8
-cfg_header              in  8
-cfg_idle_word           in  32
-cfg_train_word          in  32
-cfg_field_start         in  63           field kind k at 9k
-cfg_field_enable        in  7
-cfg_payload_cap         in  9
-m_link_data             out MAX_LINKS*32 frame, valid from position 64
-m_link_strobe           out 1            high at position 64
-frame_training          out 1            high at position 58 when the frame is
-                                         a training frame
-upset                   out 1
-======================= === ============ =======================================
-
-At position 58 the packer takes the payload of its own MODE copy and zeroes
-it above the mode's width W, turns the module sum into its code and steps the
-training count. Best-choice pairs from N up are masked with the pack group's
-BC_N. The payload buffer answers only at position 60, so the seven field values
-are completed there. In threshold-sum mode the payload field takes the
-buffer's bits and the record pointer field takes its pointer. In every other
-mode the pointer field is 0x1FF and the buffer's bits are ignored. The
-truncation flag comes from the buffer in every mode, because the first data
-frame after a discard is flagged even when it is no longer in threshold-sum.
-
-Each field then has its own log shifter to its start bit, three shift bits a
-cycle at positions 60, 61 and 62. The placed fields are ORed and registered at
-62 next to the coverage mask of the enabled fields, and at 63 the uncovered
-bits take the idle word (or the whole frame the training word) into the output
-register. Nothing happens at position 59. Placement can start only when the
-buffer's outputs arrive at 60, and the three shifter stages and the fill still
-fit before the frame leaves at 64.
-
-For example, with the reset table, the record pointer enabled at bit 35, the
-payload moved to bit 44 and P = 80, a buffer pointer of 3 appears as the value 3
-in bits 3 to 11 of link 1, and payload bit 0 lands in bit 12 of link 1.
-
-The payload field is max(336, PAYLOAD_W) bits wide, cut to the frame, where
-PAYLOAD_W is the buffer's width below.
-
-Threshold-sum selector (mt_threshold_sel)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-At position 19 every cell is compared with its threshold and its energy is
-turned into a 7-bit code. We then count, for each cell, the unselected cells
-below it (a log-depth prefix count in two halves at positions 32 and 45) and
-slide every selected code down by that count in six power-of-two steps at 46
-and 47, so the codes end up packed in ascending address order without gaps.
-The crossing number and the crossing's own error flags join at 58.
-
-The count leaves through a bound of 48, and the length is worked out from the
-bounded count after the output register rather than kept in a register of its
-own. An upset in the prefix count can make 48 minus the unselected cells
-underflow (a count of 62), and one in a count register can set any of its six
-bits. Either would give the buffer a record longer than 405 bits, which its
-row and pointer arithmetic is not sized for, or a length that does not match
-the count. With the bound, such an upset spoils its own record, which the
-buffer carries like any other.
-
-======================= === ======== ===========================================
-Port                    Dir Width    Use
-======================= === ======== ===========================================
 tok_valid               in  L+1
 energy                  in  912      valid from position 19
 cfg_threshold           in  576      select group, threshold i at 12i
@@ -719,21 +441,21 @@ occupancy and the write pointer move by the length of record n after the cut,
 and at 61 the record itself is cut to the cells that fit.
 
 The cells kept of record n (u_cut) are the smallest of four bounds: the
-record's count, the cells that record_length gives, 48, and the cells that
-fit the free space. The selector keeps the count and the length as two
-registers that must agree, and an upset in either one raises or lowers only
-that one, so taking the smallest never appends more than the crossing's
-record. The bound of 48 keeps the tail sum and the row count within the 405
-bits they are sized for, whatever the selector hands over. Each bound is a
-thermometer of 48 bits, bit k - 1 set when k cells pass (count >= k,
-record_length >= 69 + 7k, free >= 69 + 7k), and the width of 48 is itself
-the fourth bound. The smallest bound is then the AND of the three
-thermometers and the cut is its top edge, with no adder in the way. The record's own flag is set when the free space, not the record, was
-the smallest. For example, with 300 bits free, a record of 23 cells (230 bits)
-whose count an upset has raised to 55 gives thermometers of 48, 23, 48 and 33
-cells, so 23 cells are kept, unflagged, as if nothing had happened. With 200
-bits free the free space allows 18 cells, so the record is cut to 18 and
-flagged.
+record's count, the cells that record_length gives, 48, and the cells that fit
+the free space. The selector keeps the count and the length as two registers
+that must agree, and an upset in either one raises or lowers only that one, so
+taking the smallest never appends more than the crossing's record. The bound
+of 48 keeps the tail sum and the row count within the 405 bits they are sized
+for, whatever the selector hands over. Each bound is a thermometer of 48 bits,
+bit k - 1 set when k cells pass (count >= k, record_length >= 69 + 7k, free >=
+69 + 7k), and the width of 48 is itself the fourth bound. The smallest bound
+is then the AND of the three thermometers and the cut is its top edge, with no
+adder in the way. The record's own flag is set when the free space, not the
+record, was the smallest. For example, with 300 bits free, a record of 23
+cells (230 bits) whose count an upset has raised to 55 gives thermometers of
+48, 23, 48 and 33 cells, so 23 cells are kept, unflagged, as if nothing had
+happened. With 200 bits free the free space allows 18 cells, so the record is
+cut to 18 and flagged.
 
 The count that mt_record_cut writes into the record is the cut itself, and it
 clears the map past that many cells and the codes from that slot up, so the

@@ -1812,16 +1812,20 @@ should be in a unit that threshold-sum frames do not use. So the design was
 wrong in the first case, and the campaign charged the second to the wrong
 flop.
 
-The selector now bounds the count to 48 after its output register and works
-out the length from the bounded count (Mountaintop-CONC microarchitecture,
-"Threshold-sum selector"). The runner now judges every later injection of a
-simulation again once a window is a finding, propagated or a hang. The
-selector's unit testbench flips ``partial_reg[43]`` on an empty crossing and
-bit 3 of the count in the prefix stage and in the output register on a full
-crossing, once each. The records of those crossings and the next must still
-be records (at most 48 cells, 69 + 7 x count bits and nothing set above), and
-every other record must be exact. The selector before the change fails it
-with counts of 62, 56 and 56.
+The selector now carries the count and the map in two chains and takes the
+smaller of the count and the map's population count, and the payload buffer
+takes at most 48 cells and never more than the record's count or length give
+(Mountaintop-CONC microarchitecture, "Threshold-sum selector" and "Payload
+buffer"). The runner now judges every later injection of a simulation again
+once a window is a finding, propagated or a hang. The selector's unit
+testbench flips ``partial_reg[43]`` on an empty crossing and bit 3 of the
+count in the prefix stage and in the output register on a full crossing, and
+sets one clear bit in seven more registers of the two chains, once each. The
+records of those crossings and the next must never take more cells than the
+crossing selects, and every other record must be exact. The selector before
+the chains were split fails four of the ten, among them the
+``partial_reg[43]`` flip, whose count of 62 its bound of 48 had turned into a
+405-bit record for an empty crossing.
 
 Wall times of the new parts, on a machine that other jobs kept busy (load 35
 to 50 on 8 cores):
