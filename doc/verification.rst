@@ -1823,7 +1823,8 @@ count in the prefix stage and in the output register on a full crossing, and
 sets one clear bit in seven more registers of the two chains, once each. The
 records of those crossings and the next must never take more cells than the
 crossing selects, and every other record must be exact. The selector before
-the chains were split fails four of the ten, among them the
+the chains were split fails four of the seven cases whose registers it has,
+among them the
 ``partial_reg[43]`` flip, whose count of 62 its bound of 48 had turned into a
 405-bit record for an empty crossing.
 
