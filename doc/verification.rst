@@ -313,8 +313,8 @@ and disable condition, written with the ``MT_ANTECEDENT`` macro of
 logs in ``build/``. Verilator printed zero for every cover in our builds,
 because it did not run the covers' action, so its builds leave the covers out.
 
-The checkers hold 182 assertions. 22 are invariants without an antecedent
-(``a_q_is_majority``, ``a_phase_range`` and the like), and 160 are
+The checkers hold 184 assertions. 22 are invariants without an antecedent
+(``a_q_is_majority``, ``a_phase_range`` and the like), and 162 are
 implications. 147 of these had a cover for the run below. The 15 of
 ``mt_payload_buffer_checker`` (9) and ``mt_ram_1r1w_checker`` (6) got theirs
 afterwards, and ``tb_mt_payload_buffer`` and ``tb_mt_ram_1r1w`` at seed 1 hit
@@ -322,7 +322,11 @@ every one of them (the rarest, ``a_read_during_write_old``, 27 times over the
 RAM testbench's instances). Two assertions whose antecedent was the OR of three signals,
 the time base's packer flags and the commit machine's control writes, were
 split into one assertion a signal, so that each signal's cover shows on its
-own.
+own. The two record length checks added last, the selector's
+``a_chains_agree`` and the payload buffer's ``a_cut_within_record``, came
+with their covers, which ``tb_mt_threshold_sel`` (3,002 hits) and
+``tb_mt_payload_buffer`` (13,829) reach at seed 1. They were not in the runs
+below.
 
 We ran the unit and aligner testbenches of ``make test``, its block
 testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
