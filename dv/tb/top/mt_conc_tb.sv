@@ -73,6 +73,24 @@ module mt_conc_tb #(
   upset_kind_e upset_plan[longint];
   int          upsets_done = 0;
 
+  // Flips of the record registers of the threshold-sum selector, by cycle
+  typedef enum int {
+    RECORD_COUNT,
+    RECORD_HALF_COUNT,
+    RECORD_PACKED_COUNT,
+    RECORD_FIELD_COUNT,
+    RECORD_MAP
+  } record_register_e;
+  record_register_e record_flip_register[longint];
+  int               record_flip_bit[longint];
+  longint           record_flip_before[longint];
+  int               record_flips_done = 0;
+
+  // Frame bits that a test checks itself, by cycle, and the expected values
+  // the scoreboard then sees in their place
+  bit [FRAME_BITS-1:0] scoreboard_mask[longint];
+  bit [FRAME_BITS-1:0] scoreboard_fill[longint];
+
   if (WITH_DUT != 0) begin : g_dut
     mt_conc #(
         .MAX_LINKS(MAX_LINKS),
@@ -141,6 +159,8 @@ module mt_conc_tb #(
         upsets_done++;
       end
     end
+
+`include "mt_conc_record_flips.svh"
 `endif
   end else begin : g_no_dut
     assign m_link_data   = '0;
@@ -218,6 +238,7 @@ module mt_conc_tb #(
       frame = '0;
       frame[MAX_LINKS*32-1:0] = m_link_data;
       in_reset = cycle >= reset_from && cycle <= reset_to + 1;
+      if (scoreboard_mask.exists(cycle)) frame = (frame & ~scoreboard_mask[cycle]) | scoreboard_fill[cycle];
       tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), in_reset);
       if (m_link_strobe === 1'b1 && !in_reset) direct_checks(frame);
     end

@@ -2076,6 +2076,7 @@
     `include "mt_conc_tests_soak.svh"
     `include "mt_conc_tests_rules.svh"
     `include "mt_conc_tests_i2c.svh"
+    `include "mt_conc_tests_upset.svh"
 
     task run_test(string name);
       bit found;
@@ -2126,6 +2127,7 @@
         default: begin
           run_rules_test(name, found);
           if (!found) run_i2c_test(name, found);
+          if (!found) run_upset_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

@@ -1,0 +1,73 @@
+// Record register flips of record_length_upset, included inside g_dut
+
+    // Each register holds its inverted bit from just after a falling edge to
+    // just before the rising edge, as the upset injection above does. A whole
+    // register is forced because a bit of a variable cannot be forced alone.
+    logic [5:0]   count_flipped;
+    logic [5:0]   half_count_flipped;
+    logic [5:0]   packed_count_flipped;
+    logic [511:0] record_flipped;
+    logic [47:0]  map_flipped;
+
+    // The selector checker's record checks are off for the two records that
+    // the flip may spoil, whose count need not match their map or length
+    longint record_checks_on_at = -1;
+
+    always @(negedge clk) begin
+      if (cycle == record_checks_on_at) begin
+        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_count_is_map);
+        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_length);
+        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_zero_above_length);
+      end
+    end
+
+    always @(negedge clk) begin
+      record_register_e which;
+      int               flip_bit;
+      if (record_flip_register.exists(cycle)) begin
+        which    = record_flip_register[cycle];
+        flip_bit = record_flip_bit[cycle];
+        record_checks_on_at = cycle + 4 * SLOT;
+        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_count_is_map);
+        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_length);
+        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_zero_above_length);
+        #0.1;
+        case (which)
+          RECORD_COUNT: begin
+            record_flip_before[cycle] = u_dut.u_threshold_sel.count_reg;
+            count_flipped = u_dut.u_threshold_sel.count_reg ^ (6'd1 << flip_bit);
+            force u_dut.u_threshold_sel.count_reg = count_flipped;
+          end
+          RECORD_HALF_COUNT: begin
+            record_flip_before[cycle] = u_dut.u_threshold_sel.half_count_reg;
+            half_count_flipped = u_dut.u_threshold_sel.half_count_reg ^ (6'd1 << flip_bit);
+            force u_dut.u_threshold_sel.half_count_reg = half_count_flipped;
+          end
+          RECORD_PACKED_COUNT: begin
+            record_flip_before[cycle] = u_dut.u_threshold_sel.packed_count_reg;
+            packed_count_flipped = u_dut.u_threshold_sel.packed_count_reg ^ (6'd1 << flip_bit);
+            force u_dut.u_threshold_sel.packed_count_reg = packed_count_flipped;
+          end
+          RECORD_FIELD_COUNT: begin
+            record_flipped = 512'(u_dut.u_threshold_sel.record_reg);
+            record_flip_before[cycle] = record_flipped[`MT_CNUM_W+:`MT_REC_COUNT_W];
+            record_flipped[`MT_CNUM_W+flip_bit] = !record_flipped[`MT_CNUM_W+flip_bit];
+            force u_dut.u_threshold_sel.record_reg = record_flipped;
+          end
+          default: begin
+            record_flip_before[cycle] = u_dut.u_threshold_sel.map_reg;
+            map_flipped = u_dut.u_threshold_sel.map_reg ^ (48'd1 << flip_bit);
+            force u_dut.u_threshold_sel.map_reg = map_flipped;
+          end
+        endcase
+        #0.8;
+        case (which)
+          RECORD_COUNT:        release u_dut.u_threshold_sel.count_reg;
+          RECORD_HALF_COUNT:   release u_dut.u_threshold_sel.half_count_reg;
+          RECORD_PACKED_COUNT: release u_dut.u_threshold_sel.packed_count_reg;
+          RECORD_FIELD_COUNT:  release u_dut.u_threshold_sel.record_reg;
+          default:             release u_dut.u_threshold_sel.map_reg;
+        endcase
+        record_flips_done++;
+      end
+    end

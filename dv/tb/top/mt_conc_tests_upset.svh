@@ -1,0 +1,507 @@
+// Upset tests of the threshold-sum record stream, included inside mt_conc_tests
+
+    // Record length upsets
+    //
+    // Each injection flips one count bit, or one map bit, of an empty record
+    // while the queue is held within 27 bits of BUF_DEPTH x P, so that a
+    // record made longer by the flip would take the room of the later ones.
+    // The records are sized by the test (all cells of the first k links above
+    // threshold, 69 + 28 k bits), and the test follows the queue length of the
+    // specification to plan them. The records of the flipped crossing and the
+    // next may be anything. From the second crossing after it, the records
+    // read back from the block's frames must equal the model's bit for bit,
+    // one shift d for all of them, with the record pointers and truncation
+    // flags that follow.
+    localparam int RECORD_FULL_W = `MT_REC_EMPTY_W + `MT_CELLS * `MT_CODE_W;
+    localparam int RECORD_LINK_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
+    localparam int RECORD_SLACK = RECORD_LINK_W - 1;
+
+    mt_tb_config         record_table;
+    mt_tb_config         record_layouts [$];
+    int                  record_capacity;
+    int                  record_cap;
+    longint              record_period;
+    int                  record_queue;
+    int                  queue_before [longint];
+    int                  length_of [longint];
+    bit                  frame_wanted [longint];
+    bit [FRAME_BITS-1:0] frame_expected [longint];
+    bit [FRAME_BITS-1:0] frame_block [longint];
+
+    // One entry per injection
+    longint              upset_period [$];
+    longint              upset_first [$];
+    longint              upset_last [$];
+    longint              upset_cycle [$];
+    record_register_e    upset_register [$];
+    int                  upset_bit [$];
+    string               upset_name [$];
+    int                  upsets_changed;
+
+    function int queue_take(int queue);
+      return (queue < record_cap) ? queue : record_cap;
+    endfunction
+
+    function int record_room();
+      return record_capacity - (record_queue - queue_take(record_queue));
+    endfunction
+
+    function int record_length(int links);
+      return `MT_REC_EMPTY_W + RECORD_LINK_W * links;
+    endfunction
+
+    function int links_fitting(int room);
+      int links;
+      links = (room - `MT_REC_EMPTY_W) / RECORD_LINK_W;
+      return (links > `MT_IN_LINKS) ? `MT_IN_LINKS : links;
+    endfunction
+
+    function longint frame_cycle(longint period);
+      return u_source.phase0_of(period) + L;
+    endfunction
+
+    // The record of the next period: the cells of links 0 to links - 1 above
+    // threshold and the others below. The plan never cuts a record.
+    function void plan_record(int links);
+      int length;
+      length = record_length(links);
+      if (length > record_room())
+        $fatal(1, "record of %0d bits planned into %0d bits of room", length, record_room());
+      queue_before[record_period] = record_queue;
+      length_of[record_period] = length;
+      u_source.cells.plan_load(record_period, record_layouts[links], (links == 0) ? `MT_REC_EMPTY_W : RECORD_FULL_W);
+      record_queue = record_queue - queue_take(record_queue) + length;
+      record_period++;
+    endfunction
+
+    // Room left for the record after the next two, the next one empty and
+    // the one after of this many links
+    function int room_after(int links);
+      int queue;
+      queue = record_queue - queue_take(record_queue) + `MT_REC_EMPTY_W;
+      queue = queue - queue_take(queue) + record_length(links);
+      return record_capacity - (queue - queue_take(queue));
+    endfunction
+
+    // Fill the queue, flip a bit of the empty record n, keep the queue full
+    // after it and drain it again. Record n + 1 is the smallest that leaves
+    // record n + 2 at most a full record and 27 bits of room, so that record
+    // n + 2 fills the queue to within 27 bits too.
+    function void plan_upset(record_register_e register, string name, int position, int flip_bit);
+      int     links;
+      int     drain;
+      longint n;
+      repeat (record_capacity / (RECORD_FULL_W - record_cap) + BUF_DEPTH + 3)
+        plan_record(links_fitting(record_room()));
+      n = record_period;
+      plan_record(0);
+      links = 0;
+      while (links < `MT_IN_LINKS && record_length(links + 1) <= record_room() &&
+             room_after(links) > RECORD_FULL_W + RECORD_SLACK)
+        links++;
+      plan_record(links);
+      repeat (BUF_DEPTH + 4) plan_record(links_fitting(record_room()));
+
+      // Empty records, until the block's queue is drained as well even when
+      // the flip left it up to two full records longer
+      drain = (record_capacity + 2 * RECORD_FULL_W) / (record_cap - `MT_REC_EMPTY_W) + 3;
+      repeat (drain) plan_record(0);
+
+      upset_period.push_back(n);
+      upset_first.push_back(n - BUF_DEPTH - 3);
+      upset_last.push_back(record_period - 1);
+      upset_cycle.push_back(u_source.phase0_of(n) + position);
+      upset_register.push_back(register);
+      upset_bit.push_back(flip_bit);
+      upset_name.push_back($sformatf("%s[%0d]", name, flip_bit));
+    endfunction
+
+    // Expected frames of the judged periods, read again here because the
+    // scoreboard keeps its own private
+    function void load_window_frames();
+      string               path;
+      int                  fd;
+      string               line;
+      string               words [$];
+      longint              at;
+      bit [FRAME_BITS-1:0] frame;
+      if (!$value$plusargs("expected=%s", path)) path = "expected.txt";
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot read the expected file %s", path);
+      while (!$feof(fd)) begin
+        line = "";
+        if ($fgets(line, fd) == 0) break;
+        mt_tb_log::split(line, words);
+        if (words.size() != 2 + MAX_LINKS || words[0] != "frame") continue;
+        at = words[1].atoi();
+        if (!frame_wanted.exists(at)) continue;
+        frame = '0;
+        for (int k = 0; k < MAX_LINKS; k++) frame[32*k+:32] = words[2+k].atohex();
+        frame_expected[at] = frame;
+      end
+      $fclose(fd);
+    endfunction
+
+    task capture_frames();
+      bit [FRAME_BITS-1:0] frame;
+      forever begin
+        @(negedge clk);
+        if (m_link_strobe === 1'b1 && frame_wanted.exists(cycle)) begin
+          frame = '0;
+          frame[MAX_LINKS*32-1:0] = m_link_data;
+          frame_block[cycle] = frame;
+        end
+      end
+    endtask
+
+    // The scoreboard leaves frames n and n + 1 to this test, and the payload
+    // and record pointer of the frames after them up to the end of the drain
+    function void mask_window(int index);
+      bit [FRAME_BITS-1:0] mask;
+      longint              at;
+      mask = '0;
+      for (int b = 0; b < record_cap; b++) mask[record_table.field_start[`MT_FIELD_PAYLOAD]+b] = 1'b1;
+      for (int b = 0; b < `MT_POINTER_W; b++) mask[record_table.field_start[`MT_FIELD_POINTER]+b] = 1'b1;
+      for (longint p = upset_period[index]; p <= upset_last[index]; p++) begin
+        at = frame_cycle(p);
+        if (!frame_expected.exists(at)) $fatal(1, "the expected file has no frame at cycle %0d", at);
+        scoreboard_mask[at] = (p < upset_period[index] + 2) ? '1 : mask;
+        scoreboard_fill[at] = frame_expected[at] & scoreboard_mask[at];
+      end
+    endfunction
+
+    function int stream_field(ref bit bits [$], input int first, input int width);
+      int value;
+      value = 0;
+      for (int b = 0; b < width; b++) value[b] = bits[first+b];
+      return value;
+    endfunction
+
+    function void judge_upset(int index);
+      longint              n;
+      longint              at;
+      string               what;
+      bit [FRAME_BITS-1:0] expected;
+      bit [FRAME_BITS-1:0] got;
+      int                  start;
+      int                  taken;
+      int                  pointer;
+      int                  position;
+      int                  crossing;
+      int                  count;
+      int                  shift;
+      int                  at_shift;
+      bit                  shift_found;
+      bit                  model_bits [$];
+      bit                  block_bits [$];
+      int                  model_from [longint];
+      int                  block_from [longint];
+      int                  block_taken [longint];
+      longint              period_of [int];
+      int                  start_of [longint];
+      longint              full_until;
+      longint              record_p;
+      int                  later_start;
+      int                  want;
+      int                  checked;
+      longint              checked_bits;
+      int                  flags_checked;
+      bit                  changed;
+      int                  records_wrong;
+      int                  flags_wrong;
+      int                  pointers_wrong;
+      int                  fill_wrong;
+
+      n = upset_period[index];
+      what = $sformatf("upset %0d (%s at cycle %0d, record of crossing %0d)", index, upset_name[index],
+                       upset_cycle[index], u_source.crossing_at(u_source.phase0_of(n)));
+      start = record_table.field_start[`MT_FIELD_PAYLOAD];
+
+      if (!record_flip_before.exists(upset_cycle[index])) begin
+        tb_log.error($sformatf("%s: the flip was not made", what));
+        return;
+      end
+      if (record_flip_before[upset_cycle[index]] != 0)
+        tb_log.error($sformatf("%s: the register held %0h, not the empty record", what,
+                               record_flip_before[upset_cycle[index]]));
+
+      for (longint p = upset_first[index] - BUF_DEPTH - 3; p <= upset_last[index]; p++)
+        period_of[u_source.crossing_at(u_source.phase0_of(p))] = p;
+
+      // The model's stream, from the bits the planned queue gives each frame
+      for (longint p = upset_first[index]; p <= upset_last[index]; p++) begin
+        at = frame_cycle(p);
+        if (!frame_expected.exists(at) || !frame_block.exists(at)) begin
+          tb_log.error($sformatf("%s: no frame of crossing %0d at cycle %0d to judge", what,
+                                 u_source.crossing_at(u_source.phase0_of(p)), at));
+          return;
+        end
+        expected = frame_expected[at];
+        model_from[p] = model_bits.size();
+        taken = queue_take(queue_before[p]);
+        for (int b = 0; b < taken; b++) model_bits.push_back(expected[start+b]);
+        for (int b = taken; b < record_cap; b++)
+          if (expected[start+b]) begin
+            tb_log.error($sformatf("%s: the expected frame at cycle %0d has payload past the %0d bits the queue gives",
+                                   what, at, taken));
+            return;
+          end
+        if (record_table.field_value(expected, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1)
+          tb_log.error($sformatf("%s: the expected frame at cycle %0d has the truncation flag, the plan cuts nothing",
+                                 what, at));
+      end
+
+      // Its records, from the first record pointer on, each of the length its
+      // period was planned for
+      position = -1;
+      for (longint p = upset_first[index]; p <= n && position < 0; p++) begin
+        pointer = record_table.field_value(frame_expected[frame_cycle(p)], `MT_FIELD_POINTER);
+        if (pointer != `MT_POINTER_NONE) position = model_from[p] + pointer;
+      end
+      if (position < 0) begin
+        tb_log.error($sformatf("%s: no record pointer in the expected frames before the upset", what));
+        return;
+      end
+      while (position + `MT_REC_HDR_W <= model_bits.size()) begin
+        crossing = stream_field(model_bits, position, `MT_CNUM_W);
+        count    = stream_field(model_bits, position + `MT_CNUM_W, `MT_REC_COUNT_W);
+        if (!period_of.exists(crossing) || length_of[period_of[crossing]] != `MT_REC_EMPTY_W + `MT_CODE_W * count) begin
+          tb_log.error($sformatf("%s: expected stream has a record of crossing %0d with %0d cells at bit %0d, not planned",
+                                 what, crossing, count, position));
+          return;
+        end
+        start_of[period_of[crossing]] = position;
+        position += `MT_REC_EMPTY_W + `MT_CODE_W * count;
+      end
+      if (!start_of.exists(n) || !start_of.exists(n + 2)) begin
+        tb_log.error($sformatf("%s: the expected stream does not reach the record after the next", what));
+        return;
+      end
+
+      // The block's stream. Up to frame n + 1 the block's queue is the
+      // model's, and a frame that the model's queue fills is filled in the
+      // block too, since the flip leaves records n and n + 1 at most a few
+      // hundred bits shorter or longer than a queue held near full.
+      full_until = upset_first[index];
+      while (full_until <= upset_last[index] && (full_until <= n + 1 || queue_before[full_until] >= record_cap)) begin
+        block_from[full_until] = block_bits.size();
+        block_taken[full_until] = queue_take(queue_before[full_until]);
+        got = frame_block[frame_cycle(full_until)];
+        for (int b = 0; b < block_taken[full_until]; b++) block_bits.push_back(got[start+b]);
+        full_until++;
+      end
+
+      // The shift: the first record pointer past frame n + 2 that names a
+      // record of crossing n + 2 or later
+      shift_found = 1'b0;
+      for (longint p = n + 3; p < full_until && !shift_found; p++) begin
+        pointer = record_table.field_value(frame_block[frame_cycle(p)], `MT_FIELD_POINTER);
+        if (pointer == `MT_POINTER_NONE) continue;
+        if (pointer >= record_cap) begin
+          tb_log.error($sformatf("%s: the frame of crossing %0d has record pointer %0d, past P", what,
+                                 u_source.crossing_at(u_source.phase0_of(p)), pointer));
+          return;
+        end
+        position = block_from[p] + pointer;
+        crossing = stream_field(block_bits, position, `MT_CNUM_W);
+        if (!period_of.exists(crossing) || !start_of.exists(period_of[crossing])) begin
+          tb_log.error($sformatf("%s: the record pointer of the frame of crossing %0d gives a record of crossing %0d",
+                                 what, u_source.crossing_at(u_source.phase0_of(p)), crossing));
+          return;
+        end
+        if (period_of[crossing] < n + 2) continue;
+        shift = position - start_of[period_of[crossing]];
+        shift_found = 1'b1;
+      end
+      if (!shift_found) begin
+        tb_log.error($sformatf("%s: no record pointer of the block's frames names a record after the next", what));
+        return;
+      end
+
+      for (longint p = full_until; p <= upset_last[index]; p++) begin
+        block_from[p] = block_bits.size();
+        block_taken[p] = queue_take(queue_before[p] + shift);
+        got = frame_block[frame_cycle(p)];
+        for (int b = 0; b < block_taken[p]; b++) block_bits.push_back(got[start+b]);
+      end
+
+      // Every record but n and n + 1 bit for bit, the earlier ones in their
+      // place and the later ones at the shift
+      checked = 0;
+      checked_bits = 0;
+      records_wrong = 0;
+      foreach (start_of[p]) begin
+        if (p == n || p == n + 1) continue;
+        at_shift = (p < n) ? 0 : shift;
+        for (int b = 0; b < length_of[p]; b++) begin
+          if (start_of[p] + b >= model_bits.size() || start_of[p] + at_shift + b >= block_bits.size()) break;
+          if (block_bits[start_of[p]+at_shift+b] != model_bits[start_of[p]+b]) begin
+            if (records_wrong == 0)
+              tb_log.error($sformatf("%s: record of crossing %0d differs from the model's at its bit %0d (shift %0d bits)",
+                                     what, u_source.crossing_at(u_source.phase0_of(p)), b, at_shift));
+            records_wrong++;
+            break;
+          end
+          if (p > n) checked_bits++;
+          if (p > n && b == length_of[p] - 1) checked++;
+        end
+      end
+
+      // Record pointers and fill bits of the frames from frame n on, and the
+      // truncation flags from frame n + 2 on. Record n + 1 starts somewhere
+      // between the starts of records n and n + 2, where no pointer can be
+      // foretold.
+      later_start = start_of[n+2] + shift;
+      flags_checked = 0;
+      flags_wrong = 0;
+      pointers_wrong = 0;
+      fill_wrong = 0;
+      for (longint p = n; p <= upset_last[index]; p++) begin
+        got = frame_block[frame_cycle(p)];
+        expected = frame_expected[frame_cycle(p)];
+        if (p >= n + 2) begin
+          if ((record_table.field_value(got, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1) !=
+              (record_table.field_value(expected, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1)) begin
+            if (flags_wrong == 0)
+              tb_log.error($sformatf("%s: the frame of crossing %0d has truncation flag %0d, the model %0d", what,
+                                     u_source.crossing_at(u_source.phase0_of(p)),
+                                     record_table.field_value(got, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1,
+                                     record_table.field_value(expected, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1));
+            flags_wrong++;
+          end
+          flags_checked++;
+        end
+        for (int b = block_taken[p]; b < record_cap; b++)
+          if (got[start+b]) begin
+            if (fill_wrong == 0)
+              tb_log.error($sformatf("%s: the frame of crossing %0d has payload bit %0d set past the queue", what,
+                                     u_source.crossing_at(u_source.phase0_of(p)), b));
+            fill_wrong++;
+            break;
+          end
+        pointer = record_table.field_value(got, `MT_FIELD_POINTER);
+        want = `MT_POINTER_NONE;
+        foreach (start_of[r]) begin
+          if (r == n + 1) continue;
+          position = start_of[r] + ((r < n + 2) ? 0 : shift);
+          if (want == `MT_POINTER_NONE && position >= block_from[p] && position < block_from[p] + block_taken[p])
+            want = position - block_from[p];
+        end
+        if (pointer != want && !(pointer < want && block_from[p] + pointer > start_of[n] &&
+                                 block_from[p] + pointer < later_start)) begin
+          if (pointers_wrong == 0)
+            tb_log.error($sformatf("%s: the frame of crossing %0d has record pointer %0d, the stream gives %0d", what,
+                                   u_source.crossing_at(u_source.phase0_of(p)), pointer, want));
+          pointers_wrong++;
+        end
+      end
+
+      changed = shift != 0;
+      for (int b = start_of[n]; b < start_of[n+2] && !changed; b++)
+        if (block_bits[b] != model_bits[b]) changed = 1'b1;
+      upsets_changed += changed;
+      $display("record_length_upset: %s: records of the two crossings %s, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d of %0d truncation flags differ, %0d record pointers and %0d fills wrong",
+               what, changed ? "changed" : "unchanged", shift, checked, checked_bits, records_wrong, flags_wrong,
+               flags_checked, pointers_wrong, fill_wrong);
+      if (records_wrong + flags_wrong + pointers_wrong + fill_wrong != 0)
+        tb_log.error($sformatf("%s: %0d later records, %0d truncation flags, %0d record pointers and %0d fills differ from the model's stream",
+                               what, records_wrong, flags_wrong, pointers_wrong, fill_wrong));
+      if (checked < BUF_DEPTH)
+        tb_log.error($sformatf("%s: only %0d later records compared", what, checked));
+    endfunction
+
+    task test_record_length_upset();
+      mt_tb_config     next;
+      mt_tb_config     layout;
+      longint          target_period;
+      record_register_e registers [4] = '{RECORD_COUNT, RECORD_HALF_COUNT, RECORD_PACKED_COUNT, RECORD_FIELD_COUNT};
+      string           names [4] = '{"count_reg", "half_count_reg", "packed_count_reg", "record_reg count field"};
+      // Cycles after the crossing's strobe in which a flip reaches the edge
+      // that reads the register's value for the record
+      int              positions [4] = '{46, 47, 53, 59};
+      int              map_position = 26;
+
+      // Bring-up in the threshold-sum mode, every link enabled. The gains and
+      // thresholds keep their reset values (1.0 and 4095), which the cell
+      // source can both meet and miss, to save the I2C time of 192 bytes.
+      start_threshold_watch();
+      power_up();
+      next = new();
+      next.draw_link_settings(rng);
+      next.link_enable = '1;
+      next.draw_frame_words(rng);
+      if (MAX_LINKS <= 5) begin
+        poisson_table(next, MAX_LINKS);
+      end else begin
+        draw_threshold_table(next, FIELD_TAG, 100);
+      end
+      next.tag_offset = u_source.fe_delay;
+      write_settings(next);
+      record_table = new();
+      record_table.copy_from(next);
+      record_cap = next.payload_cap;
+      record_capacity = BUF_DEPTH * record_cap;
+      for (int links = 0; links <= `MT_IN_LINKS; links++) begin
+        layout = new();
+        layout.copy_from(next);
+        layout.link_enable = (12'd1 << links) - 12'd1;
+        record_layouts.push_back(layout);
+      end
+
+      shadow.copy_from(next);
+      commit(400, target_period);
+      switch_at = u_source.phase0_of(target_period) + L;
+      watch.plan_table(switch_at, next);
+      watch.plan_check(switch_at, 1'b0, 1'b1);
+      watch.plan_resync(switch_at);
+
+      // Every injection planned ahead, from the commit's crossing on
+      record_period = target_period;
+      record_queue = 0;
+      foreach (registers[k])
+        for (int b = 0; b < `MT_REC_COUNT_W; b++) plan_upset(registers[k], names[k], positions[k], b);
+      plan_upset(RECORD_MAP, "map_reg", map_position, rng.range(0, `MT_CELLS - 1));
+      repeat (4) plan_record(0);
+      $display("record_length_upset: P %0d, BUF_DEPTH %0d, %0d injections over crossings from period %0d to %0d",
+               record_cap, BUF_DEPTH, upset_period.size(), target_period, record_period - 1);
+
+      if (WITH_DUT != 0) begin
+        foreach (upset_period[i]) begin
+          for (longint p = upset_first[i]; p <= upset_last[i]; p++) frame_wanted[frame_cycle(p)] = 1'b1;
+          record_flip_register[upset_cycle[i]] = upset_register[i];
+          record_flip_bit[upset_cycle[i]] = upset_bit[i];
+        end
+        load_window_frames();
+        foreach (upset_period[i]) mask_window(i);
+        fork
+          capture_frames();
+        join_none
+      end
+
+      wait_cycle(switch_at + SLOT);
+      active.copy_from(shadow);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+
+      upsets_changed = 0;
+      foreach (upset_period[i]) begin
+        wait_cycle(frame_cycle(upset_last[i]) + 1);
+        if (WITH_DUT != 0) judge_upset(i);
+      end
+      wait_cycle(frame_cycle(record_period - 1) + 1);
+      if (WITH_DUT != 0) begin
+        if (record_flips_done != upset_period.size())
+          tb_log.error($sformatf("%0d flips made, %0d planned", record_flips_done, upset_period.size()));
+        $display("record_length_upset: %0d of %0d flips changed the records of their two crossings", upsets_changed,
+                 upset_period.size());
+      end
+      report_stream("record_length_upset");
+      check_planned();
+    endtask
+
+    task run_upset_test(string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "record_length_upset": test_record_length_upset();
+        default:               found = 1'b0;
+      endcase
+    endtask
