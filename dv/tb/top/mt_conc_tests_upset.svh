@@ -38,8 +38,8 @@
     string               upset_name [$];
     int                  upsets_changed;
 
-    function int queue_take(int queue);
-      return (queue < record_cap) ? queue : record_cap;
+    function int queue_take(int waiting);
+      return (waiting < record_cap) ? waiting : record_cap;
     endfunction
 
     function int record_room();
@@ -77,17 +77,17 @@
     // Room left for the record after the next two, the next one empty and
     // the one after of this many links
     function int room_after(int links);
-      int queue;
-      queue = record_queue - queue_take(record_queue) + `MT_REC_EMPTY_W;
-      queue = queue - queue_take(queue) + record_length(links);
-      return record_capacity - (queue - queue_take(queue));
+      int waiting;
+      waiting = record_queue - queue_take(record_queue) + `MT_REC_EMPTY_W;
+      waiting = waiting - queue_take(waiting) + record_length(links);
+      return record_capacity - (waiting - queue_take(waiting));
     endfunction
 
     // Fill the queue, flip a bit of the empty record n, keep the queue full
     // after it and drain it again. Record n + 1 is the smallest that leaves
     // record n + 2 at most a full record and 27 bits of room, so that record
     // n + 2 fills the queue to within 27 bits too.
-    function void plan_upset(record_register_e register, string name, int position, int flip_bit);
+    function void plan_upset(record_register_e flipped, string name, int position, int flip_bit);
       int     links;
       int     drain;
       longint n;
@@ -111,7 +111,7 @@
       upset_first.push_back(n - BUF_DEPTH - 3);
       upset_last.push_back(record_period - 1);
       upset_cycle.push_back(u_source.phase0_of(n) + position);
-      upset_register.push_back(register);
+      upset_register.push_back(flipped);
       upset_bit.push_back(flip_bit);
       upset_name.push_back($sformatf("%s[%0d]", name, flip_bit));
     endfunction
