@@ -1832,6 +1832,97 @@ The encoder sample ran two simulations at a time, and the two threshold-sum
 runs one at a time at a load of about 48, where the target runs three. The
 threshold-sum sample had taken 11 min 45 s at three at a time before.
 
+Record length upsets
+~~~~~~~~~~~~~~~~~~~~
+
+A flip that makes a record longer matters most when the payload buffer is
+nearly full, because the extra bits then take the room of a later record.
+The sampled campaign never met that case, so the top-level test
+``record_length_upset`` sets it up on purpose. It runs in the threshold-sum
+mode with every link enabled and the gains and thresholds at their reset
+values, with P drawn from 100 bits up (103 at MAX_LINKS 4). The cell source
+puts every cell of the first k links above threshold and the others below,
+so each record is 69 + 28 k bits, and the test follows the queue of the
+Interface specification ("The stream and its frames") to choose k crossing
+by crossing. The plan never cuts a record.
+
+Each injection gets a stretch of crossings of its own:
+
+1. Records that just fit, until the queue stays within 27 bits of
+   BUF_DEPTH x P, and BUF_DEPTH + 3 more of them.
+2. An empty record n, whose count or map bit is flipped.
+3. Record n + 1, the smallest that leaves record n + 2 at most 432 bits of
+   room, then BUF_DEPTH + 4 records that just fit again. Every later record
+   of the stretch therefore has less than 28 bits to spare, so a record n
+   that comes out 7 bits or more longer cuts one unless records n and n + 1
+   make up for it.
+4. Empty records until the queue has drained, also for a block queue of up
+   to two full records more than the model's.
+
+The flip is made as in the campaign (the whole register forced to its
+value with one bit inverted, 0.1 ns after the falling edge, released 0.8 ns
+later). The cycle is the one in which the register hands record n on to the
+next stage, counted from the strobe of crossing n:
+
+============================== ================== =====
+Register (``u_threshold_sel``) Bits               Cycle
+============================== ================== =====
+``count_reg``                  0 to 5             46
+``half_count_reg``             0 to 5             47
+``packed_count_reg``           0 to 5             53
+``record_reg`` (count field)   12 to 17           59
+``map_reg``                    one, from the seed 26
+============================== ================== =====
+
+These are 25 injections. Each register must hold 0 when it is flipped, since
+record n is empty. The selector checker's count, length and zero-fill checks
+are turned off from the flip for four slots, because the two records that
+the flip may spoil need not meet them.
+
+The scoreboard leaves frames n and n + 1 to the test, and the payload and
+record pointer of the later frames up to the end of the drain. It still
+checks every other field of those frames, the truncation flag among them. The
+test reads the model's stream from the expected frames and the block's from
+its own frames, from a record pointer before the upset. It takes the shift of
+the later records from the first record pointer after frame n + 2 that names
+a record of crossing n + 2 or later, and then requires:
+
+* every record but n and n + 1 equal to the model's bit for bit, the earlier
+  ones in place and the later ones at the shift;
+* the record pointer of every frame from n on at the first record start of
+  the shifted stream, where a start between records n and n + 2 is taken as
+  record n + 1;
+* no payload bit set past the end of the block's queue;
+* the truncation flag of every frame from n + 2 on equal to the model's.
+
+Results of both cases (``dv/run_top_test.py --all --only
+record_length_upset``, two at a time, 5 min 22 s of wall time and 5.7 CPU
+minutes for the two at a load of about 40 on 8 cores):
+
+=============================== ============ ====================== ========================
+RTL                             Case         Flips changing records Flips cutting a later
+                                                                    record
+=============================== ============ ====================== ========================
+commit 2b07b30                  seed 78      25 of 25               25 of 25 (fail)
+\                               seed 79      25 of 25               25 of 25 (fail)
+=============================== ============ ====================== ========================
+
+On the RTL of commit 2b07b30 both cases fail, as the known issue predicts.
+Every flip lengthens record n, by 7 bits per count unit at the defaults (P =
+204, seed 78) up to 77 bits, and at MAX_LINKS 4 and BUF_DEPTH 4 (P = 103,
+seed 79) up to 49 bits, where the buffer cut record n itself to the room it
+had. Every flip then cut a later record, and set the truncation flag of 1 to 4
+later frames that the model leaves clear. The map bit lengthens the record by
+7 bits too, because the count is taken from the same register.
+
+The test covers flips that set a bit of an empty record. A flip that clears
+a bit shortens a record, which can let a later record fit that the model
+cuts. The plan never fills the queue to a cut, so that case is not tried.
+A flip made in a cycle where the register no longer holds the record is
+masked, and the test cannot tell it from a flip that the design absorbs. On
+the RTL above every flip changed the records, which shows that the cycles
+are right there.
+
 Coverage
 --------
 
