@@ -1875,9 +1875,10 @@ Register (``u_threshold_sel``) Bits               Cycle
 ============================== ================== =====
 
 These are 25 injections. Each register must hold 0 when it is flipped, since
-record n is empty. The selector checker's count, length and zero-fill checks
-are turned off from the flip for four slots, because the two records that
-the flip may spoil need not meet them.
+record n is empty. The selector's bound checker is turned off from the flip
+for four slots, because the two records that the flip may spoil need not
+meet its record checks (count against map, length from the count, zero bits
+above the length).
 
 The scoreboard leaves frames n and n + 1 to the test, and the payload and
 record pointer of the later frames up to the end of the drain. It still

@@ -9,15 +9,13 @@
     logic [511:0] record_flipped;
     logic [47:0]  map_flipped;
 
-    // The selector checker's record checks are off for the two records that
-    // the flip may spoil, whose count need not match their map or length
+    // The selector's checker is off for the two records that the flip may
+    // spoil, whose count need not match their map or length
     longint record_checks_on_at = -1;
 
     always @(negedge clk) begin
       if (cycle == record_checks_on_at) begin
-        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_count_is_map);
-        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_length);
-        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_zero_above_length);
+        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
       end
     end
 
@@ -28,9 +26,7 @@
         which    = record_flip_register[cycle];
         flip_bit = record_flip_bit[cycle];
         record_checks_on_at = cycle + 4 * SLOT;
-        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_count_is_map);
-        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_length);
-        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker.a_zero_above_length);
+        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
         #0.1;
         case (which)
           RECORD_COUNT: begin
