@@ -1896,33 +1896,50 @@ a record of crossing n + 2 or later, and then requires:
 * no payload bit set past the end of the block's queue;
 * the truncation flag of every frame from n + 2 on equal to the model's.
 
-Results of both cases (``dv/run_top_test.py --all --only
-record_length_upset``, two at a time, 5 min 22 s of wall time and 5.7 CPU
-minutes for the two at a load of about 40 on 8 cores):
+Both cases were run on the RTL of commit 2b07b30, from before the selector
+checked its count against the map, and on the RTL of commits 84776b1 and
+df51db3, which take the smaller of the two counts in the selector and in the
+payload buffer (``dv/run_top_test.py --all --only record_length_upset``, two
+at a time). The deliberate test bug ``record_count_unchecked`` (see
+"Deliberate test bugs") was run on the later RTL with its own runner:
 
-=============================== ============ ====================== ========================
-RTL                             Case         Flips changing records Flips cutting a later
-                                                                    record
-=============================== ============ ====================== ========================
-commit 2b07b30                  seed 78      25 of 25               25 of 25 (fail)
-\                               seed 79      25 of 25               25 of 25 (fail)
-=============================== ============ ====================== ========================
+=========================== ======= ================ ================ ======
+RTL                         Case    Flips that       Flips that cut a Result
+                                    changed records  later record
+=========================== ======= ================ ================ ======
+2b07b30                     seed 78 25 of 25         25 of 25         fail
+\                           seed 79 25 of 25         25 of 25         fail
+84776b1, df51db3            seed 78 0 of 25          0 of 25          pass
+\                           seed 79 0 of 25          0 of 25          pass
+``record_count_unchecked``  seed 78 18 of 25         18 of 25         fail
+=========================== ======= ================ ================ ======
 
-On the RTL of commit 2b07b30 both cases fail, as the known issue predicts.
-Every flip lengthens record n, by 7 bits per count unit at the defaults (P =
-204, seed 78) up to 77 bits, and at MAX_LINKS 4 and BUF_DEPTH 4 (P = 103,
-seed 79) up to 49 bits, where the buffer cut record n itself to the room it
-had. Every flip then cut a later record, and set the truncation flag of 1 to 4
-later frames that the model leaves clear. The map bit lengthens the record by
-7 bits too, because the count is taken from the same register.
+On the earlier RTL every flip lengthens record n by 7 bits for each cell it
+adds, as far as the room allows: up to 77 bits at the defaults (P = 204,
+seed 78) and up to 49 bits at MAX_LINKS 4 and BUF_DEPTH 4 (P = 103, seed
+79), where the buffer cut record n itself to the room it had. Every flip then
+cut a later record, and set the truncation flag of 1 to 4 later frames that
+the model leaves clear. The map bit lengthens the record by 7 bits too,
+because the count was taken from the same register.
+
+On the later RTL no flip changes any record, so both cases pass with all 42
+(seed 78) and 45 (seed 79) later records of every injection equal to the
+model's. With the deliberate test bug, the 18 flips of the three count
+registers lengthen record n as before and cut later records, while the
+flips of the record's count field and of the map are still absorbed by the
+payload buffer and by the map chain. Each case took 2.5 to 5.5 minutes of wall
+time and 2 to 2.9 CPU minutes at a load of 35 to 40 on 8 cores.
 
 The test covers flips that set a bit of an empty record. A flip that clears
 a bit shortens a record, which can let a later record fit that the model
 cuts. The plan never fills the queue to a cut, so that case is not tried.
 A flip made in a cycle where the register no longer holds the record is
-masked, and the test cannot tell it from a flip that the design absorbs. On
-the RTL above every flip changed the records, which shows that the cycles
-are right there.
+masked, and the test cannot tell it from a flip that the design absorbs.
+The earlier RTL and the deliberate test bug show that the cycles are right
+for the count registers, and the earlier RTL for the count field and the
+map. The registers that the later RTL adds (the count chain's own copy of
+the map, the map's population count and the registered length) are not
+flipped, because the test must also build on the earlier RTL.
 
 Coverage
 --------
