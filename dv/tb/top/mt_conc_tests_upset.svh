@@ -2,16 +2,11 @@
 
     // Record length upsets
     //
-    // Each injection flips one count bit, or one map bit, of an empty record
-    // while the queue is held within 27 bits of BUF_DEPTH x P, so that a
-    // record made longer by the flip would take the room of the later ones.
-    // The records are sized by the test (all cells of the first k links above
-    // threshold, 69 + 28 k bits), and the test follows the queue length of the
-    // specification to plan them. The records of the flipped crossing and the
-    // next may be anything. From the second crossing after it, the records
-    // read back from the block's frames must equal the model's bit for bit,
-    // one shift d for all of them, with the record pointers and truncation
-    // flags that follow.
+    // Each injection flips a count or map bit of an empty record while the
+    // queue is held within 27 bits of BUF_DEPTH x P, so that a longer record
+    // would take the room of later ones. Records are 69 + 28 k bits (every
+    // cell of the first k links above threshold), planned from the queue
+    // rules of the specification.
     localparam int RECORD_FULL_W = `MT_REC_EMPTY_W + `MT_CELLS * `MT_CODE_W;
     localparam int RECORD_LINK_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
     localparam int RECORD_SLACK = RECORD_LINK_W - 1;
