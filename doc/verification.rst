@@ -2189,6 +2189,9 @@ cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wr
                                     ``tag_wrap`` (target 3563), ``commit_passed_over`` (a target
                                     that an early relock passes over waits for the counter)
 Upset counters                      ``upset_counters``; the upset campaign
+Later records intact after an       ``record_length_upset`` (count and map bits of an empty record
+upset in the threshold-sum mode     with the buffer nearly full); the upset campaign's unprotected
+(Radiation hardening)               sample in ``threshold_long``
 =================================== ===============================================================
 
 These rules are still not checked at the ports, or only in part:
