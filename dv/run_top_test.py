@@ -129,14 +129,22 @@ def first_error(log):
     return lines[-1].strip() if lines else "empty log"
 
 
+def case_name(test, seed, params, sets=None):
+    """Folder and result name of a case: the set's name where it has one, else every changed parameter."""
+    for name, values in (sets or {}).items():
+        if params == values:
+            return f"{test}_{seed}" + ("" if values == DEFAULTS else f"_{name}")
+    suffix = "".join(f"_{key.lower()}{value}" for key, value in params.items() if value != DEFAULTS[key])
+    return f"{test}_{seed}{suffix}"
+
+
 class Runner:
     def __init__(self, options, test, seed, params):
         self.options = options
         self.test = test
         self.seed = seed
         self.params = params
-        suffix = "".join(f"_{key.lower()}{value}" for key, value in params.items() if value != DEFAULTS[key])
-        self.name = f"{test}_{seed}{suffix}"
+        self.name = case_name(test, seed, params, options.sets)
         self.folder = Path(options.build).resolve() / self.name
         self.stim = self.folder / "stim.txt"
         self.expected = self.folder / "expected.txt"
@@ -269,32 +277,74 @@ class Runner:
         return "; ".join(latency)
 
 
+def record(options, verdict, name, folder):
+    """One line in the results file of make: PASS or FAIL, top_ and the case name."""
+    if not options.results:
+        return
+    line = f"PASS top_{name}" if verdict else f"FAIL top_{name} (log: {folder})"
+    with open(options.results, "a") as results:
+        fcntl.flock(results, fcntl.LOCK_EX)
+        results.write(line + "\n")
+
+
 def run_case(options, test, seed, params):
     runner = Runner(options, test, seed, params)
     started = time.time()
+    data = runner.folder / "coverage.dat"
+    data.unlink(missing_ok=True)
+    (runner.folder / "coverage.dat.failed").unlink(missing_ok=True)
     try:
         note = runner.go()
+        record(options, True, runner.name, runner.folder)
         return True, f"PASS {runner.name}", note, time.time() - started
     except Failure as failure:
         # A failed case keeps its coverage data under another name, out of the merge
-        data = runner.folder / "coverage.dat"
         if data.exists():
             data.replace(runner.folder / "coverage.dat.failed")
+        record(options, False, runner.name, runner.folder)
         return False, f"FAIL {runner.name}: {failure}", "", time.time() - started
 
 
-def read_cases(path):
+def parse_params(words, where):
+    params = dict(DEFAULTS)
+    for word in words:
+        key, equals, value = word.partition("=")
+        if not equals or key not in DEFAULTS or not value.isdigit():
+            raise Failure(f"{where}: parameter {word} not understood")
+        params[key] = int(value)
+    return params
+
+
+def read_cases(path, sets=None):
+    """Cases of a list: test, seed and parameters, each at one of the sets where sets are given."""
     cases = []
-    for line in path.read_text().splitlines():
+    names = set()
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split("#")[0].split()
         if not words:
             continue
-        params = dict(DEFAULTS)
-        for word in words[2:]:
-            key, value = word.split("=")
-            params[key] = int(value)
+        where = f"{path.name} line {number}"
+        if len(words) < 2 or not words[1].isdigit():
+            raise Failure(f"{where}: no test and seed in: {line}")
+        params = parse_params(words[2:], where)
+        if sets and params not in sets.values():
+            raise Failure(f"{where}: {' '.join(words[2:])} is none of the parameter sets "
+                          f"{', '.join(sets)}")
+        name = case_name(words[0], int(words[1]), params, sets)
+        if name in names:
+            raise Failure(f"{where}: case {name} is listed twice")
+        names.add(name)
         cases.append((words[0], int(words[1]), params))
     return cases
+
+
+def read_sets(specs):
+    """NAME:PARAMS of --set; the defaults are always a set."""
+    sets = {"defaults": dict(DEFAULTS)}
+    for spec in specs:
+        name, _, words = spec.partition(":")
+        sets[name] = parse_params(words.split(), f"--set {spec}")
+    return sets
 
 
 def main():
@@ -336,10 +386,24 @@ def main():
                         help="with --all, a case at the default parameters to run as well, unless the list has it")
     parser.add_argument("--jobs", type=int, default=1, help="cases run at once with --all")
     parser.add_argument("--only", help="with --all, only the cases of these tests (comma-separated)")
+    parser.add_argument("--set", action="append", default=[], metavar="NAME:PARAMS",
+                        help="with --all, a parameter set such as 'small:MAX_LINKS=4 ACC_W=14 BUF_DEPTH=4'; "
+                             "every case must then be at the defaults or at one of the sets")
+    parser.add_argument("--results", type=Path, help="append PASS or FAIL top_NAME of every case to this file")
+    parser.add_argument("--names", action="store_true", help="with --all, print the folder name of every case and stop")
     options = parser.parse_args()
+    options.sets = read_sets(options.set) if options.set else None
 
     if options.all:
-        cases = read_cases(options.cases)
+        try:
+            cases = read_cases(options.cases, options.sets)
+        except Failure as failure:
+            print(f"FAIL case list: {failure}")
+            return 1
+        if options.names:
+            for case in cases:
+                print(case_name(*case, options.sets))
+            return 0
         if options.only:
             names = options.only.split(",")
             cases = [case for case in cases if case[0] in names]
