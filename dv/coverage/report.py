@@ -117,7 +117,10 @@ def main():
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--table", type=Path, help="also write the table to this file")
     parser.add_argument("--misses", type=Path, help="write every missed line and branch to this file")
+    parser.add_argument("--known-miss", default="",
+                        help="files of rtl/ and cover point names below the target today, listed as known issues")
     options = parser.parse_args()
+    known = set(options.known_miss.split())
 
     try:
         points = read_points(options.data)
@@ -162,6 +165,14 @@ def main():
         branch_state[name][(line, column, side)] = count > 0
 
     failures = []
+    known_misses = []
+
+    def miss(key, text):
+        if key in known:
+            known_misses.append(f"known miss: {text}")
+        else:
+            failures.append(text)
+
     for rule_name, first, last, rule_kind, _ in rules:
         if not any(u[0] == rule_name and first <= u[1] <= last for u in used_lines):
             failures.append(f"exclusion of rtl/{rule_name} line {first} matches no coverage point")
@@ -181,6 +192,10 @@ def main():
         totals[2] += branch_hit
         totals[3] += len(branches)
         rows.append((name, line_hit, len(lines), branch_hit, len(branches)))
+        if lines and percent(line_hit, len(lines)) < TARGET:
+            miss(name, f"rtl/{name}: line coverage {percent(line_hit, len(lines)):.1f}% is below {TARGET:.0f}%")
+        if branches and percent(branch_hit, len(branches)) < TARGET:
+            miss(name, f"rtl/{name}: branch coverage {percent(branch_hit, len(branches)):.1f}% is below {TARGET:.0f}%")
 
     out = []
     out.append(f"{'File':<24} {'Lines':>15} {'%':>6}   {'Branches':>15} {'%':>6}")
@@ -214,8 +229,16 @@ def main():
     for (line, name), count in sorted(user_bins.items()):
         if count == 0:
             out.append(f"  never hit: {name} ({COVER_FILE} line {line})")
-    if missed_bins:
-        failures.append(f"{len(missed_bins)} cover points never hit")
+            miss(name, f"cover point {name} ({COVER_FILE} line {line}) never hit")
+
+    # A known miss that is met now should leave the list
+    names = {name for _, name in user_bins} | set(files)
+    for key in sorted(known):
+        if key not in names:
+            failures.append(f"known miss {key} is neither a file of rtl/ nor a cover point")
+        elif not any(text.startswith("known miss: ") and (f"rtl/{key}:" in text or f"point {key} (" in text)
+                     for text in known_misses):
+            known_misses.append(f"known miss {key} is met now and can leave the list")
 
     text = "\n".join(out)
     print(text)
@@ -230,10 +253,12 @@ def main():
                 for (line, column, side), hit in sorted(branch_state.get(name, {}).items()):
                     if not hit:
                         misses.write(f"{name}:{line} branch {side} (column {column})\n")
+    for text in known_misses:
+        print(text)
     for failure in failures:
         print(f"FAIL {failure}")
     if not failures:
-        print("PASS coverage targets met")
+        print("PASS coverage targets met" + (f", {len(known)} known misses aside" if known else ""))
     return 1 if failures else 0
 
 
