@@ -22,26 +22,19 @@ LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SE
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
-TOP_TESTS := zero_sum max_code encoder_long link_loss crossing_reset_off_wrap commit_live \
-	bad_table target_3564 cancel write_in_window strobe_missing strobe_off_phase strobe_doubled \
-	relock out_link_reset fcmd_invalid reset_mid_traffic tag_offset counters params \
-	best_choice_long stc_long repeater_long repeater mode_changes max_code_modes \
-	threshold_long threshold_poisson threshold_mode_switch threshold_shrink_p threshold_out_link_reset \
-	threshold_link_loss threshold_train_commits latent_widths bc_n_out_links field_edges i2c_access fast_commands \
-	link_each event_counters \
-	upset_counters mode_crosses threshold_full \
-	check_ranges commit_targets counters_saturate train_count_edges relock_each_q lock_edges tag_wrap threshold_strobes \
-	lock_slot_strobes threshold_reset commit_passed_over threshold_relock soak soak_threshold \
-	i2c_pointer i2c_map_edges i2c_other_device i2c_reset_cut i2c_timing
-# Run in Verilator as well, for the line and branch coverage build
-VERILATOR_TOP_TESTS := encoder_long commit_live
-# tb_mt_cfg_rad passed in Verilator (make vunit-tb_mt_cfg_rad) after a 15 to 30
-# minute build, so make test and make coverage leave it out
-VERILATOR_UNIT_TESTS :=
+# Top-level cases, each once, at its own seed and parameter set
+TOP_CASES := dv/tests/cases/top_tests.txt
+TOP_SETS := small large
+# Testbenches that Verilator does not build in reasonable time; they run in the
+# simulator, all others in Verilator with coverage
+SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
+# Files of rtl/ (mt_x.v) and cover points of the test plan (bin names) below the
+# coverage target today; each is listed in the README's known issues
+KNOWN_COVERAGE_MISS :=
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.
@@ -63,7 +56,7 @@ VERILATOR_SIM = $(call verilator_sim,$(VERILATOR_OPT))
 VERILATOR_RUN = +verilator+seed+1 +verilator+rand+reset+2
 
 .PHONY: all lint test elab synth eqcheck clean test-blocks test-units test-aligner test-model test-top test-header summary \
-	test-encoder encoder-accuracy test-verilator test-planted verilator-all
+	test-encoder encoder-accuracy test-testbenches test-planted verilator-all
 
 all: lint test elab
 
@@ -202,10 +195,14 @@ define record
 	fi
 endef
 
+# Everything runs once: the top-level cases and most testbenches in Verilator
+# with coverage, so make coverage only merges and reports their data
 test: $(BUILD)
-	@rm -f $(RESULTS)
-	@$(MAKE) --no-print-directory -j$(JOBS) test-verilator test-header test-model test-encoder test-blocks test-units \
-	  test-aligner test-top test-planted
+	@rm -f $(RESULTS) $(COVERAGE_DIR)/collected
+	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_DIR)/data
+	@$(MAKE) --no-print-directory -j$(JOBS) test-header test-model test-encoder test-testbenches \
+	  test-top test-planted
+	@touch $(COVERAGE_DIR)/collected
 	@$(MAKE) --no-print-directory summary
 
 test-header: $(BUILD)
@@ -228,16 +225,16 @@ encoder-accuracy: $(BUILD)
 test-aligner: $(BUILD)
 	$(call record,tb_aligner,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/aligner/tb_aligner.f $(call SIM_TOP,tb_aligner) $(call SIM_SEED,1))
 
+# Simulator runs of the testbenches, for make mutants and by hand
 test-blocks: $(addprefix block-,$(BLOCK_TESTS))
 test-units: $(addprefix unit-,$(UNIT_TESTS))
-# The same test at the ends of the parameter ranges, and the threshold-sum mode
-# at the ends of MAX_LINKS and BUF_DEPTH (test, seed, MAX_LINKS, BUF_DEPTH)
-TOP_PARAM_RUNS := 4,14 14,24
-BUFFER_PARAM_RUNS := threshold_long,41,4,4 threshold_long,42,14,16 threshold_poisson,45,4,4 \
-	threshold_poisson,44,14,16 threshold_train_commits,53,4,4 threshold_full,64,4,4
 
-test-top: $(addprefix top-,$(TOP_TESTS)) $(addprefix params-,$(TOP_PARAM_RUNS)) \
-	$(addprefix bparams-,$(BUFFER_PARAM_RUNS))
+# make test's runs of the testbenches, under the same names in $(RESULTS)
+COVERAGE_BLOCKS := $(filter-out $(SIM_TESTBENCHES),$(BLOCK_TESTS))
+COVERAGE_UNITS := $(filter-out $(SIM_TESTBENCHES),$(UNIT_TESTS))
+COVERAGE_TESTBENCHES := $(COVERAGE_BLOCKS) $(COVERAGE_UNITS) tb_aligner
+test-testbenches: $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner \
+	$(addprefix block-,$(filter $(SIM_TESTBENCHES),$(BLOCK_TESTS))) $(addprefix unit-,$(filter $(SIM_TESTBENCHES),$(UNIT_TESTS)))
 
 block-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
@@ -245,24 +242,29 @@ block-%: $(BUILD)
 unit-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
 
-params-%: $(BUILD)
-	$(call record,top_params_$(subst $(comma),_,$*),$(PYTHON) dv/run_top_test.py --test params --seed 1 --build $(BUILD)/top_params_$(subst $(comma),_,$*) --max-links $(word 1,$(subst $(comma), ,$*)) --acc-w $(word 2,$(subst $(comma), ,$*)) --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
-
-bparams-%: $(BUILD)
-	$(call record,top_$(subst $(comma),_,$*),$(PYTHON) dv/run_top_test.py --test $(word 1,$(subst $(comma), ,$*)) \
-	  --seed $(word 2,$(subst $(comma), ,$*)) --max-links $(word 3,$(subst $(comma), ,$*)) \
-	  --buf-depth $(word 4,$(subst $(comma), ,$*)) --build $(BUILD)/top_$(subst $(comma),_,$*) \
-	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
-
+# One top-level test at one seed in the simulator, for make mutants and by hand
+TOP_SEED ?= 1
 top-%: $(BUILD)
-	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --build $(BUILD)/top --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
+	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed $(TOP_SEED) --build $(BUILD)/top_sim --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
 
-# Verilator runs, named *_verilator in $(RESULTS)
-test-verilator: $(addprefix vtop-,$(VERILATOR_TOP_TESTS)) $(addprefix vunit-,$(VERILATOR_UNIT_TESTS))
+# Every case of $(TOP_CASES) in Verilator with coverage, the stimulus pass in
+# the simulator. Each parameter set has one build, and the first case of each
+# set goes first, so the builds run side by side. A case without a verdict
+# line, or a list that does not read, fails.
+TOP_DIR := $(BUILD)/top
+TOP_JOBS ?= $(JOBS)
+TOP_TIMEOUT ?= 3600
+TOP_LIST = $(PYTHON) dv/run_top_test.py --all --cases $(TOP_CASES) $(foreach set,$(TOP_SETS),--set "$(set):$(LINT_PARAMS_$(set))")
 
-vtop-%: $(BUILD)
-	$(call record,top_$*_verilator,$(PYTHON) dv/run_top_test.py --test $* --seed 1 --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --build $(BUILD)/top_verilator \
-	  --verilator-opt=$(VERILATOR_OPT) --build-jobs $(VERILATOR_JOBS) --timeout 1800)
+test-top: $(BUILD)
+	@$(TOP_LIST) --coverage --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --verilator-opt=$(VERILATOR_COVERAGE_OPT) \
+	  --build-jobs $(VERILATOR_JOBS) --jobs $(TOP_JOBS) --build $(TOP_DIR) --results $(RESULTS) \
+	  --timeout $(TOP_TIMEOUT) > $(BUILD)/top.log 2>&1; \
+	grep -E '^(PASS|FAIL) ' $(BUILD)/top.log; \
+	names=$$($(TOP_LIST) --names) || { echo "FAIL top_case_list (log: $(BUILD)/top.log)" | tee -a $(RESULTS); exit 0; }; \
+	for name in $$names; do \
+	  grep -qE "^(PASS|FAIL) top_$$name( |$$)" $(RESULTS) || echo "FAIL top_$$name (no verdict, log: $(BUILD)/top.log)" | tee -a $(RESULTS); \
+	done
 
 verilator_tb = $(call record,$(1)_verilator,mkdir -p $(BUILD)/verilator/$(1) && $(VERILATOR_SIM) -I$(RTL_INC) \
 	-f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(BUILD)/verilator/$(1) && $(BUILD)/verilator/$(1)/V$(1) $(VERILATOR_RUN))
@@ -276,54 +278,84 @@ vblock-%: $(BUILD)
 valigner-%: $(BUILD)
 	$(call verilator_tb,$*,aligner)
 
-# Line, branch and cover-point coverage of rtl/ in Verilator: every case of
-# dv/tests/cases/top_tests.txt, one build per parameter set, with the stimulus
-# pass in the simulator, make test's Verilator cases, and the unit, block and
-# aligner testbenches. The configuration unit's own testbench is left out for
-# its build time.
+# Line, branch and cover-point coverage of rtl/ from make test's own runs: the
+# Verilator runs of every top-level case and of every testbench but
+# $(SIM_TESTBENCHES). make coverage reports on the data of the last make test,
+# or runs the collection itself when make test has not finished in $(BUILD).
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_JOBS ?= 4
-COVERAGE_UNITS := $(filter-out tb_mt_cfg_rad tb_mt_cfg_rad_modes,$(UNIT_TESTS))
 COVERAGE_RESULTS := $(COVERAGE_DIR)/results.txt
-# A unit build that has not finished by then fails, rather than holding the run
+# A testbench build that has not finished by then fails, rather than holding the run
 COVERAGE_BUILD_TIMEOUT ?= 1800
 
-.PHONY: coverage coverage-top coverage-report
+.PHONY: coverage coverage-collect coverage-report
 
 coverage: $(BUILD)
-	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RESULTS) $(COVERAGE_DIR)/top/*/coverage.dat
-	@mkdir -p $(COVERAGE_DIR)/data
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) RESULTS=$(COVERAGE_RESULTS) coverage-top \
-	  $(addprefix cblock-,$(BLOCK_TESTS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner; \
-	echo "coverage runs took $$(( $$(date +%s) - start )) s"
+	@if [ ! -e $(COVERAGE_DIR)/collected ]; then \
+	  echo "no coverage data of a finished make test in $(COVERAGE_DIR), collecting it"; \
+	  rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RUNTIME) $(COVERAGE_RESULTS) && mkdir -p $(COVERAGE_DIR)/data; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) RESULTS=$(COVERAGE_RESULTS) coverage-collect; \
+	  echo "coverage runs took $$(( $$(date +%s) - start )) s"; \
+	  $(MAKE) --no-print-directory RESULTS=$(COVERAGE_RESULTS) summary; \
+	  touch $(COVERAGE_DIR)/collected; \
+	fi
 	@$(MAKE) --no-print-directory coverage-report
-	@$(MAKE) --no-print-directory RESULTS=$(COVERAGE_RESULTS) summary
 
-coverage-top: $(BUILD)
-	$(call record,coverage_top,$(PYTHON) dv/run_top_test.py --all --coverage --sim verilator --jobs $(COVERAGE_JOBS) \
-	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --build-jobs $(VERILATOR_JOBS) $(addprefix --also ,$(addsuffix :1,$(VERILATOR_TOP_TESTS))) \
-	  --build $(COVERAGE_DIR)/top --stim-sim-cmd "$(SIM_TEMPLATE)" --timeout 3600 && echo PASS coverage_top)
+coverage-collect: $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner test-top
 
+# Every data file that the runs must have left, merged; a missing one fails
 coverage-report:
-	@files="$$(find $(COVERAGE_DIR)/data -name '*.dat') $$(find $(COVERAGE_DIR)/top -name coverage.dat)"; \
-	[ -n "$${files// /}" ] || { echo "no coverage data in $(COVERAGE_DIR)"; exit 1; }; \
+	@names=$$($(TOP_LIST) --names) || { echo "FAIL the case list does not read"; exit 1; }; \
+	files=""; missing=0; \
+	for name in $$names; do files="$$files $(TOP_DIR)/$$name/coverage.dat"; done; \
+	for tb in $(COVERAGE_TESTBENCHES); do files="$$files $(COVERAGE_DIR)/data/$$tb.dat"; done; \
+	for file in $$files; do \
+	  [ -s $$file ] || { echo "FAIL no coverage data $$file"; missing=$$((missing + 1)); }; \
+	done; \
+	[ $$missing -eq 0 ] || { echo "FAIL $$missing coverage data files missing (failed or unfinished runs)"; exit 1; }; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files > $(COVERAGE_DIR)/merge.log 2>&1 || \
-	  { cat $(COVERAGE_DIR)/merge.log; exit 1; }
+	  { cat $(COVERAGE_DIR)/merge.log; echo "FAIL verilator_coverage could not merge the data"; exit 1; }; \
+	echo "merged $$(echo $$files | wc -w) coverage data files"
+	@[ -z "$(strip $(KNOWN_COVERAGE_MISS))" ] || echo "known coverage misses: $(strip $(KNOWN_COVERAGE_MISS))"
 	$(PYTHON) dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
-	  --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
+	  --known-miss "$(strip $(KNOWN_COVERAGE_MISS))" --table $(COVERAGE_DIR)/table.txt --misses $(COVERAGE_DIR)/misses.txt
 
-coverage_tb = $(call record,coverage_$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) && timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
-	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) -Mdir $(COVERAGE_DIR)/verilator/$(1) && \
-	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat)
+# Verilator's run-time library for the testbench builds, compiled once from a
+# probe module and copied into every build, where make -o keeps it. Each build
+# spent about 50 CPU-seconds compiling it again.
+COVERAGE_RUNTIME := $(COVERAGE_DIR)/runtime
+RUNTIME_OBJECTS := $(addsuffix .o,verilated verilated_dpi verilated_cov verilated_covergroup verilated_timing verilated_threads)
 
-cunit-%: $(BUILD)
+$(COVERAGE_RUNTIME)/done:
+	@rm -rf $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_RUNTIME)
+	@printf 'module coverage_runtime;\n  initial begin\n    #1;\n    $$finish;\n  end\nendmodule\n' > $(COVERAGE_RUNTIME)/coverage_runtime.sv
+	@$(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line $(COVERAGE_RUNTIME)/coverage_runtime.sv \
+	  --top-module coverage_runtime -Mdir $(COVERAGE_RUNTIME) > $(COVERAGE_RUNTIME)/build.log 2>&1 && \
+	$(MAKE) --no-print-directory -C $(COVERAGE_RUNTIME) -f Vcoverage_runtime.mk OPT_FAST=$(VERILATOR_COVERAGE_OPT) OPT_SLOW=-O0 \
+	  $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20) \
+	  $(RUNTIME_OBJECTS) >> $(COVERAGE_RUNTIME)/build.log 2>&1 || { tail -n 30 $(COVERAGE_RUNTIME)/build.log; exit 1; }
+	@touch $@
+
+# A testbench's data is kept only when its run passed
+coverage_tb = $(call record,$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$(1).dat && \
+	cp -p $(addprefix $(COVERAGE_RUNTIME)/,$(RUNTIME_OBJECTS) $(RUNTIME_OBJECTS:.o=.d)) $(COVERAGE_DIR)/verilator/$(1)/ && \
+	timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
+	-MAKEFLAGS "$(addprefix -o ,$(RUNTIME_OBJECTS))" \
+	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) \
+	-Mdir $(COVERAGE_DIR)/verilator/$(1) > $(COVERAGE_DIR)/verilator/$(1)/build.log 2>&1 || \
+	{ tail -n 30 $(COVERAGE_DIR)/verilator/$(1)/build.log; echo "FAIL Verilator build of $(1)"; exit 1; }; \
+	$(COVERAGE_DIR)/verilator/$(1)/V$(1) $(VERILATOR_RUN) +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).dat.part \
+	> $(COVERAGE_DIR)/verilator/$(1)/run.log 2>&1; status=$$?; cat $(COVERAGE_DIR)/verilator/$(1)/run.log; \
+	[ $$status -eq 0 ] && grep -q "^PASS" $(COVERAGE_DIR)/verilator/$(1)/run.log && \
+	mv $(COVERAGE_DIR)/data/$(1).dat.part $(COVERAGE_DIR)/data/$(1).dat)
+
+cunit-%: $(BUILD) $(COVERAGE_RUNTIME)/done
 	$(call coverage_tb,$*,units)
 
-cblock-%: $(BUILD)
+cblock-%: $(BUILD) $(COVERAGE_RUNTIME)/done
 	$(call coverage_tb,$*,blocks)
 
-caligner-%: $(BUILD)
+caligner-%: $(BUILD) $(COVERAGE_RUNTIME)/done
 	$(call coverage_tb,$*,aligner)
 
 # Antecedent hits of the checkers' implications, added over the simulator's logs
