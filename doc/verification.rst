@@ -374,8 +374,8 @@ Where the checks are weaker than their names
   LATENT_WIDTH 9 is the whole range of the field, so it can fail only at
   narrower widths.
 * The unit checkers run at the default parameters in the unit testbenches, and
-  at MAX_LINKS 4, 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16 only
-  through the top-level parameter runs.
+  at the small and large lint sets (MAX_LINKS 4 and 14, ACC_W 14 and 24,
+  BUF_DEPTH 4 and 16) only through the top-level cases at those sets.
 
 I2C target tests
 ----------------
@@ -469,7 +469,7 @@ i2c_timing       69    58            238
 i2c_timing       2     61            248
 ================ ===== ============= ======================
 
-At seed 1 all five also passed in Verilator (``make vtop-NAME``), with the
+At seed 1 all five also passed in Verilator (``dv/run_top_test.py --sim verilator``), with the
 same reads and changes counted, and ``commit_live`` passed there too on the
 changed controller. Four runs at the ends of MAX_LINKS also passed, once
 each with ``dv/run_top_test.py``: ``i2c_pointer`` (seed 65) and
@@ -503,10 +503,11 @@ relock_after_two_slots the time base relocks after two    relock    a_formal_str
 Verilator builds
 ----------------
 
-``make test`` also runs ``encoder_long`` and ``commit_live`` in Verilator, as
-``top_encoder_long_verilator`` and ``top_commit_live_verilator`` in
-``build/results.txt``, both from one build of the block with every checker
-bound. ``make verilator-all`` builds and runs every unit, block and aligner
+``make test`` runs the checking pass of every top-level case in Verilator,
+from one build of the testbench with the block and every checker bound for
+each of the three parameter sets of the case list (see "Continuous
+integration"), and most unit, block and aligner testbenches from a build of
+their own. ``make verilator-all`` builds and runs every unit, block and aligner
 testbench in Verilator, outside ``make test``. The generated C++ is compiled
 with clang++, because g++ 12 ran out of memory on the configuration bank.
 
@@ -680,27 +681,115 @@ timing, because the cells have zero delay.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the checks import, stops at once if a tool is
-missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
+``.ci/run`` installs what the checks need (Debian packages, then the Python
+packages of the model and the encoder checks), stops at once if a tool is
+missing, and runs six make targets: ``lint``, ``test``, ``elab``,
 ``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
 run in the background beside the others, because much of their time is
-single-threaded, and the run waits for both before it ends. Each target's log
-is kept in ``build/ci/<target>.log``. The run prints one verdict line per
-target, with its time and the target's own pass count where it has one, and
-ends with the line ``N passed, N failed`` over the six targets. Any failing
-target fails the run, and ``make coverage`` fails when a run fails or a
-target of the coverage report is missed.
+single-threaded. ``make coverage`` follows ``make test`` and only merges and
+reports the data that ``make test`` collected. Each target's log is kept in
+``build/ci/<target>.log``. The run prints one verdict line per target with its
+wall time and CPU time, then the wall time and CPU time (user and system, of
+every process of the run) of the whole run, and it ends with the line ``N
+passed, N failed`` over the six targets. Any failing target fails the run.
 
-``make coverage`` is not part of the run. Its twelve Verilator builds of the
-top-level testbench (one per parameter set of the list) and their runs took
-far longer than the half hour that CI aims at where measured on this machine
-under load (see "Verilator builds" and "Coverage" below), and the target has
-not yet passed whole. It runs on its own.
+The budget is about 200 CPU-minutes, which is about half an hour on 8 cores
+and still under two hours on 2. The jobs of each step follow from the number
+of cores n that ``nproc`` reports:
 
-``make lint`` runs Verilator and slang on every parameter set at once, one job
-each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
-``JOBS`` tests at a time, half the number of cores by default, because each
-simulation runs two threads.
+================= ==================================================== ============
+Step              Jobs                                                 Runs beside
+================= ==================================================== ============
+``make lint``     6 (one per tool and parameter set)                   the others
+``make formal``   3 proofs at a time, 1 below 6 cores                  the others
+``make test``     n/2 make jobs and n/2 top-level cases at a time,     lint, formal
+                  4 compile jobs per Verilator build (2 below 4 cores)
+``make coverage`` merge and report only                                lint, formal
+``make elab``     1                                                    lint, formal
+``make mutants``  n/2 rows at a time                                   lint, formal
+================= ==================================================== ============
+
+Where the tests run
+~~~~~~~~~~~~~~~~~~~
+
+Every test of ``make test`` runs once. The top-level cases and most
+testbenches run in Verilator with coverage on, so the same run both checks
+and measures.
+
+=============================================== ========================================= ==========================
+Tests                                           Where                                     Builds
+=============================================== ========================================= ==========================
+every top-level case of the list                stimulus pass in the team's simulator,    3 Verilator builds of the
+                                                checking pass in Verilator with line,     testbench with the block
+                                                branch and user coverage                  (defaults, small, large)
+19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
+``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
+the three deliberate test bugs                  the team's simulator                      compiled with each run
+reference model, encoder checks,                Python                                    none
+register header
+=============================================== ========================================= ==========================
+
+Every checker that is bound into the block checks in Verilator as well, since
+none of them uses a sequence operator that Verilator 5.052 leaves unchecked
+(``or``, ``within`` or ``[->N]``). Two things differ from a run in the team's
+simulator. The antecedent covers of ``dv/checkers/mt_antecedent.svh`` are
+left out of Verilator builds, so ``make antecedents`` has no counts from a
+make test run. And ``tb_mt_link_aligner`` skips, in Verilator, its case of a
+flipped copy of the lock state and of the run counter, whose writes into the
+register copies made the build very slow. Those two upsets are still counted
+by ``upset_counters`` at the top level and by ``make upsets``.
+
+Every case of the list runs at the defaults or at one of the lint sets, small
+(MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24,
+BUF_DEPTH 16), so three builds serve the whole list, and
+``dv/run_top_test.py`` refuses a case at any other set. A case that used to
+run at one end of a range now runs at the set that holds that end, and a case
+that ran at two ends of different sets (``threshold_mode_switch`` at MAX_LINKS
+4 and BUF_DEPTH 16, ``threshold_shrink_p`` at MAX_LINKS 14 and BUF_DEPTH 4)
+runs at both sets with the same seed. Each end is still run by every test
+that ran it: ``params``, ``threshold_long``, ``threshold_poisson``,
+``threshold_train_commits`` and ``threshold_full`` at the small set,
+``repeater``, ``mode_changes``, ``params`` and the two long threshold-sum
+tests at the large set, and ``best_choice_long``, ``max_code_modes`` and
+``check_ranges`` at the small set. The ``repeater`` case at MAX_LINKS 11 (seed
+32) runs at the defaults instead. MAX_LINKS 11 is the smallest build whose
+links hold a repeater frame, but it is not an end of the range. The
+repeater's capacity rule reads OUT_LINKS, not MAX_LINKS, and it is checked at
+every set: the cases at the defaults and at the large set commit repeater
+tables, and the case at the small set checks that the repeater mode is
+refused. What the list no longer has is a repeater frame in a build with no
+spare link, which would need a fourth build of its own.
+
+The stimulus pass stays in the team's simulator. Verilator draws different
+stimuli from the same seed, so moving that pass would mean checking again
+that every case still reaches what it aims at, and the simulator's pass
+costs only a few CPU-seconds a case (below).
+
+Budget
+~~~~~~
+
+CPU time is user plus system time of every process, taken from the runs
+below on the shared 8-core machine. Wall times under that load mean little,
+CPU times are fairly honest.
+
+================================= ========================================== ===================
+Part                              Measured                                   CPU
+================================= ========================================== ===================
+Verilator build of the top-level  defaults, with ``zero_sum`` (seed 3)       19 CPU-min each,
+testbench with coverage, one per  before it, 2 compile jobs, load 25 to 40   57 for the three
+parameter set
+stimulus pass, team's simulator   ``encoder_long``, ``threshold_long``,      3 to 7 CPU-s a case
+                                  ``max_code``, ``cancel``
+checking pass in Verilator        ``max_code``, ``zero_sum``,                37 to 43 CPU-s,
+                                  ``link_loss``; ``encoder_long``            113 CPU-s
+the same case in the team's       ``zero_sum`` (seed 3), both passes         214 CPU-s
+simulator, for comparison
+Verilator run-time library        once for all testbench builds              about 50 CPU-s
+testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        about 60 CPU-s each
+in Verilator                      (127 CPU-s with the run-time library)
+reference model, encoder and      the three make targets, without the        21 CPU-s
+header checks                     two checks that need onnx
+================================= ========================================== ===================
 
 Encoder checks
 --------------
@@ -1836,26 +1925,36 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL in Verilator,
-together with the functional cover points of the top-level testbench. It runs
-every case of ``dv/tests/cases/top_tests.txt`` (every mode, the error and
-reset cases, and the parameter runs at the ends of MAX_LINKS, ACC_W and
-BUF_DEPTH), the Verilator runs of ``make test`` (``encoder_long`` and
-``commit_live`` at seed 1) and the unit, block and aligner testbenches. The
-configuration unit's own testbenches (``tb_mt_cfg_rad`` and
-``tb_mt_cfg_rad_modes``, which wraps it) are left out, because Verilator does
-not get through them in reasonable time (see "Verilator builds"). The
-configuration unit is measured through the top-level tests instead.
+together with the functional cover points of the top-level testbench. The
+data comes from the runs of ``make test`` itself, which runs every case of
+``dv/tests/cases/top_tests.txt`` once, in Verilator, and the unit, block and
+aligner testbenches once, in Verilator where they build. Nothing is run a
+second time for coverage. The configuration unit's own testbenches
+(``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``, which wraps it) run in the
+team's simulator instead, because Verilator does not get through them in
+reasonable time (see "Verilator builds"), so the configuration unit is
+measured through the top-level tests.
 
 A top-level case runs its first pass (the stimulus) in the team's simulator
 and its checking pass in Verilator, built with ``--coverage-line`` and
-``--coverage-user`` and compiled at -O1. There is one Verilator build per
-parameter set, and every case of that set reuses it. ``COVERAGE_JOBS`` (4)
-cases run at once, and the first case of each parameter set goes first, so
-the builds run side by side. The unit testbenches are built with
-``--coverage-line`` only. ``verilator_coverage`` merges the data of all runs,
-and ``dv/coverage/report.py`` reads the merged file and writes the table to
-``build/coverage/table.txt`` and every missed line and branch to
-``build/coverage/misses.txt``.
+``--coverage-user`` and compiled at -O1 (``VERILATOR_COVERAGE_OPT``). Every
+case runs at the defaults or at one of the lint sets, small (MAX_LINKS 4,
+ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), so
+there are three builds, and every case of a set reuses its build. The first
+case of each set goes first, so the builds run side by side. The unit
+testbenches are built with ``--coverage-line`` only. A run keeps its data only
+when it passes. A failed top-level case keeps it as ``coverage.dat.failed``
+and a failed testbench as ``<name>.dat.part``, out of the merge.
+
+After a finished ``make test`` (it leaves ``build/coverage/collected``),
+``make coverage`` only merges. Without that mark, on a fresh tree for
+example, it runs the collection itself: the top-level list and the Verilator
+testbenches, without the other tests of ``make test``. Every case of the
+list and every Verilator testbench must have left its data file, and a
+missing one fails the target before anything is merged. ``verilator_coverage``
+merges the files, and ``dv/coverage/report.py`` reads the merged file and
+writes the table to ``build/coverage/table.txt`` and every missed line and
+branch to ``build/coverage/misses.txt``.
 
 How the figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1869,10 +1968,15 @@ instance took it in any run. A line counts as covered only when every block
 that holds it ran. Continuous assignments carry no line point, so the line
 figure is about procedural code.
 
-The target is 90% of lines and 90% of branches over the whole block, and
-every file's figures are printed. The report fails below the target, when a
-file of the list has no data, when the data holds a line it cannot read, and
-when a cover point of the testbench was never hit.
+The target is 90% of lines and 90% of branches in every file of the list and
+over the whole block, and every cover point of the test plan hit. The report
+fails below the target, when a file of the list has no data, when the data
+holds a line it cannot read, when it holds no cover points, and when a cover
+point was never hit. A file or cover point that misses the target and cannot
+be closed yet is named in ``KNOWN_COVERAGE_MISS`` of the Makefile and in the
+README's known issues. The report then prints it as a known miss instead of
+failing, and it says so when a listed miss is met again. The block's own
+figures can never be listed.
 
 Every coverage build but the cell's own leaves ``mt_dice_bit`` out
 (``dv/coverage/hardened_cell_off.vlt``).

@@ -70,30 +70,36 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
-sets. `make test` runs the block, unit, aligner and top-level testbenches with
-every unit's assertions bound (two top-level tests also in Verilator), three
-planted checker bugs that must fail, the reference model's own tests, the
-encoder's checks against an integer ONNX graph and a floating-point network,
-and the register header check. `make elab` runs the synthesis lint (no latch,
-combinational loop, undriven or multiply driven net). `make formal` runs the
-SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks at the
-three lint parameter sets that every copy flop of a voted cell is read only by
-its own voter and that every mismatch output reaches only the upset counters.
-`make mutants` applies each of the 30 planted faults of dv/mutants/table.tsv
-to a copy of the RTL and runs the test that must catch it. Continuous integration runs
-`.ci/run`, which installs the packages and runs these five targets.
+sets. `make test` runs every case of dv/tests/cases/top_tests.txt once (test,
+seed and build parameters: the defaults or one of the two other lint sets),
+and the block, unit and aligner testbenches once, all with every unit's
+assertions bound. It also runs three planted checker bugs that must fail, the
+reference model's own tests, the encoder's checks against an integer ONNX
+graph and a floating-point network, and the register header check. The
+top-level cases and all testbenches but the configuration unit's two run in
+Verilator with line, branch and cover-point coverage, the others in the
+team's simulator. `make coverage` merges the coverage data of those runs and
+reports line, branch and cover-point coverage of the RTL against 90% for
+every file (doc/verification.rst, "Coverage"). On a tree where `make test`
+has not run, it runs the Verilator runs itself. `make elab` runs the
+synthesis lint (no latch, combinational loop, undriven or multiply driven
+net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
+"Formal proofs", and checks at the three lint parameter sets that every copy
+flop of a voted cell is read only by its own voter and that every mismatch
+output reaches only the upset counters. `make mutants` applies each of the 30
+planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
+that must catch it. Continuous integration runs `.ci/run`, which installs the
+packages, runs these six targets and prints its wall time and CPU time
+(doc/verification.rst, "Continuous integration").
 
-`make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
-testbenches in Verilator and reports line, branch and cover-point coverage of
-the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
-twelve Verilator builds and runs take far longer than CI's half hour (known
-issues). `make soak` runs the randomized soak tests at every seed and
+`make soak` runs the randomized soak tests at every seed and
 parameter set of dv/tests/cases/soak_tests.txt, two at a time, and is not in
-CI either (doc/verification.rst, "Soak tests"). The sign-off targets run
+CI (doc/verification.rst, "Soak tests"). `make test` runs each soak test at
+one seed. The sign-off targets run
 outside CI as well. `make synth` synthesizes
 the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
 counts the copies of every hardened cell, and `make eqcheck` proves that
@@ -130,7 +136,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
-| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
+| Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16) | `make test` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
@@ -305,11 +311,13 @@ syn/README.rst).
 - The port proof (`make formal`, strobe_ports) closes only with helper
   invariants on the time base's internal state, at MAX_LINKS 4, with the
   aligner and configuration nets into the time base cut to free inputs.
-- `make test` runs every top-level test at seed 1, while
-  dv/tests/cases/top_tests.txt gives each case its own seed, and nothing
-  checks that the two lists name the same tests. The rule tests
-  (check_ranges and the others of "Rules and their tests") ran at the default
-  parameters only, apart from check_ranges at MAX_LINKS 4, and they time their
+- The top-level cases run only at the defaults and at the small and large
+  lint sets, each end of a range together with the other ends of its set. A
+  value in between (such as a repeater frame in a build of exactly 11 links)
+  and a mix of ends (such as MAX_LINKS 4 with ACC_W 24) are no longer run.
+- The rule tests (check_ranges and the others of "Rules and their tests")
+  run at the default parameters only, apart from check_ranges at the small
+  set, and they time their
   commits and fast commands with fixed margins of 300 to 1,200 crossings that
   suit the testbench's I2C controller of today.
 - The payload buffer's copy of P (`u_cap`) holds the old P at the decision of
