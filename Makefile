@@ -196,12 +196,14 @@ define record
 endef
 
 # Everything runs once: the top-level cases and most testbenches in Verilator
-# with coverage, so make coverage only merges and reports their data
+# with coverage, so make coverage only merges and reports their data. The
+# top-level list goes first, because it takes longest, and it runs TOP_JOBS
+# cases at once in one of make's jobs.
 test: $(BUILD)
 	@rm -f $(RESULTS) $(COVERAGE_DIR)/collected
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_DIR)/data
-	@$(MAKE) --no-print-directory -j$(JOBS) test-header test-model test-encoder test-testbenches \
-	  test-top test-planted
+	@$(MAKE) --no-print-directory -j$(JOBS) test-top test-header test-model test-encoder test-testbenches \
+	  test-planted
 	@touch $(COVERAGE_DIR)/collected
 	@$(MAKE) --no-print-directory summary
 
@@ -301,7 +303,7 @@ coverage: $(BUILD)
 	fi
 	@$(MAKE) --no-print-directory coverage-report
 
-coverage-collect: $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner test-top
+coverage-collect: test-top $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner
 
 # Every data file that the runs must have left, merged; a missing one fails
 coverage-report:
