@@ -32,8 +32,9 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL :=
-# Files of rtl/ (mt_x.v) and cover points of the test plan (bin names) below the
-# coverage target today; each is listed in the README's known issues
+# Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
+# the report prints them) below the coverage target today; each is listed in
+# the README's known issues
 KNOWN_COVERAGE_MISS :=
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
