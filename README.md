@@ -173,22 +173,26 @@ syn/README.rst).
   take the room of a later record when the buffer is nearly full, and cut it,
   which the specification forbids. No run of the sample has shown it, and no
   test aims at it.
-- CI took 59 min 18 s (`.ci/run` on a clean clone), about twice its
-  half-hour aim, even without coverage. Most of it is `make test` (51 min 24 s
-  for 101 results), which now holds the soak, rule and I2C tests, and whose
-  Verilator build of the top-level testbench took about 14 minutes on a
-  loaded machine in the run before.
-- Coverage is not in CI and has still not run whole. `dv/verilator.vlt`
-  removed the configuration bank's huge generated functions (one expression of
-  about 24,000 lines, compiled three times), but on a machine at a load of 40
-  to 55 each coverage build of the top-level testbench still took 26 minutes
-  of wall time at -O0, and encoder_long then took about 27 minutes to
-  simulate. Only the default parameters, MAX_LINKS 4 and MAX_LINKS 14 were
-  built, and 18 of the list's cases ran and passed (figures above). The other
-  cases, the builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes,
-  the tests added since, and 27 cover points that only those cases reach have
-  not been measured. `mt_commit_ctrl` was below 90% in that partial run (8 of
-  11 lines, 7 of 8 branches).
+- `.ci/run` has not yet run in its present form, in which `make test` runs
+  every top-level case once in Verilator with coverage and CI runs `make
+  coverage`. The last run before it took 59 min 18 s on a clean clone, about
+  twice its half-hour aim, without coverage. Of the present parts, the three
+  coverage builds of the top-level testbench alone took about 19 CPU-minutes
+  each (57 of the budget of about 200), so the budget is not shown to be met
+  (doc/verification.rst, "Continuous integration").
+- Since `make test` runs tb_mt_link_aligner in Verilator, its case of a
+  flipped copy of the lock flag and of the run counter, which Verilator
+  builds leave out, runs only when the testbench runs in the team's simulator
+  (`make unit-tb_mt_link_aligner`, and `make mutants`). The antecedent counts
+  of `make antecedents` likewise come only from runs in the team's simulator,
+  and `make test` no longer leaves any.
+- Coverage has still not run whole. Under the present flow only a few
+  top-level cases at the defaults and the small and large sets, and two
+  testbenches, ran in this branch's measurements, so there is no figure for
+  the whole block yet and `KNOWN_COVERAGE_MISS` is empty. In the earlier
+  partial run (18 cases), `mt_commit_ctrl` was below 90% (8 of 11 lines, 7 of
+  8 branches), and it will fail `make coverage` unless later tests reach it,
+  because every file must now reach 90% on its own.
 - The soak tests read LINK_LOCKED and TAG_MISMATCH_COUNT only after every
   link has locked afresh at an active LOCK_N of 5 or more, and the other status
   registers and counters only once every planned event has passed, because
