@@ -183,9 +183,9 @@ syn/README.rst).
 - Since `make test` runs tb_mt_link_aligner in Verilator, its case of a
   flipped copy of the lock flag and of the run counter, which Verilator
   builds leave out, runs only when the testbench runs in the team's simulator
-  (`make unit-tb_mt_link_aligner`, and `make mutants`). The antecedent counts
-  of `make antecedents` likewise come only from runs in the team's simulator,
-  and `make test` no longer leaves any.
+  (`make unit-tb_mt_link_aligner`, and on the mutants of `make mutants`). The
+  antecedent counts of `make antecedents` likewise come only from runs in the
+  team's simulator, and `make test` no longer leaves any.
 - Coverage has still not run whole. Under the present flow only a few
   top-level cases at the defaults and the small and large sets, and two
   testbenches, ran in this branch's measurements, so there is no figure for
