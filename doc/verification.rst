@@ -787,8 +787,11 @@ simulator, for comparison
 Verilator run-time library        once for all testbench builds              about 50 CPU-s
 testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        about 60 CPU-s each
 in Verilator                      (127 CPU-s with the run-time library)
+reference model run of a case     ``max_code``, ``encoder_long``             2 to 8 CPU-s
 reference model, encoder and      the three make targets, without the        21 CPU-s
 header checks                     two checks that need onnx
+``make lint``                     6 lints, 2 at a time                       8.5 CPU-min
+``make elab``                     synthesis lint of the block                3 CPU-s
 ================================= ========================================== ===================
 
 Encoder checks
