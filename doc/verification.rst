@@ -2108,6 +2108,17 @@ discards, a commit rejected by the check, a cancelled commit and a write held
 in the commit window. They are not holes of the test list, and no test or
 exclusion was added for them.
 
+Since then ``make test`` collects the data and ``make coverage`` only
+reports, and the list was cut to three builds. That flow has not yet run
+whole either. Its merge and report were tried on the data of four cases at
+the defaults (``encoder_long`` 1, ``max_code`` 2, ``zero_sum`` 3,
+``link_loss`` 4) and two testbenches (``tb_mt_time_base``, ``tb_mt_sync``),
+which gave 402 of 411 lines, 313 of 332 branches and 31 of 100 cover points.
+Those figures only show that the steps work. The report failed, as it must,
+on the cover points and on the files below 90% (``mt_commit_ctrl``,
+``mt_cfg_check``, ``mt_event_counters``, ``mt_record_bounds`` and the RAM
+wrapper, whose own testbenches were not in the merge), and a case left out
+of the data failed it before the merge.
 
 Rules and their tests
 ---------------------
