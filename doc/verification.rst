@@ -702,11 +702,12 @@ Step              Jobs                                                 Runs besi
 ================= ==================================================== ============
 ``make lint``     6 (one per tool and parameter set)                   the others
 ``make formal``   3 proofs at a time, 1 below 6 cores                  the others
-``make test``     n/2 make jobs and n/2 top-level cases at a time,     lint, formal
-                  4 compile jobs per Verilator build (2 below 4 cores)
+``make test``     3n/4 top-level cases at a time (at least 2), and     lint, formal
+                  n/2 make jobs (at least 2) for the rest, 4 compile
+                  jobs per Verilator build (2 below 4 cores)
 ``make coverage`` merge and report only                                lint, formal
 ``make elab``     1                                                    lint, formal
-``make mutants``  n/2 rows at a time                                   lint, formal
+``make mutants``  n/2 rows at a time (at least 1)                     lint, formal
 ================= ==================================================== ============
 
 Where the tests run
