@@ -707,7 +707,7 @@ Step              Jobs                                                 Runs besi
                   jobs per Verilator build (2 below 4 cores)
 ``make coverage`` merge and report only                                lint, formal
 ``make elab``     1                                                    lint, formal
-``make mutants``  n/2 rows at a time (at least 1)                     lint, formal
+``make mutants``  n/2 rows at a time (at least 1)                      lint, formal
 ================= ==================================================== ============
 
 Where the tests run
