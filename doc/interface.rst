@@ -75,7 +75,8 @@ outputs are known from the second rising edge of clk after rst_n falls. The
 one exception is i2c_sda_oe, which goes low as soon as rst_n falls (see I2C
 target). While the core is in reset, strobes are
 ignored, the I2C target does not acknowledge and i2c_sda_oe is low. A strobe
-or an I2C START in the first cycle after reset is taken like any later one.
+or an I2C START in the first cycle after reset is taken like any later one,
+and an I2C START before it is not (see I2C target for its cycle at the pins).
 There is one clock domain, so this reset is the only one.
 
 Input words and alignment
@@ -760,6 +761,23 @@ own address, both register address bytes and every data byte written. A
 different device address is not acknowledged and the target waits for the
 next START. A START or STOP in the middle of a byte abandons that byte.
 
+Where a byte ends is counted in rising edges of SCL at the pin, from the START
+or from the end of the last acknowledge bit. The byte is whole at its eighth
+rise, and the middle of the byte is the SCL high phase after its first to
+seventh rise. Because SDA may only move for a START or STOP after SCL has
+risen, the rise before the condition clocks a bit of the byte like any other.
+A controller that sends seven bits and then a STOP or a repeated START
+therefore completes the byte with the condition, whose eighth bit is 0 before
+a STOP and 1 before a repeated START. That byte is taken like every whole byte:
+a data byte is written at the time given below, a register address low byte
+sets the pointer, and a device address byte has no effect, since its
+acknowledge never comes. The condition then ends the transfer in place of the
+acknowledge bit, which is not clocked and not driven. For example, a write to
+0x0109 whose data byte is cut by a STOP after the seven bits 1010110 writes
+0xAC to TRAIN_COUNT, and a current-address read that follows starts at
+HEADER (0x010A). A byte cut after one to six bits is dropped, and a register
+address low byte cut that way leaves the pointer where it was.
+
 The register pointer takes the new address only when the low byte of the
 register address has been received. A transaction that ends after the high
 byte, with a STOP or a repeated START, leaves the pointer where it was, so a
@@ -769,7 +787,20 @@ byte 0x02, a current-address read returns TRAIN_COUNT (0x0109).
 
 i2c_sda_oe goes low as soon as rst_n is asserted, without waiting for a clock
 edge, so the target never holds SDA low through a reset. It stays low while
-the core is in reset, and the target is idle when the core leaves reset.
+the core is in reset, and the target is idle when the core leaves reset. This
+holds with SCL high or low when rst_n falls, in any bit of a byte and in an
+acknowledge. A transfer that a reset cuts is not resumed: the target drives no
+bit of it and acknowledges nothing until the next START, repeated or not.
+
+The first START that the target answers is also counted at the pins. Take r as
+the cycle in which rst_n rises at the pin, so that the edge ending r samples it
+high first. The first cycle after reset is then r + 2, and a START whose SDA
+falls at the pin in cycle r + 2 or later (SDA sampled high at the edge ending
+the cycle before and low at the edge ending it, with SCL high) is answered like
+any later one. A START whose SDA falls in cycle r + 1 or earlier happened while
+the core was in reset, and the target does not take it, even though the
+synchronizers and the filter below bring it to the target after the core has
+left reset. The target then treats that transfer as one cut by a reset.
 
 SCL and SDA are sampled in clk through two-flop synchronizers and a glitch
 filter that ignores pulses shorter than 3 cycles. The target works when:
@@ -788,6 +819,16 @@ and applied then or held as described under the commit. With c the cycle in
 which SCL falls at the pin at the end of the acknowledge bit before a byte to
 be read (the address acknowledge or the previous data acknowledge), the byte is
 taken from the register in cycle c + 6.
+
+A reset that meets one of these bytes is counted in the same cycles. The core
+is in reset from the cycle in which rst_n falls at the pin to the last cycle
+before the first cycle after reset. A written byte is dropped when the core is
+in reset in any cycle from c to c + 6, and so is a byte to be read, which then
+reads as all ones because no bit of it is driven. When the core is out of
+reset from c to c + 6, the write is presented or the read byte taken in cycle
+c + 6 as above. A reset after that drops a write that is still held, and
+releases SDA at once in a read, so the controller sees the byte's bits that it
+sampled before rst_n fell and ones from then on.
 
 Radiation hardening
 -------------------
