@@ -391,9 +391,14 @@ class Control:
             self._log_status(cycle)
 
         if write is not None:
-            first = write.cycle
-            if not all(self.active[c] for c in range(first, cycle + 1) if c >= 0):
-                raise ModelError(write, "I2C byte overlaps a reset release; the target state is open")
+            states = [self.active[c] for c in range(max(write.cycle, 0), cycle + 1)]
+            if None in states:
+                raise ModelError(write, "I2C byte begins before the first reset")
+            if not all(states):
+                # The reset idled the target between the byte's last bit and its presentation.
+                self.notes.append(f"I2C byte of cycle {write.cycle} meets a reset before cycle {cycle}, dropped")
+                write = None
+        if write is not None:
             if self.pending:
                 raise ModelError(write, "second register write while one is still held")
             self.pending.append(write)

@@ -116,7 +116,7 @@ def _payload(config, latents, energies, codes, buffered):
     raise AssertionError(f"mode {mode} in an active table")
 
 
-def read_register(control, address, cycle, record):
+def read_register(control, address, cycle, record, before=None):
     stimulus = control.stimulus
     fixed = {
         k.REG_ID: k.ID_VALUE,
@@ -130,7 +130,7 @@ def read_register(control, address, cycle, record):
     if address in k.COUNTER_ADDRESSES:
         return control.counters[k.COUNTER_ADDRESSES[address]].value_at(cycle, READ_MARGIN, record)
     if address in control.timelines:
-        return control.timelines[address].value_at(cycle, READ_MARGIN, record)
+        return control.timelines[address].value_at(cycle, READ_MARGIN, record, before)
     return 0
 
 
@@ -142,9 +142,19 @@ def _reads(control):
         if cycle > control.end:
             control.notes.append(f"read of cycle {record.cycle} ends after the run, not modelled")
             continue
-        if not all(control.active[c] for c in range(record.cycle, cycle + READ_MARGIN + 1)):
-            raise ModelError(record, "I2C read in or next to a reset; the target's answer is open")
-        value = read_register(control, address, cycle, record)
+        states = control.active[record.cycle:cycle + READ_MARGIN + 1]
+        if None in states:
+            raise ModelError(record, "I2C read before the first reset")
+        if not all(states[:k.I2C_DELAY + 1]):
+            # The reset idles the target before it takes the byte, so no bit is driven.
+            control.notes.append(f"read of cycle {record.cycle} meets a reset before cycle {cycle}, reads 0xff")
+            value = 0xFF
+        else:
+            # A reset just after the byte is taken does not change it.
+            reset_from = None
+            if not all(states):
+                reset_from = cycle + 1 + states[k.I2C_DELAY + 1:].index(False)
+            value = read_register(control, address, cycle, record, reset_from)
         lines.append((record.cycle, f"read {record.cycle} {address_text} {value:02x}"))
     return lines
 

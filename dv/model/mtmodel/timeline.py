@@ -22,11 +22,12 @@ class Timeline:
                 if first <= cycle + margin and last >= cycle - margin]
         return ", ".join(f"{first} to {last}" for first, last in near)
 
-    def value_at(self, cycle, margin, record):
+    def value_at(self, cycle, margin, record, before=None):
+        """The value in cycle, where no change may land within margin; changes from before on are left out."""
         prior = None
         possible = []
         for first, last, value in sorted(self.changes, key=lambda change: change[0]):
-            if first > cycle + margin:
+            if first > cycle + margin or (before is not None and first >= before):
                 break
             if last < cycle - margin and not possible:
                 prior = value

@@ -107,6 +107,49 @@ def test_write_in_reset_is_ignored():
     assert result.reads[100] == 0xA5
 
 
+def test_write_cut_by_a_short_reset_is_dropped():
+    # rst_n low in cycle 100 only: in reset 100 to 102, the phase restarts at 0 in 103.
+    # The byte of cycle 98 would be presented in 104 and land in 106 (phase 3).
+    bench = Bench()
+    bench.line("reset 100 101")
+    bench.line("i2c_write 98 0x010a 0x5a")
+    bench.read(130, 0x010A)
+    bench.line("i2c_write 140 0x010a 0x3c")  # presented in 146, phase 4
+    bench.read(150, 0x010A)
+    result = bench.run(200)
+    assert result.reads[130] == 0xA5
+    assert result.reads[150] == 0x3C
+
+
+def test_read_next_to_a_reset():
+    # HEADER is 0x5A from cycle 22 on. rst_n falls in cycle 200.
+    bench = Bench()
+    bench.line("i2c_write 10 0x010a 0x5a")
+    bench.line("reset 200 210")
+    bench.read(198, 0x010A)  # taken before the reset: the old value
+    bench.read(199, 0x010A)
+    bench.read(200, 0x010A)  # the reset falls in the cycle the byte is taken: nothing driven
+    bench.read(205, 0x010A)  # the SCL fall before the byte meets the reset
+    bench.read(218, 0x010A)  # record in 212, the first cycle after reset
+    result = bench.run(300)
+    assert result.reads[198] == 0x5A
+    assert result.reads[199] == 0x5A
+    assert result.reads[200] == 0xFF
+    assert result.reads[205] == 0xFF
+    assert result.reads[218] == 0xA5
+
+
+def test_read_with_the_reset_release_before_it_is_taken():
+    # The core leaves reset in 212; a byte whose SCL fall is in 211 is never taken.
+    bench = Bench()
+    bench.line("reset 200 210")
+    bench.read(217, 0x0000)
+    bench.read(218, 0x0000)
+    result = bench.run(300)
+    assert result.reads[217] == 0xFF
+    assert result.reads[218] == 0x4D
+
+
 def test_check_status():
     bench = Bench()
     settings = [
