@@ -357,18 +357,21 @@
     endtask
 
     // A reset in the middle of a transfer. The target lets SDA go at once,
-    // ignores the rest of the transfer, and answers the next START.
-    task reset_in_transfer(mt_i2c_request request, bit drives);
+    // ignores the rest of the transfer, and answers the next START. A cut in
+    // an SCL high phase drops rst_n 2 cycles after SCL rises, and one in a
+    // low phase low_first to low_last cycles after SCL falls.
+    task reset_in_transfer(mt_i2c_request request, bit drives, int low_first = 0, int low_last = 0);
       longint c0;
       longint c1;
       logic   oe_was;
       u_i2c.reset_cycle = -1;
       u_i2c.requests.push_back(request);
       while (u_i2c.reset_cycle < 0) @(negedge clk);
-      c0 = u_i2c.reset_cycle + 2;
+      c0 = u_i2c.reset_cycle + ((low_last > 0) ? rng.range(low_first, low_last) : 2);
       c1 = c0 + rng.range(3, 40);
       reset_from = c0;
       reset_to   = c1;
+      u_i2c.answer_from = c1 + 2;
       u_source.plan_reset(c0, c1);
 
       // i2c_sda_oe just after the edge that starts cycle c0, and 0.1 ns after
@@ -390,7 +393,8 @@
       while (!request.done) @(posedge clk);
       @(negedge clk);
       u_i2c.reset_cycle = -1;
-      u_i2c.pointer     = -1;
+      u_i2c.answer_from = -1;
+      if (request.pointer_after < 0) u_i2c.pointer = -1;
       shadow.set_reset();
       active.set_reset();
     endtask
@@ -521,6 +525,328 @@
       report_target_watch();
     endtask
 
+    // A STOP or repeated START after seven bits of a byte. The rise of SCL
+    // before the condition clocks the eighth bit (0 before a STOP, 1 before a
+    // START), so the byte is whole and taken, and the controller writes the
+    // stimulus record of a data byte at that rise.
+    task test_i2c_cut_seven();
+      mt_i2c_request request;
+      bit [7:0]      data [$];
+      int            pointer_was;
+      int            address;
+      bring_up();
+      u_i2c.watch_target = 1'b1;
+      write_marks();
+
+      // a data byte and STOP: written with bit 0 clear, the pointer after it
+      address = mark_address();
+      request = script();
+      send_pointer(request, address);
+      request.partial(8'(rng.next()), 7, address);
+      request.stop();
+      request.pointer_after = address + 1;
+      i2c(request);
+      read_current(2);
+      read_regs(address, 1);
+
+      // a second data byte and a repeated START: written with bit 0 set, then
+      // a current-address read from the byte after it
+      address = mark_address();
+      request = script();
+      send_pointer(request, address);
+      data.delete();
+      data.push_back(8'(rng.next()));
+      send_data(request, address, data);
+      request.partial(8'(rng.next()), 7, address + 1);
+      request.start();
+      read_from(request, address + 2, 2);
+      request.stop();
+      request.pointer_after = address + 4;
+      i2c(request);
+      read_regs(address, 3);
+
+      // the register address low byte and STOP: the pointer takes the
+      // address with bit 0 clear
+      address = mark_address();
+      request = script();
+      send_device(request, 1'b0);
+      void'(request.send(8'(address >> 8), 1));
+      request.partial(8'(address), 7);
+      request.stop();
+      request.pointer_after = address & 16'hFFFE;
+      i2c(request);
+      read_current(2);
+
+      // the low byte and a repeated START: bit 0 set, and a read from there
+      address = mark_address();
+      request = script();
+      send_device(request, 1'b0);
+      void'(request.send(8'(address >> 8), 1));
+      request.partial(8'(address), 7);
+      request.start();
+      read_from(request, address | 1, 2);
+      request.stop();
+      request.pointer_after = (address | 1) + 2;
+      i2c(request);
+      read_current(1);
+
+      // the high byte and STOP, and the high byte and a repeated START: the
+      // pointer stays
+      read_regs(mark_address(), 1);
+      pointer_was = u_i2c.pointer;
+      request = script();
+      send_device(request, 1'b0);
+      request.partial(8'(rng.next()), 7);
+      request.stop();
+      request.pointer_after = pointer_was;
+      i2c(request);
+      read_current(1);
+      pointer_was = u_i2c.pointer;
+      request = script();
+      send_device(request, 1'b0);
+      request.partial(8'(rng.next()), 7);
+      request.start();
+      read_from(request, pointer_was, 2);
+      request.stop();
+      request.pointer_after = pointer_was + 2;
+      i2c(request);
+      read_current(1);
+
+      // the device address and STOP: no effect
+      read_regs(mark_address(), 1);
+      pointer_was = u_i2c.pointer;
+      request = script();
+      request.partial({u_i2c.device, 1'b0}, 7);
+      request.stop();
+      request.pointer_after = pointer_was;
+      i2c(request);
+      read_current(1);
+
+      // the device address and a repeated START, which makes it a read
+      // address that is never acknowledged, then a write
+      address = mark_address();
+      request = script();
+      request.partial({u_i2c.device, 1'b0}, 7);
+      request.start();
+      send_pointer(request, address);
+      data.delete();
+      data.push_back(8'(rng.next()));
+      send_data(request, address, data);
+      request.stop();
+      request.pointer_after = address + 1;
+      i2c(request);
+      read_regs(address, 1);
+      read_current(1);
+      wait_periods(10);
+      report_target_watch();
+    endtask
+
+    // Resets with SCL low, in a byte and in an acknowledge, with the target
+    // driving SDA and without. A cut where the target drives drops rst_n 10
+    // to 14 cycles after SCL falls, once the target has moved SDA and before
+    // SCL rises again.
+    localparam int DRIVEN_FIRST = 10;
+    localparam int LOW_LAST = 14;
+
+    task test_i2c_reset_low();
+      mt_i2c_request request;
+      mt_i2c_step    step;
+      bit [7:0]      data [$];
+      int            zero_bits [4] = '{7, 5, 4, 1};
+      int            address;
+      int            target;
+      bring_up();
+      u_i2c.watch_target = 1'b1;
+      write_marks();
+
+      // the device address acknowledge, which the target pulls low
+      address = mark_address();
+      request = script();
+      step = request.send({u_i2c.device, 1'b0}, -1);
+      step.reset_low_bit = 8;
+      void'(request.send(8'(address >> 8), -1));
+      void'(request.send(8'(address), -1));
+      void'(request.send(8'(rng.next()), -1, address));
+      request.stop();
+      reset_in_transfer(request, 1'b1, DRIVEN_FIRST, LOW_LAST);
+      read_regs(address, 2);
+
+      // a 0 bit of ID being read, which the target pulls low; the bits
+      // before it are checked
+      request = script();
+      send_pointer(request, `MT_REG_ID);
+      request.start();
+      send_device(request, 1'b1, `MT_REG_ID);
+      step = request.receive(`MT_REG_ID, 1'b1, `MT_REG_REVISION);
+      step.reset_low_bit = zero_bits[rng.range(0, 3)];
+      void'(request.receive(-1, 1'b0));
+      request.stop();
+      reset_in_transfer(request, 1'b1, DRIVEN_FIRST, LOW_LAST);
+      read_regs(`MT_REG_ID, 2);
+
+      // the first low phase of a read byte, before the target takes it
+      write_marks();
+      address = mark_address();
+      request = script();
+      send_pointer(request, address);
+      request.start();
+      send_device(request, 1'b1, address);
+      step = request.receive(address, 1'b0);
+      step.reset_low_bit = 7;
+      request.stop();
+      reset_in_transfer(request, 1'b0, 1, 6);
+      read_regs(address, 1);
+
+      // the controller's acknowledge after a whole read byte: the next byte
+      // is not driven
+      request = script();
+      send_pointer(request, `MT_REG_ID);
+      request.start();
+      send_device(request, 1'b1, `MT_REG_ID);
+      step = request.receive(`MT_REG_ID, 1'b1, `MT_REG_REVISION);
+      step.reset_low_bit = 8;
+      void'(request.receive(-1, 1'b1));
+      void'(request.receive(-1, 1'b0));
+      request.stop();
+      reset_in_transfer(request, 1'b0, 1, LOW_LAST);
+      read_regs(`MT_REG_ID, 2);
+
+      // inside the second data byte of a write; after the reset a repeated
+      // START opens a write that must be answered
+      write_marks();
+      address = rng.range(`MT_REG_IDLE_WORD, `MT_REG_TRAIN_WORD + 1);
+      target  = mark_address();
+      request = script();
+      send_pointer(request, address);
+      data.delete();
+      data.push_back(8'(rng.next()));
+      send_data(request, address, data);
+      step = request.send(8'(rng.next()), -1, address + 1);
+      step.reset_low_bit = rng.range(0, 7);
+      void'(request.send(8'(rng.next()), -1, address + 2));
+      request.start();
+      send_pointer(request, target);
+      data.delete();
+      data.push_back(8'(rng.next()));
+      send_data(request, target, data);
+      request.stop();
+      request.pointer_after = target + 1;
+      reset_in_transfer(request, 1'b0, 1, LOW_LAST);
+      read_current(1);
+      read_regs(address, 3);
+      read_regs(target, 1);
+
+      // the acknowledge of a written data byte, which the target pulls low
+      write_marks();
+      address = mark_address();
+      request = script();
+      send_pointer(request, address);
+      void'(request.send(8'(rng.next()), -1, address));
+      step = request.send(8'(rng.next()), -1, address + 1);
+      step.reset_low_bit = 8;
+      void'(request.send(8'(rng.next()), -1, address + 2));
+      request.stop();
+      reset_in_transfer(request, 1'b1, DRIVEN_FIRST, LOW_LAST);
+      read_regs(address, 3);
+
+      // the block works again once configured
+      write_marks();
+      read_regs(`MT_REG_TRAIN_COUNT, 11);
+      shadow.tag_offset = u_source.fe_delay;
+      write_reg(`MT_REG_TAG_OFFSET, 8'(u_source.fe_delay));
+      commit_and_wait();
+      wait_periods(20);
+      report_target_watch();
+    endtask
+
+    // A reset with the bus idle, and a transfer whose START falls at the pin
+    // `early` cycles before the first cycle after reset
+    task reset_then_start(mt_i2c_request request, int early);
+      longint c0;
+      longint c1;
+      c0 = cycle + `MT_I2C_MIN_PHASE + rng.range(2, 30);
+      c1 = c0 + rng.range(3, 40);
+      request.start_at = c1 + 2 - early;
+      u_i2c.requests.push_back(request);
+      reset_from = c0;
+      reset_to   = c1;
+      u_source.plan_reset(c0, c1);
+      wait_cycle(c0);
+      rst_n = 1'b0;
+      tb_log.stim($sformatf("reset %0d %0d", c0, c1));
+      wait_cycle(c1);
+      rst_n = 1'b1;
+      u_source.fcmd_plan[u_source.period_next()+4] = `MT_FCMD_CROSSING_RESET;
+      while (!request.done) @(posedge clk);
+      @(negedge clk);
+      if (request.kind == I2C_SCRIPT && request.pointer_after < 0) u_i2c.pointer = -1;
+      shadow.set_reset();
+      active.set_reset();
+    endtask
+
+    // The first START answered after reset: one in the first cycle after
+    // reset is, one in the cycle before is not
+    task test_i2c_reset_start();
+      mt_i2c_request request;
+      bit [7:0]      data [$];
+      int            address;
+      int            target;
+      bring_up();
+      u_i2c.watch_target = 1'b1;
+      write_marks();
+
+      // a read and a write whose START falls in the first cycle after reset
+      request = new(I2C_READ, mark_address(), 3);
+      reset_then_start(request, 0);
+      read_current(1);
+      address = mark_address();
+      data.delete();
+      for (int i = 0; i < 2; i++) data.push_back(8'(rng.range(1, 255)));
+      request      = new(I2C_WRITE, address);
+      request.data = data;
+      reset_then_start(request, 0);
+      read_regs(address, 2);
+
+      // a write whose START falls in the last cycle of reset: nothing is
+      // acknowledged or written
+      address = mark_address();
+      request = script();
+      void'(request.send({u_i2c.device, 1'b0}, 0));
+      void'(request.send(8'(address >> 8), 0));
+      void'(request.send(8'(address), 0));
+      void'(request.send(8'(rng.range(1, 255)), 0));
+      request.stop();
+      reset_then_start(request, 1);
+      read_regs(address, 2);
+
+      // a read whose START falls in the last cycle of reset: no byte driven,
+      // and a repeated START after it is answered
+      target  = mark_address();
+      request = script();
+      void'(request.send({u_i2c.device, 1'b1}, 0));
+      void'(request.receive(-1, 1'b1));
+      void'(request.receive(-1, 1'b0));
+      request.start();
+      send_pointer(request, target);
+      data.delete();
+      data.push_back(8'(rng.range(1, 255)));
+      send_data(request, target, data);
+      request.stop();
+      request.pointer_after = target + 1;
+      reset_then_start(request, 1);
+      read_current(1);
+      read_regs(target, 1);
+
+      // the block works again once configured
+      write_marks();
+      read_regs(`MT_REG_TRAIN_COUNT, 11);
+      shadow.tag_offset = u_source.fe_delay;
+      write_reg(`MT_REG_TAG_OFFSET, 8'(u_source.fe_delay));
+      commit_and_wait();
+      wait_periods(20);
+      report_target_watch();
+    endtask
+
     function void report_target_watch();
       if (WITH_DUT == 0) return;
       $display("target timing: %0d changes of i2c_sda_oe watched", sda_oe_changes);
@@ -535,6 +861,9 @@
         "i2c_other_device": test_i2c_other_device();
         "i2c_reset_cut":    test_i2c_reset_cut();
         "i2c_timing":       test_i2c_timing();
+        "i2c_cut_seven":    test_i2c_cut_seven();
+        "i2c_reset_low":    test_i2c_reset_low();
+        "i2c_reset_start":  test_i2c_reset_start();
         default:            known = 1'b0;
       endcase
     endtask

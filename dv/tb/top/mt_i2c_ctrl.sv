@@ -32,15 +32,25 @@ module mt_i2c_ctrl (
   mt_i2c_request requests [$];
 
   // Scripted transactions. A reset cut (reset_cycle, set in the cycle SCL
-  // rises for the step's reset_bit) mutes the controller: no stimulus records
-  // and no checked acknowledge from then on, and the target must leave SDA
-  // alone.
+  // rises for the step's reset_bit, or falls for its reset_low_bit) mutes the
+  // controller: no stimulus records and no checked acknowledge from then on,
+  // and the target must leave SDA alone. A START from answer_from on, which
+  // the test sets to the first cycle after that reset, ends the mute.
   i2c_timing_e   timing = I2C_TIMING_RANDOM;
   i2c_glitch_e   glitch = GLITCH_NONE;
   bit            cut_here = 1'b0;
+  bit            cut_low_here = 1'b0;
   bit            muted = 1'b0;
   bit            read_noted = 1'b0;
   longint        reset_cycle = -1;
+  longint        answer_from = -1;
+  longint        script_start_at = -1;
+  longint        start_fell = -1;
+
+  // A data byte cut after seven bits, which the next STOP or START completes
+  bit            byte_open = 1'b0;
+  int            open_address;
+  bit [7:0]      open_value;
 
   // SCL as the bus means it, without glitches, and the cycle of its last
   // fall, for the testbench's watch on the target's timing
@@ -115,6 +125,11 @@ module mt_i2c_ctrl (
     pulse_at = high / 2 + 6;
 
     // SCL low
+    if (cut_low_here) begin
+      reset_cycle  = cycle;
+      muted        = 1'b1;
+      cut_low_here = 1'b0;
+    end
     tick(change);
     sda_pull = drive && !value;
     if (rise_at >= 0) begin
@@ -185,6 +200,20 @@ module mt_i2c_ctrl (
     clock_bit(1'b1, !more, -1, more ? NOTE_READ : NOTE_NONE, next_address, 8'h00, seen);
   endtask
 
+  // The rise of SCL before a STOP or repeated START clocks the eighth bit of
+  // a byte cut after seven, which makes that byte whole.
+  function automatic void close_byte(bit last_bit);
+    if (byte_open && !muted)
+      tb_log.stim($sformatf("i2c_write %0d %0d %0d", cycle, open_address, {open_value[7:1], last_bit}));
+    byte_open = 1'b0;
+  endfunction
+
+  // The target must leave SDA alone while SCL is high for a condition.
+  function automatic void expect_released(string what);
+    if (check_acks && sda !== 1'b1)
+      tb_log.error($sformatf("I2C: the target held SDA low at a %s (cycle %0d)", what, cycle));
+  endfunction
+
   // START from an idle bus (SDA falls in cycle start_at if set) or a repeated START
   task automatic start_condition(input longint start_at);
     if (scl_level) begin
@@ -193,7 +222,9 @@ module mt_i2c_ctrl (
         if (start_at < cycle) $fatal(1, "I2C: START asked for cycle %0d, now %0d", start_at, cycle);
         wait_cycle(start_at);
       end
-      sda_pull = 1'b1;
+      expect_released("START from an idle bus");
+      sda_pull   = 1'b1;
+      start_fell = cycle;
       tick(CONDITION_GAP);
       set_scl(1'b0);
     end else begin
@@ -201,8 +232,11 @@ module mt_i2c_ctrl (
       sda_pull = 1'b0;
       tick(PHASE - DATA_GAP);
       set_scl(1'b1);
+      close_byte(1'b1);
       tick(CONDITION_GAP);
-      sda_pull = 1'b1;
+      expect_released("repeated START");
+      sda_pull   = 1'b1;
+      start_fell = cycle;
       tick(PHASE - CONDITION_GAP);
       set_scl(1'b0);
     end
@@ -213,6 +247,7 @@ module mt_i2c_ctrl (
     sda_pull = 1'b1;
     tick(PHASE - DATA_GAP);
     set_scl(1'b1);
+    close_byte(1'b0);
     tick(CONDITION_GAP);
     sda_pull = 1'b0;
     idle_since = cycle;
@@ -228,8 +263,10 @@ module mt_i2c_ctrl (
 
     timing = r.timing;
     if (r.kind == I2C_SCRIPT) begin
-      read_noted = 1'b0;
+      read_noted      = 1'b0;
+      script_start_at = r.start_at;
       foreach (r.steps[i]) run_step(r.steps[i]);
+      if (byte_open) $fatal(1, "I2C: a script ends inside a byte");
       if (r.pointer_after >= 0) pointer = r.pointer_after;
       glitch     = GLITCH_NONE;
       muted      = 1'b0;
@@ -285,18 +322,29 @@ module mt_i2c_ctrl (
     bit         noted;
 
     case (step.kind)
-      STEP_START: start_condition(-1);
-      STEP_STOP:  stop_condition();
+      STEP_START: begin
+        start_condition(script_start_at);
+        script_start_at = -1;
+        if (muted && answer_from >= 0 && start_fell >= answer_from) muted = 1'b0;
+      end
+      STEP_STOP: stop_condition();
 
       STEP_SEND, STEP_BITS: begin
         glitch = step.glitch;
         for (int i = 7; i > 7 - step.bits; i--) begin
-          cut_here = step.reset_bit == i;
+          cut_here     = step.reset_bit == i;
+          cut_low_here = step.reset_low_bit == i;
           clock_bit(1'b1, step.value[i], -1, (i == 0 && step.address >= 0) ? NOTE_WRITE : NOTE_NONE,
                     step.address, step.value, seen);
         end
+        if (step.kind == STEP_BITS && step.bits == 7 && step.address >= 0) begin
+          byte_open    = 1'b1;
+          open_address = step.address;
+          open_value   = step.value;
+        end
         if (step.kind == STEP_SEND) begin
-          cut_here = step.reset_bit == ACK_BIT;
+          cut_here     = step.reset_bit == ACK_BIT;
+          cut_low_here = step.reset_low_bit == ACK_BIT;
           clock_bit(1'b0, 1'b1, -1, (step.read_address >= 0) ? NOTE_READ : NOTE_NONE, step.read_address, 8'h00,
                     seen);
           if (step.ack == 1) expect_ack(seen === 1'b0, $sformatf("byte %02h", step.value));
@@ -314,12 +362,14 @@ module mt_i2c_ctrl (
         read_noted = 1'b0;
         known      = 8'h00;
         for (int i = 7; i >= 0; i--) begin
-          cut_here = step.reset_bit == i;
+          cut_here     = step.reset_bit == i;
+          cut_low_here = step.reset_low_bit == i;
           clock_bit(1'b0, 1'b1, -1, NOTE_NONE, 0, 8'h00, seen);
           value[i] = seen;
           known[i] = !muted;
         end
-        cut_here = step.reset_bit == ACK_BIT;
+        cut_here     = step.reset_bit == ACK_BIT;
+        cut_low_here = step.reset_low_bit == ACK_BIT;
         clock_bit(1'b1, !step.more, -1, (step.read_address >= 0) ? NOTE_READ : NOTE_NONE, step.read_address, 8'h00,
                   seen);
         if (check_acks && noted && known == 8'hFF) tb_log.check_read(taken, step.address, value);

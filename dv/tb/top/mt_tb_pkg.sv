@@ -921,6 +921,8 @@ package mt_tb_pkg;
   // read from address and may be followed by another (more, read_address).
   // reset_bit names the bit (7 to 0, or 8 for the acknowledge) in which a
   // test resets the block; the controller gives the cycle SCL rises for it.
+  // reset_low_bit does the same for the SCL low phase before that bit's
+  // rise, and gives the cycle SCL falls.
   class mt_i2c_step;
     i2c_step_e   kind;
     bit [7:0]    value;
@@ -931,6 +933,7 @@ package mt_tb_pkg;
     bit          more;
     i2c_glitch_e glitch;
     int          reset_bit;
+    int          reset_low_bit;
 
     function new(i2c_step_e kind);
       this.kind     = kind;
@@ -942,6 +945,7 @@ package mt_tb_pkg;
       more          = 1'b0;
       glitch        = GLITCH_NONE;
       reset_bit     = -1;
+      reset_low_bit = -1;
     endfunction
   endclass
 
@@ -998,12 +1002,15 @@ package mt_tb_pkg;
       return step;
     endfunction
 
-    // The first `bits` bits of a byte, cut by the step after it
-    function void partial(bit [7:0] value, int bits);
+    // The first `bits` bits of a byte, cut by the step after it. After seven
+    // bits a STOP or START completes the byte, which is then written to
+    // `address` if that is set.
+    function void partial(bit [7:0] value, int bits, int address = -1);
       mt_i2c_step step;
-      step       = add(STEP_BITS);
-      step.value = value;
-      step.bits  = bits;
+      step         = add(STEP_BITS);
+      step.value   = value;
+      step.bits    = bits;
+      step.address = address;
     endfunction
 
     // A byte from the target at `address`, then the controller's acknowledge
