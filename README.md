@@ -275,15 +275,25 @@ syn/README.rst).
   was stopped after Verilator had taken 24 minutes and written 299 MB of C++.
   Its per-cycle model functions would need rewriting. Both are left out of
   `make coverage`.
-- The top-level I2C tests cut a byte after at most 6 bits. A STOP or START
-  clocks a bit of its own, so a byte cut after 7 bits is whole before the
-  condition arrives, and the block writes it, as the specification's write
-  timing implies. The specification does not say whether its rule that such
-  a condition abandons the byte covers this case.
-- The top-level reset cases of the I2C tests (i2c_reset_cut) drop rst_n only
-  while SCL is high. A reset in an SCL low phase, and a read byte taken
-  within a few cycles of a reset, which the reference model refuses to
-  predict, are not tested.
+- The I2C target takes a START that comes up to 7 cycles before the first
+  cycle after reset, which the specification forbids ("I2C target", the first
+  START after reset). `i2c_reset_start` fails on it: a write and a read whose
+  START falls in the last cycle of reset are acknowledged, the write lands
+  and the read is driven. A START in the first cycle after reset is answered
+  as specified. A probe on a copy of the testbench found STARTs answered from
+  5 cycles before rst_n rises at the pin on.
+- `i2c_cut_seven` covers a STOP and a repeated START after seven bits of a
+  data byte, of each register address byte and of the device address, all at
+  the I2C timing minimum. A cut byte in a read (the controller receiving) is
+  not tested, because there the target may hold SDA low and no condition can
+  be sent.
+- `i2c_reset_low` drops rst_n 1 to 14 cycles into an SCL low phase of 16
+  cycles, in six places of a transfer. Resets in longer low phases are not
+  tested.
+- `i2c_cut_seven`, `i2c_reset_low` and `i2c_reset_start` are in
+  dv/tests/cases/top_tests.txt only, not in the Makefile's list of top-level
+  tests, so `make test` does not run them yet. `KNOWN_FAIL` names
+  `top_i2c_reset_start`, the result name of `make top-i2c_reset_start`.
 - The proof that the payload buffer's row pointers stay inside the RAM
   (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
   BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
