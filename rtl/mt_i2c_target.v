@@ -34,6 +34,7 @@ module mt_i2c_target (
   localparam LINE_SCL = 1;
   localparam LINE_SDA = 0;
   localparam FILTER_W = 4 * LINE_W;
+  localparam SEED_W = 2;
   localparam FLAGS_W = 5;
 
   localparam COUNT_W = 4;
@@ -55,14 +56,19 @@ module mt_i2c_target (
   wire [  LINE_W-1:0] line_prev_reg;
   wire [  LINE_W-1:0] line_stable;
   wire [  LINE_W-1:0] line_next;
+  wire [FILTER_W-1:0] filter_load;
   wire                filter_mismatch;
+  wire [  SEED_W-1:0] seed_reg;
+  wire                seed_done;
+  wire                seed_mismatch;
 
+  // The synchronizer keeps sampling the pins through reset. Reset to an idle
+  // bus, it would turn SDA already low at reset exit into a START.
   mt_sync #(
-      .WIDTH      (LINE_W),
-      .RESET_VALUE(2'b11)
+      .WIDTH(LINE_W)
   ) u_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(1'b1),
       .d    ({i2c_scl, i2c_sda_in}),
       .q    (line_sync)
   );
@@ -76,6 +82,25 @@ module mt_i2c_target (
   assign line_next = (line_stable & line_sync) | (~line_stable & line_reg);
   assign filter_next = {line_reg, line_next, history1_reg, line_sync};
 
+  // Filter seed
+  // Every stage takes the synchronizer output on the two edges after reset,
+  // the second time the sample of the last reset edge. A START in the first
+  // cycle after reset steps away from that sample, and an earlier one is
+  // already inside the seed, so it makes no condition.
+  assign seed_done = seed_reg[SEED_W-1];
+  assign filter_load = seed_done ? filter_next : {4{line_sync}};
+
+  mt_tmr_reg #(
+      .WIDTH(SEED_W)
+  ) u_seed (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       ({seed_reg[SEED_W-2:0], 1'b1}),
+      .q       (seed_reg),
+      .mismatch(seed_mismatch)
+  );
+
   mt_tmr_reg #(
       .WIDTH      (FILTER_W),
       .RESET_VALUE({FILTER_W{1'b1}})
@@ -83,7 +108,7 @@ module mt_i2c_target (
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (1'b1),
-      .d       (filter_next),
+      .d       (filter_load),
       .q       (filter_reg),
       .mismatch(filter_mismatch)
   );
@@ -302,7 +327,7 @@ module mt_i2c_target (
   assign write_valid = write_valid_reg;
   assign write_data = shift_reg;
 
-  assign upset = filter_mismatch | state_mismatch | count_mismatch | shift_mismatch |
+  assign upset = filter_mismatch | seed_mismatch | state_mismatch | count_mismatch | shift_mismatch |
       flag_mismatch | addr_hi_mismatch | pointer_mismatch;
 
 endmodule
