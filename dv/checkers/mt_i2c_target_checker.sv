@@ -82,6 +82,25 @@ module mt_i2c_target_checker (
   start_stop_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(start_cond && stop_cond));
 
+  // A condition acted on within five cycles of reset exit comes from pin edges
+  // while the core was in reset, which the target must not take
+  localparam int unsigned SETTLE_CYCLES = 5;
+  int unsigned cycles_since_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else if (cycles_since_reset < SETTLE_CYCLES) begin
+      cycles_since_reset <= cycles_since_reset + 1;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_i2c_target_checker, no_condition_after_reset, clk, !rst_n || !reset_seen,
+                 cycles_since_reset < SETTLE_CYCLES)
+  no_condition_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cycles_since_reset < SETTLE_CYCLES |-> !start_cond && !stop_cond);
+
 endmodule
 
 bind mt_i2c_target mt_i2c_target_checker u_mt_i2c_target_checker (
