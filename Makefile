@@ -41,7 +41,7 @@ VERILATOR_UNIT_TESTS :=
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := top_i2c_reset_start
+KNOWN_FAIL :=
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.

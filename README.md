@@ -275,13 +275,6 @@ syn/README.rst).
   was stopped after Verilator had taken 24 minutes and written 299 MB of C++.
   Its per-cycle model functions would need rewriting. Both are left out of
   `make coverage`.
-- The I2C target takes a START that comes up to 7 cycles before the first
-  cycle after reset, which the specification forbids ("I2C target", the first
-  START after reset). `i2c_reset_start` fails on it: a write and a read whose
-  START falls in the last cycle of reset are acknowledged, the write lands
-  and the read is driven. A START in the first cycle after reset is answered
-  as specified. A probe on a copy of the testbench found STARTs answered from
-  5 cycles before rst_n rises at the pin on.
 - `i2c_cut_seven` covers a STOP and a repeated START after seven bits of a
   data byte, of each register address byte and of the device address, all at
   the I2C timing minimum. A cut byte in a read (the controller receiving) is
@@ -292,8 +285,7 @@ syn/README.rst).
   tested.
 - `i2c_cut_seven`, `i2c_reset_low` and `i2c_reset_start` are in
   dv/tests/cases/top_tests.txt only, not in the Makefile's list of top-level
-  tests, so `make test` does not run them yet. `KNOWN_FAIL` names
-  `top_i2c_reset_start`, the result name of `make top-i2c_reset_start`.
+  tests, so `make test` does not run them yet.
 - The proof that the payload buffer's row pointers stay inside the RAM
   (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
   BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
