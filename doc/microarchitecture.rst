@@ -502,3 +502,18 @@ buf_discard             out 1        with tok_commit[57] when the commit
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
+
+The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
+synchronizer and a glitch filter that takes a new level after three equal
+samples, so an edge at the pin in cycle c is acted on in cycle c + 5. The
+synchronizer has no reset and keeps sampling the pins while the core is in
+reset. The filter is reset to an idle bus, and on the two clock edges after
+reset every stage of it is loaded with the synchronizer output, under a
+two-bit voted register that counts those edges. With r the cycle in which
+rst_n rises at the pin, the second load holds the sample taken at the end of
+r + 1, and the filter starts from the bus as it was then. A START whose SDA
+falls in r + 1 or earlier is already inside that sample and makes no
+condition, while one that falls in r + 2 steps away from it and is acted on in
+r + 7, as any later START. We load the filter instead of only resetting it
+because a filter reset to an idle bus sees SDA already low at reset exit as a
+falling edge and takes a START that came during reset.
