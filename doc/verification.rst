@@ -313,8 +313,8 @@ and disable condition, written with the ``MT_ANTECEDENT`` macro of
 logs in ``build/``. Verilator printed zero for every cover in our builds,
 because it did not run the covers' action, so its builds leave the covers out.
 
-The checkers hold 182 assertions. 22 are invariants without an antecedent
-(``a_q_is_majority``, ``a_phase_range`` and the like), and 160 are
+The checkers hold 184 assertions. 22 are invariants without an antecedent
+(``a_q_is_majority``, ``a_phase_range`` and the like), and 162 are
 implications. 147 of these had a cover for the run below. The 15 of
 ``mt_payload_buffer_checker`` (9) and ``mt_ram_1r1w_checker`` (6) got theirs
 afterwards, and ``tb_mt_payload_buffer`` and ``tb_mt_ram_1r1w`` at seed 1 hit
@@ -322,7 +322,11 @@ every one of them (the rarest, ``a_read_during_write_old``, 27 times over the
 RAM testbench's instances). Two assertions whose antecedent was the OR of three signals,
 the time base's packer flags and the commit machine's control writes, were
 split into one assertion a signal, so that each signal's cover shows on its
-own.
+own. The two record length checks added last, the selector's
+``a_chains_agree`` and the payload buffer's ``a_cut_within_record``, came
+with their covers, which ``tb_mt_threshold_sel`` (3,002 hits) and
+``tb_mt_payload_buffer`` (13,829) reach at seed 1. They were not in the runs
+below.
 
 We ran the unit and aligner testbenches of ``make test``, its block
 testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
@@ -374,8 +378,8 @@ Where the checks are weaker than their names
   LATENT_WIDTH 9 is the whole range of the field, so it can fail only at
   narrower widths.
 * The unit checkers run at the default parameters in the unit testbenches, and
-  at MAX_LINKS 4, 11 and 14, ACC_W 14 and 24 and BUF_DEPTH 4 and 16 only
-  through the top-level parameter runs.
+  at the small and large lint sets (MAX_LINKS 4 and 14, ACC_W 14 and 24,
+  BUF_DEPTH 4 and 16) only through the top-level cases at those sets.
 
 I2C target tests
 ----------------
@@ -469,7 +473,7 @@ i2c_timing       69    58            238
 i2c_timing       2     61            248
 ================ ===== ============= ======================
 
-At seed 1 all five also passed in Verilator (``make vtop-NAME``), with the
+At seed 1 all five also passed in Verilator (``dv/run_top_test.py --sim verilator``), with the
 same reads and changes counted, and ``commit_live`` passed there too on the
 changed controller. Four runs at the ends of MAX_LINKS also passed, once
 each with ``dv/run_top_test.py``: ``i2c_pointer`` (seed 65) and
@@ -488,25 +492,33 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-====================== ================================== ========= ====================
-Bug                    Change                             Test      Assertion
-====================== ================================== ========= ====================
-token_before_lock      tokens start before the slot phase zero_sum  a_start_phase
-                       locks (``tok_start = phase_zero``)           (token line)
-commit_stays_armed     the commit machine stays armed     zero_sum  fire_disarms
-                       after it fires                               (commit machine)
-relock_after_two_slots the time base relocks after two    relock    a_formal_strobe_port
-                       slots with one strobe at the same            (port checker)
+====================== ================================== =================== ====================
+Bug                    Change                             Test                Assertion
+====================== ================================== =================== ====================
+token_before_lock      tokens start before the slot phase zero_sum            a_start_phase
+                       locks (``tok_start = phase_zero``)                     (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum            fire_disarms
+                       after it fires                                         (commit machine)
+relock_after_two_slots the time base relocks after two    relock              a_formal_strobe_port
+                       slots with one strobe at the same                      (port checker)
                        other phase, not four
-====================== ================================== ========= ====================
+record_count_unchecked the selector's record takes the    record_length_upset the test's own check
+                       count chain's count alone, without                     of the later records
+                       the map's population count                             and flags
+====================== ================================== =================== ====================
+
+The last one is caught by the test itself rather than by a bound assertion,
+because the selector's checker is off around each flip. Its row names the
+text of the test's mismatch message (``check`` in the table's last column).
 
 Verilator builds
 ----------------
 
-``make test`` also runs ``encoder_long`` and ``commit_live`` in Verilator, as
-``top_encoder_long_verilator`` and ``top_commit_live_verilator`` in
-``build/results.txt``, both from one build of the block with every checker
-bound. ``make verilator-all`` builds and runs every unit, block and aligner
+``make test`` runs the checking pass of every top-level case in Verilator,
+from one build of the testbench with the block and every checker bound for
+each of the three parameter sets of the case list (see "Continuous
+integration"), and most unit, block and aligner testbenches from a build of
+their own. ``make verilator-all`` builds and runs every unit, block and aligner
 testbench in Verilator, outside ``make test``. The generated C++ is compiled
 with clang++, because g++ 12 ran out of memory on the configuration bank.
 
@@ -680,27 +692,119 @@ timing, because the cells have zero delay.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what the checks import, stops at once if a tool is
-missing, and then runs six make targets: ``lint``, ``test``, ``elab``,
+``.ci/run`` installs what the checks need (Debian packages, then the Python
+packages of the model and the encoder checks), stops at once if a tool is
+missing, and runs six make targets: ``lint``, ``test``, ``elab``,
 ``coverage``, ``formal`` and ``mutants``. ``make lint`` and ``make formal``
 run in the background beside the others, because much of their time is
-single-threaded, and the run waits for both before it ends. Each target's log
-is kept in ``build/ci/<target>.log``. The run prints one verdict line per
-target, with its time and the target's own pass count where it has one, and
-ends with the line ``N passed, N failed`` over the six targets. Any failing
-target fails the run, and ``make coverage`` fails when a run fails or a
-target of the coverage report is missed.
+single-threaded. ``make coverage`` follows ``make test`` and only merges and
+reports the data that ``make test`` collected. Each target's log is kept in
+``build/ci/<target>.log``. The run prints one verdict line per target with its
+wall time and CPU time, then the wall time and CPU time (user and system, of
+every process of the run) of the whole run, and it ends with the line ``N
+passed, N failed`` over the six targets. Any failing target fails the run.
 
-``make coverage`` is not part of the run. Its twelve Verilator builds of the
-top-level testbench (one per parameter set of the list) and their runs took
-far longer than the half hour that CI aims at where measured on this machine
-under load (see "Verilator builds" and "Coverage" below), and the target has
-not yet passed whole. It runs on its own.
+The budget is about 200 CPU-minutes, which is about half an hour on 8 cores
+and still under two hours on 2. The jobs of each step follow from the number
+of cores n that ``nproc`` reports:
 
-``make lint`` runs Verilator and slang on every parameter set at once, one job
-each, and keeps each log in ``build/lint_<tool>_<set>.log``. ``make test`` runs
-``JOBS`` tests at a time, half the number of cores by default, because each
-simulation runs two threads.
+================= ==================================================== ============
+Step              Jobs                                                 Runs beside
+================= ==================================================== ============
+``make lint``     6 (one per tool and parameter set)                   the others
+``make formal``   3 proofs at a time, 1 below 6 cores                  the others
+``make test``     3n/4 top-level cases at a time (at least 2), and     lint, formal
+                  n/2 make jobs (at least 2) for the rest, 4 compile
+                  jobs per Verilator build (2 below 4 cores)
+``make coverage`` merge and report only                                lint, formal
+``make elab``     1                                                    lint, formal
+``make mutants``  n/2 rows at a time (at least 1)                      lint, formal
+================= ==================================================== ============
+
+Where the tests run
+~~~~~~~~~~~~~~~~~~~
+
+Every test of ``make test`` runs once. The top-level cases and most
+testbenches run in Verilator with coverage on, so the same run both checks
+and measures.
+
+=============================================== ========================================= ==========================
+Tests                                           Where                                     Builds
+=============================================== ========================================= ==========================
+every top-level case of the list                stimulus pass in the team's simulator,    3 Verilator builds of the
+                                                checking pass in Verilator with line,     testbench with the block
+                                                branch and user coverage                  (defaults, small, large)
+19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
+``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
+the three deliberate test bugs                  the team's simulator                      compiled with each run
+reference model, encoder checks,                Python                                    none
+register header
+=============================================== ========================================= ==========================
+
+Every checker that is bound into the block checks in Verilator as well, since
+none of them uses a sequence operator that Verilator 5.052 leaves unchecked
+(``or``, ``within`` or ``[->N]``). Two things differ from a run in the team's
+simulator. The antecedent covers of ``dv/checkers/mt_antecedent.svh`` are
+left out of Verilator builds, so ``make antecedents`` has no counts from a
+make test run. And ``tb_mt_link_aligner`` skips, in Verilator, its case of a
+flipped copy of the lock state and of the run counter, whose writes into the
+register copies made the build very slow. Those two upsets are still counted
+by ``upset_counters`` at the top level and by ``make upsets``.
+
+Every case of the list runs at the defaults or at one of the lint sets, small
+(MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24,
+BUF_DEPTH 16), so three builds serve the whole list, and
+``dv/run_top_test.py`` refuses a case at any other set. A case that used to
+run at one end of a range now runs at the set that holds that end, and a case
+that ran at two ends of different sets (``threshold_mode_switch`` at MAX_LINKS
+4 and BUF_DEPTH 16, ``threshold_shrink_p`` at MAX_LINKS 14 and BUF_DEPTH 4)
+runs at both sets with the same seed. Each end is still run by every test
+that ran it: ``params``, ``threshold_long``, ``threshold_poisson``,
+``threshold_train_commits`` and ``threshold_full`` at the small set,
+``repeater``, ``mode_changes``, ``params`` and the two long threshold-sum
+tests at the large set, and ``best_choice_long``, ``max_code_modes`` and
+``check_ranges`` at the small set. The ``repeater`` case at MAX_LINKS 11 (seed
+32) runs at the defaults instead. MAX_LINKS 11 is the smallest build whose
+links hold a repeater frame, but it is not an end of the range. The
+repeater's capacity rule reads OUT_LINKS, not MAX_LINKS, and it is checked at
+every set: the cases at the defaults and at the large set commit repeater
+tables, and the case at the small set checks that the repeater mode is
+refused. What the list no longer has is a repeater frame in a build with no
+spare link, which would need a fourth build of its own.
+
+The stimulus pass stays in the team's simulator. Verilator draws different
+stimuli from the same seed, so moving that pass would mean checking again
+that every case still reaches what it aims at, and the simulator's pass
+costs only a few CPU-seconds a case (below).
+
+Budget
+~~~~~~
+
+CPU time is user plus system time of every process, taken from the runs
+below on the shared 8-core machine. Wall times under that load mean little,
+CPU times are fairly honest.
+
+================================= ========================================== ===================
+Part                              Measured                                   CPU
+================================= ========================================== ===================
+Verilator build of the top-level  defaults, with ``zero_sum`` (seed 3)       19 CPU-min each,
+testbench with coverage, one per  before it, 2 compile jobs, load 25 to 40   57 for the three
+parameter set
+stimulus pass, team's simulator   ``encoder_long``, ``threshold_long``,      3 to 7 CPU-s a case
+                                  ``max_code``, ``cancel``
+checking pass in Verilator        ``max_code``, ``zero_sum``,                37 to 43 CPU-s,
+                                  ``link_loss``; ``encoder_long``            113 CPU-s
+the same case in the team's       ``zero_sum`` (seed 3), both passes         214 CPU-s
+simulator, for comparison
+Verilator run-time library        once for all testbench builds              about 50 CPU-s
+testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        about 60 CPU-s each
+in Verilator                      (127 CPU-s with the run-time library)
+reference model run of a case     ``max_code``, ``encoder_long``             2 to 8 CPU-s
+reference model, encoder and      the three make targets, without the        21 CPU-s
+header checks                     two checks that need onnx
+``make lint``                     6 lints, 2 at a time                       8.5 CPU-min
+``make elab``                     synthesis lint of the block                3 CPU-s
+================================= ========================================== ===================
 
 Encoder checks
 --------------
@@ -1865,16 +1969,21 @@ should be in a unit that threshold-sum frames do not use. So the design was
 wrong in the first case, and the campaign charged the second to the wrong
 flop.
 
-The selector now bounds the count to 48 after its output register and works
-out the length from the bounded count (Mountaintop-CONC microarchitecture,
-"Threshold-sum selector"). The runner now judges every later injection of a
-simulation again once a window is a finding, propagated or a hang. The
-selector's unit testbench flips ``partial_reg[43]`` on an empty crossing and
-bit 3 of the count in the prefix stage and in the output register on a full
-crossing, once each. The records of those crossings and the next must still
-be records (at most 48 cells, 69 + 7 x count bits and nothing set above), and
-every other record must be exact. The selector before the change fails it
-with counts of 62, 56 and 56.
+The selector now carries the count and the map in two chains and takes the
+smaller of the count and the map's population count, and the payload buffer
+takes at most 48 cells and never more than the record's count or length give
+(Mountaintop-CONC microarchitecture, "Threshold-sum selector" and "Payload
+buffer"). The runner now judges every later injection of a simulation again
+once a window is a finding, propagated or a hang. The selector's unit
+testbench flips ``partial_reg[43]`` on an empty crossing and bit 3 of the
+count in the prefix stage and in the output register on a full crossing, and
+sets one clear bit in seven more registers of the two chains, once each. The
+records of those crossings and the next must never take more cells than the
+crossing selects, and every other record must be exact. The selector before
+the chains were split fails four of the seven cases whose registers it has,
+among them the
+``partial_reg[43]`` flip, whose count of 62 its bound of 48 had turned into a
+405-bit record for an empty crossing.
 
 Wall times of the new parts, on a machine that other jobs kept busy (load 35
 to 50 on 8 cores):
@@ -1892,30 +2001,149 @@ The encoder sample ran two simulations at a time, and the two threshold-sum
 runs one at a time at a load of about 48, where the target runs three. The
 threshold-sum sample had taken 11 min 45 s at three at a time before.
 
+Record length upsets
+~~~~~~~~~~~~~~~~~~~~
+
+A flip that makes a record longer matters most when the payload buffer is
+nearly full, because the extra bits then take the room of a later record.
+The sampled campaign never met that case, so the top-level test
+``record_length_upset`` sets it up on purpose. It runs in the threshold-sum
+mode with every link enabled and the gains and thresholds at their reset
+values, with P drawn from 100 bits up (103 at MAX_LINKS 4). The cell source
+puts every cell of the first k links above threshold and the others below,
+so each record is 69 + 28 k bits, and the test follows the queue of the
+Interface specification ("The stream and its frames") to choose k crossing
+by crossing. The plan never cuts a record.
+
+Each injection gets a stretch of crossings of its own:
+
+1. Records that just fit, until the queue stays within 27 bits of
+   BUF_DEPTH x P, and BUF_DEPTH + 3 more of them.
+2. An empty record n, whose count or map bit is flipped.
+3. Record n + 1, the smallest that leaves record n + 2 at most 432 bits of
+   room, then BUF_DEPTH + 4 records that just fit again. Every later record
+   of the stretch therefore has less than 28 bits to spare, so a record n
+   that comes out 7 bits or more longer cuts one unless records n and n + 1
+   make up for it.
+4. Empty records until the queue has drained, also for a block queue of up
+   to two full records more than the model's.
+
+The flip is made as in the campaign (the whole register forced to its
+value with one bit inverted, 0.1 ns after the falling edge, released 0.8 ns
+later). The cycle is the one in which the register hands record n on to the
+next stage, counted from the strobe of crossing n:
+
+============================== ================== =====
+Register (``u_threshold_sel``) Bits               Cycle
+============================== ================== =====
+``count_reg``                  0 to 5             46
+``half_count_reg``             0 to 5             47
+``packed_count_reg``           0 to 5             53
+``record_reg`` (count field)   12 to 17           59
+``map_reg``                    one, from the seed 26
+============================== ================== =====
+
+These are 25 injections. Each register must hold 0 when it is flipped, since
+record n is empty. The selector's bound checker is turned off from the flip
+for four slots, because the two records that the flip may spoil need not
+meet its record checks (count against map, length from the count, zero bits
+above the length).
+
+The scoreboard leaves frames n and n + 1 to the test, and the payload and
+record pointer of the later frames up to the end of the drain. It still
+checks every other field of those frames, the truncation flag among them. The
+test reads the model's stream from the expected frames and the block's from
+its own frames, from a record pointer before the upset. It takes the shift of
+the later records from the first record pointer after frame n + 2 that names
+a record of crossing n + 2 or later, and then requires:
+
+* every record but n and n + 1 equal to the model's bit for bit, the earlier
+  ones in place and the later ones at the shift;
+* the record pointer of every frame from n on at the first record start of
+  the shifted stream, where a start between records n and n + 2 is taken as
+  record n + 1;
+* no payload bit set past the end of the block's queue;
+* the truncation flag of every frame from n + 2 on equal to the model's.
+
+Both cases were run on the RTL of commit 2b07b30, from before the selector
+checked its count against the map, and on the RTL of commits 84776b1 and
+df51db3, which take the smaller of the two counts in the selector and in the
+payload buffer (``dv/run_top_test.py --all --only record_length_upset``, two
+at a time). The deliberate test bug ``record_count_unchecked`` (see
+"Deliberate test bugs") was run on the later RTL with its own runner:
+
+=========================== ======= ================ ================ ======
+RTL                         Case    Flips that       Flips that cut a Result
+                                    changed records  later record
+=========================== ======= ================ ================ ======
+2b07b30                     seed 78 25 of 25         25 of 25         fail
+\                           seed 79 25 of 25         25 of 25         fail
+84776b1, df51db3            seed 78 0 of 25          0 of 25          pass
+\                           seed 79 0 of 25          0 of 25          pass
+``record_count_unchecked``  seed 78 18 of 25         18 of 25         fail
+=========================== ======= ================ ================ ======
+
+On the earlier RTL every flip lengthens record n by 7 bits for each cell it
+adds, as far as the room allows: up to 77 bits at the defaults (P = 204,
+seed 78) and up to 49 bits at MAX_LINKS 4 and BUF_DEPTH 4 (P = 103, seed
+79), where the buffer cut record n itself to the room it had. Every flip then
+cut a later record, and set the truncation flag of 1 to 4 later frames that
+the model leaves clear. The map bit lengthens the record by 7 bits too,
+because the count was taken from the same register.
+
+On the later RTL no flip changes any record, so both cases pass with all 42
+(seed 78) and 45 (seed 79) later records of every injection equal to the
+model's. With the deliberate test bug, the 18 flips of the three count
+registers lengthen record n as before and cut later records, while the
+flips of the record's count field and of the map are still absorbed by the
+payload buffer and by the map chain. Each case took 2.5 to 5.5 minutes of wall
+time and 2 to 2.9 CPU minutes at a load of 35 to 40 on 8 cores.
+
+The test covers flips that set a bit of an empty record. A flip that clears
+a bit shortens a record, which can let a later record fit that the model
+cuts. The plan never fills the queue to a cut, so that case is not tried.
+A flip made in a cycle where the register no longer holds the record is
+masked, and the test cannot tell it from a flip that the design absorbs.
+The earlier RTL and the deliberate test bug show that the cycles are right
+for the count registers, and the earlier RTL for the count field and the
+map. The registers that the later RTL adds (the count chain's own copy of
+the map, the map's population count and the registered length) are not
+flipped, because the test must also build on the earlier RTL.
+
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL in Verilator,
-together with the functional cover points of the top-level testbench. It runs
-every case of ``dv/tests/cases/top_tests.txt`` (every mode, the error and
-reset cases, and the parameter runs at the ends of MAX_LINKS, ACC_W and
-BUF_DEPTH), the Verilator runs of ``make test`` (``encoder_long`` and
-``commit_live`` at seed 1) and the unit, block and aligner testbenches. The
-configuration unit's own testbenches (``tb_mt_cfg_rad`` and
-``tb_mt_cfg_rad_modes``, which wraps it) are left out, because Verilator does
-not get through them in reasonable time (see "Verilator builds"). The
-configuration unit is measured through the top-level tests instead.
+together with the functional cover points of the top-level testbench. The
+data comes from the runs of ``make test`` itself, which runs every case of
+``dv/tests/cases/top_tests.txt`` once, in Verilator, and the unit, block and
+aligner testbenches once, in Verilator where they build. Nothing is run a
+second time for coverage. The configuration unit's own testbenches
+(``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``, which wraps it) run in the
+team's simulator instead, because Verilator does not get through them in
+reasonable time (see "Verilator builds"), so the configuration unit is
+measured through the top-level tests.
 
 A top-level case runs its first pass (the stimulus) in the team's simulator
 and its checking pass in Verilator, built with ``--coverage-line`` and
-``--coverage-user`` and compiled at -O1. There is one Verilator build per
-parameter set, and every case of that set reuses it. ``COVERAGE_JOBS`` (4)
-cases run at once, and the first case of each parameter set goes first, so
-the builds run side by side. The unit testbenches are built with
-``--coverage-line`` only. ``verilator_coverage`` merges the data of all runs,
-and ``dv/coverage/report.py`` reads the merged file and writes the table to
-``build/coverage/table.txt`` and every missed line and branch to
-``build/coverage/misses.txt``.
+``--coverage-user`` and compiled at -O1 (``VERILATOR_COVERAGE_OPT``). Every
+case runs at the defaults or at one of the lint sets, small (MAX_LINKS 4,
+ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), so
+there are three builds, and every case of a set reuses its build. The first
+case of each set goes first, so the builds run side by side. The unit
+testbenches are built with ``--coverage-line`` only. A run keeps its data only
+when it passes. A failed top-level case keeps it as ``coverage.dat.failed``
+and a failed testbench as ``<name>.dat.part``, out of the merge.
+
+After a finished ``make test`` (it leaves ``build/coverage/collected``),
+``make coverage`` only merges. Without that mark, on a fresh tree for
+example, it runs the collection itself: the top-level list and the Verilator
+testbenches, without the other tests of ``make test``. Every case of the
+list and every Verilator testbench must have left its data file, and a
+missing one fails the target before anything is merged. ``verilator_coverage``
+merges the files, and ``dv/coverage/report.py`` reads the merged file and
+writes the table to ``build/coverage/table.txt`` and every missed line and
+branch to ``build/coverage/misses.txt``.
 
 How the figures are counted
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1929,10 +2157,15 @@ instance took it in any run. A line counts as covered only when every block
 that holds it ran. Continuous assignments carry no line point, so the line
 figure is about procedural code.
 
-The target is 90% of lines and 90% of branches over the whole block, and
-every file's figures are printed. The report fails below the target, when a
-file of the list has no data, when the data holds a line it cannot read, and
-when a cover point of the testbench was never hit.
+The target is 90% of lines and 90% of branches in every file of the list and
+over the whole block, and every cover point of the test plan hit. The report
+fails below the target, when a file of the list has no data, when the data
+holds a line it cannot read, when it holds no cover points, and when a cover
+point was never hit. A file or cover point that misses the target and cannot
+be closed yet is named in ``KNOWN_COVERAGE_MISS`` of the Makefile and in the
+README's known issues. The report then prints it as a known miss instead of
+failing, and it says so when a listed miss is met again. The block's own
+figures can never be listed.
 
 Every coverage build but the cell's own leaves ``mt_dice_bit`` out
 (``dv/coverage/hardened_cell_off.vlt``).
@@ -2061,6 +2294,17 @@ discards, a commit rejected by the check, a cancelled commit and a write held
 in the commit window. They are not holes of the test list, and no test or
 exclusion was added for them.
 
+Since then ``make test`` collects the data and ``make coverage`` only
+reports, and the list was cut to three builds. That flow has not yet run
+whole either. Its merge and report were tried on the data of four cases at
+the defaults (``encoder_long`` 1, ``max_code`` 2, ``zero_sum`` 3,
+``link_loss`` 4) and two testbenches (``tb_mt_time_base``, ``tb_mt_sync``),
+which gave 402 of 411 lines, 313 of 332 branches and 31 of 100 cover points.
+Those figures only show that the steps work. The report failed, as it must,
+on the cover points and on the files below 90% (``mt_commit_ctrl``,
+``mt_cfg_check``, ``mt_event_counters``, ``mt_record_bounds`` and the RAM
+wrapper, whose own testbenches were not in the merge), and a case left out
+of the data failed it before the merge.
 
 Rules and their tests
 ---------------------
@@ -2140,6 +2384,9 @@ cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wr
                                     ``tag_wrap`` (target 3563), ``commit_passed_over`` (a target
                                     that an early relock passes over waits for the counter)
 Upset counters                      ``upset_counters``; the upset campaign
+Later records intact after an       ``record_length_upset`` (count and map bits of an empty record
+upset in the threshold-sum mode     with the buffer nearly full); the upset campaign's unprotected
+(Radiation hardening)               sample in ``threshold_long``
 =================================== ===============================================================
 
 These rules are still not checked at the ports, or only in part:

@@ -70,32 +70,38 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 ## Running the checks
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
-sets. `make test` runs the block, unit, aligner and top-level testbenches with
-every unit's assertions bound (two top-level tests also in Verilator), three
-planted checker bugs that must fail, the reference model's own tests, the
-encoder's checks against an integer ONNX graph and a floating-point network,
-and the register header check. `make elab` runs the synthesis lint (no latch,
-combinational loop, undriven or multiply driven net). `make formal` runs the
-SymbiYosys proofs of doc/verification.rst, "Formal proofs", and checks at the
-three lint parameter sets that every copy flop of a voted cell is read only by
-its own voter and that every mismatch output reaches only the upset counters.
-`make mutants` applies each of the 30 planted faults of dv/mutants/table.tsv
-to a copy of the RTL and runs the test that must catch it. Continuous integration runs
-`.ci/run`, which installs the packages and runs these five targets.
+sets. `make test` runs every case of dv/tests/cases/top_tests.txt once (test,
+seed and build parameters: the defaults or one of the two other lint sets),
+and the block, unit and aligner testbenches once, all with every unit's
+assertions bound. It also runs four planted test bugs that must fail, the
+reference model's own tests, the encoder's checks against an integer ONNX
+graph and a floating-point network, and the register header check. The
+top-level cases and all testbenches but the configuration unit's two run in
+Verilator with line, branch and cover-point coverage, the others in the
+team's simulator. `make coverage` merges the coverage data of those runs and
+reports line, branch and cover-point coverage of the RTL against 90% for
+every file (doc/verification.rst, "Coverage"). On a tree where `make test`
+has not run, it runs the Verilator runs itself. `make elab` runs the
+synthesis lint (no latch, combinational loop, undriven or multiply driven
+net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
+"Formal proofs", and checks at the three lint parameter sets that every copy
+flop of a voted cell is read only by its own voter and that every mismatch
+output reaches only the upset counters. `make mutants` applies each of the 30
+planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
+that must catch it. Continuous integration runs `.ci/run`, which installs the
+packages, runs these six targets and prints its wall time and CPU time
+(doc/verification.rst, "Continuous integration").
 
-`make coverage` runs every case of dv/tests/cases/top_tests.txt and the unit
-testbenches in Verilator and reports line, branch and cover-point coverage of
-the RTL (doc/verification.rst, "Coverage"). It runs outside CI, because its
-twelve Verilator builds and runs take far longer than CI's half hour (known
-issues). `make soak` runs the randomized soak tests at every seed and
+`make soak` runs the randomized soak tests at every seed and
 parameter set of dv/tests/cases/soak_tests.txt, two at a time, and is not in
-CI either (doc/verification.rst, "Soak tests"). `make formal-long` runs the
-bound of the payload buffer's record order that fills the queue and wraps the
-RAM, which takes hours (known issues). The sign-off targets run
+CI (doc/verification.rst, "Soak tests"). `make test` runs each soak test at
+one seed. `make formal-long` runs the bound of the payload buffer's record
+order that fills the queue and wraps the RAM, which takes hours and is not in
+CI either (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
 the whole block for ASAP7 at the slow corner and 520 MHz, times it by unit and
 counts the copies of every hardened cell, and `make eqcheck` proves that
@@ -132,7 +138,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
-| Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
+| Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16) | `make test` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 runs inside relocks, resets, link loss, training and commits, 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
@@ -161,30 +167,35 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- The payload buffer relies on the selector for records of at most 405 bits.
-  Its tail sum and its count of rows to write would wrap on a count above 54,
-  which the selector's bound now keeps out, but the buffer has no bound of its
-  own on the count it takes from the record.
-- An upset that lengthens a record (a count bit set, up to 405 bits) can still
-  take the room of a later record when the buffer is nearly full, and cut it,
-  which the specification forbids. No run of the sample has shown it, and no
-  test aims at it.
-- CI took 59 min 18 s (`.ci/run` on a clean clone), about twice its
-  half-hour aim, even without coverage. Most of it is `make test` (51 min 24 s
-  for 101 results), which now holds the soak, rule and I2C tests, and whose
-  Verilator build of the top-level testbench took about 14 minutes on a
-  loaded machine in the run before.
-- Coverage is not in CI and has still not run whole. `dv/verilator.vlt`
-  removed the configuration bank's huge generated functions (one expression of
-  about 24,000 lines, compiled three times), but on a machine at a load of 40
-  to 55 each coverage build of the top-level testbench still took 26 minutes
-  of wall time at -O0, and encoder_long then took about 27 minutes to
-  simulate. Only the default parameters, MAX_LINKS 4 and MAX_LINKS 14 were
-  built, and 18 of the list's cases ran and passed (figures above). The other
-  cases, the builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes,
-  the tests added since, and 27 cover points that only those cases reach have
-  not been measured. `mt_commit_ctrl` was below 90% in that partial run (8 of
-  11 lines, 7 of 8 branches).
+- An upset that clears a bit of a record's cell count, or of its map in the
+  selector, still shortens that record, because the selector and the payload
+  buffer take the smaller of two counts that must agree and cannot tell which
+  one is right. A shorter record leaves more room, so when the buffer is
+  nearly full a later record that would have been cut without the upset can
+  fit whole, and its frame's truncation flag is then clear where the model's
+  is set. The specification forbids any change of a later frame's flag. No
+  test aims at a cleared bit. `record_length_upset` sets bits of an empty
+  record, which can only lengthen it.
+- `.ci/run` has not yet run in its present form, in which `make test` runs
+  every top-level case once in Verilator with coverage and CI runs `make
+  coverage`. The last run before it took 59 min 18 s on a clean clone, about
+  twice its half-hour aim, without coverage. Of the present parts, the three
+  coverage builds of the top-level testbench alone took about 19 CPU-minutes
+  each (57 of the budget of about 200), so the budget is not shown to be met
+  (doc/verification.rst, "Continuous integration").
+- Since `make test` runs tb_mt_link_aligner in Verilator, its case of a
+  flipped copy of the lock flag and of the run counter, which Verilator
+  builds leave out, runs only when the testbench runs in the team's simulator
+  (`make unit-tb_mt_link_aligner`, and on the mutants of `make mutants`). The
+  antecedent counts of `make antecedents` likewise come only from runs in the
+  team's simulator, and `make test` no longer leaves any.
+- Coverage has still not run whole. Under the present flow only a few
+  top-level cases at the defaults and the small and large sets, and two
+  testbenches, ran in this branch's measurements, so there is no figure for
+  the whole block yet and `KNOWN_COVERAGE_MISS` is empty. In the earlier
+  partial run (18 cases), `mt_commit_ctrl` was below 90% (8 of 11 lines, 7 of
+  8 branches), and it will fail `make coverage` unless later tests reach it,
+  because every file must now reach 90% on its own.
 - The soak tests read LINK_LOCKED and TAG_MISMATCH_COUNT only after every
   link has locked afresh at an active LOCK_N of 5 or more, and the other status
   registers and counters only once every planned event has passed, because
@@ -222,9 +233,9 @@ syn/README.rst).
   27 in 3 minutes and had not finished step 28, the last, after 83 minutes,
   and a run on the RTL of commit df51db3 had reached step 28 as well (smtbmc
   with Bitwuzla, at a load average of 30 to 40 on 8 cores). The verification
-  document has the details under "Order in the payload buffer". Until it passes, full and wrapped queues are
-  checked in order only by the buffer's concurrent twin in the unit tests. The
-  proof also leaves out the address map bits, whose cut the solver could not
+  document has the details under "Order in the payload buffer". Until it
+  passes, full and wrapped queues are checked in order only by the buffer's
+  concurrent twin in the unit tests. The proof also leaves out the address map bits, whose cut the solver could not
   close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
 - The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
   the RTL at the three lint parameter sets, not the synthesized netlist.
@@ -282,15 +293,17 @@ syn/README.rst).
   was stopped after Verilator had taken 24 minutes and written 299 MB of C++.
   Its per-cycle model functions would need rewriting. Both are left out of
   `make coverage`.
-- The top-level I2C tests cut a byte after at most 6 bits. A STOP or START
-  clocks a bit of its own, so a byte cut after 7 bits is whole before the
-  condition arrives, and the block writes it, as the specification's write
-  timing implies. The specification does not say whether its rule that such
-  a condition abandons the byte covers this case.
-- The top-level reset cases of the I2C tests (i2c_reset_cut) drop rst_n only
-  while SCL is high. A reset in an SCL low phase, and a read byte taken
-  within a few cycles of a reset, which the reference model refuses to
-  predict, are not tested.
+- `i2c_cut_seven` covers a STOP and a repeated START after seven bits of a
+  data byte, of each register address byte and of the device address, all at
+  the I2C timing minimum. A cut byte in a read (the controller receiving) is
+  not tested, because there the target may hold SDA low and no condition can
+  be sent.
+- `i2c_reset_low` drops rst_n 1 to 14 cycles into an SCL low phase of 16
+  cycles, in six places of a transfer. Resets in longer low phases are not
+  tested.
+- `i2c_cut_seven`, `i2c_reset_low` and `i2c_reset_start` are in
+  dv/tests/cases/top_tests.txt only, not in the Makefile's list of top-level
+  tests, so `make test` does not run them yet.
 - The proof that the payload buffer's row pointers stay inside the RAM
   (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
   BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
@@ -312,11 +325,13 @@ syn/README.rst).
 - The port proof (`make formal`, strobe_ports) closes only with helper
   invariants on the time base's internal state, at MAX_LINKS 4, with the
   aligner and configuration nets into the time base cut to free inputs.
-- `make test` runs every top-level test at seed 1, while
-  dv/tests/cases/top_tests.txt gives each case its own seed, and nothing
-  checks that the two lists name the same tests. The rule tests
-  (check_ranges and the others of "Rules and their tests") ran at the default
-  parameters only, apart from check_ranges at MAX_LINKS 4, and they time their
+- The top-level cases run only at the defaults and at the small and large
+  lint sets, each end of a range together with the other ends of its set. A
+  value in between (such as a repeater frame in a build of exactly 11 links)
+  and a mix of ends (such as MAX_LINKS 4 with ACC_W 24) are no longer run.
+- The rule tests (check_ranges and the others of "Rules and their tests")
+  run at the default parameters only, apart from check_ranges at the small
+  set, and they time their
   commits and fast commands with fixed margins of 300 to 1,200 crossings that
   suit the testbench's I2C controller of today.
 - The payload buffer's copy of P (`u_cap`) holds the old P at the decision of
