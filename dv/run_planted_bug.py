@@ -52,6 +52,9 @@ def main():
     parser.add_argument("--sim", help="passed on to run_top_test.py")
     parser.add_argument("--sim-cmd", help="passed on to run_top_test.py")
     parser.add_argument("--sim-dut-opts", help="passed on to run_top_test.py")
+    parser.add_argument("--stim-sim-cmd", help="passed on to run_top_test.py (Verilator runs)")
+    parser.add_argument("--verilator-opt", help="passed on to run_top_test.py (Verilator runs)")
+    parser.add_argument("--build-jobs", help="passed on to run_top_test.py (Verilator runs)")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds for each step of the test")
     options = parser.parse_args()
 
@@ -67,9 +70,9 @@ def main():
 
     command = [sys.executable, RUNNER, "--test", bug["test"], "--seed", str(bug["seed"]),
                "--build", folder / "run", "--rtl-root", folder / "copy", "--timeout", str(options.timeout)]
-    for flag in ("sim", "sim_cmd", "sim_dut_opts"):
+    for flag in ("sim", "sim_cmd", "sim_dut_opts", "stim_sim_cmd", "verilator_opt", "build_jobs"):
         if getattr(options, flag) is not None:
-            command += ["--" + flag.replace("_", "-"), getattr(options, flag)]
+            command.append(f"--{flag.replace('_', '-')}={getattr(options, flag)}")
     done = subprocess.run([str(word) for word in command], capture_output=True, text=True)
     print(done.stdout + done.stderr, end="")
 
