@@ -24,10 +24,13 @@ VERILATOR_CONFIG = REPO / "dv" / "verilator.vlt"
 TOP = "mt_conc_tb"
 DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 
-# Verilator flow, used when no command template is given
+# Verilator flow, used when no command template is given. Large output files
+# (--output-split) mean fewer compiles, each of which loads the header of the
+# whole flattened testbench first.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
-    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0", str(VERILATOR_CONFIG),
+    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0", "--output-split", "150000",
+    str(VERILATOR_CONFIG),
 ]
 
 
