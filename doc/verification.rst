@@ -510,35 +510,95 @@ bound. ``make verilator-all`` builds and runs every unit, block and aligner
 testbench in Verilator, outside ``make test``. The generated C++ is compiled
 with clang++, because g++ 12 ran out of memory on the configuration bank.
 
-Every Verilator build reads ``dv/verilator.vlt``. Without it, Verilator folds
-the copy compares of all 5,855 hardened cells, which feed the upset counter
-through the ``mismatch`` outputs, into one C++ expression of about 24,000
-lines. That expression appeared three times in the top-level build at the
-default parameters (the settle, active and NBA regions), in files of 6.5 MB
-each. The whole build took 29 min 25 s of wall time with 4 compile jobs and a
-machine load of 12 to 59. Verilator itself took 55 s, every other C++ file was
-compiled after 11 minutes, and the other 18 minutes went to the two files
-whose copy of the expression is compiled at -O1. The configuration file marks
-the ``bit_mismatch`` vectors of ``mt_cfg_array`` and ``mt_cfg_copy`` as
-public, so they stay variables and every cell's compare becomes a statement of
-its own. The logic is unchanged, only the shape of the C++ differs. The file
-that held the worst function then took 45 s of CPU at -O1 and 8 s at -O0, and
-no function is left with a deep expression.
+The configuration bank sets the size of every build that holds it. Verilator
+inlines all 6,114 instances of the top-level testbench into one class, so each
+of the 5,855 hardened cells is written out on its own, with about 15
+statements (three copy flops, vote, mismatch, next state, the settle pass and
+a random reset for each variable) under names of about 150 characters. At the
+default parameters the build writes 92 MB of C++ in 114 files with a 7.6 MB
+class header, and about two thirds of those bytes name a cell of the bank.
+This was measured on a machine at a load of 30 to 45, with ``make -j2``:
 
-Test builds compile the C++ at -O1 (``VERILATOR_OPT``), and so do coverage
-builds (``VERILATOR_COVERAGE_OPT``). Coverage builds were first set to -O0 to
-save compile time, but ``encoder_long`` then took about 27 minutes to simulate
-under load, far more than the compile saved. ``VERILATOR_JOBS`` (4) sets the compile jobs of
-each build, and every C++ file is compiled on its own (``--output-groups 0``).
+=================================== =========== ==========================
+Step                                CPU         Wall
+=================================== =========== ==========================
+Verilator                           1.3 min     1 min 15 s
+clang++ (-O1 fast, -O0 slow code)   15.0 min    29 min
+=================================== =========== ==========================
 
-Two other levers were tried and dropped. Keeping ``mt_dice_bit`` and
-``mt_tmr_reg`` as classes of their own (``no_inline``) gave 67 MB of C++
-instead of 87 MB, but the compare expression moved whole into a function of
-``mt_tmr_reg``, and every cell instance still got its own functions of about
-1 MB per file. Verilator 5.052 refuses ``no_inline`` on functions, which was
-tried on the model functions of ``tb_mt_cfg_rad``. Hierarchical Verilation of
-the configuration unit was not tried, because the top-level testbench binds
-checkers into it and forces cell copies by hierarchical name.
+The clang++ time follows the number of statements rather than the bytes, and
+every file also pays 2 to 3 s of CPU to load the precompiled header with the
+class of all 50,000 flattened variables. Split by class (in the trial below,
+where the bank has classes of its own), the bank took 36% of the compile, the
+testbench's test classes 27%, the rest of the block with its checkers 25%,
+and the runtime library, headers and link the rest.
+
+Every Verilator build reads ``dv/verilator.vlt``. It marks the ``bit_mismatch``
+vectors of ``mt_cfg_array`` and ``mt_cfg_copy`` as public, so they stay
+variables. Without that, Verilator folds the copy compares of all cells, which
+feed the upset counter through the ``mismatch`` outputs, into one C++
+expression of about 24,000 lines, and the two files that held it at -O1 took
+18 minutes of compile on their own.
+
+Three ways of splitting up the code of the bank were tried, and none is used:
+
+- ``no_inline`` of ``mt_dice_bit`` and ``mt_tmr_reg`` gave 67 MB of C++,
+  but every cell still got its own functions. Verilator 5 orders the logic of
+  all instances together and writes each instance's code with its port
+  connections substituted (``d`` becomes the vote of the matching shadow cell,
+  ``we`` one bit of the commit token), so no two instances have the same
+  function and none are merged. The OR of all mismatch outputs moved into the
+  ``d`` input of one ``mt_tmr_reg`` as a 6 MB function.
+- The same with the cell ports ``d``, ``we`` and ``rst_n`` public merged
+  21,195 functions, but one function per cell remained, which holds its port
+  assignments, and the calls and per-instance objects added back as much: 85
+  MB in all.
+- ``no_inline`` of ``mt_cfg_array`` and ``mt_cfg_copy``, each with one
+  instance, gave 71 MB and a 1.1 MB top-level header and kept every force and
+  bound checker working (``upset_counters`` passed). The compile took 14.0
+  instead of 15.0 CPU minutes, but ``encoder_long`` took 92 s of CPU instead of
+  68 s, at a slightly higher load. A test build runs many cases, so this was
+  dropped.
+
+``--output-split-cfuncs`` does not help either, because the compile time of a
+file did not follow the size of its largest function. Hierarchical Verilation
+was not tried. The top-level testbench forces cells of two active groups and
+binds checkers into every group and shadow array, so only the shadow bank
+(``mt_cfg_regs``) could be a hierarchical block, and it would be compiled as
+before, in a build of its own.
+
+Test builds compile the fast code at -O1 (``VERILATOR_OPT``) and the settle
+and constructor code at -O0, and so do coverage builds
+(``VERILATOR_COVERAGE_OPT``). At -O1, ``encoder_long`` seed 1 (398,426
+cycles) took 68 s and ``threshold_long`` seed 40 took 114 s of CPU. -O0 for
+the fast code cuts the compile by about a third (9.4 instead of 14.0 CPU
+minutes in the trial configuration above), but the model then runs several
+times slower: ``zero_sum`` (140,883 cycles, with a planted bug) had used
+4.5 minutes of CPU and was still running. A build serves many runs, so -O1 is
+the cheaper choice. Mixes of the two were not measured.
+
+The top-level builds write their C++ in files of up to 150,000 statements
+(``--output-split`` in ``dv/run_top_test.py``), which gives 72 files instead
+of 114, so fewer compiles load the header. With -O0 fast code that build took
+1.5 minutes in Verilator and 7.0 minutes of clang++ CPU, 8.5 in all against
+16.3 for the build at -O1 with the default split. The split was not measured
+on its own, and not at -O1.
+
+The coverage build (``--coverage-line --coverage-user`` with
+``dv/coverage/hardened_cell_off.vlt``) writes 97 MB of C++ at the default
+parameters, about as much as the test build, so its compile costs about the
+same. Its run times were not measured in this round.
+
+No assertion of ``dv/checkers`` uses the sequence operators ``or``,
+``within`` or ``[->N]``, which Verilator 5.052 accepts without checking them.
+The 201 assertion and cover statements and 17 named properties use ``|->``,
+``|=>``, ``##N``, ``[*N]``, ``disable iff``, ``$past``, ``$stable``,
+``$rose`` and ``$changed``. ``dv/run_planted_bug.py`` runs a planted bug in
+Verilator with ``--sim verilator`` and ``--stim-sim-cmd``. In Verilator at
+-O0, ``token_before_lock`` made ``a_start_phase`` fire in cycle 20 of
+``zero_sum``, as in the simulator. ``commit_stays_armed`` had not reached its
+commit when this was written, and ``relock_after_two_slots`` was not run in
+Verilator.
 
 The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
 left out of ``make test`` and ``make coverage``, and so is
@@ -552,8 +612,10 @@ that they are called instead of inlined) after 8 minutes, and without the
 file after 10 minutes at a load of about 12. The coverage build of
 ``tb_mt_cfg_rad_modes``, which wraps the same testbench, spent 24 minutes of
 wall time in Verilator and wrote 299 MB of C++. The testbench's model
-functions have not been rewritten yet. ``commit_live`` runs the configuration
-unit in Verilator through the I2C port.
+functions have not been rewritten yet (Verilator 5.052 refuses ``no_inline``
+on functions), and neither testbench was tried again
+in this round. ``commit_live`` runs the configuration unit in Verilator
+through the I2C port.
 
 Gate-level checks
 -----------------
