@@ -595,10 +595,10 @@ The 201 assertion and cover statements and 17 named properties use ``|->``,
 ``|=>``, ``##N``, ``[*N]``, ``disable iff``, ``$past``, ``$stable``,
 ``$rose`` and ``$changed``. ``dv/run_planted_bug.py`` runs a planted bug in
 Verilator with ``--sim verilator`` and ``--stim-sim-cmd``. In Verilator at
--O0, ``token_before_lock`` made ``a_start_phase`` fire in cycle 20 of
-``zero_sum``, as in the simulator. ``commit_stays_armed`` had not reached its
-commit when this was written, and ``relock_after_two_slots`` was not run in
-Verilator.
+-O0, ``token_before_lock`` made ``a_start_phase``, the assertion its table
+names, fire in cycle 20 of ``zero_sum``. ``commit_stays_armed`` had not
+reached its commit when this was written, and ``relock_after_two_slots`` was
+not run in Verilator.
 
 The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
 left out of ``make test`` and ``make coverage``, and so is
