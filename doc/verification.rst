@@ -573,9 +573,10 @@ and constructor code at -O0, and so do coverage builds
 cycles) took 68 s and ``threshold_long`` seed 40 took 114 s of CPU. -O0 for
 the fast code cuts the compile by about a third (9.4 instead of 14.0 CPU
 minutes in the trial configuration above), but the model then runs several
-times slower: ``zero_sum`` (140,883 cycles, with a planted bug) had used
-4.5 minutes of CPU and was still running. A build serves many runs, so -O1 is
-the cheaper choice. Mixes of the two were not measured.
+times slower: ``zero_sum`` (140,883 cycles, with a planted bug) took 386 s
+of CPU, about 16 times as much per cycle as ``encoder_long`` at -O1. A build
+serves many runs, so -O1 is the cheaper choice. Mixes of the two were not
+measured.
 
 The top-level builds write their C++ in files of up to 150,000 statements
 (``--output-split`` in ``dv/run_top_test.py``), which gives 72 files instead
@@ -596,9 +597,9 @@ The 201 assertion and cover statements and 17 named properties use ``|->``,
 ``$rose`` and ``$changed``. ``dv/run_planted_bug.py`` runs a planted bug in
 Verilator with ``--sim verilator`` and ``--stim-sim-cmd``. In Verilator at
 -O0, ``token_before_lock`` made ``a_start_phase``, the assertion its table
-names, fire in cycle 20 of ``zero_sum``. ``commit_stays_armed`` had not
-reached its commit when this was written, and ``relock_after_two_slots`` was
-not run in Verilator.
+names, fire in cycle 20 of ``zero_sum``, and ``commit_stays_armed`` made
+``fire_disarms`` fire in cycle 125,996, so ``dv/run_planted_bug.py`` passed
+both. ``relock_after_two_slots`` was not run in Verilator.
 
 The configuration unit's own testbench (``make vunit-tb_mt_cfg_rad``) is
 left out of ``make test`` and ``make coverage``, and so is
