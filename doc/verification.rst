@@ -1891,7 +1891,9 @@ matches no point. An exclusion is never added to reach the target. Today the
 file holds the constant functions of ``mt_packer``, ``mt_cfg_regs`` and
 ``mt_csa_tree``. They are called only in localparam declarations, so they run
 at elaboration, but Verilator still gives their lines points that no
-simulation can reach.
+simulation can reach. It also holds the guards of ``mt_ram_1r1w``
+against an address past the last row and the bit count guard of
+``mt_i2c_target``, which no input from the block's ports can reach.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1964,42 +1966,55 @@ the figures come from passing runs only.
 Results
 ~~~~~~~
 
-The whole list has still not run. The last run used ``dv/verilator.vlt`` and
--O0 coverage builds on a machine at a load of 12 to 55. ``make coverage`` was
-started with ``COVERAGE_JOBS=2 VERILATOR_JOBS=2``. Its builds at the defaults
-and at MAX_LINKS 4 took 26 min 27 s and 26 min 32 s of wall time each (5 min
-of it in Verilator, the rest clang++ spread over the 124 files), and the
-build at MAX_LINKS 14 took 10 min 25 s once the load had dropped. To reach
-the cover-point tests before the end of the run, the top-level run was then
-stopped and the cases were run one at a time with the same options. The
-builds at ACC_W 14 and 24, BUF_DEPTH 4 and 16 and their mixes were not made.
+The whole list has still not run. The last run measured the RTL of commit
+2b07b30 on a machine at a load of 20 to 37. One coverage build of the
+top-level testbench was made at the default parameters (-O1, two compile
+jobs), which took 40 minutes of wall time, and two ``dv/run_top_test.py
+--coverage --sim verilator`` runs shared it, one case at a time each. A case
+took 2 to 8 minutes. A third run, meant to be stopped, went on beside them and
+built MAX_LINKS 4 with BUF_DEPTH 16 for one case. The cases were chosen for
+the cover points and the configuration unit, so ``encoder_long``, the other
+long tests and most parameter runs are not in the merge.
 
-18 top-level cases passed and none failed: ``encoder_long`` 1, ``params`` 20
-(MAX_LINKS 4), ``max_code``, ``zero_sum``, ``link_loss``, ``commit_live`` 6,
-``target_3564``, the three strobe tests, ``relock``, ``fcmd_invalid``,
-``upset_counters``, ``fast_commands``, ``i2c_access``, ``bc_n_out_links``,
-``threshold_full`` and ``latent_widths``. Two more (``field_edges`` and
-``mode_crosses``) ended their simulations, but their runs were stopped before
-the verdict, so their data is kept out of the merge. 18 unit, block and
-aligner testbenches passed. ``tb_mt_cfg_rad_modes`` spent 24 minutes in
-Verilator, which wrote 299 MB of C++, and its compile was stopped.
+24 top-level cases passed and none failed: ``bad_table``, ``cancel``,
+``commit_targets``, ``commit_passed_over``, ``write_in_window``,
+``upset_counters``, ``mode_crosses``, ``field_edges``, ``latent_widths``,
+``bc_n_out_links``, ``link_each``, ``fast_commands``, the three strobe tests,
+``relock_each_q``, ``threshold_full``, ``threshold_shrink_p``,
+``threshold_out_link_reset``, ``threshold_mode_switch`` (also at MAX_LINKS 4
+and BUF_DEPTH 16), ``i2c_other_device``, ``i2c_timing`` and ``i2c_reset_cut``,
+each at its seed of the case list. 11 unit and block testbenches passed
+(``tb_mt_dice_bit``, ``tb_mt_tmr_reg``, ``tb_mt_sync``, ``tb_mt_reset_sync``,
+``tb_mt_ram_1r1w``, ``tb_mt_prereset``, ``tb_mt_time_base``,
+``tb_mt_link_aligner``, ``tb_mt_unpack_calib``, ``tb_mt_normalizer`` and
+``tb_mt_conv_engine``). The other eight (``tb_mt_dense_quant``,
+``tb_mt_packer``, ``tb_mt_best_choice``, ``tb_mt_threshold_sel``, the three
+payload buffer testbenches and ``tb_aligner``) were stopped to leave the
+machine to the top-level cases, so they are not in the merge.
 
 ==================================== ============== ============== ============
 Runs merged                          Lines          Branches       Cover points
 ==================================== ============== ============== ============
-18 passing cases and 18 testbenches  406 of 409     331 of 334     73 of 100
-                                     (99.3%)        (99.1%)
+24 passing cases and 11 testbenches  414 of 414     340 of 341     100 of 100
+                                     (100%)         (99.7%)
 ==================================== ============== ============== ============
 
-The line and branch targets are met for the block. ``mt_commit_ctrl`` is the
-only file below 90% (8 of 11 lines, 7 of 8 branches), at lines 82 to 84 and
-89. The other misses are the relock run counter held at its top value in
-``mt_time_base`` (line 159) and one ``else`` of ``mt_i2c_target`` (line 159).
-The 27 cover points not hit are those of cases that did not run in this
-build, mainly the mode changes (``mode_crosses``, ``mode_changes``), the
-discards, a commit rejected by the check, a cancelled commit and a write held
-in the commit window. They are not holes of the test list, and no test or
-exclusion was added for them.
+Every file is at 100% of its lines and branches except ``mt_time_base``
+(19 of 19 lines, 29 of 30 branches, 96.7%). ``mt_commit_ctrl``, below the
+target in the run before, is at 11 of 11 lines and 8 of 8 branches, from
+``cancel`` and ``bad_table``. Every cover point was hit by a case that was
+already on the list, so no test was added.
+
+Three branches were taken out of the figures in this run, each with its
+reason in the exclusion file: the stray-address guards of ``mt_ram_1r1w``
+(the payload buffer's rows wrap at the last row) and the bit count guard of
+``mt_i2c_target`` (no SCL rise can follow the acknowledge rise before a fall
+clears the count). The one branch left is the relock run counter held at its
+top value (``mt_time_base`` line 159). It cannot be reached either, because at
+the top value the fourth lone strobe at the same phase relocks, which clears
+the run before the end of the slot, and a lone strobe at another phase starts
+a new run. The exclusion file takes both sides of a ``?:`` together, and the
+other side is taken, so the branch stays in the figures as a miss.
 
 
 Rules and their tests
