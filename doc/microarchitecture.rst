@@ -37,7 +37,8 @@ rank select, pair hold               sorter             33 to 57  58
 threshold compare and energy codes   select             19        20
 prefix count of unselected cells     select             32, 45    46
 slide network                        select             46, 47    48
-record header                        select             58        59 (MT_TP_RECORD)
+population count of the map          select             48        49
+record header and length             select             58        59 (MT_TP_RECORD)
 frame fetch, record n-1 shifted in   buffer             47 to 57  58
 rows of record n-1 written           buffer             49 to 58
 frame share, room, frame outputs     buffer             58, 59    60 (MT_TP_PAYLOAD)
@@ -332,14 +333,50 @@ slide every selected code down by that count in six power-of-two steps at 46
 and 47, so the codes end up packed in ascending address order without gaps.
 The crossing number and the crossing's own error flags join at 58.
 
-The count leaves through a bound of 48, and the length is worked out from the
-bounded count after the output register rather than kept in a register of its
-own. An upset in the prefix count can make 48 minus the unselected cells
-underflow (a count of 62), and one in a count register can set any of its six
-bits. Either would give the buffer a record longer than 405 bits, which its
-row and pointer arithmetic is not sized for, or a length that does not match
-the count. With the bound, such an upset spoils its own record, which the
-buffer carries like any other.
+A flip in the count could lengthen the record, and the buffer would then
+append more bits than the crossing has and, when nearly full, cut a later
+record for it. We therefore carry the count and the map in two chains that
+check each other. The compare result is registered twice, in map_reg and
+count_map_reg, which carry keep attributes so that synthesis does not merge
+them. The prefix count, and with it the slide distances and the count, comes
+from count_map_reg. The map, and the slide's valid bits, come from map_reg. At
+48 the map's own population count is taken from the packed map into
+map_count_reg, in a stage of its own, so that the 48-bit count and the
+compare at 58 each get a cycle. At 58 the record takes the smaller of the two
+counts, and its length (69 + 7 x count) is registered next to it in
+length_reg as the count's partner.
+
+A flip in the count chain moves only the count, and a flip in the map chain
+moves only the map's count, by one. The smaller of the two is therefore never
+above the number of cells selected. The flip can still spoil the record, for
+example by sliding a code into the wrong slot, but it cannot make it longer.
+For example, on a crossing with 23 cells selected, a flip that sets bit 4 of
+map_reg for an unselected cell 4 gives a map of 24 cells, while the count
+chain still counts 23, so the record has count 23 and length 230. Before the
+split, the same flip made both the count and the map 24 and the record 7 bits
+longer. In the same way a flip in the record's count or in length_reg leaves
+the pair in disagreement, and the buffer takes the smaller of the two.
+
+================ ========= ===== ==============================================
+Register         Loaded at Chain Content
+================ ========= ===== ==============================================
+map_reg          19        map   cells selected
+count_map_reg    19        count cells selected, copy for the prefix count
+partial_reg      32        count unselected cells at or below each cell, after
+                                 three of six levels
+partial_map_reg  32        map
+count_reg        45        count cells selected
+distance_reg     45        count slide distance of each cell
+slide_map_reg    45        map
+half_count_reg   46        count
+half_map_reg     46        map
+packed_count_reg 47        count
+packed_map_reg   47        map
+map_count_reg    48        map   population count of packed_map_reg
+record_reg       58        both  record, count the smaller of packed_count_reg
+                                 and map_count_reg
+length_reg       58        both  69 + 7 x the record's count
+================ ========= ===== ==============================================
 
 ======================= === ======== ===========================================
 Port                    Dir Width    Use
@@ -352,8 +389,8 @@ pack_link_err           in  1        seen with tok_valid[58]
 pack_strobe_err         in  1
 record                  out 405      the specification's record, bits above
                                      its length zero, valid from position 59
-record_length           out 9        69 + 7 x count, from the bounded count,
-                                     valid from position 59
+record_length           out 9        69 + 7 x count, registered beside the
+                                     count, valid from position 59
 ======================= === ======== ===========================================
 
 Payload buffer (mt_payload_buffer)
@@ -403,6 +440,32 @@ the boundary list drops the record starts that the frame took. At 60 the
 occupancy and the write pointer move by the length of record n after the cut,
 and at 61 the record itself is cut to the cells that fit.
 
+The cells kept of record n (u_cut) are the smallest of four bounds: the
+record's count, the cells that record_length gives, 48, and the cells that fit
+the free space. The selector keeps the count and the length as two registers
+that must agree, and an upset in either one raises or lowers only that one, so
+taking the smallest never appends more than the crossing's record. The bound
+of 48 keeps the tail sum and the row count within the 405 bits they are sized
+for, whatever the selector hands over. Each bound is a thermometer of 48 bits,
+bit k - 1 set when k cells pass (count >= k, record_length >= 69 + 7k, free >=
+69 + 7k), and the width of 48 is itself the fourth bound. The smallest bound
+is then the AND of the three thermometers and the cut is its top edge, with no
+adder in the way. The record's own flag is set when the free space, not the
+record, was the smallest. For example, with 300 bits free, a record of 23
+cells (230 bits) whose count an upset has raised to 55 gives thermometers of
+48, 23, 48 and 33 cells, so 23 cells are kept, unflagged, as if nothing had
+happened. With 200 bits free the free space allows 18 cells, so the record is
+cut to 18 and flagged.
+
+The count that mt_record_cut writes into the record is the cut itself, and it
+clears the map past that many cells and the codes from that slot up, so the
+record in the stream is exactly as long as its count says. The length that
+moves the occupancy and the write pointer and sets the rows to write comes
+from u_cut as well, which is voted. Past the port only data registers hold
+the record (the rank and cut registers of mt_record_cut, the append shifters
+and the tail row), and a flip in one of them spoils bits of the record but
+never its length.
+
 The frame is due only two cycles after the decision, so its bits are fetched
 during positions 47 to 57. The bits queued ahead of record n-1 are read from
 the RAM, up to eight rows at one a cycle, and aligned by a 128-to-64 funnel
@@ -427,7 +490,7 @@ u_head              13    read pointer, RAM row and bit offset
 u_tail              13    write pointer, RAM row and bit offset
 u_append            16    old tail row and offset, full rows owed by record n-1
 u_decision          38    frame share, O', room, normal, append, frame flag
-u_cut               7     cells kept of record n, record cut
+u_cut               7     cells kept of record n (at most 48), record cut
 u_pending_trunc     1     flag owed across training to the first data frame
 u_discard_seen      1     buf_discard, one cycle later
 u_cap               9     cfg_buf_payload_cap, one cycle later
@@ -454,7 +517,8 @@ buf_discard             in  1         from the radiation unit, with
 pack_train              in  1         token at 58 carries an output link reset
 frame_training          in  1         from the packer, with tok_valid[58]
 record                  in  405       from the selector, valid from position 59
-record_length           in  9
+record_length           in  9         the length that the record's count must
+                                      agree with
 buf_payload             out PAYLOAD_W valid from position 60, zero from the
                                       bits taken up
 buf_pointer             out 9         record pointer, 0x1FF for none
@@ -502,3 +566,18 @@ buf_discard             out 1        with tok_commit[57] when the commit
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
+
+The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
+synchronizer and a glitch filter that takes a new level after three equal
+samples, so an edge at the pin in cycle c is acted on in cycle c + 5. The
+synchronizer has no reset and keeps sampling the pins while the core is in
+reset. The filter is reset to an idle bus, and on the two clock edges after
+reset every stage of it is loaded with the synchronizer output, under a
+two-bit voted register that counts those edges. With r the cycle in which
+rst_n rises at the pin, the second load holds the sample taken at the end of
+r + 1, and the filter starts from the bus as it was then. A START whose SDA
+falls in r + 1 or earlier is already inside that sample and makes no
+condition, while one that falls in r + 2 steps away from it and is acted on in
+r + 7, as any later START. We load the filter instead of only resetting it
+because a filter reset to an idle bus sees SDA already low at reset exit as a
+falling edge and takes a START that came during reset.
