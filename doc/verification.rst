@@ -2269,6 +2269,10 @@ built MAX_LINKS 4 with BUF_DEPTH 16 for one case. The cases were chosen for
 the cover points and the configuration unit, so ``encoder_long``, the other
 long tests and most parameter runs are not in the merge.
 
+The payload buffer, the threshold-sum selector and the I2C target have
+changed since 2b07b30, and their figures below have not been measured again
+on the new RTL.
+
 24 top-level cases passed and none failed: ``bad_table``, ``cancel``,
 ``commit_targets``, ``commit_passed_over``, ``write_in_window``,
 ``upset_counters``, ``mode_crosses``, ``field_edges``, ``latent_widths``,
