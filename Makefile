@@ -439,8 +439,13 @@ UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_
 UPSET_FIXED_FLOPS ?= u_threshold_sel.partial_reg[43]
 UPSET_FIXED_AT ?= 118075
 UPSET_FIXED_SPAN ?= 180
+# Every flop of the registers that handle an event, flipped while the event
+# runs, by the groups of the cases file. Batched injections lie
+# UPSET_EVENT_GAP cycles apart.
+UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
+UPSET_EVENT_GAP ?= 5
 
-.PHONY: upsets upsets-flops upsets-events upsets-unprotected
+.PHONY: upsets upsets-flops upsets-events upsets-event-flops upsets-unprotected
 # The event runs and the unprotected sample run after the rest, with -k, so
 # that a failing verdict of one still lets the other finish
 upsets: upsets-flops
@@ -456,7 +461,7 @@ upsets: upsets-flops
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
 	  | tee $(UPSET_DIR)/live_table.txt
-	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-unprotected
+	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-event-flops upsets-unprotected
 
 upsets-flops: $(BUILD)
 	@mkdir -p $(UPSET_DIR)
@@ -473,6 +478,13 @@ upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	  --list $(UPSET_DIR)/flops.txt --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/events --out $(UPSET_DIR)/events.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/events.tsv --by-test \
 	  --listing $(UPSET_DIR)/events_listing.tsv | tee $(UPSET_DIR)/events_table.txt
+
+upsets-event-flops: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
+	$(PYTHON) dv/upset/event_flops.py --groups $(UPSET_EVENT_FLOPS) --gap $(UPSET_EVENT_GAP) --jobs $(UPSET_JOBS) \
+	  --timeout 3600 --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
+	  --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/event_flops --out $(UPSET_DIR)/event_flops.tsv
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/event_flops.tsv --by-test \
+	  --listing $(UPSET_DIR)/event_flops_listing.tsv --runs $(UPSET_DIR)/event_flops_runs.tsv | tee $(UPSET_DIR)/event_flops_table.txt
 
 upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	@rm -f $(UPSET_DIR)/unprotected_encoder.failed $(UPSET_DIR)/unprotected_fixed.failed

@@ -55,6 +55,27 @@ def _training_spans(tokens):
     return spans
 
 
+def _count_spans(tokens):
+    """The cycles in which the packer's training count holds a count of frames still owed.
+
+    The count is loaded at the pack position of the reset's crossing and steps
+    down at that position of every training crossing, reaching zero at the
+    last one.
+    """
+    spans = []
+    training = training_frames(tokens)
+    load = k.GROUP_CYCLES["pack"] + 1
+    first = None
+    for n, token in enumerate(tokens):
+        if training[n] and first is None:
+            first = token.cycle + load
+        if first is not None and (n + 1 == len(tokens) or not training[n + 1]):
+            if token.cycle + load > first:
+                spans.append((first, token.cycle + load))
+            first = None
+    return spans
+
+
 def _lock_spans(tokens):
     """The crossings in which a link locks or is lost, with the run of crossings that led to it."""
     spans = []
@@ -71,7 +92,7 @@ def event_spans(stim_path):
     """Per kind of event, a list of (first cycle, cycle after the last) in which it runs."""
     with open(stim_path) as handle:
         control = Control(parse(handle)).run()
-    spans = {"relock": [], "crossing_reset": [], "training": [], "lock_change": [], "commit": []}
+    spans = {"relock": [], "crossing_reset": [], "training": [], "train_count": [], "lock_change": [], "commit": []}
     for note in control.notes:
         match = RELOCK_NOTE.match(note)
         if match:
@@ -90,6 +111,7 @@ def event_spans(stim_path):
             if token.command == k.FCMD_CROSSING_RESET and n > 0:
                 spans["crossing_reset"].append((token.cycle - SLOT, token.cycle + 2 * SLOT))
         spans["training"].extend(_training_spans(tokens))
+        spans["train_count"].extend(_count_spans(tokens))
         spans["lock_change"].extend(_lock_spans(tokens))
     return spans
 

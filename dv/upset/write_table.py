@@ -14,6 +14,11 @@ DATAPATH_CLASSES = ("masked", "confined", "carried", "records", "finding", "erro
 DATAPATH_GOOD = ("masked", "confined", "carried", "records")
 
 
+def unfinished(path):
+    with open(path) as handle:
+        return any(line.startswith("# partial") for line in handle)
+
+
 def read(path, classes=CLASSES):
     rows = []
     with open(path) as handle:
@@ -59,10 +64,16 @@ def main():
     parser.add_argument("--expect-propagated", action="store_true",
                         help="unprotected flops: fail unless some run shows a wrong word")
     parser.add_argument("--listing", help="file listing every run that was not masked")
+    parser.add_argument("--runs", help="file listing every run, by class")
     parser.add_argument("--by-test", action="store_true", help="tables by test and by event instead of by cell")
     parser.add_argument("--datapath", action="store_true",
                         help="unprotected flops: confinement of the wrong words to their crossings")
+    parser.add_argument("--partial", action="store_true",
+                        help="tables of a campaign that has not finished, which still fails")
     args = parser.parse_args()
+    if unfinished(args.results) and not args.partial:
+        print(f"FAIL {args.results}: the campaign has not finished")
+        return 1
     if args.datapath:
         return datapath(args)
 
@@ -93,6 +104,8 @@ def main():
 
     if args.listing:
         write_listing(args.listing, rows)
+    if args.runs:
+        write_runs(args.runs, rows)
 
     if args.expect_propagated:
         seen = sum(row["outcome"] in ("propagated", "hang", "detected_flagged") for row in rows)
@@ -103,6 +116,9 @@ def main():
         return 0
     if errors:
         print(f"FAIL {errors} runs could not be classified")
+        return 1
+    if args.partial and unfinished(args.results):
+        print(f"FAIL the campaign has not finished, share {share:.2f}% of the {len(rows)} runs judged so far")
         return 1
     if share < args.target:
         print(f"FAIL share {share:.2f}% below {args.target}%")
@@ -117,6 +133,16 @@ def write_listing(path, rows):
         for row in rows:
             if row["outcome"] != "masked":
                 out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
+
+
+def write_runs(path, rows):
+    """Every run, class by class, with its flop, cycle and event."""
+    with open(path, "w") as out:
+        for outcome in CLASSES:
+            chosen = [row for row in rows if row["outcome"] == outcome]
+            out.write(f"# {outcome}: {len(chosen)} runs\n")
+            for row in chosen:
+                out.write(f"{outcome}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['group']}\t{row['note']}\n")
 
 
 def datapath(args):
