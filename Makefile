@@ -443,7 +443,7 @@ UPSET_FIXED_SPAN ?= 180
 # runs, by the groups of the cases file. Batched injections lie
 # UPSET_EVENT_GAP cycles apart.
 UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
-UPSET_EVENT_GAP ?= 5
+UPSET_EVENT_GAP ?= 3
 
 .PHONY: upsets upsets-flops upsets-events upsets-event-flops upsets-unprotected
 # The event runs and the unprotected sample run after the rest, with -k, so

@@ -123,20 +123,17 @@ def plan(options, groups, targets):
                 raise runner.Failure(f"group {group['name']}: no injection cycle fits in {test}")
             slots.append((tests[key], kind, room))
 
-        # Each test takes a share of the flops in proportion to the injections
-        # that fit in one simulation of it
-        whole = sum(room for *_, room in slots)
-        ends = [round(len(flops) * sum(room for *_, room in slots[:n + 1]) / whole) for n in range(len(slots))]
-        for (test, kind, room), low, high in zip(slots, [0] + ends[:-1], ends):
-            share = flops[low:high]
-            while share:
-                cycles = points(test["spans"][kind], gap, rng)
-                count = min(len(cycles), len(share))
-                picked = sorted(rng.sample(range(len(cycles)), count))
-                chosen, share = share[:count], share[count:]
-                runs.append(Run(options, number, test, group, kind, chosen, [cycles[n] for n in picked],
-                                test["folder"]))
-                number += 1
+        # The tests take turns, each simulation as full as its events allow
+        turn = 0
+        while flops:
+            test, kind, room = slots[turn % len(slots)]
+            turn += 1
+            cycles = points(test["spans"][kind], gap, rng)
+            count = min(len(cycles), len(flops))
+            picked = sorted(rng.sample(range(len(cycles)), count))
+            chosen, flops = flops[:count], flops[count:]
+            runs.append(Run(options, number, test, group, kind, chosen, [cycles[n] for n in picked], test["folder"]))
+            number += 1
         total = sum(len(r.targets) for r in runs if r.group is group)
         print(f"{group['name']}: {total} flops, events in "
               + ", ".join(f"{test}:{seed} ({kind})" for test, seed, kind in group["tests"])
@@ -187,7 +184,7 @@ def main():
     parser.add_argument("--groups", required=True, help="cases file of flop groups and their events")
     parser.add_argument("--only", action="append", default=[], help="run only this group; may be given again")
     parser.add_argument("--sample-seed", type=int, default=1)
-    parser.add_argument("--gap", type=int, default=5, help="cycles between the injections of a batch")
+    parser.add_argument("--gap", type=int, default=3, help="cycles between the injections of a batch")
     parser.add_argument("--build", required=True)
     parser.add_argument("--sim-cmd", required=True, help="simulator command template, as run_top_test.py takes")
     parser.add_argument("--sim-dut-opts", default="")
