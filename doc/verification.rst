@@ -1523,6 +1523,81 @@ injected crossing, or at the end of the test. Frames are checked from the
 first one, and I2C reads as in the single runs. The lock changes of the
 bring-up are events too, since the checked frames start before them.
 
+Event-handling registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs inside events draw a handful of flops, and so can miss a whole
+register. A fourth kind of run takes every flop of the registers that handle
+an event and flips each one at least once while that event runs. The groups
+are picked by hierarchy from the flop list of ``make upsets-flops``, and
+``dv/tests/cases/upset_events.txt`` gives each group its event, its tests and
+its instance paths:
+
+====================== ================================================ ===== =============== =====================================
+Group                  Registers                                        Flops Event           Tests (seed)
+====================== ================================================ ===== =============== =====================================
+training count         ``u_packer.u_train_left``                        24    training count  ``train_count_edges`` (68), then
+                                                                                              ``threshold_train_commits`` (52)
+payload buffer         ``u_head``, ``u_tail``, ``u_occupancy``,         357   commit          ``threshold_mode_switch`` (46),
+                       ``u_append``, ``u_cut``, ``u_cap``,                                    ``threshold_shrink_p`` (48),
+                       ``u_discard_seen``, ``u_pending_trunc``,                               ``threshold_out_link_reset`` (50,
+                       ``u_decision`` and the queue's ``u_head_index``                        training)
+                       and ``u_push_index`` of ``u_payload_buffer``
+commit machine         ``u_cfg_rad.u_commit``, ``u_time_base.u_commit`` 285   commit          ``mode_changes`` (33),
+                                                                                              ``threshold_shrink_p`` (48)
+time base              ``u_phase``, ``u_locked``, ``u_relock``,         300   relock          ``relock_each_q`` (69),
+                       ``u_slot_err``, ``u_strobe_err``, ``u_first``,                         ``relock`` (14),
+                       ``u_wrap``, ``u_restart``, ``u_cnum_next`` and                         ``threshold_relock`` (76)
+                       ``u_orbit`` of ``u_time_base``
+aligner, link loss     ``u_lock_flag``, ``u_lock_offset``,              432   lock change     ``link_loss`` (4),
+                       ``u_loss_count`` and ``u_captured_valid`` of                           ``threshold_link_loss`` (51)
+                       every ``u_link_aligner`` link
+training flags         ``u_time_base.u_train``                          174   training        ``threshold_train_commits`` (52)
+aligner, relock        as for link loss                                 432   relock          ``relock_each_q`` (69),
+                                                                                              ``threshold_relock`` (76)
+total                                                                   2,004
+====================== ================================================ ===== =============== =====================================
+
+The events and their cycles are those of the runs inside events, with one
+more. The packer's training count holds the frames still owed from the pack
+position of the reset's crossing (59 cycles after its token) to that position
+of the last training crossing, where it reaches zero. Its flops are injected
+only in these cycles, which is the event "training count". The aligner's run
+counters (``u_run_counts``, 3,456 flops) and the record bounds queue entries of
+the payload buffer (504 flops) are data rather than control state and are
+left out.
+
+The 24 flops of the training count are injected as in the shared runs: the
+injections of a simulation lie at least 12 crossings apart, each one is judged
+alone on the frames up to the next, and one that leaves output events near the
+end of its window makes the later ones run again. A training run of
+``threshold_train_commits`` holds one injection and a long run of
+``train_count_edges`` (about 86 crossings) holds up to seven. Every flop is
+injected once in each of the two tests, so once in the encoder mode and once
+in the threshold-sum mode.
+
+The other groups have far more flops than their tests have events, so their
+injections come in batches. A batch takes one simulation of the test and
+places its injections at least ``UPSET_EVENT_GAP`` (3) cycles apart, each in
+the cycles of one of the test's events, with the flops dealt out at random
+(``UPSET_SAMPLE_SEED``). A flipped copy is outvoted at the clock edge that
+loads from it and is loaded again from the vote, so the next injection meets
+the same state as it would alone. The upset pulse of a flip reaches the
+monitor one cycle later, inside its own injection's window. A wrong word,
+though, leaves up to a latency later, in the window of another injection. So a
+batch counts only when no output event at all follows its first injection.
+Each injection is then masked or detected_counted by its own window. If any
+wrong, missing or unexpected frame or wrong I2C read shows up, every injection
+of the batch is run again alone, one per simulation, as in the runs inside
+events. Note that a clean batch rests on the flips not undoing each other's
+effects. For a flip that is outvoted this is the case, but a flop that is not
+outvoted could in principle have its effect hidden by a later flip in the same
+batch, which no single-flip run would see.
+
+The tests take turns, and each simulation holds as many injections as the
+cycles of the test's events allow. The flops of the groups above took 20
+simulations in all.
+
 Outcome of a run
 ~~~~~~~~~~~~~~~~
 
@@ -1643,15 +1718,16 @@ monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
 (``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
-and ``UPSET_EVENT_TESTS``) and the 1,000 unprotected flops in each mode
-(``make upsets-unprotected``). Ahead of its sample, ``make upsets-unprotected``
+and ``UPSET_EVENT_TESTS``), the flops of the event-handling registers (``make
+upsets-event-flops``, with ``UPSET_EVENT_FLOPS`` and ``UPSET_EVENT_GAP``) and
+the 1,000 unprotected flops in each mode (``make upsets-unprotected``). Ahead of its sample, ``make upsets-unprotected``
 runs the flop of an earlier finding alone at its cycle, with its own table and
 verdict: ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
 ``threshold_long`` (seed 40), judged by records over 180 crossings
 (``UPSET_FIXED_FLOPS``, ``UPSET_FIXED_AT``, ``UPSET_FIXED_SPAN``), which reach
 the later frames that it once spoiled. These run three simulations at a time
 (``UPSET_JOBS``), and with ``make -k``, so that a failing verdict of one still
-lets the other finish. Each list has its own table and verdict.
+lets the others finish. Each list has its own table and verdict.
 ``make upsets UPSET_ALL=1`` takes the whole protected
 list instead of the sample, in 15 simulations of up to 1,672 injections, run
 two at a time. ``UPSET_TEST`` names the test of the shared simulations
@@ -1663,7 +1739,8 @@ cycles, because the events come after it. That took 2 to 2.5 minutes per run
 on a loaded machine, so six runs per test keep the 36 runs near half an hour at
 three simulations at a time. Note that 36 runs without a failure bound the
 failing share only below 8% (95% confidence). They show that the events are
-handled, while the 99.5% figure rests on the shared runs.
+handled. The runs of the event-handling registers (below) put enough
+injections inside the events to show the 99.5% figure there as well.
 
 ========================================== ========== =============
 Run                                        Injections Time
@@ -1718,6 +1795,48 @@ simulation, with the list of ``make upsets-flops`` cut to the lines of
 
 with the simulator command and start-state options of the Makefile's
 ``UPSET_RUN``. All 108 were corrected and counted, with no wrong frame.
+
+The flops of the event-handling registers ran with ``make upsets-event-flops
+UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
+the payload buffer's later changes), with ``UPSET_SAMPLE_SEED`` = 1. The
+machine ran at a load average of 30 to 42 on its 8 cores, and a simulation of
+110,000 to 350,000 cycles took 6 to 16 minutes. The run was stopped at the
+deadline after 16 of its 20 simulations:
+
+==================== ==== ================ ====== ======= ===========
+Group                Runs detected_counted Others Share   Simulations
+==================== ==== ================ ====== ======= ===========
+training count, enc. 24   24               0      100.00% 2 of 2
+training count, thr. 24   24               0      100.00% 3 of 3
+payload buffer       357  357              0      100.00% 3 of 3
+commit machine       285  285              0      100.00% 2 of 2
+time base            300  300              0      100.00% 4 of 4
+aligner, link loss   432  432              0      100.00% 2 of 2
+training flags       0    0                0      --      0 of 1
+aligner, relock      0    0                0      --      0 of 3
+total                1422 1422             0      100.00% 16 of 20
+==================== ==== ================ ====== ======= ===========
+
+The training count ran 24 injections in ``train_count_edges`` (encoder mode)
+and 24 in ``threshold_train_commits`` (threshold-sum mode), each judged alone,
+so every copy flop of every bit of ``u_train_left`` was flipped once in each
+mode while training frames were owed. All 1,422 runs were corrected and
+counted, with every frame and every I2C read right. No batch had an output
+event, so none had to be run again alone, and 1,374 runs were judged in
+batches and 48 alone. With no failure in 1,422 runs, the failing share of a
+flip in these registers inside these events lies below 0.21% (95%
+confidence), so these runs meet the 99.5% target on their own. The flops are
+every flop of the chosen registers and the cycles are drawn inside the
+events, so the figure covers those registers in those events and not the
+block as a whole.
+
+The 174 flops of the time base's training flags (one simulation) and the 432
+of the aligner inside relocks (three simulations) did not run. Two of their
+simulations were under way when the run was stopped. The rest of the list
+runs with the runner's ``--only`` option on these two groups. The progress
+log was ``build/upsets/event_flops_run.log`` and the partial result file
+``build/upsets/event_flops.tsv``, which ``write_table.py`` reads only with
+``--partial`` and then still fails.
 
 Note that no output link reset, relock or fast command other than the
 crossing reset at the wrap falls inside an injection window of these runs. The
