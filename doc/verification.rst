@@ -1799,44 +1799,38 @@ with the simulator command and start-state options of the Makefile's
 The flops of the event-handling registers ran with ``make upsets-event-flops
 UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
 the payload buffer's later changes), with ``UPSET_SAMPLE_SEED`` = 1. The
-machine ran at a load average of 30 to 42 on its 8 cores, and a simulation of
-110,000 to 350,000 cycles took 6 to 16 minutes. The run was stopped at the
-deadline after 16 of its 20 simulations:
+machine ran at a load average of 30 to 42 on its 8 cores, a simulation of
+110,000 to 350,000 cycles took 2.5 to 16 minutes, and the 20 simulations took
+94 minutes in all:
 
-==================== ==== ================ ====== ======= ===========
-Group                Runs detected_counted Others Share   Simulations
-==================== ==== ================ ====== ======= ===========
-training count, enc. 24   24               0      100.00% 2 of 2
-training count, thr. 24   24               0      100.00% 3 of 3
-payload buffer       357  357              0      100.00% 3 of 3
-commit machine       285  285              0      100.00% 2 of 2
-time base            300  300              0      100.00% 4 of 4
-aligner, link loss   432  432              0      100.00% 2 of 2
-training flags       0    0                0      --      0 of 1
-aligner, relock      0    0                0      --      0 of 3
-total                1422 1422             0      100.00% 16 of 20
-==================== ==== ================ ====== ======= ===========
+========================= ===== ================ ====== ======= ===========
+Group                     Runs  detected_counted Others Share   Simulations
+========================= ===== ================ ====== ======= ===========
+training count, encoder   24    24               0      100.00% 2
+training count, threshold 24    24               0      100.00% 3
+payload buffer            357   357              0      100.00% 3
+commit machine            285   285              0      100.00% 2
+time base                 300   300              0      100.00% 4
+aligner, link loss        432   432              0      100.00% 2
+training flags            174   174              0      100.00% 1
+aligner, relock           432   432              0      100.00% 3
+total                     2,028 2,028            0      100.00% 20
+========================= ===== ================ ====== ======= ===========
 
 The training count ran 24 injections in ``train_count_edges`` (encoder mode)
 and 24 in ``threshold_train_commits`` (threshold-sum mode), each judged alone,
 so every copy flop of every bit of ``u_train_left`` was flipped once in each
-mode while training frames were owed. All 1,422 runs were corrected and
+mode while training frames were owed. All 2,028 runs were corrected and
 counted, with every frame and every I2C read right. No batch had an output
-event, so none had to be run again alone, and 1,374 runs were judged in
-batches and 48 alone. With no failure in 1,422 runs, the failing share of a
-flip in these registers inside these events lies below 0.21% (95%
+event, so none had to be run again alone, and 1,980 runs were judged in
+batches and 48 alone. With no failure in 2,028 runs, the failing share of a
+flip in these registers inside these events lies below 0.15% (95%
 confidence), so these runs meet the 99.5% target on their own. The flops are
 every flop of the chosen registers and the cycles are drawn inside the
 events, so the figure covers those registers in those events and not the
-block as a whole.
-
-The 174 flops of the time base's training flags (one simulation) and the 432
-of the aligner inside relocks (three simulations) did not run. Two of their
-simulations were under way when the run was stopped. The rest of the list
-runs with the runner's ``--only`` option on these two groups. The progress
-log was ``build/upsets/event_flops_run.log`` and the partial result file
-``build/upsets/event_flops.tsv``, which ``write_table.py`` reads only with
-``--partial`` and then still fails.
+block as a whole. The 27 copy flops of the buffer's ``u_cap`` were among them,
+8 inside the commits of ``threshold_shrink_p``. ``event_flops_runs.tsv`` in
+``$(BUILD)/upsets`` lists every run by class, with its flop, cycle and event.
 
 Note that no output link reset, relock or fast command other than the
 crossing reset at the wrap falls inside an injection window of these runs. The

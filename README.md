@@ -132,7 +132,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
 | Build parameters tested across their range | MAX_LINKS 4, 11, 13 and 14, ACC_W 14 and 24, BUF_DEPTH 4 and 16 | `make test` (`make coverage` so far at the defaults and MAX_LINKS 4) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 1,422 of 1,422 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock and strobe state and the aligner's lock state inside link loss; the time base's training flags and the aligner inside relocks not run, known issues), 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks), 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,984 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 394 s with 3 jobs, in CI on a clean clone | `make formal` |
@@ -250,15 +250,12 @@ syn/README.rst).
 - The upset campaign injects only into idle I2C traffic in its shared runs.
   Relocks, fast commands, output link resets, link loss and commits are
   reached by 36 random runs and by the runs of every flop of the
-  event-handling registers inside its event (`make upsets-event-flops`). Of
-  these, the time base's training flags (174 flops) and the aligner's lock
-  state inside relocks (432 flops) did not run before the last campaign was
-  stopped (doc/verification.rst, "Upset campaign"). The time base is
-  not flipped group by group inside crossing resets, and the aligner's run
-  counters and the payload buffer's queue entries are in no group. Most of
-  these runs are batches of flips 3 cycles apart in one simulation, which
-  count only when no output changes, so a flip whose effect a later flip of the
-  same batch undid would go unseen. No injection has produced a flagged frame,
+  event-handling registers inside its event (`make upsets-event-flops`). The
+  time base is not flipped group by group inside crossing resets, and the
+  aligner's run counters and the payload buffer's queue entries are in no
+  group. Most of these runs are batches of flips 3 cycles apart in one
+  simulation, which count only when no output changes, so a flip whose effect
+  a later flip of the same batch undid would go unseen. No injection has produced a flagged frame,
   so that outcome class is checked only by the classifier's own tests.
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
