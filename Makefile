@@ -28,6 +28,9 @@ TOP_SETS := small large
 # Testbenches that Verilator does not build in reasonable time; they run in the
 # simulator, all others in Verilator with coverage
 SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
+# The aligner testbench's flipped-copy case is left out of Verilator builds, so
+# that testbench also runs in the simulator, as tb_mt_link_aligner_sim
+SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked
 # Tests that fail today; each is listed in the README's known issues
@@ -237,7 +240,12 @@ COVERAGE_BLOCKS := $(filter-out $(SIM_TESTBENCHES),$(BLOCK_TESTS))
 COVERAGE_UNITS := $(filter-out $(SIM_TESTBENCHES),$(UNIT_TESTS))
 COVERAGE_TESTBENCHES := $(COVERAGE_BLOCKS) $(COVERAGE_UNITS) tb_aligner
 test-testbenches: $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner \
-	$(addprefix block-,$(filter $(SIM_TESTBENCHES),$(BLOCK_TESTS))) $(addprefix unit-,$(filter $(SIM_TESTBENCHES),$(UNIT_TESTS)))
+	$(addprefix block-,$(filter $(SIM_TESTBENCHES),$(BLOCK_TESTS))) $(addprefix unit-,$(filter $(SIM_TESTBENCHES),$(UNIT_TESTS))) \
+	$(addprefix simunit-,$(SIM_ALSO_TESTBENCHES))
+
+
+simunit-%: $(BUILD)
+	$(call record,$*_sim,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
 
 block-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
@@ -411,7 +419,7 @@ MUTANT_TIMEOUT ?= 900
 # Formal proofs at small sizes and the check of the voted cells' readers at every lint parameter
 # set: one line each, and any that fails, times out or is undecided fails the target
 FORMAL_JOBS ?= 3
-FORMAL_TIMEOUT ?= 420
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal: $(BUILD)

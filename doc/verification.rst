@@ -1162,7 +1162,7 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
 ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-420 s a proof) or ends undecided fails the target. The last run, with
+1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run, with
 ``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
 of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
 (162 s) and the packer's widest field (111 s). The run times below are from it,

@@ -184,12 +184,12 @@ syn/README.rst).
   coverage builds of the top-level testbench alone took about 19 CPU-minutes
   each (57 of the budget of about 200), so the budget is not shown to be met
   (doc/verification.rst, "Continuous integration").
-- Since `make test` runs tb_mt_link_aligner in Verilator, its case of a
-  flipped copy of the lock flag and of the run counter, which Verilator
-  builds leave out, runs only when the testbench runs in the team's simulator
-  (`make unit-tb_mt_link_aligner`, and on the mutants of `make mutants`). The
-  antecedent counts of `make antecedents` likewise come only from runs in the
-  team's simulator, and `make test` no longer leaves any.
+- The antecedent counts of `make antecedents` come only from runs in the
+  team's simulator. `make test` now runs the top-level cases and most
+  testbenches in Verilator, so of its runs only the configuration unit's two
+  testbenches and `tb_mt_link_aligner_sim` leave counts. The aligner
+  testbench runs in both, because its case of a flipped copy of the lock
+  flag and of the run counter is left out of Verilator builds.
 - Coverage has still not run whole. Under the present flow only a few
   top-level cases at the defaults and the small and large sets, and two
   testbenches, ran in this branch's measurements, so there is no figure for
