@@ -804,7 +804,22 @@ reference model, encoder and      the three make targets, without the        21 
 header checks                     two checks that need onnx
 ``make lint``                     6 lints, 2 at a time                       8.5 CPU-min
 ``make elab``                     synthesis lint of the block                3 CPU-s
+``make formal``                   18 proofs and checks, 2 at a time, load    19 CPU-min
+                                  about 38 (``payload_buffer`` stopped at
+                                  its 420 s limit)
 ================================= ========================================== ===================
+
+``make mutants``, the two configuration unit testbenches in the team's
+simulator, the deliberate test bugs and the whole list at once have not been
+measured. Added up from the parts above, the 88 cases of the list take about
+80 CPU-minutes to run (about 46 CPU-s for a short case, about two minutes for
+each of a dozen long ones) and 57 to build, the Verilator testbenches about
+20, lint 8.5 and the proofs 19, so about 185 CPU-minutes before the mutants,
+the simulator testbenches and the deliberate bugs. The budget is therefore
+not met while each coverage build of the top-level testbench costs 19
+CPU-minutes. The proofs' limit is in seconds of wall time, so on a small or
+busy machine a proof can be stopped, as ``payload_buffer`` was here with
+the machine at a load of about 38.
 
 Encoder checks
 --------------
