@@ -179,8 +179,11 @@ syn/README.rst).
   coverage`. The last run before it took 59 min 18 s on a clean clone, about
   twice its half-hour aim, without coverage. Of the present parts, the three
   coverage builds of the top-level testbench alone took about 19 CPU-minutes
-  each (57 of the budget of about 200), so the budget is not shown to be met
-  (doc/verification.rst, "Continuous integration").
+  each (57 of the budget of about 200), and the measured parts add up to
+  about 185 CPU-minutes before the mutants, so the budget is not met yet
+  (doc/verification.rst, "Continuous integration"). The proofs' time limit
+  is in wall seconds, and `payload_buffer` was stopped at it once on the
+  busy machine, so a 2-core machine may stop it too.
 - Since `make test` runs tb_mt_link_aligner in Verilator, its case of a
   flipped copy of the lock flag and of the run counter, which Verilator
   builds leave out, runs only when the testbench runs in the team's simulator
