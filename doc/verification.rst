@@ -772,10 +772,15 @@ tables, and the case at the small set checks that the repeater mode is
 refused. What the list no longer has is a repeater frame in a build with no
 spare link, which would need a fourth build of its own.
 
-The stimulus pass stays in the team's simulator. Verilator draws different
-stimuli from the same seed, so moving that pass would mean checking again
-that every case still reaches what it aims at, and the simulator's pass
-costs only a few CPU-seconds a case (below).
+The stimulus pass stays in the team's simulator, where it costs 3 to 7
+CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
+would need a build of its own for each set, without the block, and that
+build does not get through Verilator today: the cover points' ``bind mt_conc``
+reaches into the block's units (``u_time_base.strobe_missing`` and others),
+and without the RTL there is no ``mt_conc`` to bind into. The team's
+simulator leaves such a bind out. Verilator also draws other stimuli from the
+same seed, so a move would mean showing again that every case reaches what
+it aims at.
 
 Budget
 ~~~~~~
