@@ -778,9 +778,9 @@ would need a build of its own for each set, without the block, and that
 build does not get through Verilator today: the cover points' ``bind mt_conc``
 reaches into the block's units (``u_time_base.strobe_missing`` and others),
 and without the RTL there is no ``mt_conc`` to bind into. The team's
-simulator leaves such a bind out. Verilator also draws other stimuli from the
-same seed, so a move would mean showing again that every case reaches what
-it aims at.
+simulator leaves such a bind out. A stimulus drawn in Verilator can also
+differ from the simulator's for the same seed, so a move would mean showing
+again that every case reaches what it aims at.
 
 Budget
 ~~~~~~
