@@ -772,6 +772,13 @@ tables, and the case at the small set checks that the repeater mode is
 refused. What the list no longer has is a repeater frame in a build with no
 spare link, which would need a fourth build of its own.
 
+The cases whose parameters changed most were run once at their new set in
+the team's simulator (both passes, seed as listed) and passed:
+``threshold_mode_switch`` 47 at the small and the large set,
+``threshold_shrink_p`` 49 at both sets, and ``repeater`` 32 at the
+defaults. The other moved cases, and the small and large sets in Verilator,
+have not run yet.
+
 The stimulus pass stays in the team's simulator, where it costs 3 to 7
 CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
 would need a build of its own for each set, without the block, and that
