@@ -775,9 +775,10 @@ spare link, which would need a fourth build of its own.
 The cases whose parameters changed most were run once at their new set in
 the team's simulator (both passes, seed as listed) and passed:
 ``threshold_mode_switch`` 47 at the small and the large set,
-``threshold_shrink_p`` 49 at both sets, and ``repeater`` 32 at the
-defaults. The other moved cases, and the small and large sets in Verilator,
-have not run yet.
+``threshold_shrink_p`` 49 at both sets, ``params`` 25 at the small and 26
+at the large set, ``check_ranges`` 77 at the small set, and ``repeater`` 32
+at the defaults. The other moved cases, and the small and large sets in
+Verilator, have not run yet.
 
 The stimulus pass stays in the team's simulator, where it costs 3 to 7
 CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
@@ -809,8 +810,10 @@ checking pass in Verilator        ``max_code``, ``zero_sum``,                37 
 the same case in the team's       ``zero_sum`` (seed 3), both passes         214 CPU-s
 simulator, for comparison
 Verilator run-time library        once for all testbench builds              about 50 CPU-s
-testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        about 60 CPU-s each
-in Verilator                      (127 CPU-s with the run-time library)
+testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        40 to 85 CPU-s each
+in Verilator                      (127 CPU-s with the run-time library),
+                                  ``tb_mt_threshold_sel``,
+                                  ``tb_mt_payload_buffer`` (218 CPU-s)
 reference model run of a case     ``max_code``, ``encoder_long``             2 to 8 CPU-s
 reference model, encoder and      the three make targets, without the        21 CPU-s
 header checks                     two checks that need onnx
