@@ -799,7 +799,7 @@ every top-level case of the list                stimulus pass in the team's simu
                                                 branch and user coverage                  (defaults, small, large)
 19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
 ``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
-the three deliberate test bugs                  the team's simulator                      compiled with each run
+the deliberate test bugs                        the team's simulator                      compiled with each run
 reference model, encoder checks,                Python                                    none
 register header
 =============================================== ========================================= ==========================
@@ -835,10 +835,23 @@ tables, and the case at the small set checks that the repeater mode is
 refused. What the list no longer has is a repeater frame in a build with no
 spare link, which would need a fourth build of its own.
 
-The stimulus pass stays in the team's simulator. Verilator draws different
-stimuli from the same seed, so moving that pass would mean checking again
-that every case still reaches what it aims at, and the simulator's pass
-costs only a few CPU-seconds a case (below).
+The cases whose parameters changed most were run once at their new set in
+the team's simulator (both passes, seed as listed) and passed:
+``threshold_mode_switch`` 47 at the small and the large set,
+``threshold_shrink_p`` 49 at both sets, ``params`` 25 at the small and 26
+at the large set, ``check_ranges`` 77 at the small set, and ``repeater`` 32
+at the defaults. The other moved cases, and the small and large sets in
+Verilator, have not run yet.
+
+The stimulus pass stays in the team's simulator, where it costs 3 to 7
+CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
+would need a build of its own for each set, without the block, and that
+build does not get through Verilator today: the cover points' ``bind mt_conc``
+reaches into the block's units (``u_time_base.strobe_missing`` and others),
+and without the RTL there is no ``mt_conc`` to bind into. The team's
+simulator leaves such a bind out. A stimulus drawn in Verilator can also
+differ from the simulator's for the same seed, so a move would mean showing
+again that every case reaches what it aims at.
 
 Budget
 ~~~~~~
@@ -860,14 +873,31 @@ checking pass in Verilator        ``max_code``, ``zero_sum``,                37 
 the same case in the team's       ``zero_sum`` (seed 3), both passes         214 CPU-s
 simulator, for comparison
 Verilator run-time library        once for all testbench builds              about 50 CPU-s
-testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        about 60 CPU-s each
-in Verilator                      (127 CPU-s with the run-time library)
+testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        40 to 85 CPU-s each
+in Verilator                      (127 CPU-s with the run-time library),
+                                  ``tb_mt_threshold_sel``,
+                                  ``tb_mt_payload_buffer`` (218 CPU-s)
 reference model run of a case     ``max_code``, ``encoder_long``             2 to 8 CPU-s
 reference model, encoder and      the three make targets, without the        21 CPU-s
 header checks                     two checks that need onnx
 ``make lint``                     6 lints, 2 at a time                       8.5 CPU-min
 ``make elab``                     synthesis lint of the block                3 CPU-s
+``make formal``                   18 proofs and checks, 2 at a time, load    19 CPU-min
+                                  about 38 (``payload_buffer`` stopped at
+                                  its 420 s limit)
 ================================= ========================================== ===================
+
+``make mutants``, the two configuration unit testbenches in the team's
+simulator, the deliberate test bugs and the whole list at once have not been
+measured. Added up from the parts above, the 88 cases of the list take about
+80 CPU-minutes to run (about 46 CPU-s for a short case, about two minutes for
+each of a dozen long ones) and 57 to build, the Verilator testbenches about
+20, lint 8.5 and the proofs 19, so about 185 CPU-minutes before the mutants,
+the simulator testbenches and the deliberate bugs. The budget is therefore
+not met while each coverage build of the top-level testbench costs 19
+CPU-minutes. The proofs' limit is in seconds of wall time, so on a small or
+busy machine a proof can be stopped, as ``payload_buffer`` was here with
+the machine at a load of about 38.
 
 Encoder checks
 --------------
