@@ -270,10 +270,14 @@ module mt_payload_buffer #(
   reg  [APPEND_W-1:0] append_fine_reg;
   reg  [APPEND_W-1:0] append_row_reg;
   wire [APPEND_W-1:0] append_merged;
-  wire [   ROW_W-1:0] tail_kept;
+  wire [   ROW_W-1:0] tail_mask;
+  wire [   ROW_W-1:0] first_row;
 
-  assign tail_kept     = tail_reg & ~({ROW_W{1'b1}} << append_off);
-  assign append_merged = append_fine_reg | {{(APPEND_W - ROW_W) {1'b0}}, tail_kept};
+  // The bits below append_off belong to record n-2 and come from the tail row only. A flip in the
+  // shift registers must not reach them, so we select rather than OR.
+  assign tail_mask     = ~({ROW_W{1'b1}} << append_off);
+  assign first_row     = (append_fine_reg[ROW_W-1:0] & ~tail_mask) | (tail_reg & tail_mask);
+  assign append_merged = {append_fine_reg[APPEND_W-1:ROW_W], first_row};
 
   always @(posedge clk) begin
     if (tok_valid[POS_SHIFT]) begin
@@ -291,8 +295,15 @@ module mt_payload_buffer #(
   end
 
   // Row writes, one a cycle, from the bottom of the row buffer
+  //
+  // The write row is stepped in a triplicated register of its own, loaded from append_row at
+  // POS_MERGE, to keep the triplicated append pointer off the RAM's address fanout. A plain copy
+  // is not enough: a flip there sends the rest of record n-1 onto rows of older queued records, and
+  // a write dropped on a detected flip still loses the bits of record n-2 in the first row.
   reg                      write_en;
-  reg     [ROW_ADDR_W-1:0] write_row_reg;
+  wire    [ROW_ADDR_W-1:0] write_row;
+  wire    [ROW_ADDR_W-1:0] write_row_next;
+  wire                     write_row_upset;
   wire    [     ROW_W-1:0] write_data;
   integer                  write_index;
 
@@ -307,17 +318,20 @@ module mt_payload_buffer #(
     end
   end
 
-  assign write_data = append_row_reg[ROW_W-1:0];
+  assign write_data     = append_row_reg[ROW_W-1:0];
+  assign write_row_next = tok_valid[POS_MERGE] ? append_row : row_next(write_row);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_row_reg <= {ROW_ADDR_W{1'b0}};
-    end else if (tok_valid[POS_MERGE]) begin
-      write_row_reg <= append_row;
-    end else if (write_slot) begin
-      write_row_reg <= row_next(write_row_reg);
-    end
-  end
+  mt_tmr_reg #(
+      .WIDTH      (ROW_ADDR_W),
+      .RESET_VALUE({ROW_ADDR_W{1'b0}})
+  ) u_write_row (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (tok_valid[POS_MERGE] | write_slot),
+      .d       (write_row_next),
+      .q       (write_row),
+      .mismatch(write_row_upset)
+  );
 
   mt_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -326,7 +340,7 @@ module mt_payload_buffer #(
       .clk      (clk),
       .rst_n    (rst_n),
       .s_wr_en  (write_en),
-      .s_wr_addr(write_row_reg),
+      .s_wr_addr(write_row),
       .s_wr_data(write_data),
       .s_rd_en  (read_en),
       .s_rd_addr(read_row_reg),
@@ -643,6 +657,6 @@ module mt_payload_buffer #(
   );
 
   assign upset = discard_upset | cap_upset | pending_upset | decide_upset | cut_upset |
-      head_upset | bounds_upset | occupancy_upset | tail_upset | append_upset;
+      head_upset | bounds_upset | occupancy_upset | tail_upset | append_upset | write_row_upset;
 
 endmodule

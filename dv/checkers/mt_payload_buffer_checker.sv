@@ -1,5 +1,5 @@
-// Invariants of the payload buffer: bound, row pointers, order, truncation flag, record length,
-// one drain and one append a token
+// Invariants of the payload buffer: bound, row pointers, row writes, order, truncation flag,
+// record length, one drain and one append a token
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -31,6 +31,9 @@ module mt_payload_buffer_checker #(
     input logic                                             cut_short,
     input logic [                          `MT_START_W-1:0] cut_length,
     input logic                                             write_en,
+    input logic                                             write_slot,
+    input logic                                             write_row_mismatch,
+    input logic                                             upset,
     input logic [                                      2:0] append_rows,
     input logic [                           ROW_ADDR_W-1:0] head_row,
     input logic [                           ROW_ADDR_W-1:0] tail_row,
@@ -94,6 +97,33 @@ module mt_payload_buffer_checker #(
   c_write_row_wraps :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(write_row) == ROWS - 1 && !tok_valid[MERGE_POS] ##1 write_row == '0);
+
+  // Row writes of record n-1 land on the rows that follow append_row, one a write slot, even after a
+  // flip in one copy of the write row, and a copy that disagrees is reported
+  logic [ROW_ADDR_W-1:0] expected_write_row;
+
+  always_ff @(posedge clk) begin
+    if (tok_valid[MERGE_POS]) begin
+      expected_write_row <= append_row;
+    end else if (write_slot) begin
+      expected_write_row <= int'(expected_write_row) >= ROWS - 1 ? '0 : expected_write_row + 1'b1;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_write_row_follows_append, clk, !rst_n || !reset_seen,
+                 write_en)
+  a_write_row_follows_append :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      write_en |-> write_row == expected_write_row)
+  else $error("row written at %0d where the append pointer gives %0d", write_row,
+              expected_write_row);
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_write_row_upset_reported, clk, !rst_n || !reset_seen,
+                 write_row_mismatch)
+  a_write_row_upset_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      write_row_mismatch |-> upset)
+  else $error("write row copies disagree without an upset reported");
 
   // Occupancy never above BUF_DEPTH x P once the record is in
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_occupancy_bound, clk, !rst_n || !reset_seen,
@@ -313,12 +343,15 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .cut_short          (cut_short),
     .cut_length         (cut_length),
     .write_en           (write_en),
+    .write_slot         (write_slot),
+    .write_row_mismatch (write_row_upset),
+    .upset              (upset),
     .append_rows        (append_rows),
     .head_row           (head_row),
     .tail_row           (tail_row),
     .append_row         (append_row),
     .read_row           (read_row_reg),
-    .write_row          (write_row_reg),
+    .write_row          (write_row),
     .bounds_push        (u_bounds.push),
     .bounds_valid       (u_bounds.entry_valid),
     .bounds_push_index  (u_bounds.push_index)

@@ -132,7 +132,7 @@ module payload_buffer_harness #(
       assert (int'(u_buffer.tail_row) < ROWS);
       assert (int'(u_buffer.append_row) < ROWS);
       assert (int'(u_buffer.read_row_reg) < ROWS);
-      assert (int'(u_buffer.write_row_reg) < ROWS);
+      assert (int'(u_buffer.write_row) < ROWS);
     end
   end
 
