@@ -109,6 +109,9 @@ module tb_mt_payload_buffer;
   int                      errors = 0;
   int                      frames_checked = 0;
   bit                      upset_expected = 1'b0;
+  bit                      row_flip_expected = 1'b0;
+  int                      row_flip_frames = 0;
+  int                      row_flip_frames_spoiled = 0;
 
   mt_payload_buffer #(
       .MAX_LINKS(MAX_LINKS),
@@ -380,15 +383,20 @@ module tb_mt_payload_buffer;
   // Reference model: the stream as a queue of bits, with a mark on each record's first bit
   bit stream              [$];
   bit first_bit           [$];
+  int owner               [$];
   int stream_position = 0;
   bit flag_owed = 1'b0;
 
   typedef struct {
     logic [P_MAX-1:0]     payload;
+    logic [P_MAX-1:0]     spoiled;
     logic [POINTER_W-1:0] pointer;
     bit                   trunc;
     bit                   data_frame;
   } expect_t;
+
+  // Records that an upset was allowed to spoil, by token
+  bit spoiled_record[int];
 
   expect_t expected[int];
 
@@ -525,6 +533,7 @@ module tb_mt_payload_buffer;
     token            = tokens[id];
     threshold        = token.mode == MODE_THRESHOLD;
     frame.payload    = '0;
+    frame.spoiled    = '0;
     frame.pointer    = POINTER_NONE;
     frame.trunc      = 1'b0;
     frame.data_frame = !token.training;
@@ -536,6 +545,7 @@ module tb_mt_payload_buffer;
     if (token.discard || token.out_reset || token.training) begin
       stream.delete();
       first_bit.delete();
+      owner.delete();
     end
 
     if (token.training) begin
@@ -560,6 +570,7 @@ module tb_mt_payload_buffer;
       for (int index = 0; index < take; index++) begin
         frame.payload[index] = stream.pop_front();
         first_record_bit     = first_bit.pop_front();
+        frame.spoiled[index] = spoiled_record.exists(owner.pop_front());
         if (first_record_bit) begin
           if (starts == 0) begin
             frame.pointer = POINTER_W'(index);
@@ -624,6 +635,7 @@ module tb_mt_payload_buffer;
         for (int index = 0; index < length; index++) begin
           stream.push_back(bits[index]);
           first_bit.push_back(index == 0);
+          owner.push_back(id);
         end
         records_appended++;
         if (stream.size() > BUF_DEPTH * token.cap) begin
@@ -658,9 +670,15 @@ module tb_mt_payload_buffer;
       frame = expected[tok_id[OUT_POS]];
       if (frame.data_frame) begin
         frames_checked++;
-        if (buf_payload !== frame.payload) begin
+        if ((buf_payload & ~frame.spoiled) !== (frame.payload & ~frame.spoiled)) begin
           fail($sformatf(
                "token %0d: payload %h, expected %h", tok_id[OUT_POS], buf_payload, frame.payload));
+        end
+        if (frame.spoiled != '0) begin
+          row_flip_frames++;
+          if (buf_payload !== frame.payload) begin
+            row_flip_frames_spoiled++;
+          end
         end
         if (buf_pointer !== frame.pointer) begin
           fail($sformatf(
@@ -690,7 +708,7 @@ module tb_mt_payload_buffer;
       expected.delete(tok_id[OUT_POS]);
       tokens.delete(tok_id[OUT_POS] - 1);
     end
-    if (rst_n && upset && !upset_expected) begin
+    if (rst_n && upset && !upset_expected && !row_flip_expected) begin
       fail("upset reported with no upset injected");
     end
   end
@@ -753,6 +771,76 @@ module tb_mt_payload_buffer;
       repeat ($urandom_range(500, 3000)) @(posedge clk);
       if (rst_n) begin
         inject_upset();
+      end
+    end
+  end
+
+  // Upsets in the write row
+  //
+  // While row_flips_on is set, every third token gets one bit of one write row copy flipped in one
+  // of its write slots, taken in turn. The record being appended in that token may be spoiled, and
+  // every other record must arrive intact.
+  localparam int WRITE_POS = DECIDE_POS - 6;
+  localparam int WRITE_SLOTS = (RECORD_W + 2 * 63) / 64 - 1;
+
+  bit          row_flips_on = 1'b0;
+  int          row_flips = 0;
+  int          row_flips_reported = 0;
+  int          row_flips_writing[WRITE_SLOTS];
+  int          row_flips_queued = 0;
+  int          row_flip_slot;
+  int          row_flip_copy;
+  int          row_flip_token;
+  int          row_flip_last = -1;
+  int          row_flip_older;
+  logic [63:0] row_flip_value;
+
+  `define FLIP_ROW(copy) \
+    begin \
+      row_flip_value = 64'(dut.u_write_row.copy) ^ (64'd1 << $urandom_range(0, ROW_ADDR_W - 1)); \
+      force dut.u_write_row.copy = row_flip_value[ROW_ADDR_W-1:0]; \
+      #1 release dut.u_write_row.copy; \
+    end
+
+  initial begin
+    foreach (row_flips_writing[slot]) row_flips_writing[slot] = 0;
+    forever begin
+      @(negedge clk);
+      row_flip_slot = row_flips % WRITE_SLOTS;
+      if (rst_n && row_flips_on && tok_valid[WRITE_POS+row_flip_slot] &&
+          tok_id[WRITE_POS+row_flip_slot] % 3 == 0 &&
+          tok_id[WRITE_POS+row_flip_slot] != row_flip_last) begin
+        row_flip_token = tok_id[WRITE_POS+row_flip_slot];
+        row_flip_last  = row_flip_token;
+        spoiled_record[row_flip_token-1] = 1'b1;
+        row_flip_older = 0;
+        foreach (first_bit[index]) begin
+          if (first_bit[index] && owner[index] < row_flip_token - 1) begin
+            row_flip_older++;
+          end
+        end
+        row_flip_expected = 1'b1;
+        row_flip_copy = $urandom_range(0, 2);
+        case (row_flip_copy)
+          0: `FLIP_ROW(copy_a_reg)
+          1: `FLIP_ROW(copy_b_reg)
+          default: `FLIP_ROW(copy_c_reg)
+        endcase
+        row_flips++;
+        if (dut.write_en) begin
+          row_flips_writing[row_flip_slot]++;
+          if (row_flip_older > 0) begin
+            row_flips_queued++;
+          end
+        end
+        @(posedge clk);
+        if (upset) begin
+          row_flips_reported++;
+        end else begin
+          fail("a flip in one write row copy was not reported");
+        end
+        @(negedge clk);
+        row_flip_expected = 1'b0;
       end
     end
   end
@@ -900,6 +988,14 @@ module tb_mt_payload_buffer;
     plan_commit(MODE_THRESHOLD, P_MAX, 1'b1);
     run_phase(1.2, 1'b0, 60);
 
+    // Write row upsets with older records queued, first a full queue and then long records
+    plan_commit(MODE_THRESHOLD, 300 < P_MAX ? 300 : P_MAX, 1'b0);
+    wait_tokens(1);
+    row_flips_on = 1'b1;
+    run_phase(1.2, 1'b0, 240);
+    run_phase(0.9, 1'b1, 240);
+    row_flips_on = 1'b0;
+
     // Leave and come back
     plan_commit(MODE_ENCODER, P_MAX, 1'b0);
     run_phase(1.0, 1'b0, 10);
@@ -914,6 +1010,7 @@ module tb_mt_payload_buffer;
     @(negedge clk);
     stream.delete();
     first_bit.delete();
+    owner.delete();
     flag_owed     = 1'b0;
     plan_mode     = MODE_ENCODER;
     plan_cap      = 80;
@@ -975,6 +1072,10 @@ module tb_mt_payload_buffer;
     $display("    lowered %0d, past 48 cells %0d, past the room %0d", seen_flip_lower[FLIP_LENGTH],
              seen_flip_over, seen_flip_room);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
+    $display("  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
+             row_flips, row_flips_reported, row_flip_frames, row_flip_frames_spoiled);
+    $display("  write row upsets that met a row write, by slot: %p, %0d of them with older records",
+             row_flips_writing, row_flips_queued);
     $display("  at P = %0d and a mean record of %0.1f bits: %0d of %0d crossings truncated", P_MAX,
              real'(measured_bits) / measured_crossings, measured_cut, measured_crossings);
 
@@ -997,6 +1098,9 @@ module tb_mt_payload_buffer;
         seen_flip_lower[FLIP_COUNT] == 0 || seen_flip_lower[FLIP_LENGTH] == 0 ||
         seen_flip_over == 0 || seen_flip_room == 0)
       fail("a case of the selector upsets was not met");
+    if (row_flips_writing[0] == 0 || row_flips_writing[1] == 0 || row_flips_writing[2] == 0)
+      fail("a write row upset in one of the first three write slots was not met");
+    if (row_flips_queued < 20) fail("too few write row upsets with older records queued");
     if (hand_expected != 34 || hand_checked != hand_expected)
       fail($sformatf("%0d of %0d directed frames checked", hand_checked, hand_expected));
     if (measured_crossings < MEASURED_TOKENS * 9 / 10)
