@@ -203,3 +203,23 @@ Second review
        crossing's), tb_mt_payload_buffer at three sizes (records with one
        bit of the count or length flipped, against the stream model),
        top_record_length_upset
+   * - R7
+     - An upset in the payload buffer's write row, an unvoted copy of the
+       write pointer stepped once a row write, sends the rest of record n-1's
+       rows onto other RAM rows. Rows of older records still queued are
+       overwritten, and frames up to BUF_DEPTH crossings later carry wrong
+       bits of records that the upset never touched.
+     - high
+     - The write row is a triplicated register of its own (u_write_row),
+       loaded from the voted append pointer and stepped from its own vote. A
+       second copy that only stops the writes on a mismatch was not enough,
+       because a flip before the first write still loses the end of record
+       n-2 that shares that row. The first row is also a select of the tail
+       row and record n-1 at append_off rather than an OR.
+     - tb_mt_payload_buffer at three sizes (one bit of one write row copy
+       flipped in each write slot of every third token, 480 tokens with
+       older records queued, every record but the one being appended
+       compared whole against the stream model; the single unvoted copy
+       fails it with 33 wrong frames at the defaults, the two-copy check with
+       10), the a_write_row_follows_append and a_write_row_upset_reported
+       assertions

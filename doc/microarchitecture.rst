@@ -496,15 +496,25 @@ u_discard_seen      1     buf_discard, one cycle later
 u_cap               9     cfg_buf_payload_cap, one cycle later
 u_bounds            14 x  start offsets of the records not yet reached by a
                     12    frame, with head and push index
+u_write_row         7     RAM row of the next row write of record n-1
 =================== ===== =====================================================
 
-The fetch steps its own copies of the read pointer and offset, and the writes
-their own copy of the write row. They are loaded from the triplicated state
-every slot, so an upset in one spoils a single frame. Both row copies are
-cleared by reset and step to row 0 from the last row or from any value past
-it, because the RAM's row count (78 at the defaults) does not fill its
-address. The RAM wrapper's flop array takes no read or write past its last
-row either.
+The fetch steps its own copies of the read pointer and offset. They are loaded
+from the triplicated state every slot, so an upset in one spoils a single
+frame. The row writes step their own row in u_write_row, loaded from u_append
+at position 51, so that the RAM's address fanout hangs on its own voter and
+not on u_append. A plain copy would not do here. A flip in it sends the rest
+of record n-1 onto the rows of older records still queued, and a second copy
+that only stops the writes on a mismatch still loses the bits of record n-2
+that share the first row. Both row pointers are cleared by reset and step to
+row 0 from the last row or from any value past it, because the RAM's row count
+(78 at the defaults) does not fill its address. The RAM wrapper's flop array
+takes no read or write past its last row either.
+
+The first row written holds the end of record n-2 from the tail register below
+append_off and record n-1 above it. It is a select between the two, not an OR,
+so a bit flipped in the append shifters below append_off never reaches record
+n-2.
 
 ======================= === ========= ==========================================
 Port                    Dir Width     Use
