@@ -115,14 +115,13 @@ module mt_payload_buffer_checker #(
   a_write_row_follows_append :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_en |-> write_row == expected_write_row)
-  else $error("row written at %0d where the append pointer gives %0d", write_row,
-              expected_write_row);
+  else
+    $error("row written at %0d where the append pointer gives %0d", write_row, expected_write_row);
 
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_write_row_upset_reported, clk, !rst_n || !reset_seen,
                  write_row_mismatch)
   a_write_row_upset_reported :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      write_row_mismatch |-> upset)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_row_mismatch |-> upset)
   else $error("write row copies disagree without an upset reported");
 
   // Occupancy never above BUF_DEPTH x P once the record is in

@@ -786,7 +786,7 @@ module tb_mt_payload_buffer;
   bit          row_flips_on = 1'b0;
   int          row_flips = 0;
   int          row_flips_reported = 0;
-  int          row_flips_writing[WRITE_SLOTS];
+  int          row_flips_writing      [WRITE_SLOTS];
   int          row_flips_queued = 0;
   int          row_flip_slot;
   int          row_flip_copy;
@@ -811,7 +811,7 @@ module tb_mt_payload_buffer;
           tok_id[WRITE_POS+row_flip_slot] % 3 == 0 &&
           tok_id[WRITE_POS+row_flip_slot] != row_flip_last) begin
         row_flip_token = tok_id[WRITE_POS+row_flip_slot];
-        row_flip_last  = row_flip_token;
+        row_flip_last = row_flip_token;
         spoiled_record[row_flip_token-1] = 1'b1;
         row_flip_older = 0;
         foreach (first_bit[index]) begin
@@ -1072,8 +1072,9 @@ module tb_mt_payload_buffer;
     $display("    lowered %0d, past 48 cells %0d, past the room %0d", seen_flip_lower[FLIP_LENGTH],
              seen_flip_over, seen_flip_room);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
-    $display("  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
-             row_flips, row_flips_reported, row_flip_frames, row_flip_frames_spoiled);
+    $display(
+        "  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
+        row_flips, row_flips_reported, row_flip_frames, row_flip_frames_spoiled);
     $display("  write row upsets that met a row write, by slot: %p, %0d of them with older records",
              row_flips_writing, row_flips_queued);
     $display("  at P = %0d and a mean record of %0.1f bits: %0d of %0d crossings truncated", P_MAX,
