@@ -867,5 +867,12 @@ moves to other bit positions and frames but must arrive intact, at the place
 that the record pointers of the frames give. The other fields (header, crossing
 tag, mode, error flags, module sum) and the idle bits may be wrong only in the
 frames of the current and the next crossing. A later record must therefore
-never be cut because of the upset, and no later frame may change its
-truncation flag.
+never be cut because of the upset, and no later frame may gain a truncation
+flag. A record that the upset shortens leaves more room, so a later record
+that would have been cut without the upset can fit whole, and its frame then
+carries it whole and without the flag.
+
+A bit already queued in the buffer (the partly filled tail row or a RAM row)
+is data of its record too. A flip there travels with that record and spoils
+the one frame that takes the bit, up to BUF_DEPTH crossings later. The rows
+have no error correction.

@@ -173,10 +173,19 @@ syn/README.rst).
   buffer take the smaller of two counts that must agree and cannot tell which
   one is right. A shorter record leaves more room, so when the buffer is
   nearly full a later record that would have been cut without the upset can
-  fit whole, and its frame's truncation flag is then clear where the model's
-  is set. The specification forbids any change of a later frame's flag. No
-  test aims at a cleared bit. `record_length_upset` sets bits of an empty
-  record, which can only lengthen it.
+  fit whole, and its frame then differs from a run without the upset by
+  carrying that record whole and unflagged. The specification first forbade
+  any change of a later frame's flag, and now forbids only a gained flag
+  (Mountaintop-CONC interface specification, "Radiation hardening"), because
+  such a frame carries nothing wrong. Only a third count to vote with would
+  keep the later frames exactly as without the upset. No test aims at a
+  cleared bit: `record_length_upset` sets bits of an empty record, which
+  could only lengthen it.
+- The payload buffer's queued bits (its tail row and its RAM rows) have no
+  error correction. A flip there spoils one bit of one queued record, in the
+  frame that takes it, up to BUF_DEPTH crossings later, which the
+  specification allows ("Radiation hardening"). The upset campaigns do not
+  inject into the RAM rows.
 - `.ci/run` has not yet run in its present form, in which `make test` runs
   every top-level case once in Verilator with coverage and CI runs `make
   coverage`. The last run before it took 59 min 18 s on a clean clone, about
