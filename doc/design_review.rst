@@ -142,13 +142,14 @@ Second review
      - ``make synth`` counts the flops of every mt_dice_bit and mt_tmr_reg
        instance in the synthesized netlist of the whole block against the
        elaborated RTL and fails unless there are three per RTL bit. With the
-       payload buffer, its triplicated pointers and copy of P and the
-       aligner's triplicated valid bits in the block, the synthesized netlist
-       of commit 3e321c8 (before layout) holds 5,855 mt_dice_bit and 128
-       mt_tmr_reg instances, 24,195 flops, all found. ``make pnr`` counts them
-       again on the routed netlist of every unit, which is flat, by the
+       payload buffer, its triplicated pointers, copy of P and write row,
+       the aligner's triplicated valid bits and the I2C target's filter
+       seed in the block, the synthesized netlist of the present RTL (last
+       changed in commit de0319b) holds 5,855 mt_dice_bit and 130
+       mt_tmr_reg instances, 24,222 flops, all found. ``make pnr`` counts
+       them again on the routed netlist of every unit, which is flat, by the
        instance path in each flop's name. The twelve units hold the same
-       5,855 and 128 instances and 24,195 flops, three per RTL bit in every
+       5,855 and 130 instances and 24,222 flops, three per RTL bit in every
        one. ``make upsets`` injects into the RTL
        copies, not into a netlist.
    * - R2

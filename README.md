@@ -145,11 +145,11 @@ were taken on this RTL on a machine that other jobs kept busy.
 | 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,984 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 394 s with 3 jobs, in CI on a clean clone | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +139.7 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,713, 310,653 cells, 47,218 registers, 39,174 um², on the RTL of commit 3e321c8 | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units on the RTL of commit 3e321c8: worst setup slack +82.6 ps at WC (normalizer) and +707.3 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +15.9 ps at BC (configuration unit), 436,925 cells, no unrouted net, no DRC violation. The payload buffer was laid out again on that commit and the threshold-sum selector on ea2a1e7, and the other ten unit netlists are unchanged from earlier layouts | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, on the RTL of commit 3e321c8 (the payload buffer proved again on it, the selector on ea2a1e7) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 128 mt_tmr_reg instances, 24,195 flops, three per RTL bit, in the synthesized and in the 12 routed netlists, on the RTL of commit 3e321c8 | `make synth`, `make pnr` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +150.6 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,795, 317,651 cells, 47,302 registers, 39,734 um², on the present RTL (last changed in commit de0319b) | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the present RTL (de0319b) | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.8 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +16.5 ps at BC (payload buffer), 431,952 cells, no unrouted net, no DRC violation. The selector, the payload buffer and the configuration unit were laid out on the present RTL; the other nine units' RTL and layout inputs have not changed since commit 3e321c8, where their netlists were the ones laid out (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, the selector, the payload buffer and the configuration unit on the present RTL, the other nine on RTL unchanged since 3e321c8 | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 130 mt_tmr_reg instances, 24,222 flops, three per RTL bit, in the synthesized netlist of the present RTL and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 2 min 34 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 2 min 33 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-xstart` |
 | CI in about half an hour | 59 min 18 s on a clean clone with an empty HOME (5 passed, 0 failed; make test 101 passed in 51 min 24 s, mutants 29 killed and 1 proved equivalent in 473 s, formal 18 of 18), without `make coverage`, a miss (known issues) | `.ci/run` |
