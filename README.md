@@ -258,7 +258,7 @@ syn/README.rst).
   (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
   such as the time base's event pulses and `tok_commit`, so a path across
   two units is bounded as a whole only by the synthesis timing of the block
-  (+139.7 ps), not by a routed layout.
+  (+150.6 ps), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
   about the clock insertion delay. The normalizer took about 7,200 hold
@@ -271,8 +271,8 @@ syn/README.rst).
   machine). Only a unit whose netlist changes is laid out again. A unit laid
   out afresh can stop in the flow's own make on a missing rule for a later
   stage's SDC (5_1_grt.sdc); calling `make pnr` again goes on from the last
-  finished stage, which the aligner and the buffer needed twice. The last
-  layouts of the selector and the buffer ran through in one call each.
+  finished stage. The aligner needed three calls, and the three layouts on
+  the present RTL two or three each.
 - The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
   the default parameters, with zero-delay cell models and without the unit
   checkers, which cannot bind to the flattened netlist. The port checker and
@@ -317,9 +317,6 @@ syn/README.rst).
 - `i2c_reset_low` drops rst_n 1 to 14 cycles into an SCL low phase of 16
   cycles, in six places of a transfer. Resets in longer low phases are not
   tested.
-- `i2c_cut_seven`, `i2c_reset_low` and `i2c_reset_start` are in
-  dv/tests/cases/top_tests.txt only, not in the Makefile's list of top-level
-  tests, so `make test` does not run them yet.
 - The proof that the payload buffer's row pointers stay inside the RAM
   (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
   BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
@@ -359,12 +356,14 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Ten of the twelve unit layouts of `make pnr` come from earlier RTL commits.
-  Their unit netlists on the present RTL were checked to be identical to the
-  ones laid out, so they were not laid out again (syn/README.rst, "Layout").
-  The block's worst setup slack in synthesis moved by about 35 ps between
-  builds with the normalizer's RTL unchanged (+127.0 to +162.4 ps), so the
-  margin of one build can swing by that much.
+- Nine of the twelve unit layouts of `make pnr` come from earlier RTL
+  commits. Their RTL files and the synthesis and layout inputs have not
+  changed since commit 3e321c8, where their unit netlists were checked to be
+  identical to the ones laid out, so they were not laid out again
+  (syn/README.rst, "Layout results"). The block's worst setup slack in
+  synthesis moved by about 35 ps between builds with the normalizer's RTL
+  unchanged (+127.0 to +162.4 ps), so the margin of one build can swing by
+  that much.
 - dv/run_top_test.py builds every cached Verilator binary again whenever the
   script itself changes, because its own modification time counts as a source.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
