@@ -150,8 +150,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.8 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +16.5 ps at BC (payload buffer), 431,952 cells, no unrouted net, no DRC violation. The selector, the payload buffer and the configuration unit were laid out on the present RTL; the other nine units' RTL and layout inputs have not changed since commit 3e321c8, where their netlists were the ones laid out (syn/README.rst, "Layout results") | `make pnr` |
 | Routed netlists equal to their RTL | 12 of 12 units proved, the selector, the payload buffer and the configuration unit on the present RTL, the other nine on RTL unchanged since 3e321c8 | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 130 mt_tmr_reg instances, 24,222 flops, three per RTL bit, in the synthesized netlist of the present RTL and in the 12 routed netlists | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 2 min 34 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-test` |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 2 min 33 s, on the netlist of the RTL of commit 3e321c8 (and of 784e390 and ea2a1e7 before it) | `make gate-xstart` |
+| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 20 s on a busy machine, on the netlist of the present RTL (de0319b) | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 8 min 50 s on a busy machine, on the netlist of the present RTL (de0319b) | `make gate-xstart` |
 | CI in about half an hour | 59 min 18 s on a clean clone with an empty HOME (5 passed, 0 failed; make test 101 passed in 51 min 24 s, mutants 29 killed and 1 proved equivalent in 473 s, formal 18 of 18), without `make coverage`, a miss (known issues) | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
