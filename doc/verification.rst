@@ -713,25 +713,25 @@ next value, so it never leaves X. The target passes only if ``zero_sum``
 Results
 ~~~~~~~
 
-Measured on the netlist of ``make synth`` on the RTL of commit 3e321c8
-(310,653 cells) with ``mode_changes`` seed 33. The times are wall-clock on a
-shared machine, with the first two runs side by side, and include pass A,
-the model and the simulator's build of the netlist. The same three runs
-passed with the same figures on the netlists of commits 784e390 and ea2a1e7
-before it.
+Measured on the netlist of ``make synth`` on the present RTL (last changed in
+commit de0319b, 317,651 cells) with ``mode_changes`` seed 33. The times are
+wall-clock on a shared machine that CI and layouts kept busy, and include
+pass A, the model and the simulator's build of the netlist. The same runs
+passed on the netlists of commits 3e321c8, 784e390 and ea2a1e7 before it, in
+about 2 min 35 s each on a quieter machine.
 
 ================================ ============================================ ==========
 Target                           Result                                       Time
 ================================ ============================================ ==========
-``make gate-test``               pass: 25,907 frames and 60 I2C reads equal   2 min 34 s
+``make gate-test``               pass: 25,907 frames and 60 I2C reads equal   6 min 20 s
                                  to the model, every mode committed
                                  (encoder 4,806 frames after bring-up,
                                  threshold-sum 3,192, best-choice 1,750,
                                  super-trigger-cell 2,317, repeater 3,479)
-``make gate-xstart``             pass: the same frames and reads, and every   2 min 33 s
+``make gate-xstart``             pass: the same frames and reads, and every   8 min 50 s
                                  output known in all 336,890 cycles from the
                                  second edge after rst_n fell
-``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 9 s
+``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  not timed
                                  of link 0 unknown from cycle 2 to the end
 ================================ ============================================ ==========
 
