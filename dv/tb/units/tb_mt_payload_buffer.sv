@@ -779,7 +779,9 @@ module tb_mt_payload_buffer;
   //
   // While row_flips_on is set, every third token gets one bit of one write row copy flipped in one
   // of its write slots, taken in turn. The record being appended in that token may be spoiled, and
-  // every other record must arrive intact.
+  // every other record must arrive intact. The turn stays on one of the first three slots until a
+  // flip there meets a row write, because at the smallest size long records are too rare for the
+  // turn to meet one by chance in every simulator.
   localparam int WRITE_POS = DECIDE_POS - 6;
   localparam int WRITE_SLOTS = (RECORD_W + 2 * 63) / 64 - 1;
 
@@ -788,6 +790,7 @@ module tb_mt_payload_buffer;
   int          row_flips_reported = 0;
   int          row_flips_writing      [WRITE_SLOTS];
   int          row_flips_queued = 0;
+  int          row_flip_turn = 0;
   int          row_flip_slot;
   int          row_flip_copy;
   int          row_flip_token;
@@ -806,7 +809,7 @@ module tb_mt_payload_buffer;
     foreach (row_flips_writing[slot]) row_flips_writing[slot] = 0;
     forever begin
       @(negedge clk);
-      row_flip_slot = row_flips % WRITE_SLOTS;
+      row_flip_slot = row_flip_turn % WRITE_SLOTS;
       if (rst_n && row_flips_on && tok_valid[WRITE_POS+row_flip_slot] &&
           tok_id[WRITE_POS+row_flip_slot] % 3 == 0 &&
           tok_id[WRITE_POS+row_flip_slot] != row_flip_last) begin
@@ -827,6 +830,9 @@ module tb_mt_payload_buffer;
           default: `FLIP_ROW(copy_c_reg)
         endcase
         row_flips++;
+        if (row_flip_slot > 2 || dut.write_en) begin
+          row_flip_turn++;
+        end
         if (dut.write_en) begin
           row_flips_writing[row_flip_slot]++;
           if (row_flip_older > 0) begin
@@ -991,9 +997,12 @@ module tb_mt_payload_buffer;
     // Write row upsets with older records queued, first a full queue and then long records
     plan_commit(MODE_THRESHOLD, 300 < P_MAX ? 300 : P_MAX, 1'b0);
     wait_tokens(1);
+    // The smallest build meets long records rarely, so it runs the upsets three times as long
     row_flips_on = 1'b1;
-    run_phase(1.2, 1'b0, 240);
-    run_phase(0.9, 1'b1, 240);
+    repeat (MAX_LINKS > 4 ? 1 : 3) begin
+      run_phase(1.2, 1'b0, 240);
+      run_phase(0.9, 1'b1, 240);
+    end
     row_flips_on = 1'b0;
 
     // Leave and come back
