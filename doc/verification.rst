@@ -2465,52 +2465,32 @@ the figures come from passing runs only.
 Results
 ~~~~~~~
 
-The whole list has still not run. The last run measured the RTL of commit
-2b07b30 on a machine at a load of 20 to 37. One coverage build of the
-top-level testbench was made at the default parameters (-O1, two compile
-jobs), which took 40 minutes of wall time, and two ``dv/run_top_test.py
---coverage --sim verilator`` runs shared it, one case at a time each. A case
-took 2 to 8 minutes. A third run, meant to be stopped, went on beside them and
-built MAX_LINKS 4 with BUF_DEPTH 16 for one case. The cases were chosen for
-the cover points and the configuration unit, so ``encoder_long``, the other
-long tests and most parameter runs are not in the merge.
+Measured by ``.ci/run`` on a clean clone of commit de0319b (the present RTL),
+through ``make test`` and ``make coverage``: every case of the list (91 at
+the defaults and the small and large sets) and the 19 Verilator testbenches.
+``tb_mt_payload_buffer_min`` failed in that run on a check of its own stimulus
+(its write row upsets never met the third write slot in Verilator), so its
+data was missing and ``make coverage`` stopped. The testbench was then changed
+so that those upsets always meet the first three slots (commit 4e7ad93), and
+its data from a Verilator coverage run of the changed testbench on the same
+RTL was put beside the others and ``make coverage-report`` run again. These
+are the figures of that report.
 
-The payload buffer, the threshold-sum selector and the I2C target have
-changed since 2b07b30, and their figures below have not been measured again
-on the new RTL.
-
-24 top-level cases passed and none failed: ``bad_table``, ``cancel``,
-``commit_targets``, ``commit_passed_over``, ``write_in_window``,
-``upset_counters``, ``mode_crosses``, ``field_edges``, ``latent_widths``,
-``bc_n_out_links``, ``link_each``, ``fast_commands``, the three strobe tests,
-``relock_each_q``, ``threshold_full``, ``threshold_shrink_p``,
-``threshold_out_link_reset``, ``threshold_mode_switch`` (also at MAX_LINKS 4
-and BUF_DEPTH 16), ``i2c_other_device``, ``i2c_timing`` and ``i2c_reset_cut``,
-each at its seed of the case list. 11 unit and block testbenches passed
-(``tb_mt_dice_bit``, ``tb_mt_tmr_reg``, ``tb_mt_sync``, ``tb_mt_reset_sync``,
-``tb_mt_ram_1r1w``, ``tb_mt_prereset``, ``tb_mt_time_base``,
-``tb_mt_link_aligner``, ``tb_mt_unpack_calib``, ``tb_mt_normalizer`` and
-``tb_mt_conv_engine``). The other eight (``tb_mt_dense_quant``,
-``tb_mt_packer``, ``tb_mt_best_choice``, ``tb_mt_threshold_sel``, the three
-payload buffer testbenches and ``tb_aligner``) were stopped to leave the
-machine to the top-level cases, so they are not in the merge.
-
-==================================== ============== ============== ============
-Runs merged                          Lines          Branches       Cover points
-==================================== ============== ============== ============
-24 passing cases and 11 testbenches  414 of 414     340 of 341     100 of 100
-                                     (100%)         (99.7%)
-==================================== ============== ============== ============
+====================================== ============== ============== ============
+Runs merged                            Lines          Branches       Cover points
+====================================== ============== ============== ============
+91 top-level cases and 19 testbenches  410 of 410     342 of 343     100 of 100
+                                       (100%)         (99.7%)
+====================================== ============== ============== ============
 
 Every file is at 100% of its lines and branches except ``mt_time_base``
-(19 of 19 lines, 29 of 30 branches, 96.7%). ``mt_commit_ctrl``, below the
-target in the run before, is at 11 of 11 lines and 8 of 8 branches, from
-``cancel`` and ``bad_table``. Every cover point was hit by a case that was
-already on the list, so no test was added.
+(19 of 19 lines, 29 of 30 branches, 96.7%), and every cover point was hit.
+``mt_commit_ctrl``, once below the target, is at 11 of 11 lines and 8 of 8
+branches. No test was added for coverage in this round.
 
-Three branches were taken out of the figures in this run, each with its
-reason in the exclusion file: the stray-address guards of ``mt_ram_1r1w``
-(the payload buffer's rows wrap at the last row) and the bit count guard of
+Three branches are taken out of the figures, each with its reason in the
+exclusion file: the stray-address guards of ``mt_ram_1r1w`` (the payload
+buffer's rows wrap at the last row) and the bit count guard of
 ``mt_i2c_target`` (no SCL rise can follow the acknowledge rise before a fall
 clears the count). The one branch left is the relock run counter held at its
 top value (``mt_time_base`` line 159). It cannot be reached either, because at
@@ -2518,18 +2498,6 @@ the top value the fourth lone strobe at the same phase relocks, which clears
 the run before the end of the slot, and a lone strobe at another phase starts
 a new run. The exclusion file takes both sides of a ``?:`` together, and the
 other side is taken, so the branch stays in the figures as a miss.
-
-Since then ``make test`` collects the data and ``make coverage`` only
-reports, and the list was cut to three builds. That flow has not yet run
-whole either. Its merge and report were tried on the data of four cases at
-the defaults (``encoder_long`` 1, ``max_code`` 2, ``zero_sum`` 3,
-``link_loss`` 4) and two testbenches (``tb_mt_time_base``, ``tb_mt_sync``),
-which gave 402 of 411 lines, 313 of 332 branches and 31 of 100 cover points.
-Those figures only show that the steps work. The report failed, as it must,
-on the cover points and on the files below 90% (``mt_commit_ctrl``,
-``mt_cfg_check``, ``mt_event_counters``, ``mt_record_bounds`` and the RAM
-wrapper, whose own testbenches were not in the merge), and a case left out
-of the data failed it before the merge.
 
 Rules and their tests
 ---------------------
