@@ -142,9 +142,9 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16) | `make test` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks), 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
-| 90% of lines and of branches of the RTL, and every cover point of the test plan | not shown for the whole list, which has not run whole. Over 18 passing cases at the default parameters and MAX_LINKS 4 and 18 unit, block and aligner testbenches: 406 of 409 lines (99.3%), 331 of 334 branches (99.1%), 73 of 100 cover points, the rest in cases not run (known issues) | `make coverage` |
-| SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,984 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 394 s with 3 jobs, in CI on a clean clone | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 345 s | `make mutants` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 410 of 410 lines (100%) and 342 of 343 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 100 of 100 cover points, 3 branches excluded with their reasons, over the 91 cases of the list and 19 testbenches in one run of `make test` on the present RTL (one testbench's data from a rerun after a testbench fix, doc/verification.rst, "Coverage") | `make coverage` |
+| SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 832 s and 28 CPU-minutes with 3 jobs, in CI on a clean clone of the present RTL. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 479 s and 35 CPU-minutes, in CI on the present RTL | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +150.6 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,795, 317,651 cells, 47,302 registers, 39,734 um², on the present RTL (last changed in commit de0319b) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the present RTL (de0319b) | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.8 ps at BC (configuration unit), worst hold slack +49.1 ps at WC (packer) and +16.5 ps at BC (payload buffer), 431,952 cells, no unrouted net, no DRC violation. The selector, the payload buffer and the configuration unit were laid out on the present RTL; the other nine units' RTL and layout inputs have not changed since commit 3e321c8, where their netlists were the ones laid out (syn/README.rst, "Layout results") | `make pnr` |
@@ -152,7 +152,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,855 mt_dice_bit and 130 mt_tmr_reg instances, 24,222 flops, three per RTL bit, in the synthesized netlist of the present RTL and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all five modes twice: 25,907 frames and 60 I2C reads equal to the model, from random flop values, in 6 min 20 s on a busy machine, on the netlist of the present RTL (de0319b) | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 8 min 50 s on a busy machine, on the netlist of the present RTL (de0319b) | `make gate-xstart` |
-| CI in about half an hour | 59 min 18 s on a clean clone with an empty HOME (5 passed, 0 failed; make test 101 passed in 51 min 24 s, mutants 29 killed and 1 proved equivalent in 473 s, formal 18 of 18), without `make coverage`, a miss (known issues) | `.ci/run` |
+| CI in about half an hour, within about 200 CPU-minutes | 63 min 49 s of wall time and 297 CPU-minutes on a clean clone of commit de0319b with an empty HOME, on 8 cores that layouts, gate-level runs and two long proofs shared, a miss (known issues): `make test` 55.8 min and 224 CPU-minutes (121 of 122 results passed, the one failure a stimulus check of a testbench since fixed), formal 28, mutants 35 and lint 9 CPU-minutes | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -186,29 +186,25 @@ syn/README.rst).
   frame that takes it, up to BUF_DEPTH crossings later, which the
   specification allows ("Radiation hardening"). The upset campaigns do not
   inject into the RAM rows.
-- `.ci/run` has not yet run in its present form, in which `make test` runs
-  every top-level case once in Verilator with coverage and CI runs `make
-  coverage`. The last run before it took 59 min 18 s on a clean clone, about
-  twice its half-hour aim, without coverage. Of the present parts, the three
-  coverage builds of the top-level testbench alone took about 19 CPU-minutes
-  each (57 of the budget of about 200), and the measured parts add up to
-  about 185 CPU-minutes before the mutants, so the budget is not met yet
-  (doc/verification.rst, "Continuous integration"). The proofs' time limit
-  is in wall seconds, and `payload_buffer` was stopped at it once on the
-  busy machine, so a 2-core machine may stop it too.
+- CI misses both its half-hour aim and its budget of about 200
+  CPU-minutes. The last run on a clean clone took 63 min 49 s and 297
+  CPU-minutes on 8 cores shared with other jobs, so a 2-core machine would
+  need about two and a half hours. `make test` alone took 224 CPU-minutes:
+  three coverage builds of the top-level testbench (about 19 CPU-minutes
+  each, the configuration bank's 5,855 hardened cells being the largest
+  part, doc/verification.rst, "Verilator builds") and 91 top-level cases,
+  each starting with about 125,000 cycles of I2C configuration. In that run
+  `tb_mt_payload_buffer_min` failed a check of its own stimulus in Verilator,
+  which stopped `make coverage` on its missing data. The testbench was fixed
+  and passes in Verilator and the simulator at all three sizes, but `.ci/run`
+  has not run again since. The proofs' time limit is in wall seconds (1,200 s
+  each), and `payload_buffer` took 431 s in that run.
 - The antecedent counts of `make antecedents` come only from runs in the
   team's simulator. `make test` now runs the top-level cases and most
   testbenches in Verilator, so of its runs only the configuration unit's two
   testbenches and `tb_mt_link_aligner_sim` leave counts. The aligner
   testbench runs in both, because its case of a flipped copy of the lock
   flag and of the run counter is left out of Verilator builds.
-- Coverage has still not run whole. Under the present flow only a few
-  top-level cases at the defaults and the small and large sets, and two
-  testbenches, ran in this branch's measurements, so there is no figure for
-  the whole block yet and `KNOWN_COVERAGE_MISS` is empty. In the earlier
-  partial run (18 cases), `mt_commit_ctrl` was below 90% (8 of 11 lines, 7 of
-  8 branches), and it will fail `make coverage` unless later tests reach it,
-  because every file must now reach 90% on its own.
 - The soak tests read LINK_LOCKED and TAG_MISMATCH_COUNT only after every
   link has locked afresh at an active LOCK_N of 5 or more, and the other status
   registers and counters only once every planned event has passed, because
@@ -321,8 +317,6 @@ syn/README.rst).
   (`make formal`, payload_buffer_rows) runs at one size, MAX_LINKS 5 and
   BUF_DEPTH 4 (10 rows). Other sizes, the 78 rows of the defaults among them,
   are covered by the concurrent assertions of the unit and top-level tests.
-- The four cover points added for the RAM's last row and the wrap of the
-  buffer's row copies have not been through `make coverage` yet.
 - No test drives the RAM wrapper's flop array with a row past its end (the
   read is not taken, the write is dropped), because its checker fails any
   such address.
