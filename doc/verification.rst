@@ -887,17 +887,40 @@ header checks                     two checks that need onnx
                                   its 420 s limit)
 ================================= ========================================== ===================
 
-``make mutants``, the two configuration unit testbenches in the team's
-simulator, the deliberate test bugs and the whole list at once have not been
-measured. Added up from the parts above, the 88 cases of the list take about
-80 CPU-minutes to run (about 46 CPU-s for a short case, about two minutes for
-each of a dozen long ones) and 57 to build, the Verilator testbenches about
-20, lint 8.5 and the proofs 19, so about 185 CPU-minutes before the mutants,
-the simulator testbenches and the deliberate bugs. The budget is therefore
-not met while each coverage build of the top-level testbench costs 19
-CPU-minutes. The proofs' limit is in seconds of wall time, so on a small or
-busy machine a proof can be stopped, as ``payload_buffer`` was here with
-the machine at a load of about 38.
+A whole run of ``.ci/run`` on a clean clone of commit de0319b, with an empty
+HOME, on the 8 cores that layouts, gate-level runs and two long proofs shared
+at the same time, gave these figures. The CPU time of a step is that of make
+and every process it waited for.
+
+================= ========== =========== =============================================
+Step              Wall       CPU-minutes Result
+================= ========== =========== =============================================
+``make test``     55 min 48 s 224        121 of 122 passed (91 top-level cases, 22
+                                         testbenches, 4 deliberate bugs, model,
+                                         encoder and header checks)
+``make coverage`` 1 s        0           failed on the missing data of the one failed
+                                         testbench
+``make elab``     1 s        0           pass
+``make mutants``  7 min 59 s 35          29 killed, 1 proved equivalent
+``make lint``     13 min 22 s 9          pass, beside the others
+``make formal``   13 min 52 s 28         18 of 18, beside the others
+whole run         63 min 49 s 297        4 passed, 2 failed
+================= ========== =========== =============================================
+
+The failed testbench was ``tb_mt_payload_buffer_min``, whose own check that
+its write row upsets met each of the first three write slots failed in
+Verilator, which draws other records than the team's simulator. The
+testbench now keeps the upsets on each of those slots until one meets a row
+write, and passes at all three sizes in both simulators, but ``.ci/run`` has
+not run again since. The figures of "Coverage" come from this run with the
+fixed testbench's data.
+
+The budget is missed by about half, and so is the half hour. Most of
+``make test`` is the top-level list: three coverage builds of about 19
+CPU-minutes each and 91 cases, every one of which first spends about 125,000
+cycles configuring the block over I2C. The proofs' limit is in seconds of
+wall time (1,200 s each, raised from 420 s after ``payload_buffer`` took 520 s
+on the loaded machine), and ``payload_buffer`` took 431 s in this run.
 
 Encoder checks
 --------------
