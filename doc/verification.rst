@@ -809,10 +809,11 @@ none of them uses a sequence operator that Verilator 5.052 leaves unchecked
 (``or``, ``within`` or ``[->N]``). Two things differ from a run in the team's
 simulator. The antecedent covers of ``dv/checkers/mt_antecedent.svh`` are
 left out of Verilator builds, so ``make antecedents`` has no counts from a
-make test run. And ``tb_mt_link_aligner`` skips, in Verilator, its case of a
-flipped copy of the lock state and of the run counter, whose writes into the
-register copies made the build very slow. Those two upsets are still counted
-by ``upset_counters`` at the top level and by ``make upsets``.
+make test run other than the runs in the team's simulator. And
+``tb_mt_link_aligner`` skips, in Verilator, its case of a flipped copy of the
+lock state and of the run counter, whose writes into the register copies made
+the build very slow, so ``make test`` also runs that testbench in the team's
+simulator, as ``tb_mt_link_aligner_sim``.
 
 Every case of the list runs at the defaults or at one of the lint sets, small
 (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24,
@@ -840,8 +841,8 @@ the team's simulator (both passes, seed as listed) and passed:
 ``threshold_mode_switch`` 47 at the small and the large set,
 ``threshold_shrink_p`` 49 at both sets, ``params`` 25 at the small and 26
 at the large set, ``check_ranges`` 77 at the small set, and ``repeater`` 32
-at the defaults. The other moved cases, and the small and large sets in
-Verilator, have not run yet.
+at the defaults. Every case of the list then passed in Verilator in the CI
+run below.
 
 The stimulus pass stays in the team's simulator, where it costs 3 to 7
 CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
