@@ -799,6 +799,7 @@ every top-level case of the list                stimulus pass in the team's simu
                                                 branch and user coverage                  (defaults, small, large)
 19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
 ``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
+``tb_mt_link_aligner`` once more                the team's simulator                      compiled with each run
 the deliberate test bugs                        the team's simulator                      compiled with each run
 reference model, encoder checks,                Python                                    none
 register header
