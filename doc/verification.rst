@@ -894,20 +894,20 @@ HOME, on the 8 cores that layouts, gate-level runs and two long proofs shared
 at the same time, gave these figures. The CPU time of a step is that of make
 and every process it waited for.
 
-================= ========== =========== =============================================
-Step              Wall       CPU-minutes Result
-================= ========== =========== =============================================
-``make test``     55 min 48 s 224        121 of 122 passed (91 top-level cases, 22
-                                         testbenches, 4 deliberate bugs, model,
-                                         encoder and header checks)
-``make coverage`` 1 s        0           failed on the missing data of the one failed
-                                         testbench
-``make elab``     1 s        0           pass
-``make mutants``  7 min 59 s 35          29 killed, 1 proved equivalent
-``make lint``     13 min 22 s 9          pass, beside the others
-``make formal``   13 min 52 s 28         18 of 18, beside the others
-whole run         63 min 49 s 297        4 passed, 2 failed
-================= ========== =========== =============================================
+================= =========== =========== ============================================
+Step              Wall        CPU-minutes Result
+================= =========== =========== ============================================
+``make test``     55 min 48 s 224         121 of 122 passed (91 top-level cases, 22
+                                          testbenches, 4 deliberate bugs, model,
+                                          encoder and header checks)
+``make coverage`` 1 s         0           failed on the missing data of the one failed
+                                          testbench
+``make elab``     1 s         0           pass
+``make mutants``  7 min 59 s  35          29 killed, 1 proved equivalent
+``make lint``     13 min 22 s 9           pass, beside the others
+``make formal``   13 min 52 s 28          18 of 18, beside the others
+whole run         63 min 49 s 297         4 passed, 2 failed
+================= =========== =========== ============================================
 
 The failed testbench was ``tb_mt_payload_buffer_min``, whose own check that
 its write row upsets met each of the first three write slots failed in
