@@ -1516,19 +1516,22 @@ other step with a payload check, in a quarter of the time of the others, so
 the sby file uses smtbmc with Bitwuzla. ABC's bmc3 reached step 28 first and
 was run beside it.
 
-The bound has not finished yet. On the RTL of commit 3e321c8 Bitwuzla checked
-steps 0 to 27 in 3 minutes and had not finished step 28 after 83 minutes, and
-the run goes on to its 4-hour timeout. ABC's bmc3 beside it checked steps 0 to
-27 in 2.6 minutes and was stopped after 74 minutes on step 28, to leave its
-process to a run on the RTL of commit df51db3, where the buffer takes the
-smaller of the record's count and its length's cells. That run, also with
-Bitwuzla, checked steps 0 to 27 in 4.1 minutes and was on step 28 when this was
-written. The load average was 30 to 40 on 8 cores throughout. An earlier
-version of this bound, whose harness was not kept, was stopped after 11
-minutes on its 28th step. Until the bound passes, the order of full and
-wrapped queues is checked by the concurrent twin in the unit tests, not
-proved. Even then it covers only queues that start empty, with tokens exactly
-one slot apart.
+The bound has not finished. On the RTL of commit 3e321c8 Bitwuzla checked
+steps 0 to 27 in 3 minutes and had not finished step 28 after 83 minutes.
+ABC's bmc3 beside it checked steps 0 to 27 in 2.6 minutes and was stopped
+after 74 minutes on step 28. On the RTL of commit df51db3, where the buffer
+takes the smaller of the record's count and its length's cells, Bitwuzla
+checked steps 0 to 27 in 4.1 minutes and had not finished step 28 after about
+90 minutes. On the present RTL (commit de0319b, with the voted write row)
+``make formal-long`` checked steps 0 to 27 and had not finished step 28 after
+about 95 minutes. The 3e321c8 run was stopped once the RTL had moved on, and
+the other two were stopped with the session that ran them, all short of the
+4-hour limit, so the bound is undecided at its last step. The load average
+was 10 to 40 on 8 cores throughout. An earlier version of this bound, whose
+harness was not kept, was stopped after 11 minutes on its 28th step. The
+order of full and wrapped queues is therefore checked by the concurrent twin
+in the unit tests, not proved. Even a pass would cover only queues that start
+empty, with tokens exactly one slot apart.
 
 Rows of the payload buffer's RAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -22,6 +22,10 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                  upset-hardened bits, commit at a programmed crossing, event and upset counters
 ```
 
+This is version 1.0 of the block. Every feature of the requirements is in,
+and the known issues at the end list each target that it misses, with its
+best figure and the reason.
+
 ## Features
 
 - Five modes on every crossing, chosen by a register at a commit crossing
@@ -132,17 +136,19 @@ were taken on this RTL on a machine that other jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the five modes equal to the model, word for word | `make test` (top_encoder_long, top_threshold_long, top_best_choice_long, top_stc_long, top_repeater_long) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the five modes equal to the model, word for word | `make test` (top_encoder_long_1, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29) |
 | Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link | `make test` (the scoreboard checks the cycle of every frame) |
 | Latents bit-exact to the model | every latent of every frame of every encoder test | `make test` |
 | Encoder sums checked by an integer ONNX graph in onnxruntime | equal on 26,689 crossings in 13 weight settings | `make test` (encoder_onnx) |
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | 99.33% at latent width 5 (and at 3 and 4); 94.2% to 56.9% at widths 6 to 9, a miss (known issues) | `make encoder-accuracy` |
-| Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson and its parameter runs) |
+| Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43 and its runs at the small and large sets) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live) | `make test` |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16) | `make test` |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks), 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 410 of 410 lines (100%) and 342 of 343 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 100 of 100 cover points, 3 branches excluded with their reasons, over the 91 cases of the list and 19 testbenches in one run of `make test` on the present RTL (one testbench's data from a rerun after a testbench fix, doc/verification.rst, "Coverage") | `make coverage` |
+| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
+| No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 832 s and 28 CPU-minutes with 3 jobs, in CI on a clean clone of the present RTL. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 479 s and 35 CPU-minutes, in CI on the present RTL | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +150.6 ps (normalizer, token line into a fraction multiplier), no failing endpoint of 47,795, 317,651 cells, 47,302 registers, 39,734 um², on the present RTL (last changed in commit de0319b) | `make synth` |
@@ -238,12 +244,12 @@ syn/README.rst).
   A bound of 29 cycles from an empty queue at any stream position, which fills
   the buffer and reads it back across the RAM's end in its third frame, runs
   outside CI (`make formal-long`, payload_buffer_order_wrap, 4-hour timeout).
-  It is undecided so far. On the RTL of commit 3e321c8 it checked steps 0 to
-  27 in 3 minutes and had not finished step 28, the last, after 83 minutes,
-  and a run on the RTL of commit df51db3 had reached step 28 as well (smtbmc
-  with Bitwuzla, at a load average of 30 to 40 on 8 cores). The verification
-  document has the details under "Order in the payload buffer". Until it
-  passes, full and wrapped queues are checked in order only by the buffer's
+  It is undecided at its last step: on the present RTL (commit de0319b) it
+  checked steps 0 to 27 and had not finished step 28 after about 95 minutes,
+  and runs on two earlier buffer RTLs stalled at the same step for 83 and 90
+  minutes (smtbmc with Bitwuzla; the verification document has the details
+  under "Order in the payload buffer"). Full and wrapped queues are checked
+  in order only by the buffer's
   concurrent twin in the unit tests. The proof also leaves out the address map bits, whose cut the solver could not
   close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
 - The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
