@@ -147,7 +147,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks), 200 of 200 in commit_live: all corrected and counted | `make upsets` (`UPSET_ALL=1` for the whole list) |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 410 of 410 lines (100%) and 342 of 343 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 100 of 100 cover points, 3 branches excluded with their reasons, over the 91 cases of the list and 19 testbenches in one run of `make test` on the present RTL (one testbench's data from a rerun after a testbench fix, doc/verification.rst, "Coverage") | `make coverage` |
-| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
+| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 832 s and 28 CPU-minutes with 3 jobs, in CI on a clean clone of the present RTL. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 29 of 30 killed, 1 (M01) proved equivalent, none waived, in 479 s and 35 CPU-minutes, in CI on the present RTL | `make mutants` |
