@@ -335,6 +335,13 @@ syn/README.rst).
   dense layer's `a_within_limit` cannot fail at LATENT_WIDTH 9. The antecedent
   covers count in the team's simulator only, because Verilator builds leave
   them out.
+- The I2C target's synchronizer now samples the pins through reset (its
+  reset input is tied high), so the synchronizer checker's reset-value
+  assertion, bound to that one instance at the top level, can no longer
+  fire there. `tb_mt_sync` still checks the reset value of the cell.
+  The two payload buffer checkers compute the whole length of a record with
+  the same twelve lines, one in the unit checker and one in the formal
+  twin, which a shared function could serve.
 - The port proof (`make formal`, strobe_ports) closes only with helper
   invariants on the time base's internal state, at MAX_LINKS 4, with the
   aligner and configuration nets into the time base cut to free inputs.
