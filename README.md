@@ -289,6 +289,12 @@ syn/README.rst).
   simulation, which count only when no output changes, so a flip whose effect
   a later flip of the same batch undid would go unseen. No injection has produced a flagged frame,
   so that outcome class is checked only by the classifier's own tests.
+- The upset campaigns (`make upsets`) ran on the RTL of commit 2b07b30 and
+  earlier, not on the present RTL. The 27 copy flops added since (the
+  payload buffer's voted write row and the I2C target's filter seed) have
+  not been injected in a top-level run. The write row's copies are flipped in
+  every write slot by `tb_mt_payload_buffer`, and the cell itself is proved
+  by `flip_tmr`, but the filter seed has no upset case of its own.
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
   the window ends is compared on the part already sent.
