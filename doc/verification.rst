@@ -1522,7 +1522,7 @@ ABC's bmc3 beside it checked steps 0 to 27 in 2.6 minutes and was stopped
 after 74 minutes on step 28. On the RTL of commit df51db3, where the buffer
 takes the smaller of the record's count and its length's cells, Bitwuzla
 checked steps 0 to 27 in 4.1 minutes and had not finished step 28 after about
-90 minutes. On the present RTL (commit de0319b, with the voted write row)
+85 minutes. On the present RTL (commit de0319b, with the voted write row)
 ``make formal-long`` checked steps 0 to 27 and had not finished step 28 after
 about 95 minutes. The 3e321c8 run was stopped once the RTL had moved on, and
 the other two were stopped with the session that ran them, all short of the

@@ -246,7 +246,7 @@ syn/README.rst).
   outside CI (`make formal-long`, payload_buffer_order_wrap, 4-hour timeout).
   It is undecided at its last step: on the present RTL (commit de0319b) it
   checked steps 0 to 27 and had not finished step 28 after about 95 minutes,
-  and runs on two earlier buffer RTLs stalled at the same step for 83 and 90
+  and runs on two earlier buffer RTLs stalled at the same step for 83 and 85
   minutes (smtbmc with Bitwuzla; the verification document has the details
   under "Order in the payload buffer"). Full and wrapped queues are checked
   in order only by the buffer's
