@@ -404,32 +404,16 @@ module tb_mt_payload_buffer;
   function automatic record_t cut_record(input record_t full, input int free, output int length,
                                          output bit cut);
     record_t bits;
-    int      count;
     int      kept;
-    int      seen;
-    bits   = full;
-    count  = int'(full[TRUNC_BIT-1:CNUM_W]);
-    length = EMPTY_W + ECODE_W * count;
+    length = EMPTY_W + ECODE_W * int'(full[TRUNC_BIT-1:CNUM_W]);
     cut    = length > free;
     if (!cut) begin
       return full;
     end
-    kept = (free - EMPTY_W) / ECODE_W;
-    seen = 0;
-    for (int address = 0; address < CELLS; address++) begin
-      if (full[MAP_LSB+address]) begin
-        if (seen >= kept) begin
-          bits[MAP_LSB+address] = 1'b0;
-        end
-        seen++;
-      end
-    end
-    for (int slot = kept; slot < CELLS; slot++) begin
-      bits[EMPTY_W+slot*ECODE_W+:ECODE_W] = '0;
-    end
-    bits[TRUNC_BIT-1:CNUM_W] = COUNT_W'(kept);
-    bits[TRUNC_BIT]          = 1'b1;
-    length                   = EMPTY_W + ECODE_W * kept;
+    kept            = (free - EMPTY_W) / ECODE_W;
+    bits            = first_cells(full, kept);
+    bits[TRUNC_BIT] = 1'b1;
+    length          = EMPTY_W + ECODE_W * kept;
     return bits;
   endfunction
 
