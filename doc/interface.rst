@@ -856,7 +856,12 @@ This covers every register from the threshold compare to the buffer's rows: the
 record's address map and cell count in every copy that the pipeline keeps of
 them, the record's length, and the cut of the record to its free space. A flip
 there may spoil the contents of the record or shorten it, and the record's cell
-count is set to match the cells appended. A flip in the record's bits after
+count is set to match the cells appended. Such a record must never look whole:
+when the cell count and the number of cells in the map disagree, the record is
+cut to the smaller of the two. It carries that many cells, its map keeps only
+that many of its set bits from the lowest address up, its count matches, and
+its own truncation flag and the truncation flag of its crossing's frame are
+set, as for a record cut to its free space. A flip in the record's bits after
 that, on their way into the buffer's rows, travels with the record as a flipped
 bit like any other, even where it is a bit of the count. An upset before the
 compare, such as a flipped energy that changes which cells pass, acts as a
