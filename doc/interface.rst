@@ -327,35 +327,54 @@ fractions is floor((1000 x 2097 + 16384) / 32768) = 64.
 Convolution
 ~~~~~~~~~~~
 
+The encoder has two topologies on the same weight bits. Topology A (mode 0)
+has 8 filters with ternary weights, topology B (mode 5) has 4 filters with
+4-bit signed weights. Both read the fractions the same way.
+
 The input x[c][r][q] is the fraction of the cell in plane c, row r, column q.
-Each of the 8 filters f has 27 ternary weights W[f][c][kr][kq]. For the output
-position (orow, ocol), both 0 or 1 (stride 2, padding 1):
+Each filter f (0 to 7 in A, 0 to 3 in B) has 27 weights W[f][c][kr][kq]. For
+the output position (orow, ocol), both 0 or 1 (stride 2, padding 1):
 
-    A[f][orow][ocol] = sum over c, kr, kq of W[f][c][kr][kq] x x[c][2 orow - 1 + kr][2 ocol - 1 + kq]
+    A[f][orow][ocol] = clamp(sum over c, kr, kq of W[f][c][kr][kq] x x[c][2 orow - 1 + kr][2 ocol - 1 + kq])
 
-where a term whose row or column falls outside 0 to 3 is zero. Then
+where a term whose row or column falls outside 0 to 3 is zero, and clamp(v)
+limits v to the signed ACC_W range, -2^(ACC_W-1) to 2^(ACC_W-1) - 1. The sum
+is formed exactly and then clamped, never wrapped. Then
 
     act = min(255, floor((max(A, 0) + h) / 2^sh)),  h = 2^(sh-1) if sh > 0, else 0
 
 with sh = CONV_SHIFT[f] (0 to 15), that is ReLU, a right shift with round half
-up, and saturation. The activation index is a = 4f + 2 orow + ocol.
+up, and saturation. The activation index is a = 4f + 2 orow + ocol, so A
+gives 32 activations and B gives 16 (a from 0 to 15).
+
+In A a sum is at most 27 x 255 = 6,885 in magnitude, so the clamp never acts
+at any ACC_W. In B it is at most 27 x 255 x 8 = 55,080, and at the default
+ACC_W of 16 an all -8 filter on fractions of 255 clamps to -32,768. Fractions
+of one crossing add up to at most about 280, so sums of real showers stay
+below about 2,300 in magnitude.
 
 Dense and quantizer
 ~~~~~~~~~~~~~~~~~~~
 
-Each latent j (0 to 15) has 32 ternary weights D[j][a]:
+Each latent j (0 to 15) has one weight D[j][a] per activation, 32 ternary
+weights in A and 16 4-bit weights in B:
 
-    B_j = sum over a of D[j][a] x act[a]
+    B_j = clamp(sum over a of D[j][a] x act[a])
     Q_j = max(B_j, 0) x SCALE[j]
     latent_j = min(2^LW - 1, floor((Q_j + h) / 2^sh)),  h = 2^(sh-1) if sh > 0, else 0
 
-with SCALE[j] from 0 to 15, sh = DENSE_SHIFT[j] from 0 to 15 and LW =
-LATENT_WIDTH from 3 to 9.
+with clamp as above, SCALE[j] from 0 to 15, sh = DENSE_SHIFT[j] from 0 to 15
+and LW = LATENT_WIDTH from 3 to 9. In A the sum is at most 32 x 255 = 8,160
+in magnitude and the clamp never acts. In B it is at most 16 x 255 x 8 =
+32,640, so below ACC_W 16 real showers can reach the clamp (16 activations of
+255 with weight +7 give 28,560), and B's latents then depend on ACC_W.
 
-Ternary weights
-~~~~~~~~~~~~~~~
+Weights
+~~~~~~~
 
-A weight is two bits: 00 is 0, 01 is +1, 11 is -1 and 10 is 0.
+A ternary weight of A is two bits: 00 is 0, 01 is +1, 11 is -1 and 10 is 0.
+A weight of B is four bits two's complement, -8 to +7, and every code is
+legal. The register map gives their places in CONV_WEIGHT and DENSE_WEIGHT.
 
 Energy codes
 ~~~~~~~~~~~~
@@ -379,7 +398,7 @@ Field kind       Width  Content
 ================ ====== =====================================================
 header           8      HEADER register
 crossing tag     12     crossing number of the frame's crossing
-mode             3      MODE of the packer's active copy
+mode             3      MODE of the packer's active copy (0 to 5)
 error flags      4      bit 0 link error, 1 zero sum, 2 truncation, 3 strobe
 module sum       8      module sum S as an 8-bit energy code
 record pointer   9      see the threshold-sum mode
@@ -416,7 +435,12 @@ threshold-sum (1) P             next P bits of the record stream
 best-choice (2)   13 x N        pair r at 13r: address (6 bits), then code (7)
 super cell (3)    120           sum k at 10k: 8-bit code, then position (2)
 repeater (4)      336           input code of cell i at 7i
+encoder B (5)     16 x LW       latent j at bits j LW to j LW + LW - 1
 ================= ============= ===============================================
+
+The two encoder modes have the same payload layout. The mode field is what
+tells the back end which network made the latents, so the table check requires
+it in both.
 
 Best-choice sends the N cells (N = BC_N, 1 to 16) of highest energy in
 descending order, ties to the lower address, with each energy as its 7-bit code.
@@ -573,7 +597,8 @@ A table and mode setting is valid when all of these hold:
 * no two enabled fields share a bit;
 * every enabled field ends inside the enabled links (s + w <= 32 OUT_LINKS);
 * the payload field is enabled and the mode's payload width W is at most P;
-  in threshold-sum mode the record pointer is enabled and P is at least 69.
+  in threshold-sum mode the record pointer is enabled and P is at least 69;
+  in the two encoder modes (0 and 5) the mode field is enabled.
 
 CHECK_STATUS shows the live result for the shadow copy.
 
@@ -593,7 +618,7 @@ Status and control
 Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 0x0000  ID                        RO   0x4D  block identifier
-0x0001  REVISION                  RO   0x01  register map revision
+0x0001  REVISION                  RO   0x02  register map revision
 0x0002  MAX_LINKS                 RO   par.  build parameter
 0x0003  BUF_DEPTH                 RO   par.  build parameter
 0x0004  ACC_W                     RO   par.  build parameter
@@ -626,8 +651,8 @@ arm.
 
 CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
-links, 4 payload rule broken. Codes 5 to 7 of MODE name no mode and always set
-bit 0. For them the payload rule only asks for the payload field to be enabled.
+links, 4 payload rule broken (which includes a mode field left disabled in
+mode 0 or 5). Codes 6 and 7 of MODE name no mode and always set bit 0. For them the payload rule only asks for the payload field to be enabled.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -639,7 +664,7 @@ group column names the active copies.
 ======= =================== ========= =================== ======================
 Address Name                Bits      Reset               Group
 ======= =================== ========= =================== ======================
-0x0100  MODE                2:0       0 (encoder)         pack, buffer
+0x0100  MODE                2:0       0 (encoder)         pack, buffer, conv, dense
 0x0101  LATENT_WIDTH        3:0       5                   dense, pack
 0x0102  BC_N                4:0       16                  select, pack
 0x0103  OUT_LINKS           3:0       4                   pack
@@ -687,11 +712,24 @@ payload         35    yes
 With P = 80, OUT_LINKS = 4 and LATENT_WIDTH = 5 this table is valid for every
 MAX_LINKS.
 
-Weights are packed four to a byte: weight w of a block sits in byte w / 4 at
-bits 2 (w mod 4) + 1 and 2 (w mod 4). Convolution weight
-W[f][c][kr][kq] has index w = ((3f + c) x 3 + kr) x 3 + kq. Dense weight
-D[j][a] has index w = 32j + a. CONV_SHIFT[f] is at 0x0440 + f, DENSE_SCALE[j] at
-0x0580 + j and DENSE_SHIFT[j] at 0x0590 + j.
+In topology A weights are packed four to a byte: weight w of a block sits in
+byte w / 4 at bits 2 (w mod 4) + 1 and 2 (w mod 4). Convolution weight
+W[f][c][kr][kq] has index w = ((3f + c) x 3 + kr) x 3 + kq with f from 0 to 7.
+Dense weight D[j][a] has index w = 32j + a. CONV_SHIFT[f] is at 0x0440 + f,
+DENSE_SCALE[j] at 0x0580 + j and DENSE_SHIFT[j] at 0x0590 + j.
+
+Topology B reads the same 54 and 128 bytes as 4-bit weights, two to a byte:
+weight w of a block sits in byte w / 2 at bits 4 (w mod 2) + 3 to 4 (w mod 2).
+Convolution weight W[f][c][kr][kq] has index w = ((3f + c) x 3 + kr) x 3 + kq
+with f from 0 to 3 (108 weights), and dense weight D[j][a] has index w = 16j +
+a (256 weights). B uses CONV_SHIFT[0] to CONV_SHIFT[3] and the same dense
+scales and shifts as A. For example, W[0][0][0][0] = -8 and W[0][0][0][1] = +7
+make byte 0x0400 read 0x78.
+
+The conv and dense groups hold only whether MODE is 5. A commit that changes
+MODE to 5 without new weights makes B read A's bytes as nibbles, and the other
+way round. No check can see that, so software must write the weights of the
+new topology in the same commit.
 
 Commit
 ------

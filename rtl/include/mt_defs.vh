@@ -55,6 +55,18 @@
 `define MT_CONV_WEIGHTS 216
 `define MT_DENSE_WEIGHTS 512
 
+// Topology B: 4-bit signed weights, two to a byte of the same weight bits,
+// split into radix-4 Booth digits w = 4 d1 + d0
+`define MT_NIBBLE_W 4
+`define MT_FILTERS_B 4
+`define MT_ACTS_B 16
+`define MT_CONV_WEIGHTS_B 108
+`define MT_DENSE_WEIGHTS_B 256
+`define MT_DIGIT_W 3
+// Tree widths that are exact for any 8-bit inputs in either topology
+`define MT_CONV_TREE_W 17
+`define MT_DENSE_TREE_W 16
+
 // Ternary weight codes
 `define MT_W_ZERO 2'b00
 `define MT_W_PLUS 2'b01
@@ -101,6 +113,7 @@
 `define MT_MODE_BEST_CHOICE 3'd2
 `define MT_MODE_STC 3'd3
 `define MT_MODE_REPEATER 3'd4
+`define MT_MODE_ENCODER_B 3'd5
 `define MT_MODES 5
 // Bit m set: mode m is built and passes the commit check. Codes from MT_MODES up are never
 // provided. A testbench may define it first to open the check for modes not yet built.
