@@ -11,6 +11,8 @@ rtl/mt_unpack_calib.v
 rtl/mt_reciprocal.v
 rtl/mt_normalizer.v
 rtl/mt_ternary_sum.v
+rtl/mt_digit_sum.v
+rtl/mt_booth_recode.v
 rtl/mt_conv_engine.v
 rtl/mt_dense_quant.v
 rtl/mt_energy_code.v

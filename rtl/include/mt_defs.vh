@@ -63,6 +63,10 @@
 `define MT_CONV_WEIGHTS_B 108
 `define MT_DENSE_WEIGHTS_B 256
 `define MT_DIGIT_W 3
+// Digit code bits: value = (one + 2 two), negated when negate is set
+`define MT_DIGIT_ONE 0
+`define MT_DIGIT_TWO 1
+`define MT_DIGIT_NEGATE 2
 // Tree widths that are exact for any 8-bit inputs in either topology
 `define MT_CONV_TREE_W 17
 `define MT_DENSE_TREE_W 16
