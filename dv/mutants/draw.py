@@ -472,11 +472,73 @@ def draw_unit(unit, first_id, table):
     return rows
 
 
+def changed_lines(path, since):
+    """Numbers of the lines of path that are new or changed since the commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def draw_changed(units, since, count, control_count, first_id, table):
+    """count new rows, control_count of them control, on lines of the units changed since."""
+    taken = {(row["file"], row["old"]) for row in table}
+    candidates = []
+    texts = {}
+    for unit in units:
+        for path in UNITS[unit][0]:
+            names = control_names(path)
+            changed = changed_lines(path, since)
+            with open(path) as handle:
+                counts = {}
+                for line in handle.read().splitlines():
+                    counts[line.strip()] = counts.get(line.strip(), 0) + 1
+            for number, line, start, kind in eligible_lines(path):
+                if number not in changed or counts[line.strip()] != 1 or \
+                        (path, line.strip()) in taken:
+                    continue
+                key = f"{path}:{number}"
+                texts[key] = (unit, path, line, start, kind, is_control(code_of(line), names))
+                candidates.append(key)
+    quota = {True: control_count, False: count - control_count}
+    rows = []
+    for key in shuffle(candidates, f"changed:{since}:{'+'.join(units)}"):
+        unit, path, line, start, kind, control = texts[key]
+        if quota[control] == 0:
+            continue
+        operator, new = mutate(line, start, kind, f"{path}:{line.strip()}")
+        if operator is None:
+            continue
+        quota[control] -= 1
+        rows.append({
+            "id": f"M{first_id + len(rows):02d}",
+            "unit": unit,
+            "file": path,
+            "kind": "control" if control else "datapath",
+            "operator": operator,
+            "test": test_for(unit, line),
+            "old": line.strip(),
+            "new": new.strip(),
+        })
+        if quota[True] == 0 and quota[False] == 0:
+            break
+    if len(rows) != count:
+        sys.exit(f"only {len(rows)} rows of {count} on the changed lines")
+    return rows
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", help="units to fill up to their share of rows")
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw --rows new rows on the units' lines changed since COMMIT")
+    parser.add_argument("--rows", type=int, default=6)
+    parser.add_argument("--control-rows", type=int, default=3)
     args = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
@@ -491,7 +553,11 @@ def main():
 
     rows = read_table(args.table)
     added = []
-    for unit in args.units:
+    if args.changed_since:
+        last = max([int(row["id"][1:]) for row in rows] + [0])
+        added = draw_changed(args.units, args.changed_since, args.rows, args.control_rows,
+                             last + 1, rows)
+    for unit in args.units if not args.changed_since else []:
         if unit not in UNITS:
             sys.exit(f"unknown unit {unit}")
         have = sum(1 for row in rows + added if row["unit"] == unit)
