@@ -24,8 +24,10 @@ ACC_W       14 to 24  16      signed width of the convolution and dense sums
 BUF_DEPTH   4 to 16   12      payload buffer depth, in crossings of drain
 =========== ========= ======= ==================================================
 
-Every sum of this release fits 14 signed bits, so every ACC_W in range gives
-the same outputs.
+Every sum of topology A fits 14 signed bits, so every ACC_W in range gives the
+same outputs in the modes 0 to 4. The sums of topology B (mode 5) can exceed
+that and are clamped to ACC_W (see "Convolution"), so B's latents can depend on
+ACC_W.
 
 Ports
 -----
