@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from .constants import CELLS
+from .constants import CELLS, PARAMETERS
 
 PLANE_DIM = 4
 PLANES = 3
@@ -10,6 +10,7 @@ FILTERS = 8
 KERNEL = 3
 ACTIVATIONS = 32
 LATENTS = 16
+ACC_W = PARAMETERS["ACC_W"][0]
 
 
 def charge_value(codes):
@@ -82,11 +83,18 @@ def round_shift(values, shifts):
     return (values + half) >> shifts
 
 
+def clamp(values, acc_w):
+    """Limit exact sums to the signed ACC_W range."""
+    top = (1 << (acc_w - 1)) - 1
+    return np.clip(values, -top - 1, top)
+
+
 def conv_matrix(weights):
-    """Fold the 8x3x3x3 ternary kernels, stride 2 and padding 1 into a 32x48 matrix."""
-    weights = np.asarray(weights, dtype=np.int64).reshape(FILTERS, PLANES, KERNEL, KERNEL)
-    matrix = np.zeros((ACTIVATIONS, CELLS), dtype=np.int64)
-    for f in range(FILTERS):
+    """Fold the kernels, stride 2 and padding 1 into one row per activation and one column per cell."""
+    filters = np.asarray(weights).size // (PLANES * KERNEL * KERNEL)
+    weights = np.asarray(weights, dtype=np.int64).reshape(filters, PLANES, KERNEL, KERNEL)
+    matrix = np.zeros((4 * filters, CELLS), dtype=np.int64)
+    for f in range(filters):
         for orow in range(2):
             for ocol in range(2):
                 a = 4 * f + 2 * orow + ocol
@@ -104,34 +112,35 @@ def conv_matrix(weights):
     return matrix
 
 
-def conv_sums(fractions, matrix):
-    """Sums A before ReLU, [N, 32] with activation index a = 4f + 2 orow + ocol."""
-    return np.asarray(fractions, dtype=np.int64) @ matrix.T
+def conv_sums(fractions, matrix, acc_w=ACC_W):
+    """Sums A before ReLU, one column a = 4f + 2 orow + ocol per matrix row."""
+    return clamp(np.asarray(fractions, dtype=np.int64) @ matrix.T, acc_w)
 
 
-def convolve(fractions, matrix, shifts):
-    sums = conv_sums(fractions, matrix)
+def convolve(fractions, matrix, shifts, acc_w=ACC_W):
+    sums = conv_sums(fractions, matrix, acc_w)
     filter_shift = np.repeat(np.asarray(shifts, dtype=np.int64), 4)
     return np.minimum(round_shift(np.maximum(sums, 0), filter_shift), 255)
 
 
-def dense_sums(activations, weights):
+def dense_sums(activations, weights, acc_w=ACC_W):
     """Sums B before ReLU and scale, [N, 16]."""
-    weights = np.asarray(weights, dtype=np.int64).reshape(LATENTS, ACTIVATIONS)
-    return np.asarray(activations, dtype=np.int64) @ weights.T
+    activations = np.asarray(activations, dtype=np.int64)
+    weights = np.asarray(weights, dtype=np.int64).reshape(LATENTS, activations.shape[-1])
+    return clamp(activations @ weights.T, acc_w)
 
 
-def dense(activations, weights, scales, shifts, latent_width):
-    sums = dense_sums(activations, weights)
+def dense(activations, weights, scales, shifts, latent_width, acc_w=ACC_W):
+    sums = dense_sums(activations, weights, acc_w)
     scaled = np.maximum(sums, 0) * np.asarray(scales, dtype=np.int64)
     latents = round_shift(scaled, shifts)
     return np.minimum(latents, (1 << latent_width) - 1)
 
 
-def encode(codes, gains, conv_weights, conv_shifts, dense_weights, scales, shifts, latent_width):
-    """Charge codes [N, 48] to latents [N, 16], module sums and zero-sum flags."""
+def encode(codes, gains, conv_weights, conv_shifts, dense_weights, scales, shifts, latent_width, acc_w=ACC_W):
+    """Charge codes [N, 48] to latents [N, 16], module sums and zero-sum flags, in either topology."""
     energies = calibrate(codes, gains)
     fractions, total, zero = normalize(energies)
-    activations = convolve(fractions, conv_matrix(conv_weights), conv_shifts)
-    latents = dense(activations, dense_weights, scales, shifts, latent_width)
+    activations = convolve(fractions, conv_matrix(conv_weights), conv_shifts, acc_w)
+    latents = dense(activations, dense_weights, scales, shifts, latent_width, acc_w)
     return latents, total, zero

@@ -12,7 +12,7 @@ from .selection import best_choice_payload, repeater_payload, super_cell_payload
 from .stimulus import ModelError, parse
 
 
-def _encode_segment(tokens, alignment):
+def _encode_segment(tokens, alignment, acc_w):
     count = len(tokens)
     latents = np.zeros((count, 16), dtype=np.int64)
     totals = np.zeros(count, dtype=np.int64)
@@ -32,6 +32,7 @@ def _encode_segment(tokens, alignment):
             config.dense_scales,
             config.dense_shifts,
             config.latent_width,
+            acc_w,
         )
     return latents, totals, zero
 
@@ -52,7 +53,7 @@ def _segment_frames(control, segment):
         if mismatch:
             control.counters[3].event(token.cycle, last)
 
-    latents, totals, zero = _encode_segment(tokens, alignment)
+    latents, totals, zero = _encode_segment(tokens, alignment, control.stimulus.parameters["ACC_W"])
     sum_codes = energy_codes(totals, exponent_bits=5)
     training = training_frames(tokens)
     gains = np.array([token.config.gains for token in tokens], dtype=np.int64)
@@ -103,7 +104,7 @@ def stream_note(stretch):
 
 def _payload(config, latents, energies, codes, buffered):
     mode = config.mode
-    if mode == k.MODE_ENCODER:
+    if mode in k.ENCODER_MODES:
         return encoder_payload(latents, config.latent_width)
     if mode == k.MODE_THRESHOLD:
         return buffered.payload

@@ -8,6 +8,14 @@ from . import constants as k
 from .datapath import conv_matrix
 
 RESET_FIELD_STARTS = (0, 8, 20, 23, 27, 0, 35)
+
+# Weights of each topology on the same 54 and 128 bytes
+FILTERS_A = 8
+FILTERS_B = 4
+CONV_WEIGHTS_A = 216
+DENSE_WEIGHTS_A = 512
+CONV_WEIGHTS_B = 108
+DENSE_WEIGHTS_B = 256
 RESET_FIELD_ENABLES = (1, 1, 1, 1, 1, 0, 1)
 
 
@@ -72,6 +80,19 @@ def decode_weights(data, count):
     return np.select([codes == 1, codes == 3], [1, -1], 0)
 
 
+def decode_nibbles(data, count):
+    """Topology B: weight w in byte w / 2 at bits 4 (w mod 2) + 3 to 4 (w mod 2), two's complement."""
+    codes = np.array([(data[w // 2] >> (4 * (w % 2))) & 0xF for w in range(count)], dtype=np.int64)
+    return np.where(codes >= 8, codes - 16, codes)
+
+
+def encoder_weights(conv_bytes, dense_bytes, mode):
+    """Convolution and dense weights as the mode reads the same bytes."""
+    if mode == k.MODE_ENCODER_B:
+        return decode_nibbles(conv_bytes, CONV_WEIGHTS_B), decode_nibbles(dense_bytes, DENSE_WEIGHTS_B)
+    return decode_weights(conv_bytes, CONV_WEIGHTS_A), decode_weights(dense_bytes, DENSE_WEIGHTS_A)
+
+
 def _word(shadow, base):
     return sum(shadow[base + byte] << (8 * byte) for byte in range(4))
 
@@ -91,7 +112,7 @@ def payload_cap(shadow):
 
 
 def mode_payload_width(mode, latent_width, bc_n, cap):
-    if mode == k.MODE_ENCODER:
+    if mode in k.ENCODER_MODES:
         return 16 * latent_width
     if mode == k.MODE_THRESHOLD:
         return cap
@@ -148,6 +169,8 @@ def check_table(shadow, max_links):
         payload_ok = False
     if mode == k.MODE_THRESHOLD:
         payload_ok = payload_ok and fields[k.FIELD_POINTER][1] and cap >= k.RECORD_EMPTY_BITS
+    if mode in k.ENCODER_MODES:
+        payload_ok = payload_ok and fields[k.FIELD_MODE][1]
     if not payload_ok:
         status |= 1 << k.CHECK_PAYLOAD
     return status
@@ -186,12 +209,15 @@ def decode_config(shadow, generation):
     def pair(base, index):
         return shadow[base + 2 * index] | (shadow[base + 2 * index + 1] << 8)
 
+    # The conv and dense groups keep only whether MODE is 5, and read the bytes that way.
+    mode = shadow[k.REG_MODE]
+    filters = FILTERS_B if mode == k.MODE_ENCODER_B else FILTERS_A
     conv_bytes = [shadow[k.REG_CONV_WEIGHT_BASE + b] for b in range(54)]
     dense_bytes = [shadow[k.REG_DENSE_WEIGHT_BASE + b] for b in range(128)]
-    conv_weights = decode_weights(conv_bytes, 216)
+    conv_weights, dense_weights = encoder_weights(conv_bytes, dense_bytes, mode)
     return Config(
         generation=generation,
-        mode=shadow[k.REG_MODE],
+        mode=mode,
         latent_width=shadow[k.REG_LATENT_WIDTH],
         bc_n=shadow[k.REG_BC_N],
         out_links=shadow[k.REG_OUT_LINKS],
@@ -209,8 +235,8 @@ def decode_config(shadow, generation):
         thresholds=np.array([pair(k.REG_THRESH_BASE, i) for i in range(k.CELLS)], dtype=np.int64),
         conv_weights=conv_weights,
         conv_matrix=conv_matrix(conv_weights),
-        conv_shifts=np.array([shadow[k.REG_CONV_SHIFT_BASE + f] for f in range(8)], dtype=np.int64),
-        dense_weights=decode_weights(dense_bytes, 512),
+        conv_shifts=np.array([shadow[k.REG_CONV_SHIFT_BASE + f] for f in range(filters)], dtype=np.int64),
+        dense_weights=dense_weights,
         dense_scales=np.array([shadow[k.REG_DENSE_SCALE_BASE + j] for j in range(16)], dtype=np.int64),
         dense_shifts=np.array([shadow[k.REG_DENSE_SHIFT_BASE + j] for j in range(16)], dtype=np.int64),
     )

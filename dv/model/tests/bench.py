@@ -112,3 +112,44 @@ def steady(bench, first, last, skip=(), commands=None):
             bench.strobe(LOCK_CYCLE, front_words(3563))
         else:
             bench.strobe(token_cycle(n), front_words(n), (commands or {}).get(n, 0))
+
+
+# Traffic and configuration a slot at a time
+
+
+def slot(n, at=5):
+    return token_cycle(n) + at
+
+
+def link_words(front, codes, dead=()):
+    return tuple(0 if j in dead else header(front % 3564, codes[4 * j:4 * j + 4]) for j in range(12))
+
+
+def traffic(bench, last, codes, dead=(), commands=None):
+    bench.strobe(LOCK_CYCLE, link_words(3563, codes, dead))
+    for n in range(last + 1):
+        bench.strobe(token_cycle(n), link_words(n, codes, dead), (commands or {}).get(n, 0))
+
+
+def program(bench, first, writes, target=None):
+    """One write a slot from token first on, then the commit to crossing target."""
+    if target is not None:
+        writes = list(writes) + [(0x0011, target & 0xFF), (0x0012, target >> 8), (0x0010, 0x01)]
+    for number, (address, value) in enumerate(writes):
+        bench.write(slot(first + number), address, value)
+    return first + len(writes)
+
+
+def mode(words):
+    return field(words, 20, 3)
+
+
+def payload(words, width=80):
+    return field(words, 35, width)
+
+
+def codes_with(base=0x10, **cells):
+    codes = [base] * 48
+    for name, code in cells.items():
+        codes[int(name[1:])] = code
+    return codes

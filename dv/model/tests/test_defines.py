@@ -64,8 +64,14 @@ def test_modes(rtl):
     assert rtl["MT_MODE_BEST_CHOICE"] == k.MODE_BEST_CHOICE
     assert rtl["MT_MODE_STC"] == k.MODE_SUPER_CELL
     assert rtl["MT_MODE_REPEATER"] == k.MODE_REPEATER
+    assert rtl["MT_MODE_ENCODER_B"] == k.MODE_ENCODER_B
     mask = rtl["MT_MODES_PROVIDED"]
     assert {mode for mode in range(8) if mask >> mode & 1} == set(k.PROVIDED_MODES)
+
+
+def test_fixed_values(rtl):
+    assert rtl["MT_ID_VALUE"] == k.ID_VALUE
+    assert rtl["MT_REVISION_VALUE"] == k.REVISION_VALUE
 
 
 def test_register_addresses(rtl):

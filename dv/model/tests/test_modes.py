@@ -2,49 +2,23 @@
 
 import pytest
 
-from bench import LOCK_CYCLE, Bench, crossing, field, flags, frame_cycle, header, token_cycle
+from bench import (
+    Bench,
+    codes_with,
+    crossing,
+    field,
+    flags,
+    frame_cycle,
+    mode,
+    payload,
+    program,
+    slot,
+    traffic,
+)
 from mtmodel import ModelError
 
 NONE = 0x1FF
 TRUNCATION = 4
-
-
-def slot(n, at=5):
-    return token_cycle(n) + at
-
-
-def link_words(front, codes, dead=()):
-    return tuple(0 if j in dead else header(front % 3564, codes[4 * j:4 * j + 4]) for j in range(12))
-
-
-def traffic(bench, last, codes, dead=(), commands=None):
-    bench.strobe(LOCK_CYCLE, link_words(3563, codes, dead))
-    for n in range(last + 1):
-        bench.strobe(token_cycle(n), link_words(n, codes, dead), (commands or {}).get(n, 0))
-
-
-def program(bench, first, writes, target=None):
-    """One write a slot from token first on, then the commit to crossing target."""
-    if target is not None:
-        writes = list(writes) + [(0x0011, target & 0xFF), (0x0012, target >> 8), (0x0010, 0x01)]
-    for number, (address, value) in enumerate(writes):
-        bench.write(slot(first + number), address, value)
-    return first + len(writes)
-
-
-def mode(words):
-    return field(words, 20, 3)
-
-
-def payload(words, width=80):
-    return field(words, 35, width)
-
-
-def codes_with(base=0x10, **cells):
-    codes = [base] * 48
-    for name, code in cells.items():
-        codes[int(name[1:])] = code
-    return codes
 
 
 def test_best_choice_frame():
@@ -140,8 +114,18 @@ def test_check_status_of_each_mode():
         (0x0102, 7, 0x10),  # W = 91
         (0x0100, 3, 0x10),  # W = 120
         (0x0100, 4, 0x10),  # W = 336
-        (0x0100, 5, 0x01),
+        (0x0100, 5, 0x00),  # encoder B: W = 16 x 5
+        (0x0101, 6, 0x10),  # W = 96
+        (0x0101, 5, 0x00),
+        (0x0125, 0x00, 0x10),  # mode field off, required in mode 5
+        (0x0100, 0, 0x10),  # and in mode 0
+        (0x0102, 6, 0x10),
+        (0x0100, 2, 0x00),  # best-choice, W = 78, needs no mode field
+        (0x0100, 6, 0x01),  # codes 6 and 7 only ask for the payload field
+        (0x0125, 0x80, 0x01),
         (0x0100, 7, 0x01),
+        (0x012D, 0x00, 0x11),  # payload field off
+        (0x012D, 0x80, 0x01),
         (0x0100, 1, 0x10),  # no record pointer
         (0x0100, 0, 0x00),
     ]
