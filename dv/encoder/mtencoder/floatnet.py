@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from .program import ACTIVATIONS, CONV_WEIGHTS, DENSE_WEIGHTS, FILTERS, KERNEL, LATENTS, PLANES, unpack_weights
+from .program import KERNEL, PLANES, layer_weights
 
 PLANE_DIM = 4
 OUT_DIM = 2
@@ -21,9 +21,9 @@ def fractions(energies):
 
 
 def convolution(planes, weights):
-    """Stride 2, padding 1 convolution of [N, 3, 4, 4] with [8, 3, 3, 3], giving [N, 8, 2, 2]."""
+    """Stride 2, padding 1 convolution of [N, 3, 4, 4] with [F, 3, 3, 3], giving [N, F, 2, 2]."""
     padded = np.pad(planes, ((0, 0), (0, 0), (PAD, PAD), (PAD, PAD)))
-    out = np.zeros((planes.shape[0], FILTERS, OUT_DIM, OUT_DIM))
+    out = np.zeros((planes.shape[0], weights.shape[0], OUT_DIM, OUT_DIM))
     for orow in range(OUT_DIM):
         for ocol in range(OUT_DIM):
             window = padded[:, :, STRIDE * orow : STRIDE * orow + KERNEL, STRIDE * ocol : STRIDE * ocol + KERNEL]
@@ -38,15 +38,14 @@ def encode(energies, setting):
 
 def encode_fractions(values, setting):
     """Fractions [N, 48] to real latents [N, 16]."""
-    conv = unpack_weights(setting.conv_bytes, CONV_WEIGHTS).reshape(FILTERS, PLANES, KERNEL, KERNEL).astype(np.float64)
-    dense = unpack_weights(setting.dense_bytes, DENSE_WEIGHTS).reshape(LATENTS, ACTIVATIONS).astype(np.float64)
+    conv, dense = (weights.astype(np.float64) for weights in layer_weights(setting))
     x = np.asarray(values, dtype=np.float64).reshape(-1, PLANES, PLANE_DIM, PLANE_DIM)
 
     sums = convolution(x, conv)
     conv_gain = 2.0 ** -np.asarray(setting.conv_shifts, dtype=np.float64)
     act = np.minimum(np.maximum(sums, 0.0) * conv_gain[None, :, None, None], ACT_MAX)
 
-    dense_sums = act.reshape(-1, ACTIVATIONS) @ dense.T
+    dense_sums = act.reshape(-1, setting.activations) @ dense.T
     dense_gain = np.asarray(setting.scales, dtype=np.float64) * 2.0 ** -np.asarray(setting.shifts, dtype=np.float64)
     latent_max = float((1 << setting.latent_width) - 1)
     return np.minimum(np.maximum(dense_sums, 0.0) * dense_gain, latent_max)

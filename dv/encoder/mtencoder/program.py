@@ -15,6 +15,15 @@ DENSE_WEIGHTS = LATENTS * ACTIVATIONS
 SHIFT_MAX = 15
 SCALE_MAX = 15
 GAIN_MAX = 2047
+ACC_W = 16
+
+# Topology B (mode 5): 4-bit weights on the same bytes
+FILTERS_B = 4
+ACTIVATIONS_B = 16
+CONV_WEIGHTS_B = FILTERS_B * PLANES * KERNEL * KERNEL
+DENSE_WEIGHTS_B = LATENTS * ACTIVATIONS_B
+NIBBLE_MIN = -8
+NIBBLE_MAX = 7
 
 # Two-bit weight codes
 CODE_ZERO = 0b00
@@ -35,6 +44,15 @@ class Setting:
     scales: np.ndarray
     shifts: np.ndarray
     latent_width: int
+    topology: str = "A"
+
+    @property
+    def filters(self):
+        return FILTERS_B if self.topology == "B" else FILTERS
+
+    @property
+    def activations(self):
+        return ACTIVATIONS_B if self.topology == "B" else ACTIVATIONS
 
 
 def pack_codes(codes):
@@ -51,6 +69,40 @@ def unpack_weights(data, count):
     codes = (raw[:, None] >> (2 * np.arange(4))) & 3
     codes = codes.reshape(-1)[:count]
     return (codes == CODE_PLUS).astype(np.int8) - (codes == CODE_MINUS).astype(np.int8)
+
+
+def pack_nibbles(weights):
+    """4-bit weights two to a byte, weight w in byte w / 2 at bits 4 (w mod 2) + 3 to 4 (w mod 2)."""
+    weights = np.asarray(weights).reshape(-1)
+    data = [0] * ((len(weights) + 1) // 2)
+    for w, weight in enumerate(weights):
+        if not NIBBLE_MIN <= weight <= NIBBLE_MAX:
+            raise ValueError(f"weight {weight} outside 4 bits")
+        data[w // 2] |= (int(weight) & 0xF) << (4 * (w % 2))
+    return data
+
+
+def unpack_nibbles(data, count):
+    """Register bytes to 4-bit two's complement weights, -8 to +7."""
+    raw = np.frombuffer(bytes(data), dtype=np.uint8)
+    codes = ((raw[:, None] >> (4 * np.arange(2))) & 0xF).reshape(-1)[:count].astype(np.int8)
+    return np.where(codes >= 8, codes - 16, codes).astype(np.int8)
+
+
+def layer_weights(setting):
+    """Convolution weights [filters, 3, 3, 3] and dense weights [16, activations] as the setting's topology reads them."""
+    if setting.topology == "B":
+        conv = unpack_nibbles(setting.conv_bytes, CONV_WEIGHTS_B)
+        dense = unpack_nibbles(setting.dense_bytes, DENSE_WEIGHTS_B)
+    else:
+        conv = unpack_weights(setting.conv_bytes, CONV_WEIGHTS)
+        dense = unpack_weights(setting.dense_bytes, DENSE_WEIGHTS)
+    return conv.reshape(setting.filters, PLANES, KERNEL, KERNEL), dense.reshape(LATENTS, setting.activations)
+
+
+def random_nibbles(rng, count):
+    """4-bit weights, every code equally likely."""
+    return rng.integers(NIBBLE_MIN, NIBBLE_MAX + 1, count)
 
 
 def random_codes(rng, count, nonzero):

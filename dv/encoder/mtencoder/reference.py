@@ -2,13 +2,15 @@
 
 import numpy as np
 from mtmodel import datapath
-from mtmodel.registers import decode_weights
+from mtmodel.constants import MODE_ENCODER, MODE_ENCODER_B
+from mtmodel.registers import encoder_weights
 
-from .program import CONV_WEIGHTS, DENSE_WEIGHTS
+from .program import ACC_W
 
 
 def weights(setting):
-    return decode_weights(setting.conv_bytes, CONV_WEIGHTS), decode_weights(setting.dense_bytes, DENSE_WEIGHTS)
+    mode = MODE_ENCODER_B if setting.topology == "B" else MODE_ENCODER
+    return encoder_weights(setting.conv_bytes, setting.dense_bytes, mode)
 
 
 def energies(codes, gains):
@@ -20,20 +22,22 @@ def fractions(codes, gains):
     return values
 
 
-def stages(setting, fractions):
+def stages(setting, fractions, acc_w=ACC_W):
     """Sums and outputs of every encoder stage for the given fractions [N, 48]."""
     conv_weights, dense_weights = weights(setting)
     matrix = datapath.conv_matrix(conv_weights)
-    activations = datapath.convolve(fractions, matrix, setting.conv_shifts)
+    activations = datapath.convolve(fractions, matrix, setting.conv_shifts, acc_w)
     return {
-        "conv_sums": datapath.conv_sums(fractions, matrix),
+        "conv_sums": datapath.conv_sums(fractions, matrix, acc_w),
         "activations": activations,
-        "dense_sums": datapath.dense_sums(activations, dense_weights),
-        "latents": datapath.dense(activations, dense_weights, setting.scales, setting.shifts, setting.latent_width),
+        "dense_sums": datapath.dense_sums(activations, dense_weights, acc_w),
+        "latents": datapath.dense(
+            activations, dense_weights, setting.scales, setting.shifts, setting.latent_width, acc_w
+        ),
     }
 
 
-def latents(codes, setting):
+def latents(codes, setting, acc_w=ACC_W):
     conv_weights, dense_weights = weights(setting)
     values, _, _ = datapath.encode(
         codes,
@@ -44,5 +48,6 @@ def latents(codes, setting):
         setting.scales,
         setting.shifts,
         setting.latent_width,
+        acc_w,
     )
     return np.asarray(values)

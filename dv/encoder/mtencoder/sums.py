@@ -12,15 +12,22 @@ from .program import (
     CODE_SPARE_ZERO,
     CODE_ZERO,
     CONV_WEIGHTS,
+    CONV_WEIGHTS_B,
     DENSE_WEIGHTS,
+    DENSE_WEIGHTS_B,
     FILTERS,
+    FILTERS_B,
     GAIN_MAX,
     LATENTS,
+    NIBBLE_MAX,
+    NIBBLE_MIN,
     SCALE_MAX,
     SHIFT_MAX,
     Setting,
     pack_codes,
+    pack_nibbles,
     random_codes,
+    random_nibbles,
 )
 from .showers import CODE_MAX, CELLS, showers
 
@@ -31,6 +38,11 @@ FRACTION_ROWS = 400
 SUM_LIMIT = 1 << 13
 MIN_CROSSINGS = 5000
 STAGES = ("conv_sums", "activations", "dense_sums", "latents")
+
+# A never reaches the clamp, so one width is enough. B's convolution sums clamp at
+# 16 and its dense sums only below 16.
+ACC_W_A = (16,)
+ACC_W_B = (16, 14)
 
 
 def uniform_setting(name, conv_code, dense_code, rng):
@@ -75,6 +87,83 @@ def settings(rng):
     return programmed
 
 
+def nibble_setting(name, conv, dense, rng, conv_shift=0, scale=SCALE_MAX, shift=0):
+    """Topology B with the given 4-bit weights, by default with no shift and the largest scale."""
+    return Setting(
+        name=name,
+        gains=rng.integers(0, GAIN_MAX + 1, CELLS),
+        conv_bytes=pack_nibbles(conv),
+        conv_shifts=np.full(FILTERS_B, conv_shift, dtype=np.int64),
+        dense_bytes=pack_nibbles(dense),
+        scales=np.full(LATENTS, scale, dtype=np.int64),
+        shifts=np.full(LATENTS, shift, dtype=np.int64),
+        latent_width=9,
+        topology="B",
+    )
+
+
+def random_setting_b(index, rng):
+    """4-bit weights of one density, every nonzero code equally likely; odd sets keep conv shifts small."""
+    density = (0.25, 0.5, 0.75, 1.0)[index % 4]
+    conv_shift_max = 3 if index % 2 else SHIFT_MAX
+
+    def weights(count):
+        values = random_nibbles(rng, count)
+        values = np.where(values == 0, NIBBLE_MAX, values)
+        return np.where(rng.random(count) < density, values, 0)
+
+    return Setting(
+        name=f"random_b{index}",
+        gains=rng.integers(0, GAIN_MAX + 1, CELLS),
+        conv_bytes=pack_nibbles(weights(CONV_WEIGHTS_B)),
+        conv_shifts=rng.integers(0, conv_shift_max + 1, FILTERS_B),
+        dense_bytes=pack_nibbles(weights(DENSE_WEIGHTS_B)),
+        scales=rng.integers(0, SCALE_MAX + 1, LATENTS),
+        shifts=rng.integers(0, SHIFT_MAX + 1, LATENTS),
+        latent_width=int(rng.integers(3, 10)),
+        topology="B",
+    )
+
+
+def settings_b(rng):
+    def uniform(count, value):
+        return np.full(count, value)
+
+    def alternating(count, first, second):
+        return np.where(np.arange(count) % 2, second, first)
+
+    programmed = [
+        nibble_setting("b_zero", uniform(CONV_WEIGHTS_B, 0), uniform(DENSE_WEIGHTS_B, 0), rng),
+        nibble_setting("b_minus", uniform(CONV_WEIGHTS_B, NIBBLE_MIN), uniform(DENSE_WEIGHTS_B, NIBBLE_MIN), rng),
+        nibble_setting("b_plus", uniform(CONV_WEIGHTS_B, NIBBLE_MAX), uniform(DENSE_WEIGHTS_B, NIBBLE_MAX), rng),
+        nibble_setting("b_plus_minus", uniform(CONV_WEIGHTS_B, NIBBLE_MAX), uniform(DENSE_WEIGHTS_B, NIBBLE_MIN), rng),
+        # shifts that let a clamped sum show in the activations and latents
+        nibble_setting(
+            "b_plus_shifted",
+            uniform(CONV_WEIGHTS_B, NIBBLE_MAX),
+            uniform(DENSE_WEIGHTS_B, NIBBLE_MAX),
+            rng,
+            conv_shift=8,
+            scale=1,
+            shift=6,
+        ),
+        nibble_setting(
+            "b_alternating",
+            alternating(CONV_WEIGHTS_B, NIBBLE_MAX, NIBBLE_MIN),
+            alternating(DENSE_WEIGHTS_B, NIBBLE_MAX, NIBBLE_MIN),
+            rng,
+        ),
+        nibble_setting(
+            "b_alternating_minus_first",
+            alternating(CONV_WEIGHTS_B, NIBBLE_MIN, NIBBLE_MAX),
+            alternating(DENSE_WEIGHTS_B, NIBBLE_MIN, NIBBLE_MAX),
+            rng,
+        ),
+    ]
+    programmed += [random_setting_b(index, rng) for index in range(8)]
+    return programmed
+
+
 def code_inputs(rng, gains):
     """Charge codes: dense random, sparse random and showers."""
     shape = (RANDOM_ROWS, CELLS)
@@ -98,46 +187,84 @@ def direct_fractions(rng):
     return np.vstack(rows)
 
 
-def check(reference, graph):
-    rng = np.random.default_rng(SEED)
-    mismatches = {stage: 0 for stage in STAGES}
-    mismatches["dense_sums_from_model_activations"] = 0
-    crossings = 0
-    seen = {"negative_conv": 0, "positive_conv": 0, "saturated_act": 0, "nonzero_dense": 0, "nonzero_latent": 0}
-    out_of_range = 0
+class Tally:
+    """Mismatches and the values seen over the settings of one topology at one ACC_W."""
 
-    for setting in settings(rng):
-        x = np.vstack([reference.fractions(code_inputs(rng, setting.gains), setting.gains), direct_fractions(rng)])
-        expected = reference.stages(setting, x)
-        got = graph.run_encoder(setting, x)
-        dense_only = graph.run_dense(setting, expected["activations"])
+    def __init__(self, topology, acc_w):
+        self.topology = topology
+        self.acc_w = acc_w
+        self.top = (1 << (acc_w - 1)) - 1
+        self.mismatches = {stage: 0 for stage in STAGES + ("dense_sums_from_model_activations",)}
+        self.crossings = 0
+        self.out_of_range = 0
+        self.seen = {"negative_conv": 0, "positive_conv": 0, "saturated_act": 0, "nonzero_dense": 0, "nonzero_latent": 0}
+        if topology == "B":
+            self.seen.update(conv_clamped_low=0, conv_clamped_high=0)
+            if acc_w < 16:
+                self.seen.update(dense_clamped_low=0, dense_clamped_high=0)
 
+    def add(self, setting, expected, got, dense_only):
+        label = f"{setting.name} ACC_W {self.acc_w}"
         bad = {stage: np.any(expected[stage] != got[stage], axis=1) for stage in STAGES}
         bad["dense_sums_from_model_activations"] = np.any(expected["dense_sums"] != dense_only, axis=1)
         for stage, rows in bad.items():
-            mismatches[stage] += int(rows.sum())
+            self.mismatches[stage] += int(rows.sum())
             if rows.any():
                 first = int(np.flatnonzero(rows)[0])
-                print(f"{setting.name}: {stage} differs on {int(rows.sum())} crossings, first at row {first}")
+                print(f"{label}: {stage} differs on {int(rows.sum())} crossings, first at row {first}")
 
-        out_of_range += int(np.sum(np.abs(got["conv_sums"]) >= SUM_LIMIT) + np.sum(np.abs(got["dense_sums"]) >= SUM_LIMIT))
+        sums = np.concatenate([got["conv_sums"].reshape(-1), got["dense_sums"].reshape(-1)])
+        if self.topology == "A":
+            self.out_of_range += int(np.sum(np.abs(sums) >= SUM_LIMIT))
+        else:
+            self.out_of_range += int(np.sum((sums < -self.top - 1) | (sums > self.top)))
+        seen = self.seen
         seen["negative_conv"] += int(np.sum(got["conv_sums"] < 0))
         seen["positive_conv"] += int(np.sum(got["conv_sums"] > 0))
         seen["saturated_act"] += int(np.sum(got["activations"] == 255))
         seen["nonzero_dense"] += int(np.sum(got["dense_sums"] != 0))
         seen["nonzero_latent"] += int(np.sum(got["latents"] != 0))
-        crossings += len(x)
+        for stage in ("conv", "dense"):
+            if f"{stage}_clamped_low" in seen:
+                seen[f"{stage}_clamped_low"] += int(np.sum(got[f"{stage}_sums"] == -self.top - 1))
+                seen[f"{stage}_clamped_high"] += int(np.sum(got[f"{stage}_sums"] == self.top))
+        self.crossings += len(got["conv_sums"])
         print(
-            f"{setting.name}: {len(x)} crossings, conv sums {got['conv_sums'].min()} to {got['conv_sums'].max()}, "
-            f"dense sums {got['dense_sums'].min()} to {got['dense_sums'].max()}"
+            f"{label}: {len(got['conv_sums'])} crossings, conv sums {got['conv_sums'].min()} to "
+            f"{got['conv_sums'].max()}, dense sums {got['dense_sums'].min()} to {got['dense_sums'].max()}"
         )
 
-    print(f"{crossings} crossings, mismatching crossings per stage: {mismatches}")
-    print(f"values seen: {seen}, sums outside 14 signed bits: {out_of_range}")
-    failed = any(mismatches.values()) or out_of_range > 0
-    # a comparison that never saw these values would prove little
-    failed = failed or crossings < MIN_CROSSINGS or not all(seen.values())
-    return not failed
+    def passed(self):
+        bound = "14 signed bits" if self.topology == "A" else f"the signed ACC_W {self.acc_w} range"
+        print(f"topology {self.topology} at ACC_W {self.acc_w}: {self.crossings} crossings, "
+              f"mismatching crossings per stage: {self.mismatches}")
+        print(f"values seen: {self.seen}, sums outside {bound}: {self.out_of_range}")
+        failed = any(self.mismatches.values()) or self.out_of_range > 0
+        # a comparison that never saw these values would prove little
+        return not (failed or self.crossings < MIN_CROSSINGS or not all(self.seen.values()))
+
+
+def inputs(rng, setting, reference):
+    return np.vstack([reference.fractions(code_inputs(rng, setting.gains), setting.gains), direct_fractions(rng)])
+
+
+def check(reference, graph):
+    rng = np.random.default_rng(SEED)
+    tallies = {("A", acc_w): Tally("A", acc_w) for acc_w in ACC_W_A}
+    tallies.update({("B", acc_w): Tally("B", acc_w) for acc_w in ACC_W_B})
+
+    # B's settings are drawn after A's crossings, so that A keeps its own draws
+    for topology, programmed, widths in (("A", settings, ACC_W_A), ("B", settings_b, ACC_W_B)):
+        for setting in programmed(rng):
+            x = inputs(rng, setting, reference)
+            for acc_w in widths:
+                expected = reference.stages(setting, x, acc_w)
+                got = graph.run_encoder(setting, x, acc_w)
+                dense_only = graph.run_dense(setting, expected["activations"], acc_w)
+                tallies[topology, acc_w].add(setting, expected, got, dense_only)
+
+    results = [tally.passed() for tally in tallies.values()]
+    return all(results)
 
 
 def main(argv=None):
