@@ -27,7 +27,6 @@ from .program import (
     pack_codes,
     pack_nibbles,
     random_codes,
-    random_nibbles,
 )
 from .showers import CODE_MAX, CELLS, showers
 
@@ -107,10 +106,10 @@ def random_setting_b(index, rng):
     density = (0.25, 0.5, 0.75, 1.0)[index % 4]
     conv_shift_max = 3 if index % 2 else SHIFT_MAX
 
+    nonzero = [value for value in range(NIBBLE_MIN, NIBBLE_MAX + 1) if value]
+
     def weights(count):
-        values = random_nibbles(rng, count)
-        values = np.where(values == 0, NIBBLE_MAX, values)
-        return np.where(rng.random(count) < density, values, 0)
+        return np.where(rng.random(count) < density, rng.choice(nonzero, size=count), 0)
 
     return Setting(
         name=f"random_b{index}",

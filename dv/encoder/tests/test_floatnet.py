@@ -1,7 +1,7 @@
 import numpy as np
 
 from mtencoder import floatnet, reference
-from mtencoder.program import CODE_PLUS, Setting, pack_codes, random_codes
+from mtencoder.program import CODE_PLUS, Setting, pack_codes, pack_nibbles, random_codes, random_nibbles
 
 
 def setting(conv_codes, dense_codes, conv_shifts, scales, shifts, latent_width=9):
@@ -54,3 +54,24 @@ def test_latent_width_limit():
     energies = np.ones((1, 48))
     latents = floatnet.encode(energies, setting(conv, dense, [0] * 8, [15] * 16, [0] * 16, latent_width=3))
     assert np.all(latents == 7.0)
+
+
+def test_b_matches_model_on_integer_fractions():
+    rng = np.random.default_rng(10)
+    programmed = Setting(
+        name="test_b",
+        gains=np.full(48, 1024),
+        conv_bytes=pack_nibbles(random_nibbles(rng, 108)),
+        conv_shifts=np.zeros(4, dtype=np.int64),
+        dense_bytes=pack_nibbles(random_nibbles(rng, 256)),
+        scales=np.ones(16, dtype=np.int64),
+        shifts=np.zeros(16, dtype=np.int64),
+        latent_width=9,
+        topology="B",
+    )
+    x = rng.integers(0, 20, (200, 48))
+    weights, _ = reference.weights(programmed)
+    sums = floatnet.convolution(x.reshape(-1, 3, 4, 4).astype(float), weights.reshape(4, 3, 3, 3).astype(float))
+    assert np.array_equal(sums.reshape(-1, 16), reference.stages(programmed, x)["conv_sums"])
+    # with no shift and no clamp at ACC_W 16 the two paths agree exactly
+    assert np.array_equal(floatnet.encode_fractions(x, programmed), reference.stages(programmed, x)["latents"])

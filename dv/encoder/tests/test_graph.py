@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from mtencoder import graph
-from mtencoder.program import CODE_MINUS, CODE_PLUS, Setting, pack_codes
+from mtencoder.program import CODE_MINUS, CODE_PLUS, Setting, pack_codes, pack_nibbles
 
 
 def programmed(conv_taps, dense_taps, conv_shifts=None, scales=None, shifts=None, latent_width=9):
@@ -58,3 +58,44 @@ def test_negative_sums_give_zero_latent():
 def test_fractions_outside_eight_bits_are_refused():
     with pytest.raises(ValueError):
         graph.run_encoder(programmed({}, {}), np.full((1, 48), 256))
+
+
+def programmed_b(conv, dense, conv_shifts=None, scales=None, shifts=None, latent_width=9):
+    return Setting(
+        name="test_b",
+        gains=np.full(48, 1024),
+        conv_bytes=pack_nibbles(conv),
+        conv_shifts=np.zeros(4, dtype=np.int64) if conv_shifts is None else np.asarray(conv_shifts),
+        dense_bytes=pack_nibbles(dense),
+        scales=np.ones(16, dtype=np.int64) if scales is None else np.asarray(scales),
+        shifts=np.zeros(16, dtype=np.int64) if shifts is None else np.asarray(shifts),
+        latent_width=latent_width,
+        topology="B",
+    )
+
+
+def test_b_centre_tap_and_negative_weight():
+    # W[0][0][1][1] = +5 (weight 4), W[1][0][1][1] = -3 (weight 31), D[0][0] = +7, D[2][1] = -8 (weight 33)
+    conv = np.zeros(108, dtype=np.int64)
+    conv[4] = 5
+    conv[31] = -3
+    dense = np.zeros(256, dtype=np.int64)
+    dense[33] = -8
+    dense[0] = 7
+    x = np.zeros((1, 48), dtype=np.int64)
+    x[0, [0, 2, 8, 10]] = [10, 20, 30, 40]
+    out = graph.run_encoder(programmed_b(conv, dense), x)
+    assert out["conv_sums"].shape == (1, 16)
+    assert out["conv_sums"][0, :8].tolist() == [50, 100, 150, 200, -30, -60, -90, -120]
+    assert out["activations"][0, :8].tolist() == [50, 100, 150, 200, 0, 0, 0, 0]
+    assert out["dense_sums"][0, :3].tolist() == [350, 0, -800]
+
+
+@pytest.mark.parametrize("acc_w, conv_sum, dense_sum", [(14, -8_192, 8_191), (16, -32_768, 28_560), (17, -55_080, 28_560)])
+def test_b_sums_clamp_to_acc_w(acc_w, conv_sum, dense_sum):
+    # all -8 on 27 fractions of 255 at output (1, 1); 16 activations of 255 with weight +7
+    x = np.full((1, 48), 255)
+    out = graph.run_encoder(programmed_b(np.full(108, -8), np.zeros(256, dtype=np.int64)), x, acc_w)
+    assert out["conv_sums"][0, 3] == conv_sum
+    sums = graph.run_dense(programmed_b(np.zeros(108, dtype=np.int64), np.full(256, 7)), np.full((1, 16), 255), acc_w)
+    assert np.all(sums == dense_sum)

@@ -1,7 +1,16 @@
 import numpy as np
 import pytest
 
-from mtencoder.program import gain_for_range, pack_codes, shift_for_range, unpack_weights
+from mtencoder.program import (
+    Setting,
+    gain_for_range,
+    layer_weights,
+    pack_codes,
+    pack_nibbles,
+    shift_for_range,
+    unpack_nibbles,
+    unpack_weights,
+)
 
 
 def test_codes_read_as_weights():
@@ -32,3 +41,29 @@ def test_dense_gain_is_largest_below_limit():
     assert gain_for_range(62, 31) == (1, 1)
     assert gain_for_range(0, 31) == (1, 0)
     assert gain_for_range(2, 31) == (15, 0)
+
+
+def test_nibbles_two_to_a_byte():
+    # W[0][0][0][0] = -8 and W[0][0][0][1] = +7 make the first byte 0x78
+    assert pack_nibbles([-8, 7]) == [0x78]
+    assert unpack_nibbles([0x78], 2).tolist() == [-8, 7]
+    every = list(range(-8, 8))
+    assert unpack_nibbles(pack_nibbles(every), 16).tolist() == every
+
+
+def test_nibble_out_of_range_is_refused():
+    with pytest.raises(ValueError):
+        pack_nibbles([8])
+
+
+def test_layer_weights_of_each_topology():
+    # the byte 0x78 is codes 00, 10, 11, 01 in A and -8, +7 in B
+    data = [0x78] + [0] * 53
+    dense = [0] * 128
+    a = Setting("a", np.full(48, 1024), data, np.zeros(8), dense, np.ones(16), np.zeros(16), 5)
+    b = Setting("b", np.full(48, 1024), data, np.zeros(4), dense, np.ones(16), np.zeros(16), 5, topology="B")
+    conv_a, dense_a = layer_weights(a)
+    conv_b, dense_b = layer_weights(b)
+    assert (conv_a.shape, dense_a.shape, conv_b.shape, dense_b.shape) == ((8, 3, 3, 3), (16, 32), (4, 3, 3, 3), (16, 16))
+    assert conv_a.reshape(-1)[:4].tolist() == [0, 0, -1, 1]
+    assert conv_b.reshape(-1)[:2].tolist() == [-8, 7]
