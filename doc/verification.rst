@@ -927,26 +927,32 @@ on the loaded machine), and ``payload_buffer`` took 431 s in this run.
 Encoder checks
 --------------
 
-Two checks look at the encoder from outside the reference model. Both live in
-``dv/encoder`` (Python package ``mtencoder``) and run in ``make test`` as
-``encoder_onnx`` and ``encoder_accuracy``, with their own unit tests as
+Two checks look at the encoder from outside the reference model, in both
+topologies: A (mode 0, ternary weights) and B (mode 5, 4-bit weights). Both
+live in ``dv/encoder`` (Python package ``mtencoder``) and run in ``make test``
+as ``encoder_onnx`` and ``encoder_accuracy``, with their own unit tests as
 ``encoder_units``. They need the ``onnx`` and ``onnxruntime`` packages.
+``encoder_onnx`` takes about 3.4 CPU-seconds and ``encoder_accuracy`` about
+2.0, of which topology B adds about 1.7 in all.
 
 Integer ONNX graph
 ~~~~~~~~~~~~~~~~~~
 
 We build the encoder as an ONNX graph in memory from the programmed weight
 bytes, which the check unpacks with its own decoder, and run it in
-onnxruntime. Every step is an integer operator:
+onnxruntime. B's 4-bit weights are held in int8 like A's ternary ones. Every
+step is an integer operator:
 
 ======================== =====================================================
 Step                     Operators
 ======================== =====================================================
 convolution              Reshape to 3 x 4 x 4, ConvInteger (uint8 fractions,
-                         int8 weights, stride 2, padding 1)
+                         int8 weights, stride 2, padding 1), Clip to the
+                         signed ACC_W range
 ReLU, shift, saturation  Max with 0, Cast to uint32, Add of the half,
                          BitShift right by CONV_SHIFT, Min with 255
-dense                    MatMulInteger (uint8 activations, int8 weights)
+dense                    MatMulInteger (uint8 activations, int8 weights),
+                         Clip to the signed ACC_W range
 quantizer                Max with 0, Mul by DENSE_SCALE, Add of the half,
                          BitShift right by DENSE_SHIFT, Min with 2^LW - 1
 ======================== =====================================================
@@ -954,23 +960,56 @@ quantizer                Max with 0, Mul by DENSE_SCALE, Add of the half,
 The graph's convolution sums A, activations, dense sums B and latents are
 compared crossing by crossing with the model's ``conv_sums``, ``convolve``,
 ``dense_sums`` and ``dense``. A second graph holding only the MatMulInteger
-takes the model's own activations, so that a fault in the dense sums shows up
-apart from the activation step.
+and its clamp takes the model's own activations, so that a fault in the dense
+sums shows up apart from the activation step.
 
-The check runs 13 settings of 2,053 crossings each, 26,689 in all. The
-settings are all weights 00, all 10 (both read as 0), all +1, all -1,
-convolution +1 with dense -1 (these five with no shift, scale 15 and LW 9),
-and eight random sets with 25 to 100% nonzero weights and random shifts,
-scales, widths and gains (seed 7). The crossings of each setting are random
-charge codes, sparse codes, synthetic showers, random fractions, all fractions
-at 255, each cell alone at 255 and each plane at 255. The check fails on any
-mismatch, on a sum outside 14 signed bits, or when the run never saw a
-negative sum, a saturated activation and a nonzero dense sum and latent.
+Each setting gets 2,053 crossings: random charge codes, sparse codes,
+synthetic showers, random fractions, all fractions at 255, each cell alone at
+255 and each plane at 255. The settings (seed 7) are:
+
+========= ======= ==============================================================
+Topology  ACC_W   Settings
+========= ======= ==============================================================
+A         16      all weights 00, all 10 (both read as 0), all +1, all -1,
+                  convolution +1 with dense -1, and eight random sets with 25
+                  to 100% nonzero weights (13 settings, 26,689 crossings)
+B         16, 14  all 0, all -8, all +7, convolution +7 with dense -8,
+                  alternating +7 and -8 along the weight index and the same
+                  starting with -8, all +7 with CONV_SHIFT 8, DENSE_SCALE 1 and
+                  DENSE_SHIFT 6, and eight random sets with 25 to 100% nonzero
+                  weights, every nonzero code equally likely (15 settings,
+                  30,795 crossings at each ACC_W)
+========= ======= ==============================================================
+
+The uniform settings have no shift, scale 15 and LW 9, except the shifted
+one, whose shifts let a clamped sum show in the activations and latents. The
+random sets have random shifts, scales, widths and gains. B runs at the
+default ACC_W of 16, where its convolution sums clamp, and at 14, where its
+dense sums clamp as well. A's sums never reach the clamp, so A runs at 16
+only.
+
+The check fails on any mismatch, on a sum of A outside 14 signed bits or a
+sum of B outside the signed ACC_W range, and when a run never saw a negative
+convolution sum, a saturated activation and a nonzero dense sum and latent.
+For B it also fails when a run never saw convolution sums clamped at both
+ends, and at ACC_W 14 dense sums clamped at both ends. In the last run B's
+convolution sums sat on the clamp 80 times at ACC_W 16 and 25,550 times at
+ACC_W 14, and its dense sums 64,153 times at ACC_W 14. Every stage matched on
+all crossings.
 
 ``python3 -m mtencoder.sums --model DIR`` runs the check against the
 ``mtmodel`` package in DIR. Against a copy of the model with one convolution
 weight sign flipped, the convolution sums differ on 11,912 crossings and the
-check fails.
+check fails. These copies of the model fail it on B:
+
+=========================================== ==================================
+Change to the model                         Crossings whose sums differ
+=========================================== ==================================
+no clamp                                    17 (convolution) at ACC_W 16,
+                                            1,771 and 4,422 (dense) at 14
+the two nibbles of a byte swapped           20,514 (convolution) at each width
+nibbles read as unsigned                    22,459 (convolution) at each width
+=========================================== ==================================
 
 Floating-point network on showers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -979,9 +1018,9 @@ The floating-point network uses the same weights, shifts and scales and the
 same calibrated energies E_i as the integer path, and rounds nowhere in
 between. Its fractions are E_i x 256 / S, saturated at 255 like the
 normalizer's. The activation is min(255, max(A, 0) / 2^CONV_SHIFT) and the
-latent is min(2^LW - 1, max(B, 0) x DENSE_SCALE / 2^DENSE_SHIFT). A latent
-counts as within 1 LSB when the integer latent of the reference model differs
-from the real one by at most 1.
+latent is min(2^LW - 1, max(B, 0) x DENSE_SCALE / 2^DENSE_SHIFT). It has no
+clamp to ACC_W. A latent counts as within 1 LSB when the integer latent of
+the reference model differs from the real one by at most 1.
 
 The showers are drawn as follows. The expected energy of each cell is the
 share of a Gaussian spot that falls in it, and the cell energy is then drawn
@@ -999,41 +1038,51 @@ depth of maximum            plane 0 to 2, Gaussian profile of sigma 0.8 planes
 gain                        870 to 1178 per cell, uniform (seed 11)
 =========================== ===================================================
 
-The encoder is programmed the way a user would set it up for such showers.
-The weights are random ternary, half of them nonzero (seed 11). LW is 5, the
-reset value, which fills the reset payload of 80 bits. The shifts and scales
-come from 1,000 calibration showers (seed 12), separate from the 10,000
-measured ones (seed 13):
+The encoder is programmed the way a user would set it up for such showers,
+with the same rule in both topologies. The weights are random (seed 11, drawn
+after the gains, so both topologies see the same gains and showers). A's are
+ternary with half of them nonzero, and B's take each of the 16 codes from -8
+to +7 with equal chance. LW is 5, the reset value, which fills the reset
+payload of 80 bits. The shifts and scales come from 1,000 calibration showers
+(seed 12), separate from the 10,000 measured ones (seed 13):
 
 * CONV_SHIFT[f] is the smallest shift that keeps the largest positive sum of
   filter f at 255 or below after rounding.
 * DENSE_SCALE[j] and DENSE_SHIFT[j] give the largest ratio scale / 2^shift
   that maps the largest positive B_j to at most 2^LW - 1.
 
-``make encoder-accuracy`` prints the figure at every latent width, each with
-shifts and scales from the same rule. The target of 99% applies to the
-programmed width of 5, and ``encoder_accuracy`` fails below it.
+The target of 99% applies to the programmed width of 5 in each topology, and
+``encoder_accuracy`` fails when either topology is below it. B is below it,
+so ``encoder_accuracy`` fails today. ``make encoder-accuracy`` prints the
+figures at every latent width, each with shifts and scales from the same rule,
+and for B also at ACC_W 14:
 
-============ =============== ========================== ==========
-LW           Within 1 LSB    Of latents nonzero in      Worst
-                             either path                error
-============ =============== ========================== ==========
-3            100.00%         100.00%                    0.95 LSB
-4            99.97%          99.94%                     1.49 LSB
-5            99.33%          98.75%                     2.60 LSB
-6            94.24%          89.36%                     5.00 LSB
-7            81.37%          65.68%                     8.99 LSB
-8            66.93%          39.22%                     17.99 LSB
-9            56.91%          20.85%                     35.97 LSB
-============ =============== ========================== ==========
+==== ============ ========== ======== ============ ========== =========
+LW   A within     A of       A worst  B within     B of       B worst
+     1 LSB        nonzero    error    1 LSB        nonzero    error
+==== ============ ========== ======== ============ ========== =========
+3    100.00%      100.00%    0.95     99.98%       99.96%     1.54
+4    99.97%       99.94%     1.49     99.73%       99.35%     3.19
+5    99.33%       98.75%     2.60     97.81%       94.78%     5.88
+6    94.24%       89.36%     5.00     91.68%       80.21%     12.39
+7    81.37%       65.68%     8.99     81.42%       56.10%     25.78
+8    66.93%       39.22%     17.99    71.77%       33.56%     52.55
+9    56.91%       20.85%     35.97    65.15%       18.17%     106.11
+==== ============ ========== ======== ============ ========== =========
 
-About 46% of the latents are zero in both paths, mostly through the ReLU,
-and count as within 1 LSB. Nearly all of the error comes from the 8-bit
-fractions. When the floating-point network is given the normalizer's integer
-fractions instead of E_i x 256 / S, every latent at LW 5 is within 1 LSB. At
-widths of 6 and more the latent step is finer than the error that the
-fraction rounding leaves in B, so the 99% figure is met only at LW 3 to 5 with
-this rule.
+"Of nonzero" counts only the latents that are nonzero in either path, and the
+worst error is in LSB. About 46% of A's latents and 58% of B's are zero in
+both paths, mostly through the ReLU, and count as within 1 LSB. Nearly all of
+the error comes from the 8-bit fractions. When the floating-point network is
+given the normalizer's integer fractions instead of E_i x 256 / S, every
+latent of A and 99.99% of B's at LW 5 are within 1 LSB. At widths of 6 and
+more the latent step is finer than the error that the fraction rounding leaves
+in B, so the 99% figure is met only at LW 3 to 5 in A and at LW 3 and 4 in B
+with this rule.
+
+No sum of the measured showers reaches the clamp in B, even at ACC_W 14. The
+largest is 3,559 in magnitude, against 8,191 at ACC_W 14, so B's figures at
+ACC_W 14 are those at 16.
 
 Mutants
 -------
