@@ -17,6 +17,9 @@ module mt_conv_engine #(
     input  wire [         `MT_CELLS*`MT_FRAC_W-1:0] fraction,
     input  wire [`MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_conv_weight,
     input  wire [      `MT_FILTERS*`MT_SHIFT_W-1:0] cfg_conv_shift,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                                     cfg_conv_topology,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [           `MT_ACTS*`MT_ACT_W-1:0] activation
 );
 
