@@ -1,7 +1,8 @@
 // Active configuration, one copy per reading unit. Each group loads the whole shadow of its fields
 // at the end of the cycle in which the commit token sits one position before the group's position,
 // so the target crossing and every later one see the new values from that position on.
-// buf_discard tells the payload buffer that a commit drops its queued records.
+// buf_discard tells the payload buffer that a commit drops its queued records. Of MODE the conv
+// and dense groups keep one bit each, set in encoder topology B.
 `include "mt_defs.vh"
 
 module mt_cfg_active (
@@ -42,10 +43,12 @@ module mt_cfg_active (
     output wire [                    `MT_BC_N_W-1:0] cfg_select_bc_n,
     output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_conv_weight,
     output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] cfg_conv_shift,
+    output wire                                      cfg_conv_topology,
     output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_dense_weight,
     output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale,
     output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift,
     output wire [                      `MT_LW_W-1:0] cfg_latent_width,
+    output wire                                      cfg_dense_topology,
     output wire [                    `MT_MODE_W-1:0] cfg_mode,
     output wire [                      `MT_LW_W-1:0] cfg_pack_latent_width,
     output wire [                    `MT_BC_N_W-1:0] cfg_pack_bc_n,
@@ -77,8 +80,8 @@ module mt_cfg_active (
   localparam TAG_W = `MT_TAG_OFFSET_W;
   localparam CALIB_W = `MT_CELLS * `MT_GAIN_W;
   localparam SELECT_W = `MT_CELLS * `MT_THRESH_W + `MT_BC_N_W;
-  localparam CONV_W = `MT_CONV_WEIGHTS * `MT_WEIGHT_W + `MT_FILTERS * `MT_SHIFT_W;
-  localparam DENSE_W = `MT_DENSE_WEIGHTS * `MT_WEIGHT_W +
+  localparam CONV_W = 1 + `MT_CONV_WEIGHTS * `MT_WEIGHT_W + `MT_FILTERS * `MT_SHIFT_W;
+  localparam DENSE_W = 1 + `MT_DENSE_WEIGHTS * `MT_WEIGHT_W +
       `MT_LATENTS * (`MT_SCALE_W + `MT_SHIFT_W) + `MT_LW_W;
   localparam PACK_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W + `MT_TRAIN_COUNT_W +
       `MT_HEADER_W + 2 * `MT_LINK_W + `MT_FIELDS * (`MT_START_W + 1) + `MT_CAP_W;
@@ -88,10 +91,12 @@ module mt_cfg_active (
   localparam [TAG_W-1:0] TAG_RESET = `MT_RST_TAG_OFFSET;
   localparam [CALIB_W-1:0] CALIB_RESET = {`MT_CELLS{`MT_RST_GAIN}};
   localparam [SELECT_W-1:0] SELECT_RESET = {{`MT_CELLS{`MT_RST_THRESH}}, `MT_RST_BC_N};
+  localparam [0:0] TOPOLOGY_RESET = (`MT_RST_MODE == `MT_MODE_ENCODER_B);
   localparam [CONV_W-1:0] CONV_RESET = {
-    {`MT_CONV_WEIGHTS * `MT_WEIGHT_W{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
+    TOPOLOGY_RESET, {`MT_CONV_WEIGHTS * `MT_WEIGHT_W{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
   };
   localparam [DENSE_W-1:0] DENSE_RESET = {
+    TOPOLOGY_RESET,
     {`MT_DENSE_WEIGHTS * `MT_WEIGHT_W{1'b0}},
     {`MT_LATENTS{`MT_RST_DENSE_SCALE}},
     {`MT_LATENTS{`MT_RST_DENSE_SHIFT}},
@@ -117,6 +122,11 @@ module mt_cfg_active (
     `MT_RST_PAYLOAD_CAP
   };
   localparam [BUFFER_W-1:0] BUFFER_RESET = {`MT_RST_MODE, `MT_RST_PAYLOAD_CAP};
+
+  // Encoder topology
+  wire topology_b;
+
+  assign topology_b = (shadow_mode == `MT_MODE_ENCODER_B);
 
   // Link aligner
   mt_cfg_copy #(
@@ -178,8 +188,8 @@ module mt_cfg_active (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (tok_commit[`MT_TP_CONV-1]),
-      .d       ({shadow_conv_weight, shadow_conv_shift}),
-      .q       ({cfg_conv_weight, cfg_conv_shift}),
+      .d       ({topology_b, shadow_conv_weight, shadow_conv_shift}),
+      .q       ({cfg_conv_topology, cfg_conv_weight, cfg_conv_shift}),
       .mismatch(active_mismatch[GROUP_CONV])
   );
 
@@ -188,11 +198,15 @@ module mt_cfg_active (
       .WIDTH      (DENSE_W),
       .RESET_VALUE(DENSE_RESET)
   ) u_dense (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (tok_commit[`MT_TP_DENSE-1]),
-      .d       ({shadow_dense_weight, shadow_dense_scale, shadow_dense_shift, shadow_latent_width}),
-      .q       ({cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(tok_commit[`MT_TP_DENSE-1]),
+      .d({
+        topology_b, shadow_dense_weight, shadow_dense_scale, shadow_dense_shift, shadow_latent_width
+      }),
+      .q({
+        cfg_dense_topology, cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width
+      }),
       .mismatch(active_mismatch[GROUP_DENSE])
   );
 

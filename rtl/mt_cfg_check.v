@@ -119,10 +119,12 @@ module mt_cfg_check #(
       (lock_n < LOCK_N_MIN) | (loss_n < LOSS_N_MIN);
 
   // Payload width of the mode
-  // Codes 5 to 7 name no mode. They fail the mode test and only need the payload field enabled.
+  // Codes 6 and 7 name no mode. They fail the mode test and only need the payload field enabled.
   reg  [END_W-1:0] payload_width;
   wire             payload_bad;
   wire             record_bad;
+  wire             encoder_mode;
+  wire             mode_field_bad;
 
   always @* begin
     case (mode)
@@ -131,13 +133,19 @@ module mt_cfg_check #(
       `MT_MODE_BEST_CHOICE: payload_width = bc_n * BC_PAIR_W;
       `MT_MODE_STC: payload_width = PAYLOAD_SUPER_CELL;
       `MT_MODE_REPEATER: payload_width = PAYLOAD_REPEATER;
+      `MT_MODE_ENCODER_B: payload_width = latent_width * LATENTS;
       default: payload_width = {END_W{1'b0}};
     endcase
   end
 
   assign record_bad = (mode == `MT_MODE_THRESHOLD) &
       (~field_enable[`MT_FIELD_POINTER] | (cap_wide < RECORD_EMPTY));
-  assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] | (payload_width > cap_wide) | record_bad;
+  // The two encoder modes share one payload layout, so only the mode field tells the back end
+  // which network made the latents. Both require it.
+  assign encoder_mode = (mode == `MT_MODE_ENCODER) | (mode == `MT_MODE_ENCODER_B);
+  assign mode_field_bad = encoder_mode & ~field_enable[`MT_FIELD_MODE];
+  assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] | (payload_width > cap_wide) | record_bad |
+      mode_field_bad;
 
   // Stage 1
   wire [STAGE_W-1:0] stage_reg;

@@ -97,10 +97,12 @@ module mt_conc #(
   wire [          `MT_CELLS*`MT_GAIN_W-1:0] cfg_gain;
   wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_conv_weight;
   wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] cfg_conv_shift;
+  wire                                      cfg_conv_topology;
   wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_dense_weight;
   wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale;
   wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift;
   wire [                      `MT_LW_W-1:0] cfg_latent_width;
+  wire                                      cfg_dense_topology;
   wire [                    `MT_MODE_W-1:0] cfg_mode;
   wire [                      `MT_LW_W-1:0] cfg_pack_latent_width;
   wire [                               4:0] cfg_pack_bc_n;
@@ -197,27 +199,29 @@ module mt_conc #(
   mt_conv_engine #(
       .ACC_W(ACC_W)
   ) u_conv_engine (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .tok_valid      (tok_valid),
-      .fraction       (fraction),
-      .cfg_conv_weight(cfg_conv_weight),
-      .cfg_conv_shift (cfg_conv_shift),
-      .activation     (activation)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .tok_valid        (tok_valid),
+      .fraction         (fraction),
+      .cfg_conv_weight  (cfg_conv_weight),
+      .cfg_conv_shift   (cfg_conv_shift),
+      .cfg_conv_topology(cfg_conv_topology),
+      .activation       (activation)
   );
 
   mt_dense_quant #(
       .ACC_W(ACC_W)
   ) u_dense_quant (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .tok_valid       (tok_valid),
-      .activation      (activation),
-      .cfg_dense_weight(cfg_dense_weight),
-      .cfg_dense_scale (cfg_dense_scale),
-      .cfg_dense_shift (cfg_dense_shift),
-      .cfg_latent_width(cfg_latent_width),
-      .latent          (latent)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .tok_valid         (tok_valid),
+      .activation        (activation),
+      .cfg_dense_weight  (cfg_dense_weight),
+      .cfg_dense_scale   (cfg_dense_scale),
+      .cfg_dense_shift   (cfg_dense_shift),
+      .cfg_latent_width  (cfg_latent_width),
+      .cfg_dense_topology(cfg_dense_topology),
+      .latent            (latent)
   );
 
   mt_best_choice u_best_choice (
@@ -350,10 +354,12 @@ module mt_conc #(
       .cfg_select_bc_n      (),
       .cfg_conv_weight      (cfg_conv_weight),
       .cfg_conv_shift       (cfg_conv_shift),
+      .cfg_conv_topology    (cfg_conv_topology),
       .cfg_dense_weight     (cfg_dense_weight),
       .cfg_dense_scale      (cfg_dense_scale),
       .cfg_dense_shift      (cfg_dense_shift),
       .cfg_latent_width     (cfg_latent_width),
+      .cfg_dense_topology   (cfg_dense_topology),
       .cfg_mode             (cfg_mode),
       .cfg_pack_latent_width(cfg_pack_latent_width),
       .cfg_pack_bc_n        (cfg_pack_bc_n),

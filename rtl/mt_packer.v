@@ -212,7 +212,7 @@ module mt_packer #(
   always @(*) begin
     payload_next = {PAYLOAD_W{1'b0}};
     case (cfg_mode)
-      `MT_MODE_ENCODER: begin
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: begin
         payload_next[LATENT_PAYLOAD_W-1:0] = latent_payload;
       end
       `MT_MODE_BEST_CHOICE: begin

@@ -118,11 +118,11 @@
 `define MT_MODE_STC 3'd3
 `define MT_MODE_REPEATER 3'd4
 `define MT_MODE_ENCODER_B 3'd5
-`define MT_MODES 5
+`define MT_MODES 6
 // Bit m set: mode m is built and passes the commit check. Codes from MT_MODES up are never
 // provided. A testbench may define it first to open the check for modes not yet built.
 `ifndef MT_MODES_PROVIDED
-`define MT_MODES_PROVIDED 8'b0001_1111
+`define MT_MODES_PROVIDED 8'b0011_1111
 `endif
 
 // Packing table: field kinds and widths
@@ -228,7 +228,7 @@
 
 // Fixed register values
 `define MT_ID_VALUE 8'h4D
-`define MT_REVISION_VALUE 8'h01
+`define MT_REVISION_VALUE 8'h02
 
 // Commit control and status bits
 `define MT_COMMIT_ARM 0
