@@ -76,6 +76,7 @@
 #define MT_CONC_MODE_BEST_CHOICE 2u
 #define MT_CONC_MODE_STC 3u
 #define MT_CONC_MODE_REPEATER 4u
+#define MT_CONC_MODE_ENCODER_B 5u
 
 /* COMMIT_CTRL bits */
 #define MT_CONC_COMMIT_ARM (1u << 0)
@@ -112,5 +113,6 @@
 #define MT_CONC_FCMD_OUT_LINK_RESET 0xCCu
 
 #define MT_CONC_ID_VALUE 0x4Du
+#define MT_CONC_REVISION_VALUE 0x02u
 
 #endif
