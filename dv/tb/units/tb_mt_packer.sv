@@ -170,7 +170,7 @@ module tb_mt_packer;
   // Payload width W of the mode
   function automatic int payload_width(input stimulus_t s);
     case (s.mode)
-      `MT_MODE_ENCODER: return LATENTS * int'(s.latent_width);
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return LATENTS * int'(s.latent_width);
       `MT_MODE_THRESHOLD: return int'(s.payload_cap);
       `MT_MODE_BEST_CHOICE: return PAIR_W * int'(s.bc_n);
       `MT_MODE_STC: return STC_BITS;
@@ -183,7 +183,7 @@ module tb_mt_packer;
     int lw = int'(s.latent_width);
     if (i >= payload_width(s)) return 1'b0;
     case (s.mode)
-      `MT_MODE_ENCODER: return s.latent[(i/lw)*LATENT_W+(i%lw)];
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return s.latent[(i/lw)*LATENT_W+(i%lw)];
       `MT_MODE_BEST_CHOICE: return s.bc[i];
       `MT_MODE_STC: return s.stc[i];
       `MT_MODE_THRESHOLD: return (i < BUF_BITS) ? s.buf_payload[i] : 1'b0;
@@ -235,7 +235,7 @@ module tb_mt_packer;
 
   function automatic void random_table(inout stimulus_t s);
     int small_width[6] = '{8, 12, 3, 4, 8, 9};
-    int lw_max = (2 * MAX_LINKS < 9) ? 2 * MAX_LINKS : 9;
+    int lw_max = ((32 * MAX_LINKS - 3) / 16 < 9) ? (32 * MAX_LINKS - 3) / 16 : 9;
     int lw = $urandom_range(3, lw_max);
     int n_max = (32 * MAX_LINKS / PAIR_W < 16) ? 32 * MAX_LINKS / PAIR_W : 16;
     int payload_w;
@@ -252,12 +252,13 @@ module tb_mt_packer;
 
     // Mode, with the repeater only where the frame holds its 336 bits
     case ($urandom_range(
-        0, 9
+        0, 11
     ))
       0, 1, 2: s.mode = `MT_MODE_ENCODER;
       3, 4: s.mode = `MT_MODE_BEST_CHOICE;
       5: s.mode = `MT_MODE_STC;
       6, 7: s.mode = `MT_MODE_THRESHOLD;
+      8, 9: s.mode = `MT_MODE_ENCODER_B;
       default: s.mode = (32 * MAX_LINKS >= RAW_BITS) ? `MT_MODE_REPEATER : `MT_MODE_STC;
     endcase
     s.latent_width = 4'(lw);
@@ -276,6 +277,8 @@ module tb_mt_packer;
       payload_w = payload_width(s);
       used = payload_w;
     end
+    // The table check requires the mode field in both encoder modes
+    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B) used += small_width[2];
     out = $urandom_range((used + 31) / 32, MAX_LINKS);
     s.out_links = 4'(out);
     capacity = 32 * out;
@@ -301,6 +304,10 @@ module tb_mt_packer;
     if (s.mode == `MT_MODE_THRESHOLD) begin
       s.field_enable[5] = 1'b1;
       order.push_back(5);
+    end
+    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B) begin
+      s.field_enable[2] = 1'b1;
+      order.push_back(2);
     end
     for (int kind = 0; kind < 6; kind++) begin
       if (s.field_enable[kind]) continue;
@@ -479,6 +486,31 @@ module tb_mt_packer;
     for (int link = 0; link < 4; link++) expect_word(frame, link, 32'hAAAA_AAAA, "training");
     for (int link = 4; link < MAX_LINKS; link++) expect_word(frame, link, '1, "training");
     pending.push_back(s);
+
+    // The same crossing in encoder B: 5 in the mode field at bits 20 to 22, latents as in mode 0
+    s.mode = `MT_MODE_ENCODER_B;
+    frame  = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF8D1_23A5, "encoder B");
+    expect_word(frame, 1, 32'h0000_00F9, "encoder B");
+    expect_word(frame, 2, 32'h0000_0000, "encoder B");
+    expect_word(frame, 3, 32'hFFF8_0000, "encoder B");
+    pending.push_back(s);
+
+    // Encoder B at nine bits: latent j = 0x101 + 16 j sits at payload bit 9 j, so word 1 holds
+    // latents 0 to 2 from bit 3 and the low two bits of latent 3 in bits 30 and 31
+    s.latent_width = 4'd9;
+    s.out_links = 4'd6;
+    s.payload_cap = 9'd144;
+    for (int j = 0; j < LATENTS; j++) s.latent[j*LATENT_W+:LATENT_W] = 9'(9'h101 + 16 * j);
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF8D1_23A5, "encoder B at nine bits");
+    expect_word(frame, 1, 32'h6431_1809, "encoder B at nine bits");
+    pending.push_back(s);
+    s = reset_table();
+    s.crossing = 12'h123;
+    s.link_err = 1'b1;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
 
     // Best-choice with N = 3 on the same table: pairs (47, 7F), (5, 3F) and (0, 00) from bit 35,
     // and the fourth pair masked
@@ -801,11 +833,12 @@ module tb_mt_packer;
     $display("MAX_LINKS %0d: %0d frames in %0d cycles, %0d tables, %0d training frames", MAX_LINKS,
              frames_checked, cycles_checked, tables, training_frames);
     $display(
-        "data frames by mode: encoder %0d, threshold-sum %0d, best-choice %0d, super-trigger-cell %0d, repeater %0d",
+        "data frames by mode: encoder %0d, threshold-sum %0d, best-choice %0d, super-trigger-cell %0d, repeater %0d, encoder B %0d",
         mode_frames[`MT_MODE_ENCODER], mode_frames[`MT_MODE_THRESHOLD],
         mode_frames[`MT_MODE_BEST_CHOICE], mode_frames[`MT_MODE_STC],
-        mode_frames[`MT_MODE_REPEATER]);
+        mode_frames[`MT_MODE_REPEATER], mode_frames[`MT_MODE_ENCODER_B]);
     if (mode_frames[`MT_MODE_THRESHOLD] == 0) $fatal(1, "no threshold-sum data frame was checked");
+    if (mode_frames[`MT_MODE_ENCODER_B] == 0) $fatal(1, "no encoder B data frame was checked");
     $display("PASS tb_mt_packer");
     $finish;
   end
