@@ -113,6 +113,30 @@ Findings
      - tb_mt_cfg_rad (the pointer rule of the check), top_threshold_long
        (the pointer of every frame read back by the testbench's stream
        reader), the cfg_check_fields proof of ``make formal``
+   * - 11
+     - The adder trees were one bit short for the high Booth digit. Weight
+       -8 gives d1 = -2, so the term 4 d1 x is -2,040 at x = 255 and needs
+       12 bits signed. A 16-bit tree wraps an all -8 sum of -55,080 to
+       +10,456, so an activation that should be 0 comes out as 8 or 255,
+       and nothing flags it.
+     - high
+     - The width of every term is stated, and the trees are exact at 17 bits
+       in the convolution and 16 bits in the dense unit whatever ACC_W is.
+       Only the exact sum is clamped to ACC_W.
+     - tb_mt_conv_engine and tb_mt_dense_quant (the finding 11 cases),
+       top_encoder_b_* (the mode 5 cases)
+   * - 12
+     - With the mode field disabled in the table, modes 0 and 5 send frames
+       of the same layout. A commit to mode 5 that is delayed or rejected
+       leaves the back end reading the latents of one network as those of
+       the other, and nothing flags it.
+     - high
+     - The table check requires the mode field in modes 0 and 5 (CHECK_STATUS
+       bit 4), so such a commit is rejected and every frame names its
+       network.
+     - tb_mt_cfg_rad (commits refused without the mode field in mode 0 and
+       in mode 5), the cfg_check_fields proof of ``make formal``,
+       top_encoder_b_* (a refused commit in mode 5)
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low

@@ -300,7 +300,8 @@ upset                   out 1
 
 At position 58 the packer takes the payload of its own MODE copy and zeroes
 it above the mode's width W, turns the module sum into its code and steps the
-training count. Best-choice pairs from N up are masked with the pack group's
+training count. Encoder B (mode 5) places the latents as mode 0 does, LW bits
+each from payload bit 0, and the mode field carries 5. Best-choice pairs from N up are masked with the pack group's
 BC_N. The payload buffer answers only at position 60, so the seven field values
 are completed there. In threshold-sum mode the payload field takes the
 buffer's bits and the record pointer field takes its pointer. In every other
@@ -568,6 +569,10 @@ upset_control           in  4        upset outputs of the reset
                                      synchronizer, time base, aligner, and
                                      packer with payload buffer
 cfg_*                   out          every active copy listed above
+cfg_conv_topology       out 1        conv group, MODE is 5, used from
+                                     position 37
+cfg_dense_topology      out 1        dense group, MODE is 5, used from
+                                     position 49
 cfg_buf_mode            out 3        buffer group, used from position 58
 cfg_buf_payload_cap     out 9
 buf_discard             out 1        with tok_commit[57] when the commit
@@ -576,6 +581,33 @@ buf_discard             out 1        with tok_commit[57] when the commit
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
+
+The two encoder topologies share the weight bits, so the convolution and dense
+engines must know which one the weights of a crossing belong to. We give each
+of their groups one more mt_dice_bit, loaded with (MODE == 5) together with the
+group's weights. The conv engine therefore switches to topology B at position
+37 of the commit's target token and the dense unit at position 49, each on the
+crossing whose weights change, while the packer takes the new MODE at 58. The
+bit sits in its group's row of cells, so the group's mismatch and
+UPSET_CONFIG_COUNT cover it like any weight bit. It resets to 0, because MODE
+resets to the encoder (mode 0).
+
+The shadow check (mt_cfg_check) takes two registered stages. The first forms
+the end bit of every field, the pairwise overlaps, the range tests and the
+payload rule, and the second reduces them to the five CHECK_STATUS bits, which
+settle by phase 12. The payload rule asks for the payload field and for the
+mode's width W within P. Modes 0 and 5 both have W = 16 LW, and both also need
+the mode field enabled, because their payloads have the same layout and only
+the mode field tells the back end which network made the latents. Without
+that rule a commit to mode 5 that is delayed or rejected would leave frames of
+one network read as the other's. For example, the reset table with the mode
+field disabled reads CHECK_STATUS 0x10 in mode 0 and in mode 5, and the same
+table in best-choice with N = 6 reads 0x00. Codes 6 and 7 set bit 0 and need
+only the payload field.
+
+The queue discard compares the buffer group's mode with threshold-sum and
+nothing else. A commit from threshold-sum to mode 5 therefore discards the
+queue as any other exit does.
 
 The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
 synchronizer and a glitch filter that takes a new level after three equal
