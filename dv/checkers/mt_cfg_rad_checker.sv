@@ -13,8 +13,8 @@ module mt_cfg_rad_checker (
     input logic [    3:0] tag_group,
     input logic [  527:0] calib_group,
     input logic [  580:0] select_group,
-    input logic [  463:0] conv_group,
-    input logic [ 1155:0] dense_group,
+    input logic [  464:0] conv_group,
+    input logic [ 1156:0] dense_group,
     input logic [  174:0] pack_group,
     input logic [   11:0] buffer_group,
     input logic [    2:0] buffer_mode,
@@ -159,8 +159,10 @@ bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
     .tag_group(cfg_tag_offset),
     .calib_group(cfg_gain),
     .select_group({cfg_threshold, cfg_select_bc_n}),
-    .conv_group({cfg_conv_weight, cfg_conv_shift}),
-    .dense_group({cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width}),
+    .conv_group({cfg_conv_topology, cfg_conv_weight, cfg_conv_shift}),
+    .dense_group({
+      cfg_dense_topology, cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width
+    }),
     .pack_group({
       cfg_mode,
       cfg_pack_latent_width,

@@ -37,11 +37,11 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_UPSET_CONTROL = 16'h001E;
   localparam logic [15:0] A_HEADER = 16'h010A;
 
-  // Modes that pass the mode test in this build; codes 5 to 7 name no mode
+  // Modes that pass the mode test in this build; codes 6 and 7 name no mode
   localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
 
   function automatic logic mode_provided(input logic [2:0] mode);
-    return mode < 3'd5 && MODES_PROVIDED[mode];
+    return mode < 3'd6 && MODES_PROVIDED[mode];
   endfunction
 
   // CHECK_STATUS bit 0 for a mode
@@ -114,10 +114,12 @@ module tb_mt_cfg_rad;
   wire [4:0] cfg_select_bc_n;
   wire [431:0] cfg_conv_weight;
   wire [31:0] cfg_conv_shift;
+  wire cfg_conv_topology;
   wire [1023:0] cfg_dense_weight;
   wire [63:0] cfg_dense_scale;
   wire [63:0] cfg_dense_shift;
   wire [3:0] cfg_latent_width;
+  wire cfg_dense_topology;
   wire [2:0] cfg_mode;
   wire [3:0] cfg_pack_latent_width;
   wire [4:0] cfg_pack_bc_n;
@@ -168,10 +170,12 @@ module tb_mt_cfg_rad;
       .cfg_select_bc_n      (cfg_select_bc_n),
       .cfg_conv_weight      (cfg_conv_weight),
       .cfg_conv_shift       (cfg_conv_shift),
+      .cfg_conv_topology    (cfg_conv_topology),
       .cfg_dense_weight     (cfg_dense_weight),
       .cfg_dense_scale      (cfg_dense_scale),
       .cfg_dense_shift      (cfg_dense_shift),
       .cfg_latent_width     (cfg_latent_width),
+      .cfg_dense_topology   (cfg_dense_topology),
       .cfg_mode             (cfg_mode),
       .cfg_pack_latent_width(cfg_pack_latent_width),
       .cfg_pack_bc_n        (cfg_pack_bc_n),
@@ -303,7 +307,7 @@ module tb_mt_cfg_rad;
       end
     end
     case (m_mode())
-      3'd0: pw = 16 * m_lw();
+      3'd0, 3'd5: pw = 16 * m_lw();
       3'd1: pw = m_cap();
       3'd2: pw = 13 * m_bc_n();
       3'd3: pw = 120;
@@ -311,7 +315,8 @@ module tb_mt_cfg_rad;
       default: pw = 0;
     endcase
     status[4] = !m_enable(6) || pw > int'(m_cap()) ||
-        (m_mode() == 3'd1 && (!m_enable(5) || m_cap() < 69));
+        (m_mode() == 3'd1 && (!m_enable(5) || m_cap() < 69)) ||
+        ((m_mode() == 3'd0 || m_mode() == 3'd5) && !m_enable(2));
     return status;
   endfunction
 
@@ -334,14 +339,15 @@ module tb_mt_cfg_rad;
     for (int i = 0; i < 48; i++) v[12*i+:12] = {ref_mem[16'h0301+2*i][3:0], ref_mem[16'h0300+2*i]};
     return {v, m_bc_n()};
   endfunction
-  function automatic logic [463:0] exp_conv();
+  // The conv and dense groups hold of MODE only whether it is 5, above their weights
+  function automatic logic [464:0] exp_conv();
     logic [431:0] w;
     logic [ 31:0] s;
     for (int i = 0; i < 216; i++) w[2*i+:2] = m_weight(16'h0400, i);
     for (int f = 0; f < 8; f++) s[4*f+:4] = ref_mem[16'h0440+f][3:0];
-    return {w, s};
+    return {m_mode() == 3'd5, w, s};
   endfunction
-  function automatic logic [1155:0] exp_dense();
+  function automatic logic [1156:0] exp_dense();
     logic [1023:0] w;
     logic [  63:0] scale;
     logic [  63:0] shift;
@@ -350,7 +356,7 @@ module tb_mt_cfg_rad;
       scale[4*j+:4] = ref_mem[16'h0580+j][3:0];
       shift[4*j+:4] = ref_mem[16'h0590+j][3:0];
     end
-    return {w, scale, shift, m_lw()};
+    return {m_mode() == 3'd5, w, scale, shift, m_lw()};
   endfunction
   function automatic logic [11:0] exp_buffer();
     return {m_mode(), m_cap()};
@@ -392,8 +398,10 @@ module tb_mt_cfg_rad;
   // DUT views in the same layout
   wire [17:0] dut_align = {cfg_link_enable, cfg_lock_n, cfg_loss_n};
   wire [580:0] dut_select = {cfg_threshold, cfg_select_bc_n};
-  wire [463:0] dut_conv = {cfg_conv_weight, cfg_conv_shift};
-  wire [1155:0] dut_dense = {cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width};
+  wire [464:0] dut_conv = {cfg_conv_topology, cfg_conv_weight, cfg_conv_shift};
+  wire [1156:0] dut_dense = {
+    cfg_dense_topology, cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width
+  };
   wire [174:0] dut_pack = {
     cfg_mode,
     cfg_pack_latent_width,
@@ -436,8 +444,8 @@ module tb_mt_cfg_rad;
   logic [3:0] m_tag;
   logic [527:0] m_calib;
   logic [580:0] m_select;
-  logic [463:0] m_conv;
-  logic [1155:0] m_dense;
+  logic [464:0] m_conv;
+  logic [1156:0] m_dense;
   logic [174:0] m_pack;
   logic [11:0] m_buffer;
   logic [78:0] m_table;
@@ -491,7 +499,7 @@ module tb_mt_cfg_rad;
     if (is_config(a)) return ref_mem[a];
     case (a)
       16'h0000: return 8'h4D;
-      16'h0001: return 8'h01;
+      16'h0001: return 8'h02;
       16'h0002: return 8'(MAX_LINKS);
       16'h0003: return 8'(BUF_DEPTH);
       16'h0004: return 8'(ACC_W);
@@ -862,11 +870,15 @@ module tb_mt_cfg_rad;
 
   // Whole shadow against the model
   task automatic check_shadow();
+    logic [ 464:0] conv;
+    logic [1156:0] dense;
+    conv  = exp_conv();
+    dense = exp_dense();
     if ({dut.shadow_gain} !== exp_calib()) fail("gain shadow");
     if ({dut.shadow_threshold, dut.shadow_bc_n} !== exp_select()) fail("threshold shadow");
-    if ({dut.shadow_conv_weight, dut.shadow_conv_shift} !== exp_conv()) fail("conv shadow");
+    if ({dut.shadow_conv_weight, dut.shadow_conv_shift} !== conv[463:0]) fail("conv shadow");
     if ({dut.shadow_dense_weight, dut.shadow_dense_scale, dut.shadow_dense_shift,
-         dut.shadow_latent_width} !== exp_dense()) begin
+         dut.shadow_latent_width} !== dense[1155:0]) begin
       fail("dense shadow");
     end
   endtask
@@ -933,7 +945,7 @@ module tb_mt_cfg_rad;
   task automatic test_ids_and_unmapped();
     reg_read(16'h0000, 5);
     expect_byte(0, 8'h4D, "ID");
-    expect_byte(1, 8'h01, "REVISION");
+    expect_byte(1, 8'h02, "REVISION");
     expect_byte(2, 8'(MAX_LINKS), "MAX_LINKS");
     expect_byte(3, 8'(BUF_DEPTH), "BUF_DEPTH");
     expect_byte(4, 8'(ACC_W), "ACC_W");
@@ -976,7 +988,7 @@ module tb_mt_cfg_rad;
     reg_write1(16'h2000, 8'h99);
     reg_read(16'h0000, 3);
     expect_byte(0, 8'h4D, "ID after a write");
-    expect_byte(1, 8'h01, "REVISION after a write");
+    expect_byte(1, 8'h02, "REVISION after a write");
     reg_read(A_COMMIT_STATUS, 1);
     expect_byte(0, 8'h00, "COMMIT_STATUS after a write");
     reg_read(16'h2000, 1);
@@ -1061,12 +1073,27 @@ module tb_mt_cfg_rad;
     check_case(16'h0100, 8'd2, 8'h10 | mode_bit(2), "best-choice mode, W = 208");
     check_case(16'h0100, 8'd3, 8'h10 | mode_bit(3), "super cell mode, W = 120");
     check_case(16'h0100, 8'd4, 8'h10 | mode_bit(4), "repeater mode, W = 336");
-    check_case(16'h0100, 8'd5, 8'h01, "mode code 5");
+    check_case(16'h0100, 8'd5, mode_bit(5), "encoder B mode, W = 80");
     check_case(16'h0100, 8'd6, 8'h01, "mode code 6");
     check_case(16'h0100, 8'd7, 8'h01, "mode code 7");
+    check_case(16'h0125, 8'h00, 8'h10 | mode_bit(0), "encoder mode without a mode field");
+
+    // Encoder B has the payload rule of mode 0 and needs the mode field too
     reg_write1(16'h0100, 8'd5);
-    check_case(16'h012D, 8'h00, 8'h11, "mode code 5 without a payload field");
-    check_case(16'h0101, 8'd15, 8'h03, "mode code 5 with latent width 15");
+    check_case(16'h012D, 8'h00, 8'h10 | mode_bit(5), "encoder B without a payload field");
+    check_case(16'h0125, 8'h00, 8'h10 | mode_bit(5), "encoder B without a mode field");
+    check_case(16'h0101, 8'd15, 8'h12 | mode_bit(5), "encoder B with latent width 15");
+    check_case(16'h0101, 8'd9, 8'h10 | mode_bit(5), "encoder B with latent width 9, W = 144");
+    check_case(16'h012E, 8'd79, 8'h10 | mode_bit(5), "encoder B with P one below W");
+
+    // Codes that name no mode only need the payload field
+    reg_write1(16'h0100, 8'd6);
+    check_case(16'h012D, 8'h00, 8'h11, "mode code 6 without a payload field");
+    check_case(16'h0125, 8'h00, 8'h01, "mode code 6 without a mode field");
+    check_case(16'h0101, 8'd15, 8'h03, "mode code 6 with latent width 15");
+    reg_write1(16'h0100, 8'd7);
+    check_case(16'h0125, 8'h00, 8'h01, "mode code 7 without a mode field");
+    check_case(16'h012E, 8'd0, 8'h01, "mode code 7 with P = 0");
     reg_write1(16'h0100, 8'd0);
     check_case(16'h0101, 8'd2, 8'h02, "latent width 2");
     check_case(16'h0101, 8'd3, 8'h00, "latent width 3");
@@ -1129,6 +1156,7 @@ module tb_mt_cfg_rad;
     check_case(16'h0102, 8'd6, mode_bit(2), "best-choice N = 6, W = 78");
     check_case(16'h0102, 8'd7, 8'h10 | mode_bit(2), "best-choice N = 7, W = 91");
     reg_write1(16'h0102, 8'd6);
+    check_case(16'h0125, 8'h00, mode_bit(2), "best-choice without a mode field");
     check_case(16'h012E, 8'd78, mode_bit(2), "best-choice P = W = 78");
     check_case(16'h012E, 8'd77, 8'h10 | mode_bit(2), "best-choice P = 77");
     reg_write1(16'h0102, 8'd16);
@@ -1414,27 +1442,27 @@ module tb_mt_cfg_rad;
     reg_write(16'h012E, 2);
   endtask
 
-  function automatic logic [1155:0] group_value(input int g);
+  function automatic logic [1156:0] group_value(input int g);
     case (g)
-      0: return 1156'(dut_align);
-      1: return 1156'(cfg_tag_offset);
-      2: return 1156'(cfg_gain);
-      3: return 1156'(dut_select);
-      4: return 1156'(dut_conv);
-      5: return 1156'(dut_dense);
-      default: return 1156'(dut_pack);
+      0: return 1157'(dut_align);
+      1: return 1157'(cfg_tag_offset);
+      2: return 1157'(cfg_gain);
+      3: return 1157'(dut_select);
+      4: return 1157'(dut_conv);
+      5: return 1157'(dut_dense);
+      default: return 1157'(dut_pack);
     endcase
   endfunction
 
-  function automatic logic [1155:0] shadow_group(input int g);
+  function automatic logic [1156:0] shadow_group(input int g);
     case (g)
-      0: return 1156'(exp_align());
-      1: return 1156'(exp_tag());
-      2: return 1156'(exp_calib());
-      3: return 1156'(exp_select());
-      4: return 1156'(exp_conv());
-      5: return 1156'(exp_dense());
-      default: return 1156'(exp_pack());
+      0: return 1157'(exp_align());
+      1: return 1157'(exp_tag());
+      2: return 1157'(exp_calib());
+      3: return 1157'(exp_select());
+      4: return 1157'(exp_conv());
+      5: return 1157'(exp_dense());
+      default: return 1157'(exp_pack());
     endcase
   endfunction
 
@@ -1447,7 +1475,7 @@ module tb_mt_cfg_rad;
     int f;
     int fires;
     logic [7:0] status;
-    logic [1155:0] old_group[7];
+    logic [1156:0] old_group[7];
     int positions[7] = '{POS_ALIGN, POS_TAG, POS_CALIB, POS_SELECT, POS_CONV, POS_DENSE, POS_PACK};
     load_new_shadow(1);
     reg_read(A_CHECK_STATUS, 1);
@@ -1691,6 +1719,12 @@ module tb_mt_cfg_rad;
     discard_case("leaving threshold-sum", 1);
     if (cfg_buf_mode !== 3'd0 || cfg_buf_payload_cap !== 9'd84)
       fail("buffer group after leaving threshold-sum");
+    reg_write1(16'h0100, 8'd1);
+    discard_case("entering threshold-sum again", 0);
+    reg_write1(16'h0100, 8'd5);
+    discard_case("leaving threshold-sum for encoder B", 1);
+    if (cfg_buf_mode !== 3'd5) fail("buffer group after leaving threshold-sum for encoder B");
+    discard_case("encoder B commit of identical values", 0);
     restore_table();
     discard_case("encoder commit of the reset table", 0);
   endtask
@@ -1743,6 +1777,122 @@ module tb_mt_cfg_rad;
     wait_cycles(30);
     reg_read(A_HEADER, 1);
     expect_byte(0, 8'hA5, "HEADER after the reset");
+  endtask
+
+  // Encoder B commit: the topology bits move with the weights of their group
+  task automatic test_topology_commit();
+    int target;
+    int f;
+    logic [2:0] mode_before;
+    logic [7:0] status;
+    // Nibbles -8 and +7 in the first byte of each weight block
+    reg_write1(16'h0400, 8'h78);
+    reg_write1(16'h0500, 8'h87);
+    reg_write1(16'h0100, 8'd5);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, mode_bit(5), "CHECK_STATUS of encoder B on the reset table");
+    if (cfg_conv_topology !== 1'b0 || cfg_dense_topology !== 1'b0)
+      fail("topology bits set before the commit");
+
+    target = number_at(cycle + 5000);
+    write_target(target);
+    arm();
+    f = token_cycle_of(target, cycle);
+    wait_until(f);
+    mode_before = cfg_mode;
+    for (int c = f; c <= f + POS_PACK + 1; c++) begin
+      wait_until(c);
+      if (cfg_conv_topology !== (c >= f + POS_CONV)) fail("conv topology bit off its position");
+      if ((cfg_conv_weight[7:0] === 8'h78) !== (c >= f + POS_CONV))
+        fail("conv weights off their position");
+      if (cfg_dense_topology !== (c >= f + POS_DENSE)) fail("dense topology bit off its position");
+      if ((cfg_dense_weight[7:0] === 8'h87) !== (c >= f + POS_DENSE))
+        fail("dense weights off their position");
+      if (cfg_mode !== ((c >= f + POS_PACK) ? 3'd5 : mode_before))
+        fail("pack mode off its position");
+      if (cfg_buf_mode !== ((c >= f + POS_BUFFER) ? 3'd5 : mode_before))
+        fail("buffer mode off its position");
+    end
+    read_status(status);
+    if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the encoder B commit", status));
+
+    // And back to mode 0
+    reg_write1(16'h0100, 8'd0);
+    commit_at(4000);
+    if (cfg_conv_topology !== 1'b0 || cfg_dense_topology !== 1'b0 || cfg_mode !== 3'd0)
+      fail("topology bits or mode not back to encoder A");
+  endtask
+
+  // A commit that fails the check changes no active copy, the topology bits included
+  task automatic refused_commit(input string what);
+    int target;
+    logic [7:0] status;
+    logic [174:0] pack_before;
+    logic [464:0] conv_before;
+    logic [1156:0] dense_before;
+    reg_read(A_CHECK_STATUS, 1);
+    if (rbuf[0] == 8'h00) fail({what, ": the shadow passes the check"});
+    pack_before = dut_pack;
+    conv_before = dut_conv;
+    dense_before = dut_dense;
+    target = number_at(cycle + 4000);
+    write_target(target);
+    arm();
+    wait_until(token_cycle_of(target, cycle) + L + 2);
+    if (dut_pack !== pack_before) fail({what, ": pack group moved"});
+    if (dut_conv !== conv_before) fail({what, ": conv group moved"});
+    if (dut_dense !== dense_before) fail({what, ": dense group moved"});
+    read_status(status);
+    if (status !== 8'h10) fail($sformatf("%s: COMMIT_STATUS %02h", what, status));
+  endtask
+
+  // Refused commits: mode field disabled in either encoder mode, P below 16 LW in encoder B,
+  // and the two codes that name no mode
+  task automatic test_refused_modes();
+    reg_write1(A_HEADER, 8'h5C);
+    reg_write1(16'h0400, 8'h3C);
+    reg_write1(16'h0125, 8'h00);
+    reg_write1(16'h0100, 8'd0);
+    refused_commit("encoder mode without a mode field");
+    reg_write1(16'h0100, 8'd5);
+    refused_commit("encoder B without a mode field");
+    reg_write1(16'h0125, 8'h80);
+    reg_write1(16'h012E, 8'd79);
+    refused_commit("encoder B with P = 79 below 16 x 5");
+    reg_write1(16'h012E, 8'd80);
+    reg_write1(16'h0101, 8'd6);
+    refused_commit("encoder B with latent width 6 and P = 80");
+    reg_write1(16'h0101, 8'd5);
+    reg_write1(16'h0100, 8'd6);
+    refused_commit("mode code 6");
+    reg_write1(16'h0100, 8'd7);
+    refused_commit("mode code 7");
+    reg_write1(16'h0100, 8'd0);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS after the refused commits");
+  endtask
+
+  // One copy of each topology bit flipped: corrected, counted, never seen at the outputs
+  task automatic test_topology_upsets();
+    logic conv_before;
+    logic dense_before;
+    conv_before  = cfg_conv_topology;
+    dense_before = cfg_dense_topology;
+    reg_write1(A_COUNTER_CLEAR, 8'h10);
+    @(negedge clk);
+    dut.u_active.u_conv.g_bit[464].u_bit.copy_b_reg =
+        ~dut.u_active.u_conv.g_bit[464].u_bit.copy_b_reg;
+    count_event(4);
+    wait_cycles(5);
+    @(negedge clk);
+    dut.u_active.u_dense.g_bit[1156].u_bit.copy_a_reg =
+        ~dut.u_active.u_dense.g_bit[1156].u_bit.copy_a_reg;
+    count_event(4);
+    wait_cycles(5);
+    if (cfg_conv_topology !== conv_before || cfg_dense_topology !== dense_before)
+      fail("topology bit moved by a flip");
+    reg_read(A_UPSET_CONFIG, 1);
+    expect_byte(0, 8'd2, "UPSET_CONFIG_COUNT after the topology flips");
   endtask
 
   // Random run
@@ -1859,12 +2009,18 @@ module tb_mt_cfg_rad;
     test_reject_target_drops();
     $display("cycle %0d: buffer_discard", cycle);
     test_buffer_discard();
+    $display("cycle %0d: topology_commit", cycle);
+    test_topology_commit();
+    $display("cycle %0d: refused_modes", cycle);
+    test_refused_modes();
+    $display("cycle %0d: topology_upsets", cycle);
+    test_topology_upsets();
     $display("cycle %0d: random run", cycle);
     random_run();
     wait_commit_quiet();
     $display("cycle %0d: sda_release_in_reset", cycle);
     test_sda_release_in_reset();
-    if (n_fire < 2 || n_reject_check < 1) fail("commit cases not reached");
+    if (n_fire < 2 || n_reject_check < 7) fail("commit cases not reached");
     if (mode_provided(1) && n_discard < 4) fail("discard cases not reached");
     $display(
         "tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected, %0d discards",
