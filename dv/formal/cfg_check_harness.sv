@@ -1,4 +1,5 @@
-// A table that mt_cfg_check passes places no two fields on one bit and every field inside the links
+// A table that mt_cfg_check passes places no two fields on one bit and every field inside the
+// links, and the mode and payload bits follow the rules of the packing table check in every mode
 `include "mt_defs.vh"
 
 module cfg_check_harness #(
@@ -98,6 +99,35 @@ module cfg_check_harness #(
       assume (!rst_n);
     end else begin
       assume (settings == settings_before);
+    end
+  end
+
+  // Payload rule, written out per mode code; codes 6 and 7 name no mode
+  logic [10:0] payload_width;
+  logic        encoder_mode;
+  logic        payload_rule_broken;
+
+  always @(*) begin
+    case (mode)
+      3'd0, 3'd5: payload_width = 11'd16 * 11'(latent_width);
+      3'd1: payload_width = 11'(payload_cap);
+      3'd2: payload_width = 11'd13 * 11'(bc_n);
+      3'd3: payload_width = 11'd120;
+      3'd4: payload_width = 11'd336;
+      default: payload_width = 11'd0;
+    endcase
+  end
+
+  assign encoder_mode = (mode == 3'd0) || (mode == 3'd5);
+  assign payload_rule_broken = !field_enable[`MT_FIELD_PAYLOAD] ||
+      (payload_width > 11'(payload_cap)) ||
+      ((mode == 3'd1) && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 9'd69)) ||
+      (encoder_mode && !field_enable[`MT_FIELD_MODE]);
+
+  always @(posedge clk) begin
+    if (started && rst_n && settled == 2'd2) begin
+      assert (check_status[`MT_CHECK_MODE] == (mode > 3'd5));
+      assert (check_status[`MT_CHECK_PAYLOAD] == payload_rule_broken);
     end
   end
 

@@ -28,6 +28,7 @@ PROOFS = [
     "strobe_tokens",
     "cfg_check_fields",
     "field_place_tag",
+    "field_place_mode",
     "time_base_tokens",
     "flip_tmr",
     "flip_dice",
