@@ -1812,7 +1812,7 @@
       read_expect(`MT_REG_ID, 8'h4D, "ID");
       read_regs(`MT_REG_ID, 5);
       write_reg(`MT_REG_REVISION, 8'(rng.next()));
-      read_expect(`MT_REG_REVISION, 8'h01, "REVISION after a write");
+      read_expect(`MT_REG_REVISION, 8'h02, "REVISION after a write");
       write_reg(`MT_REG_MAX_LINKS, 8'(rng.next()));
       read_expect(`MT_REG_MAX_LINKS, 8'(MAX_LINKS), "MAX_LINKS after a write");
       read_regs(`MT_REG_COMMIT_CTRL, 1);

@@ -167,6 +167,8 @@ package mt_tb_pkg;
         field_enable[k] = keep[k] || rng.chance(85);
       field_enable[`MT_FIELD_POINTER] = 1'b0;
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      // The table check requires the mode field in both encoder modes
+      field_enable[`MT_FIELD_MODE] = 1'b1;
 
       lw = rng.range(`MT_LW_MIN, `MT_LW_MAX);
       forever begin
@@ -219,6 +221,7 @@ package mt_tb_pkg;
     function int payload_width(int for_mode);
       case (for_mode)
         `MT_MODE_ENCODER:     return `MT_LATENTS * latent_width;
+        `MT_MODE_ENCODER_B:   return `MT_LATENTS * latent_width;
         `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * bc_n;
         `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
         `MT_MODE_REPEATER:    return `MT_RAW_PAYLOAD_W;
@@ -241,6 +244,8 @@ package mt_tb_pkg;
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
+      if (new_mode == `MT_MODE_ENCODER || new_mode == `MT_MODE_ENCODER_B)
+        field_enable[`MT_FIELD_MODE] = 1'b1;
       payload_cap = width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (payload_cap > (1 << `MT_CAP_W) - 1) payload_cap = (1 << `MT_CAP_W) - 1;
 
@@ -251,7 +256,8 @@ package mt_tb_pkg;
         payload_cap = width;
       end
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
-        if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER))
+        if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) &&
+            !((new_mode == `MT_MODE_ENCODER || new_mode == `MT_MODE_ENCODER_B) && k == `MT_FIELD_MODE))
           spare.push_back(k);
       while (total > 32 * max_links && spare.size() > 0) begin
         pick = rng.range(0, spare.size() - 1);
