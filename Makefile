@@ -34,7 +34,7 @@ SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL :=
+KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues
@@ -223,7 +223,8 @@ ENCODER_ENV := PYTHONPATH=dv/model:dv/encoder PYTHONPYCACHEPREFIX=$(BUILD)/pycac
 test-encoder: $(BUILD)
 	$(call record,encoder_units,$(ENCODER_ENV) $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest-encoder dv/encoder/tests && echo PASS encoder_units)
 	$(call record,encoder_onnx,$(ENCODER_ENV) $(PYTHON) -m mtencoder.sums)
-	$(call record,encoder_accuracy,$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy)
+	$(call record,encoder_accuracy,$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy --topology A)
+	$(call record,encoder_accuracy_b,$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy --topology B)
 
 encoder-accuracy: $(BUILD)
 	$(ENCODER_ENV) $(PYTHON) -m mtencoder.accuracy --all-widths

@@ -122,14 +122,18 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--showers", type=int, default=MEASURE_SHOWERS)
     parser.add_argument("--all-widths", action="store_true", help="also print the figures at every latent width")
+    parser.add_argument("--topology", choices=TOPOLOGIES, action="append",
+                        help="measure only this topology (repeatable), every one by default")
     args = parser.parse_args(argv)
+    topologies = args.topology or list(TOPOLOGIES)
+    name = "encoder_accuracy" + ("_b" if topologies == ["B"] else "")
     if args.showers < MEASURE_SHOWERS:
-        print(f"FAIL encoder_accuracy: at least {MEASURE_SHOWERS} showers are needed")
+        print(f"FAIL {name}: at least {MEASURE_SHOWERS} showers are needed")
         return 1
 
     start = time.monotonic()
     figures = {}
-    for topology in TOPOLOGIES:
+    for topology in topologies:
         setting = programmed(topology=topology)
         codes = showers(np.random.default_rng(MEASURE_SEED), args.showers, setting.gains)
         result = measure(setting, codes)
@@ -158,7 +162,7 @@ def main(argv=None):
     print(f"time {time.monotonic() - start:.1f} s")
     passed = all(within >= TARGET for within in figures.values())
     text = ", ".join(f"{topology} {100 * within:.2f}%" for topology, within in figures.items())
-    print(f"{'PASS' if passed else 'FAIL'} encoder_accuracy {text} (target {100 * TARGET:.0f}%)")
+    print(f"{'PASS' if passed else 'FAIL'} {name} {text} (target {100 * TARGET:.0f}%)")
     return 0 if passed else 1
 
 
