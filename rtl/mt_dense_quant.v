@@ -1,7 +1,10 @@
-// Dense layer from the 32 activations to the 16 latents, with ReLU, scale, rounding shift
-// and saturation to LATENT_WIDTH bits. Four lanes of a six-stage pipeline take the latents
-// in batches of four, batch b entering at token position 49+b and leaving at 54+b.
-// Finished batches wait in slot registers until all 16 latents are loaded at position 57.
+// Dense layer from the activations to the 16 latents, with ReLU, scale, rounding shift
+// and saturation to LATENT_WIDTH bits. Topology A weighs 32 activations with ternary digits,
+// and topology B 16 activations with two radix-4 Booth digits of each 4-bit weight, so both
+// give 32 digit terms a latent on the same carry-save trees. Four lanes of a six-stage
+// pipeline take the latents in batches of four, batch b entering at token position 49+b and
+// leaving at 54+b. Finished batches wait in slot registers until all 16 latents are loaded
+// at position 57.
 `include "mt_defs.vh"
 
 module mt_dense_quant #(
@@ -14,6 +17,7 @@ module mt_dense_quant #(
     input  wire [                           `MT_L:0] tok_valid,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [            `MT_ACTS*`MT_ACT_W-1:0] activation,
+    input  wire                                      cfg_dense_topology,
     input  wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] cfg_dense_weight,
     input  wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale,
     input  wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift,
@@ -23,20 +27,30 @@ module mt_dense_quant #(
 
   localparam ACT_W = `MT_ACT_W;
   localparam ACTS = `MT_ACTS;
+  localparam ACTS_B = `MT_ACTS_B;
+  localparam TERMS = ACTS;
   localparam WEIGHT_W = `MT_WEIGHT_W;
+  localparam DIGIT_W = `MT_DIGIT_W;
+  localparam VALUE_W = ACT_W + 2;
   localparam SCALE_W = `MT_SCALE_W;
   localparam SHIFT_W = `MT_SHIFT_W;
   localparam LATENT_W = `MT_LATENT_MAX_W;
   localparam LATENTS = `MT_LATENTS;
   localparam LANES = 4;
   localparam BATCHES = LATENTS / LANES;
-  localparam BATCH_WEIGHT_W = LANES * ACTS * WEIGHT_W;
+  localparam LANE_WEIGHT_W = ACTS * WEIGHT_W;
+  localparam BATCH_WEIGHT_W = LANES * LANE_WEIGHT_W;
+  localparam LANE_DIGIT_W = TERMS * DIGIT_W;
   localparam BATCH_SCALE_W = LANES * SCALE_W;
   localparam BATCH_SHIFT_W = LANES * SHIFT_W;
   localparam BATCH_LATENT_W = LANES * LATENT_W;
   localparam LATENTS_W = LATENTS * LATENT_W;
   localparam SLOTS_W = (BATCHES - 1) * BATCH_LATENT_W;
-  localparam POS_W = ACC_W - 1;
+  // The tree is exact for every sum of either topology. Above its width the clamp
+  // can never act, so the clamped sum keeps the tree width.
+  localparam TREE_W = `MT_DENSE_TREE_W;
+  localparam CLAMP_W = (ACC_W < TREE_W) ? ACC_W : TREE_W;
+  localparam POS_W = CLAMP_W - 1;
   localparam PRODUCT_W = POS_W + SCALE_W;
   localparam KEEP_W = LATENT_W + 1;
 
@@ -47,42 +61,99 @@ module mt_dense_quant #(
   localparam ROUND_POS = SELECT_POS + 5;
   localparam LOAD_POS = `MT_TP_LATENT - 1;
 
-  reg     [ BATCH_WEIGHT_W-1:0] weight_reg;
-  reg     [ BATCH_WEIGHT_W-1:0] weight_next;
-  reg     [    LANES*ACC_W-1:0] sum_save_reg;
-  wire    [    LANES*ACC_W-1:0] sum_save_next;
-  reg     [    LANES*ACC_W-1:0] sum_carry_reg;
-  wire    [    LANES*ACC_W-1:0] sum_carry_next;
-  reg     [    LANES*POS_W-1:0] positive_reg;
-  wire    [    LANES*POS_W-1:0] positive_next;
-  reg     [LANES*PRODUCT_W-1:0] product_reg;
-  wire    [LANES*PRODUCT_W-1:0] product_next;
-  reg     [   LANES*KEEP_W-1:0] kept_reg;
-  wire    [   LANES*KEEP_W-1:0] kept_next;
-  reg     [          LANES-1:0] over_reg;
-  wire    [          LANES-1:0] over_next;
-  reg     [  BATCH_SCALE_W-1:0] scale_reg;
-  reg     [  BATCH_SCALE_W-1:0] scale_next;
-  reg     [  BATCH_SHIFT_W-1:0] shift_reg;
-  reg     [  BATCH_SHIFT_W-1:0] shift_next;
-  wire    [       LATENT_W-1:0] limit;
-  wire    [ BATCH_LATENT_W-1:0] batch_latent;
-  reg     [        SLOTS_W-1:0] slot_reg;
-  reg     [      LATENTS_W-1:0] latent_reg;
+  reg     [    BATCH_WEIGHT_W-1:0] batch_weight;
+  reg     [LANES*LANE_DIGIT_W-1:0] digit_reg;
+  wire    [LANES*LANE_DIGIT_W-1:0] digit_next;
+  reg     [     TERMS*VALUE_W-1:0] value_reg;
+  wire    [     TERMS*VALUE_W-1:0] value_next;
+  reg     [      LANES*TREE_W-1:0] sum_save_reg;
+  wire    [      LANES*TREE_W-1:0] sum_save_next;
+  reg     [      LANES*TREE_W-1:0] sum_carry_reg;
+  wire    [      LANES*TREE_W-1:0] sum_carry_next;
+  wire    [      LANES*TREE_W-1:0] sum;
+  reg     [       LANES*POS_W-1:0] positive_reg;
+  wire    [       LANES*POS_W-1:0] positive_next;
+  reg     [   LANES*PRODUCT_W-1:0] product_reg;
+  wire    [   LANES*PRODUCT_W-1:0] product_next;
+  reg     [      LANES*KEEP_W-1:0] kept_reg;
+  wire    [      LANES*KEEP_W-1:0] kept_next;
+  reg     [             LANES-1:0] over_reg;
+  wire    [             LANES-1:0] over_next;
+  reg     [     BATCH_SCALE_W-1:0] scale_reg;
+  reg     [     BATCH_SCALE_W-1:0] scale_next;
+  reg     [     BATCH_SHIFT_W-1:0] shift_reg;
+  reg     [     BATCH_SHIFT_W-1:0] shift_next;
+  wire    [          LATENT_W-1:0] limit;
+  wire    [    BATCH_LATENT_W-1:0] batch_latent;
+  reg     [           SLOTS_W-1:0] slot_reg;
+  reg     [         LATENTS_W-1:0] latent_reg;
 
-  integer                       batch;
+  integer                          batch;
 
   // Weights of the batch in turn
+  // A lane of B takes the same 64 bits as a lane of A, read as 16 nibbles instead of 32 pairs.
   always @(*) begin
-    weight_next = {BATCH_WEIGHT_W{1'b0}};
+    batch_weight = {BATCH_WEIGHT_W{1'b0}};
     for (batch = 0; batch < BATCHES; batch = batch + 1) begin
-      weight_next = weight_next | ({BATCH_WEIGHT_W{tok_valid[SELECT_POS+batch]}} &
+      batch_weight = batch_weight | ({BATCH_WEIGHT_W{tok_valid[SELECT_POS+batch]}} &
           cfg_dense_weight[batch*BATCH_WEIGHT_W+:BATCH_WEIGHT_W]);
     end
   end
 
+  // Digits of the batch
+  // The topology bit changes only at position 49 of a commit's target token, so all four
+  // batches of a crossing are recoded the same way.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_digit
+      wire [ACTS_B*DIGIT_W-1:0] digit_low;
+      wire [ACTS_B*DIGIT_W-1:0] digit_high;
+      wire [  LANE_DIGIT_W-1:0] ternary_digit;
+
+      mt_booth_recode #(
+          .COUNT(ACTS_B)
+      ) u_recode (
+          .weight(batch_weight[lane*LANE_WEIGHT_W+:LANE_WEIGHT_W]),
+          .digit_low(digit_low),
+          .digit_high(digit_high),
+          .ternary_digit(ternary_digit)
+      );
+
+      assign digit_next[lane*LANE_DIGIT_W+:LANE_DIGIT_W] =
+          cfg_dense_topology ? {digit_high, digit_low} : ternary_digit;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    weight_reg <= weight_next;
+    digit_reg <= digit_next;
+  end
+
+  // Term values
+  // Terms 0 to 15 take activations 0 to 15 in both topologies. Terms 16 to 31 take
+  // activations 16 to 31 in A, and in B activations 0 to 15 again, times four for the
+  // high Booth digit. Values and digits are registered ahead of the sum stage, which
+  // would otherwise hold the input budget, the value mux and the digit select on top of
+  // the tree.
+  genvar term;
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_term
+      wire [ACT_W-1:0] own;
+
+      assign own = activation[term*ACT_W+:ACT_W];
+      if (term < ACTS_B) begin : g_low
+        assign value_next[term*VALUE_W+:VALUE_W] = {2'b00, own};
+      end else begin : g_high
+        wire [ACT_W-1:0] shared;
+
+        assign shared = activation[(term-ACTS_B)*ACT_W+:ACT_W];
+        assign value_next[term*VALUE_W+:VALUE_W] = cfg_dense_topology ?
+            {shared, 2'b00} : {2'b00, own};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    value_reg <= value_next;
   end
 
   // Scales and shifts one stage ahead of their use
@@ -105,32 +176,40 @@ module mt_dense_quant #(
   // Largest latent, 2^LW - 1
   assign limit = ~({LATENT_W{1'b1}} << cfg_latent_width);
 
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [   ACC_W-1:0] sum;
       wire [ PRODUCT_W:0] doubled;
       wire [ PRODUCT_W:0] shifted;
       wire [LATENT_W-1:0] kept_half;
       wire                kept_round;
       wire [  LATENT_W:0] rounded;
       wire                saturate;
+      wire                above;
 
       // Sum stage
-      mt_ternary_sum #(
-          .TERMS  (ACTS),
-          .VALUE_W(ACT_W),
-          .SUM_W  (ACC_W)
+      mt_digit_sum #(
+          .TERMS  (TERMS),
+          .VALUE_W(VALUE_W),
+          .SUM_W  (TREE_W)
       ) u_sum (
-          .value(activation),
-          .weight(weight_reg[lane*ACTS*WEIGHT_W+:ACTS*WEIGHT_W]),
-          .sum_save(sum_save_next[lane*ACC_W+:ACC_W]),
-          .sum_carry(sum_carry_next[lane*ACC_W+:ACC_W])
+          .value(value_reg),
+          .digit(digit_reg[lane*LANE_DIGIT_W+:LANE_DIGIT_W]),
+          .sum_save(sum_save_next[lane*TREE_W+:TREE_W]),
+          .sum_carry(sum_carry_next[lane*TREE_W+:TREE_W])
       );
 
-      // Add stage with ReLU
-      assign sum = sum_save_reg[lane*ACC_W+:ACC_W] + sum_carry_reg[lane*ACC_W+:ACC_W];
-      assign positive_next[lane*POS_W+:POS_W] = sum[ACC_W-1] ? {POS_W{1'b0}} : sum[POS_W-1:0];
+      // Add stage with clamp and ReLU
+      // Only the upper side of the clamp is built, because ReLU takes any sum below zero
+      // to zero whether it was clamped or not.
+      assign sum[lane*TREE_W+:TREE_W] =
+          sum_save_reg[lane*TREE_W+:TREE_W] + sum_carry_reg[lane*TREE_W+:TREE_W];
+      if (CLAMP_W < TREE_W) begin : g_clamp
+        assign above = |sum[lane*TREE_W+POS_W+:TREE_W-1-POS_W];
+      end else begin : g_exact
+        assign above = 1'b0;
+      end
+      assign positive_next[lane*POS_W+:POS_W] = sum[lane*TREE_W+TREE_W-1] ? {POS_W{1'b0}} :
+          above ? {POS_W{1'b1}} : sum[lane*TREE_W+:POS_W];
 
       // Scale stage
       assign product_next[lane*PRODUCT_W+:PRODUCT_W] =

@@ -2,11 +2,16 @@
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
-module mt_dense_quant_checker (
+module mt_dense_quant_checker #(
+    parameter int ACC_W = 16
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic [                         `MT_L:0] tok_valid,
+    input logic                                    cfg_dense_topology,
     input logic [                    `MT_LW_W-1:0] cfg_latent_width,
+    input logic [      4*`MT_ACTS*`MT_DIGIT_W-1:0] digit,
+    input logic [          4*`MT_DENSE_TREE_W-1:0] sum,
     input logic [`MT_LATENTS*`MT_LATENT_MAX_W-1:0] latent
 );
 
@@ -28,6 +33,14 @@ module mt_dense_quant_checker (
   localparam int LOAD_POS = VALID_POS - 1;
   localparam int LAST_POS = VALID_POS + SLOT - 1;
   localparam int TAIL = LAST_POS - L;
+  localparam int LANES = 4;
+  localparam int BATCHES = LATENTS / LANES;
+  localparam int TERMS = `MT_ACTS;
+  localparam int ACTS_B = `MT_ACTS_B;
+  localparam int DIGIT_W = `MT_DIGIT_W;
+  localparam int TREE_W = `MT_DENSE_TREE_W;
+  localparam int SUM_POS = FIRST_POS + 1;
+  localparam int ADD_POS = FIRST_POS + 2;
 
   // The window runs past the token line, so we extend the line here.
   logic [TAIL-1:0] tail_reg;
@@ -51,6 +64,39 @@ module mt_dense_quant_checker (
       if (int'(value[j*LATENT_W+:LATENT_W]) > (1 << width) - 1) begin
         within_limit = 1'b0;
       end
+    end
+  endfunction
+
+  // Topology of the digits in the sum stage, recoded one cycle earlier
+  logic digit_topology;
+
+  always_ff @(posedge clk) begin
+    digit_topology <= cfg_dense_topology;
+  end
+
+  // A digit of B in the low (terms 0 to 15) or high place (terms 16 to 31) of any lane
+  function automatic bit digit_seen(input logic [LANES*TERMS*DIGIT_W-1:0] digits, input bit high,
+                                    input int value);
+    digit_seen = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int a = 0; a < ACTS_B; a++) begin
+        logic [DIGIT_W-1:0] code;
+        int magnitude;
+        code = digits[((lane*TERMS)+a+(high?ACTS_B : 0))*DIGIT_W+:DIGIT_W];
+        magnitude = int'(code[`MT_DIGIT_ONE]) + 2 * int'(code[`MT_DIGIT_TWO]);
+        if ((code[`MT_DIGIT_NEGATE] ? -magnitude : magnitude) == value) digit_seen = 1'b1;
+      end
+    end
+  endfunction
+
+  // An exact sum of any lane beyond the signed ACC_W range, above or below it
+  function automatic bit beyond(input logic [LANES*TREE_W-1:0] sums, input bit above);
+    longint high = (longint'(1) << (ACC_W - 1)) - 1;
+    longint low = -(longint'(1) << (ACC_W - 1));
+    beyond = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint value = longint'($signed(sums[lane*TREE_W+:TREE_W]));
+      if (above ? value > high : value < low) beyond = 1'b1;
     end
   endfunction
 
@@ -105,12 +151,88 @@ module mt_dense_quant_checker (
   assert property (p_within_limit)
   else $error("latent above 2^LW - 1 (LW %0d)", cfg_latent_width);
 
+  // One topology for every batch of a crossing
+  property p_topology_steady;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) |tok_valid[FIRST_POS+BATCHES-1:FIRST_POS+1] |-> $stable(
+        cfg_dense_topology
+    );
+  endproperty
+  `MT_ANTECEDENT(mt_dense_quant_checker, a_topology_steady, clk, !rst_n || !reset_seen,
+                 |tok_valid[FIRST_POS+BATCHES-1:FIRST_POS+1])
+  a_topology_steady :
+  assert property (p_topology_steady)
+  else $error("dense topology changed between batches of one crossing");
+
+  // Each Booth digit value of B in each place, in the sum stage
+  // Each cover counts its hits, printed as "cover CHECKER.NAME COUNT" at the end of the run.
+  // Verilator does not run a cover's action, so its builds print nothing. The low digit
+  // reads a zero below bit 0, so it is never +2 and has no cover for that value.
+  for (genvar index = 0; index < 5; index++) begin : g_digit_value
+    int unsigned high_hits = 0;
+
+    c_high :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
+        digit_seen(
+        digit, 1'b1, index - 2
+    ))
+      high_hits++;
+`ifndef VERILATOR
+    final $display("cover mt_dense_quant_checker.high_digit_%0d %0d", index - 2, high_hits);
+`endif
+
+    if (index < 4) begin : g_low
+      int unsigned low_hits = 0;
+
+      c_low :
+      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
+          digit_seen(
+          digit, 1'b0, index - 2
+      ))
+        low_hits++;
+`ifndef VERILATOR
+      final $display("cover mt_dense_quant_checker.low_digit_%0d %0d", index - 2, low_hits);
+`endif
+    end
+  end
+
+  // The clamp on each side in the add stage, which acts only below ACC_W 16
+  if (ACC_W < TREE_W) begin : g_clamp
+    int unsigned high_hits = 0;
+    int unsigned low_hits = 0;
+
+    c_clamp_high :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        |tok_valid[ADD_POS+BATCHES-1:ADD_POS] && beyond(
+        sum, 1'b1
+    ))
+      high_hits++;
+    c_clamp_low :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        |tok_valid[ADD_POS+BATCHES-1:ADD_POS] && beyond(
+        sum, 1'b0
+    ))
+      low_hits++;
+`ifndef VERILATOR
+    final begin
+      $display("cover mt_dense_quant_checker.clamp_high %0d", high_hits);
+      $display("cover mt_dense_quant_checker.clamp_low %0d", low_hits);
+    end
+`endif
+  end
+
 endmodule
 
-bind mt_dense_quant mt_dense_quant_checker u_dense_quant_checker (
+bind mt_dense_quant mt_dense_quant_checker #(
+    .ACC_W(ACC_W)
+) u_dense_quant_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tok_valid(tok_valid),
+    .cfg_dense_topology(cfg_dense_topology),
     .cfg_latent_width(cfg_latent_width),
+    .digit(digit_reg),
+    .sum(sum),
     .latent(latent)
 );
