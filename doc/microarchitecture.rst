@@ -164,12 +164,66 @@ Parameter ACC_W sets the signed width of the sums.
 Dense and quantizer (mt_dense_quant)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+Four lanes compute the 16 latents in four batches, latents 4b to 4b + 3 in
+batch b. In both topologies a latent is the sum of 32 digit terms, each an
+unsigned term value times a digit from -2 to +2, so one carry-save tree per lane
+(``mt_digit_sum``) serves both. cfg_dense_topology is high for topology B.
+
+=========== =================================== =======================================
+Terms       Topology A                          Topology B
+=========== =================================== =======================================
+0 to 15     act[t] x ternary digit of D[j][t]   act[t] x low digit of D[j][t]
+16 to 31    act[t] x ternary digit of D[j][t]   4 act[t-16] x high digit of D[j][t-16]
+=========== =================================== =======================================
+
+A ternary weight is already a digit of -1, 0 or +1. A 4-bit weight of B is
+split by ``mt_booth_recode`` into radix-4 Booth digits, D = 4 d1 + d0, where
+d1 comes from bits 3 to 1 and d0 from bits 1 and 0 with a zero below them. So
+d0 runs from -2 to +1 only, while d1 takes all five values. For example, -8
+gives d1 = -2 and d0 = 0, and +7 gives d1 = +2 and d0 = -1. The factor of four
+of the high digit goes into the term value, which is therefore 10 bits wide.
+
+A batch of B reads the same 256 bits of the dense group as a batch of A,
+because 16 nibbles take as many bits as 32 ternary pairs. The digits and the
+term values are registered at the end of the select cycle, so the sum stage
+starts from registers and holds only the digit select and the tree. Both
+registers load every cycle, which is safe because the activations and the
+dense group hold still over the whole window. The configuration changes the
+topology only at position 49 of a commit's target token, so all four batches
+of a crossing see the same one.
+
+====== ============= ============================================================
+Stage  Batch b at    Work
+====== ============= ============================================================
+select 49 + b        weights of the batch recoded to digits, term values
+sum    50 + b        32 terms per lane into a carry-save pair, 16 bits
+add    51 + b        carry-propagate add, clamp, ReLU
+scale  52 + b        product with DENSE_SCALE
+shift  53 + b        shift by DENSE_SHIFT, keeping the half bit
+round  54 + b        round half up, saturate to 2^LW - 1, batches 0 to 2 wait in
+                     slot registers
+load   57            batch 3 and the slots into the output register
+====== ============= ============================================================
+
+The tree is MT_DENSE_TREE_W = 16 bits wide and exact modulo 2^16. A sum is at
+most 8,160 in magnitude in A and 32,640 in B, both within the signed 16-bit
+range, so the result is the exact sum at every ACC_W. The add stage then clamps to the signed ACC_W range. We build only the
+upper side, which turns a sum of 2^(ACC_W-1) or more into 2^(ACC_W-1) - 1. The
+lower side is left out because ReLU takes every negative sum to zero, clamped
+or not. At ACC_W 16 and above the clamp cannot act, so the positive value is
+min(ACC_W, 16) - 1 bits wide and the scale product four bits wider. For
+example, at ACC_W 14 sixteen activations of 255 on weights of +7 give 28,560,
+which the add stage turns into 8,191.
+
 ======================= === ======== ===========================================
 Port                    Dir Width    Use
 ======================= === ======== ===========================================
 tok_valid               in  L+1
-activation              in  256      valid from position 49
-cfg_dense_weight        in  1024     dense group, weight w at 2w
+activation              in  256      valid from position 49, only 0 to 15 used
+                                     in B
+cfg_dense_topology      in  1        dense group, high for topology B (MODE 5)
+cfg_dense_weight        in  1024     dense group, weight w at 2w in A and at 4w
+                                     in B
 cfg_dense_scale         in  64       latent j at 4j
 cfg_dense_shift         in  64       latent j at 4j
 cfg_latent_width        in  4        dense copy of LATENT_WIDTH
@@ -177,7 +231,7 @@ latent                  out 144      latent j at 9j, zero above LW, valid from
                                      position 58
 ======================= === ======== ===========================================
 
-Parameter ACC_W sets the signed width of the sums.
+Parameter ACC_W sets the signed range of the clamp.
 
 Best-choice sorter (mt_best_choice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

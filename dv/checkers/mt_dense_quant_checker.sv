@@ -165,8 +165,8 @@ module mt_dense_quant_checker #(
 
   // Each Booth digit value of B in each place, in the sum stage
   // Each cover counts its hits, printed as "cover CHECKER.NAME COUNT" at the end of the run.
-  // Verilator does not run a cover's action, so its builds print nothing. The low digit
-  // reads a zero below bit 0, so it is never +2 and has no cover for that value.
+  // The counts are left out of Verilator builds, which do not run a cover's action. The low
+  // digit reads a zero below bit 0, so it is never +2 and has no cover for that value.
   for (genvar index = 0; index < 5; index++) begin : g_digit_value
     int unsigned high_hits = 0;
 
