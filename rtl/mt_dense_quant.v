@@ -22,9 +22,6 @@ module mt_dense_quant #(
     input  wire [       `MT_LATENTS*`MT_SCALE_W-1:0] cfg_dense_scale,
     input  wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] cfg_dense_shift,
     input  wire [                      `MT_LW_W-1:0] cfg_latent_width,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                                      cfg_dense_topology,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [  `MT_LATENTS*`MT_LATENT_MAX_W-1:0] latent
 );
 
