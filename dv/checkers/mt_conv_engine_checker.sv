@@ -2,11 +2,16 @@
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
-module mt_conv_engine_checker (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [               `MT_L:0] tok_valid,
-    input logic [`MT_ACTS*`MT_ACT_W-1:0] activation
+module mt_conv_engine_checker #(
+    parameter int ACC_W = 16
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic [                                         `MT_L:0] tok_valid,
+    input logic                                                    cfg_conv_topology,
+    input logic [`MT_PLANES*`MT_KERNEL*`MT_KERNEL*`MT_DIGIT_W-1:0] digit_reg,
+    input logic [                 `MT_OUT_POS*`MT_CONV_TREE_W-1:0] filter_sum,
+    input logic [                          `MT_ACTS*`MT_ACT_W-1:0] activation
 );
 
   // Off until the first reset, because the state before it is random
@@ -20,9 +25,18 @@ module mt_conv_engine_checker (
 
   localparam int SLOT = `MT_SLOT_CYCLES;
   localparam int FIRST_POS = `MT_TP_CONV;
+  localparam int SUM_POS = FIRST_POS + 1;
+  localparam int ADD_POS = FIRST_POS + 2;
   localparam int VALID_POS = `MT_TP_ACT;
   localparam int LOAD_POS = VALID_POS - 1;
   localparam int LAST_POS = VALID_POS + SLOT - 1;
+  localparam int PASSES = `MT_FILTERS;
+  localparam int TERMS = `MT_PLANES * `MT_KERNEL * `MT_KERNEL;
+  localparam int DIGIT_W = `MT_DIGIT_W;
+  localparam int TREE_W = `MT_CONV_TREE_W;
+  localparam int OUT_POS = `MT_OUT_POS;
+  localparam int ACTS_W = `MT_ACTS * `MT_ACT_W;
+  localparam int ACTS_B_W = `MT_ACTS_B * `MT_ACT_W;
 
   // Tokens one slot apart over the engine's positions
   property p_token_spacing;
@@ -63,11 +77,114 @@ module mt_conv_engine_checker (
   assert property (p_load_only)
   else $error("activation changed without a load");
 
+  // One topology for every pass of a crossing
+  // The configuration unit may change the bit only at position 37, where a commit loads the
+  // conv group.
+  property p_topology_steady;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) |tok_valid[LOAD_POS:FIRST_POS+1] |-> $stable(
+        cfg_conv_topology
+    );
+  endproperty
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_topology_steady, clk, !rst_n || !reset_seen,
+                 |tok_valid[LOAD_POS:FIRST_POS+1])
+  a_topology_steady :
+  assert property (p_topology_steady)
+  else $error("topology changed while a crossing was in the engine");
+
+  // Topology B fills only the low 16 activations
+  property p_upper_zero_in_b;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] && $past(
+        cfg_conv_topology
+    ) |-> activation[ACTS_W-1:ACTS_B_W] == '0;
+  endproperty
+  `MT_ANTECEDENT(mt_conv_engine_checker, a_upper_zero_in_b, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS] && $past(cfg_conv_topology))
+  a_upper_zero_in_b :
+  assert property (p_upper_zero_in_b)
+  else $error("upper activations not zero in topology B");
+
+  // Booth digits of B in each digit position
+  // Even passes carry the high digits and odd passes the low ones.
+  logic high_in_sum;
+  logic low_in_sum;
+  logic final_in_add;
+
+  always_comb begin
+    high_in_sum  = 1'b0;
+    low_in_sum   = 1'b0;
+    final_in_add = 1'b0;
+    for (int pass = 0; pass < PASSES; pass++) begin
+      if (pass % 2 == 0) high_in_sum |= tok_valid[SUM_POS+pass];
+      else low_in_sum |= tok_valid[SUM_POS+pass];
+      if (!cfg_conv_topology || pass % 2 == 1) final_in_add |= tok_valid[ADD_POS+pass];
+    end
+  end
+
+  function automatic logic [DIGIT_W-1:0] digit_code(input int value);
+    logic [DIGIT_W-1:0] code = '0;
+    code[`MT_DIGIT_NEGATE] = value < 0;
+    code[`MT_DIGIT_ONE] = value == 1 || value == -1;
+    code[`MT_DIGIT_TWO] = value == 2 || value == -2;
+    return code;
+  endfunction
+
+  function automatic logic holds_digit(input logic [TERMS*DIGIT_W-1:0] digits,
+                                       input logic [DIGIT_W-1:0] code);
+    logic found = 1'b0;
+    for (int term = 0; term < TERMS; term++) found |= digits[term*DIGIT_W+:DIGIT_W] == code;
+    return found;
+  endfunction
+
+  // A low digit reads bits 1 and 0 with a zero below them, so it is never +2.
+  for (genvar index = 0; index < 5; index++) begin : g_digit
+    localparam int DIGIT_VALUE = index - 2;
+
+    if (DIGIT_VALUE < 2) begin : g_low
+      c_low :
+      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          cfg_conv_topology && low_in_sum && holds_digit(
+          digit_reg, digit_code(DIGIT_VALUE)
+      ));
+    end
+
+    c_high :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        cfg_conv_topology && high_in_sum && holds_digit(
+        digit_reg, digit_code(DIGIT_VALUE)
+    ));
+  end
+
+  // Clamp to the ACC_W range on each side
+  // A finished sum reaches past the ACC_W range only in B and below ACC_W 17.
+  if (ACC_W < TREE_W) begin : g_clamp
+    logic below;
+    logic above;
+
+    always_comb begin
+      below = 1'b0;
+      above = 1'b0;
+      for (int pos = 0; pos < OUT_POS; pos++) begin
+        below |= $signed(filter_sum[pos*TREE_W+:TREE_W]) < -(2 ** (ACC_W - 1));
+        above |= $signed(filter_sum[pos*TREE_W+:TREE_W]) > 2 ** (ACC_W - 1) - 1;
+      end
+    end
+
+    c_clamp_below :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) final_in_add && below);
+    c_clamp_above :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) final_in_add && above);
+  end
+
 endmodule
 
-bind mt_conv_engine mt_conv_engine_checker u_conv_engine_checker (
+bind mt_conv_engine mt_conv_engine_checker #(
+    .ACC_W(ACC_W)
+) u_conv_engine_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tok_valid(tok_valid),
+    .cfg_conv_topology(cfg_conv_topology),
+    .digit_reg(digit_reg),
+    .filter_sum(filter_sum),
     .activation(activation)
 );
