@@ -149,15 +149,123 @@ zero_sum                out 1        valid from position 58
 Convolution engine (mt_conv_engine)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The engine has four carry-save trees (``mt_digit_sum``), one per output
+position, and runs eight passes over them, one per cycle. Pass p selects its
+digits at position 37 + p and goes through five stages: select, sum, add,
+shift and round. Its four results leave the round stage at position 41 + p.
+Passes 0 to 6 wait in slot registers, and the activation register takes the
+slots and the last pass together at position 48, so all activations are valid
+from position 49 in both topologies.
+
+A tree never sees a padding term, so the trees of outputs (0,0), (0,1), (1,0)
+and (1,1) have 12, 18, 18 and 27 terms. A term is an 8-bit fraction times a
+digit from -2 to +2, coded as negate, two and one (``MT_DIGIT_*``). The
+digits of every weight come from ``mt_booth_recode``, for both readings of
+the weight bits, and the select stage picks those of the pass in turn.
+
+Passes
+^^^^^^
+
+In topology A each pass is a whole filter, and each ternary weight is a digit
+of -1, 0 or +1. In topology B a 4-bit weight is split into radix-4 Booth
+digits, w = 4 d1 + d0, and each filter takes two passes:
+
+======= ======================== =============================================
+Pass    Topology A               Topology B
+======= ======================== =============================================
+2f      filter 2f                filter f, high digits d1 (-2 to +2)
+2f + 1  filter 2f + 1            filter f, low digits d0, plus 4 times the
+                                 sum of pass 2f
+======= ======================== =============================================
+
+B thus has 4 filters times 2 digits, the same 216 terms per output position
+as A's 8 filters of 27. The low digit reads bits 1 and 0 with a zero below
+them, so it is never +2. For example, -8 (1000) gives d1 = -2 and d0 = 0, and
++7 (0111) gives d1 = +2 and d0 = -1. The shift of pass p is CONV_SHIFT[p] in A
+and CONV_SHIFT[p / 2] in B, selected at position 39 + p.
+
+Combining the digit sums
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The x4 of the high digit is applied after the tree, so every term of both
+passes is at most 510 in magnitude. The add stage of a high pass resolves its
+sum S1 and keeps it in ``high_sum_reg`` for one cycle. The add stage of the
+following low pass reduces its own save and carry rows and 4 S1 to two rows
+with one row of full adders, and resolves them with the same carry-propagate
+add, which gives S = 4 S1 + S0. ``high_sum_reg`` is loaded only in the add
+stage of a high pass of B and is zero in every other cycle, so A and the high
+passes add zero.
+
+We combine in the add stage rather than after the tree because the sum stage
+is the longest path of the unit. The add stage has one full-adder row and a
+17-bit add, still shorter than the sum stage. Only the low 15 bits of S1 are
+kept, because 4 S1 is taken modulo 2^17.
+
+Widths and clamp
+^^^^^^^^^^^^^^^^
+
+The trees and the add are 17 bits wide (``MT_CONV_TREE_W``) at every ACC_W.
+The largest sum of B is 27 x 255 x 8 = 55,080 in magnitude, so 17 signed bits
+hold every sum exactly, and bits lost modulo 2^17 on the way do not matter.
+
+The specification clamps the sum to the signed ACC_W range before ReLU. A sum
+below the range gives activation 0 with or without the clamp, so the engine
+takes ReLU from bit 16 of the exact sum and only limits a positive sum to
+2^(ACC_W-1) - 1, which is needed below ACC_W 17. A sum can therefore never
+wrap. For example, a filter of all -8 on 27 fractions of 255 sums to -55,080,
+which a 16-bit sum would wrap to +10,456. The engine sees bit 16 set and gives
+0. A filter of all +7 on the same fractions sums to 48,195, which is limited
+to 32,767 at ACC_W 16, so a shift of 8 gives 128 rather than 188.
+
+The shift stage doubles the positive sum and shifts it right by sh, which
+leaves the half bit at bit 0 and the kept bits above it, and any bit above
+those saturates. The round stage adds the half bit.
+
+Output and topology changes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In A the activation register takes the round stage and slots 6 to 0. In B the
+low passes hold the finished filters: filter f waits in slot 2f + 1 and
+filter 3 is in the round stage at position 48. They become activations 0 to
+15, and activations 16 to 31 are loaded as zeros, which the dense engine
+relies on.
+
+Every stage reads ``cfg_conv_topology`` directly. A commit changes it at
+position 37 of its target crossing, and the crossing before loaded its
+activations at its own position 48, at least two cycles earlier, so all passes
+of a crossing see one topology. The zeros are loaded with the activations
+rather than masked at the output, because the crossing before is still valid
+at the outputs (up to its position 61) when the new topology arrives. The
+checker asserts that the bit is steady over positions 38 to 48.
+
 ======================= === ======== ===========================================
 Port                    Dir Width    Use
 ======================= === ======== ===========================================
 tok_valid               in  L+1
 fraction                in  384      valid from position 37
-cfg_conv_weight         in  432      conv group, weight w at 2w
+cfg_conv_weight         in  432      conv group, weight w at 2w in A and at
+                                     4w in B
 cfg_conv_shift          in  32       filter f at 4f
-activation              out 256      activation a at 8a, valid from position 49
+cfg_conv_topology       in  1        conv group, 1 in topology B (MODE 5)
+activation              out 256      activation a at 8a, valid from position
+                                     49; 16 to 31 are zero in B
 ======================= === ======== ===========================================
+
+======================= ============== ========================================
+Register                Width          Content
+======================= ============== ========================================
+digit_reg               81             digits of the pass, weight k of the
+                                       filter at 3k
+sum_save_reg            4 x 17         save row of each output position
+sum_carry_reg           4 x 17         carry row of each output position
+high_sum_reg            4 x 15         S1 of a high pass of B, otherwise zero
+positive_reg            4 x (ACC_W-1)  sum after ReLU and the upper limit
+shift_reg               4              shift of the pass in the shift stage
+kept_reg                4 x 9          kept bits and the half bit
+over_reg                4              saturation
+slot_reg                7 x 32         results of passes 0 to 6
+activation_reg          256            output, reset to zero
+======================= ============== ========================================
 
 Parameter ACC_W sets the signed width of the sums.
 

@@ -632,7 +632,8 @@ module tb_mt_conv_engine;
                clamp_high[width]);
     end
     for (int position = 0; position < 2; position++) begin
-      string name = (position == 0) ? "low" : "high";
+      string name;
+      name = (position == 0) ? "low" : "high";
       $display("%s digits -2 to +2: %0d %0d %0d %0d %0d", name, digit_seen[position][0],
                digit_seen[position][1], digit_seen[position][2], digit_seen[position][3],
                digit_seen[position][4]);
