@@ -1108,7 +1108,7 @@ time_base      mt_time_base                                                     
 link_aligner   mt_link_aligner, mt_link_lock                                    3    2
 unpack_calib   mt_unpack_calib                                                  2    1
 normalizer     mt_normalizer, mt_reciprocal                                     2    1
-conv_engine    mt_conv_engine, mt_ternary_sum, mt_csa_tree                      2    0
+conv_engine    mt_conv_engine, mt_digit_sum, mt_booth_recode, mt_csa_tree       2    0
 dense_quant    mt_dense_quant                                                   2    1
 threshold_sel  mt_threshold_sel                                                 3    1
 best_choice    mt_best_choice                                                   3    1

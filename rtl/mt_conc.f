@@ -10,7 +10,6 @@ rtl/mt_link_aligner.v
 rtl/mt_unpack_calib.v
 rtl/mt_reciprocal.v
 rtl/mt_normalizer.v
-rtl/mt_ternary_sum.v
 rtl/mt_digit_sum.v
 rtl/mt_booth_recode.v
 rtl/mt_conv_engine.v

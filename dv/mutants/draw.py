@@ -23,7 +23,8 @@ UNITS = {
     "unpack_calib": (["rtl/mt_unpack_calib.v"], 2, 1, "tb_mt_unpack_calib"),
     "normalizer": (["rtl/mt_normalizer.v", "rtl/mt_reciprocal.v"], 2, 1, "tb_mt_normalizer"),
     "conv_engine": (
-        ["rtl/mt_conv_engine.v", "rtl/mt_ternary_sum.v", "rtl/mt_csa_tree.v"], 2, 0, "tb_mt_conv_engine"),
+        ["rtl/mt_conv_engine.v", "rtl/mt_digit_sum.v", "rtl/mt_booth_recode.v", "rtl/mt_csa_tree.v"], 2, 0,
+        "tb_mt_conv_engine"),
     "dense_quant": (["rtl/mt_dense_quant.v"], 2, 1, "tb_mt_dense_quant"),
     "threshold_sel": (["rtl/mt_threshold_sel.v"], 3, 1, "tb_mt_threshold_sel"),
     "best_choice": (["rtl/mt_best_choice.v"], 3, 1, "tb_mt_best_choice"),
