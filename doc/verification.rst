@@ -1146,6 +1146,14 @@ and datapath quotas are full. For each line the operators are tried in an
 order shuffled the same way (seeded by the file and the line), and the first
 one that changes the line is used. The operators are:
 
+Rows for a later change are drawn only on the lines that the change added or
+rewrote. ``draw.py --changed-since COMMIT --rows N --control-rows M UNIT``
+takes the unit's logic lines that ``git diff`` shows as new since COMMIT and
+picks N rows, M of them control, by the same shuffle and operators. The six
+rows of encoder topology B (M33 to M38) were drawn this way since the commit
+before the topology, two for each of the conv engine, the dense engine and
+the configuration unit, one of each pair control.
+
 =================== ==================================================
 Operator            Change
 =================== ==================================================
