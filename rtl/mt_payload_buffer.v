@@ -471,11 +471,15 @@ module mt_payload_buffer #(
 
   // Cells of record n
   //
-  // The record's count and its length are two registers in the selector that must agree, and an
-  // upset can raise either one, so we take the smaller of the two, never more than 48 cells, and
-  // no more than the free space holds. Each bound is a thermometer over the number of cells (bit
-  // k - 1 set when k cells pass), so the smallest bound is their AND and the cut is its top edge.
+  // The record's count is its map's own count and the length comes from the selector's count
+  // chain, so they disagree after an upset in either. We take the smaller of the two, never more
+  // than 48 cells, and no more than the free space holds. Each bound is a thermometer over the
+  // number of cells (bit k - 1 set when k cells pass), so the smallest bound is their AND and the
+  // cut is its top edge. A record whose count and length disagree is flagged like one cut to its
+  // room, even when nothing is lost, because its map and codes may no longer pair up.
   wire    [   COUNT_W-1:0] record_count;
+  wire    [  LENGTH_W-1:0] count_length;
+  wire                     disagree;
   wire    [     CELLS-1:0] count_passes;
   wire    [     CELLS-1:0] length_passes;
   wire    [     CELLS-1:0] fits;
@@ -485,6 +489,8 @@ module mt_payload_buffer #(
   integer                  kept_index;
 
   assign record_count = record[TRUNC_BIT-1:CNUM_W];
+  assign count_length = EMPTY_W[LENGTH_W-1:0] + {record_count, 3'b000} - {3'b000, record_count};
+  assign disagree = record_length != count_length;
 
   genvar cells_kept;
   generate
@@ -509,7 +515,7 @@ module mt_payload_buffer #(
     end
   end
 
-  assign short_next = |(wanted & ~fits);
+  assign short_next = |(wanted & ~fits) | disagree;
   assign cut_next = kept_count;
 
   assign head_sum = {{(OFF_W + ROWS_W + 1 - TAKE_W) {1'b0}}, take} +

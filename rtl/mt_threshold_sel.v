@@ -2,9 +2,9 @@
 // threshold and its energy turned into a 7-bit code. We then count, for every index, the unselected
 // cells below it (a log-depth prefix count at positions 32 and 45) and slide each selected code down
 // by that count in six power-of-two steps (positions 46 and 47), which packs the codes without gaps.
-// At position 58 the crossing number and the crossing's own error flags complete the header.
-// The count and the map travel in two separate chains from the compare on, and the record takes
-// the smaller of the count and the map's population count, so no single flip lengthens it.
+// At position 58 the crossing number, the error flags and the map's population count complete the
+// header, while the length comes from a separate count chain, so a flip in either chain leaves the
+// count and the length in disagreement.
 
 `include "mt_defs.vh"
 
@@ -265,14 +265,10 @@ module mt_threshold_sel (
   end
 
   // Population count of the map chain
-  //
-  // The map's own count is taken in a stage of its own, one position after the slide, so the
-  // 48-bit count and the compare at the record stage each get a cycle.
-  localparam POS_MAP_COUNT = POS_SLIDE_HIGH + 1;
   localparam TREE_LEAVES = 1 << STEPS;
 
-  wire [TREE_LEAVES*COUNT_W-1:0] tree_sum      [0:STEPS];
-  reg  [            COUNT_W-1:0] map_count_reg;
+  wire [TREE_LEAVES*COUNT_W-1:0] tree_sum  [0:STEPS];
+  wire [            COUNT_W-1:0] map_count;
 
   generate
     for (index = 0; index < TREE_LEAVES; index = index + 1) begin : g_leaf
@@ -299,35 +295,30 @@ module mt_threshold_sel (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (tok_valid[POS_MAP_COUNT]) begin
-      map_count_reg <= tree_sum[STEPS][COUNT_W-1:0];
-    end
-  end
+  assign map_count = tree_sum[STEPS][COUNT_W-1:0];
 
   // Header and length
   //
-  // The record takes the smaller of the two counts. A flip in one chain raises or lowers only its
-  // own count, so the smaller one is never above the count of the crossing. The length is then
-  // registered next to the count as its partner, and the buffer again takes the smaller of the two.
+  // The count is taken from the map on the same edge that writes the map, so the two always
+  // match. The length is the count chain's own, and a flip in either chain leaves the count and
+  // the length in disagreement, which the buffer cuts to the smaller and flags.
   reg  [RECORD_W-1:0] record_reg;
   reg  [LENGTH_W-1:0] length_reg;
-  wire [ COUNT_W-1:0] checked_count;
-  wire [LENGTH_W-1:0] checked_length;
+  wire [LENGTH_W-1:0] length_next;
 
-  assign checked_count = packed_count_reg < map_count_reg ? packed_count_reg : map_count_reg;
-  assign checked_length = EMPTY_W[LENGTH_W-1:0] + {checked_count, 3'b000} - {3'b000, checked_count};
+  assign length_next = EMPTY_W[LENGTH_W-1:0] + {packed_count_reg, 3'b000} -
+      {3'b000, packed_count_reg};
 
   always @(posedge clk) begin
     if (tok_valid[POS_RECORD]) begin
       record_reg[CNUM_W-1:0]         <= crossing_number;
-      record_reg[TRUNC_BIT-1:CNUM_W] <= checked_count;
+      record_reg[TRUNC_BIT-1:CNUM_W] <= map_count;
       record_reg[TRUNC_BIT]          <= 1'b0;
       record_reg[LINK_BIT]           <= pack_link_err;
       record_reg[STROBE_BIT]         <= pack_strobe_err;
       record_reg[EMPTY_W-1:MAP_LSB]  <= packed_map_reg;
       record_reg[RECORD_W-1:EMPTY_W] <= packed_code_reg;
-      length_reg                     <= checked_length;
+      length_reg                     <= length_next;
     end
   end
 

@@ -89,10 +89,17 @@ module mt_formal_payload_buffer_checker #(
   logic                 expect_flag;
   logic [PAYLOAD_W-1:0] expect_payload;
 
+  // A count that disagrees with the map or the length flags the record whatever the room
+  logic                 disagree;
+
+  assign disagree = int'(record[CNUM_W+:COUNT_W]) != $countones(
+      record[MAP_LSB+:CELLS]
+  ) || int'(record_length) != EMPTY_W + ECODE_W * int'(record[CNUM_W+:COUNT_W]);
+
   // The record as the stream holds it: its count made to match the cells taken, cut to the cells
-  // that fit with its own flag set
+  // that fit, with its own flag set when cut or flagged
   function automatic int append_record(input logic [RECORD_W-1:0] full, input int cells,
-                                       input int room);
+                                       input int room, input logic flagged);
     int kept;
     int seen;
     int length;
@@ -103,7 +110,7 @@ module mt_formal_payload_buffer_checker #(
     end
     bits = full;
     bits[CNUM_W+:COUNT_W] = COUNT_W'(kept);
-    bits[TRUNC_BIT] = kept < cells;
+    bits[TRUNC_BIT] = kept < cells || flagged;
     seen = 0;
     for (int address = 0; address < CELLS; address++) begin
       if (bits[MAP_LSB+address]) begin
@@ -120,7 +127,7 @@ module mt_formal_payload_buffer_checker #(
     for (int index = 0; index < length; index++) begin
       stream.push_back(bits[index]);
     end
-    return kept < cells ? 0 : 1;
+    return kept < cells || flagged ? 0 : 1;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -163,7 +170,7 @@ module mt_formal_payload_buffer_checker #(
         cut_now = 1'b0;
         if (threshold && !training) begin
           room = BUF_DEPTH * cap - stream.size();
-          cut_now = append_record(record, whole, room) == 0;
+          cut_now = append_record(record, whole, room, disagree) == 0;
         end
         expect_flag <= (!training && (flag_owed || lost)) || cut_now;
       end

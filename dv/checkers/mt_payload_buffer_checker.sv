@@ -19,6 +19,7 @@ module mt_payload_buffer_checker #(
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length,
+    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] cut_record,
     input logic [                            PAYLOAD_W-1:0] buf_payload,
     input logic [                        `MT_POINTER_W-1:0] buf_pointer,
     input logic                                             buf_trunc,
@@ -61,10 +62,12 @@ module mt_payload_buffer_checker #(
   localparam int COUNT_W = `MT_REC_COUNT_W;
   localparam int POINTER_W = `MT_POINTER_W;
   localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam int ADVANCE_POS = `MT_TP_PAYLOAD;
+  localparam int LEAVE_POS = `MT_TP_PAYLOAD + 2;
   localparam int TAIL_COPY_POS = `MT_TP_BUFFER - 11;
   localparam int MERGE_POS = `MT_TP_BUFFER - 7;
   localparam logic [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
@@ -165,12 +168,44 @@ module mt_payload_buffer_checker #(
       tok_valid[OUT_POS] && append && int'(cut) != whole |-> cut_short && buf_trunc)
   else $error("record cut without the truncation flags");
 
+  // A record whose count disagrees with its map or its length is cut to the smaller and flagged
+  logic disagree;
+
+  assign disagree = int'(record[TRUNC_BIT-1:CNUM_W]) != $countones(
+      record[MAP_LSB+:CELLS]
+  ) || int'(record_length) != EMPTY_W + ECODE_W * int'(record[TRUNC_BIT-1:CNUM_W]);
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_disagreement_flagged, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && append && disagree)
+  a_disagreement_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && append && disagree |-> cut_short && buf_trunc)
+  else $error("count and map disagree without both truncation flags");
+
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_flag_means_cut, clk, !rst_n || !reset_seen,
                  tok_valid[OUT_POS] && append && cut_short)
   a_flag_means_cut :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] && append && cut_short |-> int'(cut) < whole)
+      tok_valid[OUT_POS] && append && cut_short |-> int'(cut) < whole || disagree)
   else $error("record flagged as cut but kept whole");
+
+  // A record that leaves for the rows unflagged has exactly as many cells as its map
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_unflagged_count_is_map, clk, !rst_n || !reset_seen,
+                 tok_valid[LEAVE_POS] && append && !cut_record[TRUNC_BIT])
+  a_unflagged_count_is_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[LEAVE_POS] && append && !cut_record[TRUNC_BIT] |->
+      int'(cut_record[TRUNC_BIT-1:CNUM_W]) == $countones(
+      cut_record[MAP_LSB+:CELLS]
+  ))
+  else
+    $error(
+        "record leaves unflagged with count %0d and %0d cells in its map",
+        cut_record[TRUNC_BIT-1:CNUM_W],
+        $countones(
+            cut_record[MAP_LSB+:CELLS]
+        )
+    );
 
   // Payload stays inside the bits taken, and the pointer points inside them
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_payload_within_take, clk, !rst_n || !reset_seen,
@@ -330,6 +365,7 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .cfg_buf_payload_cap(cfg_buf_payload_cap),
     .record             (record),
     .record_length      (record_length),
+    .cut_record         (cut_record),
     .buf_payload        (buf_payload),
     .buf_pointer        (buf_pointer),
     .buf_trunc          (buf_trunc),

@@ -9,7 +9,7 @@ module mt_threshold_sel_checker (
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length,
     input logic [                      `MT_REC_COUNT_W-1:0] packed_count,
-    input logic [                      `MT_REC_COUNT_W-1:0] map_count
+    input logic [                            `MT_CELLS-1:0] packed_map
 );
 
   // Off until the first reset, because the state before it is random
@@ -34,9 +34,11 @@ module mt_threshold_sel_checker (
 
   logic [ COUNT_W-1:0] count;
   logic [RECORD_W-1:0] above_length;
+  logic                length_agrees;
 
-  assign count        = record[TRUNC_BIT-1:CNUM_W];
-  assign above_length = record >> record_length;
+  assign count         = record[TRUNC_BIT-1:CNUM_W];
+  assign above_length  = record >> record_length;
+  assign length_agrees = int'(record_length) == EMPTY_W + ECODE_W * int'(count);
 
   `MT_ANTECEDENT(mt_threshold_sel_checker, a_count_is_map, clk, !rst_n || !reset_seen,
                  tok_valid[VALID_POS])
@@ -69,8 +71,38 @@ module mt_threshold_sel_checker (
   `MT_ANTECEDENT(mt_threshold_sel_checker, a_chains_agree, clk, !rst_n || !reset_seen,
                  tok_valid[HEADER_POS])
   a_chains_agree :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[HEADER_POS] |-> packed_count == map_count)
-  else $error("count %0d, the map holds %0d cells", packed_count, map_count);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[HEADER_POS] |->
+      int'(packed_count) == $countones(
+      packed_map
+  ))
+  else $error("count %0d, the map holds %0d cells", packed_count, $countones(packed_map));
+
+  // Chains that disagree leave the record's count and length apart, so the buffer cuts and flags it
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_disagreement_shows, clk, !rst_n || !reset_seen,
+                 tok_valid[HEADER_POS] && int'(packed_count) != $countones(packed_map))
+  a_disagreement_shows :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[HEADER_POS] && int'(packed_count) != $countones(
+      packed_map
+  ) |=> !length_agrees)
+  else $error("count and map disagree, yet the record's count and length agree");
+
+  // A record that the buffer will take unflagged has its count equal to its map's
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_agreeing_count_is_map, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS] && length_agrees)
+  a_agreeing_count_is_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[VALID_POS] && length_agrees |-> int'(count) == $countones(
+      record[MAP_LSB+:CELLS]
+  ))
+  else
+    $error(
+        "count %0d agrees with the length, the map holds %0d cells",
+        count,
+        $countones(
+            record[MAP_LSB+:CELLS]
+        )
+    );
 
 endmodule
 
@@ -81,5 +113,5 @@ bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
     .record       (record),
     .record_length(record_length),
     .packed_count (packed_count_reg),
-    .map_count    (map_count_reg)
+    .packed_map   (packed_map_reg)
 );

@@ -190,6 +190,7 @@ module tb_mt_payload_buffer;
   int           seen_flip_lower          [3] = '{0, 0, 0};
   int           seen_flip_over = 0;
   int           seen_flip_room = 0;
+  int           seen_flip_flagged = 0;
 
   function automatic int poisson(input real mean);
     real limit;
@@ -419,10 +420,12 @@ module tb_mt_payload_buffer;
 
   // Upsets in the selector's count or length register, as the buffer sees them at its port
   //
-  // One of the two registers that must agree is flipped in one bit. The buffer takes the smaller of
-  // the count and the cells the length gives, at most 48, so a flip that raises either one leaves
-  // the record as it was, and a flip that lowers one appends only the cells left, with the count
-  // made to match and no flag of its own unless the room cuts it further.
+  // One of the two registers that must agree with the map is flipped in one bit. The specification
+  // cuts a record whose count and map disagree to the smaller of the two, keeps that many of its
+  // map bits from the lowest address up, and sets its own flag and the frame's. The length is the
+  // selector's second copy of the count, so a length that is not 69 + 7 x the map's cells is such
+  // a disagreement too. A flip that raises either one therefore leaves the cells as they were but
+  // flagged, and a flip that lowers one appends only the cells left, flagged.
   function automatic int flipped_count(input token_t token);
     int count;
     count = int'(token.record[TRUNC_BIT-1:CNUM_W]);
@@ -431,6 +434,15 @@ module tb_mt_payload_buffer;
 
   function automatic int flipped_length(input token_t token);
     return token.flip == FLIP_LENGTH ? token.length ^ (1 << token.flip_bit) : token.length;
+  endfunction
+
+  function automatic int map_cells(input token_t token);
+    return $countones(token.record[MAP_LSB+:CELLS]);
+  endfunction
+
+  function automatic bit count_disagrees(input token_t token);
+    return flipped_count(token) != map_cells(token) ||
+        flipped_length(token) != EMPTY_W + ECODE_W * map_cells(token);
   endfunction
 
   function automatic int cells_taken(input token_t token);
@@ -607,6 +619,11 @@ module tb_mt_payload_buffer;
         if (cut) begin
           frame.trunc = 1'b1;
           seen_cut++;
+        end
+        if (count_disagrees(token)) begin
+          bits[TRUNC_BIT] = 1'b1;
+          frame.trunc     = 1'b1;
+          seen_flip_flagged++;
         end
         if (measuring) begin
           measured_crossings++;
@@ -1062,8 +1079,8 @@ module tb_mt_payload_buffer;
     $display("  selector upsets at the port: count raised %0d, lowered %0d, length raised %0d,",
              seen_flip_raise[FLIP_COUNT], seen_flip_lower[FLIP_COUNT],
              seen_flip_raise[FLIP_LENGTH]);
-    $display("    lowered %0d, past 48 cells %0d, past the room %0d", seen_flip_lower[FLIP_LENGTH],
-             seen_flip_over, seen_flip_room);
+    $display("    lowered %0d, past 48 cells %0d, past the room %0d, flagged %0d",
+             seen_flip_lower[FLIP_LENGTH], seen_flip_over, seen_flip_room, seen_flip_flagged);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
     $display(
         "  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
@@ -1090,7 +1107,9 @@ module tb_mt_payload_buffer;
     if (upsets_injected < 10) fail("too few upsets injected");
     if (seen_flip_raise[FLIP_COUNT] < 10 || seen_flip_raise[FLIP_LENGTH] < 10 ||
         seen_flip_lower[FLIP_COUNT] == 0 || seen_flip_lower[FLIP_LENGTH] == 0 ||
-        seen_flip_over == 0 || seen_flip_room == 0)
+        seen_flip_over == 0 || seen_flip_room == 0 ||
+        seen_flip_flagged != seen_flip_raise[FLIP_COUNT] + seen_flip_raise[FLIP_LENGTH] +
+        seen_flip_lower[FLIP_COUNT] + seen_flip_lower[FLIP_LENGTH])
       fail("a case of the selector upsets was not met");
     if (row_flips_writing[0] == 0 || row_flips_writing[1] == 0 || row_flips_writing[2] == 0)
       fail("a write row upset in one of the first three write slots was not met");

@@ -57,14 +57,14 @@ module tb_mt_threshold_sel;
   // The first three are the prefix count of cell 7 (partial_reg bit 43) on an empty crossing, where
   // it makes 48 minus the unselected cells underflow, and bit 3 of the count in the prefix stage and
   // in the record register on a full crossing. The others each set one clear bit on a crossing of
-  // about half the cells: the map before the prefix count and in the slide, both copies of the
-  // count and of the map's own count, and the length.
+  // about half the cells: the map before the prefix count, in the slide and after it, the count
+  // chain's copies of the selection and of the count, the record's count and the length.
   localparam int UPSETS = 10;
   localparam int COUNT_LSB = CNUM_W;
   localparam int UPSET_FULL_SHAPE = 0;
   localparam int UPSET_EMPTY_SHAPE = 2;
   localparam int UPSET_HALF_SHAPE = 3;
-  localparam int POS_MAP_COUNT = `MT_TP_SELECT + 2 * SLOT + 3;
+  localparam int POS_SLIDE_DONE = `MT_TP_SELECT + 2 * SLOT + 3;
 
   typedef enum int {
     UPSET_PARTIAL,
@@ -74,7 +74,7 @@ module tb_mt_threshold_sel;
     UPSET_COUNT_MAP,
     UPSET_HALF_MAP,
     UPSET_PACKED_COUNT,
-    UPSET_MAP_COUNT,
+    UPSET_PACKED_MAP,
     UPSET_RECORD_RAISED,
     UPSET_LENGTH
   } upset_e;
@@ -109,9 +109,9 @@ module tb_mt_threshold_sel;
       RECORD_POS,
       `MT_TP_SELECT + 5,
       `MT_TP_SELECT + 5,
-      POS_MAP_COUNT - 1,
-      POS_MAP_COUNT + 2,
-      POS_MAP_COUNT + 2,
+      POS_SLIDE_DONE - 1,
+      POS_SLIDE_DONE + 2,
+      POS_SLIDE_DONE + 2,
       RECORD_POS,
       RECORD_POS
   };
@@ -352,11 +352,11 @@ module tb_mt_threshold_sel;
         held_count[bit_index] = 1'b1;
         force dut.packed_count_reg = held_count;
       end
-      UPSET_MAP_COUNT: begin
-        held_count            = dut.map_count_reg;
-        bit_index             = clear_bit(CELLS'(held_count), COUNT_W, 1'b1);
-        held_count[bit_index] = 1'b1;
-        force dut.map_count_reg = held_count;
+      UPSET_PACKED_MAP: begin
+        held_map            = dut.packed_map_reg;
+        bit_index           = clear_bit(held_map, CELLS, 1'b1);
+        held_map[bit_index] = 1'b1;
+        force dut.packed_map_reg = held_map;
       end
       UPSET_RECORD_RAISED: begin
         held_record = dut.record_reg;
@@ -380,7 +380,7 @@ module tb_mt_threshold_sel;
       UPSET_COUNT_MAP: release dut.count_map_reg;
       UPSET_HALF_MAP: release dut.half_map_reg;
       UPSET_PACKED_COUNT: release dut.packed_count_reg;
-      UPSET_MAP_COUNT: release dut.map_count_reg;
+      UPSET_PACKED_MAP: release dut.packed_map_reg;
       default: release dut.length_reg;
     endcase
     upsets_made++;
@@ -400,8 +400,11 @@ module tb_mt_threshold_sel;
   end
 
   // The specification lets an upset spoil the records of its own and the next crossing, but never
-  // lengthen them. The buffer takes the smaller of the count and the cells that the length gives,
-  // at most 48, and that must not exceed the cells the crossing selects.
+  // lengthen them, and a record whose count and map disagree must be cut to the smaller and
+  // flagged. The selector hands the count of its map in the record and the count chain's count as
+  // the length, and the buffer cuts and flags a record whose two disagree. Every upset here
+  // changes one copy of the count or the map, so its own record must leave with the two apart,
+  // and a record that leaves with them agreeing must be the crossing's own, whole.
   function automatic bit is_spoiled(input int id);
     for (int upset = 0; upset < UPSETS; upset++) begin
       if (id == UPSET_TOKEN[upset] || id == UPSET_TOKEN[upset] + 1) return 1'b1;
@@ -409,33 +412,66 @@ module tb_mt_threshold_sel;
     return 1'b0;
   endfunction
 
+  function automatic bit is_upset_token(input int id);
+    for (int upset = 0; upset < UPSETS; upset++) begin
+      if (id == UPSET_TOKEN[upset]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  int flagged_checked = 0;
+
   task automatic check_spoiled(input int id);
     record_t expected;
     int      length;
     int      cells;
+    int      count;
     int      taken;
+    bit      apart;
     expected = expected_record(tokens[id], length);
     cells    = int'(expected[CNUM_W+:COUNT_W]);
-    taken    = int'(record[CNUM_W+:COUNT_W]);
+    count    = int'(record[CNUM_W+:COUNT_W]);
+    taken    = count;
     if (int'(record_length) < EMPTY_W) begin
       taken = 0;
     end else if ((int'(record_length) - EMPTY_W) / ECODE_W < taken) begin
       taken = (int'(record_length) - EMPTY_W) / ECODE_W;
     end
     if (taken > CELLS) taken = CELLS;
+    apart = int'(record_length) != EMPTY_W + ECODE_W * count;
     spoiled_checked++;
     if (taken > cells) begin
       fail($sformatf(
            "token %0d after an upset: %0d cells taken (count %0d, %0d bits), %0d selected",
            id,
            taken,
-           record[CNUM_W+:COUNT_W],
+           count,
            record_length,
            cells
            ));
     end
     if (record[CNUM_W-1:0] !== expected[CNUM_W-1:0]) begin
       fail($sformatf("token %0d after an upset: crossing number %0d", id, record[CNUM_W-1:0]));
+    end
+    if (apart) begin
+      flagged_checked++;
+    end else if (record !== expected || int'(record_length) != length) begin
+      fail($sformatf(
+           "token %0d after an upset: count %0d and length %0d agree, record %h, expected %h",
+           id,
+           count,
+           record_length,
+           record,
+           expected
+           ));
+    end
+    if (is_upset_token(id) && !apart) begin
+      fail($sformatf(
+           "token %0d: the upset left count %0d and length %0d in agreement",
+           id,
+           count,
+           record_length
+           ));
     end
   endtask
 
@@ -474,10 +510,11 @@ module tb_mt_threshold_sel;
     repeat (L + 2 * SLOT) @(posedge clk);
     $display("tb_mt_threshold_sel: %0d records checked, %0d empty, %0d full, %0d saturated",
              checked, seen_none, seen_all, seen_saturated);
-    $display("tb_mt_threshold_sel: %0d upsets, %0d spoiled records checked for form", upsets_made,
-             spoiled_checked);
+    $display(
+        "tb_mt_threshold_sel: %0d upsets, %0d spoiled records checked for form, %0d to be flagged",
+        upsets_made, spoiled_checked, flagged_checked);
     if (checked < TOKENS - 10 - 2 * UPSETS) fail("too few records checked");
-    if (upsets_made != UPSETS || spoiled_checked != 2 * UPSETS)
+    if (upsets_made != UPSETS || spoiled_checked != 2 * UPSETS || flagged_checked < UPSETS)
       fail("an upset was not made or not checked");
     if (seen_none == 0 || seen_all == 0 || seen_saturated == 0) fail("a record shape was not met");
     if (errors != 0) begin
