@@ -194,12 +194,12 @@ Second review
        full it takes the room of a later record, which is then cut.
      - high
      - The count and the map travel in two separate chains from the compare
-       on, and the record takes the smaller of the count and the map's
-       population count. Its length is registered next to the count as a
-       partner, and the buffer takes the smaller of the count, the cells that
-       the length gives and 48, against its free space. The count written
-       into the stream is the cut itself, so it matches the appended length.
-     - tb_mt_threshold_sel (ten single upsets in the map, count, map count,
+       on. The record's count is the map's population count and its length
+       is the count chain's, and the buffer takes the smaller of the count,
+       the cells that the length gives and 48, against its free space. The
+       count written into the stream is the cut itself, so it matches the
+       appended length.
+     - tb_mt_threshold_sel (ten single upsets in the map, count, packed map,
        record and length registers, every spoiled record no longer than the
        crossing's), tb_mt_payload_buffer at three sizes (records with one
        bit of the count or length flipped, against the stream model),
@@ -224,3 +224,25 @@ Second review
        fails it with 33 wrong frames at the defaults, the two-copy check with
        10), the a_write_row_follows_append and a_write_row_upset_reported
        assertions
+   * - R8
+     - An upset clears a bit of a record's cell count, or flips a bit of its
+       map, between the selector's compare and the buffer's cut. The record
+       leaves shortened, or with its map and codes out of pair, and without
+       a flag, so the back end takes it as a plausible record of the
+       crossing.
+     - high
+     - The selector writes the map's population count into the record and
+       the count chain's count as its length. The buffer cuts a record whose
+       count and length disagree to the smaller of the two, with the same
+       cut as for its free space, which keeps that many map bits from the
+       lowest address up and the codes below them. It sets the record's own
+       truncation flag and the flag of its frame. A flip in the map bits of
+       the selector's record register after the count is taken is still not
+       seen.
+     - top_record_count_map_flag, tb_mt_threshold_sel (each of the ten
+       upsets leaves the count and the length apart, and a record whose two
+       agree must be the crossing's own), tb_mt_payload_buffer at three
+       sizes (every flipped count or length flagged in the record and the
+       frame, the map cut to match), the assertions a_disagreement_shows,
+       a_agreeing_count_is_map, a_disagreement_flagged and
+       a_unflagged_count_is_map, the planted bug count_map_unflagged

@@ -335,27 +335,28 @@ The crossing number and the crossing's own error flags join at 58.
 
 A flip in the count could lengthen the record, and the buffer would then
 append more bits than the crossing has and, when nearly full, cut a later
-record for it. We therefore carry the count and the map in two chains that
+record for it. A flip in the map could leave a record whose map and codes no
+longer pair up. We therefore carry the count and the map in two chains that
 check each other. The compare result is registered twice, in map_reg and
 count_map_reg, which carry keep attributes so that synthesis does not merge
 them. The prefix count, and with it the slide distances and the count, comes
-from count_map_reg. The map, and the slide's valid bits, come from map_reg. At
-48 the map's own population count is taken from the packed map into
-map_count_reg, in a stage of its own, so that the 48-bit count and the
-compare at 58 each get a cycle. At 58 the record takes the smaller of the two
-counts, and its length (69 + 7 x count) is registered next to it in
-length_reg as the count's partner.
+from count_map_reg. The map, and the slide's valid bits, come from map_reg.
+At 58 the record's count is the population count of packed_map_reg, taken
+on the same edge that writes the map into the record, and length_reg takes
+69 + 7 x packed_count_reg, the count chain's own count. The population count
+has the cycle to itself, since nothing else follows it in that stage.
 
-A flip in the count chain moves only the count, and a flip in the map chain
-moves only the map's count, by one. The smaller of the two is therefore never
-above the number of cells selected. The flip can still spoil the record, for
-example by sliding a code into the wrong slot, but it cannot make it longer.
-For example, on a crossing with 23 cells selected, a flip that sets bit 4 of
-map_reg for an unselected cell 4 gives a map of 24 cells, while the count
-chain still counts 23, so the record has count 23 and length 230. Before the
-split, the same flip made both the count and the map 24 and the record 7 bits
-longer. In the same way a flip in the record's count or in length_reg leaves
-the pair in disagreement, and the buffer takes the smaller of the two.
+Without an upset the two chains agree and the length is 69 + 7 x count. A
+flip in either chain, in the record's count or in length_reg leaves the count
+and the length in disagreement, and the buffer then cuts the record to the
+smaller of the two and flags it. For example, on a crossing with 23 cells
+selected, a flip that sets bit 4 of map_reg for an unselected cell 4 gives a
+map of 24 cells, while the count chain still counts 23. The record leaves the
+selector with count 24 and length 230 (23 cells), and the buffer keeps 23
+cells, the lowest 23 bits of the map, with the record's and the frame's
+truncation flags set. A flip that clears a bit of count_reg gives count 23
+and length 223 (22 cells) in the same way, and the record is cut to 22 cells
+and flagged.
 
 ================ ========= ===== ==============================================
 Register         Loaded at Chain Content
@@ -372,10 +373,9 @@ half_count_reg   46        count
 half_map_reg     46        map
 packed_count_reg 47        count
 packed_map_reg   47        map
-map_count_reg    48        map   population count of packed_map_reg
-record_reg       58        both  record, count the smaller of packed_count_reg
-                                 and map_count_reg
-length_reg       58        both  69 + 7 x the record's count
+record_reg       58        map   record, count the population count of
+                                 packed_map_reg
+length_reg       58        count 69 + 7 x packed_count_reg
 ================ ========= ===== ==============================================
 
 ======================= === ======== ===========================================
@@ -389,8 +389,9 @@ pack_link_err           in  1        seen with tok_valid[58]
 pack_strobe_err         in  1
 record                  out 405      the specification's record, bits above
                                      its length zero, valid from position 59
-record_length           out 9        69 + 7 x count, registered beside the
-                                     count, valid from position 59
+record_length           out 9        69 + 7 x the count chain's count, equal
+                                     to 69 + 7 x count without an upset,
+                                     valid from position 59
 ======================= === ======== ===========================================
 
 Payload buffer (mt_payload_buffer)
@@ -442,20 +443,34 @@ and at 61 the record itself is cut to the cells that fit.
 
 The cells kept of record n (u_cut) are the smallest of four bounds: the
 record's count, the cells that record_length gives, 48, and the cells that fit
-the free space. The selector keeps the count and the length as two registers
-that must agree, and an upset in either one raises or lowers only that one, so
-taking the smallest never appends more than the crossing's record. The bound
-of 48 keeps the tail sum and the row count within the 405 bits they are sized
-for, whatever the selector hands over. Each bound is a thermometer of 48 bits,
-bit k - 1 set when k cells pass (count >= k, record_length >= 69 + 7k, free >=
-69 + 7k), and the width of 48 is itself the fourth bound. The smallest bound
-is then the AND of the three thermometers and the cut is its top edge, with no
-adder in the way. The record's own flag is set when the free space, not the
-record, was the smallest. For example, with 300 bits free, a record of 23
-cells (230 bits) whose count an upset has raised to 55 gives thermometers of
-48, 23, 48 and 33 cells, so 23 cells are kept, unflagged, as if nothing had
-happened. With 200 bits free the free space allows 18 cells, so the record is
-cut to 18 and flagged.
+the free space. The record's count is its map's population count and the
+length comes from the selector's count chain, so an upset in either chain, or
+in either register, raises or lowers only one of them, and taking the smallest
+never appends more than the crossing's record. The bound of 48 keeps the tail
+sum and the row count within the 405 bits they are sized for, whatever the
+selector hands over. Each bound is a thermometer of 48 bits, bit k - 1 set
+when k cells pass (count >= k, record_length >= 69 + 7k, free >= 69 + 7k), and
+the width of 48 is itself the fourth bound. The smallest bound is then the AND
+of the three thermometers and the cut is its top edge, with no adder in the
+way.
+
+The record's own flag (cut_short in u_cut) is set when the free space cut the
+record, and also when record_length differs from 69 + 7 x count, because
+then the count and the map disagree and the map and codes may no longer pair
+up. That compare is a 9-bit add and an equality beside the thermometers at 59,
+so it adds no cycle. The frame's flag takes the same bit, and the cut of
+mt_record_cut then keeps the map's lowest set bits up to the cut, as for a
+record cut to its room. For example, with 300 bits free, a record of 23 cells
+(230 bits) whose count an upset has raised to 55 gives thermometers of 48, 23,
+48 and 33 cells, so 23 cells are kept, and the record and its frame are
+flagged because 69 + 7 x 55 is not 230. With 200 bits free and no upset the
+free space allows 18 cells, so the record is cut to 18 and flagged.
+
+The check sees the map only through the count that the selector took from it
+at 58. A flip in the map bits of the selector's record register after that
+edge, while the buffer reads it at 59 to 61, is not seen: the record keeps its
+count, and it leaves unflagged with a map one cell off or with the map and the
+codes out of pair.
 
 The count that mt_record_cut writes into the record is the cut itself, and it
 clears the map past that many cells and the codes from that slot up, so the
