@@ -11,6 +11,8 @@ module mt_i2c_target_checker (
     input logic       write_valid_reg,
     input logic       read_take_reg,
     input logic [1:0] line_reg,
+    input logic [1:0] line_sync,
+    input logic [7:0] filter_reg,
     input logic       start_cond,
     input logic       stop_cond
 );
@@ -82,6 +84,24 @@ module mt_i2c_target_checker (
   start_stop_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(start_cond && stop_cond));
 
+  // The synchronizer samples the pins through reset, so its output is the bus and not a reset
+  // value. Every filter stage must take it on each of the two edges after reset, or a bus held
+  // low across reset exit turns into a START.
+  logic [7:0] seed;
+
+  assign seed = {4{line_sync}};
+
+  `MT_ANTECEDENT(mt_i2c_target_checker, seed_from_bus, clk, !rst_n || !reset_seen, $rose(rst_n))
+  seed_from_bus :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
+      rst_n
+  ) |=> filter_reg == $past(
+      seed
+  ) ##1 filter_reg == $past(
+      seed
+  ))
+  else $error("filter %b after reset, the bus read %b", $sampled(filter_reg), $past(line_sync));
+
   // A condition acted on within five cycles of reset exit comes from pin edges
   // while the core was in reset, which the target must not take
   localparam int unsigned SETTLE_CYCLES = 5;
@@ -113,6 +133,8 @@ bind mt_i2c_target mt_i2c_target_checker u_mt_i2c_target_checker (
     .write_valid_reg(write_valid_reg),
     .read_take_reg  (read_take_reg),
     .line_reg       (line_reg),
+    .line_sync      (line_sync),
+    .filter_reg     (filter_reg),
     .start_cond     (start_cond),
     .stop_cond      (stop_cond)
 );

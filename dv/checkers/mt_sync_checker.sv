@@ -1,19 +1,14 @@
-// Bound checker for mt_sync: two-edge latency and reset value.
+// Bound checker for mt_sync: two-edge latency.
 `include "mt_antecedent.svh"
 
 module mt_sync_checker #(
-    parameter int WIDTH = 1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int WIDTH = 1
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic [WIDTH-1:0] d,
     input logic [WIDTH-1:0] q
 );
-
-  `MT_ANTECEDENT(mt_sync_checker, a_reset_value, clk, 1'b0, !rst_n)
-  a_reset_value :
-  assert property (@(posedge clk) !rst_n |=> q == RESET_VALUE);
 
   // Edges seen since time 0. Before the second one $past reads the start
   // state, which a random initial state can make look like a released reset.
@@ -34,8 +29,7 @@ module mt_sync_checker #(
 endmodule
 
 bind mt_sync mt_sync_checker #(
-    .WIDTH(WIDTH),
-    .RESET_VALUE(RESET_VALUE)
+    .WIDTH(WIDTH)
 ) u_mt_sync_checker (
     .clk(clk),
     .rst_n(rst_n),
