@@ -1,5 +1,5 @@
-// Payload buffer at small size: row pointers inside the RAM, occupancy bound and records cut only
-// with both flags
+// Payload buffer at small size: row pointers inside the RAM, occupancy bound, records cut only
+// with both flags, and a record whose length disagrees with its count flagged
 `include "mt_defs.vh"
 
 module payload_buffer_harness #(
@@ -15,7 +15,8 @@ module payload_buffer_harness #(
     input logic                                             discard,
     input logic                                             output_reset,
     input logic                                             training,
-    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] next_record
+    input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] next_record,
+    input logic [                          `MT_START_W-1:0] next_length_flip
 );
 
   localparam int L = `MT_L;
@@ -57,21 +58,26 @@ module payload_buffer_harness #(
     end
   end
 
-  // Record presented from position RECORD_POS, its length from its cell count
+  // Record presented from position RECORD_POS, its length from its cell count, with at most one
+  // bit of the length flipped as an upset in the selector would. The row proof keeps the length
+  // whole.
   logic [RECORD_W-1:0] record;
   logic [COUNT_W-1:0] record_count;
   logic [LENGTH_W-1:0] record_length;
+  logic [LENGTH_W-1:0] length_flip;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       record <= '0;
+      length_flip <= '0;
     end else if (tok_valid[RECORD_POS-1]) begin
       record <= next_record;
+      length_flip <= ROWS_ONLY ? '0 : next_length_flip;
     end
   end
 
   assign record_count = record[CNUM_W+:COUNT_W];
-  assign record_length = LENGTH_W'(`MT_REC_EMPTY_W + `MT_ECODE_W * record_count);
+  assign record_length = LENGTH_W'(`MT_REC_EMPTY_W + `MT_ECODE_W * record_count) ^ length_flip;
 
   logic [PAYLOAD_W-1:0] buf_payload;
   logic [`MT_POINTER_W-1:0] buf_pointer;
@@ -121,6 +127,7 @@ module payload_buffer_harness #(
       assume (since_start == 5'(SLOT));
     end
     assume (next_record[CNUM_W+:COUNT_W] <= `MT_CELLS);
+    assume ((next_length_flip & (next_length_flip - 1'b1)) == '0);
     assume (cfg_buf_payload_cap >= `MT_REC_EMPTY_W);
     assume (cfg_buf_payload_cap <= PAYLOAD_W);
   end
@@ -144,6 +151,12 @@ module payload_buffer_harness #(
       end
       if (tok_valid[OUT_POS] && u_buffer.append && u_buffer.cut != record_count) begin
         assert (u_buffer.cut_short && buf_trunc);
+      end
+      if (tok_valid[OUT_POS] && u_buffer.append && length_flip != '0) begin
+        assert (u_buffer.cut_short && buf_trunc);
+      end
+      if (tok_valid[OUT_POS] && u_buffer.append) begin
+        assert (u_buffer.cut <= record_count);
       end
     end
   end
