@@ -405,20 +405,21 @@
         tb_log.error($sformatf("%s: only %0d later records compared", what, checked));
     endfunction
 
-    task test_record_length_upset();
-      mt_tb_config     next;
-      mt_tb_config     layout;
-      longint          target_period;
-      record_register_e registers [4] = '{RECORD_COUNT, RECORD_HALF_COUNT, RECORD_PACKED_COUNT, RECORD_FIELD_COUNT};
-      string           names [4] = '{"count_reg", "half_count_reg", "packed_count_reg", "record_reg count field"};
-      // Cycles after the crossing's strobe in which a flip reaches the edge
-      // that reads the register's value for the record
-      int              positions [4] = '{46, 47, 53, 59};
-      int              map_position = 26;
+    // Count registers of the selector, and the cycles after the crossing's
+    // strobe in which a flip reaches the edge that reads the register's value
+    // for the record
+    record_register_e    count_registers [4] = '{RECORD_COUNT, RECORD_HALF_COUNT, RECORD_PACKED_COUNT,
+                                                 RECORD_FIELD_COUNT};
+    string               count_names [4] = '{"count_reg", "half_count_reg", "packed_count_reg",
+                                             "record_reg count field"};
+    int                  count_positions [4] = '{46, 47, 53, 59};
+    int                  map_position = 26;
 
-      // Bring-up in the threshold-sum mode, every link enabled. The gains and
-      // thresholds keep their reset values (1.0 and 4095), which the cell
-      // source can both meet and miss, to save the I2C time of 192 bytes.
+    // Bring-up in the threshold-sum mode, every link enabled. The gains and
+    // thresholds keep their reset values (1.0 and 4095), which the cell
+    // source can both meet and miss, to save the I2C time of 192 bytes.
+    task bring_up_records(output longint target_period);
+      mt_tb_config next;
       start_threshold_watch();
       power_up();
       next = new();
@@ -436,12 +437,6 @@
       record_table.copy_from(next);
       record_cap = next.payload_cap;
       record_capacity = BUF_DEPTH * record_cap;
-      for (int links = 0; links <= `MT_IN_LINKS; links++) begin
-        layout = new();
-        layout.copy_from(next);
-        layout.link_enable = (12'd1 << links) - 12'd1;
-        record_layouts.push_back(layout);
-      end
 
       shadow.copy_from(next);
       commit(400, target_period);
@@ -449,17 +444,13 @@
       watch.plan_table(switch_at, next);
       watch.plan_check(switch_at, 1'b0, 1'b1);
       watch.plan_resync(switch_at);
-
-      // Every injection planned ahead, from the commit's crossing on
       record_period = target_period;
       record_queue = 0;
-      foreach (registers[k])
-        for (int b = 0; b < `MT_REC_COUNT_W; b++) plan_upset(registers[k], names[k], positions[k], b);
-      plan_upset(RECORD_MAP, "map_reg", map_position, rng.range(0, `MT_CELLS - 1));
-      repeat (4) plan_record(0);
-      $display("record_length_upset: P %0d, BUF_DEPTH %0d, %0d injections over crossings from period %0d to %0d",
-               record_cap, BUF_DEPTH, upset_period.size(), target_period, record_period - 1);
+    endtask
 
+    // Flips, expected frames and the scoreboard's masks of every planned
+    // injection, then the commit's crossing
+    task arm_record_flips();
       if (WITH_DUT != 0) begin
         foreach (upset_period[i]) begin
           for (longint p = upset_first[i]; p <= upset_last[i]; p++) frame_wanted[frame_cycle(p)] = 1'b1;
@@ -476,7 +467,29 @@
       wait_cycle(switch_at + SLOT);
       active.copy_from(shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+    endtask
 
+    task test_record_length_upset();
+      mt_tb_config layout;
+      longint      target_period;
+
+      bring_up_records(target_period);
+      for (int links = 0; links <= `MT_IN_LINKS; links++) begin
+        layout = new();
+        layout.copy_from(record_table);
+        layout.link_enable = (12'd1 << links) - 12'd1;
+        record_layouts.push_back(layout);
+      end
+
+      // Every injection planned ahead, from the commit's crossing on
+      foreach (count_registers[k])
+        for (int b = 0; b < `MT_REC_COUNT_W; b++) plan_upset(count_registers[k], count_names[k], count_positions[k], b);
+      plan_upset(RECORD_MAP, "map_reg", map_position, rng.range(0, `MT_CELLS - 1));
+      repeat (4) plan_record(0);
+      $display("record_length_upset: P %0d, BUF_DEPTH %0d, %0d injections over crossings from period %0d to %0d",
+               record_cap, BUF_DEPTH, upset_period.size(), target_period, record_period - 1);
+
+      arm_record_flips();
       upsets_changed = 0;
       foreach (upset_period[i]) begin
         wait_cycle(frame_cycle(upset_last[i]) + 1);
@@ -493,10 +506,358 @@
       check_planned();
     endtask
 
+    // Count and map disagreement
+    //
+    // Each injection clears a count bit, sets a map bit of a cell below
+    // threshold or clears one of a selected cell, in record n of its own stretch
+    // of crossings. The queue is empty ahead of record n, so record n is never
+    // cut for room, and the flag of a record that comes out cut can only come
+    // from the disagreement.
+    localparam int LATER_RECORDS = 4;
+
+    bit [`MT_CELLS-1:0]  upset_cells [$];
+    int                  upset_count_after [$];
+    bit [`MT_CELLS-1:0]  upset_map_after [$];
+
+    function int cells_fitting(int room);
+      int cells;
+      cells = (room - `MT_REC_EMPTY_W) / `MT_CODE_W;
+      return (cells > `MT_CELLS - 1) ? `MT_CELLS - 1 : cells;
+    endfunction
+
+    function bit [`MT_CELLS-1:0] draw_cells(int count);
+      int order [`MT_CELLS];
+      int pick;
+      int held;
+      bit [`MT_CELLS-1:0] cells;
+      foreach (order[i]) order[i] = i;
+      cells = '0;
+      for (int i = 0; i < count; i++) begin
+        pick = rng.range(i, `MT_CELLS - 1);
+        held = order[i];
+        order[i] = order[pick];
+        order[pick] = held;
+        cells[order[i]] = 1'b1;
+      end
+      return cells;
+    endfunction
+
+    function bit [`MT_CELLS-1:0] lowest_cells(bit [`MT_CELLS-1:0] cells, int count);
+      bit [`MT_CELLS-1:0] kept;
+      int                 taken;
+      kept = '0;
+      taken = 0;
+      for (int i = 0; i < `MT_CELLS; i++)
+        if (cells[i] && taken < count) begin
+          kept[i] = 1'b1;
+          taken++;
+        end
+      return kept;
+    endfunction
+
+    // The record of the next period, with exactly these cells above threshold
+    function void plan_cells(bit [`MT_CELLS-1:0] cells);
+      int length;
+      length = `MT_REC_EMPTY_W + `MT_CODE_W * $countones(cells);
+      if (length > record_room())
+        $fatal(1, "record of %0d bits planned into %0d bits of room", length, record_room());
+      queue_before[record_period] = record_queue;
+      length_of[record_period] = length;
+      u_source.cells.plan_load(record_period, record_table, (cells == 0) ? `MT_REC_EMPTY_W : RECORD_FULL_W, cells);
+      record_queue = record_queue - queue_take(record_queue) + length;
+      record_period++;
+    endfunction
+
+    // Two empty records, the one of cells, a few random ones and empty ones
+    // until the frame after them takes the whole queue. Frame n - 1 then
+    // starts with record n - 2 at bit 0, and record n finds the queue empty.
+    function void plan_disagreement(record_register_e flipped, string name, int position, int flip_bit,
+                                    bit [`MT_CELLS-1:0] cells, int count_after, bit [`MT_CELLS-1:0] map_after);
+      longint n;
+      while (record_queue > record_cap) plan_cells('0);
+      repeat (2) plan_cells('0);
+      n = record_period;
+      plan_cells(cells);
+      repeat (LATER_RECORDS) plan_cells(draw_cells(rng.range(0, cells_fitting(record_room()))));
+      while (record_queue > record_cap) plan_cells('0);
+
+      upset_period.push_back(n);
+      upset_first.push_back(n - 1);
+      upset_last.push_back(record_period);
+      upset_cycle.push_back(u_source.phase0_of(n) + position);
+      upset_register.push_back(flipped);
+      upset_bit.push_back(flip_bit);
+      upset_name.push_back($sformatf("%s[%0d]", name, flip_bit));
+      upset_cells.push_back(cells);
+      upset_count_after.push_back(count_after);
+      upset_map_after.push_back(map_after);
+    endfunction
+
+    function void plan_count_cleared(int register, int flip_bit);
+      int                 count;
+      bit [`MT_CELLS-1:0] cells;
+      do count = rng.range(1, cells_fitting(record_capacity));
+      while (!count[flip_bit]);
+      cells = draw_cells(count);
+      plan_disagreement(count_registers[register], count_names[register], count_positions[register], flip_bit,
+                        cells, count & ~(1 << flip_bit), cells);
+    endfunction
+
+    function void plan_map_flip(bit set);
+      bit [`MT_CELLS-1:0] cells;
+      int                 flipped;
+      cells = draw_cells(rng.range(1, cells_fitting(record_capacity)));
+      do flipped = rng.range(0, `MT_CELLS - 1);
+      while (cells[flipped] == set);
+      plan_disagreement(RECORD_MAP, "map_reg", map_position, flipped, cells, $countones(cells),
+                        cells ^ (`MT_CELLS'(1) << flipped));
+    endfunction
+
+    // Records of the periods from first - 1 on, read from the frames of the
+    // periods first to last by their counts. Record first - 1 starts at bit 0
+    // of frame first, and frame p never carries record p or a later one.
+    // Returns 0 when the stream cannot be followed.
+    function bit read_records(string what, string whose, ref bit [FRAME_BITS-1:0] frames [longint],
+                              input longint first, input longint last, ref bit bits [$], ref int starts [longint],
+                              ref int lengths [longint], output int pointers_wrong, output int fill_wrong);
+      bit [FRAME_BITS-1:0] frame;
+      int                  start;
+      int                  position;
+      int                  first_start;
+      int                  pointer;
+      int                  count;
+      longint              record;
+      bit                  in_record;
+
+      start = record_table.field_start[`MT_FIELD_PAYLOAD];
+      bits.delete();
+      pointers_wrong = 0;
+      fill_wrong = 0;
+      record = first - 1;
+      in_record = 1'b0;
+      for (longint p = first; p <= last; p++) begin
+        frame = frames[frame_cycle(p)];
+        first_start = `MT_POINTER_NONE;
+        position = 0;
+        while (position < record_cap) begin
+          if (!in_record) begin
+            if (record >= p) break;
+            in_record = 1'b1;
+            starts[record] = bits.size();
+            lengths[record] = `MT_REC_EMPTY_W;
+            if (first_start == `MT_POINTER_NONE) first_start = position;
+          end
+          bits.push_back(frame[start+position]);
+          position++;
+          if (bits.size() - starts[record] == `MT_CNUM_W + `MT_REC_COUNT_W) begin
+            count = stream_field(bits, starts[record] + `MT_CNUM_W, `MT_REC_COUNT_W);
+            if (count > `MT_CELLS) begin
+              tb_log.error($sformatf("%s: the %s stream has a record of crossing %0d with a count of %0d", what, whose,
+                                     u_source.crossing_at(u_source.phase0_of(record)), count));
+              return 1'b0;
+            end
+            lengths[record] = `MT_REC_EMPTY_W + `MT_CODE_W * count;
+          end
+          if (bits.size() - starts[record] == lengths[record]) begin
+            in_record = 1'b0;
+            record++;
+          end
+        end
+        for (int b = position; b < record_cap; b++)
+          if (frame[start+b]) begin
+            if (fill_wrong == 0)
+              tb_log.error($sformatf("%s: the %s frame of crossing %0d has payload bit %0d set past the queue", what,
+                                     whose, u_source.crossing_at(u_source.phase0_of(p)), b));
+            fill_wrong++;
+            break;
+          end
+        pointer = record_table.field_value(frame, `MT_FIELD_POINTER);
+        if (pointer != first_start) begin
+          if (pointers_wrong == 0)
+            tb_log.error($sformatf("%s: the %s frame of crossing %0d has record pointer %0d, the stream gives %0d", what,
+                                   whose, u_source.crossing_at(u_source.phase0_of(p)), pointer, first_start));
+          pointers_wrong++;
+        end
+      end
+      if (record < last) begin
+        tb_log.error($sformatf("%s: the %s stream ends inside the record of crossing %0d", what, whose,
+                               u_source.crossing_at(u_source.phase0_of(record))));
+        return 1'b0;
+      end
+
+      // Every record of its own crossing, so that a record that carries
+      // more or fewer codes than its count shows at the next one
+      for (longint r = first - 1; r < last; r++)
+        if (stream_field(bits, starts[r], `MT_CNUM_W) != u_source.crossing_at(u_source.phase0_of(r))) begin
+          tb_log.error($sformatf("%s: the %s stream has crossing number %0d at bit %0d, where the record of crossing %0d starts",
+                                 what, whose, stream_field(bits, starts[r], `MT_CNUM_W), starts[r],
+                                 u_source.crossing_at(u_source.phase0_of(r))));
+          return 1'b0;
+        end
+      return 1'b1;
+    endfunction
+
+    function bit [`MT_CELLS-1:0] record_map(ref bit bits [$], input int first);
+      bit [`MT_CELLS-1:0] map;
+      for (int i = 0; i < `MT_CELLS; i++) map[i] = bits[first+`MT_REC_HDR_W+i];
+      return map;
+    endfunction
+
+    function void judge_disagreement(int index);
+      longint             n;
+      longint             first;
+      longint             last;
+      string              what;
+      longint             held;
+      longint             wanted;
+      bit                 model_bits [$];
+      bit                 block_bits [$];
+      int                 model_start [longint];
+      int                 block_start [longint];
+      int                 model_length [longint];
+      int                 block_length [longint];
+      int                 pointers_wrong;
+      int                 fill_wrong;
+      int                 count;
+      int                 cut;
+      bit [`MT_CELLS-1:0] map;
+      bit [`MT_CELLS-1:0] kept;
+      bit                 record_flag;
+      bit                 frame_flag;
+      int                 shift;
+      int                 checked;
+      longint             checked_bits;
+      int                 records_wrong;
+      bit                 differs;
+
+      n = upset_period[index];
+      first = upset_first[index];
+      last = upset_last[index];
+      what = $sformatf("upset %0d (%s at cycle %0d, record of crossing %0d)", index, upset_name[index],
+                       upset_cycle[index], u_source.crossing_at(u_source.phase0_of(n)));
+
+      // The flip must meet record n in its register
+      if (!record_flip_before.exists(upset_cycle[index])) begin
+        tb_log.error($sformatf("%s: the flip was not made", what));
+        return;
+      end
+      held = record_flip_before[upset_cycle[index]];
+      wanted = (upset_register[index] == RECORD_MAP) ? longint'(upset_cells[index]) :
+                                                       longint'($countones(upset_cells[index]));
+      if (held != wanted) begin
+        tb_log.error($sformatf("%s: the register held %0h, not the record's %0h", what, held, wanted));
+        return;
+      end
+
+      for (longint p = first; p <= last; p++)
+        if (!frame_expected.exists(frame_cycle(p)) || !frame_block.exists(frame_cycle(p))) begin
+          tb_log.error($sformatf("%s: no frame of crossing %0d at cycle %0d to judge", what,
+                                 u_source.crossing_at(u_source.phase0_of(p)), frame_cycle(p)));
+          return;
+        end
+
+      // The model's stream must be the plan's, with nothing cut
+      if (!read_records(what, "expected", frame_expected, first, last, model_bits, model_start, model_length,
+                        pointers_wrong, fill_wrong))
+        return;
+      if (pointers_wrong + fill_wrong != 0) return;
+      for (longint r = first - 1; r < last; r++)
+        if (model_length[r] != length_of[r] || model_bits[model_start[r]+`MT_CNUM_W+`MT_REC_COUNT_W]) begin
+          tb_log.error($sformatf("%s: the expected record of crossing %0d is %0d bits long, flag %0d, the plan gives %0d, not cut",
+                                 what, u_source.crossing_at(u_source.phase0_of(r)), model_length[r],
+                                 model_bits[model_start[r]+`MT_CNUM_W+`MT_REC_COUNT_W], length_of[r]));
+          return;
+        end
+      if (record_map(model_bits, model_start[n]) != upset_cells[index]) begin
+        tb_log.error($sformatf("%s: the expected record has map %012h, the plan %012h", what,
+                               record_map(model_bits, model_start[n]), upset_cells[index]));
+        return;
+      end
+
+      // The block's stream, followed by the counts of its own records
+      if (!read_records(what, "block", frame_block, first, last, block_bits, block_start, block_length,
+                        pointers_wrong, fill_wrong))
+        return;
+
+      // Record n: cut to the smaller of count and map, and flagged
+      count = stream_field(block_bits, block_start[n] + `MT_CNUM_W, `MT_REC_COUNT_W);
+      map = record_map(block_bits, block_start[n]);
+      record_flag = block_bits[block_start[n]+`MT_CNUM_W+`MT_REC_COUNT_W];
+      frame_flag = record_table.field_value(frame_block[frame_cycle(n)], `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1;
+      cut = ($countones(upset_map_after[index]) < upset_count_after[index]) ? $countones(upset_map_after[index]) :
+                                                                              upset_count_after[index];
+      kept = lowest_cells(upset_map_after[index], cut);
+      if (!record_flag || !frame_flag)
+        tb_log.error($sformatf("%s: check count and map disagree without a flag: count %0d against %0d cells in the map, the record carries %0d cells with record flag %0d and frame flag %0d",
+                               what, upset_count_after[index], $countones(upset_map_after[index]), count, record_flag,
+                               frame_flag));
+      if (count != $countones(map))
+        tb_log.error($sformatf("%s: the record's count is %0d, its map holds %0d cells", what, count, $countones(map)));
+      if (count != cut || map != kept)
+        tb_log.error($sformatf("%s: the record carries %0d cells with map %012h, the smaller of count %0d and map %0d keeps %0d with map %012h",
+                               what, count, map, upset_count_after[index], $countones(upset_map_after[index]), cut,
+                               kept));
+
+      // Records before n in place, those after n + 1 at the shift, bit for bit
+      shift = block_start[n+2] - model_start[n+2];
+      checked = 0;
+      checked_bits = 0;
+      records_wrong = 0;
+      for (longint r = first - 1; r < last; r++) begin
+        if (r == n || r == n + 1) continue;
+        differs = block_length[r] != model_length[r] || (r < n && block_start[r] != model_start[r]);
+        for (int b = 0; b < model_length[r] && !differs; b++)
+          if (block_bits[block_start[r]+b] != model_bits[model_start[r]+b]) differs = 1'b1;
+        if (differs) begin
+          if (records_wrong == 0)
+            tb_log.error($sformatf("%s: record of crossing %0d differs from the model's (shift %0d bits)", what,
+                                   u_source.crossing_at(u_source.phase0_of(r)), block_start[r] - model_start[r]));
+          records_wrong++;
+        end else if (r > n) begin
+          checked++;
+          checked_bits += model_length[r];
+        end
+      end
+
+      $display("record_count_map_flag: %s: count %0d and %0d cells in the map give a record of %0d cells (map %0d), record flag %0d, frame flag %0d, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d record pointers and %0d fills wrong",
+               what, upset_count_after[index], $countones(upset_map_after[index]), count, $countones(map),
+               record_flag, frame_flag, shift, checked, checked_bits, records_wrong, pointers_wrong, fill_wrong);
+      if (records_wrong + pointers_wrong + fill_wrong != 0)
+        tb_log.error($sformatf("%s: %0d records, %0d record pointers and %0d fills differ from the model's stream",
+                               what, records_wrong, pointers_wrong, fill_wrong));
+      if (checked < LATER_RECORDS - 1)
+        tb_log.error($sformatf("%s: only %0d later records compared", what, checked));
+    endfunction
+
+    task test_record_count_map_flag();
+      longint target_period;
+
+      bring_up_records(target_period);
+      foreach (count_registers[k])
+        for (int b = 0; b < `MT_REC_COUNT_W; b++) plan_count_cleared(k, b);
+      plan_map_flip(1'b1);
+      plan_map_flip(1'b0);
+      repeat (4) plan_cells('0);
+      $display("record_count_map_flag: P %0d, BUF_DEPTH %0d, %0d injections over crossings from period %0d to %0d",
+               record_cap, BUF_DEPTH, upset_period.size(), target_period, record_period - 1);
+
+      arm_record_flips();
+      foreach (upset_period[i]) begin
+        wait_cycle(frame_cycle(upset_last[i]) + 1);
+        if (WITH_DUT != 0) judge_disagreement(i);
+      end
+      wait_cycle(frame_cycle(record_period - 1) + 1);
+      if (WITH_DUT != 0 && record_flips_done != upset_period.size())
+        tb_log.error($sformatf("%0d flips made, %0d planned", record_flips_done, upset_period.size()));
+      report_stream("record_count_map_flag");
+      check_planned();
+    endtask
+
     task run_upset_test(string name, output bit found);
       found = 1'b1;
       case (name)
-        "record_length_upset": test_record_length_upset();
-        default:               found = 1'b0;
+        "record_length_upset":   test_record_length_upset();
+        "record_count_map_flag": test_record_count_map_flag();
+        default:                 found = 1'b0;
       endcase
     endtask

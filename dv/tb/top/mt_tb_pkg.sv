@@ -449,11 +449,12 @@ package mt_tb_pkg;
 
     // Energy rises with the code at a fixed gain, so the cells at or above
     // boundary[i] are exactly those selected. Cells of a link disabled in
-    // LINK_ENABLE are never drawn above threshold, since they always read zero.
-    function void set_boundaries(mt_tb_config layout);
+    // LINK_ENABLE are never drawn above threshold, since they always read zero,
+    // and neither are cells left out of cells.
+    function void set_boundaries(mt_tb_config layout, bit [`MT_CELLS-1:0] cells = '1);
       usable.delete();
       foreach (boundary[i]) begin
-        if (layout.link_enable[i/`MT_CELLS_PER_LINK]) usable.push_back(i);
+        if (layout.link_enable[i/`MT_CELLS_PER_LINK] && cells[i]) usable.push_back(i);
         boundary[i] = 7'h7F;
         for (int c = 126; c >= 0; c--) if (energy(7'(c), layout.gain[i]) >= layout.threshold[i]) boundary[i] = 7'(c);
         if (layout.threshold[i] < 1 || energy(boundary[i], layout.gain[i]) < layout.threshold[i])
@@ -478,27 +479,30 @@ package mt_tb_pkg;
 
     // Loads planned from a front-end period on, so that a new table's load
     // starts with its commit crossing
-    local longint      plan_from [$];
-    local real         plan_bits [$];
-    local mt_tb_config plan_layout [$];
+    local longint             plan_from [$];
+    local real                plan_bits [$];
+    local mt_tb_config        plan_layout [$];
+    local bit [`MT_CELLS-1:0] plan_cells [$];
 
-    function void plan_load(longint period, mt_tb_config layout, real bits);
+    function void plan_load(longint period, mt_tb_config layout, real bits, bit [`MT_CELLS-1:0] cells = '1);
       mt_tb_config copy;
       copy = new();
       copy.copy_from(layout);
       plan_from.push_back(period);
       plan_bits.push_back(bits);
       plan_layout.push_back(copy);
+      plan_cells.push_back(cells);
     endfunction
 
     function void start_period(longint number);
       while (plan_from.size() > 0 && plan_from[0] <= number) begin
-        set_boundaries(plan_layout[0]);
+        set_boundaries(plan_layout[0], plan_cells[0]);
         set_record_bits(plan_bits[0]);
         kind = CELLS_OCCUPANCY;
         void'(plan_from.pop_front());
         void'(plan_bits.pop_front());
         void'(plan_layout.pop_front());
+        void'(plan_cells.pop_front());
       end
     endfunction
 
