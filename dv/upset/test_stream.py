@@ -107,6 +107,26 @@ def test_shifted_stream_confined():
     assert judge_frames(miscounted) is None
 
 
+def cut_by_rule(stream_records, ordinal, keep):
+    """The record cut to its first keep cells and flagged, as after a count and map that disagree."""
+    changed = list(stream_records)
+    bits = changed[ordinal]
+    cells = {cell: stream.bits_value(bits, 69 + 7 * k, 7)
+             for k, cell in enumerate(c for c in range(48) if bits[21 + c])}
+    kept = {cell: cells[cell] for cell in sorted(cells)[:keep]}
+    changed[ordinal] = record(stream.bits_value(bits, 0, 12), kept, truncated=1)
+    return changed
+
+
+def test_rule_cut_record_confined():
+    cut = cut_by_rule(records(), SPOILED, 1)
+    assert frames(cut)[SPOILED + 2] != frames(records())[SPOILED + 2]
+    # the record's own frame carries the truncation flag, and the later
+    # records move up intact
+    assert judge_frames(cut, {SPOILED: 1 << 2}) is None
+    assert "error flags" in judge_frames(cut, {SPOILED: 1 << 2, SPOILED + 2: 1 << 2})
+
+
 def test_later_record_finding():
     changed = lengthen(records(), SPOILED)
     bits = list(changed[SPOILED + 3])
