@@ -2344,6 +2344,86 @@ map. The registers that the later RTL adds (the count chain's own copy of
 the map, the map's population count and the registered length) are not
 flipped, because the test must also build on the earlier RTL.
 
+Count and map that disagree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flip that clears a count bit, or a flip in the map chain, leaves a record
+whose count and map disagree. The Interface specification ("Radiation
+hardening") cuts such a record to the smaller of the two, keeps that many of
+its map's set bits from the lowest address up, and sets its own truncation
+flag and that of its crossing's frame. The top-level test
+``record_count_map_flag`` checks this rule. It brings the block up and flips
+the registers as ``record_length_upset`` does, but the queue is empty ahead
+of the flipped record, so that record is never cut for room and a flag on it
+can only come from the disagreement.
+
+Each injection gets a stretch of crossings of its own:
+
+1. Empty records until the frame of the next crossing takes the whole queue,
+   and two more, so that frame n - 1 starts with record n - 2 at bit 0.
+2. Record n, with a chosen set of cells above threshold. The cell source
+   takes a mask of the cells it may draw above threshold for this.
+3. Four records of a random number of cells, each within the room left.
+4. Empty records until the frame after them takes the whole queue.
+
+There are 26 injections, each in a different crossing:
+
+============================== ================================================ =====
+Register (``u_threshold_sel``) Flip                                             Cycle
+============================== ================================================ =====
+``count_reg``                  bit 0 to 5 cleared, in a count that has it set   46
+``half_count_reg``             bit 0 to 5 cleared, in a count that has it set   47
+``packed_count_reg``           bit 0 to 5 cleared, in a count that has it set   53
+``record_reg`` (count field)   bit 0 to 5 cleared, in a count that has it set   59
+``map_reg``                    one bit set, of a cell below threshold           26
+``map_reg``                    one bit cleared, of a selected cell              26
+============================== ================================================ =====
+
+Counts are drawn from 1 to 47, so record n (at most 398 bits) fits the empty
+buffer at every build, where BUF_DEPTH x P is 400 bits or more. The register
+must hold record n's count, or its map, when it is flipped.
+
+The test reads the model's stream and the block's from their frames, from
+frame n - 1 on, and follows the records by their counts. A frame never
+carries the record of its own crossing or a later one, so the rest of its
+payload must be zero. For record n it then requires:
+
+* a count equal to the population count of its map,
+* exactly the cut of the rule, so the smaller of the count and the map after
+  the flip, with the map kept from the lowest address up,
+* the record of crossing n + 1 starting where that count ends,
+* its own truncation flag (record bit 18) and the truncation flag of frame n
+  set.
+
+As in ``record_length_upset``, every other record but n + 1 must equal the
+model's bit for bit, the earlier ones in place and the later ones at the
+shift, and every record pointer must give the first record start of the
+block's stream in its frame. The scoreboard leaves frames n and n + 1 to the
+test, and the payload and record pointer of the later frames of the stretch.
+It still checks their truncation flags, which must stay clear. A record that
+leaves without either flag fails the test with the message ``check count and
+map disagree without a flag``. The deliberate test bug
+``count_map_unflagged``, which drops the flag of such a record, must fail the
+test with that message.
+
+Both cases failed on the RTL of commit de0319b, from before the rule, in the
+simulator:
+
+======================================= ========= =========== ===========
+Case                                    Crossings Injections  Result
+                                                  flagged
+======================================= ========= =========== ===========
+seed 81                                 242       0 of 26     fail
+seed 82, MAX_LINKS 4, BUF_DEPTH 4       403       0 of 26     fail
+======================================= ========= =========== ===========
+
+On that RTL every record n already comes out as the rule cuts it, with a
+count that matches its map and every later record equal to the model's,
+because the payload buffer clears the map past the count it keeps
+(Mountaintop-CONC microarchitecture, "Payload buffer"). Only the two flags are missing, so each case fails
+with 26 mismatches, one for each injection, and no other. Seed 81 took 44 s
+of wall time and seed 82 about 3 minutes at a load of 20 on 8 cores.
+
 Coverage
 --------
 
