@@ -1,4 +1,4 @@
-// Record register flips of record_length_upset, included inside g_dut
+// Record register flips of the record upset tests, included inside g_dut
 
     // Each register holds its inverted bit from just after a falling edge to
     // just before the rising edge, as the upset injection above does. A whole
