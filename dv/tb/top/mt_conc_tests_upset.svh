@@ -519,6 +519,8 @@
     int                  upset_count_after [$];
     bit [`MT_CELLS-1:0]  upset_map_after [$];
 
+    // At most 47 cells, so that record n also fits the smallest buffer of
+    // BUF_DEPTH x P = 400 bits
     function int cells_fitting(int room);
       int cells;
       cells = (room - `MT_REC_EMPTY_W) / `MT_CODE_W;
