@@ -2406,23 +2406,32 @@ map disagree without a flag``. The deliberate test bug
 ``count_map_unflagged``, which drops the flag of such a record, must fail the
 test with that message.
 
-Both cases failed on the RTL of commit de0319b, from before the rule, in the
-simulator:
+Both cases were run in the simulator on the RTL of commit de0319b, from
+before the rule, and on the RTL of commit 7b0842c, which follows it. The
+deliberate test bug ran on the later RTL with its own runner:
 
-======================================= ========= =========== ===========
-Case                                    Crossings Injections  Result
-                                                  flagged
-======================================= ========= =========== ===========
-seed 81                                 242       0 of 26     fail
-seed 82, MAX_LINKS 4, BUF_DEPTH 4       403       0 of 26     fail
-======================================= ========= =========== ===========
+=========================== ======= ========= ========== ======
+RTL                         Case    Crossings Injections Result
+                                              flagged
+=========================== ======= ========= ========== ======
+de0319b                     seed 81 242       0 of 26    fail
+\                           seed 82 403       0 of 26    fail
+7b0842c                     seed 81 242       26 of 26   pass
+\                           seed 82 403       26 of 26   pass
+``count_map_unflagged``     seed 81 242       0 of 26    fail
+=========================== ======= ========= ========== ======
 
-On that RTL every record n already comes out as the rule cuts it, with a
-count that matches its map and every later record equal to the model's,
-because the payload buffer clears the map past the count it keeps
-(Mountaintop-CONC microarchitecture, "Payload buffer"). Only the two flags are missing, so each case fails
-with 26 mismatches, one for each injection, and no other. Seed 81 took 44 s
-of wall time and seed 82 about 3 minutes at a load of 20 on 8 cores.
+Seed 82 runs at MAX_LINKS 4, ACC_W 14 and BUF_DEPTH 4 (P = 103), and seed 81
+at the defaults (P = 194). On the earlier RTL every record n already comes
+out as the rule cuts it, with a count that matches its map and every later
+record equal to the model's, because the payload buffer clears the map past
+the count it keeps (Mountaintop-CONC microarchitecture, "Payload buffer").
+Only the two flags are missing, so each case fails with 26 mismatches, one
+for each injection, and no other. Seed 81 gave the same 26 mismatches in
+Verilator. On the later RTL every record n carries the same cells as on the
+earlier one, now with both flags, and every later record is again equal to
+the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
+load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
 
 Coverage
 --------
