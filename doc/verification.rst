@@ -326,7 +326,8 @@ own. The two record length checks added last, the selector's
 ``a_chains_agree`` and the payload buffer's ``a_cut_within_record``, came
 with their covers, which ``tb_mt_threshold_sel`` (3,002 hits) and
 ``tb_mt_payload_buffer`` (13,829) reach at seed 1. They were not in the runs
-below.
+below, and ``a_chains_agree`` has changed since with the rule that flags a
+record whose count and map disagree, so its count was not taken again.
 
 We ran the unit and aligner testbenches of ``make test``, its block
 testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
@@ -503,12 +504,15 @@ relock_after_two_slots the time base relocks after two    relock              a_
                        slots with one strobe at the same                      (port checker)
                        other phase, not four
 record_count_unchecked the selector's record takes the    record_length_upset the test's own check
-                       count chain's count alone, without                     of the later records
-                       the map's population count                             and flags
+                       count chain's count instead of the                     of the later records
+                       map's population count                                 and flags
+count_map_unflagged    the payload buffer never sees a    record_count_map_   the test's own check
+                       count and length that disagree     flag                that a disagreeing
+                       (``disagree = 1'b0``)                                  record is flagged
 ====================== ================================== =================== ====================
 
-The last one is caught by the test itself rather than by a bound assertion,
-because the selector's checker is off around each flip. Its row names the
+The last two are caught by the test itself rather than by a bound assertion,
+because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
 Verilator builds
@@ -2203,9 +2207,10 @@ should be in a unit that threshold-sum frames do not use. So the design was
 wrong in the first case, and the campaign charged the second to the wrong
 flop.
 
-The selector now carries the count and the map in two chains and takes the
-smaller of the count and the map's population count, and the payload buffer
-takes at most 48 cells and never more than the record's count or length give
+The selector now carries the count and the map in two chains. It writes the
+map's population count into the record and the count chain's count as the
+record's length, and the payload buffer takes at most 48 cells and never more
+than the record's count or length give, and flags a record whose two disagree
 (Mountaintop-CONC microarchitecture, "Threshold-sum selector" and "Payload
 buffer"). The runner now judges every later injection of a simulation again
 once a window is a finding, propagated or a hang. The selector's unit
