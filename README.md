@@ -81,7 +81,7 @@ make lint test elab coverage formal mutants
 sets. `make test` runs every case of dv/tests/cases/top_tests.txt once (test,
 seed and build parameters: the defaults or one of the two other lint sets),
 and the block, unit and aligner testbenches once, all with every unit's
-assertions bound. It also runs four planted test bugs that must fail, the
+assertions bound. It also runs five planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 top-level cases and all testbenches but the configuration unit's two run in
@@ -174,19 +174,22 @@ syn/README.rst).
   error comes from the 8-bit fractions of the normalizer, which the
   requirements fix: fed the normalizer's own fractions, the floating-point
   network agrees to 100% at width 5.
-- An upset that clears a bit of a record's cell count, or of its map in the
-  selector, still shortens that record, because the selector and the payload
-  buffer take the smaller of two counts that must agree and cannot tell which
-  one is right. A shorter record leaves more room, so when the buffer is
-  nearly full a later record that would have been cut without the upset can
-  fit whole, and its frame then differs from a run without the upset by
-  carrying that record whole and unflagged. The specification first forbade
-  any change of a later frame's flag, and now forbids only a gained flag
-  (Mountaintop-CONC interface specification, "Radiation hardening"), because
-  such a frame carries nothing wrong. Only a third count to vote with would
-  keep the later frames exactly as without the upset. No test aims at a
-  cleared bit: `record_length_upset` sets bits of an empty record, which
-  could only lengthen it.
+- An upset that clears a bit of a record's cell count, or flips a bit of its
+  map, between the selector's compare and its record register still shortens
+  that record, but it no longer leaves as a plausible wrong one. The
+  selector writes the map's own population count into the record and the
+  count chain's count as its length, and the payload buffer cuts a record
+  whose two disagree to the smaller, keeps that many of its map bits from the
+  lowest address up, and sets the record's own truncation flag and its
+  frame's (Mountaintop-CONC interface specification, "Radiation hardening";
+  `record_count_map_flag`). A shorter record leaves more room, so when the
+  buffer is nearly full a later record that would have been cut without the
+  upset can fit whole, and its frame then carries it whole and unflagged,
+  which the specification allows. A flip in the map bits of the selector's
+  record register, after the count has been taken from them, is still not
+  seen, and that record leaves unflagged with its map one cell off its
+  codes. Catching it would need the population count again in the buffer,
+  after position 59, where the frame's flag is already due.
 - The payload buffer's queued bits (its tail row and its RAM rows) have no
   error correction. A flip there spoils one bit of one queued record, in the
   frame that takes it, up to BUF_DEPTH crossings later, which the
@@ -341,11 +344,7 @@ syn/README.rst).
   dense layer's `a_within_limit` cannot fail at LATENT_WIDTH 9. The antecedent
   covers count in the team's simulator only, because Verilator builds leave
   them out.
-- The I2C target's synchronizer now samples the pins through reset (its
-  reset input is tied high), so the synchronizer checker's reset-value
-  assertion, bound to that one instance at the top level, can no longer
-  fire there. `tb_mt_sync` still checks the reset value of the cell.
-  The two payload buffer checkers compute the whole length of a record with
+- The two payload buffer checkers compute the whole length of a record with
   the same twelve lines, one in the unit checker and one in the formal
   twin, which a shared function could serve.
 - The port proof (`make formal`, strobe_ports) closes only with helper
