@@ -326,7 +326,8 @@ own. The two record length checks added last, the selector's
 ``a_chains_agree`` and the payload buffer's ``a_cut_within_record``, came
 with their covers, which ``tb_mt_threshold_sel`` (3,002 hits) and
 ``tb_mt_payload_buffer`` (13,829) reach at seed 1. They were not in the runs
-below.
+below, and ``a_chains_agree`` has changed since with the rule that flags a
+record whose count and map disagree, so its count was not taken again.
 
 We ran the unit and aligner testbenches of ``make test``, its block
 testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
@@ -503,12 +504,15 @@ relock_after_two_slots the time base relocks after two    relock              a_
                        slots with one strobe at the same                      (port checker)
                        other phase, not four
 record_count_unchecked the selector's record takes the    record_length_upset the test's own check
-                       count chain's count alone, without                     of the later records
-                       the map's population count                             and flags
+                       count chain's count instead of the                     of the later records
+                       map's population count                                 and flags
+count_map_unflagged    the payload buffer never sees a    record_count_map_   the test's own check
+                       count and length that disagree     flag                that a disagreeing
+                       (``disagree = 1'b0``)                                  record is flagged
 ====================== ================================== =================== ====================
 
-The last one is caught by the test itself rather than by a bound assertion,
-because the selector's checker is off around each flip. Its row names the
+The last two are caught by the test itself rather than by a bound assertion,
+because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
 Verilator builds
@@ -2260,9 +2264,10 @@ should be in a unit that threshold-sum frames do not use. So the design was
 wrong in the first case, and the campaign charged the second to the wrong
 flop.
 
-The selector now carries the count and the map in two chains and takes the
-smaller of the count and the map's population count, and the payload buffer
-takes at most 48 cells and never more than the record's count or length give
+The selector now carries the count and the map in two chains. It writes the
+map's population count into the record and the count chain's count as the
+record's length, and the payload buffer takes at most 48 cells and never more
+than the record's count or length give, and flags a record whose two disagree
 (Mountaintop-CONC microarchitecture, "Threshold-sum selector" and "Payload
 buffer"). The runner now judges every later injection of a simulation again
 once a window is a finding, propagated or a hang. The selector's unit
@@ -2400,6 +2405,95 @@ for the count registers, and the earlier RTL for the count field and the
 map. The registers that the later RTL adds (the count chain's own copy of
 the map, the map's population count and the registered length) are not
 flipped, because the test must also build on the earlier RTL.
+
+Count and map that disagree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flip that clears a count bit, or a flip in the map chain, leaves a record
+whose count and map disagree. The Interface specification ("Radiation
+hardening") cuts such a record to the smaller of the two, keeps that many of
+its map's set bits from the lowest address up, and sets its own truncation
+flag and that of its crossing's frame. The top-level test
+``record_count_map_flag`` checks this rule. It brings the block up and flips
+the registers as ``record_length_upset`` does, but the queue is empty ahead
+of the flipped record, so that record is never cut for room and a flag on it
+can only come from the disagreement.
+
+Each injection gets a stretch of crossings of its own:
+
+1. Empty records until the frame of the next crossing takes the whole queue,
+   and two more, so that frame n - 1 starts with record n - 2 at bit 0.
+2. Record n, with a chosen set of cells above threshold. The cell source
+   takes a mask of the cells it may draw above threshold for this.
+3. Four records of a random number of cells, each within the room left.
+4. Empty records until the frame after them takes the whole queue.
+
+There are 26 injections, each in a different crossing:
+
+============================== ================================================ =====
+Register (``u_threshold_sel``) Flip                                             Cycle
+============================== ================================================ =====
+``count_reg``                  bit 0 to 5 cleared, in a count that has it set   46
+``half_count_reg``             bit 0 to 5 cleared, in a count that has it set   47
+``packed_count_reg``           bit 0 to 5 cleared, in a count that has it set   53
+``record_reg`` (count field)   bit 0 to 5 cleared, in a count that has it set   59
+``map_reg``                    one bit set, of a cell below threshold           26
+``map_reg``                    one bit cleared, of a selected cell              26
+============================== ================================================ =====
+
+Counts are drawn from 1 to 47, so record n (at most 398 bits) fits the empty
+buffer at every build, where BUF_DEPTH x P is 400 bits or more. The register
+must hold record n's count, or its map, when it is flipped.
+
+The test reads the model's stream and the block's from their frames, from
+frame n - 1 on, and follows the records by their counts. A frame never
+carries the record of its own crossing or a later one, so the rest of its
+payload must be zero. For record n it then requires:
+
+* a count equal to the population count of its map,
+* exactly the cut of the rule, so the smaller of the count and the map after
+  the flip, with the map kept from the lowest address up,
+* the record of crossing n + 1 starting where that count ends,
+* its own truncation flag (record bit 18) and the truncation flag of frame n
+  set.
+
+As in ``record_length_upset``, every other record but n + 1 must equal the
+model's bit for bit, the earlier ones in place and the later ones at the
+shift, and every record pointer must give the first record start of the
+block's stream in its frame. The scoreboard leaves frames n and n + 1 to the
+test, and the payload and record pointer of the later frames of the stretch.
+It still checks their truncation flags, which must stay clear. A record that
+leaves without either flag fails the test with the message ``check count and
+map disagree without a flag``. The deliberate test bug
+``count_map_unflagged``, which drops the flag of such a record, must fail the
+test with that message.
+
+Both cases were run in the simulator on the RTL of commit de0319b, from
+before the rule, and on the RTL of commit 7b0842c, which follows it. The
+deliberate test bug ran on the later RTL with its own runner:
+
+=========================== ======= ========= ========== ======
+RTL                         Case    Crossings Injections Result
+                                              flagged
+=========================== ======= ========= ========== ======
+de0319b                     seed 81 242       0 of 26    fail
+\                           seed 82 403       0 of 26    fail
+7b0842c                     seed 81 242       26 of 26   pass
+\                           seed 82 403       26 of 26   pass
+``count_map_unflagged``     seed 81 242       0 of 26    fail
+=========================== ======= ========= ========== ======
+
+Seed 82 runs at MAX_LINKS 4, ACC_W 14 and BUF_DEPTH 4 (P = 103), and seed 81
+at the defaults (P = 194). On the earlier RTL every record n already comes
+out as the rule cuts it, with a count that matches its map and every later
+record equal to the model's, because the payload buffer clears the map past
+the count it keeps (Mountaintop-CONC microarchitecture, "Payload buffer").
+Only the two flags are missing, so each case fails with 26 mismatches, one
+for each injection, and no other. Seed 81 gave the same 26 mismatches in
+Verilator. On the later RTL every record n carries the same cells as on the
+earlier one, now with both flags, and every later record is again equal to
+the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
+load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
 
 Coverage
 --------
