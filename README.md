@@ -28,14 +28,20 @@ best figure and the reason.
 
 ## Features
 
-- Five modes on every crossing, chosen by a register at a commit crossing
-  with no dead time: the encoder, threshold-sum, best-choice (top N of 48, N
-  up to 16), super-trigger-cell sums with the position of the largest cell,
-  and the repeater of the 48 raw codes.
+- Six modes on every crossing, chosen by a register at a commit crossing
+  with no dead time: the encoder in two topologies, threshold-sum,
+  best-choice (top N of 48, N up to 16), super-trigger-cell sums with the
+  position of the largest cell, and the repeater of the 48 raw codes.
 - Encoder path: charge-code expansion, 11-bit gains on four time-shared
   multipliers, module sum in carry-save form, a radix-4 reciprocal, 48
   fractions, 8 ternary 3x3x3 filters with ReLU, shift and saturation, a
   32-to-16 ternary dense layer with 4-bit scale, shift and latent width 3 to 9.
+- Encoder topology B (mode 5) on the same weight bits and the same adder
+  trees: 4 filters of 3x3x3 and a 16-to-16 dense layer, both with 4-bit
+  signed weights, each weight taken as two radix-4 Booth digits. The trees
+  are exact for any input, and every sum is clamped to ACC_W in both
+  topologies. The conv and dense engines keep their own hardened copy of the
+  topology, so a commit of mode and weights changes both on one crossing.
 - Threshold-sum records with their own crossing, count and flags, 48-bit map
   and energy codes, packed without gaps and queued in an elastic buffer of
   BUF_DEPTH x P bits in a 1R1W RAM. A record that does not fit is cut at a
