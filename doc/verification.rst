@@ -171,6 +171,67 @@ dropping an armed commit). A run took 2.6 to 9.3 minutes of wall time on this
 machine at a load average of 36 to 50, about 2 to 3 minutes of it processor
 time.
 
+Encoder topology B tests
+------------------------
+
+Mode 5 runs the encoder with four filters of 4-bit weights. Its top-level
+tests bring the block up in mode 5 with the weights drawn from -8 to +7, and
+the scoreboard checks every frame against the model as in any other test.
+Where the input is the same on every crossing, the tests also work out the
+latents themselves from the steps of the interface specification and compare
+them with the model's expected frames, so a fault shared by the model and the
+block still shows.
+
+========================== =================================================================
+Test                       What it checks
+========================== =================================================================
+encoder_b_long             20,000 crossings of showers, random codes, pedestals and codes at
+                           the maximum, with the latency of every frame
+encoder_b_max_code         all 48 cells at the maximum code, the latents worked out by the
+                           test and the module sum code
+encoder_b_zero_sum         all cells zero: zero latents, a zero module sum and the zero-sum
+                           flag in every frame
+encoder_b_link_loss        one link sending zeros and then random words for 60 crossings
+                           each, and LINK_LOCKED read while no link can change its lock
+encoder_b_crossing_reset   two crossing resets off the wrap, and OFF_WRAP_COUNT
+encoder_b_commit_live      new gains, then new weights and scales, committed under traffic
+encoder_b_topology_commits mode 5 to 0 and 0 to 5, each with the new topology's weights in
+                           the same commit
+encoder_b_threshold_switch mode 5 to 1 with the queue empty, then 1 to 5 with records
+                           queued: the first frame in mode 5 has the truncation flag and the
+                           one after it does not
+encoder_b_refused          three commits that the table check refuses: the mode field
+                           disabled in mode 5 and in mode 0 (the design review's finding 12)
+                           and P below 16 x LW in mode 5. CHECK_STATUS and COMMIT_STATUS
+                           read 0x10 after each, and the frames stay in mode 5.
+encoder_b_weight_extremes  every weight -8, every weight +7, and the two alternating, each
+                           under showers, random codes and codes at the maximum
+encoder_b_full_fraction    the design review's finding 11: one cell with a gain, so its
+                           fraction is 255, under taps of weight -8 (see below)
+encoder_b_clamp            equal gains, codes at the maximum and every weight +7, so every
+                           dense sum is 28,560 (also at the small and the large set)
+========================== =================================================================
+
+Commits between the topologies are checked for crossings that mix the old and
+the new configuration. From eight crossings before the target to eight after
+it every cell is at its maximum code, so each side of the target reads one
+value. The test takes the latents of those sixteen expected frames and fails
+when any frame matches neither side, or when the two sides read the same
+latents, since the check would then prove nothing.
+
+In ``encoder_b_full_fraction`` the cell sits at row 1 and column 1 of its
+plane, so all four windows of every filter hold it. Filter 0 has -8 on every
+tap and filter 1 +7 with no shift, which gives four activations of 255. Each
+latent has -8 on one of those and +7 on the other three, so the dense sum stays
+above zero and the product -8 x 255 shows in the latents. A window with all 27
+fractions at 255 cannot be reached at the top level, because the fractions of
+one crossing add up to about 256. That case is left to the unit tests.
+
+``encoder_b_clamp`` picks the dense shift so that a sum clamped to 8,191 at
+ACC_W 14 gives latents below their maximum. The clamped and the full sum then
+give different latents, and the test stops if they do not. At ACC_W 24 the
+same test checks the full sum.
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -2433,9 +2494,9 @@ active table, which is the table of that frame.
 ==================== ========================================================
 Covergroup           Bins
 ==================== ========================================================
-cg_frame_mode        a frame in each of the five modes
-cg_mode_change       each of the 20 changes from one mode to another, with a
-                     link locked
+cg_frame_mode        a frame in each of the six modes
+cg_mode_change       each of the 20 changes among modes 0 to 4 and the changes
+                     0 to 5, 5 to 0, 1 to 5 and 5 to 1, with a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the

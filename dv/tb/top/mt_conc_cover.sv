@@ -76,6 +76,7 @@ module mt_conc_cover #(
       bins best_choice = {`MT_MODE_BEST_CHOICE};
       bins super_cell = {`MT_MODE_STC};
       bins repeater = {`MT_MODE_REPEATER};
+      bins encoder_b = {`MT_MODE_ENCODER_B};
     }
   endgroup
 
@@ -101,6 +102,10 @@ module mt_conc_cover #(
       bins repeater_to_threshold_sum = {'o41};
       bins repeater_to_best_choice = {'o42};
       bins repeater_to_super_cell = {'o43};
+      bins encoder_to_encoder_b = {'o05};
+      bins encoder_b_to_encoder = {'o50};
+      bins threshold_sum_to_encoder_b = {'o15};
+      bins encoder_b_to_threshold_sum = {'o51};
     }
   endgroup
 

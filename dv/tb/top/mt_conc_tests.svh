@@ -2077,6 +2077,7 @@
     `include "mt_conc_tests_rules.svh"
     `include "mt_conc_tests_i2c.svh"
     `include "mt_conc_tests_upset.svh"
+    `include "mt_conc_tests_encoder_b.svh"
 
     task run_test(string name);
       bit found;
@@ -2128,6 +2129,7 @@
           run_rules_test(name, found);
           if (!found) run_i2c_test(name, found);
           if (!found) run_upset_test(name, found);
+          if (!found) run_encoder_b_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

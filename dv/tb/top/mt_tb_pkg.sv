@@ -157,6 +157,29 @@ package mt_tb_pkg;
       foreach (dense_shift[i]) dense_shift[i] = rng.range(2, 11);
     endfunction
 
+    // Topology B reads the weight bytes as nibbles, so its weight w is the
+    // pair of ternary codes 2w (low bits) and 2w + 1
+    function int weight_b(bit dense, int index);
+      bit signed [`MT_NIBBLE_W-1:0] nibble;
+      nibble = dense ? {dense_weight[2*index+1], dense_weight[2*index]} :
+                       {conv_weight[2*index+1], conv_weight[2*index]};
+      return int'(nibble);
+    endfunction
+
+    function void set_weight_b(bit dense, int index, int value);
+      bit [`MT_NIBBLE_W-1:0] nibble;
+      nibble = `MT_NIBBLE_W'(value);
+      if (dense) {dense_weight[2*index+1], dense_weight[2*index]} = nibble;
+      else {conv_weight[2*index+1], conv_weight[2*index]} = nibble;
+    endfunction
+
+    // 4-bit weights from low to high, and shifts for B's four filters
+    function void draw_weights_b(tb_rng rng, int low = -8, int high = 7);
+      for (int w = 0; w < `MT_CONV_WEIGHTS_B; w++) set_weight_b(1'b0, w, rng.range(low, high));
+      for (int w = 0; w < `MT_DENSE_WEIGHTS_B; w++) set_weight_b(1'b1, w, rng.range(low, high));
+      for (int f = 0; f < `MT_FILTERS_B; f++) conv_shift[f] = rng.range(1, 6);
+    endfunction
+
     // A valid encoder table: random order, random gaps, random unused starts
     function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
       int total;
@@ -218,7 +241,7 @@ package mt_tb_pkg;
 
     function int payload_width(int for_mode);
       case (for_mode)
-        `MT_MODE_ENCODER:     return `MT_LATENTS * latent_width;
+        `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return `MT_LATENTS * latent_width;
         `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * bc_n;
         `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
         `MT_MODE_REPEATER:    return `MT_RAW_PAYLOAD_W;
@@ -236,6 +259,7 @@ package mt_tb_pkg;
       int pick;
 
       mode = new_mode;
+      if (new_mode == `MT_MODE_ENCODER_B) keep |= FIELD_MODE;
       width = (new_mode == `MT_MODE_THRESHOLD) ? rng.range(`MT_REC_EMPTY_W, 200) : payload_width(new_mode);
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
@@ -1177,6 +1201,14 @@ package mt_tb_pkg;
         error($sformatf("stimulus differs from pass A at its line %0d: pass A has '%s', pass B drives '%s'",
                         stim_line, previous, text));
       end
+    endfunction
+
+    // The expected frame at a cycle, while the scoreboard has not taken it yet
+    function bit expected_at(longint at, output bit [FRAME_BITS-1:0] frame);
+      frame = '0;
+      if (!expected_frame.exists(at)) return 1'b0;
+      frame = expected_frame[at];
+      return 1'b1;
     endfunction
 
     function void check_cycle(longint at, logic strobe, logic [FRAME_BITS-1:0] frame, int crossing,
