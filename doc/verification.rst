@@ -2633,6 +2633,9 @@ off-wrap crossing resets            ``counters_saturate``; ``test_fast_commands.
 Calibration, normalizer,            ``encoder_long``, ``max_code``, ``zero_sum``, ``latent_widths``,
 convolution, dense, latent widths   ``params`` (ACC_W 14 and 24); ``test_numbers.py``,
 3 to 9 and saturation, energy codes ``test_encoder.py``, encoder_onnx
+Topology B: 4-bit weights, clamp    the ``encoder_b`` tests (see "Encoder topology B tests"), with
+of the sums at ACC_W, commits       ``encoder_b_clamp`` at ACC_W 14 and 24
+between the topologies
 Frame fields, placement, idle fill, ``field_edges``, ``bc_n_out_links``, ``commit_live``,
 OUT_LINKS 1 to MAX_LINKS            ``check_ranges``; ``test_frame.py``
 Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
@@ -2648,14 +2651,15 @@ cut, BUF_DEPTH 4 to 16              (also at BUF_DEPTH 4 and 16); ``test_buffer.
 Discards, owed truncation flag,     ``threshold_mode_switch``, ``threshold_shrink_p``,
 commits during training, a reset    ``threshold_out_link_reset``, ``threshold_train_commits``,
 clears an owed flag                 ``threshold_reset`` (a reset during training with records
-                                    queued); ``test_buffer.py``, ``test_modes.py``
+                                    queued), ``encoder_b_threshold_switch``; ``test_buffer.py``,
+                                    ``test_modes.py``
 Record flags of link and strobe     ``threshold_link_loss``, ``threshold_strobes``
 errors
 Packing table check, every          ``bad_table``, ``repeater``, ``check_ranges`` (every value of
 CHECK_STATUS bit                    LATENT_WIDTH, BC_N, OUT_LINKS, LOCK_N, LOSS_N and MODE, the
                                     payload rule of each mode at W = P and W = P + 1, P = 68 in
-                                    threshold-sum, also at MAX_LINKS 4); ``test_registers.py``,
-                                    ``test_modes.py``
+                                    threshold-sum, also at MAX_LINKS 4), ``encoder_b_refused``;
+                                    ``test_registers.py``, ``test_modes.py``
 Register map, read-only and         ``counters``, ``i2c_access``, ``event_counters``; register
 unmapped addresses, counter         header check, ``test_defines.py``, ``test_registers.py``
 saturation and clear                ``counters_saturate`` (four counters to 255 and cleared)
