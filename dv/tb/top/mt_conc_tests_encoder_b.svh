@@ -253,15 +253,29 @@
       read_back(2);
     endtask
 
-    // Every cell at its maximum code, so every crossing has the same latents
+    // Every cell at its maximum code, so every crossing has the same latents.
+    // Weights are drawn again until some latents lie between zero and their
+    // maximum, since all zero or all saturated would hide most of the sums.
     task test_encoder_b_max_code();
-      bit [6:0] codes [`MT_CELLS];
-      int       fraction [`MT_CELLS];
-      int       latents [`MT_LATENTS];
-      longint   sum;
-      bring_up_b(FIELD_SUM);
-      start_mode_watch();
+      mt_tb_config next;
+      bit [6:0]    codes [`MT_CELLS];
+      int          fraction [`MT_CELLS];
+      int          latents [`MT_LATENTS];
+      longint      sum;
+      int          middle;
+      next = draw_config_b(FIELD_SUM);
       foreach (codes[i]) codes[i] = 7'h7F;
+      for (int tries = 0; tries < 50; tries++) begin
+        next.draw_weights_b(rng, -4, 7);
+        fractions_of(next, codes, fraction, sum);
+        latents_b(next, fraction, latents);
+        middle = 0;
+        foreach (latents[j]) if (latents[j] > 0 && latents[j] < (1 << next.latent_width) - 1) middle++;
+        if (middle >= 4) break;
+      end
+      if (middle < 4) $fatal(1, "no weights found that keep four latents between zero and their maximum");
+      bring_up_b_with(next);
+      start_mode_watch();
       fractions_of(active, codes, fraction, sum);
       latents_b(active, fraction, latents);
       sum_code_expected = sum_code(sum);
@@ -347,6 +361,7 @@
       next.copy_from(shadow);
       next.draw_weights_b(rng);
       foreach (next.dense_scale[j]) next.dense_scale[j] = rng.range(1, 15);
+      write_block(next, `MT_REG_DENSE_SCALE_BASE, `MT_REG_DENSE_SCALE_BASE + `MT_LATENTS - 1);
       commit_checked(next, "new weights in mode 5");
       expect_committed("new weights");
       live_cells(100);
