@@ -1,8 +1,7 @@
 // Encoder topology B (mode 5) tests, included inside mt_conc_tests
 
-    // Configuration
     // A mode-5 table at a latent width the build can carry beside the kept fields
-    function void table_b(mt_tb_config next, bit [`MT_FIELDS-1:0] keep, int width = -1);
+    function void table_b(mt_tb_config next, bit [`MT_FIELDS-1:0] keep);
       int kept;
       int most;
       kept = 0;
@@ -10,7 +9,7 @@
         if (keep[k] || k == `MT_FIELD_MODE) kept += next.field_width(k);
       most = (32 * MAX_LINKS - kept) / `MT_LATENTS;
       if (most > `MT_LW_MAX) most = `MT_LW_MAX;
-      next.latent_width = (width >= 0) ? width : rng.range(`MT_LW_MIN, most);
+      next.latent_width = rng.range(`MT_LW_MIN, most);
       if (!next.draw_mode_table(rng, MAX_LINKS, keep | FIELD_MODE, `MT_MODE_ENCODER_B))
         $fatal(1, "no mode-5 table at latent width %0d fits %0d links", next.latent_width, MAX_LINKS);
     endfunction
