@@ -1169,7 +1169,7 @@ time_base      mt_time_base                                                     
 link_aligner   mt_link_aligner, mt_link_lock                                    3    2
 unpack_calib   mt_unpack_calib                                                  2    1
 normalizer     mt_normalizer, mt_reciprocal                                     2    1
-conv_engine    mt_conv_engine, mt_ternary_sum, mt_csa_tree                      2    0
+conv_engine    mt_conv_engine, mt_digit_sum, mt_booth_recode, mt_csa_tree       2    0
 dense_quant    mt_dense_quant                                                   2    1
 threshold_sel  mt_threshold_sel                                                 3    1
 best_choice    mt_best_choice                                                   3    1
@@ -1206,6 +1206,14 @@ same rows. We walk the shuffled list and take lines until the unit's control
 and datapath quotas are full. For each line the operators are tried in an
 order shuffled the same way (seeded by the file and the line), and the first
 one that changes the line is used. The operators are:
+
+Rows for a later change are drawn only on the lines that the change added or
+rewrote. ``draw.py --changed-since COMMIT --rows N --control-rows M UNIT``
+takes the unit's logic lines that ``git diff`` shows as new since COMMIT and
+picks N rows, M of them control, by the same shuffle and operators. The six
+rows of encoder topology B (M33 to M38) were drawn this way since the commit
+before the topology, two for each of the conv engine, the dense engine and
+the configuration unit, one of each pair control.
 
 =================== ==================================================
 Operator            Change
