@@ -232,6 +232,13 @@ ACC_W 14 gives latents below their maximum. The clamped and the full sum then
 give different latents, and the test stops if they do not. At ACC_W 24 the
 same test checks the full sum.
 
+On the RTL of commit 5127414 all 13 cases passed in the team's simulator, and
+again with the checking pass in Verilator with coverage, which hit the bins of
+mode 5 in ``cg_frame_mode`` and the four mode-5 changes of ``cg_mode_change``.
+The expected frames agreed with the latents that the tests work out themselves
+in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
+cycles after its strobe.
+
 Checkers under top-level traffic
 --------------------------------
 
