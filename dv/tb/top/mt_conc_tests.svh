@@ -187,7 +187,7 @@
 
     function int unprovided_mode();
       int modes [$];
-      for (int m = 0; m < 8; m++) if (!MODES_COMMITTED[m]) modes.push_back(m);
+      for (int m = `MT_MODES; m < 8; m++) modes.push_back(m);
       return modes[rng.range(0, modes.size() - 1)];
     endfunction
 
@@ -1641,12 +1641,14 @@
       return (total + 31) / 32;
     endfunction
 
-    // Encoder table at one latent width. Fields outside keep are dropped until
-    // the table fits, and 0 is returned when it cannot.
+    // Encoder table at one latent width, always with the mode field. Other
+    // fields outside keep are dropped until the table fits, and 0 is returned
+    // when it cannot.
     function bit encoder_table(mt_tb_config next, int width, bit [`MT_FIELDS-1:0] keep);
       int links;
       next.mode = `MT_MODE_ENCODER;
       next.latent_width = width;
+      keep[`MT_FIELD_MODE] = 1'b1;
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) next.field_enable[k] = keep[k] || rng.chance(80);
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       next.payload_cap = `MT_LATENTS * width + (rng.chance(50) ? 0 : rng.range(1, 24));

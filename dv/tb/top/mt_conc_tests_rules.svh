@@ -23,7 +23,8 @@
     //
     // Each setting of the range check at every value its register holds, one
     // at a time, and the payload rule of every mode at W = P and W = P + 1
-    // on a table of the payload field alone (and the record pointer).
+    // on a table of the payload field alone (and the record pointer, or the mode
+    // field of the encoder modes).
     function bit bare_table(mt_tb_config next, int mode, int cap, bit pointer);
       int bits;
       next.mode = mode;
@@ -39,6 +40,11 @@
         next.field_enable[`MT_FIELD_POINTER] = 1'b1;
         next.field_start[`MT_FIELD_POINTER] = cap;
         bits += `MT_POINTER_W;
+      end
+      if (mode == `MT_MODE_ENCODER || mode == `MT_MODE_ENCODER_B) begin
+        next.field_enable[`MT_FIELD_MODE] = 1'b1;
+        next.field_start[`MT_FIELD_MODE] = bits;
+        bits += `MT_MODE_W;
       end
       next.out_links = (bits + 31) / 32;
       return next.out_links <= MAX_LINKS;
