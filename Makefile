@@ -22,9 +22,12 @@ LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SE
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
-# Top-level cases, each once, at its own seed and parameter set
+# Top-level cases, each once, at its own seed and parameter set. The few cases
+# at the small and large sets run in the simulator, which costs less than a
+# Verilator build of their own.
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_SETS := small large
+TOP_SIMULATOR_SETS := small large
 # Testbenches that Verilator does not build in reasonable time; they run in the
 # simulator, all others in Verilator with coverage
 SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
@@ -258,17 +261,20 @@ TOP_SEED ?= 1
 top-%: $(BUILD)
 	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed $(TOP_SEED) --build $(BUILD)/top_sim --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
 
-# Every case of $(TOP_CASES) in Verilator with coverage, the stimulus pass in
-# the simulator. Each parameter set has one build, and the first case of each
-# set goes first, so the builds run side by side. A case without a verdict
-# line, or a list that does not read, fails.
+# Every case of $(TOP_CASES) at the defaults in Verilator with coverage, the
+# stimulus pass in the simulator, and the cases at $(TOP_SIMULATOR_SETS) in
+# the simulator alone. Cases that never run the encoder leave its weights at
+# reset in bring-up. A case without a verdict line, or a list that does not
+# read, fails.
 TOP_DIR := $(BUILD)/top
 TOP_JOBS ?= $(JOBS)
 TOP_TIMEOUT ?= 3600
-TOP_LIST = $(PYTHON) dv/run_top_test.py --all --cases $(TOP_CASES) $(foreach set,$(TOP_SETS),--set "$(set):$(LINT_PARAMS_$(set))")
+TOP_LIST = $(PYTHON) dv/run_top_test.py --all --cases $(TOP_CASES) $(foreach set,$(TOP_SETS),--set "$(set):$(LINT_PARAMS_$(set))") \
+	--simulator-sets "$(subst $(eval) ,$(comma),$(strip $(TOP_SIMULATOR_SETS)))"
 
 test-top: $(BUILD)
-	@$(TOP_LIST) --coverage --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --verilator-opt=$(VERILATOR_COVERAGE_OPT) \
+	@$(TOP_LIST) --coverage --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" \
+	  --verilator-opt=$(VERILATOR_COVERAGE_OPT) --lean-bring-up \
 	  --build-jobs $(VERILATOR_JOBS) --jobs $(TOP_JOBS) --build $(TOP_DIR) --results $(RESULTS) \
 	  --timeout $(TOP_TIMEOUT) > $(BUILD)/top.log 2>&1; \
 	grep -E '^(PASS|FAIL) ' $(BUILD)/top.log; \
@@ -316,7 +322,7 @@ coverage-collect: test-top $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix c
 
 # Every data file that the runs must have left, merged; a missing one fails
 coverage-report:
-	@names=$$($(TOP_LIST) --names) || { echo "FAIL the case list does not read"; exit 1; }; \
+	@names=$$($(TOP_LIST) --coverage-names) || { echo "FAIL the case list does not read"; exit 1; }; \
 	files=""; missing=0; \
 	for name in $$names; do files="$$files $(TOP_DIR)/$$name/coverage.dat"; done; \
 	for tb in $(COVERAGE_TESTBENCHES); do files="$$files $(COVERAGE_DIR)/data/$$tb.dat"; done; \
@@ -385,12 +391,60 @@ verilator-all: $(BUILD)
 # Soak runs: every case of dv/tests/cases/soak_tests.txt, at its seed and build
 # parameters. Outside CI, since each case takes about 3 to 5 minutes; make test
 # runs both soak tests at seed 1.
+SOAK_CASES := dv/tests/cases/soak_tests.txt
 SOAK_JOBS ?= 2
+SOAK_RUN = $(PYTHON) dv/run_top_test.py --all --cases $(SOAK_CASES) --build $(BUILD)/soak \
+	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800
 
 .PHONY: soak
 soak: $(BUILD)
-	$(PYTHON) dv/run_top_test.py --all --cases dv/tests/cases/soak_tests.txt --jobs $(SOAK_JOBS) --build $(BUILD)/soak \
-	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800
+	$(SOAK_RUN) --jobs $(SOAK_JOBS)
+
+# Sign-off regression, outside CI: the top-level cases of REGRESS_CASES in
+# Verilator without coverage, one build for each of their parameter sets, and
+# the soak list in the simulator. Each run leaves a line in REGRESS_RESULTS,
+# which ends with the commit it ran on and the count.
+REGRESS_CASES := dv/tests/cases/regress_tests.txt
+REGRESS_SETS := small large spare
+REGRESS_PARAMS_small := $(LINT_PARAMS_small)
+REGRESS_PARAMS_large := $(LINT_PARAMS_large)
+REGRESS_PARAMS_spare := MAX_LINKS=11
+REGRESS_JOBS ?= 2
+REGRESS_DIR := $(BUILD)/regress
+REGRESS_RESULTS := $(REGRESS_DIR)/results.txt
+REGRESS_LIST = $(PYTHON) dv/run_top_test.py --all --cases $(REGRESS_CASES) \
+	$(foreach set,$(REGRESS_SETS),--set "$(set):$(REGRESS_PARAMS_$(set))")
+
+# $(call verdicts,case list command,log): a FAIL line for every case of the list without a verdict
+verdicts = names=$$($(1) --names) || { echo "FAIL case_list (log: $(2))" | tee -a $(RESULTS); exit 0; }; \
+	for name in $$names; do \
+	  grep -qE "^(PASS|FAIL) top_$$name( |$$)" $(RESULTS) || echo "FAIL top_$$name (no verdict, log: $(2))" | tee -a $(RESULTS); \
+	done
+
+.PHONY: regress regress-top regress-soak
+regress: $(BUILD)
+	@rm -rf $(REGRESS_RESULTS) && mkdir -p $(REGRESS_DIR)
+	@commit=$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo ' with local changes'); \
+	echo "make regress on commit $$commit" | tee $(REGRESS_DIR)/commit.txt; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k RESULTS=$(REGRESS_RESULTS) regress-top regress-soak; \
+	echo "make regress took $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory RESULTS=$(REGRESS_RESULTS) summary | tee $(REGRESS_DIR)/summary.txt; \
+	status=$${PIPESTATUS[0]}; echo "make regress on commit $$commit" >> $(REGRESS_DIR)/summary.txt; exit $$status
+
+regress-top: $(BUILD)
+	@mkdir -p $(REGRESS_DIR)
+	@$(REGRESS_LIST) --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" --verilator-opt=$(VERILATOR_OPT) --lean-bring-up \
+	  --build-jobs $(VERILATOR_JOBS) --jobs $(REGRESS_JOBS) --build $(REGRESS_DIR)/top --results $(RESULTS) \
+	  --timeout $(TOP_TIMEOUT) > $(REGRESS_DIR)/top.log 2>&1; \
+	grep -E '^(PASS|FAIL) ' $(REGRESS_DIR)/top.log; \
+	$(call verdicts,$(REGRESS_LIST),$(REGRESS_DIR)/top.log)
+
+regress-soak: $(BUILD)
+	@mkdir -p $(REGRESS_DIR)
+	@$(SOAK_RUN) --jobs $(REGRESS_JOBS) --results $(RESULTS) > $(REGRESS_DIR)/soak.log 2>&1; \
+	grep -E '^(PASS|FAIL) ' $(REGRESS_DIR)/soak.log; \
+	$(call verdicts,$(PYTHON) dv/run_top_test.py --all --cases $(SOAK_CASES),$(REGRESS_DIR)/soak.log)
 
 test-planted: $(addprefix planted-,$(PLANTED_BUGS))
 

@@ -152,6 +152,10 @@ class Runner:
         self.stim = self.folder / "stim.txt"
         self.expected = self.folder / "expected.txt"
 
+    def in_simulator(self):
+        """Both passes in the simulator of --stim-sim-cmd, for a case at one of --simulator-sets."""
+        return in_simulator_sets(self.options, self.params)
+
     def args_file(self, with_dut):
         entries = [f"-G{key}={value}" for key, value in self.params.items()]
         entries.append(f"-GWITH_DUT={with_dut}")
@@ -169,6 +173,8 @@ class Runner:
 
     def plusargs(self, with_dut):
         words = [f"+test={self.test}", f"+seed={self.seed}", f"+stim={self.stim}"]
+        if self.options.lean_bring_up:
+            words.append("+lean_bring_up")
         if with_dut:
             words.append(f"+expected={self.expected}")
         return words
@@ -199,7 +205,7 @@ class Runner:
         log = self.folder / f"pass_{'b' if with_dut else 'a'}.log"
         plusargs = self.plusargs(with_dut)
         template = self.options.sim_cmd
-        if not with_dut and self.options.stim_sim_cmd:
+        if self.options.stim_sim_cmd and (not with_dut or self.in_simulator()):
             template = self.options.stim_sim_cmd
         if template:
             dut_options = self.options.sim_dut_opts if with_dut else ""
@@ -278,6 +284,10 @@ class Runner:
         text = self.simulate(with_dut=1)
         latency = [line for line in text.splitlines() if line.startswith("latency")]
         return "; ".join(latency)
+
+
+def in_simulator_sets(options, params):
+    return any(params == (options.sets or {}).get(name) for name in options.simulator_sets)
 
 
 def record(options, verdict, name, folder):
@@ -394,8 +404,19 @@ def main():
                              "every case must then be at the defaults or at one of the sets")
     parser.add_argument("--results", type=Path, help="append PASS or FAIL top_NAME of every case to this file")
     parser.add_argument("--names", action="store_true", help="with --all, print the folder name of every case and stop")
+    parser.add_argument("--coverage-names", action="store_true",
+                        help="with --all, print the folder name of every case that leaves coverage data and stop")
+    parser.add_argument("--simulator-sets", default="", metavar="NAMES",
+                        help="with --all, parameter sets (comma-separated) whose cases run both passes in the "
+                             "simulator of --stim-sim-cmd, without coverage")
+    parser.add_argument("--lean-bring-up", action="store_true",
+                        help="cases that never run the encoder leave its weights at reset (+lean_bring_up)")
     options = parser.parse_args()
     options.sets = read_sets(options.set) if options.set else None
+    options.simulator_sets = [name for name in options.simulator_sets.split(",") if name]
+    unknown = [name for name in options.simulator_sets if name not in (options.sets or {})]
+    if unknown:
+        parser.error(f"--simulator-sets: {', '.join(unknown)} is no parameter set of --set")
 
     if options.all:
         try:
@@ -403,9 +424,10 @@ def main():
         except Failure as failure:
             print(f"FAIL case list: {failure}")
             return 1
-        if options.names:
+        if options.names or options.coverage_names:
             for case in cases:
-                print(case_name(*case, options.sets))
+                if options.names or not in_simulator_sets(options, case[2]):
+                    print(case_name(*case, options.sets))
             return 0
         if options.only:
             names = options.only.split(",")

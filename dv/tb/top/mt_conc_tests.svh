@@ -42,7 +42,9 @@
     endtask
 
     // Unused bits get random junk now and then, since writes must ignore them.
-    task write_block(mt_tb_config source, int first, int last);
+    // A block that is not sent still draws its junk, so that the rest of the
+    // test draws what it would have drawn after a write.
+    task write_block(mt_tb_config source, int first, int last, bit send = 1'b1);
       bit [7:0] data [$];
       bit [7:0] value;
       bit [7:0] used;
@@ -51,13 +53,16 @@
         if (rng.chance(30)) value |= 8'(rng.next()) & ~used;
         data.push_back(value);
       end
-      write_bytes(first, data);
+      if (send) write_bytes(first, data);
     endtask
 
-    task write_datapath(mt_tb_config next);
+    // Without encoder, the weights, shifts and scales are drawn as before but
+    // stay at reset in the block and in the testbench's copy.
+    task write_datapath(mt_tb_config next, bit encoder = 1'b1);
       write_block(next, `MT_REG_GAIN_BASE, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1);
-      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
-      write_block(next, `MT_REG_DENSE_WEIGHT_BASE, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1);
+      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1, encoder);
+      write_block(next, `MT_REG_DENSE_WEIGHT_BASE, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1, encoder);
+      if (!encoder) next.clear_encoder();
     endtask
 
     task write_settings(mt_tb_config next);
@@ -65,10 +70,10 @@
       write_block(next, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
     endtask
 
-    task write_config(mt_tb_config next);
+    task write_config(mt_tb_config next, bit encoder = 1'b1);
       for (int i = 0; i < 4; i++) next.threshold[i] = rng.range(0, 4095);
       write_settings(next);
-      write_datapath(next);
+      write_datapath(next, encoder);
       write_block(next, `MT_REG_THRESH_BASE, `MT_REG_THRESH_BASE + 7);
       shadow.copy_from(next);
     endtask
@@ -115,6 +120,11 @@
       if (applies) active.copy_from(shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
+
+    // Short bring-up (+lean_bring_up): a case that never runs the encoder
+    // leaves its weights at reset. Without the option every case writes the
+    // whole configuration, so that the cycles of the upset runs stay put.
+    bit lean_bring_up = $test$plusargs("lean_bring_up");
 
     // Start of every test
     task power_up();
@@ -316,8 +326,9 @@
     endtask
 
     // Start of a test in one selection mode. For best-choice the table is
-    // sized for N = 16, so that later commits change N alone.
-    task bring_up_mode(int mode, bit [`MT_FIELDS-1:0] keep);
+    // sized for N = 16, so that later commits change N alone. A test that
+    // commits the encoder later keeps encoder set.
+    task bring_up_mode(int mode, bit [`MT_FIELDS-1:0] keep, bit encoder = 1'b1);
       mt_tb_config next;
       int          count;
       power_up();
@@ -331,7 +342,7 @@
       draw_mode(next, mode, keep);
       next.bc_n = count;
       next.tag_offset = u_source.fe_delay;
-      write_config(next);
+      write_config(next, encoder || !lean_bring_up);
       read_back(3);
       commit_and_wait();
       u_source.cells.kind = CELLS_SHOWER;
@@ -353,7 +364,7 @@
       int          dead;
       int          modes [$];
       u_source.bc0_at_wrap = 1'b1;
-      bring_up_mode(mode, FIELD_TAG | FIELD_MODE);
+      bring_up_mode(mode, FIELD_TAG | FIELD_MODE, 1'b0);
       start_mode_watch();
       latency_reset();
       latency_from = cycle;
@@ -1140,7 +1151,9 @@
       set_load_for(active, load);
     endfunction
 
-    task bring_up_threshold(bit [`MT_FIELDS-1:0] keep, int min_cap = `MT_REC_EMPTY_W);
+    // A test that commits the encoder later sets encoder, which keeps the
+    // convolution weights of the short bring-up.
+    task bring_up_threshold(bit [`MT_FIELDS-1:0] keep, int min_cap = `MT_REC_EMPTY_W, bit encoder = 1'b0);
       mt_tb_config next;
       start_threshold_watch();
       power_up();
@@ -1152,7 +1165,8 @@
       draw_threshold_table(next, keep, min_cap);
       next.tag_offset = u_source.fe_delay;
       write_settings(next);
-      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1);
+      write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1, encoder || !lean_bring_up);
+      if (!encoder && lean_bring_up) next.clear_encoder();
       write_thresholds(next);
       read_back(3);
       commit_planned(next, 1'b0, 1'b1, 1'b1, 400, 1'b0, 0.9);
@@ -1451,7 +1465,7 @@
       mt_tb_config next;
       int          train;
       int          offsets [3];
-      bring_up_threshold(FIELD_MODE | FIELD_FLAGS, 100);
+      bring_up_threshold(FIELD_MODE | FIELD_FLAGS, 100, 1'b1);
       set_load(0.5);
       wait_periods(40);
 

@@ -157,6 +157,15 @@ package mt_tb_pkg;
       foreach (dense_shift[i]) dense_shift[i] = rng.range(2, 11);
     endfunction
 
+    // Encoder weights, shifts and scales back at their reset values
+    function void clear_encoder();
+      foreach (conv_weight[i]) conv_weight[i] = `MT_W_ZERO;
+      foreach (conv_shift[i]) conv_shift[i] = `MT_RST_CONV_SHIFT;
+      foreach (dense_weight[i]) dense_weight[i] = `MT_W_ZERO;
+      foreach (dense_scale[i]) dense_scale[i] = `MT_RST_DENSE_SCALE;
+      foreach (dense_shift[i]) dense_shift[i] = `MT_RST_DENSE_SHIFT;
+    endfunction
+
     // A valid encoder table: random order, random gaps, random unused starts
     function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
       int total;
