@@ -132,7 +132,7 @@ as the model asks:
   so two runs of off-phase strobes never join into the four slots of a relock.
 
 ``make soak`` runs every soak case of the list, two at a time, outside CI,
-and ``make test`` runs both tests at seed 1.
+and so does ``make regress``. ``make test`` runs both tests at seed 1.
 
 Soak results
 ~~~~~~~~~~~~
@@ -514,11 +514,11 @@ text of the test's mismatch message (``check`` in the table's last column).
 Verilator builds
 ----------------
 
-``make test`` runs the checking pass of every top-level case in Verilator,
-from one build of the testbench with the block and every checker bound for
-each of the three parameter sets of the case list (see "Continuous
-integration"), and most unit, block and aligner testbenches from a build of
-their own. ``make verilator-all`` builds and runs every unit, block and aligner
+``make test`` runs the checking pass of every top-level case at the
+defaults in Verilator, from one build of the testbench with the block and
+every checker bound, and most unit, block and aligner testbenches from a
+build of their own. ``make regress`` builds the testbench once more for each
+parameter set of its list (see "Continuous integration"). ``make verilator-all`` builds and runs every unit, block and aligner
 testbench in Verilator, outside ``make test``. The generated C++ is compiled
 with clang++, because g++ 12 ran out of memory on the configuration bank.
 
@@ -598,9 +598,23 @@ of 114, so fewer compiles load the header. With -O0 fast code that build took
 on its own, and not at -O1.
 
 The coverage build (``--coverage-line --coverage-user`` with
-``dv/coverage/hardened_cell_off.vlt``) writes 97 MB of C++ at the default
-parameters, about as much as the test build, so its compile costs about the
-same. Its run times were not measured in this round.
+``dv/coverage/hardened_cell_off.vlt``) writes 91 MB of C++ in 88 files at the
+default parameters, about as much as the test build. Most of it sits in
+eight files of fast code of 8 to 14 MB and four of slow code of 4 to 16 MB,
+which hold the flattened block and bank. The test classes are one file of
+1 MB, but their tasks become C++ coroutines, and clang++ spends minutes on
+that file alone. The coverage build with ``zero_sum`` (seed 3) after it took
+12.3 CPU-minutes (739 s, 2 compile jobs, 10 minutes of wall time at a load of
+20 to 25), less than the 19 CPU-minutes once measured at a load of 25 to 40.
+
+We did not cut the C++ at its cause in this round. That would mean keeping
+the bank's cells from being written out one by one, and the trials above
+show that ``no_inline`` alone does not do it. A lower optimization does not
+pay off over the list either. -O0 saves about a third of the compile, some
+4 CPU-minutes, but each short case then runs about ten times as long, about
+6 CPU-minutes instead of 40 CPU-seconds. Instead CI builds the testbench
+once, at the defaults, and the four cases at the small and large sets run in
+the team's simulator (see "Where the tests run").
 
 No assertion of ``dv/checkers`` uses the sequence operators ``or``,
 ``within`` or ``[->N]``, which Verilator 5.052 accepts without checking them.
@@ -767,9 +781,12 @@ wall time and CPU time, then the wall time and CPU time (user and system, of
 every process of the run) of the whole run, and it ends with the line ``N
 passed, N failed`` over the six targets. Any failing target fails the run.
 
-The budget is about 200 CPU-minutes, which is about half an hour on 8 cores
-and still under two hours on 2. The jobs of each step follow from the number
-of cores n that ``nproc`` reports:
+CI must finish within 90 minutes of wall time on two cores. We measure that
+with ``.ci/run`` on a clean clone, with an empty HOME, under ``taskset -c
+0,1`` (so ``nproc`` reports 2) and with nothing else running. That leaves
+room for about 150 CPU-minutes, since two cores are never both busy for the
+whole run. The jobs of each step follow from the number of cores n that
+``nproc`` reports:
 
 ================= ==================================================== ============
 Step              Jobs                                                 Runs beside
@@ -781,22 +798,30 @@ Step              Jobs                                                 Runs besi
                   jobs per Verilator build (2 below 4 cores)
 ``make coverage`` merge and report only                                lint, formal
 ``make elab``     1                                                    lint, formal
-``make mutants``  n/2 rows at a time (at least 1)                      lint, formal
+``make mutants``  n/2 rows at a time (at least 2)                      lint, formal
 ================= ==================================================== ============
+
+On two cores this gives two top-level cases, two make jobs and two compile
+jobs, and two mutant rows at the end, so both cores stay busy up to the last
+step. Every step except ``make formal`` runs at nice 10. A proof's limit
+(1,200 s) is wall time, and without the lower priority the tests beside it
+would take most of its core. None of these job counts comes near the 24 GiB
+of the machine: a Verilator compile job or a simulator run takes 1 to 2 GB.
 
 Where the tests run
 ~~~~~~~~~~~~~~~~~~~
 
-Every test of ``make test`` runs once. The top-level cases and most
-testbenches run in Verilator with coverage on, so the same run both checks
-and measures.
+Every test of ``make test`` runs once. The top-level cases at the defaults
+and most testbenches run in Verilator with coverage on, so the same run both
+checks and measures.
 
 =============================================== ========================================= ==========================
 Tests                                           Where                                     Builds
 =============================================== ========================================= ==========================
-every top-level case of the list                stimulus pass in the team's simulator,    3 Verilator builds of the
+top-level cases at the defaults                 stimulus pass in the team's simulator,    one Verilator build of the
                                                 checking pass in Verilator with line,     testbench with the block
-                                                branch and user coverage                  (defaults, small, large)
+                                                branch and user coverage
+top-level cases at the small and large sets     both passes in the team's simulator       compiled with each run
 19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
 ``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
 ``tb_mt_link_aligner`` once more                the team's simulator                      compiled with each run
@@ -818,35 +843,45 @@ simulator, as ``tb_mt_link_aligner_sim``.
 
 Every case of the list runs at the defaults or at one of the lint sets, small
 (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24,
-BUF_DEPTH 16), so three builds serve the whole list, and
-``dv/run_top_test.py`` refuses a case at any other set. A case that used to
-run at one end of a range now runs at the set that holds that end, and a case
-that ran at two ends of different sets (``threshold_mode_switch`` at MAX_LINKS
-4 and BUF_DEPTH 16, ``threshold_shrink_p`` at MAX_LINKS 14 and BUF_DEPTH 4)
-runs at both sets with the same seed. Each end is still run by every test
-that ran it: ``params``, ``threshold_long``, ``threshold_poisson``,
-``threshold_train_commits`` and ``threshold_full`` at the small set,
-``repeater``, ``mode_changes``, ``params`` and the two long threshold-sum
-tests at the large set, and ``best_choice_long``, ``max_code_modes`` and
-``check_ranges`` at the small set. The ``repeater`` case at MAX_LINKS 11 (seed
-32) runs at the defaults instead. MAX_LINKS 11 is the smallest build whose
-links hold a repeater frame, but it is not an end of the range. The
-repeater's capacity rule reads OUT_LINKS, not MAX_LINKS, and it is checked at
-every set: the cases at the defaults and at the large set commit repeater
-tables, and the case at the small set checks that the repeater mode is
-refused. What the list no longer has is a repeater frame in a build with no
-spare link, which would need a fourth build of its own.
+BUF_DEPTH 16), and ``dv/run_top_test.py`` refuses a case at any other set.
+CI keeps one case at each of the small and large sets, both of
+``repeater``: at the large set (seed 30) it commits a repeater table, and at
+the small set (seed 31) it checks that the repeater mode is refused. A
+Verilator build with coverage costs about as much as five cases in the
+team's simulator, so these two run there, both passes, and leave no coverage
+data. The coverage figures therefore come from the cases at the defaults and
+the testbenches. ``make coverage`` on the data of 66 cases at the defaults
+and the 19 testbenches gave 410 of 410 lines, 342 of 343 branches and 100 of
+100 cover points, the figures of "Coverage" before the move.
 
-The cases whose parameters changed most were run once at their new set in
-the team's simulator (both passes, seed as listed) and passed:
-``threshold_mode_switch`` 47 at the small and the large set,
-``threshold_shrink_p`` 49 at both sets, ``params`` 25 at the small and 26
-at the large set, ``check_ranges`` 77 at the small set, and ``repeater`` 32
-at the defaults. Every case of the list then passed in Verilator in the CI
-run below.
+``make regress`` runs what left CI, outside it and before every sign-off:
 
-The stimulus pass stays in the team's simulator, where it costs 3 to 7
-CPU-seconds a case (below), about 7 CPU-minutes for the list. In Verilator it
+================================================ =============================================
+Runs                                             Where
+================================================ =============================================
+23 top-level cases at the small and large sets    Verilator without coverage, one build per set
+(dv/tests/cases/regress_tests.txt), each a test
+that CI runs at the defaults
+``repeater`` (seed 32) at MAX_LINKS 11, the       Verilator without coverage, a build of its own
+smallest build whose links hold a repeater
+frame, so with no spare link
+the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
+seed beyond seed 1
+================================================ =============================================
+
+Each end of every parameter range is still run by every test that ran it,
+now in ``make regress``: ``params``, ``threshold_long``,
+``threshold_poisson``, ``threshold_train_commits`` and ``threshold_full`` at
+the small set, ``repeater_long``, ``mode_changes``, ``params`` and the two long
+threshold-sum tests at the large set, and ``best_choice_long``,
+``max_code_modes``, ``check_ranges`` and ``record_length_upset`` at the small
+set. ``threshold_mode_switch`` and ``threshold_shrink_p`` run at both sets
+with the same seed. ``make regress`` writes one line per run, the commit it
+ran on and the count to ``build/regress/summary.txt``, and fails if any run
+fails.
+
+The stimulus pass stays in the team's simulator, where it costs 1 to 7
+CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
 would need a build of its own for each set, without the block, and that
 build does not get through Verilator today: the cover points' ``bind mt_conc``
 reaches into the block's units (``u_time_base.strobe_missing`` and others),
@@ -855,74 +890,110 @@ simulator leaves such a bind out. A stimulus drawn in Verilator can also
 differ from the simulator's for the same seed, so a move would mean showing
 again that every case reaches what it aims at.
 
+Bring-up
+~~~~~~~~
+
+A top-level case starts by writing the configuration over I2C at the
+target's minimum timing, about 290 cycles a byte. The whole configuration is
+372 bytes (settings and field table, gains, convolution and dense weights
+with their shifts and scales, and four thresholds), which takes about
+125,000 cycles, most of a short case. ``make test`` and ``make regress``
+run the cases with ``+lean_bring_up`` (``--lean-bring-up`` of
+``dv/run_top_test.py``), and then a case that never runs the encoder leaves
+the convolution and dense weights, shifts and scales at reset. These are the
+threshold-sum cases, except ``threshold_train_commits``, which commits the
+encoder later, and the 20,000-crossing runs of best-choice,
+super-trigger-cell and repeater. Gains and thresholds are written as before,
+because every mode reads the gains and the threshold-sum selector reads the
+thresholds.
+
+Such a case still draws every value it drew before, the junk bits of the
+blocks it leaves out included, so the rest of its stimulus is the same. The
+testbench's copy of the shadow holds the reset values, and the model sees no
+write, so a read of those registers is checked against reset. Every encoder
+case, every I2C and commit case and the soak tests write the whole
+configuration. Without the option every case writes all of it, which the
+upset campaigns rely on, because their injection cycles (the fixed finding in
+``threshold_long`` among them) count from the start of the run.
+
+=========================== =========================== ===========================
+Case                        Whole configuration         ``+lean_bring_up``
+=========================== =========================== ===========================
+``threshold_full`` seed 63  308 bytes, 131,045 cycles   236 bytes, 109,400 cycles
+``stc_long`` seed 28        684 bytes, 515,942 cycles   452 bytes, 447,302 cycles
+=========================== =========================== ===========================
+
+The bytes are those of every I2C write of the run, and the cycles those of
+the whole run.
+
 Budget
 ~~~~~~
 
-CPU time is user plus system time of every process, taken from the runs
-below on the shared 8-core machine. Wall times under that load mean little,
-CPU times are fairly honest.
+CPU time is user plus system time of every process, taken with
+``/usr/bin/time -v`` on the shared 8-core machine, where seven other jobs kept
+the load at 12 to 25. Wall times under that load mean little, CPU times are
+fairly honest.
+
+A clean-clone run of ``.ci/run`` on commit 73205dd, on an idle 8-core machine
+with an empty HOME, passed all six targets in 34 min 41 s and 218
+CPU-minutes: ``make test`` 1,689 s and 162 CPU-minutes, ``make mutants`` 28,
+``make formal`` 19 and ``make lint`` 7 CPU-minutes. On two cores that is
+about 110 to 125 minutes. Three coverage builds of the top-level testbench
+and 91 cases made up most of ``make test``, and every case first spent about
+125,000 cycles configuring the block over I2C.
+
+The parts of the present list, measured one by one:
 
 ================================= ========================================== ===================
 Part                              Measured                                   CPU
 ================================= ========================================== ===================
-Verilator build of the top-level  defaults, with ``zero_sum`` (seed 3)       19 CPU-min each,
-testbench with coverage, one per  before it, 2 compile jobs, load 25 to 40   57 for the three
-parameter set
-stimulus pass, team's simulator   ``encoder_long``, ``threshold_long``,      3 to 7 CPU-s a case
-                                  ``max_code``, ``cancel``
-checking pass in Verilator        ``max_code``, ``zero_sum``,                37 to 43 CPU-s,
-                                  ``link_loss``; ``encoder_long``            113 CPU-s
-the same case in the team's       ``zero_sum`` (seed 3), both passes         214 CPU-s
-simulator, for comparison
-Verilator run-time library        once for all testbench builds              about 50 CPU-s
-testbench build and run           ``tb_mt_time_base``, ``tb_mt_sync``        40 to 85 CPU-s each
-in Verilator                      (127 CPU-s with the run-time library),
-                                  ``tb_mt_threshold_sel``,
-                                  ``tb_mt_payload_buffer`` (218 CPU-s)
-reference model run of a case     ``max_code``, ``encoder_long``             2 to 8 CPU-s
-reference model, encoder and      the three make targets, without the        21 CPU-s
-header checks                     two checks that need onnx
-``make lint``                     6 lints, 2 at a time                       8.5 CPU-min
-``make elab``                     synthesis lint of the block                3 CPU-s
-``make formal``                   18 proofs and checks, 2 at a time, load    19 CPU-min
-                                  about 38 (``payload_buffer`` stopped at
-                                  its 420 s limit)
+Verilator build of the top-level  defaults, with ``zero_sum`` (seed 3) after 12.3 CPU-min
+testbench with coverage           it, 2 compile jobs
+the top-level list after that     66 cases at the defaults and 4 in the      76.5 CPU-min
+build                             team's simulator, 2 at a time
+a case at the small or large set  ``params`` seed 20 (small), both passes    2.3 CPU-min
+in the team's simulator
+stimulus pass, team's simulator   ``threshold_full`` (seed 63)               1.5 CPU-s
+checking pass in Verilator        ``zero_sum`` (seed 3)                      31 CPU-s
+\                                 ``threshold_poisson`` (seed 43)            77 CPU-s
+\                                 ``stc_long`` (seed 28)                     111 CPU-s
+testbenches, deliberate bugs,     every target of ``make test`` but the      35.7 CPU-min
+model, encoder and header checks  top-level list, one job at a time
+``make formal``                   18 proofs and checks, ``FORMAL_JOBS=1``    17.8 CPU-min
+                                  under ``taskset -c 0,1``, 22 min 10 s of
+                                  wall time
 ================================= ========================================== ===================
 
-A whole run of ``.ci/run`` on a clean clone of commit de0319b, with an empty
-HOME, on the 8 cores that layouts, gate-level runs and two long proofs shared
-at the same time, gave these figures. The CPU time of a step is that of make
-and every process it waited for.
+The longest proof took 246 s (``payload_buffer``), a fifth of its limit,
+and ``make formal`` used 80% of one core over its wall time. It fits beside
+the tests, because on two cores it gets most of one core at its higher
+priority and ends well before ``make test``.
 
-================= =========== =========== ============================================
-Step              Wall        CPU-minutes Result
-================= =========== =========== ============================================
-``make test``     55 min 48 s 224         121 of 122 passed (91 top-level cases, 22
-                                          testbenches, 4 deliberate bugs, model,
-                                          encoder and header checks)
-``make coverage`` 1 s         0           failed on the missing data of the one failed
-                                          testbench
-``make elab``     1 s         0           pass
-``make mutants``  7 min 59 s  35          29 killed, 1 proved equivalent
-``make lint``     13 min 22 s 9           pass, beside the others
-``make formal``   13 min 52 s 28          18 of 18, beside the others
-whole run         63 min 49 s 297         4 passed, 2 failed
-================= =========== =========== ============================================
+The list now holds 66 cases at the defaults and two in the team's simulator,
+so ``make test`` comes to about 12 + 67 + 5 + 36 = 120 CPU-minutes. With
+lint and mutants as in the run of commit 73205dd, the whole run on two cores
+should take:
 
-The failed testbench was ``tb_mt_payload_buffer_min``, whose own check that
-its write row upsets met each of the first three write slots failed in
-Verilator, which draws other records than the team's simulator. The
-testbench now keeps the upsets on each of those slots until one meets a row
-write, and passes at all three sizes in both simulators, but ``.ci/run`` has
-not run again since. The figures of "Coverage" come from this run with the
-fixed testbench's data.
+================= ============ ============================================
+Step              CPU-minutes  From
+================= ============ ============================================
+``make test``     120          the parts above
+``make coverage`` 1            merge and report
+``make elab``     0            synthesis lint
+``make mutants``  28           run of commit 73205dd
+``make lint``     7            run of commit 73205dd
+``make formal``   18           the run above
+whole run         174          about 87 minutes on two busy cores
+================= ============ ============================================
 
-The budget is missed by about half, and so is the half hour. Most of
-``make test`` is the top-level list: three coverage builds of about 19
-CPU-minutes each and 91 cases, every one of which first spends about 125,000
-cycles configuring the block over I2C. The proofs' limit is in seconds of
-wall time (1,200 s each, raised from 420 s after ``payload_buffer`` took 520 s
-on the loaded machine), and ``payload_buffer`` took 431 s in this run.
+This misses the aim of 150 CPU-minutes, and the cases still to come (about
+ten short top-level cases of about a CPU-minute each with their stimulus
+pass and model, and one more 20,000-crossing run of about 2 CPU-minutes)
+bring it to about 186, some 93 minutes on two cores. Most of what is left is
+bring-up: every encoder case writes all 372 bytes of the configuration,
+about 27 of the 31 CPU-seconds of ``zero_sum``, and the encoder reads every
+one of them. The other large parts are the one coverage build (12
+CPU-minutes), the testbenches and deliberate bugs (36) and the mutants (28).
 
 Encoder checks
 --------------
