@@ -22,9 +22,9 @@ LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SE
 BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
-# Top-level cases, each once, at its own seed and parameter set. The few cases
-# at the small and large sets run in the simulator, which costs less than a
-# Verilator build of their own.
+# Top-level cases, each once, at its own seed and parameter set. The case at
+# each of the small and large sets runs in the simulator, which costs less
+# than a Verilator build of its own.
 TOP_CASES := dv/tests/cases/top_tests.txt
 TOP_SETS := small large
 TOP_SIMULATOR_SETS := small large
@@ -403,7 +403,7 @@ soak: $(BUILD)
 # Sign-off regression, outside CI: the top-level cases of REGRESS_CASES in
 # Verilator without coverage, one build for each of their parameter sets, and
 # the soak list in the simulator. Each run leaves a line in REGRESS_RESULTS,
-# which ends with the commit it ran on and the count.
+# and summary.txt beside it gives the count and the commit it ran on.
 REGRESS_CASES := dv/tests/cases/regress_tests.txt
 REGRESS_SETS := small large spare
 REGRESS_PARAMS_small := $(LINT_PARAMS_small)

@@ -287,7 +287,7 @@ class Runner:
 
 
 def in_simulator_sets(options, params):
-    return any(params == (options.sets or {}).get(name) for name in options.simulator_sets)
+    return any(params == (options.sets or {}).get(name) for name in getattr(options, "simulator_sets", []))
 
 
 def record(options, verdict, name, folder):
