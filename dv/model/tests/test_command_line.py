@@ -1,8 +1,8 @@
 import os
 import random
+import resource
 import subprocess
 import sys
-import time
 from pathlib import Path
 
 MODEL = Path(__file__).resolve().parents[1]
@@ -90,9 +90,12 @@ def test_long_run_is_fast(tmp_path):
     lines.sort(key=lambda line: -1 if line.startswith("param") else int(line.split()[1]))
     stimulus.write_text("\n".join(lines) + "\n")
     expected = tmp_path / "long.exp"
-    start = time.monotonic()
+    # The model's own processor time, so that other jobs on a small machine
+    # do not count against it
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     done = model(stimulus, expected)
-    elapsed = time.monotonic() - start
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    elapsed = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
     assert done.returncode == 0, done.stderr
     frames = [line for line in records(expected) if line.startswith("frame")]
     assert len(frames) == 20000

@@ -85,31 +85,40 @@ make lint test elab coverage formal mutants
 
 `make lint` runs Verilator with -Wall and slang on the block at three parameter
 sets. `make test` runs every case of dv/tests/cases/top_tests.txt once (test,
-seed and build parameters: the defaults or one of the two other lint sets),
-and the block, unit and aligner testbenches once, all with every unit's
-assertions bound. It also runs five planted test bugs that must fail, the
+seed and build parameters) and the block, unit and aligner testbenches once,
+all with every unit's assertions bound. The cases at the defaults run in
+Verilator with line, branch and cover-point coverage, and the few cases at
+the small and large lint sets (a repeater case at each, and the clamp case
+of encoder topology B at each) run in the team's simulator. Cases that never
+run the encoder leave its weights at reset in bring-up (doc/verification.rst,
+"Bring-up"). `make test` also runs five planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
-top-level cases and all testbenches but the configuration unit's two run in
-Verilator with line, branch and cover-point coverage, the others in the
-team's simulator. `make coverage` merges the coverage data of those runs and
-reports line, branch and cover-point coverage of the RTL against 90% for
-every file (doc/verification.rst, "Coverage"). On a tree where `make test`
-has not run, it runs the Verilator runs itself. `make elab` runs the
-synthesis lint (no latch, combinational loop, undriven or multiply driven
-net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
+testbenches run in Verilator with coverage, except the configuration unit's
+two, which run in the team's simulator. `make coverage` merges the coverage
+data of those runs and reports line, branch and cover-point coverage of the
+RTL against 90% for every file (doc/verification.rst, "Coverage"). On a tree
+where `make test` has not run, it runs the Verilator runs itself. `make elab`
+runs the synthesis lint (no latch, combinational loop, undriven or multiply
+driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters. `make mutants` applies each of the 30
+output reaches only the upset counters. `make mutants` applies each of the 36
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
-packages, runs these six targets and prints its wall time and CPU time
-(doc/verification.rst, "Continuous integration").
+packages, runs these six targets and prints its wall time and CPU time. It
+must finish within 90 minutes on two cores (doc/verification.rst,
+"Continuous integration" and "Budget").
 
+`make regress` runs what left CI, before every sign-off: the top-level cases
+of dv/tests/cases/regress_tests.txt, which repeat cases of `make test` at the
+small and large lint sets, a repeater case in a build of MAX_LINKS 11 (no
+spare link), and every soak case, two at a time. It writes the count and the
+commit to build/regress/summary.txt (doc/verification.rst, "Where the tests
+run").
 `make soak` runs the randomized soak tests at every seed and
-parameter set of dv/tests/cases/soak_tests.txt, two at a time, and is not in
-CI (doc/verification.rst, "Soak tests"). `make test` runs each soak test at
-one seed. `make formal-long` runs the bound of the payload buffer's record
+parameter set of dv/tests/cases/soak_tests.txt alone, and `make test` runs
+each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-long` runs the bound of the payload buffer's record
 order that fills the queue and wraps the RAM, which takes hours and is not in
 CI either (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
@@ -125,8 +134,8 @@ protected flops (a sample of 300, or every one with `UPSET_ALL=1`), also inside
 relocks, fast commands, link loss, training and commits, where it flips every
 flop of the registers that handle the event, and checks that flips of 1,000
 unprotected flops spoil nothing beyond what the specification allows.
-`make encoder-accuracy` compares the latents with a floating-point network at
-every latent width. The commands of the team's simulator, synthesis, router and
+`make encoder-accuracy` compares the latents of both encoder topologies with a
+floating-point network at every latent width. The commands of the team's simulator, synthesis, router and
 equivalence tools are in [tools/](tools/README.rst).
 
 A top-level test runs the testbench's stimulus once without the block, lets
