@@ -140,7 +140,10 @@ Findings
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
-     - The dense unit sizes the product so.
+     - The dense unit sizes the product from the ReLU of the clamped sum,
+       min(ACC_W, 16) - 1 bits, and the 4-bit scale. Since topology B the
+       trees are 16 bits at every ACC_W, so above ACC_W 16 the product is
+       narrower than ACC_W + 4 bits with the same results.
      - tb_mt_dense_quant at ACC_W 14, 16 and 24, top_params
 
 Second review
@@ -168,13 +171,13 @@ Second review
        elaborated RTL and fails unless there are three per RTL bit. With the
        payload buffer, its triplicated pointers, copy of P and write row,
        the aligner's triplicated valid bits and the I2C target's filter
-       seed in the block, the synthesized netlist of the present RTL (last
-       changed in commit de0319b) holds 5,855 mt_dice_bit and 130
-       mt_tmr_reg instances, 24,222 flops, all found. ``make pnr`` counts
-       them again on the routed netlist of every unit, which is flat, by the
-       instance path in each flop's name. The twelve units hold the same
-       5,855 and 130 instances and 24,222 flops, three per RTL bit in every
-       one. ``make upsets`` injects into the RTL
+       seed and the topology bits of the conv and dense groups in the
+       block, the synthesized netlist of the present RTL (commit 50c21ca)
+       holds 5,857 mt_dice_bit and 130 mt_tmr_reg instances, 24,228 flops,
+       all found. ``make pnr`` counts them again on the routed netlist of
+       every unit, which is flat, by the instance path in each flop's name.
+       The twelve units hold the same 5,857 and 130 instances and 24,228
+       flops, three per RTL bit in every one. ``make upsets`` injects into the RTL
        copies, not into a netlist.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of
