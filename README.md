@@ -172,7 +172,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Routed netlists equal to their RTL | 12 of 12 units proved, the six changed units on the RTL of commit 50c21ca, the other six on RTL unchanged since 3e321c8 | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,857 mt_dice_bit and 130 mt_tmr_reg instances, 24,228 flops, three per RTL bit, in the synthesized netlist of commit 50c21ca and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | encoder_b_topology_commits (seed 87), which commits topology A to B and B to A with new weights under traffic: 20,738 frames and 37 I2C reads equal to the model, from random flop values, in 128 s, on the netlist of commit 50c21ca. On the netlist of release 1.0 (de0319b), mode_changes (seed 33), which commits the five modes of that release twice, passed with 25,907 frames | `make gate-test` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 336,890 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, in 8 min 50 s on a busy machine, on the netlist of the present RTL (de0319b) | `make gate-xstart` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 269,687 cycles of encoder_b_topology_commits (seed 87), with the same frames and reads equal to the model, in 124 s, on the netlist of commit 50c21ca | `make gate-xstart` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
 | CI in about half an hour, within about 200 CPU-minutes | 63 min 49 s of wall time and 297 CPU-minutes on a clean clone of commit de0319b with an empty HOME, on 8 cores that layouts, gate-level runs and two long proofs shared, a miss (known issues): `make test` 55.8 min and 224 CPU-minutes (121 of 122 results passed, the one failure a stimulus check of a testbench since fixed), formal 28, mutants 35 and lint 9 CPU-minutes | `.ci/run` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
