@@ -160,7 +160,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), and each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live) | `make test` |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges and the two record upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks, on the RTL of commit 2b07b30, before the record length check, the voted write row and the I2C target's seed, whose new flops are in no upset run yet), 200 of 200 in commit_live: all corrected and counted. On the RTL of commit 50c21ca, the 33 copy flops added since the whole-list runs (the conv and dense groups' topology bits, the payload buffer's voted write row and the I2C target's filter seed) each once in encoder_long, threshold_long and encoder_b_long: 99 of 99 corrected and counted. The whole list has not run on this RTL (known issues) | `make upsets` (`UPSET_ALL=1` for the whole list); the added flops by `dv/upset/run_upsets.py --list` with those 33 flops |
-| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records | `make upsets` (`upsets-unprotected`) |
+| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets` (`upsets-unprotected`); the topology B sample by `dv/upset/run_upsets.py --datapath` on those units' flops |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 410 of 410 lines (100%) and 342 of 343 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 100 of 100 cover points, 3 branches excluded with their reasons, over the 91 cases of the list and 19 testbenches in one run of `make test` on the present RTL (one testbench's data from a rerun after a testbench fix, doc/verification.rst, "Coverage") | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
@@ -313,9 +313,9 @@ syn/README.rst).
   the 33 copy flops added since were injected (the conv and dense groups'
   topology bits, the payload buffer's voted write row and the I2C target's
   filter seed, once each in encoder_long, threshold_long and encoder_b_long,
-  99 of 99 corrected and counted), with a sample of unprotected flops of the
-  conv and dense engines in encoder_b_long. The event runs and the
-  unprotected sample of the other units were not run again.
+  99 of 99 corrected and counted), and a sample of 300 unprotected flops of
+  the conv and dense engines in encoder_b_long (no finding). The event runs
+  and the unprotected sample of the other units were not run again.
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
   the window ends is compared on the part already sent.
