@@ -1401,7 +1401,21 @@ M29   threshold_sel  datapath tb_mt_threshold_sel  killed
 M30   payload_buffer control  tb_mt_payload_buffer killed
 M31   payload_buffer control  tb_mt_payload_buffer killed
 M32   link_aligner   datapath tb_mt_link_aligner   killed
+M33   conv_engine    datapath tb_mt_conv_engine    killed
+M34   conv_engine    control  tb_mt_conv_engine    killed
+M35   dense_quant    datapath tb_mt_dense_quant    killed
+M36   dense_quant    control  tb_mt_dense_quant    killed
+M37   cfg_rad        control  tb_mt_cfg_rad        killed
+M38   cfg_rad        datapath tb_mt_cfg_rad        killed
 ===== ============== ======== ==================== ==========
+
+The six rows of topology B were first run with their units' older rows
+(``run_mutants.py --units "conv_engine dense_quant cfg_rad"``, 13 rows, two
+at a time), and all 13 were killed in 397 s. M33 drops an inversion in the
+minus-row carry of the digit-sum tree, M34 moves the conv engine's high-digit
+pass flag one position early, M35 removes the dense engine's clamp, M36 takes
+a batch's weights as an AND of the batch selects, M37 turns the payload
+rule's OR into an AND, and M38 makes the table check see no encoder mode.
 
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
