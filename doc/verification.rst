@@ -1412,7 +1412,7 @@ M38   cfg_rad        datapath tb_mt_cfg_rad        killed
 The six rows of topology B were first run with their units' older rows
 (``run_mutants.py --units "conv_engine dense_quant cfg_rad"``, 13 rows, two
 at a time), and all 13 were killed in 397 s. M33 drops an inversion in the
-minus-row carry of the digit-sum tree, M34 moves the conv engine's high-digit
+first carry row of the digit-sum tree's subtraction, M34 moves the conv engine's high-digit
 pass flag one position early, M35 removes the dense engine's clamp, M36 takes
 a batch's weights as an AND of the batch selects, M37 turns the payload
 rule's OR into an AND, and M38 makes the table check see no encoder mode.
