@@ -22,9 +22,12 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                  upset-hardened bits, commit at a programmed crossing, event and upset counters
 ```
 
-This is version 1.0 of the block. Every feature of the requirements is in,
-and the known issues at the end list each target that it misses, with its
-best figure and the reason.
+This is version 1.0 of the block with the first item of the requirements'
+later work, encoder topology B (mode 5), added. Every feature of the first
+release is in, and so is topology B with its tests, proofs, mutants, layout
+and gate-level runs. Version 1.1 waits for the whole-list upset campaign on
+this RTL, which has not run yet. The known issues at the end list each
+target that the block misses, with its best figure and the reason.
 
 ## Features
 
