@@ -186,12 +186,26 @@ syn/README.rst).
 
 ## Known issues
 
-- The encoder accuracy target is met at latent widths 3 to 5 only. At widths
-  6 to 9 the share of latents within 1 LSB of the floating-point network is
-  94.2%, 81.4%, 66.9% and 56.9% (`make encoder-accuracy`). Nearly all of the
-  error comes from the 8-bit fractions of the normalizer, which the
-  requirements fix: fed the normalizer's own fractions, the floating-point
-  network agrees to 100% at width 5.
+- The encoder accuracy target is met at latent widths 3 to 5 only in
+  topology A, and at 3 and 4 only in topology B. At widths 6 to 9 the share
+  of latents within 1 LSB of the floating-point network is 94.2%, 81.4%,
+  66.9% and 56.9% in A, and 91.7%, 81.4%, 71.8% and 65.2% in B, and B has
+  97.81% at the default width 5, where `encoder_accuracy_b` is a listed known
+  failure of `make test` (`make encoder-accuracy`). Nearly all of the error
+  comes from the 8-bit fractions of the normalizer, which the requirements
+  fix: fed the normalizer's own fractions, the floating-point network agrees
+  to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
+  weights drawn over all 16 codes, and were not tuned to the result.
+- The random mode walks of the top-level list (`mode_changes`,
+  `mode_crosses`, `max_code_modes` and the soak tests) still draw from the
+  five modes of release 1.0, so topology B is committed only by the mode-5
+  cases (`encoder_b_*`) and not in random sequences with the other modes.
+- The cover points of the Booth digits (each value in each digit place) and
+  of the clamp are written in the conv and dense checkers, and the unit
+  testbenches fail when their stimulus misses one, but `make coverage` does
+  not count them, because its report reads only the covergroups of the
+  top-level cover file. The low digit of a 4-bit weight runs from -2 to +1,
+  so "+2 in the low place" has no cover point.
 - An upset that clears a bit of a record's cell count, or flips a bit of its
   map, between the selector's compare and its record register still shortens
   that record, but it no longer leaves as a plausible wrong one. The
