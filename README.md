@@ -177,6 +177,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Synthesized netlist passes a top-level test | encoder_b_topology_commits (seed 87), which commits topology A to B and B to A with new weights under traffic: 20,738 frames and 37 I2C reads equal to the model, from random flop values, in 128 s, on the netlist of commit 50c21ca. On the netlist of release 1.0 (de0319b), mode_changes (seed 33), which commits the five modes of that release twice, passed with 25,907 frames | `make gate-test` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 269,687 cycles of encoder_b_topology_commits (seed 87), with the same frames and reads equal to the model, in 124 s, on the netlist of commit 50c21ca | `make gate-xstart` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
 | CI in about half an hour, within about 200 CPU-minutes | 63 min 49 s of wall time and 297 CPU-minutes on a clean clone of commit de0319b with an empty HOME, on 8 cores that layouts, gate-level runs and two long proofs shared, a miss (known issues): `make test` 55.8 min and 224 CPU-minutes (121 of 122 results passed, the one failure a stimulus check of a testbench since fixed), formal 28, mutants 35 and lint 9 CPU-minutes | `.ci/run` |
+| Everything that left CI still runs, before every sign-off | 35 of 35 passed on commit 50c21ca: the 25 cases of dv/tests/cases/regress_tests.txt (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
