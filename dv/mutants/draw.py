@@ -449,9 +449,14 @@ def draw_unit(unit, first_id, table):
                   file=sys.stderr)
             quota[not kind] += quota[kind] - available[kind]
             quota[kind] = available[kind]
+    lines = [(unit,) + texts[key] for key in shuffle(candidates, f"lines:{unit}")]
+    return pick_rows(lines, quota, first_id)
+
+
+def pick_rows(lines, quota, first_id):
+    """Rows from (unit, path, line, start, kind, control) in the order given, up to the quotas."""
     rows = []
-    for key in shuffle(candidates, f"lines:{unit}"):
-        path, line, start, kind, control = texts[key]
+    for unit, path, line, start, kind, control in lines:
         if quota[control] == 0:
             continue
         operator, new = mutate(line, start, kind, f"{path}:{line.strip()}")
@@ -505,27 +510,8 @@ def draw_changed(units, since, count, control_count, first_id, table):
                 texts[key] = (unit, path, line, start, kind, is_control(code_of(line), names))
                 candidates.append(key)
     quota = {True: control_count, False: count - control_count}
-    rows = []
-    for key in shuffle(candidates, f"changed:{since}:{'+'.join(units)}"):
-        unit, path, line, start, kind, control = texts[key]
-        if quota[control] == 0:
-            continue
-        operator, new = mutate(line, start, kind, f"{path}:{line.strip()}")
-        if operator is None:
-            continue
-        quota[control] -= 1
-        rows.append({
-            "id": f"M{first_id + len(rows):02d}",
-            "unit": unit,
-            "file": path,
-            "kind": "control" if control else "datapath",
-            "operator": operator,
-            "test": test_for(unit, line),
-            "old": line.strip(),
-            "new": new.strip(),
-        })
-        if quota[True] == 0 and quota[False] == 0:
-            break
+    lines = [texts[key] for key in shuffle(candidates, f"changed:{since}:{'+'.join(units)}")]
+    rows = pick_rows(lines, quota, first_id)
     if len(rows) != count:
         sys.exit(f"only {len(rows)} rows of {count} on the changed lines")
     return rows
