@@ -1067,6 +1067,34 @@ about 27 of the 31 CPU-seconds of ``zero_sum``, and the encoder reads every
 one of them. The other large parts are the one coverage build (12
 CPU-minutes), the testbenches and deliberate bugs (36) and the mutants (28).
 
+The measurement of the whole run was taken once, on commit b5cdf5a (the
+present tests with the 14 cases of topology B and ``record_count_map_flag``),
+from a clean clone with an empty HOME under ``taskset -c 0,1`` (``nproc``
+reports 2), with nothing else running on the machine. It was stopped inside
+``make mutants`` after 94 minutes, when the working window closed:
+
+================= ============ =========== =======================================
+Step              Wall         CPU-minutes Result
+================= ============ =========== =======================================
+``make lint``     838 s        7           pass, beside the others
+``make formal``   1,439 s      19          19 of 19, beside the others
+``make test``     5,014 s      140         114 of 114 passed, and
+                                           ``encoder_accuracy_b`` failed as a
+                                           listed known failure
+``make coverage`` 5 s          0           pass: 435 of 435 lines, 352 of 353
+                                           branches, 105 of 105 cover points
+``make elab``     2 s          0           pass
+``make mutants``  stopped                  not finished
+================= ============ =========== =======================================
+
+The coverage build of the top-level testbench took 30 minutes of wall time
+(minutes 1 to 31 of the run) with two compile jobs beside lint, the proofs
+and the testbench builds, and the list then ran at about 1.4 cases a minute.
+``make test`` ended at minute 84. The mutants (28 CPU-minutes in the run of
+commit 73205dd, two rows at a time) start only after it, so the run would end
+at about 100 minutes. That misses the budget of 90 minutes, though it stays
+inside the two-hour limit.
+
 Encoder checks
 --------------
 

@@ -164,7 +164,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges and the two record upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks, on the RTL of commit 2b07b30, before the record length check, the voted write row and the I2C target's seed, whose new flops are in no upset run yet), 200 of 200 in commit_live: all corrected and counted. On the RTL of commit 50c21ca, the 33 copy flops added since the whole-list runs (the conv and dense groups' topology bits, the payload buffer's voted write row and the I2C target's filter seed) each once in encoder_long, threshold_long and encoder_b_long: 99 of 99 corrected and counted. The whole list has not run on this RTL (known issues) | `make upsets` (`UPSET_ALL=1` for the whole list); the added flops by `dv/upset/run_upsets.py --list` with those 33 flops |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets` (`upsets-unprotected`); the topology B sample by `dv/upset/run_upsets.py --datapath` on those units' flops |
-| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 410 of 410 lines (100%) and 342 of 343 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 100 of 100 cover points, 3 branches excluded with their reasons, over the 91 cases of the list and 19 testbenches in one run of `make test` on the present RTL (one testbench's data from a rerun after a testbench fix, doc/verification.rst, "Coverage") | `make coverage` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 105 of 105 cover points (the mode-5 frame and the mode changes 0 to 5, 5 to 0, 1 to 5 and 5 to 1 among them), 3 branches excluded with their reasons, over the 80 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core run of commit b5cdf5a | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 832 s and 28 CPU-minutes with 3 jobs, in CI on a clean clone of the present RTL. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
@@ -176,7 +176,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,857 mt_dice_bit and 130 mt_tmr_reg instances, 24,228 flops, three per RTL bit, in the synthesized netlist of commit 50c21ca and in the 12 routed netlists | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | encoder_b_topology_commits (seed 87), which commits topology A to B and B to A with new weights under traffic: 20,738 frames and 37 I2C reads equal to the model, from random flop values, in 128 s, on the netlist of commit 50c21ca. On the netlist of release 1.0 (de0319b), mode_changes (seed 33), which commits the five modes of that release twice, passed with 25,907 frames | `make gate-test` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 269,687 cycles of encoder_b_topology_commits (seed 87), with the same frames and reads equal to the model, in 124 s, on the netlist of commit 50c21ca | `make gate-xstart` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
-| CI in about half an hour, within about 200 CPU-minutes | 63 min 49 s of wall time and 297 CPU-minutes on a clean clone of commit de0319b with an empty HOME, on 8 cores that layouts, gate-level runs and two long proofs shared, a miss (known issues): `make test` 55.8 min and 224 CPU-minutes (121 of 122 results passed, the one failure a stimulus check of a testbench since fixed), formal 28, mutants 35 and lint 9 CPU-minutes | `.ci/run` |
+| CI within 90 minutes on two cores | not met. `.ci/run` on a clean clone of commit b5cdf5a with an empty HOME, under `taskset -c 0,1` (nproc 2) with nothing else running: `make lint` passed (838 s, 7 CPU-minutes) and `make formal` 19 of 19 (1,439 s, 19 CPU-minutes) beside `make test`, which passed 114 of 114 results with the one listed known failure in 5,014 s and 140 CPU-minutes; `make coverage` and `make elab` passed. The run was then 94 minutes in and stopped inside `make mutants` at the end of the working window, so it has no final figure; with the mutants' 28 CPU-minutes on two cores it would end at about 100 minutes (known issues). On 8 cores, release 1.0's run of commit 73205dd took 34 min 41 s and 218 CPU-minutes | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 35 of 35 passed on commit 50c21ca: the 25 cases of dv/tests/cases/regress_tests.txt (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -228,19 +228,19 @@ syn/README.rst).
   frame that takes it, up to BUF_DEPTH crossings later, which the
   specification allows ("Radiation hardening"). The upset campaigns do not
   inject into the RAM rows.
-- CI misses both its half-hour aim and its budget of about 200
-  CPU-minutes. The last run on a clean clone took 63 min 49 s and 297
-  CPU-minutes on 8 cores shared with other jobs, so a 2-core machine would
-  need about two and a half hours. `make test` alone took 224 CPU-minutes:
-  three coverage builds of the top-level testbench (about 19 CPU-minutes
-  each, the configuration bank's 5,855 hardened cells being the largest
-  part, doc/verification.rst, "Verilator builds") and 91 top-level cases,
-  each starting with about 125,000 cycles of I2C configuration. In that run
-  `tb_mt_payload_buffer_min` failed a check of its own stimulus in Verilator,
-  which stopped `make coverage` on its missing data. The testbench was fixed
-  and passes in Verilator and the simulator at all three sizes, but `.ci/run`
-  has not run again since. The proofs' time limit is in wall seconds (1,200 s
-  each), and `payload_buffer` took 431 s in that run.
+- CI misses its budget of 90 minutes on two cores. The one measurement, on
+  commit b5cdf5a under `taskset -c 0,1` with nothing else running, was
+  stopped inside `make mutants` after 94 minutes, with `make test`
+  done in 5,014 s (figures in the results table and in doc/verification.rst,
+  "Budget"). With the mutants it would end at about 100 minutes, inside the
+  two-hour limit of a landing but not the budget. The
+  small- and large-set repeats and the soak seeds left CI for `make regress`,
+  the top-level testbench has one coverage build instead of three, and cases
+  without the encoder skip its weights in bring-up. What is left is the
+  coverage build (30 minutes of wall time on two cores beside lint and the
+  proofs), the encoder cases' full I2C bring-up (about 27 of the 31
+  CPU-seconds of `zero_sum`), the 82 cases, 14 of them new for topology B,
+  and the mutants, which start only after `make test`.
 - The antecedent counts of `make antecedents` come only from runs in the
   team's simulator. `make test` now runs the top-level cases and most
   testbenches in Verilator, so of its runs only the configuration unit's two
