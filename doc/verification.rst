@@ -394,8 +394,9 @@ own. The two record length checks added last, the selector's
 ``a_chains_agree`` and the payload buffer's ``a_cut_within_record``, came
 with their covers, which ``tb_mt_threshold_sel`` (3,002 hits) and
 ``tb_mt_payload_buffer`` (13,829) reach at seed 1. They were not in the runs
-below, and ``a_chains_agree`` has changed since with the rule that flags a
-record whose count and map disagree, so its count was not taken again.
+below. ``a_chains_agree`` changed afterwards with the rule that flags a
+record whose count and map disagree, and ``tb_mt_threshold_sel`` at seed 1
+in the simulator still reaches it 3,002 times on the RTL with that rule.
 
 We ran the unit and aligner testbenches of ``make test``, its block
 testbenches but ``tb_mt_ram_1r1w`` (whose checker has no covers) and
