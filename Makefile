@@ -354,10 +354,15 @@ $(COVERAGE_RUNTIME)/done:
 	  $(RUNTIME_OBJECTS) >> $(COVERAGE_RUNTIME)/build.log 2>&1 || { tail -n 30 $(COVERAGE_RUNTIME)/build.log; exit 1; }
 	@touch $@
 
+# Testbenches whose checkers hold cover points of the test plan, which
+# --coverage-user counts
+COVER_POINT_TESTBENCHES := tb_mt_conv_engine tb_mt_dense_quant
+
 # A testbench's data is kept only when its run passed
 coverage_tb = $(call record,$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$(1).dat && \
 	cp -p $(addprefix $(COVERAGE_RUNTIME)/,$(RUNTIME_OBJECTS) $(RUNTIME_OBJECTS:.o=.d)) $(COVERAGE_DIR)/verilator/$(1)/ && \
 	timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
+	$(if $(filter $(COVER_POINT_TESTBENCHES),$(1)),--coverage-user) \
 	-MAKEFLAGS "$(addprefix -o ,$(RUNTIME_OBJECTS))" \
 	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) \
 	-Mdir $(COVERAGE_DIR)/verilator/$(1) > $(COVERAGE_DIR)/verilator/$(1)/build.log 2>&1 || \

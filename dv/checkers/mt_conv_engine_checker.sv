@@ -120,13 +120,7 @@ module mt_conv_engine_checker #(
     end
   end
 
-  function automatic logic [DIGIT_W-1:0] digit_code(input int value);
-    logic [DIGIT_W-1:0] code = '0;
-    code[`MT_DIGIT_NEGATE] = value < 0;
-    code[`MT_DIGIT_ONE] = value == 1 || value == -1;
-    code[`MT_DIGIT_TWO] = value == 2 || value == -2;
-    return code;
-  endfunction
+  `include "mt_booth_digit.svh"
 
   function automatic logic holds_digit(input logic [TERMS*DIGIT_W-1:0] digits,
                                        input logic [DIGIT_W-1:0] code);
@@ -135,24 +129,41 @@ module mt_conv_engine_checker #(
     return found;
   endfunction
 
-  // A low digit reads bits 1 and 0 with a zero below them, so it is never +2.
-  for (genvar index = 0; index < 5; index++) begin : g_digit
-    localparam int DIGIT_VALUE = index - 2;
+  // Digit values -2 to +2 at bits 0 to 4
+  logic [4:0] low_held;
+  logic [4:0] high_held;
 
-    if (DIGIT_VALUE < 2) begin : g_low
-      c_low :
-      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          cfg_conv_topology && low_in_sum && holds_digit(
-          digit_reg, digit_code(DIGIT_VALUE)
-      ));
+  always_comb begin
+    for (int value = -2; value <= 2; value++) begin
+      low_held[value+2] = cfg_conv_topology && low_in_sum &&
+          holds_digit(digit_reg, booth_digit_code(value));
+      high_held[value+2] = cfg_conv_topology && high_in_sum &&
+          holds_digit(digit_reg, booth_digit_code(value));
     end
-
-    c_high :
-    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        cfg_conv_topology && high_in_sum && holds_digit(
-        digit_reg, digit_code(DIGIT_VALUE)
-    ));
   end
+
+  // Each digit value has a cover statement of its own, because Verilator merges the points of
+  // one statement over a generate loop. A low digit reads bits 1 and 0 with a zero below them,
+  // so it is never +2.
+  c_low_minus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[0]);
+  c_low_minus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[1]);
+  c_low_zero :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[2]);
+  c_low_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[3]);
+
+  c_high_minus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[0]);
+  c_high_minus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[1]);
+  c_high_zero :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[2]);
+  c_high_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[3]);
+  c_high_plus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[4]);
 
   // Clamp to the ACC_W range on each side
   // A finished sum reaches past the ACC_W range only in B and below ACC_W 17.

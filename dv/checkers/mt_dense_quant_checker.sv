@@ -74,17 +74,16 @@ module mt_dense_quant_checker #(
     digit_topology <= cfg_dense_topology;
   end
 
+  `include "mt_booth_digit.svh"
+
   // A digit of B in the low (terms 0 to 15) or high place (terms 16 to 31) of any lane
   function automatic bit digit_seen(input logic [LANES*TERMS*DIGIT_W-1:0] digits, input bit high,
                                     input int value);
     digit_seen = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int a = 0; a < ACTS_B; a++) begin
-        logic [DIGIT_W-1:0] code;
-        int magnitude;
-        code = digits[((lane*TERMS)+a+(high?ACTS_B : 0))*DIGIT_W+:DIGIT_W];
-        magnitude = int'(code[`MT_DIGIT_ONE]) + 2 * int'(code[`MT_DIGIT_TWO]);
-        if ((code[`MT_DIGIT_NEGATE] ? -magnitude : magnitude) == value) digit_seen = 1'b1;
+        int term = lane * TERMS + a + (high ? ACTS_B : 0);
+        if (digits[term*DIGIT_W+:DIGIT_W] == booth_digit_code(value)) digit_seen = 1'b1;
       end
     end
   endfunction
@@ -163,63 +162,53 @@ module mt_dense_quant_checker #(
   assert property (p_topology_steady)
   else $error("dense topology changed between batches of one crossing");
 
-  // Each Booth digit value of B in each place, in the sum stage
-  // Each cover counts its hits, printed as "cover CHECKER.NAME COUNT" at the end of the run.
-  // The counts are left out of Verilator builds, which do not run a cover's action. The low
-  // digit reads a zero below bit 0, so it is never +2 and has no cover for that value.
-  for (genvar index = 0; index < 5; index++) begin : g_digit_value
-    int unsigned high_hits = 0;
+  // Each Booth digit value of B in each place, in the sum stage, at bits 0 to 4 for -2 to +2
+  logic [4:0] low_held;
+  logic [4:0] high_held;
 
-    c_high :
-    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
-        digit_seen(
-        digit, 1'b1, index - 2
-    ))
-      high_hits++;
-`ifndef VERILATOR
-    final $display("cover mt_dense_quant_checker.high_digit_%0d %0d", index - 2, high_hits);
-`endif
-
-    if (index < 4) begin : g_low
-      int unsigned low_hits = 0;
-
-      c_low :
-      cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
-          digit_seen(
-          digit, 1'b0, index - 2
-      ))
-        low_hits++;
-`ifndef VERILATOR
-      final $display("cover mt_dense_quant_checker.low_digit_%0d %0d", index - 2, low_hits);
-`endif
+  always_comb begin
+    for (int value = -2; value <= 2; value++) begin
+      low_held[value+2] = |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
+          digit_seen(digit, 1'b0, value);
+      high_held[value+2] = |tok_valid[SUM_POS+BATCHES-1:SUM_POS] && digit_topology &&
+          digit_seen(digit, 1'b1, value);
     end
   end
 
+  // Each digit value has a cover statement of its own, because Verilator merges the points of
+  // one statement over a generate loop. The low digit reads a zero below bit 0, so it is never +2.
+  c_low_minus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[0]);
+  c_low_minus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[1]);
+  c_low_zero :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[2]);
+  c_low_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[3]);
+
+  c_high_minus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[0]);
+  c_high_minus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[1]);
+  c_high_zero :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[2]);
+  c_high_plus_one :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[3]);
+  c_high_plus_two :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[4]);
+
   // The clamp on each side in the add stage, which acts only below ACC_W 16
   if (ACC_W < TREE_W) begin : g_clamp
-    int unsigned high_hits = 0;
-    int unsigned low_hits = 0;
-
-    c_clamp_high :
-    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        |tok_valid[ADD_POS+BATCHES-1:ADD_POS] && beyond(
-        sum, 1'b1
-    ))
-      high_hits++;
-    c_clamp_low :
+    c_clamp_below :
     cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         |tok_valid[ADD_POS+BATCHES-1:ADD_POS] && beyond(
         sum, 1'b0
-    ))
-      low_hits++;
-`ifndef VERILATOR
-    final begin
-      $display("cover mt_dense_quant_checker.clamp_high %0d", high_hits);
-      $display("cover mt_dense_quant_checker.clamp_low %0d", low_hits);
-    end
-`endif
+    ));
+    c_clamp_above :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        |tok_valid[ADD_POS+BATCHES-1:ADD_POS] && beyond(
+        sum, 1'b1
+    ));
   end
 
 endmodule

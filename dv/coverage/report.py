@@ -12,6 +12,17 @@ RTL_LIST = REPO / "rtl" / "mt_conc.f"
 COVER_FILE = "mt_conc_cover.sv"
 TARGET = 90.0
 
+# Cover properties of the unit checkers that the test plan asks for, by checker
+# file and label. They come from every build with --coverage-user that binds the
+# checker: the top-level build and the conv and dense unit testbenches.
+BOOTH_POINTS = ["c_low_minus_two", "c_low_minus_one", "c_low_zero", "c_low_plus_one",
+                "c_high_minus_two", "c_high_minus_one", "c_high_zero", "c_high_plus_one",
+                "c_high_plus_two", "c_clamp_below", "c_clamp_above"]
+CHECKER_POINTS = {
+    "mt_conv_engine_checker.sv": BOOTH_POINTS,
+    "mt_dense_quant_checker.sv": BOOTH_POINTS,
+}
+
 
 class Failure(Exception):
     pass
@@ -134,11 +145,20 @@ def main():
     line_points = defaultdict(int)
     branch_points = defaultdict(int)
     user_bins = defaultdict(int)
+    checker_bins = {(checker, label): None for checker, labels in CHECKER_POINTS.items() for label in labels}
+    stray_points = set()
     for fields, count in points:
         name = Path(fields.get("f", "")).name
         kind = fields.get("t")
         if kind == "covergroup" and name == COVER_FILE:
             user_bins[(int(fields["l"]), fields["h"])] += count
+            continue
+        if kind == "user" and name in CHECKER_POINTS:
+            key = (name, fields.get("o", ""))
+            if key not in checker_bins:
+                stray_points.add(key)
+                continue
+            checker_bins[key] = (checker_bins[key] or 0) + count
             continue
         if name not in files or "/rtl/" not in "/" + fields.get("f", ""):
             continue
@@ -231,8 +251,27 @@ def main():
             out.append(f"  never hit: {name} ({COVER_FILE} line {line})")
             miss(name, f"cover point {name} ({COVER_FILE} line {line}) never hit")
 
+    # Cover points of the unit checkers, each printed with its count. A point
+    # missing from the data counts as never hit.
+    def checker_name(key):
+        return f"{Path(key[0]).stem}.{key[1]}"
+
+    hit = sum(1 for count in checker_bins.values() if count)
+    out.append(f"checker cover points: {hit} of {len(checker_bins)} hit")
+    for key, count in checker_bins.items():
+        name = checker_name(key)
+        if count is None:
+            out.append(f"  {name:<48} not in the data")
+            miss(name, f"cover point {name} ({key[0]}) not in the data")
+        else:
+            out.append(f"  {name:<48} {count:>10}")
+            if count == 0:
+                miss(name, f"cover point {name} ({key[0]}) never hit")
+    for key in sorted(stray_points):
+        failures.append(f"cover point {checker_name(key)} of {key[0]} is not in the report's list")
+
     # A known miss that is met now should leave the list
-    names = {name for _, name in user_bins} | set(files)
+    names = {name for _, name in user_bins} | {checker_name(key) for key in checker_bins} | set(files)
     for key in sorted(known):
         if key not in names:
             failures.append(f"known miss {key} is neither a file of rtl/ nor a cover point")
