@@ -894,7 +894,9 @@ top-level cases at the defaults                 stimulus pass in the team's simu
                                                 checking pass in Verilator with line,     testbench with the block
                                                 branch and user coverage
 top-level cases at the small and large sets     both passes in the team's simulator       compiled with each run
-19 unit, block and aligner testbenches          Verilator with line and branch coverage   one build each
+19 unit, block and aligner testbenches          Verilator with line and branch coverage,  one build each
+                                                and user coverage in the conv and dense
+                                                testbenches
 ``tb_mt_cfg_rad`` and ``tb_mt_cfg_rad_modes``   the team's simulator                      compiled with each run
 ``tb_mt_link_aligner`` once more                the team's simulator                      compiled with each run
 the deliberate test bugs                        the team's simulator                      compiled with each run
@@ -2680,7 +2682,8 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL in Verilator,
-together with the functional cover points of the top-level testbench. The
+together with the functional cover points of the top-level testbench and the
+cover properties of topology B in the conv and dense checkers. The
 data comes from the runs of ``make test`` itself, which runs every case of
 ``dv/tests/cases/top_tests.txt`` once, in Verilator, and the unit, block and
 aligner testbenches once, in Verilator where they build. Nothing is run a
@@ -2697,7 +2700,10 @@ case runs at the defaults or at one of the lint sets, small (MAX_LINKS 4,
 ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), so
 there are three builds, and every case of a set reuses its build. The first
 case of each set goes first, so the builds run side by side. The unit
-testbenches are built with ``--coverage-line`` only. A run keeps its data only
+testbenches are built with ``--coverage-line`` only, except
+``tb_mt_conv_engine`` and ``tb_mt_dense_quant`` (``COVER_POINT_TESTBENCHES``
+of the Makefile), which add ``--coverage-user`` for the cover properties of
+their checkers. A run keeps its data only
 when it passes. A failed top-level case keeps it as ``coverage.dat.failed``
 and a failed testbench as ``<name>.dat.part``, out of the merge.
 
@@ -2727,7 +2733,7 @@ The target is 90% of lines and 90% of branches in every file of the list and
 over the whole block, and every cover point of the test plan hit. The report
 fails below the target, when a file of the list has no data, when the data
 holds a line it cannot read, when it holds no cover points, and when a cover
-point was never hit. A file or cover point that misses the target and cannot
+point was never hit or is missing from the data. A file or cover point that misses the target and cannot
 be closed yet is named in ``KNOWN_COVERAGE_MISS`` of the Makefile and in the
 README's known issues. The report then prints it as a known miss instead of
 failing, and it says so when a listed miss is met again. The block's own
@@ -2792,6 +2798,41 @@ cg_config            a commit accepted, rejected for its target, rejected by
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
+
+The points of encoder topology B that sit inside the datapath are cover
+properties of ``mt_conv_engine_checker`` and ``mt_dense_quant_checker``. The
+same eleven points are in each checker:
+
+================================ =================================================
+Cover property                   Hit when
+================================ =================================================
+``c_low_minus_two`` to           a low Booth digit of -2, -1, 0 or +1 enters the
+``c_low_plus_one``               sum stage in topology B
+``c_high_minus_two`` to          a high Booth digit of -2, -1, 0, +1 or +2 enters
+``c_high_plus_two``              the sum stage in topology B
+``c_clamp_below``,               a finished sum lies below or above the signed
+``c_clamp_above``                ACC_W range, so the clamp acts
+================================ =================================================
+
+The low digit reads bits 1 and 0 of a weight with a zero below them, so it
+runs from -2 to +1 and "+2 in the low place" has no point. The clamp points
+exist only in builds where a sum can leave the range, which is ACC_W 16 and
+below for the conv engine (its tree is 17 bits wide) and ACC_W 15 and below
+for the dense layer (16 bits). The top-level cases at the defaults can
+therefore reach only the conv clamp. The unit testbenches run instances at
+ACC_W 14 and reach both.
+The report takes every build that binds the checkers (the top-level build and
+the two unit testbenches), adds up the counts of each point, and prints every
+point with its count under the top-level ones, as
+``mt_conv_engine_checker.c_low_zero`` and so on. A point that never appears
+in the data fails like one that was never hit, and so does a cover property
+of those checkers that the report does not list.
+
+Verilator merges the cover points of one statement over the iterations of a
+generate loop into a single point, so each digit value has a cover statement
+of its own. The unit testbenches also count the digits and clamps of their
+own stimulus and stop with an error when one is missing, before any coverage
+data is written.
 
 Tests added for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2858,6 +2899,32 @@ the top value the fourth lone strobe at the same phase relocks, which clears
 the run before the end of the slot, and a lone strobe at another phase starts
 a new run. The exclusion file takes both sides of a ``?:`` together, and the
 other side is taken, so the branch stays in the figures as a miss.
+
+The cover properties of the conv and dense checkers joined the report after
+that run, and no whole ``make test`` has run since. On the data of the two
+engines' own unit testbenches alone (``make cunit-tb_mt_conv_engine
+cunit-tb_mt_dense_quant``, then ``verilator_coverage`` and
+``dv/coverage/report.py`` on the two files) every one of the 22 was hit:
+
+==================== ============== ==============
+Cover property       Conv checker   Dense checker
+==================== ============== ==============
+``c_low_minus_two``  7,065          3,393
+``c_low_minus_one``  7,161          3,465
+``c_low_zero``       7,632          3,447
+``c_low_plus_one``   7,107          3,429
+``c_high_minus_two`` 5,643          3,450
+``c_high_minus_one`` 6,822          3,417
+``c_high_zero``      7,548          3,429
+``c_high_plus_one``  7,104          3,417
+``c_high_plus_two``  6,474          3,459
+``c_clamp_below``    47             138
+``c_clamp_above``    275            90
+==================== ============== ==============
+
+The counts are cycles summed over the testbenches' instances (ACC_W 14, 16
+and 24), and the clamp counts come from ACC_W 14 and 16 in the conv engine
+and from ACC_W 14 in the dense layer.
 
 Rules and their tests
 ---------------------

@@ -164,7 +164,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges and the two record upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | 24,060 of 24,060 protected flops in encoder_long and again in threshold_long, the 108 copy flops of the aligner's captured-word valid bits (added since, run alone), 36 of 36 random runs inside relocks, resets, link loss, training and commits, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (the packer's training count alone in both modes, the payload buffer's pointers and flags, the commit machine, the time base's relock, strobe and training state, the aligner's lock state inside link loss and relocks, on the RTL of commit 2b07b30, before the record length check, the voted write row and the I2C target's seed, whose new flops are in no upset run yet), 200 of 200 in commit_live: all corrected and counted. On the RTL of commit 50c21ca, the 33 copy flops added since the whole-list runs (the conv and dense groups' topology bits, the payload buffer's voted write row and the I2C target's filter seed) each once in encoder_long, threshold_long and encoder_b_long: 99 of 99 corrected and counted. The whole list has not run on this RTL (known issues) | `make upsets` (`UPSET_ALL=1` for the whole list); the added flops by `dv/upset/run_upsets.py --list` with those 33 flops |
 | An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets` (`upsets-unprotected`); the topology B sample by `dv/upset/run_upsets.py --datapath` on those units' flops |
-| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 105 of 105 cover points (the mode-5 frame and the mode changes 0 to 5, 5 to 0, 1 to 5 and 5 to 1 among them), 3 branches excluded with their reasons, over the 80 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core run of commit b5cdf5a | `make coverage` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 105 of 105 cover points (the mode-5 frame and the mode changes 0 to 5, 5 to 0, 1 to 5 and 5 to 1 among them), 3 branches excluded with their reasons, over the 80 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core run of commit b5cdf5a. The 22 cover points of topology B in the conv and dense checkers (each Booth digit value in each place, the clamp on each side), counted since, were 22 of 22 hit in the two engines' unit testbenches alone, with no whole `make test` yet (known issues) | `make coverage` (the 22 by `make cunit-tb_mt_conv_engine cunit-tb_mt_dense_quant` and dv/coverage/report.py on their merged data) |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 802 s and 9 CPU-minutes, in CI on the present RTL | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 18 of 18 proofs and checks passed in 832 s and 28 CPU-minutes with 3 jobs, in CI on a clean clone of the present RTL. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
@@ -201,12 +201,11 @@ syn/README.rst).
   `mode_crosses`, `max_code_modes` and the soak tests) still draw from the
   five modes of release 1.0, so topology B is committed only by the mode-5
   cases (`encoder_b_*`) and not in random sequences with the other modes.
-- The cover points of the Booth digits (each value in each digit place) and
-  of the clamp are written in the conv and dense checkers, and the unit
-  testbenches fail when their stimulus misses one, but `make coverage` does
-  not count them, because its report reads only the covergroups of the
-  top-level cover file. The low digit of a 4-bit weight runs from -2 to +1,
-  so "+2 in the low place" has no cover point.
+- The 22 cover points of the Booth digits and of the clamp in the conv and
+  dense checkers are counted by `make coverage` now, but no whole `make
+  test` has run since, so the coverage row above holds only the 105
+  covergroup points. The 22 were measured on the conv and dense unit
+  testbenches' own runs, all hit.
 - An upset that clears a bit of a record's cell count, or flips a bit of its
   map, between the selector's compare and its record register still shortens
   that record, but it no longer leaves as a plausible wrong one. The
