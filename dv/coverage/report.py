@@ -12,9 +12,9 @@ RTL_LIST = REPO / "rtl" / "mt_conc.f"
 COVER_FILE = "mt_conc_cover.sv"
 TARGET = 90.0
 
-# Cover properties of the unit checkers that the test plan asks for, by checker
-# file and label. They come from every build with --coverage-user that binds the
-# checker: the top-level build and the conv and dense unit testbenches.
+# Cover properties of topology B in the unit checkers, by checker file and label.
+# Every build with --coverage-user that binds the checker adds to them: the
+# top-level build and the conv and dense unit testbenches.
 BOOTH_POINTS = ["c_low_minus_two", "c_low_minus_one", "c_low_zero", "c_low_plus_one",
                 "c_high_minus_two", "c_high_minus_one", "c_high_zero", "c_high_plus_one",
                 "c_high_plus_two", "c_clamp_below", "c_clamp_above"]
