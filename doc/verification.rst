@@ -2926,6 +2926,13 @@ The counts are cycles summed over the testbenches' instances (ACC_W 14, 16
 and 24), and the clamp counts come from ACC_W 14 and 16 in the conv engine
 and from ACC_W 14 in the dense layer.
 
+The top-level build carries the same points. One case at the defaults,
+``encoder_b_weight_extremes`` (seed 90), passed in the Verilator coverage
+build with the present checkers, and its weights of -8 and +7 hit the low
+digits -1 and 0 and the high digits -2 and +2 in both checkers, about 23,000
+cycles each, and no clamp. Its data merged with the two testbenches' gives
+the same 22 of 22.
+
 Rules and their tests
 ---------------------
 
