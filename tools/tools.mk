@@ -9,6 +9,8 @@ SIM_PARAM = -G $(1)=$(2)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 # Compile and elaborate only, exit status 1 if the sources do not build
 SIM_BUILD_ONLY := --lint-only
+# End the run at its first error ($error, $fatal or a failed assertion)
+SIM_FIRST_ERROR := --stop-after-errors 1
 
 # Synthesis lint: refuses latches, combinational loops, undriven and multiply driven nets
 ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
