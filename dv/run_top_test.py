@@ -175,6 +175,8 @@ class Runner:
         words = [f"+test={self.test}", f"+seed={self.seed}", f"+stim={self.stim}"]
         if self.options.lean_bring_up:
             words.append("+lean_bring_up")
+        if self.options.stop_at_first_error:
+            words.append("+stop_at_first_error")
         if with_dut:
             words.append(f"+expected={self.expected}")
         return words
@@ -411,6 +413,8 @@ def main():
                              "simulator of --stim-sim-cmd, without coverage")
     parser.add_argument("--lean-bring-up", action="store_true",
                         help="cases that never run the encoder leave its weights at reset (+lean_bring_up)")
+    parser.add_argument("--stop-at-first-error", action="store_true",
+                        help="end the run at the scoreboard's first mismatch (+stop_at_first_error)")
     options = parser.parse_args()
     options.sets = read_sets(options.set) if options.set else None
     options.simulator_sets = [name for name in options.simulator_sets.split(",") if name]

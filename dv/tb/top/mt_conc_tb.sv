@@ -292,6 +292,7 @@ module mt_conc_tb #(
     begin
       string path;
       tb_log = new(test_name, seed, WITH_DUT != 0, MAX_LINKS);
+      tb_log.stop_at_first = $test$plusargs("stop_at_first_error");
       if (!$value$plusargs("stim=%s", path)) path = "stim.txt";
       if (!tb_log.open_stimulus(path)) $fatal(1, "cannot open the stimulus file %s", path);
       if (WITH_DUT != 0) begin

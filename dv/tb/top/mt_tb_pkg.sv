@@ -1074,6 +1074,7 @@ package mt_tb_pkg;
     bit    with_dut;
     int    max_links;
     int    errors;
+    bit    stop_at_first;
     int    frames_checked;
     int    reads_checked;
     int    records;
@@ -1098,6 +1099,7 @@ package mt_tb_pkg;
       this.with_dut  = with_dut;
       this.max_links = max_links;
       errors         = 0;
+      stop_at_first  = 1'b0;
       frames_checked = 0;
       reads_checked  = 0;
       records        = 0;
@@ -1110,6 +1112,7 @@ package mt_tb_pkg;
       errors++;
       if (errors == 1) first_error = text;
       if (errors <= 30) $display("MISMATCH test %s: %s", test, text);
+      if (stop_at_first) $fatal(1, "test %s stopped at its first mismatch", test);
     endfunction
 
     static function void split(string line, ref string words [$]);
