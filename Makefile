@@ -202,16 +202,30 @@ define record
 	fi
 endef
 
+# The fingerprint of the files that make test ran on, and the record, test and
+# command of each of its simulator runs of a unit testbench. It is kept only when
+# the files did not change during make test, and make mutants takes those runs'
+# verdicts instead of running the same tests again.
+TEST_SOURCES := $(BUILD)/test_sources.txt
+SOURCES_FINGERPRINT := $(PYTHON) dv/mutants/run_mutants.py --fingerprint
+SIM_UNIT_RUNS = $(filter $(SIM_TESTBENCHES),$(UNIT_TESTS))
+
 # Everything runs once: the top-level cases and most testbenches in Verilator
 # with coverage, so make coverage only merges and reports their data. The
 # top-level list goes first, because it takes longest, and it runs TOP_JOBS
 # cases at once in one of make's jobs.
 test: $(BUILD)
-	@rm -f $(RESULTS) $(COVERAGE_DIR)/collected
+	@rm -f $(RESULTS) $(COVERAGE_DIR)/collected $(TEST_SOURCES) $(TEST_SOURCES).part
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_DIR)/data
+	@{ printf 'sources\t%s\n' "$$($(SOURCES_FINGERPRINT))"; \
+	  $(foreach tb,$(SIM_UNIT_RUNS),printf '%s\t%s\t%s\n' $(tb) $(tb) '$(call unit_command,$(tb))';) \
+	  $(foreach tb,$(SIM_ALSO_TESTBENCHES),printf '%s\t%s\t%s\n' $(tb)_sim $(tb) '$(call unit_command,$(tb))';) \
+	  } > $(TEST_SOURCES).part
 	@$(MAKE) --no-print-directory -j$(JOBS) test-top test-header test-model test-encoder test-testbenches \
 	  test-planted
 	@touch $(COVERAGE_DIR)/collected
+	@[ "$$($(SOURCES_FINGERPRINT))" = "$$(sed -n 's/^sources\t//p' $(TEST_SOURCES).part)" ] \
+	  && mv $(TEST_SOURCES).part $(TEST_SOURCES) || echo "sources changed during make test"
 	@$(MAKE) --no-print-directory summary
 
 test-header: $(BUILD)
@@ -248,19 +262,24 @@ test-testbenches: $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(C
 	$(addprefix simunit-,$(SIM_ALSO_TESTBENCHES))
 
 
+# A mutated copy stops its simulation at the first error it reports
+SIM_STOP = $(if $(filter 1,$(STOP_AT_FIRST_ERROR)),$(SIM_FIRST_ERROR))
+unit_command = $(strip $(SIM_RUN) $(SIM_STOP) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$(1).f $(call SIM_TOP,$(1)) $(call SIM_SEED,1))
+
 simunit-%: $(BUILD)
-	$(call record,$*_sim,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
+	$(call record,$*_sim,$(call unit_command,$*))
 
 block-%: $(BUILD)
 	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
 
 unit-%: $(BUILD)
-	$(call record,$*,$(SIM_RUN) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
+	$(call record,$*,$(call unit_command,$*))
 
 # One top-level test at one seed in the simulator, for make mutants and by hand
 TOP_SEED ?= 1
 top-%: $(BUILD)
-	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed $(TOP_SEED) --build $(BUILD)/top_sim --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800)
+	$(call record,top_$*,$(PYTHON) dv/run_top_test.py --test $* --seed $(TOP_SEED) --build $(BUILD)/top_sim --sim-cmd "$(strip $(SIM_TEMPLATE) $(SIM_STOP))" --sim-dut-opts "$(SIM_DUT_RANDOM)" --timeout 1800 \
+	  $(if $(SIM_STOP),--stop-at-first-error))
 
 # Every case of $(TOP_CASES) at the defaults in Verilator with coverage, the
 # stimulus pass in the simulator, and the cases at $(TOP_SIMULATOR_SETS) in
@@ -502,7 +521,8 @@ formal-long: $(BUILD)
 .PHONY: mutants
 mutants: $(BUILD)
 	$(PYTHON) dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants \
-	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)"
+	  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --make "$(MAKE)" \
+	  --test-results $(RESULTS) --test-sources $(TEST_SOURCES) --unit-command '$(call unit_command,{test})'
 
 # A mutant that does not build is a build failure of its row, never a kill
 mutant-build-tb_aligner:
