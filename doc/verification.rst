@@ -1344,15 +1344,46 @@ drop_inversion      the first ``~`` or ``!`` is removed
 Running them
 ~~~~~~~~~~~~
 
-``make mutants`` first runs every test named in the table on an unmutated
-copy and stops if one of them fails. It then gives each row its own copy of
-the tree under ``$(BUILD)/mutants``, puts the new text on the line whose text
-matches the row's old text exactly, builds the test with the simulator's
-build-only option and then runs it through the same Makefile target as
-``make test``. Rows run ``JOBS`` at a time. ``MUTANT_UNITS`` lists the units
-whose rows run (all twelve), and ``MUTANT_TIMEOUT`` is the
-wall-clock limit of one test in seconds. A test that fails, including on its
-own cycle watchdog, kills the row. The outcomes are:
+Every test named in the table must pass on an unmutated copy of the tree
+before any of its rows counts. Each row then gets its own copy under
+``$(BUILD)/mutants``, where the new text goes on the line whose text matches
+the row's old text exactly. The test is built with the simulator's build-only
+option and run through the same Makefile target as in ``make test``.
+``MUTANT_UNITS`` lists the units whose rows run (all twelve), and
+``MUTANT_TIMEOUT`` is the wall-clock limit of one test in seconds.
+
+The unmutated tests and the rows share one queue of ``JOBS`` runs at a time,
+ordered longest first by the wall times in ``dv/mutants/seconds.tsv``, so
+that both jobs stay busy to the end. A test missing from that file is taken
+as the longest. A row starts only after its own test has passed unmutated.
+When an unmutated test fails, no new run starts, and the target fails once
+the running ones have ended.
+
+A mutated copy runs with ``STOP_AT_FIRST_ERROR=1``, so its simulation ends at
+the first ``$error``, ``$fatal`` or failed assertion, and the top-level
+scoreboard ends the run at its first mismatch (``+stop_at_first_error``).
+This changes no verdict, because a single error already fails a test, but a
+killed row no longer runs to the end of its test. The unmutated runs keep
+the command of ``make test``.
+
+Two of the tests that rows name also run in ``make test`` in the simulator
+with the same command: ``tb_mt_cfg_rad`` and ``tb_mt_link_aligner``
+(recorded there as ``tb_mt_link_aligner_sim``). ``make test`` writes
+``$(BUILD)/test_sources.txt`` with a SHA-256 fingerprint of the files that a
+copy takes (``Makefile``, ``tools``, ``rtl`` and ``dv``) and the record
+name, test and command of each simulator run of a unit testbench. It keeps the file only when the
+fingerprint at its end equals the one at its start. ``make mutants`` takes a
+test's unmutated verdict from ``$(BUILD)/results.txt`` only when the
+fingerprint still matches the tree, the command is the one it would run
+itself and the record is a single PASS. In every other case, and always
+without a ``make test`` before it in the same build folder, it runs the test
+itself. ``top_stc_long`` runs in Verilator in ``make test`` and in the
+simulator here, so it always runs again.
+
+Every run prints one line when it ends, with its outcome, wall time and CPU
+time (user and system of the make call and everything it waited for), and
+``$(BUILD)/mutants/results.tsv`` holds the same for every row. A test that
+fails, including on its own cycle watchdog, kills the row. The outcomes are:
 
 ============= =============================================================
 Outcome       Meaning
@@ -1444,6 +1475,36 @@ first carry row of the digit-sum tree's subtraction, M34 moves the conv engine's
 pass flag one position early, M35 removes the dense engine's clamp, M36 takes
 a batch's weights as an AND of the batch selects, M37 turns the payload
 rule's OR into an AND, and M38 makes the table check see no encoder mode.
+
+The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
+``make test`` before it, so every unmutated test ran) was measured before and
+after the shared queue, the stop at the first error and the reuse of
+``make test``'s verdicts. Other jobs kept the load of the 8-core machine at 14
+to 36, so the same unmutated test took 128 s in one run and 350 s in the
+other. Both runs killed 35 rows, and M01 was proved equivalent.
+
+=============================== ================== ==================
+Part                            Before             After
+=============================== ================== ==================
+``tb_mt_cfg_rad`` unmutated     350 s, 209 CPU-s   128 s, 126 CPU-s
+``top_stc_long`` unmutated      510 s, 428 CPU-s   393 s, 380 CPU-s
+its own five rows               1,047 s, 1,041     383 s, 375 CPU-s
+                                CPU-s
+``top_stc_long``'s two rows     660 s, 655 CPU-s   51 s, 48 CPU-s
+the 29 other rows and 10 tests  128 CPU-s          54 CPU-s
+whole target                    1,517 s, 41.3      510 s, 16.5
+                                CPU-minutes        CPU-minutes
+=============================== ================== ==================
+
+Before, the unmutated tests ran in name order, so ``top_stc_long`` started
+last and the rows waited about 8.5 minutes for it. A killed row of
+``tb_mt_cfg_rad`` ran to the end of its test with thousands of errors, and a
+row of ``top_stc_long`` ran all 20,000 crossings, where now the repeater's
+checker stops it at the first wrong super-trigger-cell field. The CPU time of
+the 29 other rows leaves out M01's proof before, which is counted after. The
+whole run is now bounded by ``top_stc_long`` unmutated and one of its rows.
+After a ``make test`` on the same files, ``tb_mt_cfg_rad`` and
+``tb_mt_link_aligner`` are not run again.
 
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
