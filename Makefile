@@ -549,12 +549,14 @@ UPSET_SAMPLE ?= 300
 UPSET_SAMPLE_SEED ?= 1
 UPSET_TEST ?= encoder_long
 UPSET_ALL ?= 0
+# Wall seconds of one simulation before it counts as hung
+UPSET_TIMEOUT ?= 3600
 UPSET_PER_SIM ?= 150
 # One injection per simulation anywhere in a test with register writes and
 # commits under traffic, I2C reads checked as well
 UPSET_LIVE ?= 24
 UPSET_LIVE_TEST ?= commit_live
-UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs 2 --timeout 3600 \
+UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
 # One injection per simulation into the unit that handles a relock, crossing
 # reset, output link reset, link loss or commit, while it handles it; test:seed
@@ -571,7 +573,7 @@ UPSET_DATAPATH_SAMPLE ?= 1000
 # simulation, whose injections are then run again, so those simulations are short
 UPSET_DATAPATH_PER_SIM ?= 334
 UPSET_THRESHOLD_PER_SIM ?= 100
-UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout 3600 \
+UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
 	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8
 # Earlier threshold-sum findings, each flop alone at its cycle in threshold_long
@@ -597,7 +599,7 @@ upsets: upsets-flops
 	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
-	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs 2 --timeout 3600 \
+	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
@@ -615,21 +617,21 @@ upsets-flops: $(BUILD)
 
 upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/run_upsets.py --event-tests "$(UPSET_EVENT_TESTS)" --event-runs $(UPSET_EVENT_RUNS) \
-	  --jobs $(UPSET_JOBS) --timeout 3600 --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" \
+	  --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" \
 	  --list $(UPSET_DIR)/flops.txt --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/events --out $(UPSET_DIR)/events.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/events.tsv --by-test \
 	  --listing $(UPSET_DIR)/events_listing.tsv | tee $(UPSET_DIR)/events_table.txt
 
 upsets-event-flops: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/event_flops.py --groups $(UPSET_EVENT_FLOPS) --gap $(UPSET_EVENT_GAP) --jobs $(UPSET_JOBS) \
-	  --timeout 3600 --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
+	  --timeout $(UPSET_TIMEOUT) --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
 	  --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/event_flops --out $(UPSET_DIR)/event_flops.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/event_flops.tsv --by-test \
 	  --listing $(UPSET_DIR)/event_flops_listing.tsv --runs $(UPSET_DIR)/event_flops_runs.tsv | tee $(UPSET_DIR)/event_flops_table.txt
 
 upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	@rm -f $(UPSET_DIR)/unprotected_encoder.failed $(UPSET_DIR)/unprotected_fixed.failed
-	$(PYTHON) dv/upset/run_upsets.py --datapath --records --jobs $(UPSET_JOBS) --timeout 3600 \
+	$(PYTHON) dv/upset/run_upsets.py --datapath --records --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
 	  --test threshold_long --seed 40 $(foreach flop,$(UPSET_FIXED_FLOPS),--flop '$(flop)') --at $(UPSET_FIXED_AT) \
 	  --spacing $(UPSET_FIXED_SPAN) --build $(UPSET_DIR)/unprotected_fixed --out $(UPSET_DIR)/unprotected_fixed.tsv

@@ -2316,12 +2316,12 @@ runs the flop of an earlier finding alone at its cycle, with its own table and
 verdict: ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
 ``threshold_long`` (seed 40), judged by records over 180 crossings
 (``UPSET_FIXED_FLOPS``, ``UPSET_FIXED_AT``, ``UPSET_FIXED_SPAN``), which reach
-the later frames that it once spoiled. These run three simulations at a time
-(``UPSET_JOBS``), and with ``make -k``, so that a failing verdict of one still
-lets the others finish. Each list has its own table and verdict.
-``make upsets UPSET_ALL=1`` takes the whole protected
-list instead of the sample, in 15 simulations of up to 1,672 injections, run
-two at a time. ``UPSET_TEST`` names the test of the shared simulations
+the later frames that it once spoiled. Every part runs three simulations at
+a time (``UPSET_JOBS``), the event parts with ``make -k``, so that a failing
+verdict of one still lets the others finish. Each list has its own table and
+verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
+(3,600) counts as hung. ``make upsets UPSET_ALL=1`` takes the whole protected
+list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
 (``encoder_long`` by default). The tables are written to ``$(BUILD)/upsets``,
 and the listing files there give every run that was not masked.
 
