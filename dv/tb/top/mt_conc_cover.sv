@@ -106,6 +106,12 @@ module mt_conc_cover #(
       bins encoder_b_to_encoder = {'o50};
       bins threshold_sum_to_encoder_b = {'o15};
       bins encoder_b_to_threshold_sum = {'o51};
+      bins best_choice_to_encoder_b = {'o25};
+      bins encoder_b_to_best_choice = {'o52};
+      bins super_cell_to_encoder_b = {'o35};
+      bins encoder_b_to_super_cell = {'o53};
+      bins repeater_to_encoder_b = {'o45};
+      bins encoder_b_to_repeater = {'o54};
     }
   endgroup
 

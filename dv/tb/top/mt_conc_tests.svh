@@ -204,6 +204,7 @@
     function int smallest_payload(int mode);
       case (mode)
         `MT_MODE_ENCODER:     return `MT_LATENTS * `MT_LW_MIN;
+        `MT_MODE_ENCODER_B:   return `MT_LATENTS * `MT_LW_MIN;
         `MT_MODE_THRESHOLD:   return `MT_REC_EMPTY_W;
         `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * `MT_BC_N_MIN;
         `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
@@ -223,7 +224,8 @@
         if (!MODES_COMMITTED[m] || m == leave_out) continue;
         bits = smallest_payload(m);
         for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
-          if (keep[k] || (m == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER)) bits += sizes.field_width(k);
+          if (keep[k] || (m == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) || (is_encoder(m) && k == `MT_FIELD_MODE))
+            bits += sizes.field_width(k);
         if (bits <= 32 * MAX_LINKS) begin
           modes.push_back(m);
         end else begin
@@ -323,6 +325,27 @@
         tries++;
         if (tries == 100) $fatal(1, "no table for mode %0d fits %0d links", mode, MAX_LINKS);
       end
+    endtask
+
+    // Topology whose weights the walk wrote last; bring-up writes topology A's
+    int walk_weights = `MT_MODE_ENCODER;
+
+    // A table for the next mode of a random walk. Entering the other encoder
+    // topology writes that topology's weights for the same commit half the
+    // time. The other half B reads A's codes as nibbles (or A reads B's
+    // nibbles as codes), which the block must handle alike.
+    task walk_table(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
+      if (!is_encoder(mode)) begin
+        draw_mode(next, mode, keep);
+        return;
+      end
+      next.draw_table(rng, MAX_LINKS, keep, mode);
+      if (mode == walk_weights || rng.chance(50)) return;
+      if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
+      else draw_weights_a(next);
+      write_weights(next);
+      walk_weights = mode;
+      $display("walk: weights of mode %0d written for the commit", mode);
     endtask
 
     // Start of a test in one selection mode. For best-choice the table is
@@ -486,11 +509,7 @@
         next.copy_from(shadow);
         if (order[i] == current && !rng.chance(50)) continue;
         next.bc_n = fit_bc_n(rng.range(1, 16));
-        if (order[i] == `MT_MODE_ENCODER) begin
-          next.draw_table(rng, MAX_LINKS, FIELD_MODE);
-        end else begin
-          draw_mode(next, order[i], FIELD_MODE);
-        end
+        walk_table(next, order[i], FIELD_MODE);
         commit_table(next, rng.range(300, 500));
         current = order[i];
         mixed_cells(rng.range(20, 300));
@@ -518,7 +537,7 @@
         if (modes[i] == `MT_MODE_ENCODER) continue;
         next.copy_from(shadow);
         next.bc_n = fit_bc_n(rng.chance(50) ? `MT_BC_N_MAX : rng.range(1, 15));
-        draw_mode(next, modes[i], FIELD_MODE);
+        walk_table(next, modes[i], FIELD_MODE);
         commit_table(next);
         wait_periods(60);
       end
@@ -1318,8 +1337,7 @@
         // leave with records queued: the first frame in the new mode is flagged
         next.copy_from(shadow);
         next.bc_n = fit_bc_n(rng.range(1, 16));
-        if (modes[i] == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, FIELD_MODE | FIELD_FLAGS);
-        else draw_mode(next, modes[i], FIELD_MODE | FIELD_FLAGS);
+        walk_table(next, modes[i], FIELD_MODE | FIELD_FLAGS);
         write_settings(next);
         commit_planned(next, 1'b1, 1'b0, 1'b1, rng.range(300, 500), 1'b1);
         u_source.cells.kind = CELLS_SHOWER;
@@ -2043,10 +2061,11 @@
     endtask
 
     // Every change between two modes, once each, in one walk that starts and
-    // ends in the encoder mode. A mode the build cannot carry is left out, and
-    // so is every change to or from it.
+    // ends in mode 0. A mode the build cannot carry is left out, and so is
+    // every change to or from it.
     task test_mode_crosses();
-      int          walk [21] = '{0, 1, 2, 1, 3, 1, 4, 1, 0, 2, 3, 2, 4, 2, 0, 3, 4, 3, 0, 4, 0};
+      int          walk [31] = '{0, 1, 2, 1, 3, 1, 4, 1, 0, 2, 3, 2, 4, 2, 0, 3, 4, 3, 0, 4, 0,
+                                 5, 1, 5, 2, 5, 3, 5, 4, 5, 0};
       int          modes [$];
       int          current;
       mt_tb_config next;
@@ -2059,8 +2078,7 @@
         if (walk[i] == current || !(walk[i] inside {modes})) continue;
         next.copy_from(shadow);
         next.bc_n = fit_bc_n(rng.range(1, 16));
-        if (walk[i] == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, FIELD_MODE);
-        else draw_mode(next, walk[i], FIELD_MODE);
+        walk_table(next, walk[i], FIELD_MODE);
         commit_table(next, rng.range(300, 400));
         current = walk[i];
         mixed_cells(rng.range(20, 60));

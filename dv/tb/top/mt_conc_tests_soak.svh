@@ -182,14 +182,20 @@
       if (rng.chance(45)) begin
         mode = soak_pick_mode();
         next.bc_n = fit_bc_n(rng.range(`MT_BC_N_MIN, `MT_BC_N_MAX));
-        if (mode == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, '0);
+        if (is_encoder(mode)) next.draw_table(rng, MAX_LINKS, '0, mode);
         else draw_mode(next, mode, '0);
         soak_count($sformatf("table drawn in mode %0d", mode));
+        // half the time new weights for a change of encoder topology
+        if (is_encoder(mode) && is_encoder(soak_good.mode) && mode != soak_good.mode && rng.chance(50)) begin
+          if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
+          else draw_weights_a(next);
+          soak_count("weights drawn for a new encoder topology");
+        end
       end
-      if (next.mode == `MT_MODE_ENCODER && rng.chance(25)) begin
+      if (is_encoder(next.mode) && rng.chance(25)) begin
         most = next.payload_cap / `MT_LATENTS;
         next.latent_width = rng.range(`MT_LW_MIN, (most < `MT_LW_MAX) ? most : `MT_LW_MAX);
-      end else if (next.mode != `MT_MODE_ENCODER && rng.chance(15)) begin
+      end else if (!is_encoder(next.mode) && rng.chance(15)) begin
         next.latent_width = rng.range(`MT_LW_MIN, `MT_LW_MAX);
       end
       if (next.mode == `MT_MODE_BEST_CHOICE && rng.chance(30)) begin
@@ -688,7 +694,8 @@
       foreach (next.dense_shift[j]) next.dense_shift[j] = rng.range(2, 11);
       for (int i = 0; i < `MT_CELLS / 3; i++) next.threshold[rng.range(0, `MT_CELLS - 1)] = rng.range(0, 500);
       next.bc_n = fit_bc_n(rng.range(`MT_BC_N_MIN, `MT_BC_N_MAX));
-      if (mode == `MT_MODE_ENCODER) next.draw_table(rng, MAX_LINKS, '0);
+      if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
+      if (is_encoder(mode)) next.draw_table(rng, MAX_LINKS, '0, mode);
       else draw_mode(next, mode, '0);
       next.tag_offset = 0;
       soak_write_changes(next);

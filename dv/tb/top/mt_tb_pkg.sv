@@ -10,10 +10,14 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
 
-  // Modes that the tests commit, bit m for mode m
-  localparam bit [7:0] MODES_COMMITTED = 8'b0001_1111;
+  // Modes that the random mode walks commit, bit m for mode m
+  localparam bit [7:0] MODES_COMMITTED = 8'b0011_1111;
   localparam int REPEATER_MIN_LINKS = 11;
   localparam int BUF_DEPTH_MAX = 16;
+
+  function automatic bit is_encoder(int mode);
+    return mode == `MT_MODE_ENCODER || mode == `MT_MODE_ENCODER_B;
+  endfunction
 
   // Every stimulus stream draws from a generator of its own, seeded from the
   // test seed. The draws then never depend on the order in which the
@@ -189,12 +193,14 @@ package mt_tb_pkg;
       foreach (dense_shift[i]) dense_shift[i] = `MT_RST_DENSE_SHIFT;
     endfunction
 
-    // A valid encoder table: random order, random gaps, random unused starts
-    function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep);
+    // A valid encoder table in either topology: random order, random gaps,
+    // random unused starts
+    function void draw_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep,
+                             int encoder_mode = `MT_MODE_ENCODER);
       int total;
       int lw;
 
-      mode = `MT_MODE_ENCODER;
+      mode = encoder_mode;
       for (int k = 0; k < `MT_FIELD_POINTER; k++)
         field_enable[k] = keep[k] || rng.chance(85);
       field_enable[`MT_FIELD_POINTER] = 1'b0;
@@ -276,8 +282,7 @@ package mt_tb_pkg;
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
-      if (new_mode == `MT_MODE_ENCODER || new_mode == `MT_MODE_ENCODER_B)
-        field_enable[`MT_FIELD_MODE] = 1'b1;
+      if (is_encoder(new_mode)) field_enable[`MT_FIELD_MODE] = 1'b1;
       payload_cap = width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (payload_cap > (1 << `MT_CAP_W) - 1) payload_cap = (1 << `MT_CAP_W) - 1;
 
@@ -289,7 +294,7 @@ package mt_tb_pkg;
       end
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
         if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) &&
-            !((new_mode == `MT_MODE_ENCODER || new_mode == `MT_MODE_ENCODER_B) && k == `MT_FIELD_MODE))
+            !(is_encoder(new_mode) && k == `MT_FIELD_MODE))
           spare.push_back(k);
       while (total > 32 * max_links && spare.size() > 0) begin
         pick = rng.range(0, spare.size() - 1);
