@@ -66,8 +66,9 @@ Soak tests
 The other top-level tests drive one kind of event at a time. The two soak
 tests mix them all under traffic, the way the block will meet them in the
 detector, and check every frame and every register read against the model.
-``soak`` draws each new packing table in any mode the build carries, and
-``soak_threshold`` draws the threshold-sum mode for most of them. After
+``soak`` draws each new packing table in any mode the build carries, mode 5
+included, and ``soak_threshold`` draws the threshold-sum mode for most of
+them. After
 bring-up a run goes through rounds of shuffled actions until 12,000 crossings
 have passed. The round under way is finished, so a run takes 14,000 to 19,000
 crossings. Every round holds these actions:
@@ -79,7 +80,9 @@ commit (3)         draws a legal configuration from the last valid one (now
                    and then a new mode and field table, and new LATENT_WIDTH,
                    BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
                    frame words and slices of the gains, thresholds and
-                   weights), writes the bytes that differ from the shadow and
+                   weights, and half the time new weights when the table
+                   moves between modes 0 and 5), writes the bytes that
+                   differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -231,6 +234,18 @@ one crossing add up to about 256. That case is left to the unit tests.
 ACC_W 14 gives latents below their maximum. The clamped and the full sum then
 give different latents, and the test stops if they do not. At ACC_W 24 the
 same test checks the full sum.
+
+The random mode walks draw mode 5 beside modes 0 to 4: ``mode_changes``
+commits each mode twice, ``mode_crosses`` walks all 30 changes among the six
+modes, ``max_code_modes`` visits each mode with every cell at its maximum,
+``threshold_mode_switch`` leaves the threshold-sum mode for each other mode
+with records queued, and the soak tests draw their tables from all six. A
+mode-5 table has the mode field enabled and P of at least 16 x LW, as in mode
+0, and its latent width is drawn to fit the build. Bring-up writes topology
+A's weights. When a walk moves to the other encoder topology, half the time
+it writes new weights for that topology with the same commit (B's drawn from
+-8 to +7), and otherwise B reads A's codes as nibbles or A reads B's nibbles
+as codes, which the specification defines and the model follows.
 
 On the RTL of commit 5127414 all 13 cases passed in the team's simulator, and
 again with the checking pass in Verilator with coverage, which hit the bins of
@@ -755,12 +770,14 @@ scoreboard and the port assertions alone.
 
 Every top-level test starts with about 125,000 cycles of I2C configuration,
 so what a test reaches matters more than its length. We run ``mode_changes``
-with seed 33 (``GATE_TEST``, ``GATE_SEED``). It commits each of the five modes
-twice in random order, with random tables, and feeds showers, random,
+with seed 33 (``GATE_TEST``, ``GATE_SEED``). It commits each mode twice in
+random order, with random tables, and feeds showers, random,
 pedestal, maximum and zero cells. The encoder, the three selection units and
 the payload buffer with its RAM macro therefore all fill frames that the
 scoreboard compares word for word. An encoder test would leave the payload
-buffer empty. The run is 336,891 cycles long.
+buffer empty. The run on the netlist of release 1.0 below committed that
+release's five modes in 336,891 cycles. The test now commits mode 5 as well,
+so it needs a netlist with topology B.
 
 ``make gate-test`` starts every flop of the netlist at a seeded random value,
 as the RTL runs start the block. The RTL runs use the simulator's two-state
@@ -2766,8 +2783,8 @@ active table, which is the table of that frame.
 Covergroup           Bins
 ==================== ========================================================
 cg_frame_mode        a frame in each of the six modes
-cg_mode_change       each of the 20 changes among modes 0 to 4 and the changes
-                     0 to 5, 5 to 0, 1 to 5 and 5 to 1, with a link locked
+cg_mode_change       each of the 30 changes among the six modes, with a link
+                     locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
@@ -2804,7 +2821,7 @@ Test             What it does
 upset_counters   flips one copy of a configuration cell, or of the orbit
                  counter's triplicated register, for one clock edge, and
                  reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
-mode_crosses     walks through all 20 mode changes under traffic, one
+mode_crosses     walks through all 30 mode changes under traffic, one
                  commit each
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
