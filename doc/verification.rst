@@ -174,6 +174,25 @@ dropping an armed commit). A run took 2.6 to 9.3 minutes of wall time on this
 machine at a load average of 36 to 50, about 2 to 3 minutes of it processor
 time.
 
+These twelve runs were drawn before the soak tests drew mode 5. Drawn with
+mode 5, the runs below passed on the RTL of commit 50c21ca, each with every
+frame and read equal to the model. The last column counts the applied
+commits, bring-up's included, whose shadow held MODE 5.
+
+============== ==== ====================================== ========= ====== ===== ======
+Test           Seed Parameters                             Crossings Frames Reads Mode 5
+============== ==== ====================================== ========= ====== ===== ======
+soak           1    defaults                               18,317    26,998 92    2
+soak           65   defaults                               16,487    25,407 91    3
+soak           68   MAX_LINKS 4                            18,661    27,429 121   5
+soak           69   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   14,670    23,158 90    1
+soak_threshold 1    defaults                               16,019    24,752 92    0
+soak_threshold 70   defaults                               14,246    23,067 85    0
+soak_threshold 73   MAX_LINKS 4, BUF_DEPTH 4               15,883    24,315 90    0
+============== ==== ====================================== ========= ====== ===== ======
+
+The other soak cases of the list have not run with mode 5.
+
 Encoder topology B tests
 ------------------------
 
@@ -246,6 +265,15 @@ A's weights. When a walk moves to the other encoder topology, half the time
 it writes new weights for that topology with the same commit (B's drawn from
 -8 to +7), and otherwise B reads A's codes as nibbles or A reads B's nibbles
 as codes, which the specification defines and the model follows.
+
+With mode 5 in the walks, these cases passed on the RTL of commit 50c21ca in
+the team's simulator, each with frames in mode 5: ``mode_changes`` seeds 33,
+35 (large set) and 37 (small set), ``max_code_modes`` seeds 34 and 36 (small
+set), ``mode_crosses`` seed 62 (every change of the walk, 7,628 frames in mode
+5) and ``threshold_mode_switch`` seeds 46 and 47 (small set). The soak runs
+are listed under "Soak results". The other cases of the lists, runs at
+further seeds and the Verilator runs of ``make test`` have not run with mode
+5 yet.
 
 On the RTL of commit 5127414 all 13 cases passed in the team's simulator, and
 again with the checking pass in Verilator with coverage, which hit the bins of

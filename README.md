@@ -197,10 +197,14 @@ syn/README.rst).
   fix: fed the normalizer's own fractions, the floating-point network agrees
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
-- The random mode walks of the top-level list (`mode_changes`,
-  `mode_crosses`, `max_code_modes` and the soak tests) still draw from the
-  five modes of release 1.0, so topology B is committed only by the mode-5
-  cases (`encoder_b_*`) and not in random sequences with the other modes.
+- The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
+  `threshold_mode_switch` and the soak tests) draw mode 5 beside modes 0 to
+  4, but not every case of the lists has run with it. The cases that passed
+  with mode 5 in the team's simulator are listed in doc/verification.rst
+  ("Encoder topology B tests" and "Soak results"). The rest, among them
+  `threshold_mode_switch` at the large set and five soak cases, runs at
+  further seeds, and the Verilator runs of `make test` (whose coverage now
+  asks for all 30 mode changes in `cg_mode_change`) have not.
 - The cover points of the Booth digits (each value in each digit place) and
   of the clamp are written in the conv and dense checkers, and the unit
   testbenches fail when their stimulus misses one, but `make coverage` does
