@@ -184,6 +184,7 @@ Test           Seed Parameters                             Crossings Frames Read
 ============== ==== ====================================== ========= ====== ===== ======
 soak           1    defaults                               18,317    26,998 92    2
 soak           65   defaults                               16,487    25,407 91    3
+soak           66   defaults                               17,837    26,487 90    1
 soak           68   MAX_LINKS 4                            18,661    27,429 121   5
 soak           69   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   14,670    23,158 90    1
 soak_threshold 1    defaults                               16,019    24,752 92    0
@@ -270,7 +271,7 @@ With mode 5 in the walks, these cases passed on the RTL of commit 50c21ca in
 the team's simulator, each with frames in mode 5: ``mode_changes`` seeds 33,
 35 (large set) and 37 (small set), ``max_code_modes`` seeds 34 and 36 (small
 set), ``mode_crosses`` seed 62 (every change of the walk, 7,628 frames in mode
-5) and ``threshold_mode_switch`` seeds 46 and 47 (small set). The soak runs
+5) and ``threshold_mode_switch`` seeds 46 and 47 (small and large set). The soak runs
 are listed under "Soak results". The other cases of the lists, runs at
 further seeds and the Verilator runs of ``make test`` have not run with mode
 5 yet.

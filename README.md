@@ -201,10 +201,9 @@ syn/README.rst).
   `threshold_mode_switch` and the soak tests) draw mode 5 beside modes 0 to
   4, but not every case of the lists has run with it. The cases that passed
   with mode 5 in the team's simulator are listed in doc/verification.rst
-  ("Encoder topology B tests" and "Soak results"). The rest, among them
-  `threshold_mode_switch` at the large set and five soak cases, runs at
-  further seeds, and the Verilator runs of `make test` (whose coverage now
-  asks for all 30 mode changes in `cg_mode_change`) have not.
+  ("Encoder topology B tests" and "Soak results"). The rest, four soak
+  cases, runs at further seeds and the Verilator runs of `make test` (whose
+  coverage now asks for all 30 mode changes in `cg_mode_change`), have not.
 - The cover points of the Booth digits (each value in each digit place) and
   of the clamp are written in the conv and dense checkers, and the unit
   testbenches fail when their stimulus misses one, but `make coverage` does
