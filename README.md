@@ -197,10 +197,13 @@ syn/README.rst).
   fix: fed the normalizer's own fractions, the floating-point network agrees
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
-- The random mode walks of the top-level list (`mode_changes`,
-  `mode_crosses`, `max_code_modes` and the soak tests) still draw from the
-  five modes of release 1.0, so topology B is committed only by the mode-5
-  cases (`encoder_b_*`) and not in random sequences with the other modes.
+- The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
+  `threshold_mode_switch` and the soak tests) draw mode 5 beside modes 0 to
+  4, but not every case of the lists has run with it. The cases that passed
+  with mode 5 in the team's simulator are listed in doc/verification.rst
+  ("Encoder topology B tests" and "Soak results"). The rest, four soak
+  cases, runs at further seeds and the Verilator runs of `make test` (whose
+  coverage now asks for all 30 mode changes in `cg_mode_change`), have not.
 - The 22 cover points of the Booth digits and of the clamp in the conv and
   dense checkers are counted by `make coverage` now, but no whole `make
   test` has run since, so the coverage row above holds only the 105
