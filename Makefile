@@ -50,11 +50,14 @@ KNOWN_COVERAGE_MISS :=
 # vectors from being folded into a few huge expressions (doc/verification.rst,
 # "Verilator builds"). Coverage builds have their own optimization
 # (VERILATOR_COVERAGE_OPT), because their long top-level cases ran for about
-# half an hour each at -O0.
+# half an hour each at -O0. The unit, block and aligner testbenches run for
+# seconds after minutes of compile, so their coverage builds compile the fast
+# code at -O0 as well (VERILATOR_TB_COVERAGE_OPT).
 VERILATOR_CXX := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c) 2>/dev/null)))
 VERILATOR_JOBS ?= 4
 VERILATOR_OPT ?= -O1
 VERILATOR_COVERAGE_OPT ?= -O1
+VERILATOR_TB_COVERAGE_OPT ?= -O0
 VERILATOR_CONFIG := dv/verilator.vlt
 verilator_sim = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
 	-j $(VERILATOR_JOBS) --output-groups 0 $(VERILATOR_CONFIG) \
@@ -347,9 +350,9 @@ RUNTIME_OBJECTS := $(addsuffix .o,verilated verilated_dpi verilated_cov verilate
 $(COVERAGE_RUNTIME)/done:
 	@rm -rf $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_RUNTIME)
 	@printf 'module coverage_runtime;\n  initial begin\n    #1;\n    $$finish;\n  end\nendmodule\n' > $(COVERAGE_RUNTIME)/coverage_runtime.sv
-	@$(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line $(COVERAGE_RUNTIME)/coverage_runtime.sv \
+	@$(call verilator_sim,$(VERILATOR_TB_COVERAGE_OPT)) --coverage-line $(COVERAGE_RUNTIME)/coverage_runtime.sv \
 	  --top-module coverage_runtime -Mdir $(COVERAGE_RUNTIME) > $(COVERAGE_RUNTIME)/build.log 2>&1 && \
-	$(MAKE) --no-print-directory -C $(COVERAGE_RUNTIME) -f Vcoverage_runtime.mk OPT_FAST=$(VERILATOR_COVERAGE_OPT) OPT_SLOW=-O0 \
+	$(MAKE) --no-print-directory -C $(COVERAGE_RUNTIME) -f Vcoverage_runtime.mk OPT_FAST=$(VERILATOR_TB_COVERAGE_OPT) OPT_SLOW=-O0 \
 	  $(if $(VERILATOR_CXX),CXX=$(VERILATOR_CXX) LINK=$(VERILATOR_CXX) CFG_CXXFLAGS_COROUTINES=-std=gnu++20) \
 	  $(RUNTIME_OBJECTS) >> $(COVERAGE_RUNTIME)/build.log 2>&1 || { tail -n 30 $(COVERAGE_RUNTIME)/build.log; exit 1; }
 	@touch $@
@@ -357,7 +360,7 @@ $(COVERAGE_RUNTIME)/done:
 # A testbench's data is kept only when its run passed
 coverage_tb = $(call record,$(1),mkdir -p $(COVERAGE_DIR)/verilator/$(1) $(COVERAGE_DIR)/data && rm -f $(COVERAGE_DIR)/data/$(1).dat && \
 	cp -p $(addprefix $(COVERAGE_RUNTIME)/,$(RUNTIME_OBJECTS) $(RUNTIME_OBJECTS:.o=.d)) $(COVERAGE_DIR)/verilator/$(1)/ && \
-	timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_COVERAGE_OPT)) --coverage-line \
+	timeout $(COVERAGE_BUILD_TIMEOUT) $(call verilator_sim,$(VERILATOR_TB_COVERAGE_OPT)) --coverage-line \
 	-MAKEFLAGS "$(addprefix -o ,$(RUNTIME_OBJECTS))" \
 	$(if $(filter tb_mt_dice_bit,$(1)),,dv/coverage/hardened_cell_off.vlt) -I$(RTL_INC) -f dv/tb/$(2)/$(1).f --top-module $(1) \
 	-Mdir $(COVERAGE_DIR)/verilator/$(1) > $(COVERAGE_DIR)/verilator/$(1)/build.log 2>&1 || \
