@@ -29,7 +29,7 @@ DEFAULTS = {"MAX_LINKS": 13, "ACC_W": 16, "BUF_DEPTH": 12}
 # whole flattened testbench first.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-WIDTH",
-    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0", "--output-split", "150000",
+    "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "8", "--output-split", "150000",
     str(VERILATOR_CONFIG),
 ]
 
