@@ -662,12 +662,47 @@ of CPU, about 16 times as much per cycle as ``encoder_long`` at -O1. A build
 serves many runs, so -O1 is the cheaper choice. Mixes of the two were not
 measured.
 
+The unit, block and aligner testbenches are the exception. Each of their
+coverage builds serves one run of a few seconds, so ``make test`` compiles
+their fast code at -O0 as well (``VERILATOR_TB_COVERAGE_OPT``). The C++ is
+the same, so the coverage points are too. For ``tb_mt_packer``, measured with
+``/usr/bin/time -f "%e %U %S" make cunit-tb_mt_packer VERILATOR_JOBS=2`` at a
+load of about 20, build and run took 48.9 CPU-seconds at -O1 and 39.1 at -O0,
+with the run itself going from 0.1 to 1.0 CPU-seconds.
+
+Most of the C++ of a testbench build is the testbench itself. Verilator
+inlines every call of a testbench function or task, so in ``tb_mt_packer``
+the checker ``expect_word`` is written out 27 times and ``reference`` 10
+times, each copy with its own locals, inside the coroutines of the test
+sequence. A ``public`` or ``no_inline`` line in ``dv/verilator.vlt`` does not
+stop this in Verilator 5.052 (``no_inline`` is unsupported for tasks and
+functions there, and a public function cannot return more than 64 bits), so
+only the ``/*verilator no_inline_task*/`` comment in the testbench source
+would.
+
 The top-level builds write their C++ in files of up to 150,000 statements
 (``--output-split`` in ``dv/run_top_test.py``), which gives 72 files instead
 of 114, so fewer compiles load the header. With -O0 fast code that build took
 1.5 minutes in Verilator and 7.0 minutes of clang++ CPU, 8.5 in all against
 16.3 for the build at -O1 with the default split. The split was not measured
 on its own, and not at -O1.
+
+The top-level builds also group the small files into eight compiles
+(``--output-groups 8``). The 30 files of fast code and the three largest of
+slow code stay on their own, and the other 53 files of slow code become four,
+each of which loads the precompiled header once. The coverage build followed by ``zero_sum`` (seed
+3) took 1,012 CPU-seconds before and 916 after, both built at the same time
+with two compile jobs at a load of 25 to 30::
+
+    /usr/bin/time -f "%e %U %S" python3 dv/run_top_test.py --test zero_sum --seed 3 \
+        --coverage --sim verilator --stim-sim-cmd "$(SIM_TEMPLATE)" \
+        --sim-dut-opts "$(SIM_DUT_RANDOM)" --verilator-opt=-O1 --lean-bring-up \
+        --build-jobs 2 --build build/top
+
+The fast code is compiled as before, so the cases run at the same speed.
+The checking pass of ``zero_sum`` took 37.4 and 43.2 CPU-seconds in two runs
+of the new build against 31.5 and 42.7 in the old one, and ``encoder_b_long``
+(seed 81) 104.0 against 99.5, which is the spread of the load.
 
 The coverage build (``--coverage-line --coverage-user`` with
 ``dv/coverage/hardened_cell_off.vlt``) writes 91 MB of C++ in 88 files at the
