@@ -701,8 +701,9 @@ with two compile jobs at a load of 25 to 30::
 
 The fast code is compiled as before, so the cases run at the same speed.
 The checking pass of ``zero_sum`` took 37.4 and 43.2 CPU-seconds in two runs
-of the new build against 31.5 and 42.7 in the old one, and ``encoder_b_long``
-(seed 81) 104.0 against 99.5, which is the spread of the load.
+of the new build against 31.5 and 42.7 in the old one, ``encoder_b_long``
+(seed 81) 104.0 against 99.5 and ``threshold_long`` (seed 40) 76.9 against
+92.3, which is the spread of the load.
 
 The coverage build (``--coverage-line --coverage-user`` with
 ``dv/coverage/hardened_cell_off.vlt``) writes 91 MB of C++ in 88 files at the
