@@ -1,7 +1,9 @@
 # Commands of the team's tools. Everything that names them stays in this folder.
 
-# Simulator: compile and run in one step, exit status 1 on $error, $fatal or a failed assertion
-SIM_RUN := poppy sim --threads 2
+# Simulator: compile and run in one step, exit status 1 on $error, $fatal or a failed assertion.
+# A second thread shortened a top-level case by 7% for 40% more processor time.
+SIM_THREADS ?= 2
+SIM_RUN := poppy sim --threads $(SIM_THREADS)
 SIM_INCDIR = +incdir+$(1)
 SIM_TOP = --top $(1)
 SIM_SEED = --seed $(1)
@@ -18,7 +20,7 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -I $(2)
 TOOLS_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
 
 # Top-level test runner: the simulator command as a template, and a random start state for the block
-SIM_TEMPLATE := poppy sim --threads 2 -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
+SIM_TEMPLATE := poppy sim --threads $(SIM_THREADS) -f {args} --top {top} --seed {seed} {plusargs} {dut_opts}
 SIM_DUT_RANDOM := --two-state=random:{seed} --two-state-module mt_conc
 
 # Synthesis of the whole block by tools/synth.tcl; registers keep the polarity of the source
