@@ -958,7 +958,11 @@ Step              Jobs                                                 Runs besi
 
 On two cores this gives two top-level cases, two make jobs and two compile
 jobs, and two mutant rows at the end, so both cores stay busy up to the last
-step. Every step except ``make formal`` runs at nice 10. A proof's limit
+step. Below four cores every simulator run takes one thread
+(``SIM_THREADS=1``, two otherwise). On an idle machine the checking pass of
+``mode_crosses`` (seed 62) took 140 s and 434 CPU-seconds with two threads,
+and 150 s and 315 CPU-seconds with one, and on two busy cores only the CPU
+time counts. Every step except ``make formal`` runs at nice 10. A proof's limit
 (1,200 s) is wall time, and without the lower priority the tests beside it
 would take most of its core. None of these job counts comes near the 24 GiB
 of the machine: a Verilator compile job or a simulator run takes 1 to 2 GB.
