@@ -1184,6 +1184,39 @@ commit 73205dd, two rows at a time) start only after it, so the run would end
 at about 100 minutes. That misses the budget of 90 minutes, though it stays
 inside the two-hour limit.
 
+Four changes followed, none of which drops or shortens a test. The
+testbenches' coverage builds compile at -O0, because their runs take seconds
+and their builds minutes. The top-level build groups its small C++ files
+into eight compiles ("Verilator builds"). ``make mutants`` takes the
+verdicts of make test's own simulator runs when the files and the command
+are the same, runs one queue with the longest first, and stops a mutated
+copy's simulation at its first error ("Mutants"). Below four cores every
+simulator run takes one thread ("Continuous integration").
+
+The second measurement, on commit 0152c0b, was taken the same way (a clean
+clone with an empty HOME under ``taskset -c 0,1``, with nothing else
+running). It passed 6 of 6 in 66 min 21 s of wall time and 132 CPU-minutes,
+inside the budget:
+
+================= ============ =========== =======================================
+Step              Wall         CPU-minutes Result
+================= ============ =========== =======================================
+``make lint``     739 s        6           pass, beside the others
+``make formal``   1,355 s      17          19 of 19, beside the others
+``make test``     3,714 s      99          114 of 114 passed, and
+                                           ``encoder_accuracy_b`` failed as a
+                                           listed known failure
+``make coverage`` 4 s          0           pass: 435 of 435 lines, 352 of 353
+                                           branches, 111 of 111 cover points
+                                           and 22 of 22 checker cover points
+``make elab``     1 s          0           pass
+``make mutants``  262 s        8           35 of 36 killed, M01 proved
+                                           equivalent
+================= ============ =========== =======================================
+
+The top-level coverage build still took 25 minutes of wall time beside lint,
+the proofs and the testbench builds, and ``make test`` ended at minute 62.
+
 Encoder checks
 --------------
 
