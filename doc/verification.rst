@@ -192,7 +192,12 @@ soak_threshold 70   defaults                               14,246    23,067 85  
 soak_threshold 73   MAX_LINKS 4, BUF_DEPTH 4               15,883    24,315 90    0
 ============== ==== ====================================== ========= ====== ===== ======
 
-The other soak cases of the list have not run with mode 5.
+The other four soak cases of the list passed with mode 5 in the walks on the
+tree of commit 0152c0b (RTL unchanged since 50c21ca), in the team's simulator,
+each with every frame and read equal to the model: ``soak`` seed 67 (27,952
+frames, 111 reads), and ``soak_threshold`` seeds 71 (22,704 frames, 83
+reads), 72 (25,395 and 128) and 74 at the large set (26,884 and 124). Their
+commits of mode 5 were not counted.
 
 Encoder topology B tests
 ------------------------
@@ -272,9 +277,11 @@ the team's simulator, each with frames in mode 5: ``mode_changes`` seeds 33,
 35 (large set) and 37 (small set), ``max_code_modes`` seeds 34 and 36 (small
 set), ``mode_crosses`` seed 62 (every change of the walk, 7,628 frames in mode
 5) and ``threshold_mode_switch`` seeds 46 and 47 (small and large set). The soak runs
-are listed under "Soak results". The other cases of the lists, runs at
-further seeds and the Verilator runs of ``make test`` have not run with mode
-5 yet.
+are listed under "Soak results". In the two-core CI run of commit 0152c0b
+every case of ``make test`` passed with the checking pass in Verilator, and
+``mode_crosses`` hit all 30 bins of ``cg_mode_change``. ``make regress``,
+which runs the cases at the small and large sets in Verilator, has not run
+since the walks draw mode 5, and no further seeds were run.
 
 On the RTL of commit 5127414 all 13 cases passed in the team's simulator, and
 again with the checking pass in Verilator with coverage, which hit the bins of
@@ -2487,6 +2494,52 @@ of the tag, payload, reciprocal and dense-layer registers (seen in the frame
 at the strobe). The other 57 left every output right, because a datapath
 register only matters in the cycles where its value is used. In
 ``threshold_long`` 18 of the 80 gave wrong words.
+
+On the RTL of commit 6bfcf09, which is the present RTL and unchanged since
+encoder topology B (commit 50c21ca), ``make upsets UPSET_ALL=1`` took the
+whole list again in ``encoder_long`` with seed 1. It has 24,228 flops now
+(the topology bits of the conv and dense groups, the payload buffer's voted
+write row and the I2C target's filter seed are the new ones), and took 55
+minutes of wall time, two simulations at a time, at a load average of 27 to
+41:
+
+================ ======= ================ ====== ========
+Unit             Flops   detected_counted Others Share
+================ ======= ================ ====== ========
+u_cfg_rad        18,198  18,198           0      100.00%
+u_link_aligner   3,888   3,888            0      100.00%
+u_time_base      1,236   1,236            0      100.00%
+u_payload_buffer 882     882              0      100.00%
+u_packer         24      24               0      100.00%
+total            24,228  24,228           0      100.00%
+================ ======= ================ ====== ========
+
+By cell kind, 17,571 flops of mt_dice_bit and 6,657 of mt_tmr_reg. Every
+run was corrected and counted, and no frame differed from the model.
+
+The next step of ``make upsets``, the check that flips of the ten
+unprotected flops of ``dv/tests/cases/upset_datapath.txt`` are seen at the
+outputs, fails on this runner. Since the runner judges every later injection
+of a simulation again after an upset that got out, each of its simulations
+judges only the injections up to the first one that spoils a frame, so after
+three rounds 3 of the 80 injections had a verdict (each of them wrong words
+from ``u_packer.link_data_reg[5]``) and 77 had none. The step should give
+each such flop its own simulation, or more rounds. ``make upsets`` stops
+there, so its later steps were run on their own, with the
+same commands. The 24 single runs in ``commit_live`` (seed 1, sample seed 1)
+were all corrected and counted (18 flops of the configuration unit, 4 of the
+aligner, 1 of the payload buffer, 1 of the time base), with every frame and
+I2C read right, and so were the 36 runs inside events of ``make
+upsets-events``. The runs of every flop of the event-handling registers
+(``make upsets-event-flops``), the unprotected sample (``make
+upsets-unprotected``) and the whole list in ``threshold_long`` and
+``encoder_b_long`` were not run on this RTL: the last two were started and
+stopped unfinished to leave the machine to the CI measurement. On the same
+RTL (commit 50c21ca) the 33 copy flops added since the earlier whole-list
+runs were each flipped once in ``encoder_long``, ``threshold_long`` and
+``encoder_b_long`` (99 of 99 corrected and counted), and 300 sampled
+unprotected flops of the conv and dense engines in ``encoder_b_long`` gave
+259 masked runs and 41 confined to their crossing and the next.
 
 Two hundred single runs in ``commit_live`` (seed 1, sample seed 2) were all
 corrected and counted as well, with every frame and every I2C read right. Of
