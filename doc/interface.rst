@@ -25,9 +25,9 @@ BUF_DEPTH   4 to 16   12      payload buffer depth, in crossings of drain
 =========== ========= ======= ==================================================
 
 Every sum of topology A fits 14 signed bits, so every ACC_W in range gives the
-same outputs in the modes 0 to 4. The sums of topology B (mode 5) can exceed
-that and are clamped to ACC_W (see "Convolution"), so B's latents can depend on
-ACC_W.
+same outputs in the modes 0 to 4 and 6. The sums of topology B (modes 5 and 7)
+can exceed that and are clamped to ACC_W (see "Convolution"), so B's latents
+can depend on ACC_W.
 
 Ports
 -----
@@ -400,7 +400,7 @@ Field kind       Width  Content
 ================ ====== =====================================================
 header           8      HEADER register
 crossing tag     12     crossing number of the frame's crossing
-mode             3      MODE of the packer's active copy (0 to 5)
+mode             3      mode code of the frame's payload (see Payloads)
 error flags      4      bit 0 link error, 1 zero sum, 2 truncation, 3 strobe
 module sum       8      module sum S as an 8-bit energy code
 record pointer   9      see the threshold-sum mode
@@ -424,7 +424,13 @@ commit changes it during training. Frames still leave one per crossing, with
 m_link_strobe.
 
 Outside the threshold-sum mode the truncation flag is set only in the first
-data frame after records were discarded (see Discarding the queue).
+data frame after records were discarded (see Discarding the queue), and in
+a record frame of the automatic modes that carries a cut record (see
+Automatic mode choice).
+
+The error flags field is required only in the automatic modes. In modes 0 to 5
+a table without it is valid and its frames carry no link error, zero-sum,
+truncation or strobe error flag at all. That is the software's choice.
 
 Payloads
 ~~~~~~~~
@@ -438,11 +444,29 @@ best-choice (2)   13 x N        pair r at 13r: address (6 bits), then code (7)
 super cell (3)    120           sum k at 10k: 8-bit code, then position (2)
 repeater (4)      336           input code of cell i at 7i
 encoder B (5)     16 x LW       latent j at bits j LW to j LW + LW - 1
+automatic (6)     16 x LW or    latents of topology A, or the crossing's own
+                  a record      record (see Automatic mode choice)
+automatic B (7)   16 x LW or    latents of topology B, or the crossing's own
+                  a record      record
 ================= ============= ===============================================
 
-The two encoder modes have the same payload layout. The mode field is what
-tells the back end which network made the latents, so the table check requires
-it in both.
+The mode field of a frame carries MODE, except in the automatic modes, where it
+names the payload that the frame carries:
+
+============ ================================ ==========
+MODE         Payload of the frame             Mode field
+============ ================================ ==========
+0 to 5       the mode's payload               MODE
+6            latents of topology A            0
+6            the crossing's own record        6
+7            latents of topology B            5
+7            the crossing's own record        6
+============ ================================ ==========
+
+A back end can therefore decode every frame by its mode field alone, and code 7
+never appears in a frame. All latent payloads have the same layout, so the
+mode field is what tells the back end which network made the latents, and the
+table check requires it in every mode that sends latents (0, 5, 6 and 7).
 
 Best-choice sends the N cells (N = BC_N, 1 to 16) of highest energy in
 descending order, ties to the lower address, with each energy as its 7-bit code.
@@ -458,7 +482,8 @@ lower position.
 The repeater sends the 48 input codes as delivered by the aligner (zero for a
 link that does not deliver).
 
-In every mode but threshold-sum an enabled record pointer field carries 0x1FF.
+In every mode but threshold-sum an enabled record pointer field carries 0x1FF,
+except in a record frame of the automatic modes, where it carries 0.
 
 Threshold-sum records
 ~~~~~~~~~~~~~~~~~~~~~
@@ -508,7 +533,9 @@ fits. No crossing is dropped.
 
 The buffer is empty after reset and receives records only for crossings whose
 pack-group MODE is threshold-sum. A frame in another mode takes nothing from
-the buffer.
+the buffer. In particular the automatic modes (6 and 7) queue nothing: their
+record frames carry the record of their own crossing (see Automatic mode
+choice).
 
 Discarding the queue
 ^^^^^^^^^^^^^^^^^^^^
@@ -544,7 +571,10 @@ target. For each crossing in turn:
    is cut.
 
 An event that finds the queue empty, and a training frame in another mode,
-discard nothing and owe no flag. Owed flags do not add up, so any number of
+discard nothing and owe no flag. The automatic modes count as other modes
+here: a commit from threshold-sum to mode 6 or 7 leaves the threshold-sum mode,
+a commit from 6 or 7 to threshold-sum enters it with the buffer empty, and a
+training frame in mode 6 or 7 discards nothing and owes no flag. Owed flags do not add up, so any number of
 discards before one data frame flag that frame alone. A reset clears an owed
 flag. In every other case the truncation flag is 0.
 
@@ -587,6 +617,51 @@ first appended at P = 120. Frame 104 takes the first min(L103, 120) bits, where
 L103 is the length of record 103, with record pointer 0, and its truncation
 flag is clear unless record 104 is cut.
 
+Automatic mode choice
+~~~~~~~~~~~~~~~~~~~~~
+
+At high pile-up a threshold-sum record grows past what the links carry, while
+at low occupancy a short record sends exact energies that the latents would
+blur. Modes 6 and 7 choose between the two for every crossing on its own. The
+occupancy of a crossing is its number of selected cells (E_i >= THRESHOLD[i],
+as for its threshold-sum record). A crossing whose occupancy is at most
+AUTO_MAX_CELLS is sent as its own record, and any other as the latents of the
+encoder, topology A in mode 6 and topology B in mode 7. With AUTO_MAX_CELLS 0
+only crossings with no selected cell are sent as records.
+
+Every crossing still gives exactly one frame, L cycles after its strobe, in the
+layout of the table. A record frame carries:
+
+* mode field 6, in both modes;
+* in the payload field, the whole record of the frame's own crossing in the
+  format of Threshold-sum records, from payload bit 0, and zeros from bit
+  69 + 7 x occupancy up;
+* record pointer 0, when that field is enabled;
+* the error flags as in every mode.
+
+A latents frame carries mode field 0 in mode 6 and 5 in mode 7, the latents as
+in modes 0 and 5, and record pointer 0x1FF. The record is that of the frame's
+own crossing, so its link error and strobe error bits equal the frame's own
+flags, and its truncation bit is 0 unless the record is cut after an upset (see
+Radiation hardening). The table check keeps P at least as long as the longest
+record that can be chosen, so a record is never cut for room and nothing is
+queued. The truncation flag of a frame in these modes is set only by the
+owed-flag rule of Discarding the queue or by such an upset.
+
+A crossing with a module sum of zero has every energy at zero, so it selects
+only cells whose threshold is 0. With every threshold above zero it is sent as
+an empty record of 69 bits whatever AUTO_MAX_CELLS is, and the frame has the
+zero-sum flag set.
+
+For example, take the reset table (payload at bit 35, P = 80, mode field at
+bit 20, record pointer disabled) with LATENT_WIDTH 5, MODE 6 and
+AUTO_MAX_CELLS 1. If crossing 100 selects only cell 9, with energy 1000 (code
+0x3F), its frame has mode field 6 and a record of 76 bits in payload bits 0 to
+75: crossing number 100 in bits 0 to 11, count 1 in bits 12 to 17, bits 18 to
+20 clear, bit 30 of the map set, 0x3F in bits 69 to 75 and zeros in bits 76 to
+79. If crossing 101 selects cells 9 and 10, its occupancy of 2 is above the
+limit, so its frame has mode field 0 and the 16 latents of topology A in all
+80 payload bits.
 
 Packing table check
 ~~~~~~~~~~~~~~~~~~~
@@ -598,9 +673,17 @@ A table and mode setting is valid when all of these hold:
   LOCK_N 1 to 7 and LOSS_N 2 to 7;
 * no two enabled fields share a bit;
 * every enabled field ends inside the enabled links (s + w <= 32 OUT_LINKS);
-* the payload field is enabled and the mode's payload width W is at most P;
+* the payload field is enabled and the mode's payload width W is at most P
+  (W is 16 x LW in modes 0, 5, 6 and 7);
   in threshold-sum mode the record pointer is enabled and P is at least 69;
-  in the two encoder modes (0 and 5) the mode field is enabled.
+  in every mode that sends latents (0, 5, 6 and 7) the mode field is enabled;
+* in the automatic modes (6 and 7) the error flags field is enabled,
+  AUTO_MAX_CELLS is at most 48, and 69 + 7 x AUTO_MAX_CELLS is at most P.
+
+The record pointer is not required in modes 6 and 7. AUTO_MAX_CELLS 48 fits
+only at 13 or 14 links (405 + 3 + 4 = 412 of 416 bits at 13). At MAX_LINKS 4
+the largest valid AUTO_MAX_CELLS is 7. In modes 0 to 5 AUTO_MAX_CELLS is not
+checked.
 
 CHECK_STATUS shows the live result for the shadow copy.
 
@@ -620,7 +703,7 @@ Status and control
 Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 0x0000  ID                        RO   0x4D  block identifier
-0x0001  REVISION                  RO   0x02  register map revision
+0x0001  REVISION                  RO   0x03  register map revision
 0x0002  MAX_LINKS                 RO   par.  build parameter
 0x0003  BUF_DEPTH                 RO   par.  build parameter
 0x0004  ACC_W                     RO   par.  build parameter
@@ -653,8 +736,10 @@ arm.
 
 CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
-links, 4 payload rule broken (which includes a mode field left disabled in
-mode 0 or 5). Codes 6 and 7 of MODE name no mode and always set bit 0. For them the payload rule only asks for the payload field to be enabled.
+links, 4 payload rule broken. Bit 1 includes AUTO_MAX_CELLS above 48 in modes 6
+and 7. Bit 4 includes a mode field left disabled in modes 0, 5, 6 and 7, and in
+modes 6 and 7 an error flags field left disabled or a P below 69 + 7 x
+AUTO_MAX_CELLS. Every code of MODE names a mode, so bit 0 is always 0.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -681,6 +766,7 @@ Address Name                Bits      Reset               Group
 0x0110  TRAIN_WORD          4 bytes   0xAAAAAAAA          pack
 0x0120  FIELD table         7 x 2     see below           pack
 0x012E  PAYLOAD_CAP         2 bytes   80                  pack, buffer
+0x0130  AUTO_MAX_CELLS      5:0       0                   buffer
 0x0200  GAIN[i]             2 bytes   1024                calib
 0x0300  THRESHOLD[i]        2 bytes   4095                select
 0x0400  CONV_WEIGHT         54 bytes  0                   conv
@@ -728,8 +814,9 @@ a (256 weights). B uses CONV_SHIFT[0] to CONV_SHIFT[3] and the same dense
 scales and shifts as A. For example, W[0][0][0][0] = -8 and W[0][0][0][1] = +7
 make byte 0x0400 read 0x78.
 
-The conv and dense groups hold only whether MODE is 5. A commit that changes
-MODE to 5 without new weights makes B read A's bytes as nibbles, and the other
+The conv and dense groups hold only whether MODE is 5 or 7, the two modes of
+topology B. A commit that changes MODE from a mode of topology A (0 to 4 or 6)
+to 5 or 7 without new weights makes B read A's bytes as nibbles, and the other
 way round. No check can see that, so software must write the weights of the
 new topology in the same commit.
 
@@ -921,3 +1008,21 @@ A bit already queued in the buffer (the partly filled tail row or a RAM row)
 is data of its record too. A flip there travels with that record and spoils
 the one frame that takes the bit, up to BUF_DEPTH crossings later. The rows
 have no error correction.
+
+In the automatic modes the choice and the record that a frame carries are
+datapath too, and an upset there may spoil the frame of its own crossing only.
+A flipped choice sends the latents where the record was due, or the crossing's
+own record where the latents were due, in either case with the mode field that
+matches the payload. Two cases must still reach the back end flagged:
+
+* the record's count (the population count of its map) and its length (from
+  the selector's separate count chain) disagree;
+* the record is longer than P, which the table check rules out unless the
+  choice or the length was upset.
+
+In both the frame carries the record cut to no cells: its crossing number and
+its link and strobe error bits as they are, count 0, an empty map, its own
+truncation bit set and zeros from payload bit 69 up. The frame's truncation
+flag is set. The two mode field codes of each automatic mode (0 and 6 in mode
+6, 5 and 6 in mode 7) differ in two bits, so one flipped bit of the mode field
+gives a code that the mode never sends.

@@ -2,7 +2,7 @@
 // at the end of the cycle in which the commit token sits one position before the group's position,
 // so the target crossing and every later one see the new values from that position on.
 // buf_discard tells the payload buffer that a commit drops its queued records. Of MODE the conv
-// and dense groups keep one bit each, set in encoder topology B.
+// and dense groups keep one bit each, set in the two modes that run encoder topology B (5 and 7).
 `include "mt_defs.vh"
 
 module mt_cfg_active (
@@ -27,6 +27,7 @@ module mt_cfg_active (
     input  wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
     input  wire [                    `MT_FIELDS-1:0] shadow_field_enable,
     input  wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
+    input  wire [                `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
     input  wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
     input  wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
     input  wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
@@ -62,6 +63,7 @@ module mt_cfg_active (
     output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
     output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
     output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    output wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     output wire                                      buf_discard,
     output wire [             `MT_CONFIG_GROUPS-1:0] active_mismatch
 );
@@ -85,13 +87,14 @@ module mt_cfg_active (
       `MT_LATENTS * (`MT_SCALE_W + `MT_SHIFT_W) + `MT_LW_W;
   localparam PACK_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W + `MT_TRAIN_COUNT_W +
       `MT_HEADER_W + 2 * `MT_LINK_W + `MT_FIELDS * (`MT_START_W + 1) + `MT_CAP_W;
-  localparam BUFFER_W = `MT_MODE_W + `MT_CAP_W;
+  localparam BUFFER_W = `MT_MODE_W + `MT_CAP_W + `MT_AUTO_MAX_W;
 
   localparam [ALIGN_W-1:0] ALIGN_RESET = {`MT_RST_LINK_ENABLE, `MT_RST_LOCK_N, `MT_RST_LOSS_N};
   localparam [TAG_W-1:0] TAG_RESET = `MT_RST_TAG_OFFSET;
   localparam [CALIB_W-1:0] CALIB_RESET = {`MT_CELLS{`MT_RST_GAIN}};
   localparam [SELECT_W-1:0] SELECT_RESET = {{`MT_CELLS{`MT_RST_THRESH}}, `MT_RST_BC_N};
-  localparam [0:0] TOPOLOGY_RESET = (`MT_RST_MODE == `MT_MODE_ENCODER_B);
+  localparam [0:0] TOPOLOGY_RESET = (`MT_RST_MODE == `MT_MODE_ENCODER_B) |
+      (`MT_RST_MODE == `MT_MODE_AUTO_B);
   localparam [CONV_W-1:0] CONV_RESET = {
     TOPOLOGY_RESET, {`MT_CONV_WEIGHTS * `MT_WEIGHT_W{1'b0}}, {`MT_FILTERS{`MT_RST_CONV_SHIFT}}
   };
@@ -121,12 +124,14 @@ module mt_cfg_active (
     `MT_RST_FIELD_ENABLE,
     `MT_RST_PAYLOAD_CAP
   };
-  localparam [BUFFER_W-1:0] BUFFER_RESET = {`MT_RST_MODE, `MT_RST_PAYLOAD_CAP};
+  localparam [BUFFER_W-1:0] BUFFER_RESET = {
+    `MT_RST_MODE, `MT_RST_PAYLOAD_CAP, `MT_RST_AUTO_MAX_CELLS
+  };
 
   // Encoder topology
   wire topology_b;
 
-  assign topology_b = (shadow_mode == `MT_MODE_ENCODER_B);
+  assign topology_b = (shadow_mode == `MT_MODE_ENCODER_B) | (shadow_mode == `MT_MODE_AUTO_B);
 
   // Link aligner
   mt_cfg_copy #(
@@ -255,8 +260,8 @@ module mt_cfg_active (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (tok_commit[`MT_TP_BUFFER-1]),
-      .d       ({shadow_mode, shadow_payload_cap}),
-      .q       ({cfg_buf_mode, cfg_buf_payload_cap}),
+      .d       ({shadow_mode, shadow_payload_cap, shadow_auto_max_cells}),
+      .q       ({cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells}),
       .mismatch(active_mismatch[GROUP_BUFFER])
   );
 

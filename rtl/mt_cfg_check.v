@@ -18,6 +18,7 @@ module mt_cfg_check #(
     input  wire [`MT_FIELDS*`MT_START_W-1:0] field_start,
     input  wire [            `MT_FIELDS-1:0] field_enable,
     input  wire [             `MT_CAP_W-1:0] payload_cap,
+    input  wire [         `MT_AUTO_MAX_W-1:0] auto_max_cells,
     output wire [    `MT_CHECK_STATUS_W-1:0] check_status,
     output wire                              check_ok,
     output wire                              upset
@@ -44,6 +45,8 @@ module mt_cfg_check #(
   localparam [END_W-1:0] LATENTS = `MT_LATENTS;
   localparam [END_W-1:0] LINK_W = `MT_LINK_W;
   localparam [END_W-1:0] RECORD_EMPTY = `MT_REC_EMPTY_W;
+  localparam [END_W-1:0] CODE_W = `MT_ECODE_W;
+  localparam [`MT_AUTO_MAX_W-1:0] AUTO_MAX_LIMIT = `MT_CELLS;
 
   // Codes from MT_MODES up stay unprovided whatever the define says
   localparam MODE_CODES = 1 << `MT_MODE_W;
@@ -110,20 +113,24 @@ module mt_cfg_check #(
 
   // Mode and ranges
   wire mode_bad;
+  wire auto_mode;
   wire setting_bad;
 
   assign mode_bad = ~MODES_PROVIDED[mode];
+  assign auto_mode = (mode == `MT_MODE_AUTO) | (mode == `MT_MODE_AUTO_B);
   assign setting_bad = (latent_width < LW_MIN) | (latent_width > LW_MAX) |
       (bc_n < BC_N_MIN) | (bc_n > BC_N_MAX) |
       (out_links < OUT_LINKS_MIN) | (out_links > OUT_LINKS_MAX) |
-      (lock_n < LOCK_N_MIN) | (loss_n < LOSS_N_MIN);
+      (lock_n < LOCK_N_MIN) | (loss_n < LOSS_N_MIN) |
+      (auto_mode & (auto_max_cells > AUTO_MAX_LIMIT));
 
   // Payload width of the mode
-  // Codes 6 and 7 name no mode. They fail the mode test and only need the payload field enabled.
   reg  [END_W-1:0] payload_width;
+  wire [END_W-1:0] auto_record_width;
   wire             payload_bad;
   wire             record_bad;
-  wire             encoder_mode;
+  wire             auto_bad;
+  wire             latent_mode;
   wire             mode_field_bad;
 
   always @* begin
@@ -133,19 +140,24 @@ module mt_cfg_check #(
       `MT_MODE_BEST_CHOICE: payload_width = bc_n * BC_PAIR_W;
       `MT_MODE_STC: payload_width = PAYLOAD_SUPER_CELL;
       `MT_MODE_REPEATER: payload_width = PAYLOAD_REPEATER;
-      `MT_MODE_ENCODER_B: payload_width = latent_width * LATENTS;
-      default: payload_width = {END_W{1'b0}};
+      default: payload_width = latent_width * LATENTS;
     endcase
   end
 
   assign record_bad = (mode == `MT_MODE_THRESHOLD) &
       (~field_enable[`MT_FIELD_POINTER] | (cap_wide < RECORD_EMPTY));
-  // The two encoder modes share one payload layout, so only the mode field tells the back end
-  // which network made the latents. Both require it.
-  assign encoder_mode = (mode == `MT_MODE_ENCODER) | (mode == `MT_MODE_ENCODER_B);
-  assign mode_field_bad = encoder_mode & ~field_enable[`MT_FIELD_MODE];
+
+  // The automatic modes send the longest record they may choose whole, and need the flags field
+  // so that a discard, a lost link or a zero sum is never sent unmarked.
+  assign auto_record_width = RECORD_EMPTY + auto_max_cells * CODE_W;
+  assign auto_bad = auto_mode & (~field_enable[`MT_FIELD_FLAGS] | (auto_record_width > cap_wide));
+
+  // Every mode that can send latents shares one payload layout, so only the mode field tells the
+  // back end which network made them, or whether the frame holds a record instead.
+  assign latent_mode = (mode == `MT_MODE_ENCODER) | (mode == `MT_MODE_ENCODER_B) | auto_mode;
+  assign mode_field_bad = latent_mode & ~field_enable[`MT_FIELD_MODE];
   assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] | (payload_width > cap_wide) | record_bad |
-      mode_field_bad;
+      auto_bad | mode_field_bad;
 
   // Stage 1
   wire [STAGE_W-1:0] stage_reg;

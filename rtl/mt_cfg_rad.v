@@ -60,6 +60,7 @@ module mt_cfg_rad #(
     output wire                                      upset,
     output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
     output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    output wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     output wire                                      buf_discard
 );
 
@@ -123,6 +124,7 @@ module mt_cfg_rad #(
   wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start;
   wire [                    `MT_FIELDS-1:0] shadow_field_enable;
   wire [                     `MT_CAP_W-1:0] shadow_payload_cap;
+  wire [                `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells;
   wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain;
   wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold;
   wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight;
@@ -171,6 +173,7 @@ module mt_cfg_rad #(
       .shadow_field_start (shadow_field_start),
       .shadow_field_enable(shadow_field_enable),
       .shadow_payload_cap (shadow_payload_cap),
+      .shadow_auto_max_cells(shadow_auto_max_cells),
       .shadow_gain        (shadow_gain),
       .shadow_threshold   (shadow_threshold),
       .shadow_conv_weight (shadow_conv_weight),
@@ -200,6 +203,7 @@ module mt_cfg_rad #(
       .field_start (shadow_field_start),
       .field_enable(shadow_field_enable),
       .payload_cap (shadow_payload_cap),
+      .auto_max_cells(shadow_auto_max_cells),
       .check_status(check_status),
       .check_ok    (check_ok),
       .upset       (check_upset)
@@ -249,6 +253,7 @@ module mt_cfg_rad #(
       .shadow_field_start   (shadow_field_start),
       .shadow_field_enable  (shadow_field_enable),
       .shadow_payload_cap   (shadow_payload_cap),
+      .shadow_auto_max_cells(shadow_auto_max_cells),
       .shadow_gain          (shadow_gain),
       .shadow_threshold     (shadow_threshold),
       .shadow_conv_weight   (shadow_conv_weight),
@@ -284,6 +289,7 @@ module mt_cfg_rad #(
       .cfg_payload_cap      (cfg_payload_cap),
       .cfg_buf_mode         (cfg_buf_mode),
       .cfg_buf_payload_cap  (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
       .buf_discard          (buf_discard),
       .active_mismatch      (active_mismatch)
   );

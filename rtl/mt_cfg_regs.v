@@ -44,6 +44,7 @@ module mt_cfg_regs #(
     output wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
     output wire [                    `MT_FIELDS-1:0] shadow_field_enable,
     output wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
+    output wire [                `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
     output wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
     output wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
     output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
@@ -95,7 +96,8 @@ module mt_cfg_regs #(
   localparam TRAIN_WORD_BYTE = `MT_REG_TRAIN_WORD - `MT_REG_MODE;
   localparam FIELD_BYTE = `MT_REG_FIELD_BASE - `MT_REG_MODE;
   localparam PAYLOAD_CAP_BYTE = `MT_REG_PAYLOAD_CAP - `MT_REG_MODE;
-  localparam SETTINGS_BYTES = PAYLOAD_CAP_BYTE + ENTRY_BYTES;
+  localparam AUTO_MAX_CELLS_BYTE = `MT_REG_AUTO_MAX_CELLS - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = AUTO_MAX_CELLS_BYTE + 1;
 
   // A field table entry holds the start in its low bits and the enable in the top bit
   localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
@@ -200,6 +202,7 @@ module mt_cfg_regs #(
         page = page | place(TRAIN_WORD_BYTE, 1, 1, `MT_RST_TRAIN_WORD);
         page = page | field_table_reset(`MT_FIELDS);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, `MT_RST_PAYLOAD_CAP);
+        page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, `MT_RST_AUTO_MAX_CELLS);
       end else begin
         page = place(MODE_BYTE, 1, 1, low_ones(`MT_MODE_W));
         page = page | place(LATENT_WIDTH_BYTE, 1, 1, low_ones(`MT_LW_W));
@@ -215,6 +218,7 @@ module mt_cfg_regs #(
         page = page | place(TRAIN_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
         page = page | place(FIELD_BYTE, `MT_FIELDS, ENTRY_BYTES, FIELD_ENTRY_MASK);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, low_ones(`MT_CAP_W));
+        page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, low_ones(`MT_AUTO_MAX_W));
       end
       settings_page = page;
     end
@@ -438,6 +442,7 @@ module mt_cfg_regs #(
   assign shadow_idle_word = settings_q[DATA_W*IDLE_WORD_BYTE+:`MT_LINK_W];
   assign shadow_train_word = settings_q[DATA_W*TRAIN_WORD_BYTE+:`MT_LINK_W];
   assign shadow_payload_cap = settings_q[DATA_W*PAYLOAD_CAP_BYTE+:`MT_CAP_W];
+  assign shadow_auto_max_cells = settings_q[DATA_W*AUTO_MAX_CELLS_BYTE+:`MT_AUTO_MAX_W];
 
   genvar item_i;
   generate

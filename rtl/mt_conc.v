@@ -30,8 +30,7 @@ module mt_conc #(
   localparam LATENT_BITS = `MT_LATENTS * `MT_LATENT_MAX_W;
   localparam TAG_BITS = `MT_IN_LINKS * `MT_TAG_W;
   localparam RECORD_BITS = `MT_REC_EMPTY_W + `MT_CELLS * `MT_ECODE_W;
-  localparam BUF_PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
-      MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1;
+  localparam BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
 
   // Reset
   wire                                      core_rst_n;
@@ -83,6 +82,9 @@ module mt_conc #(
   // Threshold-sum records and the payload buffer
   wire [                   RECORD_BITS-1:0] record;
   wire [                   `MT_START_W-1:0] record_length;
+  wire [                `MT_REC_COUNT_W-1:0] record_cells;
+  wire                                      buf_record;
+  wire                                      buf_record_cut;
   wire [                 BUF_PAYLOAD_W-1:0] buf_payload;
   wire [                 `MT_POINTER_W-1:0] buf_pointer;
   wire                                      buf_trunc;
@@ -117,6 +119,7 @@ module mt_conc #(
   wire [        `MT_CELLS*`MT_THRESH_W-1:0] cfg_threshold;
   wire [                    `MT_MODE_W-1:0] cfg_buf_mode;
   wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap;
+  wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells;
   wire                                      buf_discard;
 
   mt_reset_sync u_reset_sync (
@@ -252,7 +255,8 @@ module mt_conc #(
       .pack_link_err  (pack_link_err),
       .pack_strobe_err(pack_strobe_err),
       .record         (record),
-      .record_length  (record_length)
+      .record_length  (record_length),
+      .record_cells   (record_cells)
   );
 
   mt_payload_buffer #(
@@ -265,14 +269,18 @@ module mt_conc #(
       .tok_valid          (tok_valid),
       .cfg_buf_mode       (cfg_buf_mode),
       .cfg_buf_payload_cap(cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
       .buf_discard        (buf_discard),
       .pack_train         (pack_train),
       .frame_training     (frame_training),
       .record             (record),
       .record_length      (record_length),
+      .record_cells       (record_cells),
       .buf_payload        (buf_payload),
       .buf_pointer        (buf_pointer),
       .buf_trunc          (buf_trunc),
+      .buf_record         (buf_record),
+      .buf_record_cut     (buf_record_cut),
       .upset              (buffer_upset)
   );
 
@@ -296,6 +304,8 @@ module mt_conc #(
       .buf_payload     (buf_payload),
       .buf_pointer     (buf_pointer),
       .buf_trunc       (buf_trunc),
+      .buf_record      (buf_record),
+      .buf_record_cut  (buf_record_cut),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_pack_latent_width),
       .cfg_bc_n        (cfg_pack_bc_n),
@@ -374,6 +384,7 @@ module mt_conc #(
       .upset                (),
       .cfg_buf_mode         (cfg_buf_mode),
       .cfg_buf_payload_cap  (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
       .buf_discard          (buf_discard)
   );
   /* verilator lint_on PINCONNECTEMPTY */

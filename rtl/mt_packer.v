@@ -3,14 +3,13 @@
 // that is where the seven field values are completed and every field starts through its own log
 // shifter, three shift bits per cycle at positions 60 to 62, with the placed fields ORed at 62
 // beside the coverage mask. At 63 the uncovered bits take the idle word (or the whole frame the
-// training word) on their way out.
+// training word) on their way out. In the automatic modes the buffer's registered choice picks
+// the frame's payload, mode field and record pointer together.
 `include "mt_defs.vh"
 
 module mt_packer #(
     parameter MAX_LINKS = 13,
-    // Threshold-sum payload of the buffer: the frame less the record pointer, within 9 bits
-    parameter BUF_PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
-        MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1
+    parameter BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS)
 ) (
     input  wire                                    clk,
     input  wire                                    rst_n,
@@ -30,6 +29,8 @@ module mt_packer #(
     input  wire [               BUF_PAYLOAD_W-1:0] buf_payload,
     input  wire [               `MT_POINTER_W-1:0] buf_pointer,
     input  wire                                    buf_trunc,
+    input  wire                                    buf_record,
+    input  wire                                    buf_record_cut,
     input  wire [                  `MT_MODE_W-1:0] cfg_mode,
     input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
     input  wire [                  `MT_BC_N_W-1:0] cfg_bc_n,
@@ -212,7 +213,7 @@ module mt_packer #(
   always @(*) begin
     payload_next = {PAYLOAD_W{1'b0}};
     case (cfg_mode)
-      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: begin
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B, `MT_MODE_AUTO, `MT_MODE_AUTO_B: begin
         payload_next[LATENT_PAYLOAD_W-1:0] = latent_payload;
       end
       `MT_MODE_BEST_CHOICE: begin
@@ -256,35 +257,56 @@ module mt_packer #(
   // Buffer outputs at position 60
   //
   // The truncation flag is taken in every mode, because the buffer also raises it in the first
-  // frame after a commit that leaves the threshold-sum mode. Outside that mode the buffer's
-  // pointer and bits are ignored.
+  // frame after a commit that leaves the threshold-sum mode. Outside that mode and the record
+  // frames of the automatic modes the buffer's pointer and bits are ignored.
   reg  [FIELD_PAYLOAD_W-1:0] payload_value;
   wire [      POINTER_W-1:0] pointer_value;
+  wire                       auto_mode;
+  wire                       record_frame;
+
+  assign auto_mode = (cfg_mode == `MT_MODE_AUTO) | (cfg_mode == `MT_MODE_AUTO_B);
+  assign record_frame = auto_mode & buf_record;
 
   always @(*) begin
     payload_value = {FIELD_PAYLOAD_W{1'b0}};
-    if (threshold_reg) begin
+    if (threshold_reg | record_frame) begin
       payload_value[BUF_PAYLOAD_W-1:0] = buf_payload;
     end else begin
       payload_value[PLACED_PAYLOAD_W-1:0] = payload_reg;
     end
   end
 
-  assign pointer_value = threshold_reg ? buf_pointer : POINTER_NONE;
+  assign pointer_value = threshold_reg ? buf_pointer :
+      record_frame ? {POINTER_W{1'b0}} : POINTER_NONE;
+
+  // Mode field: the latents of the automatic modes name their topology
+  reg [`MT_MODE_W-1:0] mode_value;
+
+  always @(*) begin
+    if (record_frame) begin
+      mode_value = `MT_FRAME_MODE_RECORD;
+    end else if (cfg_mode == `MT_MODE_AUTO) begin
+      mode_value = `MT_MODE_ENCODER;
+    end else if (cfg_mode == `MT_MODE_AUTO_B) begin
+      mode_value = `MT_MODE_ENCODER_B;
+    end else begin
+      mode_value = cfg_mode;
+    end
+  end
 
   // Error flags
   wire [FLAGS_W-1:0] flags;
 
   assign flags[`MT_FLAG_LINK] = link_err_reg;
   assign flags[`MT_FLAG_ZERO_SUM] = zero_sum_reg;
-  assign flags[`MT_FLAG_TRUNC] = buf_trunc;
+  assign flags[`MT_FLAG_TRUNC] = buf_trunc | (record_frame & buf_record_cut);
   assign flags[`MT_FLAG_STROBE] = strobe_err_reg;
 
   // Field values, kind 0 in the low bits
   wire [VALUES_W-1:0] field_value;
 
   assign field_value = {
-    payload_value, pointer_value, sum_code_reg, flags, cfg_mode, tag_reg, cfg_header
+    payload_value, pointer_value, sum_code_reg, flags, mode_value, tag_reg, cfg_header
   };
 
   // Placement and coverage of each field

@@ -4,16 +4,17 @@
 // registered, and at 60 the pointers move. The frame's bits are fetched ahead, at positions 48 to
 // 57: the rows queued before record n-1 come from the RAM (or the tail row register) through a
 // funnel shifter, and record n-1 itself is shifted straight in beside them while its rows are
-// written, so a frame never waits for a write.
+// written, so a frame never waits for a write. In the automatic modes nothing is queued: record n
+// goes whole into frame n's payload at 59, or the frame takes the latents, by one registered choice.
 
 `include "mt_defs.vh"
 
 module mt_payload_buffer #(
     parameter MAX_LINKS = 13,
     parameter BUF_DEPTH = 12,
-    // Widest payload: the frame less the record pointer, within the 9-bit capacity field
-    parameter PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
-        MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1
+    // Widest payload: the frame less the record pointer for the stream, or less the mode and flags
+    // fields for a whole record, within the record and the 9-bit capacity field
+    parameter PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS)
 ) (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -22,16 +23,18 @@ module mt_payload_buffer #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input  wire [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input  wire [                        `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     input  wire                                             buf_discard,
     input  wire                                             pack_train,
     input  wire                                             frame_training,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the count is read here, the rest is cut below
     input  wire [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                          `MT_START_W-1:0] record_length,
+    input  wire [                       `MT_REC_COUNT_W-1:0] record_cells,
     output wire [                            PAYLOAD_W-1:0] buf_payload,
     output wire [                        `MT_POINTER_W-1:0] buf_pointer,
     output wire                                             buf_trunc,
+    output wire                                             buf_record,
+    output wire                                             buf_record_cut,
     output wire                                             upset
 );
 
@@ -46,6 +49,10 @@ module mt_payload_buffer #(
   localparam CODES_W = CELLS * ECODE_W;
   localparam RECORD_W = EMPTY_W + CODES_W;
   localparam TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam LINK_BIT = TRUNC_BIT + 1;
+  localparam STROBE_BIT = TRUNC_BIT + 2;
+  localparam STREAM_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
+  localparam WHOLE_W = PAYLOAD_W < RECORD_W ? PAYLOAD_W : RECORD_W;
 
   localparam CAP_MAX = (1 << CAP_W) - 1;
 
@@ -55,7 +62,7 @@ module mt_payload_buffer #(
   localparam RAM_BITS = BUF_DEPTH * MAX_LINKS * `MT_LINK_W;
   localparam ROWS = (RAM_BITS + ROW_W - 1) / ROW_W;
   localparam ROW_ADDR_W = $clog2(ROWS);
-  localparam SEGMENTS = (PAYLOAD_W + ROW_W - 1) / ROW_W;
+  localparam SEGMENTS = (STREAM_W + ROW_W - 1) / ROW_W;
   localparam READS = SEGMENTS + 1;
   localparam WINDOW_W = SEGMENTS * ROW_W;
   localparam RECORD_IN_WINDOW = RECORD_W < WINDOW_W ? RECORD_W : WINDOW_W;
@@ -563,38 +570,90 @@ module mt_payload_buffer #(
       .mismatch(head_upset)
   );
 
+  // Whole record of the automatic modes
+  //
+  // A record whose count and length disagree, or one longer than P, can only come from an upset.
+  // It leaves as its header alone, with no cells and its own truncation bit, so that a back end
+  // never reads energies that are not there. The choice is datapath like the record: a flip in it
+  // spoils this frame only.
+  wire                auto_mode;
+  wire                choose_record;
+  wire                record_long;
+  wire                record_bad;
+  reg  [ WHOLE_W-1:0] length_mask;
+  wire [ WHOLE_W-1:0] whole_record;
+  wire [ WHOLE_W-1:0] header_record;
+  wire [ WHOLE_W-1:0] auto_payload;
+  integer             length_index;
+
+  assign auto_mode = (cfg_buf_mode == `MT_MODE_AUTO) | (cfg_buf_mode == `MT_MODE_AUTO_B);
+  assign choose_record = record_cells <= cfg_buf_auto_max_cells;
+  assign record_long = record_length > cfg_buf_payload_cap;
+  assign record_bad = disagree | record_long;
+
+  always @(*) begin
+    for (length_index = 0; length_index < WHOLE_W; length_index = length_index + 1) begin
+      length_mask[length_index] = length_index < record_length;
+    end
+  end
+
+  assign whole_record = record[WHOLE_W-1:0] & length_mask;
+  assign header_record = {
+    {(WHOLE_W - EMPTY_W) {1'b0}},
+    {CELLS{1'b0}},
+    record[STROBE_BIT],
+    record[LINK_BIT],
+    1'b1,
+    {COUNT_W{1'b0}},
+    record[CNUM_W-1:0]
+  };
+  assign auto_payload = record_bad ? header_record : whole_record;
+
   // Frame outputs, held from MT_TP_PAYLOAD for the slot
   reg     [PAYLOAD_W-1:0] payload_reg;
   reg     [POINTER_W-1:0] pointer_reg;
   reg                     trunc_reg;
-  reg     [PAYLOAD_W-1:0] take_mask;
+  reg                     record_reg;
+  reg                     record_cut_reg;
+  reg     [ STREAM_W-1:0] take_mask;
   integer                 mask_index;
 
   always @(*) begin
-    for (mask_index = 0; mask_index < PAYLOAD_W; mask_index = mask_index + 1) begin
+    for (mask_index = 0; mask_index < STREAM_W; mask_index = mask_index + 1) begin
       take_mask[mask_index] = mask_index < take;
     end
   end
 
   always @(posedge clk) begin
     if (tok_valid[POS_DRAIN]) begin
-      payload_reg <= window_reg[PAYLOAD_W-1:0] & take_mask;
+      payload_reg <= {PAYLOAD_W{1'b0}};
+      if (auto_mode) begin
+        payload_reg[WHOLE_W-1:0] <= auto_payload;
+      end else begin
+        payload_reg[STREAM_W-1:0] <= window_reg[STREAM_W-1:0] & take_mask;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pointer_reg <= `MT_POINTER_NONE;
-      trunc_reg   <= 1'b0;
+      pointer_reg    <= `MT_POINTER_NONE;
+      trunc_reg      <= 1'b0;
+      record_reg     <= 1'b0;
+      record_cut_reg <= 1'b0;
     end else if (tok_valid[POS_DRAIN]) begin
-      pointer_reg <= pointer_next;
-      trunc_reg   <= frame_flag | (append & short_next);
+      pointer_reg    <= pointer_next;
+      trunc_reg      <= frame_flag | (append & short_next);
+      record_reg     <= auto_mode & choose_record;
+      record_cut_reg <= record_bad;
     end
   end
 
-  assign buf_payload = payload_reg;
-  assign buf_pointer = pointer_reg;
-  assign buf_trunc   = trunc_reg;
+  assign buf_payload    = payload_reg;
+  assign buf_pointer    = pointer_reg;
+  assign buf_trunc      = trunc_reg;
+  assign buf_record     = record_reg;
+  assign buf_record_cut = record_cut_reg;
 
   // Advance at POS_ADVANCE: occupancy, write pointer, rows owed to the RAM
   wire [  LENGTH_W-1:0] cut_length;

@@ -3,8 +3,8 @@
 // cells below it (a log-depth prefix count at positions 32 and 45) and slide each selected code down
 // by that count in six power-of-two steps (positions 46 and 47), which packs the codes without gaps.
 // At position 58 the crossing number, the error flags and the map's population count complete the
-// header, while the length comes from a separate count chain, so a flip in either chain leaves the
-// count and the length in disagreement.
+// header, while the length and the cell count of the automatic mode choice come from a separate
+// count chain, so a flip in either chain leaves the count and the length in disagreement.
 
 `include "mt_defs.vh"
 
@@ -22,7 +22,8 @@ module mt_threshold_sel (
     input  wire                                             pack_link_err,
     input  wire                                             pack_strobe_err,
     output wire [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
-    output wire [                          `MT_START_W-1:0] record_length
+    output wire [                          `MT_START_W-1:0] record_length,
+    output wire [                       `MT_REC_COUNT_W-1:0] record_cells
 );
 
   localparam CELLS = `MT_CELLS;
@@ -304,6 +305,7 @@ module mt_threshold_sel (
   // the length in disagreement, which the buffer cuts to the smaller and flags.
   reg  [RECORD_W-1:0] record_reg;
   reg  [LENGTH_W-1:0] length_reg;
+  reg  [ COUNT_W-1:0] cells_reg;
   wire [LENGTH_W-1:0] length_next;
 
   assign length_next = EMPTY_W[LENGTH_W-1:0] + {packed_count_reg, 3'b000} -
@@ -319,10 +321,12 @@ module mt_threshold_sel (
       record_reg[EMPTY_W-1:MAP_LSB]  <= packed_map_reg;
       record_reg[RECORD_W-1:EMPTY_W] <= packed_code_reg;
       length_reg                     <= length_next;
+      cells_reg                      <= packed_count_reg;
     end
   end
 
   assign record        = record_reg;
   assign record_length = length_reg;
+  assign record_cells  = cells_reg;
 
 endmodule

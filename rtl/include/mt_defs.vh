@@ -118,12 +118,15 @@
 `define MT_MODE_STC 3'd3
 `define MT_MODE_REPEATER 3'd4
 `define MT_MODE_ENCODER_B 3'd5
-`define MT_MODES 6
-// Bit m set: mode m is built and passes the commit check. Codes from MT_MODES up are never
-// provided. A testbench may define it first to open the check for modes not yet built.
+`define MT_MODE_AUTO 3'd6
+`define MT_MODE_AUTO_B 3'd7
+`define MT_MODES 8
+// Bit m set: mode m is built and passes the commit check
 `ifndef MT_MODES_PROVIDED
-`define MT_MODES_PROVIDED 8'b0011_1111
+`define MT_MODES_PROVIDED 8'b1111_1111
 `endif
+// Mode field of a frame that carries its own crossing's whole record
+`define MT_FRAME_MODE_RECORD 3'd6
 
 // Packing table: field kinds and widths
 `define MT_FIELDS 7
@@ -166,6 +169,16 @@
 `define MT_REC_COUNT_W 6
 `define MT_REC_HDR_W 21
 `define MT_REC_EMPTY_W 69
+`define MT_AUTO_MAX_W 6
+
+// Payload widths of the buffer's output for a build of ml links: the record stream fills the
+// frame less the record pointer, and a whole record of the automatic modes the frame less the mode
+// and flags fields, both within the 9-bit capacity and a whole record within its longest
+`define MT_MIN_W(a, b) ((a) < (b) ? (a) : (b))
+`define MT_MAX_W(a, b) ((a) > (b) ? (a) : (b))
+`define MT_STREAM_PAYLOAD_W(ml) `MT_MIN_W((ml) * `MT_LINK_W - `MT_POINTER_W, (1 << `MT_CAP_W) - 1)
+`define MT_WHOLE_PAYLOAD_W(ml) `MT_MIN_W(`MT_MIN_W((ml) * `MT_LINK_W - `MT_MODE_W - `MT_FLAGS_W, (1 << `MT_CAP_W) - 1), `MT_REC_EMPTY_W + `MT_CELLS * `MT_ECODE_W)
+`define MT_BUF_PAYLOAD_W(ml) `MT_MAX_W(`MT_STREAM_PAYLOAD_W(ml), `MT_WHOLE_PAYLOAD_W(ml))
 
 // I2C
 `define MT_I2C_BASE 4'b1100
@@ -218,6 +231,7 @@
 `define MT_REG_TRAIN_WORD 16'h0110
 `define MT_REG_FIELD_BASE 16'h0120
 `define MT_REG_PAYLOAD_CAP 16'h012E
+`define MT_REG_AUTO_MAX_CELLS 16'h0130
 `define MT_REG_GAIN_BASE 16'h0200
 `define MT_REG_THRESH_BASE 16'h0300
 `define MT_REG_CONV_WEIGHT_BASE 16'h0400
@@ -228,7 +242,7 @@
 
 // Fixed register values
 `define MT_ID_VALUE 8'h4D
-`define MT_REVISION_VALUE 8'h02
+`define MT_REVISION_VALUE 8'h03
 
 // Commit control and status bits
 `define MT_COMMIT_ARM 0
@@ -291,6 +305,7 @@
 `define MT_RST_DENSE_SCALE 4'd1
 `define MT_RST_DENSE_SHIFT 4'd0
 `define MT_RST_PAYLOAD_CAP 9'd80
+`define MT_RST_AUTO_MAX_CELLS 6'd0
 `define MT_RST_START_HEADER 9'd0
 `define MT_RST_START_TAG 9'd8
 `define MT_RST_START_MODE 9'd20
