@@ -13,6 +13,7 @@ GROUPS = [
     ("MT_REG_", "MT_CONC_REG_", None),
     ("MT_FIELD_", "MT_CONC_FIELD_", None),
     ("MT_MODE_", "MT_CONC_MODE_", None),
+    ("MT_FRAME_", "MT_CONC_FRAME_", None),
     ("MT_FCMD_", "MT_CONC_FCMD_", None),
     ("MT_COMMIT_", "MT_CONC_COMMIT_", "bit"),
     ("MT_STATUS_", "MT_CONC_STATUS_", "bit"),

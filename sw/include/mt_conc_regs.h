@@ -44,6 +44,7 @@
 #define MT_CONC_REG_TRAIN_WORD 0x0110u
 #define MT_CONC_REG_FIELD_BASE 0x0120u
 #define MT_CONC_REG_PAYLOAD_CAP 0x012Eu
+#define MT_CONC_REG_AUTO_MAX_CELLS 0x0130u
 #define MT_CONC_REG_GAIN_BASE 0x0200u
 #define MT_CONC_REG_THRESH_BASE 0x0300u
 #define MT_CONC_REG_CONV_WEIGHT_BASE 0x0400u
@@ -77,6 +78,11 @@
 #define MT_CONC_MODE_STC 3u
 #define MT_CONC_MODE_REPEATER 4u
 #define MT_CONC_MODE_ENCODER_B 5u
+#define MT_CONC_MODE_AUTO 6u
+#define MT_CONC_MODE_AUTO_B 7u
+
+/* Mode field of a frame that carries its own crossing's whole record */
+#define MT_CONC_FRAME_MODE_RECORD 6u
 
 /* COMMIT_CTRL bits */
 #define MT_CONC_COMMIT_ARM (1u << 0)
@@ -113,6 +119,6 @@
 #define MT_CONC_FCMD_OUT_LINK_RESET 0xCCu
 
 #define MT_CONC_ID_VALUE 0x4Du
-#define MT_CONC_REVISION_VALUE 0x02u
+#define MT_CONC_REVISION_VALUE 0x03u
 
 #endif
