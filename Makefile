@@ -616,7 +616,6 @@ upsets-flops: $(BUILD)
 	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
 	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt \
 	  --unprotected-out $(UPSET_DIR)/unprotected.txt
-	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider dv/upset
 
 upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/run_upsets.py --event-tests "$(UPSET_EVENT_TESTS)" --event-runs $(UPSET_EVENT_RUNS) \

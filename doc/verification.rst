@@ -2429,9 +2429,8 @@ run without a verdict, and when no run changed the output.
 Running it
 ~~~~~~~~~~
 
-``make upsets`` first runs the tests of the outcome classes on made-up
-monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
-300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
+``make upsets`` first lists the flops (``make upsets-flops``). It then takes a
+seeded sample of 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
 (``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
@@ -2621,8 +2620,8 @@ the five training-count runs all hit the time base's training line (174 of the
 group's 198 flops) and none the packer's ``u_train_left``, and five of the six
 link-loss runs hit the run counters. The 36 runs took 27 min 27 s
 at three simulations at a time, on a machine that other jobs kept busy. No
-injection of any kind gave a flagged wrong frame, so that class is only
-exercised by the class tests.
+injection of any kind gave a flagged wrong frame, so no test checks that
+class.
 
 The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
 1,000 flops in both tests:

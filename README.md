@@ -308,7 +308,7 @@ syn/README.rst).
   group. Most of these runs are batches of flips 3 cycles apart in one
   simulation, which count only when no output changes, so a flip whose effect
   a later flip of the same batch undid would go unseen. No injection has produced a flagged frame,
-  so that outcome class is checked only by the classifier's own tests.
+  so that outcome class is checked by no test.
 - `make upsets` fails at its check that flips of the ten unprotected flops
   of dv/tests/cases/upset_datapath.txt reach the outputs. Since the runner
   judges every later injection of a simulation again after an upset that
