@@ -395,11 +395,17 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Nine of the twelve unit layouts of `make pnr` come from earlier RTL
-  commits. Their RTL files and the synthesis and layout inputs have not
-  changed since commit 3e321c8, where their unit netlists were checked to be
-  identical to the ones laid out, so they were not laid out again
-  (syn/README.rst, "Layout results"). The block's worst setup slack in
+- Six of the twelve unit layouts of `make pnr` come from earlier RTL
+  commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
+  mt_stc_repeater and mt_link_aligner. Their RTL files, syn/config.mk,
+  syn/unit.sdc and the synthesis script have not changed since commit
+  3e321c8, where their unit netlists were checked to be the same as the ones
+  laid out, so they were not laid out again. The other six, which encoder
+  topology B and the flag of a disagreeing record changed, were laid out on
+  their present RTL: mt_conv_engine, mt_dense_quant and mt_packer on commit
+  254411c, and mt_cfg_rad, mt_threshold_sel and mt_payload_buffer on commit
+  4d3d83e, whose unit RTL is that of commit 50c21ca (syn/README.rst, "Layout
+  results"). The block's worst setup slack in
   synthesis moved by about 35 ps between builds with the normalizer's RTL
   unchanged (+127.0 to +162.4 ps), so the margin of one build can swing by
   that much.
