@@ -613,23 +613,23 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-====================== ================================== =================== ====================
-Bug                    Change                             Test                Assertion
-====================== ================================== =================== ====================
-token_before_lock      tokens start before the slot phase zero_sum            a_start_phase
-                       locks (``tok_start = phase_zero``)                     (token line)
-commit_stays_armed     the commit machine stays armed     zero_sum            fire_disarms
-                       after it fires                                         (commit machine)
-relock_after_two_slots the time base relocks after two    relock              a_formal_strobe_port
-                       slots with one strobe at the same                      (port checker)
+====================== ================================== ===================== ====================
+Bug                    Change                             Test                  Assertion
+====================== ================================== ===================== ====================
+token_before_lock      tokens start before the slot phase zero_sum              a_start_phase
+                       locks (``tok_start = phase_zero``)                       (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum              fire_disarms
+                       after it fires                                           (commit machine)
+relock_after_two_slots the time base relocks after two    relock                a_formal_strobe_port
+                       slots with one strobe at the same                        (port checker)
                        other phase, not four
-record_count_unchecked the selector's record takes the    record_length_upset the test's own check
-                       count chain's count instead of the                     of the later records
-                       map's population count                                 and flags
-count_map_unflagged    the payload buffer never sees a    record_count_map_   the test's own check
-                       count and length that disagree     flag                that a disagreeing
-                       (``disagree = 1'b0``)                                  record is flagged
-====================== ================================== =================== ====================
+record_count_unchecked the selector's record takes the    record_length_upset   the test's own check
+                       count chain's count instead of the                       of the later records
+                       map's population count                                   and flags
+count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
+                       count and length that disagree                           that a disagreeing
+                       (``disagree = 1'b0``)                                    record is flagged
+====================== ================================== ===================== ====================
 
 The last two are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
