@@ -3063,7 +3063,12 @@ of those checkers that the report does not list.
 
 Verilator merges the cover points of one statement over the iterations of a
 generate loop into a single point, so each digit value has a cover statement
-of its own. The unit testbenches also count the digits and clamps of their
+of its own. The nine digit statements are written once, as the macro
+``MT_BOOTH_DIGIT_COVERS`` of ``dv/checkers/mt_booth_digit.svh``, which each
+checker uses on its own low and high digit flags. Verilator files the points
+of a macro under the file and line where it is used, so the report still finds
+them by checker file and label. A point filed under the shared include fails
+the report, since it could belong to either checker. The unit testbenches also count the digits and clamps of their
 own stimulus and stop with an error when one is missing, before any coverage
 data is written.
 
@@ -3165,6 +3170,14 @@ build with the present checkers, and its weights of -8 and +7 hit the low
 digits -1 and 0 and the high digits -2 and +2 in both checkers, about 23,000
 cycles each, and no clamp. Its data merged with the two testbenches' gives
 the same 22 of 22.
+
+After the digit statements moved into the shared macro, the two testbenches
+gave the counts of the table above again, point for point, and
+``encoder_b_zero_sum`` (seed 83), whose weights are drawn over all 16 codes,
+passed in the Verilator coverage build and hit every one of the nine digit
+points in each checker (4,011 cycles each in the conv checker, 4,008 in the
+dense one) and neither conv clamp point. Merged with the two testbenches'
+data, ``dv/coverage/report.py`` found and counted 22 of 22.
 
 Rules and their tests
 ---------------------

@@ -175,27 +175,8 @@ module mt_dense_quant_checker #(
     end
   end
 
-  // Each digit value has a cover statement of its own, because Verilator merges the points of
-  // one statement over a generate loop. The low digit reads a zero below bit 0, so it is never +2.
-  c_low_minus_two :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[0]);
-  c_low_minus_one :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[1]);
-  c_low_zero :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[2]);
-  c_low_plus_one :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) low_held[3]);
-
-  c_high_minus_two :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[0]);
-  c_high_minus_one :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[1]);
-  c_high_zero :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[2]);
-  c_high_plus_one :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[3]);
-  c_high_plus_two :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) high_held[4]);
+  // Each digit value in each place, nine cover points (mt_booth_digit.svh)
+  `MT_BOOTH_DIGIT_COVERS(clk, !rst_n || !reset_seen, low_held, high_held)
 
   // The clamp on each side in the add stage, which acts only below ACC_W 16
   if (ACC_W < TREE_W) begin : g_clamp

@@ -14,14 +14,22 @@ TARGET = 90.0
 
 # Cover properties of topology B in the unit checkers, by checker file and label.
 # Every build with --coverage-user that binds the checker adds to them: the
-# top-level build and the conv and dense unit testbenches.
-BOOTH_POINTS = ["c_low_minus_two", "c_low_minus_one", "c_low_zero", "c_low_plus_one",
+# top-level build and the conv and dense unit testbenches. The nine digit
+# points of each checker come from the macro MT_BOOTH_DIGIT_COVERS of the shared
+# include mt_booth_digit.svh; Verilator files a point of a macro under the file
+# and line where the macro is used, so they are keyed by the checker's file.
+# The two clamp points are each checker's own.
+DIGIT_POINTS = ["c_low_minus_two", "c_low_minus_one", "c_low_zero", "c_low_plus_one",
                 "c_high_minus_two", "c_high_minus_one", "c_high_zero", "c_high_plus_one",
-                "c_high_plus_two", "c_clamp_below", "c_clamp_above"]
+                "c_high_plus_two"]
+CLAMP_POINTS = ["c_clamp_below", "c_clamp_above"]
 CHECKER_POINTS = {
-    "mt_conv_engine_checker.sv": BOOTH_POINTS,
-    "mt_dense_quant_checker.sv": BOOTH_POINTS,
+    "mt_conv_engine_checker.sv": DIGIT_POINTS + CLAMP_POINTS,
+    "mt_dense_quant_checker.sv": DIGIT_POINTS + CLAMP_POINTS,
 }
+# A point filed under the shared include could belong to either checker, so it
+# fails as a stray rather than being dropped
+SHARED_CHECKER_FILES = {"mt_booth_digit.svh"}
 
 
 class Failure(Exception):
@@ -152,6 +160,9 @@ def main():
         kind = fields.get("t")
         if kind == "covergroup" and name == COVER_FILE:
             user_bins[(int(fields["l"]), fields["h"])] += count
+            continue
+        if kind == "user" and name in SHARED_CHECKER_FILES:
+            stray_points.add((name, fields.get("o", "")))
             continue
         if kind == "user" and name in CHECKER_POINTS:
             key = (name, fields.get("o", ""))
