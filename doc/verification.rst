@@ -613,23 +613,23 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-====================== ================================== =================== ====================
-Bug                    Change                             Test                Assertion
-====================== ================================== =================== ====================
-token_before_lock      tokens start before the slot phase zero_sum            a_start_phase
-                       locks (``tok_start = phase_zero``)                     (token line)
-commit_stays_armed     the commit machine stays armed     zero_sum            fire_disarms
-                       after it fires                                         (commit machine)
-relock_after_two_slots the time base relocks after two    relock              a_formal_strobe_port
-                       slots with one strobe at the same                      (port checker)
+====================== ================================== ===================== ====================
+Bug                    Change                             Test                  Assertion
+====================== ================================== ===================== ====================
+token_before_lock      tokens start before the slot phase zero_sum              a_start_phase
+                       locks (``tok_start = phase_zero``)                       (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum              fire_disarms
+                       after it fires                                           (commit machine)
+relock_after_two_slots the time base relocks after two    relock                a_formal_strobe_port
+                       slots with one strobe at the same                        (port checker)
                        other phase, not four
-record_count_unchecked the selector's record takes the    record_length_upset the test's own check
-                       count chain's count instead of the                     of the later records
-                       map's population count                                 and flags
-count_map_unflagged    the payload buffer never sees a    record_count_map_   the test's own check
-                       count and length that disagree     flag                that a disagreeing
-                       (``disagree = 1'b0``)                                  record is flagged
-====================== ================================== =================== ====================
+record_count_unchecked the selector's record takes the    record_length_upset   the test's own check
+                       count chain's count instead of the                       of the later records
+                       map's population count                                   and flags
+count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
+                       count and length that disagree                           that a disagreeing
+                       (``disagree = 1'b0``)                                    record is flagged
+====================== ================================== ===================== ====================
 
 The last two are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
@@ -2429,9 +2429,8 @@ run without a verdict, and when no run changed the output.
 Running it
 ~~~~~~~~~~
 
-``make upsets`` first runs the tests of the outcome classes on made-up
-monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
-300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
+``make upsets`` first lists the flops (``make upsets-flops``). It then takes a
+seeded sample of 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
 (``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
@@ -2621,8 +2620,8 @@ the five training-count runs all hit the time base's training line (174 of the
 group's 198 flops) and none the packer's ``u_train_left``, and five of the six
 link-loss runs hit the run counters. The 36 runs took 27 min 27 s
 at three simulations at a time, on a machine that other jobs kept busy. No
-injection of any kind gave a flagged wrong frame, so that class is only
-exercised by the class tests.
+injection of any kind gave a flagged wrong frame, so no test checks that
+class.
 
 The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
 1,000 flops in both tests:
@@ -3064,7 +3063,12 @@ of those checkers that the report does not list.
 
 Verilator merges the cover points of one statement over the iterations of a
 generate loop into a single point, so each digit value has a cover statement
-of its own. The unit testbenches also count the digits and clamps of their
+of its own. The nine digit statements are written once, as the macro
+``MT_BOOTH_DIGIT_COVERS`` of ``dv/checkers/mt_booth_digit.svh``, which each
+checker uses on its own low and high digit flags. Verilator files the points
+of a macro under the file and line where it is used, so the report still finds
+them by checker file and label. A point filed under the shared include fails
+the report, since it could belong to either checker. The unit testbenches also count the digits and clamps of their
 own stimulus and stop with an error when one is missing, before any coverage
 data is written.
 
@@ -3166,6 +3170,14 @@ build with the present checkers, and its weights of -8 and +7 hit the low
 digits -1 and 0 and the high digits -2 and +2 in both checkers, about 23,000
 cycles each, and no clamp. Its data merged with the two testbenches' gives
 the same 22 of 22.
+
+After the digit statements moved into the shared macro, the two testbenches
+gave the counts of the table above again, point for point, and
+``encoder_b_zero_sum`` (seed 83), whose weights are drawn over all 16 codes,
+passed in the Verilator coverage build and hit every one of the nine digit
+points in each checker (4,011 cycles each in the conv checker, 4,008 in the
+dense one) and neither conv clamp point. Merged with the two testbenches'
+data, ``dv/coverage/report.py`` found and counted 22 of 22.
 
 Rules and their tests
 ---------------------
