@@ -4,7 +4,7 @@ import numpy as np
 
 from . import constants as k
 from .aligner import align
-from .buffer import buffer_frames
+from .buffer import buffer_frames, threshold_record
 from .control import READ_MARGIN, STATUS_SLACK, Control
 from .datapath import calibrate, encode, energy_codes
 from .packer import encoder_payload, pack_frame, training_frames
@@ -60,14 +60,32 @@ def _segment_frames(control, segment):
     energies = calibrate(alignment.codes, gains)
     depth = control.stimulus.parameters["BUF_DEPTH"]
     buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth)
+    occupancy = _occupancy(tokens, energies)
     frames = []
     stretches = {}
+    choices = {}
     for n, token in enumerate(tokens):
         if token.frame_cycle >= segment.end or token.frame_cycle > control.end:
             continue
         if buffered[n].record is not None or buffered[n].started:
             stretches.setdefault(token.config.generation, []).append((token, buffered[n]))
-        payload = _payload(token.config, latents[n], energies[n], alignment.codes[n], buffered[n])
+        mode_code, pointer = token.config.mode, buffered[n].pointer
+        if token.config.mode in k.AUTO_MODES:
+            record = None
+            if occupancy[n] <= token.config.auto_max_cells:
+                record = threshold_record(
+                    token.crossing,
+                    energies[n],
+                    token.config.thresholds,
+                    alignment.link_error[n],
+                    token.strobe_error,
+                    token.config.payload_cap,
+                )
+            if not training[n]:
+                choices.setdefault(token.config.generation, []).append((token, record))
+            payload, mode_code, pointer = _auto_payload(token.config, latents[n], record)
+        else:
+            payload = _payload(token.config, latents[n], energies[n], alignment.codes[n], buffered[n])
         words = pack_frame(
             token,
             control.max_links,
@@ -77,13 +95,45 @@ def _segment_frames(control, segment):
             payload,
             training[n],
             truncation=buffered[n].truncation,
-            pointer=buffered[n].pointer,
+            pointer=pointer,
+            mode_code=mode_code,
         )
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
     for stretch in stretches.values():
         control.notes.append(stream_note(stretch))
+    for stretch in choices.values():
+        control.notes.append(choice_note(stretch))
     return frames
+
+
+def _occupancy(tokens, energies):
+    """Per token, the number of cells at or above their thresholds; -1 outside the automatic modes."""
+    occupancy = np.full(len(tokens), -1, dtype=np.int64)
+    rows = [n for n, token in enumerate(tokens) if token.config.mode in k.AUTO_MODES]
+    if rows:
+        thresholds = np.array([tokens[n].config.thresholds for n in rows], dtype=np.int64)
+        occupancy[rows] = (energies[rows] >= thresholds).sum(axis=-1)
+    return occupancy
+
+
+def _auto_payload(config, latents, record):
+    """Payload, mode field and record pointer of a frame in mode 6 or 7."""
+    if record is not None:
+        return record.bits, k.FRAME_MODE_RECORD, 0
+    mode_code = k.MODE_ENCODER_B if config.mode == k.MODE_AUTO_B else k.MODE_ENCODER
+    return encoder_payload(latents, config.latent_width), mode_code, k.POINTER_NONE
+
+
+def choice_note(stretch):
+    """One line on the record and latents frames of a stretch in mode 6 or 7 under one commit."""
+    first, last = stretch[0][0], stretch[-1][0]
+    records = [record for _, record in stretch if record is not None]
+    longest = max((record.length for record in records), default=0)
+    return (f"automatic mode {first.config.mode} crossings {first.crossing} to {last.crossing} "
+            f"(cycles {first.cycle} to {last.cycle}), AUTO_MAX_CELLS {first.config.auto_max_cells}, "
+            f"P {first.config.payload_cap}: {len(records)} record frames (longest {longest} bits), "
+            f"{len(stretch) - len(records)} latents frames")
 
 
 def stream_note(stretch):

@@ -52,7 +52,8 @@ def pack(token, max_links, link_error, zero_sum, sum_code, latents, training):
 
 
 def pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, training,
-               truncation=False, pointer=k.POINTER_NONE):
+               truncation=False, pointer=k.POINTER_NONE, mode_code=None):
+    """mode_code is the frame's mode field, MODE unless given."""
     config = token.config
     flags = (
         (link_error << k.FLAG_LINK)
@@ -63,7 +64,7 @@ def pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, traini
     fields = {
         k.FIELD_HEADER: config.header,
         k.FIELD_TAG: token.crossing,
-        k.FIELD_MODE: config.mode,
+        k.FIELD_MODE: config.mode if mode_code is None else mode_code,
         k.FIELD_FLAGS: flags,
         k.FIELD_SUM: sum_code,
         k.FIELD_POINTER: pointer,

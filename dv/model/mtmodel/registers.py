@@ -46,6 +46,7 @@ def _config_layout():
         put(k.REG_FIELD_BASE + 2 * kind + 1, 0x81, high)
     put(k.REG_PAYLOAD_CAP, 0xFF, 80)
     put(k.REG_PAYLOAD_CAP + 1, 0x01, 0)
+    put(k.REG_AUTO_MAX_CELLS, 0x3F, 0)
     for cell in range(k.CELLS):
         put(k.REG_GAIN_BASE + 2 * cell, 0xFF, 1024)
         put(k.REG_GAIN_BASE + 2 * cell + 1, 0x07, 1024 >> 8)
@@ -88,7 +89,7 @@ def decode_nibbles(data, count):
 
 def encoder_weights(conv_bytes, dense_bytes, mode):
     """Convolution and dense weights as the mode reads the same bytes."""
-    if mode == k.MODE_ENCODER_B:
+    if mode in k.TOPOLOGY_B_MODES:
         return decode_nibbles(conv_bytes, CONV_WEIGHTS_B), decode_nibbles(dense_bytes, DENSE_WEIGHTS_B)
     return decode_weights(conv_bytes, CONV_WEIGHTS_A), decode_weights(dense_bytes, DENSE_WEIGHTS_A)
 
@@ -112,7 +113,7 @@ def payload_cap(shadow):
 
 
 def mode_payload_width(mode, latent_width, bc_n, cap):
-    if mode in k.ENCODER_MODES:
+    if mode in k.LATENT_MODES:
         return 16 * latent_width
     if mode == k.MODE_THRESHOLD:
         return cap
@@ -133,6 +134,8 @@ def check_table(shadow, max_links):
     out_links = shadow[k.REG_OUT_LINKS]
     lock_n = shadow[k.REG_LOCK_N]
     loss_n = shadow[k.REG_LOSS_N]
+    auto_max_cells = shadow[k.REG_AUTO_MAX_CELLS]
+    auto = mode in k.AUTO_MODES
     cap = payload_cap(shadow)
     fields = table_fields(shadow)
     status = 0
@@ -146,6 +149,7 @@ def check_table(shadow, max_links):
         and 1 <= out_links <= max_links
         and 1 <= lock_n <= 7
         and 2 <= loss_n <= 7
+        and not (auto and auto_max_cells > k.AUTO_MAX_CELLS_LIMIT)
     )
     if not in_range:
         status |= 1 << k.CHECK_SETTING
@@ -169,8 +173,11 @@ def check_table(shadow, max_links):
         payload_ok = False
     if mode == k.MODE_THRESHOLD:
         payload_ok = payload_ok and fields[k.FIELD_POINTER][1] and cap >= k.RECORD_EMPTY_BITS
-    if mode in k.ENCODER_MODES:
+    if mode in k.LATENT_MODES:
         payload_ok = payload_ok and fields[k.FIELD_MODE][1]
+    if auto:
+        longest = k.RECORD_EMPTY_BITS + k.RECORD_CODE_BITS * auto_max_cells
+        payload_ok = payload_ok and fields[k.FIELD_FLAGS][1] and longest <= cap
     if not payload_ok:
         status |= 1 << k.CHECK_PAYLOAD
     return status
@@ -195,6 +202,7 @@ class Config:
     train_word: int
     fields: tuple
     payload_cap: int
+    auto_max_cells: int
     gains: np.ndarray
     thresholds: np.ndarray
     conv_weights: np.ndarray
@@ -209,9 +217,9 @@ def decode_config(shadow, generation):
     def pair(base, index):
         return shadow[base + 2 * index] | (shadow[base + 2 * index + 1] << 8)
 
-    # The conv and dense groups keep only whether MODE is 5, and read the bytes that way.
+    # The conv and dense groups keep only whether MODE is 5 or 7, and read the bytes that way.
     mode = shadow[k.REG_MODE]
-    filters = FILTERS_B if mode == k.MODE_ENCODER_B else FILTERS_A
+    filters = FILTERS_B if mode in k.TOPOLOGY_B_MODES else FILTERS_A
     conv_bytes = [shadow[k.REG_CONV_WEIGHT_BASE + b] for b in range(54)]
     dense_bytes = [shadow[k.REG_DENSE_WEIGHT_BASE + b] for b in range(128)]
     conv_weights, dense_weights = encoder_weights(conv_bytes, dense_bytes, mode)
@@ -231,6 +239,7 @@ def decode_config(shadow, generation):
         train_word=_word(shadow, k.REG_TRAIN_WORD),
         fields=tuple(table_fields(shadow)),
         payload_cap=payload_cap(shadow),
+        auto_max_cells=shadow[k.REG_AUTO_MAX_CELLS],
         gains=np.array([pair(k.REG_GAIN_BASE, i) for i in range(k.CELLS)], dtype=np.int64),
         thresholds=np.array([pair(k.REG_THRESH_BASE, i) for i in range(k.CELLS)], dtype=np.int64),
         conv_weights=conv_weights,

@@ -121,11 +121,11 @@ def test_check_status_of_each_mode():
         (0x0100, 0, 0x10),  # and in mode 0
         (0x0102, 6, 0x10),
         (0x0100, 2, 0x00),  # best-choice, W = 78, needs no mode field
-        (0x0100, 6, 0x01),  # codes 6 and 7 only ask for the payload field
-        (0x0125, 0x80, 0x01),
-        (0x0100, 7, 0x01),
-        (0x012D, 0x00, 0x11),  # payload field off
-        (0x012D, 0x80, 0x01),
+        (0x0100, 6, 0x10),  # automatic A: latents need the mode field
+        (0x0125, 0x80, 0x00),  # W = 80 and 69 + 7 x 0 <= 80
+        (0x0100, 7, 0x00),
+        (0x012D, 0x00, 0x10),  # payload field off
+        (0x012D, 0x80, 0x00),
         (0x0100, 1, 0x10),  # no record pointer
         (0x0100, 0, 0x00),
     ]
