@@ -65,9 +65,12 @@
       if (!encoder) next.clear_encoder();
     endtask
 
+    // AUTO_MAX_CELLS goes with the field table only when it changes, so that
+    // the tests of the other modes keep their stimulus
     task write_settings(mt_tb_config next);
       write_block(next, `MT_REG_MODE, `MT_REG_TRAIN_WORD + 3);
-      write_block(next, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(next, `MT_REG_FIELD_BASE, (next.auto_max_cells != shadow.auto_max_cells) ?
+                  `MT_REG_AUTO_MAX_CELLS : `MT_REG_PAYLOAD_CAP + 1);
     endtask
 
     task write_config(mt_tb_config next, bit encoder = 1'b1);
@@ -208,6 +211,8 @@
         `MT_MODE_THRESHOLD:   return `MT_REC_EMPTY_W;
         `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * `MT_BC_N_MIN;
         `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
+        `MT_MODE_AUTO:        return `MT_REC_EMPTY_W;
+        `MT_MODE_AUTO_B:      return `MT_REC_EMPTY_W;
         default:              return `MT_RAW_PAYLOAD_W;
       endcase
     endfunction
@@ -224,7 +229,8 @@
         if (!MODES_COMMITTED[m] || m == leave_out) continue;
         bits = smallest_payload(m);
         for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
-          if (keep[k] || (m == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) || (is_encoder(m) && k == `MT_FIELD_MODE))
+          if (keep[k] || (m == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) || (sends_latents(m) && k == `MT_FIELD_MODE) ||
+              (is_automatic(m) && k == `MT_FIELD_FLAGS))
             bits += sizes.field_width(k);
         if (bits <= 32 * MAX_LINKS) begin
           modes.push_back(m);
@@ -239,6 +245,7 @@
     longint      mode_from    [$];
     mt_tb_config mode_table   [$];
     int          mode_frames  [8];
+    int          record_frames [8];
     bit          mode_watched = 1'b0;
 
     function void plan_mode(longint from, mt_tb_config layout);
@@ -255,6 +262,8 @@
       forever begin
         @(negedge clk);
         if (m_link_strobe !== 1'b1 || (cycle >= reset_from && cycle <= reset_to + 1)) continue;
+        // a frame that a test checks itself
+        if (scoreboard_mask.exists(cycle)) continue;
         while (mode_from.size() > 1 && mode_from[1] <= cycle) begin
           void'(mode_from.pop_front());
           void'(mode_table.pop_front());
@@ -263,10 +272,11 @@
         frame = '0;
         frame[MAX_LINKS*32-1:0] = m_link_data;
         seen = mode_table[0].field_value(frame, `MT_FIELD_MODE);
-        if (seen != mode_table[0].mode)
-          tb_log.error($sformatf("frame at cycle %0d carries mode %0d, the commits give mode %0d", cycle, seen,
-                                 mode_table[0].mode));
+        if (!mode_field_allowed(mode_table[0].mode, seen))
+          tb_log.error($sformatf("frame at cycle %0d carries mode field %0d, which mode %0d does not send", cycle,
+                                 seen, mode_table[0].mode));
         mode_frames[mode_table[0].mode]++;
+        if (is_automatic(mode_table[0].mode) && seen == `MT_FRAME_MODE_RECORD) record_frames[mode_table[0].mode]++;
       end
     endtask
 
@@ -282,7 +292,11 @@
     function void report_modes(int modes [$]);
       if (WITH_DUT == 0) return;
       foreach (modes[i]) begin
-        $display("mode %0d: %0d frames", modes[i], mode_frames[modes[i]]);
+        if (is_automatic(modes[i]))
+          $display("mode %0d: %0d frames, %0d of them record frames", modes[i], mode_frames[modes[i]],
+                   record_frames[modes[i]]);
+        else
+          $display("mode %0d: %0d frames", modes[i], mode_frames[modes[i]]);
         if (mode_frames[modes[i]] == 0) tb_log.error($sformatf("no frame seen in mode %0d", modes[i]));
       end
     endfunction
@@ -315,36 +329,67 @@
       return (count < most) ? count : most;
     endfunction
 
+    // AUTO_MAX_CELLS and LATENT_WIDTH of a table in mode 6 or 7, within the
+    // room that the links leave beside the kept fields: a limit of a few cells
+    // most of the time, now and then the largest that fits
+    function void draw_auto_limits(mt_tb_config next, bit [`MT_FIELDS-1:0] keep);
+      int room;
+      int most_cells;
+      int most_width;
+      room = 32 * MAX_LINKS;
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
+        if (keep[k] || k == `MT_FIELD_MODE || k == `MT_FIELD_FLAGS) room -= next.field_width(k);
+      most_cells = (room - `MT_REC_EMPTY_W) / `MT_ECODE_W;
+      if (most_cells > `MT_CELLS) most_cells = `MT_CELLS;
+      most_width = room / `MT_LATENTS;
+      if (most_width > `MT_LW_MAX) most_width = `MT_LW_MAX;
+      case (rng.range(0, 3))
+        0:       next.auto_max_cells = rng.range(0, (most_cells < 3) ? most_cells : 3);
+        1:       next.auto_max_cells = most_cells;
+        default: next.auto_max_cells = rng.range(0, most_cells);
+      endcase
+      next.latent_width = rng.range(`MT_LW_MIN, most_width);
+    endfunction
+
     // A threshold-sum draw can overflow a small build where a shorter P would
-    // fit, so it is drawn again. The other modes have one payload width and
-    // fail on every draw.
+    // fit, so it is drawn again, and so are the limits of modes 6 and 7. The
+    // other modes have one payload width and fail on every draw.
     task draw_mode(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
       int tries;
       tries = 0;
-      while (!next.draw_mode_table(rng, MAX_LINKS, keep, mode)) begin
+      forever begin
+        if (is_automatic(mode)) draw_auto_limits(next, keep);
+        if (next.draw_mode_table(rng, MAX_LINKS, keep, mode)) break;
         tries++;
         if (tries == 100) $fatal(1, "no table for mode %0d fits %0d links", mode, MAX_LINKS);
       end
     endtask
 
-    // Topology whose weights the walk wrote last; bring-up writes topology A's
-    int walk_weights = `MT_MODE_ENCODER;
+    task draw_any_table(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
+      if (is_encoder(mode)) next.draw_table(rng, MAX_LINKS, keep, mode);
+      else draw_mode(next, mode, keep);
+    endtask
 
-    // A table for the next mode of a random walk. Entering the other encoder
-    // topology writes that topology's weights for the same commit half the
-    // time. The other half B reads A's codes as nibbles (or A reads B's
-    // nibbles as codes), which the block must handle alike.
-    task walk_table(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
-      if (!is_encoder(mode)) begin
-        draw_mode(next, mode, keep);
-        return;
-      end
-      next.draw_table(rng, MAX_LINKS, keep, mode);
-      if (mode == walk_weights || rng.chance(50)) return;
-      if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
+    // Weights of the topology that a mode reads: B's, drawn from -8 to +7, in
+    // modes 5 and 7, and A's in the others
+    task draw_weights(mt_tb_config next, int mode);
+      if (is_topology_b(mode)) next.draw_weights_b(rng);
       else draw_weights_a(next);
+    endtask
+
+    // Topology whose weights the walk wrote last; bring-up writes topology A's
+    bit walk_topology_b = 1'b0;
+
+    // A table for the next mode of a random walk. Entering a mode of the
+    // other encoder topology writes that topology's weights for the same
+    // commit half the time. The other half B reads A's codes as nibbles (or A
+    // reads B's nibbles as codes), which the block must handle alike.
+    task walk_table(mt_tb_config next, int mode, bit [`MT_FIELDS-1:0] keep);
+      draw_any_table(next, mode, keep);
+      if (!sends_latents(mode) || is_topology_b(mode) == walk_topology_b || rng.chance(50)) return;
+      draw_weights(next, mode);
       write_weights(next);
-      walk_weights = mode;
+      walk_topology_b = is_topology_b(mode);
       $display("walk: weights of mode %0d written for the commit", mode);
     endtask
 
@@ -2064,8 +2109,9 @@
     // ends in mode 0. A mode the build cannot carry is left out, and so is
     // every change to or from it.
     task test_mode_crosses();
-      int          walk [31] = '{0, 1, 2, 1, 3, 1, 4, 1, 0, 2, 3, 2, 4, 2, 0, 3, 4, 3, 0, 4, 0,
-                                 5, 1, 5, 2, 5, 3, 5, 4, 5, 0};
+      int          walk [57] = '{0, 1, 2, 1, 3, 1, 4, 1, 0, 2, 3, 2, 4, 2, 0, 3, 4, 3, 0, 4, 0,
+                                 5, 1, 5, 2, 5, 3, 5, 4, 5, 0,
+                                 6, 1, 6, 2, 6, 3, 6, 4, 6, 5, 6, 7, 0, 7, 1, 7, 2, 7, 3, 7, 4, 7, 5, 7, 6, 0};
       int          modes [$];
       int          current;
       mt_tb_config next;
@@ -2112,6 +2158,7 @@
     `include "mt_conc_tests_i2c.svh"
     `include "mt_conc_tests_upset.svh"
     `include "mt_conc_tests_encoder_b.svh"
+    `include "mt_conc_tests_auto_changes.svh"
 
     task run_test(string name);
       bit found;
@@ -2164,6 +2211,7 @@
           if (!found) run_i2c_test(name, found);
           if (!found) run_upset_test(name, found);
           if (!found) run_encoder_b_test(name, found);
+          if (!found) run_auto_changes_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

@@ -97,7 +97,7 @@
       int first [9] = '{`MT_REG_MODE, `MT_REG_FIELD_BASE, `MT_REG_GAIN_BASE, `MT_REG_THRESH_BASE,
                         `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE, `MT_REG_DENSE_WEIGHT_BASE,
                         `MT_REG_DENSE_SCALE_BASE, `MT_REG_DENSE_SHIFT_BASE};
-      int last  [9] = '{`MT_REG_TRAIN_WORD + 3, `MT_REG_PAYLOAD_CAP + 1, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1,
+      int last  [9] = '{`MT_REG_TRAIN_WORD + 3, `MT_REG_AUTO_MAX_CELLS, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1,
                         `MT_REG_THRESH_BASE + 2 * `MT_CELLS - 1, `MT_REG_CONV_WEIGHT_BASE + `MT_CONV_WEIGHTS / 4 - 1,
                         `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1, `MT_REG_DENSE_WEIGHT_BASE + `MT_DENSE_WEIGHTS / 4 - 1,
                         `MT_REG_DENSE_SCALE_BASE + `MT_LATENTS - 1, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1};
@@ -182,21 +182,26 @@
       if (rng.chance(45)) begin
         mode = soak_pick_mode();
         next.bc_n = fit_bc_n(rng.range(`MT_BC_N_MIN, `MT_BC_N_MAX));
-        if (is_encoder(mode)) next.draw_table(rng, MAX_LINKS, '0, mode);
-        else draw_mode(next, mode, '0);
+        draw_any_table(next, mode, '0);
         soak_count($sformatf("table drawn in mode %0d", mode));
         // half the time new weights for a change of encoder topology
-        if (is_encoder(mode) && is_encoder(soak_good.mode) && mode != soak_good.mode && rng.chance(50)) begin
-          if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
-          else draw_weights_a(next);
+        if (sends_latents(mode) && sends_latents(soak_good.mode) &&
+            is_topology_b(mode) != is_topology_b(soak_good.mode) && rng.chance(50)) begin
+          draw_weights(next, mode);
           soak_count("weights drawn for a new encoder topology");
         end
       end
-      if (is_encoder(next.mode) && rng.chance(25)) begin
+      if (sends_latents(next.mode) && rng.chance(25)) begin
         most = next.payload_cap / `MT_LATENTS;
         next.latent_width = rng.range(`MT_LW_MIN, (most < `MT_LW_MAX) ? most : `MT_LW_MAX);
-      end else if (!is_encoder(next.mode) && rng.chance(15)) begin
+      end else if (!sends_latents(next.mode) && rng.chance(15)) begin
         next.latent_width = rng.range(`MT_LW_MIN, `MT_LW_MAX);
+      end
+      // a new limit that the longest record still fits in P
+      if (is_automatic(next.mode) && rng.chance(25)) begin
+        most = (next.payload_cap - `MT_REC_EMPTY_W) / `MT_ECODE_W;
+        next.auto_max_cells = rng.range(0, (most < `MT_CELLS) ? most : `MT_CELLS);
+        soak_count("limits of cells drawn in modes 6 and 7");
       end
       if (next.mode == `MT_MODE_BEST_CHOICE && rng.chance(30)) begin
         most = next.payload_cap / `MT_BC_PAIR_W;
@@ -229,7 +234,11 @@
         2: bad.out_links = (rng.chance(50) || MAX_LINKS == 15) ? 0 : rng.range(MAX_LINKS + 1, 15);
         3: bad.lock_n = 0;
         4: bad.loss_n = rng.range(0, 1);
-        5: bad.mode = unprovided_mode();
+        // every mode code is provided, so a limit above 48 cells in mode 6 or 7
+        5: begin
+          bad.mode = rng.chance(50) ? `MT_MODE_AUTO : `MT_MODE_AUTO_B;
+          bad.auto_max_cells = rng.range(`MT_CELLS + 1, (1 << `MT_AUTO_MAX_W) - 1);
+        end
         6: bad.field_enable[`MT_FIELD_PAYLOAD] = 1'b0;
         7: begin
           for (int k = 0; k < `MT_FIELDS; k++) if (bad.field_enable[k]) kinds.insert(rng.range(0, kinds.size()), k);
@@ -694,9 +703,8 @@
       foreach (next.dense_shift[j]) next.dense_shift[j] = rng.range(2, 11);
       for (int i = 0; i < `MT_CELLS / 3; i++) next.threshold[rng.range(0, `MT_CELLS - 1)] = rng.range(0, 500);
       next.bc_n = fit_bc_n(rng.range(`MT_BC_N_MIN, `MT_BC_N_MAX));
-      if (mode == `MT_MODE_ENCODER_B) next.draw_weights_b(rng);
-      if (is_encoder(mode)) next.draw_table(rng, MAX_LINKS, '0, mode);
-      else draw_mode(next, mode, '0);
+      if (is_topology_b(mode)) draw_weights(next, mode);
+      draw_any_table(next, mode, '0);
       next.tag_offset = 0;
       soak_write_changes(next);
       soak_good.copy_from(next);

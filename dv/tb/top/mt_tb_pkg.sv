@@ -11,12 +11,41 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
 
   // Modes that the random mode walks commit, bit m for mode m
-  localparam bit [7:0] MODES_COMMITTED = 8'b0011_1111;
+  localparam bit [7:0] MODES_COMMITTED = 8'b1111_1111;
   localparam int REPEATER_MIN_LINKS = 11;
   localparam int BUF_DEPTH_MAX = 16;
 
   function automatic bit is_encoder(int mode);
     return mode == `MT_MODE_ENCODER || mode == `MT_MODE_ENCODER_B;
+  endfunction
+
+  // Modes 6 and 7 choose the crossing's own record or the latents
+  function automatic bit is_automatic(int mode);
+    return mode == `MT_MODE_AUTO || mode == `MT_MODE_AUTO_B;
+  endfunction
+
+  // Modes whose frames may carry latents, which need the mode field
+  function automatic bit sends_latents(int mode);
+    return is_encoder(mode) || is_automatic(mode);
+  endfunction
+
+  function automatic bit is_topology_b(int mode);
+    return mode == `MT_MODE_ENCODER_B || mode == `MT_MODE_AUTO_B;
+  endfunction
+
+  // Mode field codes that a frame may carry under MODE: the record or the
+  // latents of its topology in modes 6 and 7, MODE itself in the others
+  function automatic bit mode_field_allowed(int mode, int code);
+    case (mode)
+      `MT_MODE_AUTO:   return code == `MT_FRAME_MODE_RECORD || code == `MT_MODE_ENCODER;
+      `MT_MODE_AUTO_B: return code == `MT_FRAME_MODE_RECORD || code == `MT_MODE_ENCODER_B;
+      default:         return code == mode;
+    endcase
+  endfunction
+
+  // Longest record that the choice may send under a limit of cells
+  function automatic int record_width(int cells);
+    return `MT_REC_EMPTY_W + `MT_ECODE_W * cells;
   endfunction
 
   // Every stimulus stream draws from a generator of its own, seeded from the
@@ -71,6 +100,7 @@ package mt_tb_pkg;
     int        field_start  [`MT_FIELDS];
     bit        field_enable [`MT_FIELDS];
     int        payload_cap;
+    int        auto_max_cells;
     int        gain         [`MT_CELLS];
     int        threshold    [`MT_CELLS];
     bit [1:0]  conv_weight  [`MT_CONV_WEIGHTS];
@@ -97,6 +127,7 @@ package mt_tb_pkg;
       idle_word    = `MT_RST_IDLE_WORD;
       train_word   = `MT_RST_TRAIN_WORD;
       payload_cap  = `MT_RST_PAYLOAD_CAP;
+      auto_max_cells = `MT_RST_AUTO_MAX_CELLS;
       field_start[`MT_FIELD_HEADER]  = `MT_RST_START_HEADER;
       field_start[`MT_FIELD_TAG]     = `MT_RST_START_TAG;
       field_start[`MT_FIELD_MODE]    = `MT_RST_START_MODE;
@@ -128,6 +159,7 @@ package mt_tb_pkg;
       idle_word    = other.idle_word;
       train_word   = other.train_word;
       payload_cap  = other.payload_cap;
+      auto_max_cells = other.auto_max_cells;
       field_start  = other.field_start;
       field_enable = other.field_enable;
       gain         = other.gain;
@@ -263,13 +295,18 @@ package mt_tb_pkg;
         `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * bc_n;
         `MT_MODE_STC:         return `MT_STC_PAYLOAD_W;
         `MT_MODE_REPEATER:    return `MT_RAW_PAYLOAD_W;
+        `MT_MODE_AUTO, `MT_MODE_AUTO_B: begin
+          if (record_width(auto_max_cells) > `MT_LATENTS * latent_width) return record_width(auto_max_cells);
+          return `MT_LATENTS * latent_width;
+        end
         default:              return payload_cap;
       endcase
     endfunction
 
     // A valid table for a selection mode, or 0 when the fields cannot fit the
     // links. Fields outside keep are dropped at random until they fit. BC_N
-    // must be set first, since it sizes the best-choice payload.
+    // must be set first, since it sizes the best-choice payload, and so must
+    // LATENT_WIDTH and AUTO_MAX_CELLS for modes 6 and 7.
     function bit draw_mode_table(tb_rng rng, int max_links, bit [`MT_FIELDS-1:0] keep, int new_mode);
       int spare [$];
       int total;
@@ -282,7 +319,8 @@ package mt_tb_pkg;
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
-      if (is_encoder(new_mode)) field_enable[`MT_FIELD_MODE] = 1'b1;
+      if (sends_latents(new_mode)) field_enable[`MT_FIELD_MODE] = 1'b1;
+      if (is_automatic(new_mode)) field_enable[`MT_FIELD_FLAGS] = 1'b1;
       payload_cap = width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (payload_cap > (1 << `MT_CAP_W) - 1) payload_cap = (1 << `MT_CAP_W) - 1;
 
@@ -294,7 +332,7 @@ package mt_tb_pkg;
       end
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
         if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) &&
-            !(is_encoder(new_mode) && k == `MT_FIELD_MODE))
+            !(sends_latents(new_mode) && k == `MT_FIELD_MODE) && !(is_automatic(new_mode) && k == `MT_FIELD_FLAGS))
           spare.push_back(k);
       while (total > 32 * max_links && spare.size() > 0) begin
         pick = rng.range(0, spare.size() - 1);
@@ -420,6 +458,7 @@ package mt_tb_pkg;
         `MT_REG_HEADER:         begin value = header;                used = 8'hFF; end
         `MT_REG_PAYLOAD_CAP:    begin value = 8'(payload_cap);       used = 8'hFF; end
         `MT_REG_PAYLOAD_CAP + 1: begin value = 8'(payload_cap >> 8); used = 8'h01; end
+        `MT_REG_AUTO_MAX_CELLS: begin value = 8'(auto_max_cells);    used = 8'h3F; end
         default: begin
           used = 8'h00;
           return 1'b0;
