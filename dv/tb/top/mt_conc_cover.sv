@@ -7,6 +7,7 @@ module mt_conc_cover #(
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   m_link_strobe,
+    input logic [       MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
     input logic [                   `MT_L:0]      tok_valid,
     input logic [         `MT_MODE_W-1:0]         cfg_mode,
     input logic [           `MT_LW_W-1:0]         cfg_latent_width,
@@ -31,6 +32,10 @@ module mt_conc_cover #(
     input logic                                   buf_discard,
     input logic [         `MT_MODE_W-1:0]         shadow_mode,
     input logic                                   pack_train,
+    input logic                                   frame_training,
+    input logic [    `MT_REC_COUNT_W-1:0]         occupancy,
+    input logic [    `MT_REC_EMPTY_W-1:0]         record_head,
+    input logic [        `MT_START_W-1:0]         record_length,
     input logic [         `MT_MODE_W-1:0]         buf_mode,
     input logic                                   commit_fire,
     input logic                                   commit_reject_check,
@@ -50,6 +55,7 @@ module mt_conc_cover #(
 
   localparam int LINK_W = `MT_LINK_W;
   localparam int SLOT = `MT_SLOT_CYCLES;
+  localparam int MAP_LSB = `MT_CNUM_W + `MT_REC_COUNT_W + 3;
   localparam int COUNTER_UPSET_CONFIG = 4;
   localparam int COUNTER_UPSET_CONTROL = 5;
   localparam logic [2:0] I2C_ADDRESS_STATE = 3'd1;
@@ -77,6 +83,8 @@ module mt_conc_cover #(
       bins super_cell = {`MT_MODE_STC};
       bins repeater = {`MT_MODE_REPEATER};
       bins encoder_b = {`MT_MODE_ENCODER_B};
+      bins auto = {`MT_MODE_AUTO};
+      bins auto_b = {`MT_MODE_AUTO_B};
     }
   endgroup
 
@@ -112,6 +120,71 @@ module mt_conc_cover #(
       bins encoder_b_to_super_cell = {'o53};
       bins repeater_to_encoder_b = {'o45};
       bins encoder_b_to_repeater = {'o54};
+      bins encoder_to_auto = {'o06};
+      bins auto_to_encoder = {'o60};
+      bins threshold_sum_to_auto = {'o16};
+      bins auto_to_threshold_sum = {'o61};
+      bins best_choice_to_auto = {'o26};
+      bins auto_to_best_choice = {'o62};
+      bins super_cell_to_auto = {'o36};
+      bins auto_to_super_cell = {'o63};
+      bins repeater_to_auto = {'o46};
+      bins auto_to_repeater = {'o64};
+      bins encoder_b_to_auto = {'o56};
+      bins auto_to_encoder_b = {'o65};
+      bins encoder_to_auto_b = {'o07};
+      bins auto_b_to_encoder = {'o70};
+      bins threshold_sum_to_auto_b = {'o17};
+      bins auto_b_to_threshold_sum = {'o71};
+      bins best_choice_to_auto_b = {'o27};
+      bins auto_b_to_best_choice = {'o72};
+      bins super_cell_to_auto_b = {'o37};
+      bins auto_b_to_super_cell = {'o73};
+      bins repeater_to_auto_b = {'o47};
+      bins auto_b_to_repeater = {'o74};
+      bins encoder_b_to_auto_b = {'o57};
+      bins auto_b_to_encoder_b = {'o75};
+      bins auto_to_auto_b = {'o67};
+      bins auto_b_to_auto = {'o76};
+    }
+  endgroup
+
+  // Frames of the automatic modes, by the payload their mode field names
+  covergroup cg_auto_frame with function sample (int mode, bit record);
+    record_frame: coverpoint mode iff (record) {
+      bins auto = {`MT_MODE_AUTO};
+      bins auto_b = {`MT_MODE_AUTO_B};
+    }
+    latents_frame: coverpoint mode iff (!record) {
+      bins auto = {`MT_MODE_AUTO};
+      bins auto_b = {`MT_MODE_AUTO_B};
+    }
+  endgroup
+
+  typedef enum int {
+    OCCUPANCY_BELOW_LIMIT,
+    OCCUPANCY_AT_LIMIT,
+    OCCUPANCY_ABOVE_LIMIT
+  } limit_event_e;
+
+  covergroup cg_auto_limit with function sample (limit_event_e event_kind);
+    occupancy: coverpoint event_kind {
+      bins limit_minus_one = {OCCUPANCY_BELOW_LIMIT};
+      bins limit = {OCCUPANCY_AT_LIMIT};
+      bins limit_plus_one = {OCCUPANCY_ABOVE_LIMIT};
+    }
+  endgroup
+
+  // Record frames of the automatic modes whose record must come out cut to no cells
+  typedef enum int {
+    RECORD_DISAGREES,
+    RECORD_ABOVE_P
+  } record_upset_e;
+
+  covergroup cg_auto_upset with function sample (record_upset_e event_kind);
+    record_upset: coverpoint event_kind {
+      bins count_and_length_disagree = {RECORD_DISAGREES};
+      bins longer_than_p = {RECORD_ABOVE_P};
     }
   endgroup
 
@@ -227,6 +300,9 @@ module mt_conc_cover #(
   cg_link         link_cover = new();
   cg_buffer       buffer_cover = new();
   cg_config       config_cover = new();
+  cg_auto_frame   auto_frame_cover = new();
+  cg_auto_limit   auto_limit_cover = new();
+  cg_auto_upset   auto_upset_cover = new();
 
   // Sampling
   logic [`MT_MODE_W-1:0] last_mode;
@@ -240,11 +316,67 @@ module mt_conc_cover #(
     return int'(cfg_field_start[kind*`MT_START_W+:`MT_START_W]) + width;
   endfunction
 
+  function automatic int frame_mode_field();
+    int start;
+    int value;
+    start = int'(cfg_field_start[`MT_FIELD_MODE*`MT_START_W+:`MT_START_W]);
+    value = 0;
+    for (int b = 0; b < `MT_MODE_W; b++) if (start + b < MAX_LINKS * LINK_W) value[b] = m_link_data[start+b];
+    return value;
+  endfunction
+
+  // Choice of the automatic modes. The token's occupancy and record are
+  // taken where the choice reads them, and judged with the frame's mode field.
+  logic                       choice_valid;
+  logic                       choice_training;
+  logic [`MT_REC_COUNT_W-1:0] choice_occupancy;
+  logic                       choice_disagrees;
+  logic                       choice_above_p;
+
+  // The limit is not among the signals we sample, so we take it from the
+  // block's own choices: within one configuration, a record of k cells next
+  // to latents of k + 1 cells puts the limit at k. Every commit starts a new
+  // configuration, and the frames of the tokens in flight at the commit are
+  // left out. A set that does not read as one limit gives no limit.
+  localparam int SETTLE_CYCLES = 2 * `MT_L;
+  localparam int OCCUPANCIES = `MT_CELLS + 1;
+
+  logic [OCCUPANCIES-1:0] record_seen;
+  logic [OCCUPANCIES-1:0] latents_seen;
+  int                     settle;
+
+  function automatic int choice_limit(logic [OCCUPANCIES-1:0] records, logic [OCCUPANCIES-1:0] latents);
+    int most_record;
+    int least_latents;
+    most_record = -1;
+    least_latents = OCCUPANCIES;
+    for (int k = 0; k < OCCUPANCIES; k++) begin
+      if (records[k]) most_record = k;
+      if (latents[OCCUPANCIES-1-k]) least_latents = OCCUPANCIES - 1 - k;
+    end
+    if (most_record == `MT_CELLS && least_latents == OCCUPANCIES) return `MT_CELLS;
+    if (most_record >= 0 && least_latents == most_record + 1) return most_record;
+    return -1;
+  endfunction
+
+  task automatic sample_limit(logic [OCCUPANCIES-1:0] records, logic [OCCUPANCIES-1:0] latents);
+    int limit;
+    limit = choice_limit(records, latents);
+    if (limit < 0) return;
+    if (limit > 0 && records[limit-1]) auto_limit_cover.sample(OCCUPANCY_BELOW_LIMIT);
+    if (records[limit]) auto_limit_cover.sample(OCCUPANCY_AT_LIMIT);
+    if (limit < `MT_CELLS && latents[limit+1]) auto_limit_cover.sample(OCCUPANCY_ABOVE_LIMIT);
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       last_mode_valid <= 1'b0;
       locked_before   <= '0;
       since_restart   <= 0;
+      choice_valid    <= 1'b0;
+      record_seen     <= '0;
+      latents_seen    <= '0;
+      settle          <= SETTLE_CYCLES;
     end else begin
       // Frames and the table that formed them
       if (m_link_strobe) begin
@@ -256,6 +388,41 @@ module mt_conc_cover #(
         for (int kind = 0; kind < `MT_FIELDS; kind++)
           if (cfg_field_enable[kind]) field_cover.sample(kind, field_end(kind) == LINK_W * int'(cfg_out_links));
         table_cover.sample(int'(cfg_out_links), int'(cfg_mode), int'(cfg_latent_width), int'(cfg_bc_n));
+      end
+
+      // Automatic modes
+      if (tok_valid[`MT_TP_PACK]) choice_training <= frame_training;
+      if (tok_valid[`MT_TP_RECORD]) begin
+        choice_valid     <= 1'b1;
+        choice_occupancy <= occupancy;
+        choice_disagrees <= int'(record_length) != `MT_REC_EMPTY_W + `MT_ECODE_W * $countones(
+            record_head[MAP_LSB+:`MT_CELLS]
+        );
+        choice_above_p   <= record_length > cfg_payload_cap;
+      end
+      settle <= commit_fire ? SETTLE_CYCLES : (settle > 0 ? settle - 1 : 0);
+      if (commit_fire) begin
+        record_seen  <= '0;
+        latents_seen <= '0;
+      end
+      if (m_link_strobe) choice_valid <= 1'b0;
+      if (m_link_strobe && choice_valid && !choice_training &&
+          (cfg_mode == `MT_MODE_AUTO || cfg_mode == `MT_MODE_AUTO_B)) begin
+        if (frame_mode_field() == int'(`MT_FRAME_MODE_RECORD)) begin
+          auto_frame_cover.sample(int'(cfg_mode), 1'b1);
+          if (choice_disagrees) auto_upset_cover.sample(RECORD_DISAGREES);
+          else if (choice_above_p) auto_upset_cover.sample(RECORD_ABOVE_P);
+          if (settle == 0 && !commit_fire && int'(choice_occupancy) < OCCUPANCIES) begin
+            record_seen[choice_occupancy] <= 1'b1;
+            sample_limit(record_seen | (OCCUPANCIES'(1) << choice_occupancy), latents_seen);
+          end
+        end else if (frame_mode_field() == int'(cfg_mode == `MT_MODE_AUTO ? `MT_MODE_ENCODER : `MT_MODE_ENCODER_B)) begin
+          auto_frame_cover.sample(int'(cfg_mode), 1'b0);
+          if (settle == 0 && !commit_fire && int'(choice_occupancy) < OCCUPANCIES) begin
+            latents_seen[choice_occupancy] <= 1'b1;
+            sample_limit(record_seen, latents_seen | (OCCUPANCIES'(1) << choice_occupancy));
+          end
+        end
       end
 
       // Strobe errors and relocks
@@ -308,6 +475,7 @@ bind mt_conc mt_conc_cover #(
     .clk                (clk),
     .rst_n              (core_rst_n),
     .m_link_strobe      (m_link_strobe),
+    .m_link_data        (m_link_data),
     .tok_valid          (tok_valid),
     .cfg_mode           (cfg_mode),
     .cfg_latent_width   (cfg_pack_latent_width),
@@ -332,6 +500,10 @@ bind mt_conc mt_conc_cover #(
     .buf_discard        (buf_discard),
     .shadow_mode        (u_cfg_rad.shadow_mode),
     .pack_train         (pack_train),
+    .frame_training     (u_packer.frame_training),
+    .occupancy          (u_threshold_sel.cells_reg),
+    .record_head        (u_threshold_sel.record_reg[`MT_REC_EMPTY_W-1:0]),
+    .record_length      (u_threshold_sel.length_reg),
     .buf_mode           (cfg_buf_mode),
     .commit_fire        (commit_fire),
     .commit_reject_check(u_cfg_rad.u_commit.reject_check),
