@@ -73,13 +73,18 @@ module mt_conc_tb #(
   upset_kind_e upset_plan[longint];
   int          upsets_done = 0;
 
-  // Flips of the record registers of the threshold-sum selector, by cycle
+  // Flips of the record registers of the threshold-sum selector, and of the
+  // mode value that the packer takes, by cycle
   typedef enum int {
     RECORD_COUNT,
     RECORD_HALF_COUNT,
     RECORD_PACKED_COUNT,
     RECORD_FIELD_COUNT,
-    RECORD_MAP
+    RECORD_MAP,
+    RECORD_FIELD_MAP,
+    RECORD_LENGTH,
+    RECORD_CELLS,
+    PACKER_MODE
   } record_register_e;
   record_register_e record_flip_register[longint];
   int               record_flip_bit[longint];

@@ -50,6 +50,9 @@ module mt_link_source (
   bit [7:0]    fcmd_queue [$];
   int          shift_plan [longint];
   mt_cell_source cells;
+  // Charge codes of every period, by period number, while keep_codes is set
+  bit          keep_codes = 1'b0;
+  bit [`MT_CELLS*`MT_CODE_W-1:0] codes_of [longint];
 
   // Own state
   tb_rng       data_rng;
@@ -185,6 +188,7 @@ module mt_link_source (
 
     cells.start_period(number);
     cells.fill(codes);
+    if (keep_codes) foreach (codes[i]) codes_of[number][`MT_CODE_W*i+:`MT_CODE_W] = codes[i];
     for (int j = 0; j < LINKS; j++)
       p.aligned[32*j+:32] = {1'b1, 3'(p.fe_count), codes[4*j], codes[4*j+1], codes[4*j+2], codes[4*j+3]};
   endfunction
