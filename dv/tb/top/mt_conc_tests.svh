@@ -2112,6 +2112,7 @@
     `include "mt_conc_tests_i2c.svh"
     `include "mt_conc_tests_upset.svh"
     `include "mt_conc_tests_encoder_b.svh"
+    `include "mt_conc_tests_auto.svh"
 
     task run_test(string name);
       bit found;
@@ -2164,6 +2165,7 @@
           if (!found) run_i2c_test(name, found);
           if (!found) run_upset_test(name, found);
           if (!found) run_encoder_b_test(name, found);
+          if (!found) run_auto_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
