@@ -2,6 +2,7 @@
 
 from bench import (
     LINK_ERROR,
+    LOCK_CYCLE,
     STROBE_ERROR,
     ZERO_SUM,
     Bench,
@@ -16,7 +17,6 @@ from bench import (
     slot,
     token_cycle,
     traffic,
-    LOCK_CYCLE,
 )
 
 NONE = 0x1FF
@@ -383,10 +383,8 @@ def test_training_in_mode_6_owes_no_flag():
     traffic(bench, 30, codes_with(c0=0x20), commands={20: 0xCC})
     program(bench, 1, [(0x0100, 6), (0x0130, 1), (0x0300, 0), (0x0301, 0)], target=14)
     result = bench.run(frame_cycle(30))
-    assert (flags(result.frames[frame_cycle(19)]), payload(result.frames[frame_cycle(19)])) == (
-        0,
-        cell_zero_record(19),
-    )
+    words = result.frames[frame_cycle(19)]
+    assert (flags(words), payload(words)) == (0, cell_zero_record(19))
     assert all(result.frames[frame_cycle(n)] == TRAINING for n in range(20, 24))
     for n in (24, 25):
         words = result.frames[frame_cycle(n)]

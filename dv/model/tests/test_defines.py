@@ -6,7 +6,7 @@ from pathlib import Path
 import pytest
 
 from mtmodel import constants as k
-from mtmodel.registers import RESET_CONFIG, RESET_FIELD_ENABLES, RESET_FIELD_STARTS
+from mtmodel.registers import CONFIG_LAYOUT, RESET_CONFIG, RESET_FIELD_ENABLES, RESET_FIELD_STARTS
 
 DEFS = Path(__file__).resolve().parents[3] / "rtl/include/mt_defs.vh"
 
@@ -65,6 +65,9 @@ def test_modes(rtl):
     assert rtl["MT_MODE_STC"] == k.MODE_SUPER_CELL
     assert rtl["MT_MODE_REPEATER"] == k.MODE_REPEATER
     assert rtl["MT_MODE_ENCODER_B"] == k.MODE_ENCODER_B
+    assert rtl["MT_MODE_AUTO"] == k.MODE_AUTO
+    assert rtl["MT_MODE_AUTO_B"] == k.MODE_AUTO_B
+    assert rtl["MT_FRAME_MODE_RECORD"] == k.FRAME_MODE_RECORD
     mask = rtl["MT_MODES_PROVIDED"]
     assert {mode for mode in range(8) if mask >> mode & 1} == set(k.PROVIDED_MODES)
 
@@ -94,6 +97,9 @@ def test_reset_values(rtl):
     assert rtl["MT_RST_IDLE_WORD"] == RESET_CONFIG.idle_word
     assert rtl["MT_RST_TRAIN_WORD"] == RESET_CONFIG.train_word
     assert rtl["MT_RST_PAYLOAD_CAP"] == RESET_CONFIG.payload_cap
+    assert rtl["MT_RST_AUTO_MAX_CELLS"] == RESET_CONFIG.auto_max_cells
+    assert rtl["MT_REC_EMPTY_W"] == k.RECORD_EMPTY_BITS
+    assert 1 << rtl["MT_AUTO_MAX_W"] == CONFIG_LAYOUT[k.REG_AUTO_MAX_CELLS][0] + 1
     assert (RESET_CONFIG.gains == rtl["MT_RST_GAIN"]).all()
     assert (RESET_CONFIG.thresholds == rtl["MT_RST_THRESH"]).all()
     assert (RESET_CONFIG.dense_scales == rtl["MT_RST_DENSE_SCALE"]).all()
