@@ -2158,6 +2158,7 @@
     `include "mt_conc_tests_i2c.svh"
     `include "mt_conc_tests_upset.svh"
     `include "mt_conc_tests_encoder_b.svh"
+    `include "mt_conc_tests_auto.svh"
     `include "mt_conc_tests_auto_changes.svh"
 
     task run_test(string name);
@@ -2211,6 +2212,7 @@
           if (!found) run_i2c_test(name, found);
           if (!found) run_upset_test(name, found);
           if (!found) run_encoder_b_test(name, found);
+          if (!found) run_auto_test(name, found);
           if (!found) run_auto_changes_test(name, found);
           if (!found) run_soak_test(name);
         end
