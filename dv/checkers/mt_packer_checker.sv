@@ -78,7 +78,8 @@ module mt_packer_checker #(
                                        input logic [`MT_LW_W-1:0] latent_width,
                                        input logic [`MT_BC_N_W-1:0] bc_n);
     case (mode)
-      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return `MT_LATENTS * int'(latent_width);
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B, `MT_MODE_AUTO, `MT_MODE_AUTO_B:
+      return `MT_LATENTS * int'(latent_width);
       `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * int'(bc_n);
       `MT_MODE_STC: return `MT_STC_PAYLOAD_W;
       `MT_MODE_REPEATER: return `MT_RAW_PAYLOAD_W;

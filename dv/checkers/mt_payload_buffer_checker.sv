@@ -207,12 +207,16 @@ module mt_payload_buffer_checker #(
         )
     );
 
-  // Payload stays inside the bits taken, and the pointer points inside them
+  // Payload stays inside the bits taken, and the pointer points inside them. The automatic modes
+  // take nothing from the stream and carry their own record instead.
+  logic auto_mode;
+  assign auto_mode = cfg_buf_mode == `MT_MODE_AUTO || cfg_buf_mode == `MT_MODE_AUTO_B;
+
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_payload_within_take, clk, !rst_n || !reset_seen,
-                 tok_valid[OUT_POS])
+                 tok_valid[OUT_POS] && !auto_mode)
   a_payload_within_take :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] |-> (buf_payload >> take) == '0)
+      tok_valid[OUT_POS] && !auto_mode |-> (buf_payload >> take) == '0)
   else $error("payload bits above the bits taken");
 
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_pointer_within_take, clk, !rst_n || !reset_seen,
