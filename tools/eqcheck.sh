@@ -64,6 +64,10 @@ hints: ['out/st']
 budget_wall_s: ${EQCHECK_BUDGET_S:-1200}
 report_json: 'report.json'
 EOF
+# EQCHECK_THREADS caps the checker's threads on a shared machine
+if [ -n "${EQCHECK_THREADS:-}" ]; then
+  echo "threads: $EQCHECK_THREADS" >> "$work/job.yaml"
+fi
 
 # Exit 0 is a proof. 1 is a difference, 2 no answer, 3 to 5 a refused input or
 # a failed run, and each of them fails the target.
