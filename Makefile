@@ -599,7 +599,7 @@ upsets: upsets-flops
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv \
 	  | tee $(UPSET_DIR)/protected_table.txt
-	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
+	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --alone --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
 	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \

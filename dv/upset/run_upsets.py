@@ -408,8 +408,13 @@ def reference(options):
     return folder / f"{options.test}_{options.seed}"
 
 
-def plan(targets, region, seed, spacing=SPACING):
-    """Split the targets over simulations and draw each one's injection cycle."""
+def plan(targets, region, seed, spacing=SPACING, alone=False):
+    """Split the targets over simulations and draw each one's injection cycle.
+
+    With alone, every injection keeps the cycle that a shared simulation would
+    give it, in a simulation of its own that ends a latency and a slot after
+    the start of the next injection's slot, as a shared one ends after its last.
+    """
     rng = random.Random(seed)
     first, last = region
     per_run = (last - first) // (spacing * SLOT) - 1
@@ -419,6 +424,10 @@ def plan(targets, region, seed, spacing=SPACING):
     for offset in range(0, len(targets), per_run):
         chunk = targets[offset:offset + per_run]
         cycles = [first + i * spacing * SLOT + rng.randrange(DRAW * SLOT) for i in range(len(chunk))]
+        if alone:
+            runs += [([target], [cycle], first - 20 * SLOT, first + (i + 1) * spacing * SLOT + LATENCY + SLOT)
+                     for i, (target, cycle) in enumerate(zip(chunk, cycles))]
+            continue
         finish = first + len(chunk) * spacing * SLOT + LATENCY + SLOT
         runs.append((chunk, cycles, first - 20 * SLOT, finish))
     return runs
@@ -519,6 +528,9 @@ def main():
     parser.add_argument("--single", action="store_true",
                         help="one injection per simulation, anywhere from the first frame on, I2C reads checked")
     parser.add_argument("--per-sim", type=int, default=0, help="at most this many injections in one simulation")
+    parser.add_argument("--alone", action="store_true",
+                        help="one injection per simulation, each at the cycle a shared simulation would give it, "
+                             "so that an upset that gets out leaves no later injection without a verdict")
     parser.add_argument("--test", default="encoder_long")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", required=True)
@@ -583,7 +595,8 @@ def main():
         elif options.single:
             runs = plan_single([targets[i] for i in pending], region, options.seed * 1000 + round_number)
         else:
-            runs = plan([targets[i] for i in pending], region, options.seed * 1000 + round_number, options.spacing)
+            runs = plan([targets[i] for i in pending], region, options.seed * 1000 + round_number, options.spacing,
+                        options.alone)
         order = []
         simulations = []
         for chunk, cycles, check_from, finish in runs:
