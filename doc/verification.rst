@@ -2351,9 +2351,14 @@ Unprotected flops
 
 To show that the monitor is not blind, ten datapath registers of the packer,
 normalizer and dense layer (``dv/tests/cases/upset_datapath.txt``) are flipped
-as a second list, each at 8 crossings. These runs do not count toward the
+as a second list, each at 8 crossings. Each of the 80 injections runs in a
+simulation of its own (the runner's ``--alone``), at the cycle that a shared
+simulation would give it, and is judged up to a latency and a slot after the
+next injection's slot would start. An upset that gets out therefore leaves no
+later injection without a verdict. These runs do not count toward the
 target. The check fails unless at least one of them changes the output and
-every one has a verdict.
+every one has a verdict. A flop whose flips never reach the outputs does not
+fail it on its own.
 
 The specification allows an upset in an unprotected flop to spoil the frames
 of the current and the next crossing only. In the threshold-sum mode it may
@@ -2519,13 +2524,18 @@ run was corrected and counted, and no frame differed from the model.
 
 The next step of ``make upsets``, the check that flips of the ten
 unprotected flops of ``dv/tests/cases/upset_datapath.txt`` are seen at the
-outputs, fails on this runner. Since the runner judges every later injection
-of a simulation again after an upset that got out, each of its simulations
-judges only the injections up to the first one that spoils a frame, so after
-three rounds 3 of the 80 injections had a verdict (each of them wrong words
-from ``u_packer.link_data_reg[5]``) and 77 had none. The step should give
-each such flop its own simulation, or more rounds. ``make upsets`` stops
-there, so its later steps were run on their own, with the
+outputs, failed on the runner of commit b936ce0: each of its simulations
+judged only the injections up to the first one that spoiled a frame, so after
+three rounds 3 of the 80 injections had a verdict and 77 had none. With one
+injection per simulation (commit fbc962c, same RTL), all 80 had a verdict,
+in 23 min 23 s of wall time, two simulations at a time, at a load average of
+12 to 15. Twenty-three propagated: all 16 of ``u_packer.link_data_reg``, 2
+of ``tag_reg[1]``, 1 each of ``payload_reg[3]``, ``payload_reg[40]`` and
+``u_normalizer.recip_reg[6]``, and 2 of ``u_dense_quant.kept_reg[2]``. The
+other 57 were masked, the same counts as on the earlier RTL.
+``sum_code_reg[2]``, ``sum_reg[10]`` and ``cut_reg[40]`` changed no output
+at any of their 8 crossings. Before that change ``make upsets`` stopped
+at this step, so its later steps were run on their own, with the
 same commands. The 24 single runs in ``commit_live`` (seed 1, sample seed 1)
 were all corrected and counted (18 flops of the configuration unit, 4 of the
 aligner, 1 of the payload buffer, 1 of the time base), with every frame and

@@ -309,14 +309,14 @@ syn/README.rst).
   simulation, which count only when no output changes, so a flip whose effect
   a later flip of the same batch undid would go unseen. No injection has produced a flagged frame,
   so that outcome class is checked only by the classifier's own tests.
-- `make upsets` fails at its check that flips of the ten unprotected flops
-  of dv/tests/cases/upset_datapath.txt reach the outputs. Since the runner
-  judges every later injection of a simulation again after an upset that
-  got out, each simulation there judges only up to its first spoiled frame,
-  and after three rounds 3 of the 80 injections had a verdict (wrong words,
-  as expected) and 77 had none. The step needs a simulation per flop or more
-  rounds. `make upsets` stops at it, so on the present RTL its later steps
-  ran on their own (24 of 24 in commit_live, 36 of 36 inside events).
+- The step of `make upsets` that checks that flips of the ten unprotected
+  flops of dv/tests/cases/upset_datapath.txt reach the outputs runs each of
+  its 80 injections in a simulation of its own, which took 23 minutes, two at
+  a time. On commit fbc962c every one had a verdict: 23 gave unflagged wrong
+  words and 57 were masked. Three of the ten flops (the packer's
+  sum_code_reg[2] and the normalizer's sum_reg[10] and cut_reg[40]) changed no
+  output at any of their 8 crossings. The check needs only one run with
+  wrong words, so such a flop does not fail it.
 - On the present RTL the runs of every flop of the event-handling registers
   (`make upsets-event-flops`), the 1,000-flop unprotected sample of the
   other units (`make upsets-unprotected`) and the whole protected list in
