@@ -8,6 +8,7 @@ module mt_threshold_sel_checker (
     input logic [                                  `MT_L:0] tok_valid,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length,
+    input logic [                      `MT_REC_COUNT_W-1:0] record_cells,
     input logic [                      `MT_REC_COUNT_W-1:0] packed_count,
     input logic [                            `MT_CELLS-1:0] packed_map
 );
@@ -87,6 +88,23 @@ module mt_threshold_sel_checker (
   ) |=> !length_agrees)
   else $error("count and map disagree, yet the record's count and length agree");
 
+  // The cell count of the automatic mode choice is the count chain's, like the length
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_cells_from_count_chain, clk, !rst_n || !reset_seen,
+                 tok_valid[HEADER_POS])
+  a_cells_from_count_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[HEADER_POS] |=> record_cells == $past(
+      packed_count
+  ))
+  else $error("record cells %0d, not the count chain's", record_cells);
+
+  `MT_ANTECEDENT(mt_threshold_sel_checker, a_cells_match_length, clk, !rst_n || !reset_seen,
+                 tok_valid[VALID_POS])
+  a_cells_match_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[VALID_POS] |->
+      int'(record_length) == EMPTY_W + ECODE_W * int'(record_cells))
+  else $error("record length %0d is not 69 + 7 x %0d cells", record_length, record_cells);
+
   // A record that the buffer will take unflagged has its count equal to its map's
   `MT_ANTECEDENT(mt_threshold_sel_checker, a_agreeing_count_is_map, clk, !rst_n || !reset_seen,
                  tok_valid[VALID_POS] && length_agrees)
@@ -112,6 +130,7 @@ bind mt_threshold_sel mt_threshold_sel_checker u_mt_threshold_sel_checker (
     .tok_valid    (tok_valid),
     .record       (record),
     .record_length(record_length),
+    .record_cells (record_cells),
     .packed_count (packed_count_reg),
     .packed_map   (packed_map_reg)
 );

@@ -43,6 +43,7 @@ module tb_mt_threshold_sel;
   logic                         pack_strobe_err;
   record_t                      record;
   logic    [      LENGTH_W-1:0] record_length;
+  logic    [       COUNT_W-1:0] record_cells;
 
   token_t                       tokens               [int];
   int                           next_id = 0;
@@ -58,8 +59,11 @@ module tb_mt_threshold_sel;
   // it makes 48 minus the unselected cells underflow, and bit 3 of the count in the prefix stage and
   // in the record register on a full crossing. The others each set one clear bit on a crossing of
   // about half the cells: the map before the prefix count, in the slide and after it, the count
-  // chain's copies of the selection and of the count, the record's count and the length.
-  localparam int UPSETS = 10;
+  // chain's copies of the selection and of the count, the record's count and the length. The last
+  // flips the count chain's cell count of the automatic mode choice, which leaves the record whole
+  // and only changes the choice.
+  localparam int UPSETS = 11;
+  localparam int FLAGGED_UPSETS = UPSETS - 1;
   localparam int COUNT_LSB = CNUM_W;
   localparam int UPSET_FULL_SHAPE = 0;
   localparam int UPSET_EMPTY_SHAPE = 2;
@@ -76,7 +80,8 @@ module tb_mt_threshold_sel;
     UPSET_PACKED_COUNT,
     UPSET_PACKED_MAP,
     UPSET_RECORD_RAISED,
-    UPSET_LENGTH
+    UPSET_LENGTH,
+    UPSET_CELLS
   } upset_e;
 
   localparam int UPSET_TOKEN[UPSETS] = '{
@@ -89,12 +94,14 @@ module tb_mt_threshold_sel;
       TOKENS / 2 + 10,
       TOKENS / 2 + 20,
       TOKENS / 2 + 30,
-      3 * TOKENS / 4 + 10
+      3 * TOKENS / 4 + 10,
+      3 * TOKENS / 4 + 20
   };
   localparam int UPSET_SHAPE[UPSETS] = '{
       UPSET_EMPTY_SHAPE,
       UPSET_FULL_SHAPE,
       UPSET_FULL_SHAPE,
+      UPSET_HALF_SHAPE,
       UPSET_HALF_SHAPE,
       UPSET_HALF_SHAPE,
       UPSET_HALF_SHAPE,
@@ -113,6 +120,7 @@ module tb_mt_threshold_sel;
       POS_SLIDE_DONE + 2,
       POS_SLIDE_DONE + 2,
       RECORD_POS,
+      RECORD_POS,
       RECORD_POS
   };
   int upsets_made = 0;
@@ -128,7 +136,8 @@ module tb_mt_threshold_sel;
       .pack_link_err  (pack_link_err),
       .pack_strobe_err(pack_strobe_err),
       .record         (record),
-      .record_length  (record_length)
+      .record_length  (record_length),
+      .record_cells   (record_cells)
   );
 
   always #5 clk = ~clk;
@@ -299,6 +308,10 @@ module tb_mt_threshold_sel;
     $assertoff(0, dut.u_mt_threshold_sel_checker.a_length);
     $assertoff(0, dut.u_mt_threshold_sel_checker.a_zero_above_length);
     $assertoff(0, dut.u_mt_threshold_sel_checker.a_chains_agree);
+    // Killed rather than turned off, because its attempt from the header position is still open
+    // when a flip of the cell count lands
+    $assertkill(0, dut.u_mt_threshold_sel_checker.a_cells_from_count_chain);
+    $assertoff(0, dut.u_mt_threshold_sel_checker.a_cells_match_length);
   endtask
 
   task automatic checks_on();
@@ -306,6 +319,8 @@ module tb_mt_threshold_sel;
     $asserton(0, dut.u_mt_threshold_sel_checker.a_length);
     $asserton(0, dut.u_mt_threshold_sel_checker.a_zero_above_length);
     $asserton(0, dut.u_mt_threshold_sel_checker.a_chains_agree);
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_cells_from_count_chain);
+    $asserton(0, dut.u_mt_threshold_sel_checker.a_cells_match_length);
   endtask
 
   task automatic flip(input upset_e upset);
@@ -364,11 +379,17 @@ module tb_mt_threshold_sel;
         held_record[COUNT_LSB+bit_index] = 1'b1;
         force dut.record_reg = held_record;
       end
-      default: begin
+      UPSET_LENGTH: begin
         held_length            = dut.length_reg;
         bit_index              = clear_bit(CELLS'(held_length), LENGTH_W, 1'b1);
         held_length[bit_index] = 1'b1;
         force dut.length_reg = held_length;
+      end
+      default: begin
+        held_count            = dut.cells_reg;
+        bit_index             = clear_bit(CELLS'(held_count), COUNT_W, 1'b0);
+        held_count[bit_index] = 1'b1;
+        force dut.cells_reg = held_count;
       end
     endcase
     #1;
@@ -381,7 +402,8 @@ module tb_mt_threshold_sel;
       UPSET_HALF_MAP: release dut.half_map_reg;
       UPSET_PACKED_COUNT: release dut.packed_count_reg;
       UPSET_PACKED_MAP: release dut.packed_map_reg;
-      default: release dut.length_reg;
+      UPSET_LENGTH: release dut.length_reg;
+      default: release dut.cells_reg;
     endcase
     upsets_made++;
   endtask
@@ -417,6 +439,10 @@ module tb_mt_threshold_sel;
       if (id == UPSET_TOKEN[upset]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit is_upset(input int id, input upset_e upset);
+    return id == UPSET_TOKEN[upset];
   endfunction
 
   int flagged_checked = 0;
@@ -465,7 +491,31 @@ module tb_mt_threshold_sel;
            expected
            ));
     end
-    if (is_upset_token(id) && !apart) begin
+    // The length and the choice's cell count come from one count chain, so only a flip in one of
+    // their own registers sets them apart
+    if (!is_upset(
+            id, UPSET_LENGTH
+        ) && !is_upset(
+            id, UPSET_CELLS
+        ) && int'(record_length) != EMPTY_W + ECODE_W * int'(record_cells)) begin
+      fail($sformatf(
+           "token %0d after an upset: length %0d and cell count %0d apart",
+           id,
+           record_length,
+           record_cells
+           ));
+    end
+    if (is_upset(id, UPSET_CELLS)) begin
+      if (apart || int'(record_cells) == cells) begin
+        fail($sformatf(
+             "token %0d: the cell count flip gave count %0d, length %0d, cells %0d",
+             id,
+             count,
+             record_length,
+             record_cells
+             ));
+      end
+    end else if (is_upset_token(id) && !apart) begin
       fail($sformatf(
            "token %0d: the upset left count %0d and length %0d in agreement",
            id,
@@ -496,6 +546,10 @@ module tb_mt_threshold_sel;
         fail($sformatf(
              "token %0d: length %0d, expected %0d", tok_id[RECORD_POS], record_length, length));
       end
+      if (record_cells !== COUNT_W'(count)) begin
+        fail($sformatf(
+             "token %0d: cell count %0d, expected %0d", tok_id[RECORD_POS], record_cells, count));
+      end
       tokens.delete(tok_id[RECORD_POS] - 1);
     end
   end
@@ -514,7 +568,7 @@ module tb_mt_threshold_sel;
         "tb_mt_threshold_sel: %0d upsets, %0d spoiled records checked for form, %0d to be flagged",
         upsets_made, spoiled_checked, flagged_checked);
     if (checked < TOKENS - 10 - 2 * UPSETS) fail("too few records checked");
-    if (upsets_made != UPSETS || spoiled_checked != 2 * UPSETS || flagged_checked < UPSETS)
+    if (upsets_made != UPSETS || spoiled_checked != 2 * UPSETS || flagged_checked < FLAGGED_UPSETS)
       fail("an upset was not made or not checked");
     if (seen_none == 0 || seen_all == 0 || seen_saturated == 0) fail("a record shape was not met");
     if (errors != 0) begin
