@@ -1,5 +1,5 @@
 // Invariants of the payload buffer: bound, row pointers, row writes, order, truncation flag,
-// record length, one drain and one append a token
+// record length, one drain and one append a token, and the whole records of the automatic modes
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -17,12 +17,16 @@ module mt_payload_buffer_checker #(
     input logic [                                  `MT_L:0] tok_valid,
     input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic [                       `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length,
+    input logic [                      `MT_REC_COUNT_W-1:0] record_cells,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] cut_record,
     input logic [                            PAYLOAD_W-1:0] buf_payload,
     input logic [                        `MT_POINTER_W-1:0] buf_pointer,
     input logic                                             buf_trunc,
+    input logic                                             buf_record,
+    input logic                                             buf_record_cut,
     input logic [                                OCC_W-1:0] occupancy,
     input logic [                            `MT_CAP_W-1:0] take,
     input logic [                                OCC_W-1:0] keep,
@@ -58,10 +62,13 @@ module mt_payload_buffer_checker #(
   localparam int CELLS = `MT_CELLS;
   localparam int ECODE_W = `MT_ECODE_W;
   localparam int EMPTY_W = `MT_REC_EMPTY_W;
+  localparam int RECORD_W = EMPTY_W + CELLS * ECODE_W;
   localparam int CNUM_W = `MT_CNUM_W;
   localparam int COUNT_W = `MT_REC_COUNT_W;
   localparam int POINTER_W = `MT_POINTER_W;
   localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int LINK_BIT = TRUNC_BIT + 1;
+  localparam int STROBE_BIT = TRUNC_BIT + 2;
   localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
@@ -207,12 +214,24 @@ module mt_payload_buffer_checker #(
         )
     );
 
-  // Payload stays inside the bits taken, and the pointer points inside them
+  // Payload stays inside the bits taken, and the pointer points inside them. The automatic modes
+  // take nothing, and their payload is the crossing's own record (below).
+  logic auto_mode;
+  logic drain_auto;
+
+  assign auto_mode = cfg_buf_mode == `MT_MODE_AUTO || cfg_buf_mode == `MT_MODE_AUTO_B;
+
+  always_ff @(posedge clk) begin
+    if (tok_valid[DRAIN_POS]) begin
+      drain_auto <= auto_mode;
+    end
+  end
+
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_payload_within_take, clk, !rst_n || !reset_seen,
-                 tok_valid[OUT_POS])
+                 tok_valid[OUT_POS] && !drain_auto)
   a_payload_within_take :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      tok_valid[OUT_POS] |-> (buf_payload >> take) == '0)
+      tok_valid[OUT_POS] && !drain_auto |-> (buf_payload >> take) == '0)
   else $error("payload bits above the bits taken");
 
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_pointer_within_take, clk, !rst_n || !reset_seen,
@@ -340,6 +359,92 @@ module mt_payload_buffer_checker #(
         cnum_expected
     );
 
+  // Automatic modes
+  //
+  // Nothing is queued, and frame n carries record n itself, chosen when its cell count (from the
+  // selector's count chain) is at most AUTO_MAX_CELLS. A record whose count and length disagree,
+  // or one longer than P, leaves as its header alone with its own truncation bit set. The record
+  // and the settings are taken at the drain position, one cycle before the outputs.
+  logic                   record_chosen;
+  logic                   record_bad;
+  logic [  PAYLOAD_W-1:0] whole_payload;
+  logic [  PAYLOAD_W-1:0] header_payload;
+  logic                   drain_chosen;
+  logic                   drain_bad;
+  logic [`MT_START_W-1:0] drain_length;
+  logic [  PAYLOAD_W-1:0] drain_whole;
+  logic [  PAYLOAD_W-1:0] drain_header;
+
+  assign record_chosen = auto_mode && record_cells <= cfg_buf_auto_max_cells;
+  assign record_bad = int'(record_length) != EMPTY_W + ECODE_W * int'(record[TRUNC_BIT-1:CNUM_W]) ||
+      record_length > cfg_buf_payload_cap;
+
+  always_comb begin
+    whole_payload = '0;
+    for (int index = 0; index < PAYLOAD_W && index < RECORD_W; index++) begin
+      whole_payload[index] = index < int'(record_length) ? record[index] : 1'b0;
+    end
+    header_payload             = '0;
+    header_payload[CNUM_W-1:0] = record[CNUM_W-1:0];
+    header_payload[TRUNC_BIT]  = 1'b1;
+    header_payload[LINK_BIT]   = record[LINK_BIT];
+    header_payload[STROBE_BIT] = record[STROBE_BIT];
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_valid[DRAIN_POS]) begin
+      drain_chosen <= record_chosen;
+      drain_bad    <= record_bad;
+      drain_length <= record_length;
+      drain_whole  <= whole_payload;
+      drain_header <= header_payload;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_auto_queues_nothing, clk, !rst_n || !reset_seen,
+                 tok_valid[ADVANCE_POS+1] && auto_mode)
+  a_auto_queues_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[ADVANCE_POS + 1] && auto_mode |-> occupancy == '0)
+  else $error("%0d bits queued in mode %0d", occupancy, cfg_buf_mode);
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_record_only_chosen, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && buf_record)
+  a_record_only_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && buf_record |-> drain_chosen)
+  else $error("record frame outside the automatic modes or above AUTO_MAX_CELLS");
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_record_when_chosen, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && drain_chosen)
+  a_record_when_chosen :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && drain_chosen |-> buf_record)
+  else $error("record of no more than AUTO_MAX_CELLS cells not chosen");
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_record_zero_above_length, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && drain_auto && !drain_bad)
+  a_record_zero_above_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && drain_auto && !drain_bad |-> (buf_payload >> drain_length) == '0)
+  else $error("record payload not zero from its length %0d up", drain_length);
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_record_whole, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && drain_auto && !drain_bad)
+  a_record_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && drain_auto && !drain_bad |-> buf_payload == drain_whole &&
+      !buf_record_cut)
+  else $error("record payload not the crossing's whole record, or flagged as cut");
+
+  `MT_ANTECEDENT(mt_payload_buffer_checker, a_bad_record_header, clk, !rst_n || !reset_seen,
+                 tok_valid[OUT_POS] && drain_auto && drain_bad)
+  a_bad_record_header :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && drain_auto && drain_bad |-> buf_payload == drain_header &&
+      buf_record_cut)
+  else $error("record with disagreeing count or longer than P not sent as its header alone");
+
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_written_matches_occupancy, clk,
                  !rst_n || !reset_seen, tok_valid[ADVANCE_POS+1])
   a_written_matches_occupancy :
@@ -358,36 +463,40 @@ bind mt_payload_buffer mt_payload_buffer_checker #(
     .ROWS      (ROWS),
     .INDEX_W   ($clog2(BUF_DEPTH))
 ) u_mt_payload_buffer_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .tok_valid          (tok_valid),
-    .cfg_buf_mode       (cfg_buf_mode),
-    .cfg_buf_payload_cap(cfg_buf_payload_cap),
-    .record             (record),
-    .record_length      (record_length),
-    .cut_record         (cut_record),
-    .buf_payload        (buf_payload),
-    .buf_pointer        (buf_pointer),
-    .buf_trunc          (buf_trunc),
-    .occupancy          (occupancy),
-    .take               (take),
-    .keep               (keep),
-    .normal             (normal),
-    .append             (append),
-    .cut                (cut),
-    .cut_short          (cut_short),
-    .cut_length         (cut_length),
-    .write_en           (write_en),
-    .write_slot         (write_slot),
-    .write_row_mismatch (write_row_upset),
-    .upset              (upset),
-    .append_rows        (append_rows),
-    .head_row           (head_row),
-    .tail_row           (tail_row),
-    .append_row         (append_row),
-    .read_row           (read_row_reg),
-    .write_row          (write_row),
-    .bounds_push        (u_bounds.push),
-    .bounds_valid       (u_bounds.entry_valid),
-    .bounds_push_index  (u_bounds.push_index)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .tok_valid             (tok_valid),
+    .cfg_buf_mode          (cfg_buf_mode),
+    .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+    .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+    .record                (record),
+    .record_length         (record_length),
+    .record_cells          (record_cells),
+    .cut_record            (cut_record),
+    .buf_payload           (buf_payload),
+    .buf_pointer           (buf_pointer),
+    .buf_trunc             (buf_trunc),
+    .buf_record            (buf_record),
+    .buf_record_cut        (buf_record_cut),
+    .occupancy             (occupancy),
+    .take                  (take),
+    .keep                  (keep),
+    .normal                (normal),
+    .append                (append),
+    .cut                   (cut),
+    .cut_short             (cut_short),
+    .cut_length            (cut_length),
+    .write_en              (write_en),
+    .write_slot            (write_slot),
+    .write_row_mismatch    (write_row_upset),
+    .upset                 (upset),
+    .append_rows           (append_rows),
+    .head_row              (head_row),
+    .tail_row              (tail_row),
+    .append_row            (append_row),
+    .read_row              (read_row_reg),
+    .write_row             (write_row),
+    .bounds_push           (u_bounds.push),
+    .bounds_valid          (u_bounds.entry_valid),
+    .bounds_push_index     (u_bounds.push_index)
 );

@@ -1,4 +1,5 @@
-// Unit testbench of the payload buffer, with its own bit-queue model of the record stream
+// Unit testbench of the payload buffer, with its own bit-queue model of the record stream and the
+// whole records of the automatic modes
 `include "mt_defs.vh"
 
 module tb_mt_payload_buffer;
@@ -23,11 +24,21 @@ module tb_mt_payload_buffer;
   localparam int P_MIN = EMPTY_W;
   localparam int FRAME_ROOM = MAX_LINKS * `MT_LINK_W - POINTER_W;
   localparam int P_MAX = FRAME_ROOM < 511 ? FRAME_ROOM : 511;
+  localparam int BUF_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
+  localparam int WHOLE_W = BUF_W < RECORD_W ? BUF_W : RECORD_W;
+  // Largest P of a valid table in the automatic modes, which need the mode and flags fields
+  localparam int AUTO_ROOM = MAX_LINKS * `MT_LINK_W - `MT_MODE_W - `MT_FLAGS_W;
+  localparam int P_AUTO_MAX = AUTO_ROOM < 511 ? AUTO_ROOM : 511;
+  localparam int AUTO_MAX_LIMIT = (P_AUTO_MAX - EMPTY_W) / ECODE_W < CELLS ?
+      (P_AUTO_MAX - EMPTY_W) / ECODE_W : CELLS;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int RECORD_POS = `MT_TP_RECORD;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam logic [2:0] MODE_ENCODER = `MT_MODE_ENCODER;
   localparam logic [2:0] MODE_THRESHOLD = `MT_MODE_THRESHOLD;
+  localparam logic [2:0] MODE_ENCODER_B = `MT_MODE_ENCODER_B;
+  localparam logic [2:0] MODE_AUTO = `MT_MODE_AUTO;
+  localparam logic [2:0] MODE_AUTO_B = `MT_MODE_AUTO_B;
   localparam logic [POINTER_W-1:0] POINTER_NONE = `MT_POINTER_NONE;
 
   // Record header fields
@@ -38,10 +49,15 @@ module tb_mt_payload_buffer;
 
   typedef logic [RECORD_W-1:0] record_t;
 
-  // Selector register flipped in a record presented to the buffer
+  // Selector register flipped in a record presented to the buffer: the record's count, the length,
+  // the count chain before both the length and the cell count of the choice, that cell count, or
+  // a record bit above the length
   localparam int FLIP_NONE = 0;
   localparam int FLIP_COUNT = 1;
   localparam int FLIP_LENGTH = 2;
+  localparam int FLIP_CHAIN = 3;
+  localparam int FLIP_CELLS = 4;
+  localparam int FLIP_ABOVE = 5;
 
   // What happens to one token at the buffer
   typedef struct {
@@ -49,6 +65,7 @@ module tb_mt_payload_buffer;
     bit         commit;
     logic [2:0] mode;
     int         cap;
+    int         auto_max;
     bit         discard;
     bit         out_reset;
     bit         training;
@@ -67,11 +84,16 @@ module tb_mt_payload_buffer;
     bit         commit;
     logic [2:0] mode;
     int         cap;
+    int         auto_max;
     bit         new_table;
     int         cells;
+    int         flip;
+    int         flip_bit;
     bit         check;
     bit         trunc;
     bit         take_previous;
+    bit         expect_record;
+    bit         expect_cut;
   } step_t;
 
   typedef enum {
@@ -83,9 +105,12 @@ module tb_mt_payload_buffer;
 
   typedef struct {
     string                name;
-    logic [P_MAX-1:0]     payload;
+    logic [BUF_W-1:0]     payload;
     logic [POINTER_W-1:0] pointer;
     bit                   trunc;
+    bit                   auto;
+    bit                   record;
+    bit                   record_cut;
   } hand_t;
 
   logic                    clk = 1'b0;
@@ -94,14 +119,18 @@ module tb_mt_payload_buffer;
   int                      tok_id                      [L+1];
   logic    [          2:0] cfg_buf_mode = MODE_ENCODER;
   logic    [          8:0] cfg_buf_payload_cap = 9'd80;
+  logic    [          5:0] cfg_buf_auto_max_cells = '0;
   logic                    buf_discard;
   logic                    pack_train;
   logic                    frame_training;
   record_t                 record = '0;
   logic    [ LENGTH_W-1:0] record_length = '0;
-  logic    [    P_MAX-1:0] buf_payload;
+  logic    [  COUNT_W-1:0] record_cells = '0;
+  logic    [    BUF_W-1:0] buf_payload;
   logic    [POINTER_W-1:0] buf_pointer;
   logic                    buf_trunc;
+  logic                    buf_record;
+  logic                    buf_record_cut;
   logic                    upset;
 
   token_t                  tokens                      [int];
@@ -117,20 +146,24 @@ module tb_mt_payload_buffer;
       .MAX_LINKS(MAX_LINKS),
       .BUF_DEPTH(BUF_DEPTH)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .tok_valid          (tok_valid),
-      .cfg_buf_mode       (cfg_buf_mode),
-      .cfg_buf_payload_cap(cfg_buf_payload_cap),
-      .buf_discard        (buf_discard),
-      .pack_train         (pack_train),
-      .frame_training     (frame_training),
-      .record             (record),
-      .record_length      (record_length),
-      .buf_payload        (buf_payload),
-      .buf_pointer        (buf_pointer),
-      .buf_trunc          (buf_trunc),
-      .upset              (upset)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tok_valid             (tok_valid),
+      .cfg_buf_mode          (cfg_buf_mode),
+      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+      .buf_discard           (buf_discard),
+      .pack_train            (pack_train),
+      .frame_training        (frame_training),
+      .record                (record),
+      .record_length         (record_length),
+      .record_cells          (record_cells),
+      .buf_payload           (buf_payload),
+      .buf_pointer           (buf_pointer),
+      .buf_trunc             (buf_trunc),
+      .buf_record            (buf_record),
+      .buf_record_cut        (buf_record_cut),
+      .upset                 (upset)
   );
 
   always #5 clk = ~clk;
@@ -152,6 +185,7 @@ module tb_mt_payload_buffer;
   // Stimulus state: the settings the next commit starts from, load and training run
   logic   [2:0] plan_mode = MODE_ENCODER;
   int           plan_cap = 80;
+  int           plan_auto_max = 0;
   int           cnum_next = 0;
   int           train_left = 0;
   real          load = 0.5;
@@ -159,6 +193,7 @@ module tb_mt_payload_buffer;
   bit           commit_wanted = 1'b0;
   logic   [2:0] commit_mode;
   int           commit_cap;
+  int           commit_auto_max;
   bit           commit_table;
 
   // Counters of the cases met
@@ -186,11 +221,20 @@ module tb_mt_payload_buffer;
   int           seen_many_starts = 0;
   int           records_appended = 0;
   int           records_delivered = 0;
-  int           seen_flip_raise          [3] = '{0, 0, 0};
-  int           seen_flip_lower          [3] = '{0, 0, 0};
+  int           seen_flip_raise           [3] = '{0, 0, 0};
+  int           seen_flip_lower           [3] = '{0, 0, 0};
   int           seen_flip_over = 0;
   int           seen_flip_room = 0;
   int           seen_flip_flagged = 0;
+  int           seen_auto_record = 0;
+  int           seen_auto_latents = 0;
+  int           seen_auto_limit = 0;
+  int           seen_auto_above = 0;
+  int           seen_auto_disagree = 0;
+  int           seen_auto_long = 0;
+  int           seen_auto_choice_flip = 0;
+  int           seen_auto_above_flip = 0;
+  int           seen_auto_b = 0;
 
   function automatic int poisson(input real mean);
     real limit;
@@ -233,6 +277,20 @@ module tb_mt_payload_buffer;
     return bits;
   endfunction
 
+  // Cells of a crossing in the automatic modes: mostly around AUTO_MAX_CELLS, now and then any
+  function automatic int cells_for_auto();
+    int top;
+    if ($urandom_range(0, 4) == 0) begin
+      return $urandom_range(0, CELLS);
+    end
+    top = plan_auto_max + 2 < CELLS ? plan_auto_max + 2 : CELLS;
+    return $urandom_range(plan_auto_max > 2 ? plan_auto_max - 2 : 0, top);
+  endfunction
+
+  function automatic bit is_auto(input logic [2:0] mode);
+    return mode == MODE_AUTO || mode == MODE_AUTO_B;
+  endfunction
+
   function automatic int cells_for_load();
     real mean;
     if (uniform_lengths) begin
@@ -248,6 +306,7 @@ module tb_mt_payload_buffer;
   // Directed steps still to draw, and the frames they check
   step_t   script            [$];
   hand_t   hand              [int];
+  int      hand_planned = 0;
   int      hand_expected = 0;
   int      hand_checked = 0;
   record_t last_record = '0;
@@ -265,15 +324,16 @@ module tb_mt_payload_buffer;
     if (directed) begin
       step = script.pop_front();
       if (step.commit) begin
-        commit_mode   = step.mode;
-        commit_cap    = step.cap;
-        commit_table  = step.new_table;
-        commit_wanted = 1'b1;
+        commit_mode     = step.mode;
+        commit_cap      = step.cap;
+        commit_auto_max = step.auto_max;
+        commit_table    = step.new_table;
+        commit_wanted   = 1'b1;
       end
     end
     token.directed = directed;
-    token.flip     = FLIP_NONE;
-    token.flip_bit = 0;
+    token.flip     = directed ? step.flip : FLIP_NONE;
+    token.flip_bit = directed ? step.flip_bit : 0;
     token.cnum     = cnum_next;
     cnum_next      = (cnum_next + 1) % CROSSINGS;
     token.commit   = commit_wanted;
@@ -296,10 +356,12 @@ module tb_mt_payload_buffer;
       end
       plan_mode     = commit_mode;
       plan_cap      = commit_cap;
+      plan_auto_max = commit_auto_max;
       commit_wanted = 1'b0;
     end
     token.mode      = plan_mode;
     token.cap       = plan_cap;
+    token.auto_max  = plan_auto_max;
 
     // Output link resets: a new one may restart a run in progress
     token.out_reset = directed ? step.out_reset : ($urandom_range(0, 149) == 0);
@@ -314,16 +376,31 @@ module tb_mt_payload_buffer;
       train_left--;
     end
 
-    count        = directed ? step.cells : cells_for_load();
+    count        = directed ? step.cells : is_auto(plan_mode) ? cells_for_auto() : cells_for_load();
     token.record = make_record(token.cnum, count);
     token.length = EMPTY_W + ECODE_W * count;
 
-    // The frame of a directed check takes nothing, or the head of the record just before it
+    // The frame of a directed check takes nothing, or the head of the record just before it. In
+    // the automatic modes it holds its own record, or that record's header alone when the step
+    // expects it cut.
     if (directed && step.check) begin
-      check.name    = step.name;
-      check.trunc   = step.trunc;
-      check.payload = '0;
-      check.pointer = POINTER_NONE;
+      check.name       = step.name;
+      check.trunc      = step.trunc;
+      check.payload    = '0;
+      check.pointer    = POINTER_NONE;
+      check.auto       = is_auto(plan_mode);
+      check.record     = step.expect_record;
+      check.record_cut = step.expect_cut;
+      if (is_auto(plan_mode) && step.expect_cut) begin
+        check.payload[CNUM_W-1:0] = token.record[CNUM_W-1:0];
+        check.payload[TRUNC_BIT]  = 1'b1;
+        check.payload[LINK_BIT]   = token.record[LINK_BIT];
+        check.payload[STROBE_BIT] = token.record[STROBE_BIT];
+      end else if (is_auto(plan_mode)) begin
+        for (int index = 0; index < token.length; index++) begin
+          check.payload[index] = token.record[index];
+        end
+      end
       if (step.take_previous) begin
         take = last_length < plan_cap ? last_length : plan_cap;
         for (int index = 0; index < take; index++) begin
@@ -373,11 +450,13 @@ module tb_mt_payload_buffer;
   // Configuration and record, as the configuration unit and the selector present them
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_buf_mode        <= MODE_ENCODER;
-      cfg_buf_payload_cap <= 9'd80;
+      cfg_buf_mode           <= MODE_ENCODER;
+      cfg_buf_payload_cap    <= 9'd80;
+      cfg_buf_auto_max_cells <= '0;
     end else if (tok_valid[DECIDE_POS-1] && tokens[tok_id[DECIDE_POS-1]].commit) begin
-      cfg_buf_mode        <= tokens[tok_id[DECIDE_POS-1]].mode;
-      cfg_buf_payload_cap <= 9'(tokens[tok_id[DECIDE_POS-1]].cap);
+      cfg_buf_mode           <= tokens[tok_id[DECIDE_POS-1]].mode;
+      cfg_buf_payload_cap    <= 9'(tokens[tok_id[DECIDE_POS-1]].cap);
+      cfg_buf_auto_max_cells <= 6'(tokens[tok_id[DECIDE_POS-1]].auto_max);
     end
   end
 
@@ -389,11 +468,14 @@ module tb_mt_payload_buffer;
   bit flag_owed = 1'b0;
 
   typedef struct {
-    logic [P_MAX-1:0]     payload;
-    logic [P_MAX-1:0]     spoiled;
+    logic [BUF_W-1:0]     payload;
+    logic [BUF_W-1:0]     spoiled;
     logic [POINTER_W-1:0] pointer;
     bit                   trunc;
     bit                   data_frame;
+    bit                   auto;
+    bit                   record;
+    bit                   record_cut;
   } expect_t;
 
   // Records that an upset was allowed to spoil, by token
@@ -432,8 +514,23 @@ module tb_mt_payload_buffer;
     return token.flip == FLIP_COUNT ? count ^ (1 << token.flip_bit) : count;
   endfunction
 
+  // The count chain gives the length and the choice's cell count, so a flip there moves both
+  function automatic int chain_count(input token_t token);
+    int count;
+    count = int'(token.record[TRUNC_BIT-1:CNUM_W]);
+    return token.flip == FLIP_CHAIN ? count ^ (1 << token.flip_bit) : count;
+  endfunction
+
   function automatic int flipped_length(input token_t token);
+    if (token.flip == FLIP_CHAIN) begin
+      return EMPTY_W + ECODE_W * chain_count(token);
+    end
     return token.flip == FLIP_LENGTH ? token.length ^ (1 << token.flip_bit) : token.length;
+  endfunction
+
+  function automatic int flipped_cells(input token_t token);
+    return token.flip == FLIP_CELLS ? chain_count(token) ^ (1 << token.flip_bit) :
+        chain_count(token);
   endfunction
 
   function automatic int map_cells(input token_t token);
@@ -514,6 +611,59 @@ module tb_mt_payload_buffer;
     end
   endtask
 
+  // An upset in the automatic modes: one bit of the record's count, the length, the count chain,
+  // the choice's own cell count, or the record above its length, which the mask must hide
+  task automatic draw_auto_flip(inout token_t token);
+    token.flip = $urandom_range(FLIP_COUNT, FLIP_ABOVE);
+    case (token.flip)
+      FLIP_LENGTH: token.flip_bit = $urandom_range(0, LENGTH_W - 1);
+      FLIP_ABOVE: begin
+        if (token.length >= WHOLE_W) begin
+          token.flip = FLIP_NONE;
+        end else begin
+          token.flip_bit = $urandom_range(token.length, WHOLE_W - 1);
+          seen_auto_above_flip++;
+        end
+      end
+      default: token.flip_bit = $urandom_range(0, COUNT_W - 1);
+    endcase
+  endtask
+
+  // Frame of a crossing in the automatic modes: the record is chosen by the count chain's cell
+  // count, and it leaves as its header alone when its count and length disagree or it is longer
+  // than P
+  task automatic model_auto(input token_t token, inout expect_t frame);
+    int count;
+    int length;
+    bit long;
+    bit disagree;
+    count            = flipped_count(token);
+    length           = flipped_length(token);
+    disagree         = length != EMPTY_W + ECODE_W * count;
+    long             = length > token.cap;
+    frame.auto       = 1'b1;
+    frame.record     = flipped_cells(token) <= token.auto_max;
+    frame.record_cut = disagree || long;
+    if (frame.record_cut) begin
+      frame.payload[CNUM_W-1:0] = token.record[CNUM_W-1:0];
+      frame.payload[TRUNC_BIT]  = 1'b1;
+      frame.payload[LINK_BIT]   = token.record[LINK_BIT];
+      frame.payload[STROBE_BIT] = token.record[STROBE_BIT];
+    end else begin
+      for (int index = 0; index < length && index < BUF_W; index++) begin
+        frame.payload[index] = token.record[index];
+      end
+    end
+    if (frame.record) seen_auto_record++;
+    else seen_auto_latents++;
+    if (frame.record && flipped_cells(token) == token.auto_max) seen_auto_limit++;
+    if (!frame.record && flipped_cells(token) == token.auto_max + 1) seen_auto_above++;
+    if (frame.record && disagree) seen_auto_disagree++;
+    if (frame.record && long && !disagree) seen_auto_long++;
+    if (token.flip == FLIP_CELLS) seen_auto_choice_flip++;
+    if (token.mode == MODE_AUTO_B) seen_auto_b++;
+  endtask
+
   task automatic model_token(input int id);
     token_t  token;
     expect_t frame;
@@ -533,6 +683,9 @@ module tb_mt_payload_buffer;
     frame.pointer    = POINTER_NONE;
     frame.trunc      = 1'b0;
     frame.data_frame = !token.training;
+    frame.auto       = 1'b0;
+    frame.record     = 1'b0;
+    frame.record_cut = 1'b0;
 
     // Events that empty the queue before this frame owe the flag only if they drop a record
     if ((token.discard || token.out_reset) && stream.size() > 0) begin
@@ -592,16 +745,28 @@ module tb_mt_payload_buffer;
         seen_cap_max++;
       end
 
+      // The automatic modes queue nothing, and the frame holds its own record
+      if (is_auto(token.mode)) begin
+        if (!token.directed && $urandom_range(0, 9) == 0) begin
+          draw_auto_flip(token);
+          tokens[id] = token;
+        end
+        model_auto(token, frame);
+      end
+
       // Append this crossing's record into the room left after the frame's share
       if (threshold) begin
         free = BUF_DEPTH * token.cap - stream.size();
 
-        // Now and then a record that ends exactly at the room left, or one cell past it
+        // Now and then a record that ends exactly at the room left, or one cell past it. The room
+        // is a whole number of cells only now and then (never at P = 69), so a record fills it
+        // whenever it is.
         near_full = free < EMPTY_W + ECODE_W * CELLS;
         if (!measuring && !token.directed && near_full && $urandom_range(0, 1) == 0) begin
           token.record = make_record(
               token.cnum,
-              (free - EMPTY_W) / ECODE_W + (((free - EMPTY_W) / ECODE_W < CELLS) ? $urandom_range(
+              (free - EMPTY_W) / ECODE_W + (((free - EMPTY_W) / ECODE_W < CELLS &&
+              (free - EMPTY_W) % ECODE_W != 0) ? $urandom_range(
                   0, 1) : 0)
           );
           token.length = EMPTY_W + ECODE_W * int'(token.record[TRUNC_BIT-1:CNUM_W]);
@@ -660,6 +825,10 @@ module tb_mt_payload_buffer;
       record <= tokens[tok_id[RECORD_POS-1]].record;
       record[TRUNC_BIT-1:CNUM_W] <= COUNT_W'(flipped_count(tokens[tok_id[RECORD_POS-1]]));
       record_length <= LENGTH_W'(flipped_length(tokens[tok_id[RECORD_POS-1]]));
+      record_cells <= COUNT_W'(flipped_cells(tokens[tok_id[RECORD_POS-1]]));
+      if (tokens[tok_id[RECORD_POS-1]].flip == FLIP_ABOVE) begin
+        record[tokens[tok_id[RECORD_POS-1]].flip_bit] <= 1'b1;
+      end
     end
   end
 
@@ -690,6 +859,19 @@ module tb_mt_payload_buffer;
                "token %0d: truncation flag %b, expected %b", tok_id[OUT_POS], buf_trunc, frame.trunc
                ));
         end
+        if (buf_record !== frame.record) begin
+          fail($sformatf(
+               "token %0d: record choice %b, expected %b", tok_id[OUT_POS], buf_record, frame.record
+               ));
+        end
+        if (frame.auto && buf_record_cut !== frame.record_cut) begin
+          fail($sformatf(
+               "token %0d: record cut %b, expected %b",
+               tok_id[OUT_POS],
+               buf_record_cut,
+               frame.record_cut
+               ));
+        end
       end
       if (hand.exists(tok_id[OUT_POS])) begin
         check = hand[tok_id[OUT_POS]];
@@ -703,6 +885,14 @@ module tb_mt_payload_buffer;
         if (buf_trunc !== check.trunc) begin
           fail($sformatf("%s: truncation flag %b, expected %b", check.name, buf_trunc, check.trunc
                ));
+        end
+        if (buf_record !== check.record) begin
+          fail($sformatf("%s: record choice %b, expected %b", check.name, buf_record, check.record
+               ));
+        end
+        if (check.auto && buf_record_cut !== check.record_cut) begin
+          fail($sformatf(
+               "%s: record cut %b, expected %b", check.name, buf_record_cut, check.record_cut));
         end
         hand.delete(tok_id[OUT_POS]);
       end
@@ -862,10 +1052,20 @@ module tb_mt_payload_buffer;
 
   // Plan of the run: settings by phase
   task automatic plan_commit(input logic [2:0] mode, input int cap, input bit new_table);
-    commit_mode   = mode;
-    commit_cap    = cap;
-    commit_table  = new_table;
-    commit_wanted = 1'b1;
+    commit_mode     = mode;
+    commit_cap      = cap;
+    commit_auto_max = plan_auto_max;
+    commit_table    = new_table;
+    commit_wanted   = 1'b1;
+  endtask
+
+  // An automatic mode with a valid table: P from 69 + 7 x AUTO_MAX_CELLS up
+  task automatic plan_auto(input logic [2:0] mode, input int cap, input int auto_max);
+    commit_mode     = mode;
+    commit_cap      = cap;
+    commit_auto_max = auto_max;
+    commit_table    = 1'b0;
+    commit_wanted   = 1'b1;
   endtask
 
   task automatic wait_tokens(input int count);
@@ -887,7 +1087,11 @@ module tb_mt_payload_buffer;
   // Five tokens settle the mode first, so that records are queued before R when it is threshold-sum.
   // Frame D = R + train_count must take no bits and has the truncation flag of the rule table, and
   // frame D + 1 takes the head of record D (or nothing once the mode is left) with the flag clear.
+  // The other mode is the encoder or an automatic mode, which keeps its frames' records to itself:
+  // with AUTO_MAX_CELLS 1 and P = 80, frame D + 1 of a commit that leaves for it carries record
+  // D + 1 of one cell, and frame D carries the long record D unchosen and over P.
   localparam int CASE_CAP = 80;
+  localparam int CASE_AUTO_MAX = 1;
   localparam int ENTER_CAP = 100;
   localparam int CHANGE_CAP = 110;
   localparam int SHORT_CELLS = 2;
@@ -901,29 +1105,38 @@ module tb_mt_payload_buffer;
     step.commit        = 1'b0;
     step.mode          = MODE_ENCODER;
     step.cap           = CASE_CAP;
+    step.auto_max      = CASE_AUTO_MAX;
     step.new_table     = 1'b0;
     step.cells         = cells;
+    step.flip          = FLIP_NONE;
+    step.flip_bit      = 0;
     step.check         = 1'b0;
     step.trunc         = 1'b0;
     step.take_previous = 1'b0;
+    step.expect_record = 1'b0;
+    step.expect_cut    = 1'b0;
     return step;
   endfunction
 
-  task automatic add_case(input commit_kind_t kind, input int train_count, input int offset);
+  task automatic add_case(input commit_kind_t kind, input int train_count, input int offset,
+                          input logic [2:0] other);
     step_t step;
     string name;
     bit    flag;
     bit    threshold_after;
-    name = $sformatf("%s on R + %0d, TRAIN_COUNT %0d", kind.name(), offset, train_count);
+    bit    auto_after;
+    name = $sformatf("%s on R + %0d, TRAIN_COUNT %0d, other mode %0d", kind.name(), offset,
+                     train_count, other);
 
     // Frame D is flagged in every row of the table but a commit that enters on D
     flag = !(kind == COMMIT_ENTER && offset == train_count);
     threshold_after = kind != COMMIT_LEAVE;
+    auto_after = kind == COMMIT_LEAVE && is_auto(other);
 
     // Settle
     step = blank_step(name, SHORT_CELLS);
     step.commit = 1'b1;
-    step.mode = (kind == COMMIT_ENTER) ? MODE_ENCODER : MODE_THRESHOLD;
+    step.mode = (kind == COMMIT_ENTER) ? other : MODE_THRESHOLD;
     script.push_back(step);
     repeat (4) script.push_back(blank_step(name, SHORT_CELLS));
 
@@ -940,7 +1153,7 @@ module tb_mt_payload_buffer;
             step.cap  = ENTER_CAP;
           end
           COMMIT_LEAVE: begin
-            step.mode = MODE_ENCODER;
+            step.mode = other;
           end
           default: begin
             step.mode = MODE_THRESHOLD;
@@ -949,35 +1162,140 @@ module tb_mt_payload_buffer;
         endcase
       end
       if (position == train_count) begin
-        step.check = 1'b1;
-        step.trunc = flag;
+        step.check      = 1'b1;
+        step.trunc      = flag;
+        step.expect_cut = auto_after;
       end
       if (position == train_count + 1) begin
         step.check         = 1'b1;
         step.take_previous = threshold_after;
+        if (auto_after) begin
+          step.cells         = 1;
+          step.expect_record = 1'b1;
+        end
       end
       script.push_back(step);
     end
   endtask
 
+  // Directed cases of the automatic modes
+  //
+  // AUTO_MAX_CELLS 3 and P = 104 hold records of up to five cells. Every frame is checked: the
+  // record is chosen up to three cells, and a record whose count and length disagree (a flip in
+  // the record's count, the count chain or the length) or that is longer than P after a flipped
+  // choice leaves as its header alone. The encoder mode first lets any owed flag go.
+  localparam int AUTO_CAP = 104;
+  localparam int AUTO_MAX = 3;
+
+  function automatic step_t auto_step(input string name, input int cells, input bit chosen,
+                                      input bit cut);
+    step_t step;
+    step               = blank_step(name, cells);
+    step.mode          = MODE_AUTO;
+    step.cap           = AUTO_CAP;
+    step.auto_max      = AUTO_MAX;
+    step.check         = 1'b1;
+    step.expect_record = chosen;
+    step.expect_cut    = cut;
+    return step;
+  endfunction
+
+  task automatic add_auto_cases(input logic [2:0] mode);
+    step_t step;
+    string name;
+    name = $sformatf("mode %0d", mode);
+    step = blank_step({name, " settle"}, 0);
+    step.commit = 1'b1;
+    script.push_back(step);
+    script.push_back(blank_step({name, " settle"}, 0));
+
+    step = auto_step({name, ", record of no cells"}, 0, 1'b1, 1'b0);
+    step.commit = 1'b1;
+    step.mode = mode;
+    script.push_back(step);
+    script.push_back(auto_step({name, ", record of one cell"}, 1, 1'b1, 1'b0));
+    script.push_back(auto_step({name, ", record of AUTO_MAX_CELLS cells"}, AUTO_MAX, 1'b1, 1'b0));
+    script.push_back(auto_step(
+                     {name, ", record of AUTO_MAX_CELLS + 1 cells"}, AUTO_MAX + 1, 1'b0, 1'b0));
+    script.push_back(auto_step({name, ", record of P bits unchosen"}, 5, 1'b0, 1'b0));
+    script.push_back(auto_step({name, ", record over P unchosen"}, 6, 1'b0, 1'b1));
+
+    // Count 2 read as 6
+    step = auto_step({name, ", record count that disagrees"}, 2, 1'b1, 1'b1);
+    step.flip = FLIP_COUNT;
+    step.flip_bit = 2;
+    script.push_back(step);
+
+    // Count chain 1 read as 3, so the length is 90 and the choice sees 3 cells
+    step = auto_step({name, ", count chain that disagrees"}, 1, 1'b1, 1'b1);
+    step.flip = FLIP_CHAIN;
+    step.flip_bit = 1;
+    script.push_back(step);
+
+    // Length 83 read as 82
+    step = auto_step({name, ", length that disagrees"}, 2, 1'b1, 1'b1);
+    step.flip = FLIP_LENGTH;
+    step.flip_bit = 0;
+    script.push_back(step);
+
+    // Seven cells (118 bits) chosen as three
+    step = auto_step({name, ", record longer than P"}, 7, 1'b1, 1'b1);
+    step.flip = FLIP_CELLS;
+    step.flip_bit = 2;
+    script.push_back(step);
+
+    // Five cells (104 bits) chosen as one: exactly P, so whole
+    step = auto_step({name, ", record of exactly P bits chosen"}, 5, 1'b1, 1'b0);
+    step.flip = FLIP_CELLS;
+    step.flip_bit = 2;
+    script.push_back(step);
+
+    // Three cells chosen as seven
+    step = auto_step({name, ", record unchosen by a flip"}, 3, 1'b0, 1'b0);
+    step.flip = FLIP_CELLS;
+    step.flip_bit = 2;
+    script.push_back(step);
+
+    // AUTO_MAX_CELLS 0: only a record of no cells
+    step = auto_step({name, ", AUTO_MAX_CELLS 0 with no cells"}, 0, 1'b1, 1'b0);
+    step.commit = 1'b1;
+    step.mode = mode;
+    step.auto_max = 0;
+    script.push_back(step);
+    step = auto_step({name, ", AUTO_MAX_CELLS 0 with one cell"}, 1, 1'b0, 1'b0);
+    step.auto_max = 0;
+    script.push_back(step);
+  endtask
+
   initial begin
     int cap;
+    int auto_max;
     void'($urandom(SEED));
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Commits of each kind on R, inside the training run and on D, then with no training
+    // Commits of each kind on R, inside the training run and on D, then with no training, with
+    // the encoder and with an automatic mode as the other mode. Then the automatic modes.
     for (int offset = 0; offset <= 3; offset++) begin
-      add_case(COMMIT_ENTER, 3, offset);
-      add_case(COMMIT_LEAVE, 3, offset);
-      add_case(COMMIT_CHANGE, 3, offset);
+      add_case(COMMIT_ENTER, 3, offset, MODE_ENCODER);
+      add_case(COMMIT_LEAVE, 3, offset, MODE_ENCODER);
+      add_case(COMMIT_CHANGE, 3, offset, MODE_ENCODER);
+      add_case(COMMIT_ENTER, 3, offset, offset % 2 ? MODE_AUTO_B : MODE_AUTO);
+      add_case(COMMIT_LEAVE, 3, offset, offset % 2 ? MODE_AUTO : MODE_AUTO_B);
     end
-    add_case(COMMIT_NONE, 3, 0);
-    add_case(COMMIT_ENTER, 0, 0);
-    add_case(COMMIT_LEAVE, 0, 0);
-    add_case(COMMIT_CHANGE, 0, 0);
-    add_case(COMMIT_NONE, 0, 0);
+    add_case(COMMIT_NONE, 3, 0, MODE_ENCODER);
+    add_case(COMMIT_ENTER, 0, 0, MODE_ENCODER);
+    add_case(COMMIT_LEAVE, 0, 0, MODE_ENCODER);
+    add_case(COMMIT_CHANGE, 0, 0, MODE_ENCODER);
+    add_case(COMMIT_NONE, 0, 0, MODE_ENCODER);
+    add_case(COMMIT_ENTER, 0, 0, MODE_AUTO);
+    add_case(COMMIT_LEAVE, 0, 0, MODE_AUTO_B);
+    add_auto_cases(MODE_AUTO);
+    add_auto_cases(MODE_AUTO_B);
+    foreach (script[index]) begin
+      if (script[index].check) hand_planned++;
+    end
     while (script.size() > 0) begin
       @(posedge clk);
     end
@@ -1006,7 +1324,13 @@ module tb_mt_payload_buffer;
     end
     row_flips_on = 1'b0;
 
-    // Leave and come back
+    // Leave for the automatic modes, at the largest and smallest AUTO_MAX_CELLS, and come back
+    plan_auto(MODE_AUTO, P_AUTO_MAX, AUTO_MAX_LIMIT);
+    run_phase(1.0, 1'b0, 150);
+    plan_auto(MODE_AUTO_B, EMPTY_W, 0);
+    run_phase(1.0, 1'b0, 60);
+    plan_commit(MODE_THRESHOLD, P_MAX, 1'b0);
+    run_phase(1.2, 1'b0, 40);
     plan_commit(MODE_ENCODER, P_MAX, 1'b0);
     run_phase(1.0, 1'b0, 10);
     plan_commit(MODE_THRESHOLD, 160 < P_MAX ? 160 : P_MAX, 1'b0);
@@ -1024,6 +1348,7 @@ module tb_mt_payload_buffer;
     flag_owed     = 1'b0;
     plan_mode     = MODE_ENCODER;
     plan_cap      = 80;
+    plan_auto_max = 0;
     train_left    = 0;
     commit_wanted = 1'b0;
     expected.delete();
@@ -1043,12 +1368,16 @@ module tb_mt_payload_buffer;
     // Random phases for the rest
     while (next_id < TOKENS) begin
       cap = $urandom_range(P_MIN, P_MAX);
+      auto_max = $urandom_range(0, AUTO_MAX_LIMIT);
       case ($urandom_range(
-          0, 5
+          0, 6
       ))
         0: plan_commit(MODE_THRESHOLD, cap, 1'b0);
         1: plan_commit(MODE_THRESHOLD, plan_cap, 1'b1);
         2: plan_commit(MODE_ENCODER, cap, 1'b0);
+        3:
+        plan_auto($urandom_range(0, 1) ? MODE_AUTO : MODE_AUTO_B, $urandom_range(
+                  EMPTY_W + ECODE_W * auto_max, P_AUTO_MAX), auto_max);
         default: plan_commit(MODE_THRESHOLD, $urandom_range(0, 1) ? P_MIN : P_MAX, 1'b0);
       endcase
       case ($urandom_range(
@@ -1082,6 +1411,13 @@ module tb_mt_payload_buffer;
     $display("    lowered %0d, past 48 cells %0d, past the room %0d, flagged %0d",
              seen_flip_lower[FLIP_LENGTH], seen_flip_over, seen_flip_room, seen_flip_flagged);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
+    $display("  automatic modes: %0d record frames, %0d latents frames, %0d at AUTO_MAX_CELLS,",
+             seen_auto_record, seen_auto_latents, seen_auto_limit);
+    $display(
+        "    %0d one above, %0d records cut for disagreeing, %0d for length, %0d choices flipped,",
+        seen_auto_above, seen_auto_disagree, seen_auto_long, seen_auto_choice_flip);
+    $display("    %0d record bits set above the length, %0d frames in mode 7",
+             seen_auto_above_flip, seen_auto_b);
     $display(
         "  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
         row_flips, row_flips_reported, row_flip_frames, row_flip_frames_spoiled);
@@ -1111,10 +1447,15 @@ module tb_mt_payload_buffer;
         seen_flip_flagged != seen_flip_raise[FLIP_COUNT] + seen_flip_raise[FLIP_LENGTH] +
         seen_flip_lower[FLIP_COUNT] + seen_flip_lower[FLIP_LENGTH])
       fail("a case of the selector upsets was not met");
+    if (seen_auto_record < 100 || seen_auto_latents < 100 || seen_auto_limit == 0 ||
+        seen_auto_above == 0 || seen_auto_disagree == 0 || seen_auto_long == 0 ||
+        seen_auto_choice_flip == 0 || seen_auto_above_flip == 0 || seen_auto_b == 0)
+      fail("a case of the automatic modes was not met");
     if (row_flips_writing[0] == 0 || row_flips_writing[1] == 0 || row_flips_writing[2] == 0)
       fail("a write row upset in one of the first three write slots was not met");
     if (row_flips_queued < 20) fail("too few write row upsets with older records queued");
-    if (hand_expected != 34 || hand_checked != hand_expected)
+    if (hand_planned != 2 * 27 + 2 * 14 || hand_expected != hand_planned ||
+        hand_checked != hand_expected)
       fail($sformatf("%0d of %0d directed frames checked", hand_checked, hand_expected));
     if (measured_crossings < MEASURED_TOKENS * 9 / 10)
       fail("truncation rate measured on too few crossings");
