@@ -24,7 +24,14 @@ module mt_packer_checker #(
     input logic                            threshold_reg,
     input logic [       BUF_PAYLOAD_W-1:0] buf_payload,
     input logic [       `MT_POINTER_W-1:0] buf_pointer,
-    input logic [         `MT_START_W-1:0] cfg_payload_cap
+    input logic                            buf_trunc,
+    input logic                            buf_record,
+    input logic                            buf_record_cut,
+    input logic [         `MT_START_W-1:0] cfg_payload_cap,
+    input logic [          `MT_MODE_W-1:0] mode_value,
+    input logic [       `MT_POINTER_W-1:0] pointer_value,
+    input logic [         `MT_FLAGS_W-1:0] flags,
+    input logic [       BUF_PAYLOAD_W-1:0] payload_value
 );
 
   // Off until the first reset, because the state before it is random
@@ -78,7 +85,8 @@ module mt_packer_checker #(
                                        input logic [`MT_LW_W-1:0] latent_width,
                                        input logic [`MT_BC_N_W-1:0] bc_n);
     case (mode)
-      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return `MT_LATENTS * int'(latent_width);
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B, `MT_MODE_AUTO, `MT_MODE_AUTO_B:
+      return `MT_LATENTS * int'(latent_width);
       `MT_MODE_BEST_CHOICE: return `MT_BC_PAIR_W * int'(bc_n);
       `MT_MODE_STC: return `MT_STC_PAYLOAD_W;
       `MT_MODE_REPEATER: return `MT_RAW_PAYLOAD_W;
@@ -192,17 +200,87 @@ module mt_packer_checker #(
   assert property (p_training_flag)
   else $error("frame_training %0b does not follow the training run", frame_training);
 
-  // The buffer's bits stay inside the payload field, and its pointer inside the bits taken
+  // The buffer's bits stay inside the payload field in threshold-sum frames and in the record
+  // frames of the automatic modes, and its pointer inside the bits taken in threshold-sum frames
+  logic auto_mode;
+  logic record_frame;
+
+  assign auto_mode = cfg_mode == `MT_MODE_AUTO || cfg_mode == `MT_MODE_AUTO_B;
+  assign record_frame = auto_mode && buf_record;
+
   property p_buffer_inside_field;
-    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && threshold_reg |->
-        (buf_payload >> cfg_payload_cap) == '0 &&
-        (buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && (threshold_reg ||
+        record_frame) |-> (buf_payload >> cfg_payload_cap) == '0 && (!threshold_reg ||
+        buf_pointer == `MT_POINTER_NONE || buf_pointer < cfg_payload_cap);
   endproperty
   `MT_ANTECEDENT(mt_packer_checker, a_buffer_inside_field, clk, !rst_n || !reset_seen,
-                 tok_valid[BUF_POS] && threshold_reg)
+                 tok_valid[BUF_POS] && (threshold_reg || record_frame))
   a_buffer_inside_field :
   assert property (p_buffer_inside_field)
   else $error("buffer payload or pointer 0x%0h beyond P %0d", buf_pointer, cfg_payload_cap);
+
+  // A record frame carries the buffer's record, mode field 6 and record pointer 0
+  property p_record_frame_fields;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && record_frame |->
+        mode_value == `MT_FRAME_MODE_RECORD && pointer_value == '0 && payload_value == buf_payload;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_record_frame_fields, clk, !rst_n || !reset_seen,
+                 tok_valid[BUF_POS] && record_frame)
+  a_record_frame_fields :
+  assert property (p_record_frame_fields)
+  else
+    $error(
+        "record frame with mode field %0d, pointer 0x%0h or a payload not the buffer's",
+        mode_value,
+        pointer_value
+    );
+
+  // A latents frame of mode 6 names topology A (0) and of mode 7 topology B (5), pointer 0x1FF
+  property p_latents_frame_fields;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && auto_mode &&
+        !buf_record |-> pointer_value == `MT_POINTER_NONE && mode_value == (cfg_mode ==
+        `MT_MODE_AUTO ? `MT_MODE_ENCODER : `MT_MODE_ENCODER_B);
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_latents_frame_fields, clk, !rst_n || !reset_seen,
+                 tok_valid[BUF_POS] && auto_mode && !buf_record)
+  a_latents_frame_fields :
+  assert property (p_latents_frame_fields)
+  else
+    $error(
+        "latents frame of mode %0d with mode field %0d or pointer 0x%0h",
+        cfg_mode,
+        mode_value,
+        pointer_value
+    );
+
+  // Modes 0 to 5 carry MODE itself
+  property p_mode_field_is_mode;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] && !auto_mode |->
+        mode_value == cfg_mode;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_mode_field_is_mode, clk, !rst_n || !reset_seen,
+                 tok_valid[BUF_POS] && !auto_mode)
+  a_mode_field_is_mode :
+  assert property (p_mode_field_is_mode)
+  else $error("mode field %0d in mode %0d", mode_value, cfg_mode);
+
+  // The truncation flag: the buffer's, or a cut record in a record frame
+  property p_truncation_flag;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[BUF_POS] |->
+        flags[`MT_FLAG_TRUNC] == (buf_trunc || record_frame && buf_record_cut);
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_truncation_flag, clk, !rst_n || !reset_seen,
+                 tok_valid[BUF_POS])
+  a_truncation_flag :
+  assert property (p_truncation_flag)
+  else
+    $error(
+        "truncation flag %0b with the buffer's %0b, record %0b and cut %0b",
+        flags[`MT_FLAG_TRUNC],
+        buf_trunc,
+        buf_record,
+        buf_record_cut
+    );
 
 endmodule
 
@@ -228,5 +306,12 @@ bind mt_packer mt_packer_checker #(
     .threshold_reg   (threshold_reg),
     .buf_payload     (buf_payload),
     .buf_pointer     (buf_pointer),
-    .cfg_payload_cap (cfg_payload_cap)
+    .buf_trunc       (buf_trunc),
+    .buf_record      (buf_record),
+    .buf_record_cut  (buf_record_cut),
+    .cfg_payload_cap (cfg_payload_cap),
+    .mode_value      (mode_value),
+    .pointer_value   (pointer_value),
+    .flags           (flags),
+    .payload_value   (payload_value[BUF_PAYLOAD_W-1:0])
 );

@@ -23,7 +23,7 @@ module tb_mt_packer;
   localparam int BC_BITS = `MT_BC_PAYLOAD_W;
   localparam int STC_BITS = `MT_STC_PAYLOAD_W;
   localparam int RAW_BITS = `MT_RAW_PAYLOAD_W;
-  localparam int BUF_BITS = (FRAME_W - 9 < 511) ? FRAME_W - 9 : 511;
+  localparam int BUF_BITS = `MT_BUF_PAYLOAD_W(MAX_LINKS);
   localparam int RECORD_MIN = `MT_REC_EMPTY_W;
   localparam logic [8:0] POINTER_NONE = `MT_POINTER_NONE;
   localparam int SUM_MAX = 23_581_440;
@@ -57,6 +57,8 @@ module tb_mt_packer;
     logic [BUF_BITS-1:0]       buf_payload;
     logic [8:0]                buf_pointer;
     logic                      buf_trunc;
+    logic                      buf_record;
+    logic                      buf_record_cut;
   } stimulus_t;
 
   logic                           clk = 1'b0;
@@ -76,6 +78,8 @@ module tb_mt_packer;
   logic      [      BUF_BITS-1:0] buf_payload = '0;
   logic      [               8:0] buf_pointer = '0;
   logic                           buf_trunc = 1'b0;
+  logic                           buf_record = 1'b0;
+  logic                           buf_record_cut = 1'b0;
   logic      [               2:0] cfg_mode = '0;
   logic      [               3:0] cfg_latent_width = 4'd5;
   logic      [               4:0] cfg_bc_n = 5'd16;
@@ -106,6 +110,8 @@ module tb_mt_packer;
   int                             training_frames = 0;
   int                             tables = 0;
   int                             mode_frames                    [8];
+  int                             record_frames = 0;
+  int                             cut_record_frames = 0;
   int                             errors = 0;
 
   always #1 clk = ~clk;
@@ -129,6 +135,8 @@ module tb_mt_packer;
       .buf_payload     (buf_payload),
       .buf_pointer     (buf_pointer),
       .buf_trunc       (buf_trunc),
+      .buf_record      (buf_record),
+      .buf_record_cut  (buf_record_cut),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_latent_width),
       .cfg_bc_n        (cfg_bc_n),
@@ -167,10 +175,29 @@ module tb_mt_packer;
     endcase
   endfunction
 
+  function automatic bit auto_mode(input stimulus_t s);
+    return s.mode == `MT_MODE_AUTO || s.mode == `MT_MODE_AUTO_B;
+  endfunction
+
+  // A frame of the automatic modes that carries its crossing's record
+  function automatic bit record_frame(input stimulus_t s);
+    return auto_mode(s) && s.buf_record;
+  endfunction
+
+  // Mode field of the frame's payload
+  function automatic logic [2:0] mode_field(input stimulus_t s);
+    if (record_frame(s)) return 3'd6;
+    if (s.mode == `MT_MODE_AUTO) return `MT_MODE_ENCODER;
+    if (s.mode == `MT_MODE_AUTO_B) return `MT_MODE_ENCODER_B;
+    return s.mode;
+  endfunction
+
   // Payload width W of the mode
   function automatic int payload_width(input stimulus_t s);
+    if (record_frame(s)) return int'(s.payload_cap);
     case (s.mode)
-      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return LATENTS * int'(s.latent_width);
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B, `MT_MODE_AUTO, `MT_MODE_AUTO_B:
+      return LATENTS * int'(s.latent_width);
       `MT_MODE_THRESHOLD: return int'(s.payload_cap);
       `MT_MODE_BEST_CHOICE: return PAIR_W * int'(s.bc_n);
       `MT_MODE_STC: return STC_BITS;
@@ -182,8 +209,10 @@ module tb_mt_packer;
   function automatic bit payload_bit(input stimulus_t s, input int i);
     int lw = int'(s.latent_width);
     if (i >= payload_width(s)) return 1'b0;
+    if (record_frame(s)) return (i < BUF_BITS) ? s.buf_payload[i] : 1'b0;
     case (s.mode)
-      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B: return s.latent[(i/lw)*LATENT_W+(i%lw)];
+      `MT_MODE_ENCODER, `MT_MODE_ENCODER_B, `MT_MODE_AUTO, `MT_MODE_AUTO_B:
+      return s.latent[(i/lw)*LATENT_W+(i%lw)];
       `MT_MODE_BEST_CHOICE: return s.bc[i];
       `MT_MODE_STC: return s.stc[i];
       `MT_MODE_THRESHOLD: return (i < BUF_BITS) ? s.buf_payload[i] : 1'b0;
@@ -194,15 +223,22 @@ module tb_mt_packer;
   function automatic bit field_bit(input stimulus_t s, input int kind, input int i);
     logic [7:0] code;
     logic [3:0] flags;
-    code  = energy_code(int'(s.module_sum));
-    flags = {s.strobe_err, s.buf_trunc, s.zero_sum, s.link_err};
+    logic [2:0] mode;
+    code = energy_code(int'(s.module_sum));
+    flags = {
+      s.strobe_err, s.buf_trunc || record_frame(s) && s.buf_record_cut, s.zero_sum, s.link_err
+    };
+    mode = mode_field(s);
     case (kind)
       0: return s.header[i];
       1: return s.crossing[i];
-      2: return s.mode[i];
+      2: return mode[i];
       3: return flags[i];
       4: return code[i];
-      5: return (s.mode == `MT_MODE_THRESHOLD) ? s.buf_pointer[i] : POINTER_NONE[i];
+      5: begin
+        if (s.mode == `MT_MODE_THRESHOLD) return s.buf_pointer[i];
+        return record_frame(s) ? 1'b0 : POINTER_NONE[i];
+      end
       default: return payload_bit(s, i);
     endcase
   endfunction
@@ -252,13 +288,15 @@ module tb_mt_packer;
 
     // Mode, with the repeater only where the frame holds its 336 bits
     case ($urandom_range(
-        0, 11
+        0, 15
     ))
       0, 1, 2: s.mode = `MT_MODE_ENCODER;
       3, 4: s.mode = `MT_MODE_BEST_CHOICE;
       5: s.mode = `MT_MODE_STC;
       6, 7: s.mode = `MT_MODE_THRESHOLD;
       8, 9: s.mode = `MT_MODE_ENCODER_B;
+      10, 11: s.mode = `MT_MODE_AUTO;
+      12, 13: s.mode = `MT_MODE_AUTO_B;
       default: s.mode = (32 * MAX_LINKS >= RAW_BITS) ? `MT_MODE_REPEATER : `MT_MODE_STC;
     endcase
     s.latent_width = 4'(lw);
@@ -269,16 +307,21 @@ module tb_mt_packer;
       1: s.bc_n = 5'(n_max);
       default: s.bc_n = 5'($urandom_range(1, n_max));
     endcase
-    // Threshold-sum needs P of 69 or more and the record pointer
+    // Threshold-sum needs P of 69 or more and the record pointer, the automatic modes P of 69 or
+    // more for their records and the flags field
     if (s.mode == `MT_MODE_THRESHOLD) begin
       payload_w = RECORD_MIN;
       used = RECORD_MIN + small_width[5];
+    end else if (auto_mode(s)) begin
+      payload_w = LATENTS * lw > RECORD_MIN ? LATENTS * lw : RECORD_MIN;
+      used = payload_w + small_width[3];
     end else begin
       payload_w = payload_width(s);
       used = payload_w;
     end
-    // The table check requires the mode field in both encoder modes
-    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B) used += small_width[2];
+    // The table check requires the mode field in every mode that sends latents
+    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B || auto_mode(s))
+      used += small_width[2];
     out = $urandom_range((used + 31) / 32, MAX_LINKS);
     s.out_links = 4'(out);
     capacity = 32 * out;
@@ -305,9 +348,13 @@ module tb_mt_packer;
       s.field_enable[5] = 1'b1;
       order.push_back(5);
     end
-    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B) begin
+    if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B || auto_mode(s)) begin
       s.field_enable[2] = 1'b1;
       order.push_back(2);
+    end
+    if (auto_mode(s)) begin
+      s.field_enable[3] = 1'b1;
+      order.push_back(3);
     end
     for (int kind = 0; kind < 6; kind++) begin
       if (s.field_enable[kind]) continue;
@@ -354,13 +401,25 @@ module tb_mt_packer;
     end
   endfunction
 
-  // Buffer outputs: in threshold-sum mode the bits taken (up to P) and a pointer inside them, as
-  // the buffer gives them; in any other mode noise that the packer must ignore
+  // Buffer outputs: in threshold-sum mode the bits taken (up to P) and a pointer inside them, and
+  // in the automatic modes a record of up to P bits chosen or not, as the buffer gives them; in
+  // any other mode, and besides those, noise that the packer must ignore
   function automatic void random_buffer(inout stimulus_t s);
     int cap = int'(s.payload_cap);
     int take;
 
     s.buf_trunc = ($urandom_range(0, 3) == 0);
+    s.buf_record = 1'($urandom);
+    s.buf_record_cut = ($urandom_range(0, 3) == 0);
+    if (auto_mode(s) && s.buf_record) begin
+      if (cap > BUF_BITS)
+        $fatal(1, "test table invalid: P %0d over the buffer's %0d bits", cap, BUF_BITS);
+      take = s.buf_record_cut ? RECORD_MIN : $urandom_range(RECORD_MIN, cap);
+      s.buf_payload = '0;
+      for (int b = 0; b < take; b++) s.buf_payload[b] = 1'($urandom);
+      s.buf_pointer = 9'($urandom);
+      return;
+    end
     if (s.mode != `MT_MODE_THRESHOLD) begin
       for (int b = 0; b < BUF_BITS; b++) s.buf_payload[b] = 1'($urandom);
       s.buf_pointer = 9'($urandom);
@@ -634,6 +693,71 @@ module tb_mt_packer;
     pending.push_back(s);
     s.buf_trunc = 1'b0;
     pending.push_back(s);
+
+    // Mode 6 on the reset table: crossing 100 selects cell 9 at energy 1000 (code 0x3F), so its
+    // record of 76 bits has the crossing number in payload bits 0 to 11, count 1 at 12, map bit
+    // 30 and the code in bits 69 to 75. The record frame has mode field 6 at frame bit 20.
+    s = reset_table();
+    s.mode = `MT_MODE_AUTO;
+    s.crossing = 12'd100;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
+    s.buf_record = 1'b1;
+    s.buf_payload = '0;
+    s.buf_payload[11:0] = 12'd100;
+    s.buf_payload[12] = 1'b1;
+    s.buf_payload[30] = 1'b1;
+    s.buf_payload[69+:7] = 7'h3F;
+    s.buf_pointer = 9'h1AB;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF860_64A5, "record frame");
+    expect_word(frame, 1, 32'h0000_8321, "record frame");
+    expect_word(frame, 2, 32'h0000_0002, "record frame");
+    expect_word(frame, 3, 32'hFFF8_3F00, "record frame");
+    pending.push_back(s);
+
+    // Crossing 101 above the limit: latents with mode field 0, the buffer's record ignored
+    s.crossing = 12'd101;
+    s.buf_record = 1'b0;
+    s.buf_record_cut = 1'b1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF800_65A5, "latents frame of mode 6");
+    expect_word(frame, 1, 32'h0000_00F9, "latents frame of mode 6");
+    expect_word(frame, 2, 32'h0000_0000, "latents frame of mode 6");
+    expect_word(frame, 3, 32'hFFF8_0000, "latents frame of mode 6");
+    pending.push_back(s);
+
+    // Mode 7: latents name topology B (5), a record frame is 6 as in mode 6
+    s.mode = `MT_MODE_AUTO_B;
+    s.buf_record_cut = 1'b0;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF850_65A5, "latents frame of mode 7");
+    expect_word(frame, 1, 32'h0000_00F9, "latents frame of mode 7");
+    pending.push_back(s);
+
+    // A cut record of crossing 100 in mode 7 with the record pointer at 115: its header alone
+    // with bit 18 set, pointer 0 and the truncation flag at frame bit 25
+    s.crossing = 12'd100;
+    s.buf_record = 1'b1;
+    s.buf_record_cut = 1'b1;
+    s.buf_payload = '0;
+    s.buf_payload[11:0] = 12'd100;
+    s.buf_payload[18] = 1'b1;
+    s.field_start[5*START_W+:START_W] = 9'd115;
+    s.field_enable[5] = 1'b1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hFA60_64A5, "cut record frame");
+    expect_word(frame, 1, 32'h0020_0321, "cut record frame");
+    expect_word(frame, 2, 32'h0000_0000, "cut record frame");
+    expect_word(frame, 3, 32'hF000_0000, "cut record frame");
+    pending.push_back(s);
+
+    // The same as a latents frame: pointer 0x1FF at 115, flag from the buffer's own only
+    s.buf_record = 1'b0;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF850_64A5, "latents frame with a cut record");
+    expect_word(frame, 3, 32'hFFF8_0000, "latents frame with a cut record");
+    pending.push_back(s);
   endtask
 
   task automatic add_random(input int count);
@@ -688,6 +812,8 @@ module tb_mt_packer;
       training = tokens_sent < train_end;
       if (training) training_frames++;
       else mode_frames[s.mode]++;
+      if (!training && record_frame(s)) record_frames++;
+      if (!training && record_frame(s) && s.buf_record_cut) cut_record_frames++;
       expected.push_back(reference(s, training));
       expected_training.push_back(training);
       tokens_sent++;
@@ -713,13 +839,17 @@ module tb_mt_packer;
       stimulus_t s;
       if (buffered.size() == 0) $fatal(1, "token at 59 with no buffer outputs");
       s = buffered.pop_front();
-      buf_payload <= s.buf_payload;
-      buf_pointer <= s.buf_pointer;
-      buf_trunc   <= s.buf_trunc;
+      buf_payload    <= s.buf_payload;
+      buf_pointer    <= s.buf_pointer;
+      buf_trunc      <= s.buf_trunc;
+      buf_record     <= s.buf_record;
+      buf_record_cut <= s.buf_record_cut;
     end else if (!(|line_reg[BUF_POS+SLOT-2:BUF_POS])) begin
       for (int b = 0; b < BUF_BITS; b++) buf_payload[b] <= 1'($urandom);
-      buf_pointer <= 9'($urandom);
-      buf_trunc   <= 1'($urandom);
+      buf_pointer    <= 9'($urandom);
+      buf_trunc      <= 1'($urandom);
+      buf_record     <= 1'($urandom);
+      buf_record_cut <= 1'($urandom);
     end
   end
 
@@ -837,8 +967,14 @@ module tb_mt_packer;
         mode_frames[`MT_MODE_ENCODER], mode_frames[`MT_MODE_THRESHOLD],
         mode_frames[`MT_MODE_BEST_CHOICE], mode_frames[`MT_MODE_STC],
         mode_frames[`MT_MODE_REPEATER], mode_frames[`MT_MODE_ENCODER_B]);
+    $display("  automatic %0d, automatic B %0d, of them %0d record frames, %0d with a cut record",
+             mode_frames[`MT_MODE_AUTO], mode_frames[`MT_MODE_AUTO_B], record_frames,
+             cut_record_frames);
     if (mode_frames[`MT_MODE_THRESHOLD] == 0) $fatal(1, "no threshold-sum data frame was checked");
     if (mode_frames[`MT_MODE_ENCODER_B] == 0) $fatal(1, "no encoder B data frame was checked");
+    if (mode_frames[`MT_MODE_AUTO] == 0 || mode_frames[`MT_MODE_AUTO_B] == 0 ||
+        record_frames < 20 || cut_record_frames == 0)
+      $fatal(1, "too few frames of the automatic modes were checked");
     $display("PASS tb_mt_packer");
     $finish;
   end
