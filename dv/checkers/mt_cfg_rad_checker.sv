@@ -1,8 +1,11 @@
-// Unit invariants: active copies move only at their commit positions
+// Unit invariants: active copies move only at their commit positions, and CHECK_STATUS follows
+// the check rules of the shadow
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
-module mt_cfg_rad_checker (
+module mt_cfg_rad_checker #(
+    parameter int MAX_LINKS = 13
+) (
     input logic           clk,
     input logic           rst_n,
     input logic [`MT_L:0] tok_valid,
@@ -16,9 +19,20 @@ module mt_cfg_rad_checker (
     input logic [  464:0] conv_group,
     input logic [ 1156:0] dense_group,
     input logic [  174:0] pack_group,
-    input logic [   11:0] buffer_group,
+    input logic [   17:0] buffer_group,
     input logic [    2:0] buffer_mode,
-    input logic           buf_discard
+    input logic           buf_discard,
+    input logic [    2:0] shadow_mode,
+    input logic [    3:0] shadow_latent_width,
+    input logic [    4:0] shadow_bc_n,
+    input logic [    3:0] shadow_out_links,
+    input logic [    2:0] shadow_lock_n,
+    input logic [    2:0] shadow_loss_n,
+    input logic [   62:0] shadow_field_start,
+    input logic [    6:0] shadow_field_enable,
+    input logic [    8:0] shadow_payload_cap,
+    input logic [    5:0] shadow_auto_max_cells,
+    input logic [    4:0] check_status
 );
 
   // Off until the first reset, because the state before it is random
@@ -146,9 +160,97 @@ module mt_cfg_rad_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       buf_discard |-> buffer_mode == `MT_MODE_THRESHOLD);
 
+  // Check rules of the mode and ranges, and of the payload, from the shadow two cycles before
+  localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
+
+  logic auto_mode;
+  logic latent_mode;
+  logic mode_bad;
+  logic setting_bad;
+  logic payload_bad;
+  int   payload_width;
+
+  always_comb begin
+    auto_mode = shadow_mode == `MT_MODE_AUTO || shadow_mode == `MT_MODE_AUTO_B;
+    latent_mode = shadow_mode == `MT_MODE_ENCODER || shadow_mode == `MT_MODE_ENCODER_B || auto_mode;
+    mode_bad = !MODES_PROVIDED[shadow_mode];
+    setting_bad = shadow_latent_width < `MT_LW_MIN || shadow_latent_width > `MT_LW_MAX ||
+        shadow_bc_n < `MT_BC_N_MIN || shadow_bc_n > `MT_BC_N_MAX || shadow_out_links < 1 ||
+        int'(shadow_out_links) > MAX_LINKS || shadow_lock_n < 1 || shadow_loss_n < 2 ||
+        auto_mode && shadow_auto_max_cells > `MT_CELLS;
+    case (shadow_mode)
+      `MT_MODE_THRESHOLD: payload_width = int'(shadow_payload_cap);
+      `MT_MODE_BEST_CHOICE: payload_width = `MT_BC_PAIR_W * int'(shadow_bc_n);
+      `MT_MODE_STC: payload_width = `MT_STC_PAYLOAD_W;
+      `MT_MODE_REPEATER: payload_width = `MT_RAW_PAYLOAD_W;
+      default: payload_width = `MT_LATENTS * int'(shadow_latent_width);
+    endcase
+    payload_bad = !shadow_field_enable[`MT_FIELD_PAYLOAD] ||
+        payload_width > int'(shadow_payload_cap) ||
+        shadow_mode == `MT_MODE_THRESHOLD && (!shadow_field_enable[`MT_FIELD_POINTER] ||
+        shadow_payload_cap < `MT_REC_EMPTY_W) ||
+        latent_mode && !shadow_field_enable[`MT_FIELD_MODE] ||
+        auto_mode && (!shadow_field_enable[`MT_FIELD_FLAGS] ||
+        `MT_REC_EMPTY_W + `MT_ECODE_W * int'(shadow_auto_max_cells) > int'(shadow_payload_cap));
+  end
+
+  // The status follows the shadow two cycles later, so the expected bits take two registers too,
+  // and are compared from the second cycle after reset
+  logic [1:0] checked_cycles;
+  logic [2:0] rules_reg;
+  logic [2:0] rules_expected;
+
+  always_ff @(posedge clk) begin
+    rules_reg      <= {payload_bad, setting_bad, mode_bad};
+    rules_expected <= rules_reg;
+    if (!rst_n) begin
+      checked_cycles <= '0;
+    end else if (checked_cycles != 2'd2) begin
+      checked_cycles <= checked_cycles + 1'b1;
+    end
+  end
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, check_mode_rule, clk, !rst_n || !reset_seen,
+                 checked_cycles == 2'd2)
+  check_mode_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      checked_cycles == 2'd2 |-> check_status[`MT_CHECK_MODE] == rules_expected[0])
+  else
+    $error(
+        "CHECK_STATUS bit 0 is %0b, the mode mask gives %0b",
+        check_status[`MT_CHECK_MODE],
+        rules_expected[0]
+    );
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, check_setting_rule, clk, !rst_n || !reset_seen,
+                 checked_cycles == 2'd2)
+  check_setting_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      checked_cycles == 2'd2 |-> check_status[`MT_CHECK_SETTING] == rules_expected[1])
+  else
+    $error(
+        "CHECK_STATUS bit 1 is %0b, the ranges give %0b",
+        check_status[`MT_CHECK_SETTING],
+        rules_expected[1]
+    );
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, check_payload_rule, clk, !rst_n || !reset_seen,
+                 checked_cycles == 2'd2)
+  check_payload_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      checked_cycles == 2'd2 |-> check_status[`MT_CHECK_PAYLOAD] == rules_expected[2])
+  else
+    $error(
+        "CHECK_STATUS bit 4 is %0b, the payload rules give %0b",
+        check_status[`MT_CHECK_PAYLOAD],
+        rules_expected[2]
+    );
+
 endmodule
 
-bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
+bind mt_cfg_rad mt_cfg_rad_checker #(
+    .MAX_LINKS(MAX_LINKS)
+) u_mt_cfg_rad_checker (
     .clk(clk),
     .rst_n(rst_n),
     .tok_valid(tok_valid),
@@ -176,7 +278,18 @@ bind mt_cfg_rad mt_cfg_rad_checker u_mt_cfg_rad_checker (
       cfg_field_enable,
       cfg_payload_cap
     }),
-    .buffer_group({cfg_buf_mode, cfg_buf_payload_cap}),
+    .buffer_group({cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells}),
     .buffer_mode(cfg_buf_mode),
-    .buf_discard(buf_discard)
+    .buf_discard(buf_discard),
+    .shadow_mode(shadow_mode),
+    .shadow_latent_width(shadow_latent_width),
+    .shadow_bc_n(shadow_bc_n),
+    .shadow_out_links(shadow_out_links),
+    .shadow_lock_n(shadow_lock_n),
+    .shadow_loss_n(shadow_loss_n),
+    .shadow_field_start(shadow_field_start),
+    .shadow_field_enable(shadow_field_enable),
+    .shadow_payload_cap(shadow_payload_cap),
+    .shadow_auto_max_cells(shadow_auto_max_cells),
+    .check_status(check_status)
 );

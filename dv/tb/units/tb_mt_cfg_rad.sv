@@ -36,12 +36,15 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_UPSET_CONFIG = 16'h001D;
   localparam logic [15:0] A_UPSET_CONTROL = 16'h001E;
   localparam logic [15:0] A_HEADER = 16'h010A;
+  localparam logic [15:0] A_FIELD_BASE = 16'h0120;
+  localparam logic [15:0] A_PAYLOAD_CAP = 16'h012E;
+  localparam logic [15:0] A_AUTO_MAX_CELLS = 16'h0130;
 
-  // Modes that pass the mode test in this build; codes 6 and 7 name no mode
+  // Modes that pass the mode test in this build
   localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
 
   function automatic logic mode_provided(input logic [2:0] mode);
-    return mode < 3'd6 && MODES_PROVIDED[mode];
+    return MODES_PROVIDED[mode];
   endfunction
 
   // CHECK_STATUS bit 0 for a mode
@@ -134,6 +137,7 @@ module tb_mt_cfg_rad;
   wire upset;
   wire [2:0] cfg_buf_mode;
   wire [8:0] cfg_buf_payload_cap;
+  wire [5:0] cfg_buf_auto_max_cells;
   wire buf_discard;
 
   mt_cfg_rad #(
@@ -141,56 +145,57 @@ module tb_mt_cfg_rad;
       .BUF_DEPTH(BUF_DEPTH),
       .ACC_W    (ACC_W)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .i2c_scl              (scl_drive),
-      .i2c_sda_in           (sda_pin),
-      .i2c_addr             (I2C_LOW),
-      .i2c_sda_oe           (i2c_sda_oe),
-      .tok_valid            (tok_valid),
-      .tok_commit           (tok_commit),
-      .phase                (phase),
-      .cnum_next            (cnum_next),
-      .tok_crossing_reset   (tok_crossing_reset),
-      .commit_fire          (commit_fire),
-      .ev_strobe_err        (ev_strobe_err),
-      .ev_fcmd_invalid      (ev_fcmd_invalid),
-      .ev_off_wrap          (ev_off_wrap),
-      .ev_tag_mismatch      (ev_tag_mismatch),
-      .link_locked          (link_locked),
-      .phase_locked         (phase_locked),
-      .orbit_count          (orbit_count),
-      .upset_control        (upset_control),
-      .cfg_link_enable      (cfg_link_enable),
-      .cfg_lock_n           (cfg_lock_n),
-      .cfg_loss_n           (cfg_loss_n),
-      .cfg_tag_offset       (cfg_tag_offset),
-      .cfg_gain             (cfg_gain),
-      .cfg_threshold        (cfg_threshold),
-      .cfg_select_bc_n      (cfg_select_bc_n),
-      .cfg_conv_weight      (cfg_conv_weight),
-      .cfg_conv_shift       (cfg_conv_shift),
-      .cfg_conv_topology    (cfg_conv_topology),
-      .cfg_dense_weight     (cfg_dense_weight),
-      .cfg_dense_scale      (cfg_dense_scale),
-      .cfg_dense_shift      (cfg_dense_shift),
-      .cfg_latent_width     (cfg_latent_width),
-      .cfg_dense_topology   (cfg_dense_topology),
-      .cfg_mode             (cfg_mode),
-      .cfg_pack_latent_width(cfg_pack_latent_width),
-      .cfg_pack_bc_n        (cfg_pack_bc_n),
-      .cfg_out_links        (cfg_out_links),
-      .cfg_train_count      (cfg_train_count),
-      .cfg_header           (cfg_header),
-      .cfg_idle_word        (cfg_idle_word),
-      .cfg_train_word       (cfg_train_word),
-      .cfg_field_start      (cfg_field_start),
-      .cfg_field_enable     (cfg_field_enable),
-      .cfg_payload_cap      (cfg_payload_cap),
-      .upset                (upset),
-      .cfg_buf_mode         (cfg_buf_mode),
-      .cfg_buf_payload_cap  (cfg_buf_payload_cap),
-      .buf_discard          (buf_discard)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .i2c_scl               (scl_drive),
+      .i2c_sda_in            (sda_pin),
+      .i2c_addr              (I2C_LOW),
+      .i2c_sda_oe            (i2c_sda_oe),
+      .tok_valid             (tok_valid),
+      .tok_commit            (tok_commit),
+      .phase                 (phase),
+      .cnum_next             (cnum_next),
+      .tok_crossing_reset    (tok_crossing_reset),
+      .commit_fire           (commit_fire),
+      .ev_strobe_err         (ev_strobe_err),
+      .ev_fcmd_invalid       (ev_fcmd_invalid),
+      .ev_off_wrap           (ev_off_wrap),
+      .ev_tag_mismatch       (ev_tag_mismatch),
+      .link_locked           (link_locked),
+      .phase_locked          (phase_locked),
+      .orbit_count           (orbit_count),
+      .upset_control         (upset_control),
+      .cfg_link_enable       (cfg_link_enable),
+      .cfg_lock_n            (cfg_lock_n),
+      .cfg_loss_n            (cfg_loss_n),
+      .cfg_tag_offset        (cfg_tag_offset),
+      .cfg_gain              (cfg_gain),
+      .cfg_threshold         (cfg_threshold),
+      .cfg_select_bc_n       (cfg_select_bc_n),
+      .cfg_conv_weight       (cfg_conv_weight),
+      .cfg_conv_shift        (cfg_conv_shift),
+      .cfg_conv_topology     (cfg_conv_topology),
+      .cfg_dense_weight      (cfg_dense_weight),
+      .cfg_dense_scale       (cfg_dense_scale),
+      .cfg_dense_shift       (cfg_dense_shift),
+      .cfg_latent_width      (cfg_latent_width),
+      .cfg_dense_topology    (cfg_dense_topology),
+      .cfg_mode              (cfg_mode),
+      .cfg_pack_latent_width (cfg_pack_latent_width),
+      .cfg_pack_bc_n         (cfg_pack_bc_n),
+      .cfg_out_links         (cfg_out_links),
+      .cfg_train_count       (cfg_train_count),
+      .cfg_header            (cfg_header),
+      .cfg_idle_word         (cfg_idle_word),
+      .cfg_train_word        (cfg_train_word),
+      .cfg_field_start       (cfg_field_start),
+      .cfg_field_enable      (cfg_field_enable),
+      .cfg_payload_cap       (cfg_payload_cap),
+      .upset                 (upset),
+      .cfg_buf_mode          (cfg_buf_mode),
+      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+      .buf_discard           (buf_discard)
   );
 
   // Reference model of the register map, written from the register tables
@@ -225,6 +230,7 @@ module tb_mt_cfg_rad;
       16'h010A: return 8'hFF;
       16'h012E: return 8'hFF;
       16'h012F: return 8'h01;
+      16'h0130: return 8'h3F;
       default:  return 8'h00;
     endcase
   endfunction
@@ -278,6 +284,12 @@ module tb_mt_cfg_rad;
   function automatic logic [8:0] m_cap();
     return {ref_mem[16'h012F][0], ref_mem[16'h012E]};
   endfunction
+  function automatic logic [5:0] m_auto_max();
+    return ref_mem[16'h0130][5:0];
+  endfunction
+  function automatic logic m_auto();
+    return m_mode() == 3'd6 || m_mode() == 3'd7;
+  endfunction
   function automatic logic [31:0] m_word(input logic [15:0] base);
     return {ref_mem[base+3], ref_mem[base+2], ref_mem[base+1], ref_mem[base]};
   endfunction
@@ -296,7 +308,7 @@ module tb_mt_cfg_rad;
     status[0] = !mode_provided(m_mode());
     status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
         m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
-        ref_mem[16'h0107][2:0] < 2;
+        ref_mem[16'h0107][2:0] < 2 || (m_auto() && m_auto_max() > 48);
     for (int k = 0; k < 7; k++) begin
       if (m_enable(k)) begin
         for (int b = int'(m_start(k)); b < int'(m_start(k)) + widths[k]; b++) begin
@@ -307,16 +319,16 @@ module tb_mt_cfg_rad;
       end
     end
     case (m_mode())
-      3'd0, 3'd5: pw = 16 * m_lw();
       3'd1: pw = m_cap();
       3'd2: pw = 13 * m_bc_n();
       3'd3: pw = 120;
       3'd4: pw = 336;
-      default: pw = 0;
+      default: pw = 16 * m_lw();
     endcase
     status[4] = !m_enable(6) || pw > int'(m_cap()) ||
         (m_mode() == 3'd1 && (!m_enable(5) || m_cap() < 69)) ||
-        ((m_mode() == 3'd0 || m_mode() == 3'd5) && !m_enable(2));
+        ((m_mode() == 3'd0 || m_mode() == 3'd5 || m_auto()) && !m_enable(2)) ||
+        (m_auto() && (!m_enable(3) || 69 + 7 * int'(m_auto_max()) > int'(m_cap())));
     return status;
   endfunction
 
@@ -339,13 +351,16 @@ module tb_mt_cfg_rad;
     for (int i = 0; i < 48; i++) v[12*i+:12] = {ref_mem[16'h0301+2*i][3:0], ref_mem[16'h0300+2*i]};
     return {v, m_bc_n()};
   endfunction
-  // The conv and dense groups hold of MODE only whether it is 5, above their weights
+  // The conv and dense groups hold of MODE only whether it is 5 or 7, above their weights
+  function automatic logic topology_b();
+    return m_mode() == 3'd5 || m_mode() == 3'd7;
+  endfunction
   function automatic logic [464:0] exp_conv();
     logic [431:0] w;
     logic [ 31:0] s;
     for (int i = 0; i < 216; i++) w[2*i+:2] = m_weight(16'h0400, i);
     for (int f = 0; f < 8; f++) s[4*f+:4] = ref_mem[16'h0440+f][3:0];
-    return {m_mode() == 3'd5, w, s};
+    return {topology_b(), w, s};
   endfunction
   function automatic logic [1156:0] exp_dense();
     logic [1023:0] w;
@@ -356,10 +371,10 @@ module tb_mt_cfg_rad;
       scale[4*j+:4] = ref_mem[16'h0580+j][3:0];
       shift[4*j+:4] = ref_mem[16'h0590+j][3:0];
     end
-    return {m_mode() == 3'd5, w, scale, shift, m_lw()};
+    return {topology_b(), w, scale, shift, m_lw()};
   endfunction
-  function automatic logic [11:0] exp_buffer();
-    return {m_mode(), m_cap()};
+  function automatic logic [17:0] exp_buffer();
+    return {m_mode(), m_cap(), m_auto_max()};
   endfunction
 
   // Packing table as the discard rule compares it: starts, enables and P
@@ -447,7 +462,7 @@ module tb_mt_cfg_rad;
   logic [464:0] m_conv;
   logic [1156:0] m_dense;
   logic [174:0] m_pack;
-  logic [11:0] m_buffer;
+  logic [17:0] m_buffer;
   logic [78:0] m_table;
   logic m_discard;
 
@@ -499,7 +514,7 @@ module tb_mt_cfg_rad;
     if (is_config(a)) return ref_mem[a];
     case (a)
       16'h0000: return 8'h4D;
-      16'h0001: return 8'h02;
+      16'h0001: return 8'h03;
       16'h0002: return 8'(MAX_LINKS);
       16'h0003: return 8'(BUF_DEPTH);
       16'h0004: return 8'(ACC_W);
@@ -587,10 +602,11 @@ module tb_mt_cfg_rad;
       if (dut_conv !== m_conv) fail("conv group");
       if (dut_dense !== m_dense) fail("dense group");
       if (dut_pack !== m_pack) fail("pack group");
-      if ({cfg_buf_mode, cfg_buf_payload_cap} !== m_buffer) fail("buffer group");
+      if ({cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells} !== m_buffer)
+        fail("buffer group");
 
       // Queue discard, judged against the copies before this cycle's loads
-      m_discard = m_line[POS_BUFFER-1] && m_buffer[11:9] == 3'd1 &&
+      m_discard = m_line[POS_BUFFER-1] && m_buffer[17:15] == 3'd1 &&
           (m_mode() != 3'd1 || exp_table() != m_table);
       if (buf_discard !== m_discard)
         fail($sformatf("buf_discard %b, expected %b", buf_discard, m_discard));
@@ -598,6 +614,7 @@ module tb_mt_cfg_rad;
       if (dut_shadow_pack !== exp_pack()) fail("settings shadow");
       if (dut_shadow_align !== exp_align()) fail("link shadow");
       if (dut.shadow_tag_offset !== exp_tag()) fail("tag shadow");
+      if (dut.shadow_auto_max_cells !== m_auto_max()) fail("AUTO_MAX_CELLS shadow");
 
       // Byte taken for a read
       if (cycle == capture_cycle) begin
@@ -945,7 +962,7 @@ module tb_mt_cfg_rad;
   task automatic test_ids_and_unmapped();
     reg_read(16'h0000, 5);
     expect_byte(0, 8'h4D, "ID");
-    expect_byte(1, 8'h02, "REVISION");
+    expect_byte(1, 8'h03, "REVISION");
     expect_byte(2, 8'(MAX_LINKS), "MAX_LINKS");
     expect_byte(3, 8'(BUF_DEPTH), "BUF_DEPTH");
     expect_byte(4, 8'(ACC_W), "ACC_W");
@@ -976,6 +993,11 @@ module tb_mt_cfg_rad;
     expect_byte(0, 8'h00, "CHECK_STATUS after reset");
     reg_read(A_HEADER, 1);
     expect_byte(0, 8'hA5, "HEADER after reset");
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(A_PAYLOAD_CAP, 4);
+    expect_byte(0, 8'd80, "PAYLOAD_CAP after reset");
+    expect_byte(2, 8'h00, "AUTO_MAX_CELLS after reset");
+    expect_byte(3, 8'h00, "unmapped 0x0131");
   endtask
 
   task automatic test_read_only_ignored();
@@ -988,7 +1010,7 @@ module tb_mt_cfg_rad;
     reg_write1(16'h2000, 8'h99);
     reg_read(16'h0000, 3);
     expect_byte(0, 8'h4D, "ID after a write");
-    expect_byte(1, 8'h02, "REVISION after a write");
+    expect_byte(1, 8'h03, "REVISION after a write");
     reg_read(A_COMMIT_STATUS, 1);
     expect_byte(0, 8'h00, "COMMIT_STATUS after a write");
     reg_read(16'h2000, 1);
@@ -1053,6 +1075,21 @@ module tb_mt_cfg_rad;
     expect_byte(14, 8'd80, "PAYLOAD_CAP low byte");
     reg_read(16'h0100, 11);
     check_shadow();
+
+    // AUTO_MAX_CELLS keeps bits 5:0, and the byte after it is unmapped
+    wbuf[0] = 8'hFF;
+    wbuf[1] = 8'hFF;
+    reg_write(A_AUTO_MAX_CELLS, 2);
+    reg_read(16'h012F, 3);
+    expect_byte(1, 8'h3F, "AUTO_MAX_CELLS after 0xFF");
+    expect_byte(2, 8'h00, "unmapped 0x0131 after a write");
+    if (dut.shadow_auto_max_cells !== 6'h3F) fail("AUTO_MAX_CELLS shadow after 0xFF");
+    reg_write1(A_AUTO_MAX_CELLS, 8'hAA);
+    reg_read(A_AUTO_MAX_CELLS, 1);
+    expect_byte(0, 8'h2A, "AUTO_MAX_CELLS after 0xAA");
+    reg_write1(A_AUTO_MAX_CELLS, 8'd0);
+    reg_read(A_AUTO_MAX_CELLS, 1);
+    expect_byte(0, 8'h00, "AUTO_MAX_CELLS after 0");
   endtask
 
   // One setting changed from the reset table, CHECK_STATUS read, setting restored
@@ -1074,8 +1111,8 @@ module tb_mt_cfg_rad;
     check_case(16'h0100, 8'd3, 8'h10 | mode_bit(3), "super cell mode, W = 120");
     check_case(16'h0100, 8'd4, 8'h10 | mode_bit(4), "repeater mode, W = 336");
     check_case(16'h0100, 8'd5, mode_bit(5), "encoder B mode, W = 80");
-    check_case(16'h0100, 8'd6, 8'h01, "mode code 6");
-    check_case(16'h0100, 8'd7, 8'h01, "mode code 7");
+    check_case(16'h0100, 8'd6, mode_bit(6), "automatic mode, W = 80, AUTO_MAX_CELLS 0");
+    check_case(16'h0100, 8'd7, mode_bit(7), "automatic B mode, W = 80, AUTO_MAX_CELLS 0");
     check_case(16'h0125, 8'h00, 8'h10 | mode_bit(0), "encoder mode without a mode field");
 
     // Encoder B has the payload rule of mode 0 and needs the mode field too
@@ -1086,15 +1123,38 @@ module tb_mt_cfg_rad;
     check_case(16'h0101, 8'd9, 8'h10 | mode_bit(5), "encoder B with latent width 9, W = 144");
     check_case(16'h012E, 8'd79, 8'h10 | mode_bit(5), "encoder B with P one below W");
 
-    // Codes that name no mode only need the payload field
+    // The automatic modes need the payload, mode and flags fields, W = 16 LW and the longest
+    // record they may choose, 69 + 7 AUTO_MAX_CELLS, within P, and AUTO_MAX_CELLS at most 48.
+    // The record pointer is not needed.
     reg_write1(16'h0100, 8'd6);
-    check_case(16'h012D, 8'h00, 8'h11, "mode code 6 without a payload field");
-    check_case(16'h0125, 8'h00, 8'h01, "mode code 6 without a mode field");
-    check_case(16'h0101, 8'd15, 8'h03, "mode code 6 with latent width 15");
+    check_case(16'h012D, 8'h00, 8'h10 | mode_bit(6), "automatic mode without a payload field");
+    check_case(16'h0125, 8'h00, 8'h10 | mode_bit(6), "automatic mode without a mode field");
+    check_case(16'h0127, 8'h00, 8'h10 | mode_bit(6), "automatic mode without a flags field");
+    check_case(16'h0101, 8'd15, 8'h12 | mode_bit(6), "automatic mode with latent width 15");
+    check_case(16'h0101, 8'd6, 8'h10 | mode_bit(6), "automatic mode with W = 96 over P");
+    check_case(A_AUTO_MAX_CELLS, 8'd1, mode_bit(6), "automatic mode, a record of 76 bits");
+    check_case(A_AUTO_MAX_CELLS, 8'd2, 8'h10 | mode_bit(6), "automatic mode, a record of 83 bits");
+    check_case(A_AUTO_MAX_CELLS, 8'd48, 8'h10 | mode_bit(6), "automatic mode, 48 cells");
+    check_case(A_AUTO_MAX_CELLS, 8'd49, 8'h12 | mode_bit(6), "automatic mode, 49 cells");
+    check_case(A_AUTO_MAX_CELLS, 8'hFF, 8'h12 | mode_bit(6), "automatic mode, 63 cells");
     reg_write1(16'h0100, 8'd7);
-    check_case(16'h0125, 8'h00, 8'h01, "mode code 7 without a mode field");
-    check_case(16'h012E, 8'd0, 8'h01, "mode code 7 with P = 0");
+    check_case(16'h0125, 8'h00, 8'h10 | mode_bit(7), "automatic B mode without a mode field");
+    check_case(16'h0127, 8'h00, 8'h10 | mode_bit(7), "automatic B mode without a flags field");
+    check_case(16'h012B, 8'h80, 8'h04 | mode_bit(7), "automatic B mode, pointer on the header");
+    check_case(A_AUTO_MAX_CELLS, 8'd49, 8'h12 | mode_bit(7), "automatic B mode, 49 cells");
+    check_case(A_AUTO_MAX_CELLS, 8'd1, mode_bit(7), "automatic B mode, a record of 76 bits");
+    reg_write1(16'h0101, 8'd3);
+    check_case(A_PAYLOAD_CAP, 8'd69, mode_bit(7), "automatic B mode, LW 3 and P = 69");
+    check_case(A_PAYLOAD_CAP, 8'd68, 8'h10 | mode_bit(7), "automatic B mode, LW 3 and P = 68");
+    reg_write1(16'h0101, 8'd5);
+
+    // Outside the automatic modes AUTO_MAX_CELLS is not checked
+    reg_write1(A_AUTO_MAX_CELLS, 8'd63);
     reg_write1(16'h0100, 8'd0);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "encoder mode with AUTO_MAX_CELLS 63");
+    check_case(16'h0100, 8'd5, mode_bit(5), "encoder B mode with AUTO_MAX_CELLS 63");
+    reg_write1(A_AUTO_MAX_CELLS, 8'd0);
     check_case(16'h0101, 8'd2, 8'h02, "latent width 2");
     check_case(16'h0101, 8'd3, 8'h00, "latent width 3");
     check_case(16'h0101, 8'd9, 8'h10, "latent width 9, W = 144");
@@ -1199,6 +1259,40 @@ module tb_mt_cfg_rad;
     reg_write1(16'h0100, 8'd0);
     reg_read(A_CHECK_STATUS, 1);
     expect_byte(0, 8'h00, "reset table after the payload rules");
+  endtask
+
+  // The longest record of the automatic modes at the edge of P on all six links: mode field at
+  // 0, flags at 3 and the payload at 7, the other fields off
+  task automatic test_auto_rules();
+    for (int k = 0; k < 7; k++) begin
+      wbuf[2*k]   = 8'd0;
+      wbuf[2*k+1] = 8'h00;
+    end
+    wbuf[2*`MT_FIELD_MODE+1] = 8'h80;
+    wbuf[2*`MT_FIELD_FLAGS] = 8'd3;
+    wbuf[2*`MT_FIELD_FLAGS+1] = 8'h80;
+    wbuf[2*`MT_FIELD_PAYLOAD] = 8'd7;
+    wbuf[2*`MT_FIELD_PAYLOAD+1] = 8'h80;
+    wbuf[14] = 8'd181;
+    wbuf[15] = 8'd0;
+    wbuf[16] = 8'd16;
+    reg_write(A_FIELD_BASE, 17);
+    reg_write1(16'h0103, 8'(MAX_LINKS));
+    reg_write1(16'h0100, 8'd7);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, mode_bit(7), "automatic B mode, 16 cells, P = 181");
+    check_case(A_AUTO_MAX_CELLS, 8'd17, 8'h10 | mode_bit(7), "automatic B mode, 17 cells, P = 181");
+    check_case(A_PAYLOAD_CAP, 8'd180, 8'h10 | mode_bit(7), "automatic B mode, 16 cells, P = 180");
+    check_case(A_PAYLOAD_CAP, 8'd185, mode_bit(7), "automatic B mode, P = 185 to the last bit");
+    check_case(A_PAYLOAD_CAP, 8'd186, 8'h08 | mode_bit(7),
+               "automatic B mode, P = 186 past the links");
+    check_case(16'h0100, 8'd6, mode_bit(6), "automatic mode, 16 cells, P = 181");
+    reg_write1(16'h0100, 8'd0);
+    check_case(16'h0127, 8'h00, 8'h00, "encoder mode without a flags field");
+    check_case(16'h0100, 8'd1, 8'h10 | mode_bit(1), "threshold-sum without a pointer");
+    restore_table();
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "reset table after the automatic rules");
   endtask
 
   task automatic test_wrong_address();
@@ -1721,6 +1815,22 @@ module tb_mt_cfg_rad;
       fail("buffer group after leaving threshold-sum");
     reg_write1(16'h0100, 8'd1);
     discard_case("entering threshold-sum again", 0);
+
+    // AUTO_MAX_CELLS is no part of the table, and the automatic modes leave threshold-sum
+    reg_write1(A_AUTO_MAX_CELLS, 8'd2);
+    discard_case("threshold-sum commit of a new AUTO_MAX_CELLS", 0);
+    if (cfg_buf_auto_max_cells !== 6'd2) fail("buffer group AUTO_MAX_CELLS in threshold-sum");
+    if (mode_provided(6)) begin
+      reg_write1(16'h0100, 8'd6);
+      discard_case("leaving threshold-sum for the automatic mode", 1);
+      if (cfg_buf_mode !== 3'd6 || cfg_buf_auto_max_cells !== 6'd2)
+        fail("buffer group after leaving threshold-sum for the automatic mode");
+      discard_case("automatic mode commit of identical values", 0);
+      reg_write1(16'h0100, 8'd1);
+      discard_case("entering threshold-sum from the automatic mode", 0);
+    end
+    reg_write1(A_AUTO_MAX_CELLS, 8'd0);
+    discard_case("threshold-sum commit of AUTO_MAX_CELLS 0", 0);
     reg_write1(16'h0100, 8'd5);
     discard_case("leaving threshold-sum for encoder B", 1);
     if (cfg_buf_mode !== 3'd5) fail("buffer group after leaving threshold-sum for encoder B");
@@ -1823,6 +1933,59 @@ module tb_mt_cfg_rad;
       fail("topology bits or mode not back to encoder A");
   endtask
 
+  // Automatic mode commits: AUTO_MAX_CELLS moves with the buffer group, and mode 7 sets the
+  // topology bits like mode 5
+  task automatic test_auto_commit();
+    int target;
+    int f;
+    logic [2:0] mode_before;
+    logic [7:0] status;
+    reg_write1(16'h0100, 8'd7);
+    reg_write1(A_AUTO_MAX_CELLS, 8'd1);
+    if (!mode_provided(7)) begin
+      refused_commit("automatic B mode, not provided in this build");
+      reg_write1(16'h0100, 8'd0);
+      reg_write1(A_AUTO_MAX_CELLS, 8'd0);
+      return;
+    end
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS of automatic B on the reset table");
+    target = number_at(cycle + 5000);
+    write_target(target);
+    arm();
+    f = token_cycle_of(target, cycle);
+    wait_until(f);
+    mode_before = cfg_mode;
+    for (int c = f; c <= f + POS_PACK + 1; c++) begin
+      wait_until(c);
+      if (cfg_conv_topology !== (c >= f + POS_CONV)) fail("conv topology bit off its position");
+      if (cfg_dense_topology !== (c >= f + POS_DENSE)) fail("dense topology bit off its position");
+      if (cfg_mode !== ((c >= f + POS_PACK) ? 3'd7 : mode_before))
+        fail("pack mode off its position");
+      if (cfg_buf_mode !== ((c >= f + POS_BUFFER) ? 3'd7 : mode_before))
+        fail("buffer mode off its position");
+      if (cfg_buf_auto_max_cells !== ((c >= f + POS_BUFFER) ? 6'd1 : 6'd0))
+        fail("AUTO_MAX_CELLS off its position");
+    end
+    read_status(status);
+    if (status !== 8'h02)
+      fail($sformatf("COMMIT_STATUS %02h after the automatic B commit", status));
+
+    // Mode 6 runs topology A
+    reg_write1(16'h0100, 8'd6);
+    commit_at(4000);
+    if (cfg_conv_topology !== 1'b0 || cfg_dense_topology !== 1'b0 || cfg_mode !== 3'd6 ||
+        cfg_buf_mode !== 3'd6)
+      fail("topology bits or mode after the automatic mode commit");
+
+    // And back to mode 0 with AUTO_MAX_CELLS 0
+    reg_write1(16'h0100, 8'd0);
+    reg_write1(A_AUTO_MAX_CELLS, 8'd0);
+    commit_at(4000);
+    if (cfg_mode !== 3'd0 || cfg_buf_auto_max_cells !== 6'd0)
+      fail("mode or AUTO_MAX_CELLS not back after the automatic mode commits");
+  endtask
+
   // A commit that fails the check changes no active copy, the topology bits included
   task automatic refused_commit(input string what);
     int target;
@@ -1830,11 +1993,13 @@ module tb_mt_cfg_rad;
     logic [174:0] pack_before;
     logic [464:0] conv_before;
     logic [1156:0] dense_before;
+    logic [17:0] buffer_before;
     reg_read(A_CHECK_STATUS, 1);
     if (rbuf[0] == 8'h00) fail({what, ": the shadow passes the check"});
     pack_before = dut_pack;
     conv_before = dut_conv;
     dense_before = dut_dense;
+    buffer_before = {cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells};
     target = number_at(cycle + 4000);
     write_target(target);
     arm();
@@ -1842,12 +2007,14 @@ module tb_mt_cfg_rad;
     if (dut_pack !== pack_before) fail({what, ": pack group moved"});
     if (dut_conv !== conv_before) fail({what, ": conv group moved"});
     if (dut_dense !== dense_before) fail({what, ": dense group moved"});
+    if ({cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells} !== buffer_before)
+      fail({what, ": buffer group moved"});
     read_status(status);
     if (status !== 8'h10) fail($sformatf("%s: COMMIT_STATUS %02h", what, status));
   endtask
 
-  // Refused commits: mode field disabled in either encoder mode, P below 16 LW in encoder B,
-  // and the two codes that name no mode
+  // Refused commits: mode field disabled in either encoder mode, P below 16 LW in encoder B, and
+  // the flags field, the longest record and AUTO_MAX_CELLS in the automatic modes
   task automatic test_refused_modes();
     reg_write1(A_HEADER, 8'h5C);
     reg_write1(16'h0400, 8'h3C);
@@ -1864,9 +2031,15 @@ module tb_mt_cfg_rad;
     refused_commit("encoder B with latent width 6 and P = 80");
     reg_write1(16'h0101, 8'd5);
     reg_write1(16'h0100, 8'd6);
-    refused_commit("mode code 6");
+    reg_write1(16'h0127, 8'h00);
+    refused_commit("automatic mode without a flags field");
+    reg_write1(16'h0127, 8'h80);
+    reg_write1(A_AUTO_MAX_CELLS, 8'd2);
+    refused_commit("automatic mode with a record of 83 bits over P = 80");
     reg_write1(16'h0100, 8'd7);
-    refused_commit("mode code 7");
+    reg_write1(A_AUTO_MAX_CELLS, 8'd49);
+    refused_commit("automatic B mode with AUTO_MAX_CELLS 49");
+    reg_write1(A_AUTO_MAX_CELLS, 8'd0);
     reg_write1(16'h0100, 8'd0);
     reg_read(A_CHECK_STATUS, 1);
     expect_byte(0, 8'h00, "CHECK_STATUS after the refused commits");
@@ -1903,7 +2076,7 @@ module tb_mt_cfg_rad;
     if (pick < 30) return 16'h0300 + 16'($urandom_range(0, 95));
     if (pick < 45) return 16'h0400 + 16'($urandom_range(0, 71));
     if (pick < 65) return 16'h0500 + 16'($urandom_range(0, 159));
-    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 47));
+    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 49));
     if (pick < 90) return 16'($urandom_range(0, 16'h0030));
     return 16'($urandom_range(0, 16'hFFFF));
   endfunction
@@ -1923,7 +2096,8 @@ module tb_mt_cfg_rad;
     end
     wbuf[14] = 8'd80;
     wbuf[15] = 8'd0;
-    reg_write(16'h0120, 16);
+    wbuf[16] = 8'd0;
+    reg_write(16'h0120, 17);
   endtask
 
   task automatic random_run();
@@ -1977,6 +2151,8 @@ module tb_mt_cfg_rad;
     test_check_table();
     $display("cycle %0d: payload_rules", cycle);
     test_payload_rules();
+    $display("cycle %0d: auto_rules", cycle);
+    test_auto_rules();
     $display("cycle %0d: wrong_address", cycle);
     test_wrong_address();
     $display("cycle %0d: abandoned_bytes", cycle);
@@ -2011,6 +2187,8 @@ module tb_mt_cfg_rad;
     test_buffer_discard();
     $display("cycle %0d: topology_commit", cycle);
     test_topology_commit();
+    $display("cycle %0d: auto_commit", cycle);
+    test_auto_commit();
     $display("cycle %0d: refused_modes", cycle);
     test_refused_modes();
     $display("cycle %0d: topology_upsets", cycle);

@@ -1,4 +1,4 @@
-+define+MT_MODES_PROVIDED=8'hFF
++define+MT_MODES_PROVIDED=8'h3F
 rtl/mt_dice_bit.v
 rtl/mt_tmr_reg.v
 rtl/mt_sync.v

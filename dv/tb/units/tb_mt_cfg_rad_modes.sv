@@ -1,4 +1,4 @@
-// The configuration unit testbench with every mode code below MT_MODES let through the mode check
+// The configuration unit testbench in a build whose mode mask leaves out the automatic modes
 module tb_mt_cfg_rad_modes;
 
   tb_mt_cfg_rad tb ();
