@@ -42,6 +42,7 @@ record header and length             select             58        59 (MT_TP_RECO
 frame fetch, record n-1 shifted in   buffer             47 to 57  58
 rows of record n-1 written           buffer             49 to 58
 frame share, room, frame outputs     buffer             58, 59    60 (MT_TP_PAYLOAD)
+record choice, checks and mask       buffer             59        60
 pointers, cut of record n            buffer             60, 61    62
 mode payload, flags, sum code        packer             58
 buffer fields joined, placement      packer             60 to 62
@@ -442,6 +443,10 @@ buf_payload             in  PAYLOAD_W    from the buffer, valid from position
                                          60
 buf_pointer             in  9            valid from position 60
 buf_trunc               in  1            valid from position 60
+buf_record              in  1            valid from position 60, the record
+                                         was chosen (modes 6 and 7)
+buf_record_cut          in  1            valid from position 60, the record
+                                         left as its header alone
 cfg_mode                in  3            pack group
 cfg_latent_width        in  4
 cfg_bc_n                in  5
@@ -470,6 +475,18 @@ buffer's bits and the record pointer field takes its pointer. In every other
 mode the pointer field is 0x1FF and the buffer's bits are ignored. The
 truncation flag comes from the buffer in every mode, because the first data
 frame after a discard is flagged even when it is no longer in threshold-sum.
+
+In modes 6 and 7 the packer takes the latents at 58 as in modes 0 and 5, and
+the buffer's registered choice decides at 60 what the frame carries. We call
+a frame with buf_record high in one of these modes a record frame. It takes
+the buffer's bits as its payload, 6 in the mode field and 0 in the record
+pointer field, and ORs buf_record_cut into the truncation flag. A latents frame
+keeps the latents, carries 0x1FF as its pointer and names its topology in the
+mode field, 0 in mode 6 and 5 in mode 7. The payload, the mode field and the
+pointer all follow the one flop, so a flip of buf_record swaps the whole frame
+between its two forms and never gives a record with a latents code. The
+selects sit in front of the log shifters at 60, beside the choice between the
+threshold-sum and the placed payload that was already there.
 
 Each field then has its own log shifter to its start bit, three shift bits a
 cycle at positions 60, 61 and 62. The placed fields are ORed and registered at
@@ -506,8 +523,11 @@ them. The prefix count, and with it the slide distances and the count, comes
 from count_map_reg. The map, and the slide's valid bits, come from map_reg.
 At 58 the record's count is the population count of packed_map_reg, taken
 on the same edge that writes the map into the record, and length_reg takes
-69 + 7 x packed_count_reg, the count chain's own count. The population count
-has the cycle to itself, since nothing else follows it in that stage.
+69 + 7 x packed_count_reg, the count chain's own count. cells_reg takes
+packed_count_reg itself, the occupancy on which the automatic modes choose
+between the record and the latents, so the choice needs no population count
+of its own. The population count has the cycle to itself, since nothing else
+follows it in that stage.
 
 Without an upset the two chains agree and the length is 69 + 7 x count. A
 flip in either chain, in the record's count or in length_reg leaves the count
@@ -539,6 +559,7 @@ packed_map_reg   47        map
 record_reg       58        map   record, count the population count of
                                  packed_map_reg
 length_reg       58        count 69 + 7 x packed_count_reg
+cells_reg        58        count packed_count_reg
 ================ ========= ===== ==============================================
 
 ======================= === ======== ===========================================
@@ -555,6 +576,8 @@ record                  out 405      the specification's record, bits above
 record_length           out 9        69 + 7 x the count chain's count, equal
                                      to 69 + 7 x count without an upset,
                                      valid from position 59
+record_cells            out 6        the count chain's count, valid from
+                                     position 59
 ======================= === ======== ===========================================
 
 Payload buffer (mt_payload_buffer)
@@ -656,6 +679,36 @@ taken. For example, with P = 80, 30 bits queued ahead of record n-1 and a
 record n-1 of 118 bits, frame n takes the 30 old bits and the first 50 bits of
 record n-1, and its pointer is 30.
 
+In modes 6 and 7 the buffer queues nothing. The decision at 58 treats them
+like any mode other than threshold-sum, so a commit into them discards the
+queue and their frames take no stream bits. Instead, record n goes whole into
+the payload of frame n at 59, the cycle in which the selector presents it.
+Four things are formed at 59, all from the record's registers and the buffer
+group:
+
+* the choice, record_cells <= cfg_buf_auto_max_cells, a 6-bit compare;
+* the checks, the same count and length compare as in threshold-sum mode
+  (disagree) and record_length > cfg_buf_payload_cap;
+* a mask of the bits below record_length, from the same kind of thermometer
+  as the take mask;
+* the payload select between the masked record and its header alone (crossing
+  number, link and strobe bits, count 0, empty map and bit 18 set).
+
+payload_reg loads the select in the automatic modes and the masked window in
+every other mode, and record_reg and record_cut_reg load the choice and the
+result of the checks. The packer reads all three at 60. The checks can only
+fail after an upset, because the table check keeps P at or above 69 + 7 x
+AUTO_MAX_CELLS, so a chosen record always fits. The choice, the mask and the
+two flops are datapath like the record, not triplicated, and a flip in one of
+them spoils its own frame only. The mask keeps a bit flipped above the
+record's length out of the frame, and the header select keeps a record that
+is too long for P inside the payload field.
+
+For example, with AUTO_MAX_CELLS 3 and P = 104, a crossing with two cells
+gives a record of 83 bits, buf_record high and buf_record_cut low. If a flip
+raises its count to 6, the length of 83 no longer agrees with 69 + 7 x 6, and
+the frame carries the 69-bit header with bit 18 set and buf_record_cut high.
+
 The list of record starts lives in mt_record_bounds and the cut of a record in
 mt_record_cut, both below the buffer. Control state is triplicated, each
 register an mt_tmr_reg. Widths are at the defaults.
@@ -700,6 +753,7 @@ Port                    Dir Width     Use
 tok_valid               in  L+1
 cfg_buf_mode            in  3         buffer group
 cfg_buf_payload_cap     in  9         buffer group, P
+cfg_buf_auto_max_cells  in  6         buffer group, AUTO_MAX_CELLS
 buf_discard             in  1         from the radiation unit, with
                                       tok_commit[57]
 pack_train              in  1         token at 58 carries an output link reset
@@ -707,19 +761,27 @@ frame_training          in  1         from the packer, with tok_valid[58]
 record                  in  405       from the selector, valid from position 59
 record_length           in  9         the length that the record's count must
                                       agree with
+record_cells            in  6         the count chain's count, read in modes
+                                      6 and 7
 buf_payload             out PAYLOAD_W valid from position 60, zero from the
-                                      bits taken up
+                                      bits taken up, or the whole record in
+                                      modes 6 and 7
 buf_pointer             out 9         record pointer, 0x1FF for none
 buf_trunc               out 1         truncation flag of the frame
+buf_record              out 1         the record was chosen (modes 6 and 7)
+buf_record_cut          out 1         the record left as its header alone
 upset                   out 1
 ======================= === ========= ==========================================
 
-Parameters MAX_LINKS and BUF_DEPTH set the RAM size. PAYLOAD_W is the widest
-payload next to the record pointer, min(32 MAX_LINKS - 9, 511), so 407 at the
-defaults. The packer reads the three outputs at position 60. In mt_conc the
-buffer's upset output is ORed with the packer's into one bit of upset_control,
-because the configuration unit counts a cycle with any of those bits high as
-one event.
+Parameters MAX_LINKS and BUF_DEPTH set the RAM size. PAYLOAD_W
+(MT_BUF_PAYLOAD_W) is the wider of two payloads: the stream's next to the
+record pointer, min(32 MAX_LINKS - 9, 511), and a whole record's next to the
+mode and flags fields, min(32 MAX_LINKS - 7, 511, 405). That gives 407 at the
+defaults, 121 at four links and 439 at fourteen. The RAM, the fetch window and
+the take mask are sized for the stream's width only. The packer reads the five
+outputs at position 60. In mt_conc the buffer's upset output is ORed with the
+packer's into one bit of upset_control, because the configuration unit counts
+a cycle with any of those bits high as one event.
 
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -746,12 +808,13 @@ upset_control           in  4        upset outputs of the reset
                                      synchronizer, time base, aligner, and
                                      packer with payload buffer
 cfg_*                   out          every active copy listed above
-cfg_conv_topology       out 1        conv group, MODE is 5, used from
+cfg_conv_topology       out 1        conv group, MODE is 5 or 7, used from
                                      position 37
-cfg_dense_topology      out 1        dense group, MODE is 5, used from
+cfg_dense_topology      out 1        dense group, MODE is 5 or 7, used from
                                      position 49
 cfg_buf_mode            out 3        buffer group, used from position 58
 cfg_buf_payload_cap     out 9
+cfg_buf_auto_max_cells  out 6        buffer group, AUTO_MAX_CELLS
 buf_discard             out 1        with tok_commit[57] when the commit
                                      leaves the threshold-sum mode or keeps
                                      it and changes P or the field table
@@ -761,11 +824,11 @@ Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
 
 The two encoder topologies share the weight bits, so the convolution and dense
 engines must know which one the weights of a crossing belong to. We give each
-of their groups one more mt_dice_bit, loaded with (MODE == 5) together with the
-group's weights. The conv engine therefore switches to topology B at position
-37 of the commit's target token and the dense unit at position 49, each on the
-crossing whose weights change, while the packer takes the new MODE at 58. The
-bit sits in its group's row of cells, so the group's mismatch and
+of their groups one more mt_dice_bit, loaded with (MODE == 5 or 7) together
+with the group's weights. The conv engine therefore switches to topology B at
+position 37 of the commit's target token and the dense unit at position 49,
+each on the crossing whose weights change, while the packer takes the new MODE
+at 58. The bit sits in its group's row of cells, so the group's mismatch and
 UPSET_CONFIG_COUNT cover it like any weight bit. It resets to 0, because MODE
 resets to the encoder (mode 0).
 
@@ -779,12 +842,22 @@ the mode field tells the back end which network made the latents. Without
 that rule a commit to mode 5 that is delayed or rejected would leave frames of
 one network read as the other's. For example, the reset table with the mode
 field disabled reads CHECK_STATUS 0x10 in mode 0 and in mode 5, and the same
-table in best-choice with N = 6 reads 0x00. Codes 6 and 7 set bit 0 and need
-only the payload field.
+table in best-choice with N = 6 reads 0x00.
 
-The queue discard compares the buffer group's mode with threshold-sum and
-nothing else. A commit from threshold-sum to mode 5 therefore discards the
-queue as any other exit does.
+Modes 6 and 7 have W = 16 LW too and need the mode field as well. They also
+need the flags field, and 69 + 7 x AUTO_MAX_CELLS within P, which costs a
+multiply by the constant 7 and a 10-bit compare in the first stage.
+AUTO_MAX_CELLS above 48 sets bit 1 in these modes only. The reset table reads
+0x00 in mode 6 with AUTO_MAX_CELLS 0 or 1, and 0x10 with 2, whose record of
+83 bits is longer than P = 80. Every code names a mode in this release, so bit
+0 stays 0 unless a build closes a mode in MT_MODES_PROVIDED.
+
+AUTO_MAX_CELLS sits in the settings page at 0x0130, in the buffer group only,
+since the buffer alone makes the choice. The queue discard compares the buffer
+group's mode with threshold-sum and nothing else, and it looks at P and the
+field table but not at AUTO_MAX_CELLS. A commit from threshold-sum to mode 5,
+6 or 7 therefore discards the queue as any other exit does, and one that
+changes only AUTO_MAX_CELLS discards nothing.
 
 The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
 synchronizer and a glitch filter that takes a new level after three equal

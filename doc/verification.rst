@@ -310,11 +310,13 @@ mt_normalizer_checker                mt_normalizer
 mt_conv_engine_checker               mt_conv_engine
 mt_dense_quant_checker               mt_dense_quant
 mt_packer_checker                    mt_packer
-mt_threshold_sel_checker             mt_threshold_sel (record count, length)
-mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts, rows)
+mt_threshold_sel_checker             mt_threshold_sel (record count, length, cells)
+mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts, rows,
+                                     whole records of modes 6 and 7)
 mt_best_choice_checker               mt_best_choice (ranks, sorted pairs)
 mt_stc_repeater_checker              mt_stc_repeater
-mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions)
+mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions,
+                                     CHECK_STATUS bits 0, 1 and 4 from the shadow)
 mt_cfg_regs_checker                  mt_cfg_regs (write path)
 mt_commit_ctrl_checker               mt_commit_ctrl (commit machine)
 mt_i2c_target_checker                mt_i2c_target
@@ -997,6 +999,12 @@ the deliberate test bugs                        the team's simulator            
 reference model, encoder checks,                Python                                    none
 register header
 =============================================== ========================================= ==========================
+
+``tb_mt_cfg_rad_modes`` builds the configuration unit's testbench with
+MT_MODES_PROVIDED set to 0x3F, which closes the automatic modes. The release
+provides every mode, so this build is the only one in which CHECK_STATUS bit 0
+is set and the mode mask refuses a commit. Its other cases repeat those of
+``tb_mt_cfg_rad`` with modes 6 and 7 refused.
 
 Every checker that is bound into the block checks in Verilator as well, since
 none of them uses a sequence operator that Verilator 5.052 leaves unchecked
