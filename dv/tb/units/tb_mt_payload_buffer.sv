@@ -1373,7 +1373,8 @@ module tb_mt_payload_buffer;
           0, 6
       ))
         0: plan_commit(MODE_THRESHOLD, cap, 1'b0);
-        1: plan_commit(MODE_THRESHOLD, plan_cap, 1'b1);
+        // A new table at the same P, unless P came from an automatic mode's wider table
+        1: plan_commit(MODE_THRESHOLD, plan_cap < P_MAX ? plan_cap : P_MAX, 1'b1);
         2: plan_commit(MODE_ENCODER, cap, 1'b0);
         3:
         plan_auto($urandom_range(0, 1) ? MODE_AUTO : MODE_AUTO_B, $urandom_range(
