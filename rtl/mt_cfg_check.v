@@ -18,7 +18,7 @@ module mt_cfg_check #(
     input  wire [`MT_FIELDS*`MT_START_W-1:0] field_start,
     input  wire [            `MT_FIELDS-1:0] field_enable,
     input  wire [             `MT_CAP_W-1:0] payload_cap,
-    input  wire [         `MT_AUTO_MAX_W-1:0] auto_max_cells,
+    input  wire [        `MT_AUTO_MAX_W-1:0] auto_max_cells,
     output wire [    `MT_CHECK_STATUS_W-1:0] check_status,
     output wire                              check_ok,
     output wire                              upset
@@ -50,7 +50,8 @@ module mt_cfg_check #(
 
   // Codes from MT_MODES up stay unprovided whatever the define says
   localparam MODE_CODES = 1 << `MT_MODE_W;
-  localparam [MODE_CODES-1:0] MODES_BUILT = ~({MODE_CODES{1'b1}} << `MT_MODES);
+  localparam [MODE_CODES:0] MODES_BUILT_WIDE = ~({(MODE_CODES + 1) {1'b1}} << `MT_MODES);
+  localparam [MODE_CODES-1:0] MODES_BUILT = MODES_BUILT_WIDE[MODE_CODES-1:0];
   localparam [MODE_CODES-1:0] MODES_PROVIDED = `MT_MODES_PROVIDED & MODES_BUILT;
 
   localparam [`MT_LW_W-1:0] LW_MIN = `MT_LW_MIN;

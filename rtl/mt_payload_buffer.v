@@ -23,13 +23,13 @@ module mt_payload_buffer #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input  wire [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
-    input  wire [                        `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
+    input  wire [                       `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     input  wire                                             buf_discard,
     input  wire                                             pack_train,
     input  wire                                             frame_training,
     input  wire [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input  wire [                          `MT_START_W-1:0] record_length,
-    input  wire [                       `MT_REC_COUNT_W-1:0] record_cells,
+    input  wire [                      `MT_REC_COUNT_W-1:0] record_cells,
     output wire [                            PAYLOAD_W-1:0] buf_payload,
     output wire [                        `MT_POINTER_W-1:0] buf_pointer,
     output wire                                             buf_trunc,
@@ -576,15 +576,15 @@ module mt_payload_buffer #(
   // It leaves as its header alone, with no cells and its own truncation bit, so that a back end
   // never reads energies that are not there. The choice is datapath like the record: a flip in it
   // spoils this frame only.
-  wire                auto_mode;
-  wire                choose_record;
-  wire                record_long;
-  wire                record_bad;
-  reg  [ WHOLE_W-1:0] length_mask;
-  wire [ WHOLE_W-1:0] whole_record;
-  wire [ WHOLE_W-1:0] header_record;
-  wire [ WHOLE_W-1:0] auto_payload;
-  integer             length_index;
+  wire                  auto_mode;
+  wire                  choose_record;
+  wire                  record_long;
+  wire                  record_bad;
+  reg     [WHOLE_W-1:0] length_mask;
+  wire    [WHOLE_W-1:0] whole_record;
+  wire    [WHOLE_W-1:0] header_record;
+  wire    [WHOLE_W-1:0] auto_payload;
+  integer               length_index;
 
   assign auto_mode = (cfg_buf_mode == `MT_MODE_AUTO) | (cfg_buf_mode == `MT_MODE_AUTO_B);
   assign choose_record = record_cells <= cfg_buf_auto_max_cells;

@@ -23,7 +23,7 @@ module mt_threshold_sel (
     input  wire                                             pack_strobe_err,
     output wire [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     output wire [                          `MT_START_W-1:0] record_length,
-    output wire [                       `MT_REC_COUNT_W-1:0] record_cells
+    output wire [                      `MT_REC_COUNT_W-1:0] record_cells
 );
 
   localparam CELLS = `MT_CELLS;
