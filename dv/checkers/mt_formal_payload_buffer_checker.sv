@@ -1,4 +1,5 @@
-// Payload buffer bound, truncation and order, the twins of the buffer's proofs
+// Payload buffer bound, truncation, order and the whole records of the automatic modes, the twins
+// of the buffer's proofs
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -12,13 +13,17 @@ module mt_formal_payload_buffer_checker #(
     input logic [                                  `MT_L:0] tok_valid,
     input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic [                        `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     input logic                                             buf_discard,
     input logic                                             pack_train,
     input logic                                             frame_training,
     input logic [`MT_REC_EMPTY_W+`MT_CELLS*`MT_ECODE_W-1:0] record,
     input logic [                          `MT_START_W-1:0] record_length,
+    input logic [                       `MT_REC_COUNT_W-1:0] record_cells,
     input logic [                            PAYLOAD_W-1:0] buf_payload,
     input logic                                             buf_trunc,
+    input logic                                             buf_record,
+    input logic                                             buf_record_cut,
     input logic [                                OCC_W-1:0] occupancy,
     input logic                                             append,
     input logic [                      `MT_REC_COUNT_W-1:0] cut,
@@ -190,6 +195,79 @@ module mt_formal_payload_buffer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tok_valid[OUT_POS] && expect_flag |-> buf_trunc)
   else $error("queued bits discarded without the truncation flag");
 
+  // Automatic modes: the frame's own record whole, zero above its length, or its header alone with
+  // no cells and its own truncation bit when its count and length disagree or it is longer than P.
+  // The record is chosen when its cell count is at most the limit, and never outside these modes
+  // or before the first frame after reset. Nothing is queued.
+  logic                 auto_mode;
+  logic                 whole_ok;
+  logic [PAYLOAD_W-1:0] whole_payload;
+  logic [PAYLOAD_W-1:0] expect_whole;
+  logic                 expect_record;
+  logic                 expect_cut;
+  logic                 frame_auto;
+  logic                 decided_auto;
+
+  assign auto_mode = cfg_buf_mode == `MT_MODE_AUTO || cfg_buf_mode == `MT_MODE_AUTO_B;
+  assign whole_ok = int'(record_length) == EMPTY_W + ECODE_W * int'(record[CNUM_W+:COUNT_W]) &&
+      record_length <= cfg_buf_payload_cap;
+
+  always_comb begin
+    whole_payload = '0;
+    if (whole_ok) begin
+      for (int index = 0; index < PAYLOAD_W && index < RECORD_W; index++) begin
+        if (index < int'(record_length)) begin
+          whole_payload[index] = record[index];
+        end
+      end
+    end else begin
+      whole_payload[CNUM_W-1:0] = record[CNUM_W-1:0];
+      whole_payload[TRUNC_BIT] = 1'b1;
+      whole_payload[TRUNC_BIT+2:TRUNC_BIT+1] = record[TRUNC_BIT+2:TRUNC_BIT+1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_record <= 1'b0;
+      expect_cut <= 1'b0;
+      frame_auto <= 1'b0;
+      decided_auto <= 1'b0;
+    end else begin
+      if (tok_valid[DECIDE_POS]) begin
+        decided_auto <= auto_mode;
+      end
+      if (tok_valid[DRAIN_POS]) begin
+        expect_whole <= whole_payload;
+        expect_record <= auto_mode && record_cells <= cfg_buf_auto_max_cells;
+        expect_cut <= !whole_ok;
+        frame_auto <= auto_mode;
+      end
+    end
+  end
+
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_record_choice, clk,
+                 !rst_n || !reset_seen, expect_record)
+  a_formal_record_choice :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      buf_record == expect_record && buf_record_cut == expect_cut)
+  else $error("record choice %0b and cut %0b, expected %0b and %0b", $sampled(buf_record),
+              $sampled(buf_record_cut), $sampled(expect_record), $sampled(expect_cut));
+
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_whole_record, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS] && frame_auto)
+  a_formal_whole_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS] && frame_auto |-> buf_payload == expect_whole)
+  else $error("whole record payload %h, expected %h", $sampled(buf_payload), $sampled(expect_whole));
+
+  `MT_ANTECEDENT(mt_formal_payload_buffer_checker, a_formal_auto_queue_empty, clk,
+                 !rst_n || !reset_seen, tok_valid[OUT_POS+1] && decided_auto)
+  a_formal_auto_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tok_valid[OUT_POS+1] && decided_auto |-> occupancy == '0)
+  else $error("occupancy %0d in an automatic mode", $sampled(occupancy));
+
 endmodule
 
 bind mt_payload_buffer mt_formal_payload_buffer_checker #(
@@ -202,13 +280,17 @@ bind mt_payload_buffer mt_formal_payload_buffer_checker #(
     .tok_valid          (tok_valid),
     .cfg_buf_mode       (cfg_buf_mode),
     .cfg_buf_payload_cap(cfg_buf_payload_cap),
+    .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
     .buf_discard        (buf_discard),
     .pack_train         (pack_train),
     .frame_training     (frame_training),
     .record             (record),
     .record_length      (record_length),
+    .record_cells       (record_cells),
     .buf_payload        (buf_payload),
     .buf_trunc          (buf_trunc),
+    .buf_record         (buf_record),
+    .buf_record_cut     (buf_record_cut),
     .occupancy          (occupancy),
     .append             (append),
     .cut                (cut),

@@ -1,5 +1,5 @@
 // A table that mt_cfg_check passes places no two fields on one bit and every field inside the
-// links, and the mode and payload bits follow the rules of the packing table check in every mode
+// links, and the mode, setting and payload bits follow the packing table check in every mode
 `include "mt_defs.vh"
 
 module cfg_check_harness #(
@@ -15,7 +15,8 @@ module cfg_check_harness #(
     input logic [            `MT_LOSS_W-1:0]     loss_n,
     input logic [`MT_FIELDS*`MT_START_W-1:0]     field_start,
     input logic [            `MT_FIELDS-1:0]     field_enable,
-    input logic [             `MT_CAP_W-1:0]     payload_cap
+    input logic [             `MT_CAP_W-1:0]     payload_cap,
+    input logic [         `MT_AUTO_MAX_W-1:0]     auto_max_cells
 );
 
   localparam int FIELDS = `MT_FIELDS;
@@ -23,7 +24,7 @@ module cfg_check_harness #(
   // Room for a field starting at the last start position with the widest width
   localparam int MAP_W = 1024;
   localparam int SETTINGS_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W +
-      `MT_RUN_W + `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W;
+      `MT_RUN_W + `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W + `MT_AUTO_MAX_W;
 
   logic [`MT_CHECK_STATUS_W-1:0] check_status;
   logic                          check_ok;
@@ -43,6 +44,7 @@ module cfg_check_harness #(
       .field_start (field_start),
       .field_enable(field_enable),
       .payload_cap (payload_cap),
+      .auto_max_cells(auto_max_cells),
       .check_status(check_status),
       .check_ok    (check_ok),
       .upset       (upset)
@@ -80,7 +82,16 @@ module cfg_check_harness #(
   logic                  started;
 
   assign settings = {
-    mode, latent_width, bc_n, out_links, lock_n, loss_n, field_start, field_enable, payload_cap
+    mode,
+    latent_width,
+    bc_n,
+    out_links,
+    lock_n,
+    loss_n,
+    field_start,
+    field_enable,
+    payload_cap,
+    auto_max_cells
   };
 
   initial started = 1'b0;
@@ -102,31 +113,41 @@ module cfg_check_harness #(
     end
   end
 
-  // Payload rule, written out per mode code; codes 6 and 7 name no mode
+  // Rules written out per mode code. Every code names a mode, 6 and 7 the automatic ones.
   logic [10:0] payload_width;
-  logic        encoder_mode;
+  logic [10:0] longest_record;
+  logic        latent_mode;
+  logic        auto_mode;
+  logic        setting_rule_broken;
   logic        payload_rule_broken;
 
   always @(*) begin
     case (mode)
-      3'd0, 3'd5: payload_width = 11'd16 * 11'(latent_width);
       3'd1: payload_width = 11'(payload_cap);
       3'd2: payload_width = 11'd13 * 11'(bc_n);
       3'd3: payload_width = 11'd120;
       3'd4: payload_width = 11'd336;
-      default: payload_width = 11'd0;
+      default: payload_width = 11'd16 * 11'(latent_width);
     endcase
   end
 
-  assign encoder_mode = (mode == 3'd0) || (mode == 3'd5);
+  assign auto_mode = (mode == 3'd6) || (mode == 3'd7);
+  assign latent_mode = (mode == 3'd0) || (mode == 3'd5) || auto_mode;
+  assign longest_record = 11'd69 + 11'd7 * 11'(auto_max_cells);
+
+  assign setting_rule_broken = latent_width < 4'd3 || latent_width > 4'd9 ||
+      bc_n < 5'd1 || bc_n > 5'd16 || out_links < 4'd1 || out_links > 4'(MAX_LINKS) ||
+      lock_n < 3'd1 || loss_n < 3'd2 || (auto_mode && auto_max_cells > 6'd48);
   assign payload_rule_broken = !field_enable[`MT_FIELD_PAYLOAD] ||
       (payload_width > 11'(payload_cap)) ||
       ((mode == 3'd1) && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 9'd69)) ||
-      (encoder_mode && !field_enable[`MT_FIELD_MODE]);
+      (latent_mode && !field_enable[`MT_FIELD_MODE]) ||
+      (auto_mode && (!field_enable[`MT_FIELD_FLAGS] || longest_record > 11'(payload_cap)));
 
   always @(posedge clk) begin
     if (started && rst_n && settled == 2'd2) begin
-      assert (check_status[`MT_CHECK_MODE] == (mode > 3'd5));
+      assert (!check_status[`MT_CHECK_MODE]);
+      assert (check_status[`MT_CHECK_SETTING] == setting_rule_broken);
       assert (check_status[`MT_CHECK_PAYLOAD] == payload_rule_broken);
     end
   end

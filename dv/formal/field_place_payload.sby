@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . mt_field_place.v field_place_harness.sv --top field_place_harness -G VALUE_W=119
+read_slang -I . mt_field_place.v field_place_harness.sv --top field_place_harness -G VALUE_W=128
 prep -top field_place_harness
 
 [files]

@@ -18,6 +18,7 @@ module payload_buffer_order_harness #(
     input logic                                             token_start,
     input logic [                           `MT_MODE_W-1:0] cfg_buf_mode,
     input logic [                            `MT_CAP_W-1:0] cfg_buf_payload_cap,
+    input logic [                        `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
     input logic                                             discard,
     input logic                                             output_reset,
     input logic                                             training,
@@ -41,7 +42,8 @@ module payload_buffer_order_harness #(
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int RECORD_POS = `MT_TP_RECORD;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
-  localparam int PAYLOAD_W = MAX_LINKS * `MT_LINK_W - `MT_POINTER_W;
+  localparam int PAYLOAD_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
+  localparam int BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
   localparam int TAKE_W = `MT_CAP_W;
   localparam int OCC_W = $clog2(BUF_DEPTH * ((1 << `MT_CAP_W) - 1) + 1);
   // The rows hold exactly 2^ADDRESS_W bits at this size
@@ -108,9 +110,11 @@ module payload_buffer_order_harness #(
     end
   end
 
-  logic [PAYLOAD_W-1:0] buf_payload;
+  logic [BUF_PAYLOAD_W-1:0] buf_payload;
   logic [`MT_POINTER_W-1:0] buf_pointer;
   logic buf_trunc;
+  logic buf_record;
+  logic buf_record_cut;
   logic upset;
 
   mt_payload_buffer #(
@@ -122,14 +126,18 @@ module payload_buffer_order_harness #(
       .tok_valid          (tok_valid),
       .cfg_buf_mode       (cfg_buf_mode),
       .cfg_buf_payload_cap(cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
       .buf_discard        (tok_valid[DECIDE_POS-1] && discard),
       .pack_train         (tok_valid[DECIDE_POS] && output_reset),
       .frame_training     (tok_valid[DECIDE_POS] && training),
       .record             (record),
       .record_length      (record_length),
+      .record_cells       (record_count),
       .buf_payload        (buf_payload),
       .buf_pointer        (buf_pointer),
       .buf_trunc          (buf_trunc),
+      .buf_record         (buf_record),
+      .buf_record_cut     (buf_record_cut),
       .upset              (upset)
   );
 
@@ -242,8 +250,8 @@ module payload_buffer_order_harness #(
   end
 
   // Settings held from reset on, a capacity the configuration check accepts
-  logic [`MT_MODE_W+`MT_CAP_W-1:0] settings;
-  logic [`MT_MODE_W+`MT_CAP_W-1:0] settings_before;
+  logic [`MT_MODE_W+`MT_CAP_W+`MT_AUTO_MAX_W-1:0] settings;
+  logic [`MT_MODE_W+`MT_CAP_W+`MT_AUTO_MAX_W-1:0] settings_before;
   logic [2*`MT_START_W-1:0] bits_before;
   logic started;
 
@@ -258,7 +266,7 @@ module payload_buffer_order_harness #(
     end
   end
 
-  assign settings = {cfg_buf_mode, cfg_buf_payload_cap};
+  assign settings = {cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells};
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -329,7 +337,10 @@ module payload_buffer_order_harness #(
         if (!QUEUE_ONLY && chosen && chosen_known && in_queue && OCC_W'(ADDRESS_W'(pick_place - head)) < take) begin
           assert (buf_payload[pick_place-head] == chosen_value);
         end
-        if (!QUEUE_ONLY && OCC_W'(zero_bit) >= take) begin
+        // The automatic modes send the crossing's own record instead, which the buffer's other
+        // harness checks
+        if (!QUEUE_ONLY && OCC_W'(zero_bit) >= take && cfg_buf_mode != `MT_MODE_AUTO &&
+            cfg_buf_mode != `MT_MODE_AUTO_B) begin
           assert (!buf_payload[zero_bit]);
         end
         assert (u_buffer.take == TAKE_W'(take));
