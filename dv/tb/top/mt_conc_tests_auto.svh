@@ -172,9 +172,10 @@
 
     function void show_record_frame(string what, longint at, mt_tb_config layout, bit [FRAME_BITS-1:0] frame);
       $display("%s: frame at cycle %0d:%s", what, at, frame_text(frame));
-      $display("%s:   mode field %0d, flags %01h, module sum code %02h, record crossing %0d, count %0d, bits 18 to 20 %0d%0d%0d, map %012h, payload bits from %0d on %s",
+      $display("%s:   mode field %0d, flags %01h, module sum code %s, record crossing %0d, count %0d, bits 18 to 20 %0d%0d%0d, map %012h, payload bits from %0d on %s",
                what, layout.field_value(frame, `MT_FIELD_MODE), layout.field_value(frame, `MT_FIELD_FLAGS),
-               layout.field_enable[`MT_FIELD_SUM] ? layout.field_value(frame, `MT_FIELD_SUM) : 0,
+               layout.field_enable[`MT_FIELD_SUM] ? $sformatf("%02h", layout.field_value(frame, `MT_FIELD_SUM)) :
+               "(field disabled)",
                payload_bits(layout, frame, 0, `MT_CNUM_W), payload_bits(layout, frame, `MT_CNUM_W, `MT_REC_COUNT_W),
                frame[layout.field_start[`MT_FIELD_PAYLOAD]+18], frame[layout.field_start[`MT_FIELD_PAYLOAD]+19],
                frame[layout.field_start[`MT_FIELD_PAYLOAD]+20], frame_map(layout, frame),
