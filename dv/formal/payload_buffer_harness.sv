@@ -7,8 +7,8 @@ module payload_buffer_harness #(
     parameter int MAX_LINKS = 4,
     parameter int BUF_DEPTH = 4,
     parameter bit ROWS_ONLY = 1'b0,
-    // 1: the automatic modes alone, with any record length, for an unbounded proof of the whole
-    // record path
+    // 1: the record choice and the whole records of the automatic modes alone, with any record
+    // length and count, for an unbounded proof
     parameter bit WHOLE_ONLY = 1'b0
 ) (
     input logic                                             clk,
@@ -157,8 +157,6 @@ module payload_buffer_harness #(
     if (!WHOLE_ONLY) begin
       assume (next_record[CNUM_W+:COUNT_W] <= `MT_CELLS);
       assume ((next_length_flip & (next_length_flip - 1'b1)) == '0);
-    end else begin
-      assume (auto_mode);
     end
     assume (cfg_buf_payload_cap >= `MT_REC_EMPTY_W);
     assume (cfg_buf_payload_cap <= (auto_mode ? WHOLE_W : STREAM_W));
@@ -207,7 +205,7 @@ module payload_buffer_harness #(
   end
 
   always @(posedge clk) begin
-    if (!ROWS_ONLY && started && rst_n) begin
+    if (WHOLE_ONLY && started && rst_n) begin
       assert (buf_record == expect_record);
       assert (buf_record_cut == expect_cut);
       if (tok_valid[OUT_POS] && frame_auto) begin

@@ -16,13 +16,13 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
 # Longest first, so the workers finish close together
 PROOFS = [
+    "field_place_frame",
     "payload_buffer_order",
     "strobe_ports",
     "payload_buffer_order_queue",
     "link_lock",
     "payload_buffer",
     "field_place_payload",
-    "field_place_frame",
     "payload_buffer_rows",
     "payload_buffer_whole",
     "voter_readers",
