@@ -1657,52 +1657,69 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
 ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run, with
-``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
-of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
-(162 s) and the packer's widest field (111 s). The run times below are from it,
-except those of ``payload_buffer_rows`` and ``voter_readers``, which come from a
-run with ``FORMAL_JOBS=2``. A later run in CI on a clean clone, with the
-default three jobs beside ``make test``, passed all 18 proofs and checks in
-394 s.
+1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
+``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
+other jobs kept the load average of the 8-core machine at about 20 to 25,
+passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
+Most of it went to the packer's frame proof (466 s, whose base case and
+induction step run side by side), the buffer's bounded proofs (172 s and
+163 s) and the table check (101 s). The run times below are from it.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
 ========================== ====================== ======================================== ============= ========= ========
-strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    38 s
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    21 s
                                                   after each token start of the time base,
                                                   and at no other time, across resets
-strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    60 s
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    52 s
                                                   m_link_strobe is high exactly L cycles
                                                   after each crossing that the port
                                                   checker accepts from the pins, and at
                                                   no other time
-time_base_tokens           mt_time_base           every token started at position 0        induction     proved    8 s
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved    3 s
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    49 s
-                           (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    101 s
+                           (MAX_LINKS 4)          no two enabled fields share a bit and    6 steps
                                                   every enabled field ends inside the
-                                                  enabled links
-field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    6 s
+                                                  enabled links, and the mode, setting
+                                                  and payload bits follow the rules of
+                                                  every mode code, 6 and 7 included
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
-field_place_payload        mt_field_place         the same for the widest payload at       induction     proved    111 s
-                           (119-bit value)        MAX_LINKS 4
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    201 s
+field_place_mode           mt_field_place (3-bit  the same for the mode field              induction     proved    2 s
+                           value)
+field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
+                           (128-bit value)        MAX_LINKS 4
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    466 s
+                           4)                     enabled field of a data frame holds its  8 steps
+                                                  own value at its start bits in every
+                                                  mode, with the mode field, record
+                                                  pointer, truncation flag and payload of
+                                                  modes 6 and 7 as the buffer's choice
+                                                  gives them
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    6 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    12 s
+                           (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
+                           BUF_DEPTH 4)           header alone when the record is bad,
+                                                  nothing is queued and no frame is
+                                                  flagged, and the record is chosen only
+                                                  there and exactly when its cell count
+                                                  is at most AUTO_MAX_CELLS
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    103 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    163 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    29 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    20 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -1711,7 +1728,7 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    162 s
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    95 s
                                                   crossings in a row while the link
                                                   searches gives lock in the last of them
 link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
@@ -1744,9 +1761,11 @@ steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
 at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count, and keep P between 69 and the widest payload. The
+that matches its cell count, and keep P between 69 and the widest payload of the mode (119 bits for the
+stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
 order harness also keeps each record's own truncation flag clear, because the
-selector never sets it.
+selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
+free but for the hold.
 
 In the steady-pattern proof every word that comes with a strobe is the same
 free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
@@ -1813,6 +1832,68 @@ m_link_strobe from position L of the token line, so the units between the time
 base and the pins (aligner, datapath, buffer and the frame itself) fall out,
 which leaves about 110 cells to prove in strobe_tokens and 220 in
 strobe_ports.
+
+Fields of a frame
+~~~~~~~~~~~~~~~~~
+
+Three proofs together show that a data frame carries every enabled field at
+its own bits, with no two fields on one bit and no bit lost.
+``cfg_check_fields`` shows that a table the check passes keeps the fields apart
+and inside the enabled links, and that the check reports exactly the settings
+and payload rules of the Packing table check section, for all eight mode codes.
+``field_place_frame`` takes the packer at MAX_LINKS 4 under those conditions
+and reads every enabled field back from the frame. ``payload_buffer_whole``
+shows what the buffer hands the packer in modes 6 and 7.
+
+The table check's harness writes the rules out per mode code and compares the
+mode, setting and payload bits of CHECK_STATUS with them, two cycles after the
+settings, which are held from reset on. Copies of the check with LOCK_N 1
+refused, AUTO_MAX_CELLS 48 refused, a record of exactly P bits refused, or the
+error flags field not required in modes 6 and 7 each failed at step 4.
+
+The frame harness holds the table from reset on and assumes what the check
+guarantees: LATENT_WIDTH, BC_N and OUT_LINKS in range, the payload field
+enabled and the mode's payload no wider than P, no two enabled fields on one
+bit and every enabled field inside the enabled links. The crossing's values at
+position 58 and the buffer's payload, record pointer, truncation flag, choice
+and cut flag at position 60 are free, except that the buffer's payload is zero
+from bit P up, which the buffer's own proofs show. For every data frame the
+harness expects the header, the crossing tag, the module sum's code worked out
+by the rule of the Energy codes section, the link, zero-sum and strobe error
+flags, and:
+
+============================ ========== ============== ==================== ============================
+Frame                        Mode field Record pointer Truncation flag      Payload
+============================ ========== ============== ==================== ============================
+modes 0 to 5                 MODE       the buffer's   the buffer's         the mode's payload, from the
+                                        in mode 1,                          buffer in mode 1
+                                        else 0x1FF
+mode 6 or 7, record chosen   6          0              the buffer's, or the the buffer's
+                                                       record's cut flag
+mode 6 or 7, latents         0 or 5     0x1FF          the buffer's         the latents at LATENT_WIDTH
+============================ ========== ============== ==================== ============================
+
+Training frames are not checked. The proof is k-induction over 8 steps, one
+more than a token takes from position 58 to the frame, so its base case
+holds a whole frame. We planted four faults in copies of the packer: code 0 in
+the mode field of a mode 7 latents frame, a record frame's pointer left at
+0x1FF, the cut flag taken in mode 6 or 7 without the choice, and a record
+frame's payload taken from the latents. The proof failed at step 7 on each.
+
+``payload_buffer_whole`` runs the buffer harness with the record's length,
+its count and the choice's cell count free, so a length or count upset in the
+selector is covered too. It proves that in modes 6 and 7 each frame's payload
+is its own crossing's record, with zeros from its length up, when the count
+and the length agree and the length is at most P, and otherwise the record's
+crossing number, link and strobe error bits with count 0, an empty map, its own
+truncation bit set and zeros above. The cut flag follows the same test, the
+queue stays empty and no frame is flagged. In every mode the choice is set
+exactly when the mode is 6 or 7 and the cell count is at most AUTO_MAX_CELLS,
+and it is clear from reset to the first frame. Tokens enter this harness at
+position 0, so the base case runs 64 steps to hold a first frame. With the test
+of the length against P removed, the length mask one bit longer, the choice
+taken in every mode, or the choice's reset value set to 1, the proof failed at
+step 62 (step 2 for the last).
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2074,16 +2155,22 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,855 mt_dice_bit, 128       5,984            119 s
+defaults         5,869 mt_dice_bit, 130       6,000            37 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,855 mt_dice_bit, 120       5,976            105 s
+small            5,869 mt_dice_bit, 122       5,992            33 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,855 mt_dice_bit, 132       5,988            143 s
+large            5,869 mt_dice_bit, 134       6,004            31 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the CI run, most of each time in Yosys's elaboration
-and flattening. To see that the check can fail, we added a
+The counts and times are from the run of the automatic mode choice, most of
+each time in Yosys's elaboration and flattening. That change added 12 voted
+cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow page (byte
+48 of the settings page, at 0x0130) and six in the buffer group's active copy.
+The same elaboration of the RTL before it has 5,857 ``mt_dice_bit`` and the
+same 130 ``mt_tmr_reg``, and the 12 new instance names are exactly those. The
+flip proofs hold for any instance of the cell, so they cover the new ones
+without a change. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
 elaboration of the RTL, not the synthesized netlist.
@@ -2102,7 +2189,8 @@ mt_formal_strobe_port_checker             every top-level test (``mt_conc_tb``);
                                           proof reads the same file
 mt_formal_time_base_checker               tb_mt_time_base
 mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
-mt_formal_field_place_checker             tb_mt_packer
+mt_formal_field_place_checker             tb_mt_packer (the file also holds
+                                          mt_formal_field_frame_checker)
 mt_formal_payload_buffer_checker          tb_mt_payload_buffer, tb_mt_payload_buffer_min,
                                           tb_mt_payload_buffer_max
 mt_formal_link_lock_checker               tb_mt_link_aligner
@@ -2117,7 +2205,18 @@ The buffer's twin goes further than its proofs. It keeps the whole stream as a
 queue of bits, and checks every payload bit of every frame (the address map
 included) and the flag of every frame in which bits were cut or discarded, over
 full and wrapped queues. Where the unit testbench changes the mode by a commit
-it checks only frames in the threshold-sum mode.
+it checks only frames in the threshold-sum mode. It also checks the whole
+record, the choice and the cut flag of every frame in modes 6 and 7, the choice
+in every cycle, and an empty queue after every decision in those modes.
+
+The frame twin (``mt_formal_field_frame_checker``, bound to ``mt_packer``)
+works out whether the table passes the check itself, and checks a data frame
+only when it does, when the table stayed the same from position 58 to the
+frame, and when the buffer's payload of a frame that takes it is zero from bit
+P up. The table check's twin compares the mode, setting and payload bits with
+the rules of every mode code once the settings have been steady for three
+cycles. Its mode bit follows ``MT_MODES_PROVIDED``, which a testbench may
+narrow.
 
 The voter check has no twin, because it is a check of the netlist, not of a
 trace.
