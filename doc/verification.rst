@@ -66,8 +66,8 @@ Soak tests
 The other top-level tests drive one kind of event at a time. The two soak
 tests mix them all under traffic, the way the block will meet them in the
 detector, and check every frame and every register read against the model.
-``soak`` draws each new packing table in any mode the build carries, mode 5
-included, and ``soak_threshold`` draws the threshold-sum mode for most of
+``soak`` draws each new packing table in any mode the build carries, modes 5
+to 7 included, and ``soak_threshold`` draws the threshold-sum mode for most of
 them. After
 bring-up a run goes through rounds of shuffled actions until 12,000 crossings
 have passed. The round under way is finished, so a run takes 14,000 to 19,000
@@ -81,8 +81,9 @@ commit (3)         draws a legal configuration from the last valid one (now
                    BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
                    frame words and slices of the gains, thresholds and
                    weights, and half the time new weights when the table
-                   moves between modes 0 and 5), writes the bytes that
-                   differ from the shadow and
+                   moves between the encoder topologies, and in modes 6
+                   and 7 now and then a new AUTO_MAX_CELLS that P still
+                   holds), writes the bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -629,9 +630,16 @@ record_count_unchecked the selector's record takes the    record_length_upset   
 count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
                        count and length that disagree                           that a disagreeing
                        (``disagree = 1'b0``)                                    record is flagged
+auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   the test's own check
+                       automatic modes only when it is                          that the record is
+                       longer than P, not when its count                        cut to no cells
+                       and length disagree
+auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
+                       flag clear in a record frame whose                       of the frame's
+                       record is cut                                            truncation flag
 ====================== ================================== ===================== ====================
 
-The last two are caught by the test itself rather than by a bound assertion,
+The last four are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
@@ -3004,9 +3012,9 @@ active table, which is the table of that frame.
 ==================== ========================================================
 Covergroup           Bins
 ==================== ========================================================
-cg_frame_mode        a frame in each of the six modes
-cg_mode_change       each of the 30 changes among the six modes, with a link
-                     locked
+cg_frame_mode        a frame in each of the eight modes
+cg_mode_change       each of the 56 changes among the eight mode codes, with
+                     a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
@@ -3026,11 +3034,37 @@ cg_config            a commit accepted, rejected for its target, rejected by
                      the check and cancelled, a register write held by the
                      commit window, an I2C write, read and refused address,
                      and each upset counter counting
+cg_auto_frame        a record frame and a latents frame in mode 6 and in
+                     mode 7, by the frame's mode field
+cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
+                     AUTO_MAX_CELLS + 1 in mode 6 or 7
+cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
+                     length disagree, and one whose record is longer than P
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
+
+The points of the automatic modes take each crossing's occupancy from the
+selector's count chain (``cells_reg``) and its record and length
+(``record_reg``, ``length_reg``) where the choice reads them, at token
+position 59, and judge them with the mode field of the frame five cycles
+later. Training frames are left out. A record whose map's population count
+gives another length than ``length_reg`` counts as a disagreement, and one
+whose length exceeds P as a record longer than P, in both cases only when
+its frame is a record frame. The active AUTO_MAX_CELLS is not among the
+signals the points sample, so they read it off the block's own choices:
+within one configuration, a record of k cells and latents of k + 1 cells put
+the limit at k, and then the occupancies seen at k - 1 (as a record), k and
+k + 1 hit their bins. A record of 48 cells puts it at 48. Every commit
+starts a new configuration and the frames of the 128 cycles after it are
+left out, and a set of choices that reads as no single limit gives none.
+
+``dv/coverage/report.py`` lists every point of the test plan in
+``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+the checkers' points. A listed point missing from the data fails like one
+that was never hit, and so does a point in the data that the list lacks.
 
 The points of encoder topology B that sit inside the datapath are cover
 properties of ``mt_conv_engine_checker`` and ``mt_dense_quant_checker``. The
@@ -3083,8 +3117,8 @@ Test             What it does
 upset_counters   flips one copy of a configuration cell, or of the orbit
                  counter's triplicated register, for one clock edge, and
                  reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
-mode_crosses     walks through all 30 mode changes under traffic, one
-                 commit each
+mode_crosses     walks through all 56 changes among the eight mode codes
+                 under traffic, one commit each
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)

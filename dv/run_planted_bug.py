@@ -19,7 +19,7 @@ def read_table():
     for number, line in enumerate(TABLE.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        cells = [cell.strip() for cell in line.split(" | ")]
+        cells = [cell.strip().replace("\\|", "|") for cell in line.split(" | ")]
         if len(cells) != 6 or len(cells[4].split()) != 2:
             sys.exit(f"{TABLE.name} line {number} not understood: {line}")
         name, path, old, new, test, assertion = cells

@@ -31,6 +31,31 @@ CHECKER_POINTS = {
 # fails as a stray rather than being dropped
 SHARED_CHECKER_FILES = {"mt_booth_digit.svh"}
 
+# Cover points of the test plan in the top-level testbench, as group.point.bin.
+# Verilator names the bins of a bin array by their index from 0, not by value.
+MODE_BINS = ["encoder", "threshold_sum", "best_choice", "super_cell", "repeater", "encoder_b", "auto", "auto_b"]
+TOP_POINTS = (
+    [f"cg_frame_mode.mode.{mode}" for mode in MODE_BINS]
+    + [f"cg_mode_change.mode_change.{a}_to_{b}" for a in MODE_BINS for b in MODE_BINS if a != b]
+    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(7)]
+    + ["cg_table.out_links.one", "cg_table.out_links.max_links"]
+    + [f"cg_table.latent_width.width[{index}]" for index in range(7)]
+    + ["cg_table.bc_n.one", "cg_table.bc_n.sixteen"]
+    + [f"cg_strobe.strobe.{event}" for event in ("missing", "off_phase", "doubled", "relock_late", "relock_early")]
+    + [f"cg_fast_command.fast_command.{command}" for command in
+       ("idle", "crossing_reset", "orbit_reset", "input_link_reset", "output_link_reset", "invalid")]
+    + [f"cg_link.{point}.link[{link}]" for point in ("lock", "loss") for link in range(12)]
+    + [f"cg_buffer.buffer.{event}" for event in
+       ("record_cut", "full", "discard_leave_mode", "discard_table_change", "discard_output_link_reset")]
+    + [f"cg_config.config_event.{event}" for event in
+       ("commit_accepted", "commit_rejected_target", "commit_rejected_check", "commit_cancelled",
+        "write_held_in_window", "i2c_write", "i2c_read", "i2c_refused", "upset_config_counted",
+        "upset_control_counted")]
+    + [f"cg_auto_frame.{point}.{mode}" for point in ("record_frame", "latents_frame") for mode in ("auto", "auto_b")]
+    + [f"cg_auto_limit.occupancy.{bin}" for bin in ("limit_minus_one", "limit", "limit_plus_one")]
+    + [f"cg_auto_upset.record_upset.{bin}" for bin in ("count_and_length_disagree", "longer_than_p")]
+)
+
 
 class Failure(Exception):
     pass
@@ -251,7 +276,9 @@ def main():
     if branch_percent < TARGET:
         failures.append(f"branch coverage {branch_percent:.1f}% is below {TARGET:.0f}%")
 
-    # Cover points of the top-level testbench
+    # Cover points of the top-level testbench. A point of the test plan
+    # missing from the data counts as never hit, and a point in the data that
+    # the list lacks fails.
     out.append("")
     if not user_bins:
         failures.append(f"no cover points of {COVER_FILE} in the data (build without --coverage-user?)")
@@ -261,6 +288,14 @@ def main():
         if count == 0:
             out.append(f"  never hit: {name} ({COVER_FILE} line {line})")
             miss(name, f"cover point {name} ({COVER_FILE} line {line}) never hit")
+    seen_bins = {name for _, name in user_bins}
+    if user_bins:
+        for name in TOP_POINTS:
+            if name not in seen_bins:
+                out.append(f"  not in the data: {name}")
+                miss(name, f"cover point {name} ({COVER_FILE}) not in the data")
+        for name in sorted(seen_bins - set(TOP_POINTS)):
+            failures.append(f"cover point {name} of {COVER_FILE} is not in the report's list")
 
     # Cover points of the unit checkers, each printed with its count. A point
     # missing from the data counts as never hit.
@@ -282,7 +317,7 @@ def main():
         failures.append(f"cover point {checker_name(key)} of {key[0]} is not in the report's list")
 
     # A known miss that is met now should leave the list
-    names = {name for _, name in user_bins} | {checker_name(key) for key in checker_bins} | set(files)
+    names = {name for _, name in user_bins} | set(TOP_POINTS) | {checker_name(key) for key in checker_bins} | set(files)
     for key in sorted(known):
         if key not in names:
             failures.append(f"known miss {key} is neither a file of rtl/ nor a cover point")

@@ -328,20 +328,20 @@
     endtask
 
     function void check_limit_step(longint target_period, longint last, string what);
-      int records_before;
-      int records_after;
+      int records [2];
+      int frames [2];
+      int side;
       if (WITH_DUT == 0) return;
-      records_before = 0;
-      records_after = 0;
+      records = '{0, 0};
+      frames = '{0, 0};
       for (longint p = target_period - AUTO_AROUND; p <= last; p++) begin
         if (!is_automatic(planned_mode[p])) continue;
-        if (check_planned_frame(p, what)) begin
-          if (p < target_period) records_before++;
-          else if (p < target_period + AUTO_AROUND) records_after++;
-        end
+        side = (p < target_period) ? 0 : 1;
+        if (check_planned_frame(p, what)) records[side] += (p < target_period + AUTO_AROUND);
+        frames[side] += (p < target_period + AUTO_AROUND);
       end
-      $display("%s: %0d of %0d record frames before the target, %0d of %0d after it", what, records_before, AUTO_AROUND,
-               records_after, AUTO_AROUND);
+      $display("%s: %0d of %0d record frames before the target, %0d of %0d from it on", what, records[0], frames[0],
+               records[1], frames[1]);
     endfunction
 
     task test_auto_limit_commits();
