@@ -291,6 +291,67 @@ The expected frames agreed with the latents that the tests work out themselves
 in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
 cycles after its strobe.
 
+Automatic mode tests: commits and the limit
+-------------------------------------------
+
+Modes 6 and 7 send each crossing as its own record or as latents, by its
+occupancy against AUTO_MAX_CELLS. The random mode walks draw them beside
+modes 0 to 5: ``mode_changes`` commits each of the eight modes twice,
+``mode_crosses`` walks all 56 changes among the eight mode codes,
+``max_code_modes`` visits each mode with every cell at its maximum,
+``threshold_mode_switch`` also leaves the threshold-sum mode for modes 6 and
+7 with records queued, and the soak tests draw their tables from all eight.
+A table of mode 6 or 7 has the mode and error flags fields enabled, and P
+holds both 16 x LW and the longest record that its limit lets through. The
+limit is a few cells most of the time and now and then the largest that P
+and the links hold, up to 48 at 13 links. The soak tests also change the
+limit alone now and then, within P. The walks' mode check takes a mode field
+of 6 or of the mode's latents code (0 in mode 6, 5 in mode 7) in these modes.
+Modes 5 and 7 read topology B's weights and the others topology A's, and one
+task of the tests picks the weight draw by that for the walks, the soak
+tests' table draws and their bring-up.
+
+Two more tests check the commits and the limit on their own. The planned
+crossings keep every link enabled and the gains and thresholds at reset (1.0
+and 4095), so that the cell source can put exactly the cells it is given
+above threshold. A selected cell's energy code in a record is then its own
+charge code, and the tests check the model's record frames against the
+record format of the Interface specification ("Threshold-sum records"), code
+for code, besides the scoreboard's check of the block against the model.
+
+====================== =================================================================
+Test                   What it checks
+====================== =================================================================
+auto_commits           each automatic mode to each of modes 0 to 5 and back, and 6 to 7
+                       and 7 to 6 with the new topology's weights in the same commit,
+                       each target frame and the one after it against the discard rules
+auto_limit_commits     AUTO_MAX_CELLS raised to the most that P holds, lowered to 0 and
+                       raised again under traffic, in both automatic modes, and one
+                       commit of MODE and the limit together (also at the small set)
+====================== =================================================================
+
+In ``auto_commits`` a Poisson load about the limit (a mean of the limit plus
+0.7 cells) keeps both kinds of frame coming in the automatic modes, and the
+threshold-sum mode runs records of 1.1 x P, so records are queued where it is
+left. The first frame in the automatic mode must then carry the truncation
+flag that the discard owes, and the frame after it must not. Entering the
+threshold-sum mode finds the queue empty, so the target frame takes no
+payload bits and has no flag. The commits between 6 and 7 write the new
+topology's weights and check, with every cell at its maximum around the
+target, that every crossing reads the old latents before it and the new ones
+from it on, as ``encoder_b_topology_commits`` does. The limit stays below 48
+there, so those crossings are latents frames.
+
+In ``auto_limit_commits`` every crossing from six before the target to six
+after it has the same occupancy, between the old limit and the new one, so
+the frames before the target go one way and those from it on the other. For
+40 crossings after that, three in ten crossings sit one below the limit,
+three at it and three one above it. Every planned crossing's expected frame
+must have the mode field of the choice, a record pointer of 0 or 0x1FF where
+the field is enabled, no truncation flag, and in a record frame the
+crossing's own record with zeros above it. The test fails when a mode never
+had a frame checked one below, at or one above its limit.
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -2918,6 +2979,57 @@ Verilator. On the later RTL every record n carries the same cells as on the
 earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
+
+Record upsets of the automatic modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In modes 6 and 7 the choice and the record of a frame are datapath, and an
+upset there may spoil the frame of its own crossing only. Two cases must
+still reach the back end flagged, with the record cut to no cells (Interface
+specification, "Radiation hardening"): a record whose count, the population
+count of its map, and length disagree, and a record longer than P. The mode
+field codes of each mode also differ in two bits, so one flipped bit gives a
+code that the mode never sends. Four cases flip the registers where the
+choice and the packer take them, and judge the frame against the
+specification, since the model knows nothing of upsets:
+
+======================= ================================ ================== =====
+Test                    Flip                             Register           Cycle
+======================= ================================ ================== =====
+auto_upset_disagree     a bit of the record's length     ``length_reg``     59
+auto_upset_map          a map bit set (a cell below      ``record_reg``     59
+                        threshold) or cleared (a
+                        selected cell)
+auto_upset_long         a set bit of the count chain's   ``cells_reg``      59
+                        count of a crossing one cell
+                        above the limit, so the choice
+                        sends a record longer than P
+auto_upset_mode_field   each of the three bits of the    ``u_packer.``      60
+                        mode value, in a record and in a ``mode_value``
+                        latents frame
+======================= ================================ ================== =====
+
+The first three registers belong to ``u_threshold_sel`` and are loaded at the
+end of token position 58, and the flip is made as in the other record
+upsets, in the cycle given. The mode value is combinational, so its flip is
+held across the edge that ends position 60 and the value from before it is
+forced back before the release, since a variable keeps a forced value until
+its logic runs again. Each case runs both automatic modes with the same
+table, the second entered by a commit of MODE alone, with P exactly the
+longest record of the limit (2 to 10 cells). Every injection meets a crossing
+of its own, with three crossings of occupancy next to the limit before it.
+
+The scoreboard leaves frame n to the test and checks every other frame, so
+an upset that reached the next frame would fail there. The test first checks
+that the model's frame n has the choice that the plan gives. In the first
+three cases frame n must be a record frame whose record keeps its crossing
+number and its link and strobe bits, has count 0, its own truncation bit
+(record bit 18) set, an empty map and zeros from bit 69 up, with the
+frame's truncation flag set. In the last the mode field must be a code that the mode
+never sends (0 and 6 in mode 6, 5 and 6 in mode 7). The messages
+``record not cut to no cells`` and ``without the truncation flag`` are those
+that the deliberate test bugs ``auto_disagree_uncut`` and
+``auto_cut_unflagged`` must bring out.
 
 Coverage
 --------

@@ -359,8 +359,13 @@
       most = auto_most_cells('0);
       if (most < 2) $fatal(1, "no room for records of two cells at %0d links", MAX_LINKS);
 
-      // The limit rises to the most that P takes, falls to 0 and goes back up
-      limits = '{rng.range(1, (most < 8) ? most : 8), most, 0, rng.range(1, most - 1)};
+      // The limit rises to the most that P takes, falls to 0 and goes back up.
+      // Each draw is a statement of its own, so that both passes draw in the
+      // same order.
+      limits.push_back(rng.range(1, (most < 8) ? most : 8));
+      limits.push_back(most);
+      limits.push_back(0);
+      limits.push_back(rng.range(1, most - 1));
       next = auto_config(autos[0], limits[0], most, 1'b0, '0);
       bring_up_auto(next, 1'b1, target_period);
       $display("auto_limit_commits: mode %0d, P %0d, limits %0d, %0d, %0d, %0d, then mode %0d", autos[0],

@@ -393,6 +393,7 @@
     // Commits
 
     task soak_applied(mt_tb_config next);
+      if (is_automatic(next.mode)) soak_count($sformatf("commits applied in mode %0d", next.mode));
       if (next.tag_offset != 0 && soak_active_tag == 0) soak_tag_wrong_since = cycle;
       soak_active_tag = next.tag_offset;
       active.copy_from(next);
