@@ -1167,6 +1167,7 @@ module tb_mt_cfg_rad;
     check_case(16'h0103, 8'(MAX_LINKS), 8'h00, "OUT_LINKS at MAX_LINKS");
     check_case(16'h0103, 8'(MAX_LINKS + 1), 8'h02, "OUT_LINKS above MAX_LINKS");
     check_case(16'h0106, 8'd0, 8'h02, "LOCK_N 0");
+    check_case(16'h0106, 8'd1, 8'h00, "LOCK_N 1");
     check_case(16'h0107, 8'd1, 8'h02, "LOSS_N 1");
     check_case(16'h0107, 8'd2, 8'h00, "LOSS_N 2");
     check_case(16'h0122, 8'd7, 8'h04, "tag on the header");

@@ -621,7 +621,12 @@ module tb_mt_payload_buffer;
         if (token.length >= WHOLE_W) begin
           token.flip = FLIP_NONE;
         end else begin
-          token.flip_bit = $urandom_range(token.length, WHOLE_W - 1);
+          // Half of them on the first bit above the length, where a mask one bit long shows
+          if ($urandom_range(0, 1) == 1) begin
+            token.flip_bit = token.length;
+          end else begin
+            token.flip_bit = $urandom_range(token.length, WHOLE_W - 1);
+          end
           seen_auto_above_flip++;
         end
       end
