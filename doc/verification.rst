@@ -1529,7 +1529,15 @@ takes the unit's logic lines that ``git diff`` shows as new since COMMIT and
 picks N rows, M of them control, by the same shuffle and operators. The six
 rows of encoder topology B (M33 to M38) were drawn this way since the commit
 before the topology, two for each of the conv engine, the dense engine and
-the configuration unit, one of each pair control.
+the configuration unit, one of each pair control. The six rows of the
+automatic mode choice (M39 to M44) were drawn in one run over the four units
+whose files that change touched, since the commit before it::
+
+  dv/mutants/draw.py --changed-since b936ce0 --rows 6 --control-rows 3 \
+      threshold_sel payload_buffer packer cfg_rad
+
+Four rows fell in the payload buffer, one in the selector and one in the
+configuration unit.
 
 =================== ==================================================
 Operator            Change
@@ -1671,7 +1679,12 @@ M34   conv_engine    control  tb_mt_conv_engine    killed
 M35   dense_quant    datapath tb_mt_dense_quant    killed
 M36   dense_quant    control  tb_mt_dense_quant    killed
 M37   cfg_rad        control  tb_mt_cfg_rad        killed
-M38   cfg_rad        datapath tb_mt_cfg_rad        killed
+M39   payload_buffer datapath tb_mt_payload_buffer killed
+M40   threshold_sel  datapath tb_mt_threshold_sel  killed
+M41   payload_buffer datapath tb_mt_payload_buffer killed
+M42   payload_buffer control  tb_mt_payload_buffer killed
+M43   cfg_rad        control  tb_mt_cfg_rad        killed
+M44   payload_buffer control  tb_mt_payload_buffer killed
 ===== ============== ======== ==================== ==========
 
 The six rows of topology B were first run with their units' older rows
@@ -1680,7 +1693,24 @@ at a time), and all 13 were killed in 397 s. M33 drops an inversion in the
 first carry row of the digit-sum tree's subtraction, M34 moves the conv engine's high-digit
 pass flag one position early, M35 removes the dense engine's clamp, M36 takes
 a batch's weights as an AND of the batch selects, M37 turns the payload
-rule's OR into an AND, and M38 makes the table check see no encoder mode.
+rule's OR into an AND, and M38 made the table check see no encoder mode. M38
+left the table when the automatic modes rewrote its line.
+
+M39 makes the whole record's length mask one bit long, M40 gives the
+automatic choice a cell count of zero, M41 resets the choice to 1, M42 drops
+the test of the record's length against P, M43 refuses LOCK_N 1, and M44
+drops the owed truncation flag from the frame. In their first run, with the
+unit tests of the automatic modes merged, M39 and M43 survived. The buffer's
+testbench set record bits above the length at random places, and none fell on
+the first bit past it, the only one that M39 lets through. The configuration
+unit's testbench checked LOCK_N 0 but not 1. Half of those record bits now
+sit on the first bit past the length, and the table check test has a LOCK_N 1
+case, so both are killed. M41 and M42 are killed by the buffer's formal twin
+(``a_formal_record_choice``), M43 by the configuration checker's CHECK_STATUS
+assertion, and M39, M40 and M44 by their testbenches' own comparisons.
+``make mutants JOBS=2 SIM_THREADS=1`` then ran all 41 rows in 154 s of wall
+time and 5.6 CPU-minutes, at a load average of about 20 on the shared
+machine: 40 were killed and M01 was proved equivalent.
 
 The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
 ``make test`` before it, so every unmutated test ran) was measured before and
