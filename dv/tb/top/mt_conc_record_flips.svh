@@ -13,13 +13,29 @@
     logic [2:0]   mode_value_flipped;
 
     // The selector's checker is off for the two records that the flip may
-    // spoil, whose count need not match their map or length
+    // spoil, whose count need not match their map or length, and the
+    // packer's around a frame whose mode value is flipped. A test may turn
+    // them off a few cycles ahead of its flip, so that no check that started
+    // before the flip judges the flipped register. Windows that overlap join.
+    localparam int RECORD_CHECKS_OFF = 4 * SLOT;
+    localparam int PACKER_CHECKS_OFF = 2 * SLOT;
     longint record_checks_on_at = -1;
+    longint packer_checks_on_at = -1;
 
     always @(negedge clk) begin
-      if (cycle == record_checks_on_at) begin
-        $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
+      bit [1:0] off;
+      off = checks_off_plan.exists(cycle) ? checks_off_plan[cycle] : 2'b00;
+      if (record_flip_register.exists(cycle)) off |= (record_flip_register[cycle] == PACKER_MODE) ? 2'b10 : 2'b01;
+      if (off[0]) begin
+        $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
+        if (record_checks_on_at < cycle + RECORD_CHECKS_OFF) record_checks_on_at = cycle + RECORD_CHECKS_OFF;
       end
+      if (off[1]) begin
+        $assertoff(0, u_dut.u_packer.u_packer_checker);
+        if (packer_checks_on_at < cycle + PACKER_CHECKS_OFF) packer_checks_on_at = cycle + PACKER_CHECKS_OFF;
+      end
+      if (cycle == record_checks_on_at) $asserton(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
+      if (cycle == packer_checks_on_at) $asserton(0, u_dut.u_packer.u_packer_checker);
     end
 
     always @(negedge clk) begin
@@ -28,10 +44,6 @@
       if (record_flip_register.exists(cycle)) begin
         which    = record_flip_register[cycle];
         flip_bit = record_flip_bit[cycle];
-        if (which != PACKER_MODE) begin
-          record_checks_on_at = cycle + 4 * SLOT;
-          $assertoff(0, u_dut.u_threshold_sel.u_mt_threshold_sel_checker);
-        end
         #0.1;
         case (which)
           RECORD_COUNT: begin

@@ -91,6 +91,10 @@ module mt_conc_tb #(
   longint           record_flip_before[longint];
   int               record_flips_done = 0;
 
+  // Checkers that a test turns off ahead of its flips, by cycle: bit 0 the
+  // selector's, bit 1 the packer's
+  bit [1:0]         checks_off_plan[longint];
+
   // Frame bits that a test checks itself, by cycle, and the expected values
   // the scoreboard then sees in their place
   bit [FRAME_BITS-1:0] scoreboard_mask[longint];

@@ -509,6 +509,7 @@
       auto_upset_bit.push_back(flip_bit);
       record_flip_register[u_source.phase0_of(n) + position] = register;
       record_flip_bit[u_source.phase0_of(n) + position] = flip_bit;
+      checks_off_plan[u_source.phase0_of(n) + position - 2] = (register == PACKER_MODE) ? 2'b10 : 2'b01;
     endfunction
 
     // The injections from index first on: their frames read again, and each
