@@ -66,8 +66,8 @@ Soak tests
 The other top-level tests drive one kind of event at a time. The two soak
 tests mix them all under traffic, the way the block will meet them in the
 detector, and check every frame and every register read against the model.
-``soak`` draws each new packing table in any mode the build carries, mode 5
-included, and ``soak_threshold`` draws the threshold-sum mode for most of
+``soak`` draws each new packing table in any mode the build carries, modes 5
+to 7 included, and ``soak_threshold`` draws the threshold-sum mode for most of
 them. After
 bring-up a run goes through rounds of shuffled actions until 12,000 crossings
 have passed. The round under way is finished, so a run takes 14,000 to 19,000
@@ -81,8 +81,9 @@ commit (3)         draws a legal configuration from the last valid one (now
                    BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
                    frame words and slices of the gains, thresholds and
                    weights, and half the time new weights when the table
-                   moves between modes 0 and 5), writes the bytes that
-                   differ from the shadow and
+                   moves between the encoder topologies, and in modes 6
+                   and 7 now and then a new AUTO_MAX_CELLS that P still
+                   holds), writes the bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -289,6 +290,67 @@ mode 5 in ``cg_frame_mode`` and the four mode-5 changes of ``cg_mode_change``.
 The expected frames agreed with the latents that the tests work out themselves
 in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
 cycles after its strobe.
+
+Automatic mode tests: commits and the limit
+-------------------------------------------
+
+Modes 6 and 7 send each crossing as its own record or as latents, by its
+occupancy against AUTO_MAX_CELLS. The random mode walks draw them beside
+modes 0 to 5: ``mode_changes`` commits each of the eight modes twice,
+``mode_crosses`` walks all 56 changes among the eight mode codes,
+``max_code_modes`` visits each mode with every cell at its maximum,
+``threshold_mode_switch`` also leaves the threshold-sum mode for modes 6 and
+7 with records queued, and the soak tests draw their tables from all eight.
+A table of mode 6 or 7 has the mode and error flags fields enabled, and P
+holds both 16 x LW and the longest record that its limit lets through. The
+limit is a few cells most of the time and now and then the largest that P
+and the links hold, up to 48 at 13 links. The soak tests also change the
+limit alone now and then, within P. The walks' mode check takes a mode field
+of 6 or of the mode's latents code (0 in mode 6, 5 in mode 7) in these modes.
+Modes 5 and 7 read topology B's weights and the others topology A's, and one
+task of the tests picks the weight draw by that for the walks, the soak
+tests' table draws and their bring-up.
+
+Two more tests check the commits and the limit on their own. The planned
+crossings keep every link enabled and the gains and thresholds at reset (1.0
+and 4095), so that the cell source can put exactly the cells it is given
+above threshold. A selected cell's energy code in a record is then its own
+charge code, and the tests check the model's record frames against the
+record format of the Interface specification ("Threshold-sum records"), code
+for code, besides the scoreboard's check of the block against the model.
+
+====================== =================================================================
+Test                   What it checks
+====================== =================================================================
+auto_commits           each automatic mode to each of modes 0 to 5 and back, and 6 to 7
+                       and 7 to 6 with the new topology's weights in the same commit,
+                       each target frame and the one after it against the discard rules
+auto_limit_commits     AUTO_MAX_CELLS raised to the most that P holds, lowered to 0 and
+                       raised again under traffic, in both automatic modes, and one
+                       commit of MODE and the limit together (also at the small set)
+====================== =================================================================
+
+In ``auto_commits`` a Poisson load about the limit (a mean of the limit plus
+0.7 cells) keeps both kinds of frame coming in the automatic modes, and the
+threshold-sum mode runs records of 1.1 x P, so records are queued where it is
+left. The first frame in the automatic mode must then carry the truncation
+flag that the discard owes, and the frame after it must not. Entering the
+threshold-sum mode finds the queue empty, so the target frame takes no
+payload bits and has no flag. The commits between 6 and 7 write the new
+topology's weights and check, with every cell at its maximum around the
+target, that every crossing reads the old latents before it and the new ones
+from it on, as ``encoder_b_topology_commits`` does. The limit stays below 48
+there, so those crossings are latents frames.
+
+In ``auto_limit_commits`` every crossing from six before the target to six
+after it has the same occupancy, between the old limit and the new one, so
+the frames before the target go one way and those from it on the other. For
+40 crossings after that, three in ten crossings sit one below the limit,
+three at it and three one above it. Every planned crossing's expected frame
+must have the mode field of the choice, a record pointer of 0 or 0x1FF where
+the field is enabled, no truncation flag, and in a record frame the
+crossing's own record with zeros above it. The test fails when a mode never
+had a frame checked one below, at or one above its limit.
 
 Checkers under top-level traffic
 --------------------------------
@@ -631,9 +693,16 @@ record_count_unchecked the selector's record takes the    record_length_upset   
 count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
                        count and length that disagree                           that a disagreeing
                        (``disagree = 1'b0``)                                    record is flagged
+auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   the test's own check
+                       automatic modes only when it is                          that the record is
+                       longer than P, not when its count                        cut to no cells
+                       and length disagree
+auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
+                       flag clear in a record frame whose                       of the frame's
+                       record is cut                                            truncation flag
 ====================== ================================== ===================== ====================
 
-The last two are caught by the test itself rather than by a bound assertion,
+The last four are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
@@ -1460,7 +1529,15 @@ takes the unit's logic lines that ``git diff`` shows as new since COMMIT and
 picks N rows, M of them control, by the same shuffle and operators. The six
 rows of encoder topology B (M33 to M38) were drawn this way since the commit
 before the topology, two for each of the conv engine, the dense engine and
-the configuration unit, one of each pair control.
+the configuration unit, one of each pair control. The six rows of the
+automatic mode choice (M39 to M44) were drawn in one run over the four units
+whose files that change touched, since the commit before it::
+
+  dv/mutants/draw.py --changed-since b936ce0 --rows 6 --control-rows 3 \
+      threshold_sel payload_buffer packer cfg_rad
+
+Four rows fell in the payload buffer, one in the selector and one in the
+configuration unit.
 
 =================== ==================================================
 Operator            Change
@@ -1602,7 +1679,12 @@ M34   conv_engine    control  tb_mt_conv_engine    killed
 M35   dense_quant    datapath tb_mt_dense_quant    killed
 M36   dense_quant    control  tb_mt_dense_quant    killed
 M37   cfg_rad        control  tb_mt_cfg_rad        killed
-M38   cfg_rad        datapath tb_mt_cfg_rad        killed
+M39   payload_buffer datapath tb_mt_payload_buffer killed
+M40   threshold_sel  datapath tb_mt_threshold_sel  killed
+M41   payload_buffer datapath tb_mt_payload_buffer killed
+M42   payload_buffer control  tb_mt_payload_buffer killed
+M43   cfg_rad        control  tb_mt_cfg_rad        killed
+M44   payload_buffer control  tb_mt_payload_buffer killed
 ===== ============== ======== ==================== ==========
 
 The six rows of topology B were first run with their units' older rows
@@ -1611,7 +1693,24 @@ at a time), and all 13 were killed in 397 s. M33 drops an inversion in the
 first carry row of the digit-sum tree's subtraction, M34 moves the conv engine's high-digit
 pass flag one position early, M35 removes the dense engine's clamp, M36 takes
 a batch's weights as an AND of the batch selects, M37 turns the payload
-rule's OR into an AND, and M38 makes the table check see no encoder mode.
+rule's OR into an AND, and M38 made the table check see no encoder mode. M38
+left the table when the automatic modes rewrote its line.
+
+M39 makes the whole record's length mask one bit long, M40 gives the
+automatic choice a cell count of zero, M41 resets the choice to 1, M42 drops
+the test of the record's length against P, M43 refuses LOCK_N 1, and M44
+drops the owed truncation flag from the frame. In their first run, with the
+unit tests of the automatic modes merged, M39 and M43 survived. The buffer's
+testbench set record bits above the length at random places, and none fell on
+the first bit past it, the only one that M39 lets through. The configuration
+unit's testbench checked LOCK_N 0 but not 1. Half of those record bits now
+sit on the first bit past the length, and the table check test has a LOCK_N 1
+case, so both are killed. M41 and M42 are killed by the buffer's formal twin
+(``a_formal_record_choice``), M43 by the configuration checker's CHECK_STATUS
+assertion, and M39, M40 and M44 by their testbenches' own comparisons.
+``make mutants JOBS=2 SIM_THREADS=1`` then ran all 41 rows in 154 s of wall
+time and 5.6 CPU-minutes, at a load average of about 20 on the shared
+machine: 40 were killed and M01 was proved equivalent.
 
 The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
 ``make test`` before it, so every unmutated test ran) was measured before and
@@ -1657,52 +1756,69 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
 ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run, with
-``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
-of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
-(162 s) and the packer's widest field (111 s). The run times below are from it,
-except those of ``payload_buffer_rows`` and ``voter_readers``, which come from a
-run with ``FORMAL_JOBS=2``. A later run in CI on a clean clone, with the
-default three jobs beside ``make test``, passed all 18 proofs and checks in
-394 s.
+1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
+``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
+other jobs kept the load average of the 8-core machine at about 20 to 25,
+passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
+Most of it went to the packer's frame proof (466 s, whose base case and
+induction step run side by side), the buffer's bounded proofs (172 s and
+163 s) and the table check (101 s). The run times below are from it.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
 ========================== ====================== ======================================== ============= ========= ========
-strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    38 s
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    21 s
                                                   after each token start of the time base,
                                                   and at no other time, across resets
-strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    60 s
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    52 s
                                                   m_link_strobe is high exactly L cycles
                                                   after each crossing that the port
                                                   checker accepts from the pins, and at
                                                   no other time
-time_base_tokens           mt_time_base           every token started at position 0        induction     proved    8 s
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved    3 s
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    49 s
-                           (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    101 s
+                           (MAX_LINKS 4)          no two enabled fields share a bit and    6 steps
                                                   every enabled field ends inside the
-                                                  enabled links
-field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    6 s
+                                                  enabled links, and the mode, setting
+                                                  and payload bits follow the rules of
+                                                  every mode code, 6 and 7 included
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
-field_place_payload        mt_field_place         the same for the widest payload at       induction     proved    111 s
-                           (119-bit value)        MAX_LINKS 4
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    201 s
+field_place_mode           mt_field_place (3-bit  the same for the mode field              induction     proved    2 s
+                           value)
+field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
+                           (128-bit value)        MAX_LINKS 4
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    466 s
+                           4)                     enabled field of a data frame holds its  8 steps
+                                                  own value at its start bits in every
+                                                  mode, with the mode field, record
+                                                  pointer, truncation flag and payload of
+                                                  modes 6 and 7 as the buffer's choice
+                                                  gives them
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    6 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    12 s
+                           (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
+                           BUF_DEPTH 4)           header alone when the record is bad,
+                                                  nothing is queued and no frame is
+                                                  flagged, and the record is chosen only
+                                                  there and exactly when its cell count
+                                                  is at most AUTO_MAX_CELLS
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    103 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    163 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    29 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    20 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -1711,7 +1827,7 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    162 s
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    95 s
                                                   crossings in a row while the link
                                                   searches gives lock in the last of them
 link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
@@ -1744,9 +1860,11 @@ steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
 at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count, and keep P between 69 and the widest payload. The
+that matches its cell count, and keep P between 69 and the widest payload of the mode (119 bits for the
+stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
 order harness also keeps each record's own truncation flag clear, because the
-selector never sets it.
+selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
+free but for the hold.
 
 In the steady-pattern proof every word that comes with a strobe is the same
 free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
@@ -1813,6 +1931,68 @@ m_link_strobe from position L of the token line, so the units between the time
 base and the pins (aligner, datapath, buffer and the frame itself) fall out,
 which leaves about 110 cells to prove in strobe_tokens and 220 in
 strobe_ports.
+
+Fields of a frame
+~~~~~~~~~~~~~~~~~
+
+Three proofs together show that a data frame carries every enabled field at
+its own bits, with no two fields on one bit and no bit lost.
+``cfg_check_fields`` shows that a table the check passes keeps the fields apart
+and inside the enabled links, and that the check reports exactly the settings
+and payload rules of the Packing table check section, for all eight mode codes.
+``field_place_frame`` takes the packer at MAX_LINKS 4 under those conditions
+and reads every enabled field back from the frame. ``payload_buffer_whole``
+shows what the buffer hands the packer in modes 6 and 7.
+
+The table check's harness writes the rules out per mode code and compares the
+mode, setting and payload bits of CHECK_STATUS with them, two cycles after the
+settings, which are held from reset on. Copies of the check with LOCK_N 1
+refused, AUTO_MAX_CELLS 48 refused, a record of exactly P bits refused, or the
+error flags field not required in modes 6 and 7 each failed at step 4.
+
+The frame harness holds the table from reset on and assumes what the check
+guarantees: LATENT_WIDTH, BC_N and OUT_LINKS in range, the payload field
+enabled and the mode's payload no wider than P, no two enabled fields on one
+bit and every enabled field inside the enabled links. The crossing's values at
+position 58 and the buffer's payload, record pointer, truncation flag, choice
+and cut flag at position 60 are free, except that the buffer's payload is zero
+from bit P up, which the buffer's own proofs show. For every data frame the
+harness expects the header, the crossing tag, the module sum's code worked out
+by the rule of the Energy codes section, the link, zero-sum and strobe error
+flags, and:
+
+============================ ========== ============== ==================== ============================
+Frame                        Mode field Record pointer Truncation flag      Payload
+============================ ========== ============== ==================== ============================
+modes 0 to 5                 MODE       the buffer's   the buffer's         the mode's payload, from the
+                                        in mode 1,                          buffer in mode 1
+                                        else 0x1FF
+mode 6 or 7, record chosen   6          0              the buffer's, or the the buffer's
+                                                       record's cut flag
+mode 6 or 7, latents         0 or 5     0x1FF          the buffer's         the latents at LATENT_WIDTH
+============================ ========== ============== ==================== ============================
+
+Training frames are not checked. The proof is k-induction over 8 steps, one
+more than a token takes from position 58 to the frame, so its base case
+holds a whole frame. We planted four faults in copies of the packer: code 0 in
+the mode field of a mode 7 latents frame, a record frame's pointer left at
+0x1FF, the cut flag taken in mode 6 or 7 without the choice, and a record
+frame's payload taken from the latents. The proof failed at step 7 on each.
+
+``payload_buffer_whole`` runs the buffer harness with the record's length,
+its count and the choice's cell count free, so a length or count upset in the
+selector is covered too. It proves that in modes 6 and 7 each frame's payload
+is its own crossing's record, with zeros from its length up, when the count
+and the length agree and the length is at most P, and otherwise the record's
+crossing number, link and strobe error bits with count 0, an empty map, its own
+truncation bit set and zeros above. The cut flag follows the same test, the
+queue stays empty and no frame is flagged. In every mode the choice is set
+exactly when the mode is 6 or 7 and the cell count is at most AUTO_MAX_CELLS,
+and it is clear from reset to the first frame. Tokens enter this harness at
+position 0, so the base case runs 64 steps to hold a first frame. With the test
+of the length against P removed, the length mask one bit longer, the choice
+taken in every mode, or the choice's reset value set to 1, the proof failed at
+step 62 (step 2 for the last).
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2074,16 +2254,22 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,855 mt_dice_bit, 128       5,984            119 s
+defaults         5,869 mt_dice_bit, 130       6,000            37 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,855 mt_dice_bit, 120       5,976            105 s
+small            5,869 mt_dice_bit, 122       5,992            33 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,855 mt_dice_bit, 132       5,988            143 s
+large            5,869 mt_dice_bit, 134       6,004            31 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the CI run, most of each time in Yosys's elaboration
-and flattening. To see that the check can fail, we added a
+The counts and times are from the run of the automatic mode choice, most of
+each time in Yosys's elaboration and flattening. That change added 12 voted
+cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow page (byte
+48 of the settings page, at 0x0130) and six in the buffer group's active copy.
+The same elaboration of the RTL before it has 5,857 ``mt_dice_bit`` and the
+same 130 ``mt_tmr_reg``, and the 12 new instance names are exactly those. The
+flip proofs hold for any instance of the cell, so they cover the new ones
+without a change. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
 elaboration of the RTL, not the synthesized netlist.
@@ -2102,7 +2288,8 @@ mt_formal_strobe_port_checker             every top-level test (``mt_conc_tb``);
                                           proof reads the same file
 mt_formal_time_base_checker               tb_mt_time_base
 mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
-mt_formal_field_place_checker             tb_mt_packer
+mt_formal_field_place_checker             tb_mt_packer (the file also holds
+                                          mt_formal_field_frame_checker)
 mt_formal_payload_buffer_checker          tb_mt_payload_buffer, tb_mt_payload_buffer_min,
                                           tb_mt_payload_buffer_max
 mt_formal_link_lock_checker               tb_mt_link_aligner
@@ -2117,7 +2304,18 @@ The buffer's twin goes further than its proofs. It keeps the whole stream as a
 queue of bits, and checks every payload bit of every frame (the address map
 included) and the flag of every frame in which bits were cut or discarded, over
 full and wrapped queues. Where the unit testbench changes the mode by a commit
-it checks only frames in the threshold-sum mode.
+it checks only frames in the threshold-sum mode. It also checks the whole
+record, the choice and the cut flag of every frame in modes 6 and 7, the choice
+in every cycle, and an empty queue after every decision in those modes.
+
+The frame twin (``mt_formal_field_frame_checker``, bound to ``mt_packer``)
+works out whether the table passes the check itself, and checks a data frame
+only when it does, when the table stayed the same from position 58 to the
+frame, and when the buffer's payload of a frame that takes it is zero from bit
+P up. The table check's twin compares the mode, setting and payload bits with
+the rules of every mode code once the settings have been steady for three
+cycles. Its mode bit follows ``MT_MODES_PROVIDED``, which a testbench may
+narrow.
 
 The voter check has no twin, because it is a check of the netlist, not of a
 trace.
@@ -2929,6 +3127,57 @@ earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
 
+Record upsets of the automatic modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In modes 6 and 7 the choice and the record of a frame are datapath, and an
+upset there may spoil the frame of its own crossing only. Two cases must
+still reach the back end flagged, with the record cut to no cells (Interface
+specification, "Radiation hardening"): a record whose count, the population
+count of its map, and length disagree, and a record longer than P. The mode
+field codes of each mode also differ in two bits, so one flipped bit gives a
+code that the mode never sends. Four cases flip the registers where the
+choice and the packer take them, and judge the frame against the
+specification, since the model knows nothing of upsets:
+
+======================= ================================ ================== =====
+Test                    Flip                             Register           Cycle
+======================= ================================ ================== =====
+auto_upset_disagree     a bit of the record's length     ``length_reg``     59
+auto_upset_map          a map bit set (a cell below      ``record_reg``     59
+                        threshold) or cleared (a
+                        selected cell)
+auto_upset_long         a set bit of the count chain's   ``cells_reg``      59
+                        count of a crossing one cell
+                        above the limit, so the choice
+                        sends a record longer than P
+auto_upset_mode_field   each of the three bits of the    ``u_packer.``      60
+                        mode value, in a record and in a ``mode_value``
+                        latents frame
+======================= ================================ ================== =====
+
+The first three registers belong to ``u_threshold_sel`` and are loaded at the
+end of token position 58, and the flip is made as in the other record
+upsets, in the cycle given. The mode value is combinational, so its flip is
+held across the edge that ends position 60 and the value from before it is
+forced back before the release, since a variable keeps a forced value until
+its logic runs again. Each case runs both automatic modes with the same
+table, the second entered by a commit of MODE alone, with P exactly the
+longest record of the limit (2 to 10 cells). Every injection meets a crossing
+of its own, with three crossings of occupancy next to the limit before it.
+
+The scoreboard leaves frame n to the test and checks every other frame, so
+an upset that reached the next frame would fail there. The test first checks
+that the model's frame n has the choice that the plan gives. In the first
+three cases frame n must be a record frame whose record keeps its crossing
+number and its link and strobe bits, has count 0, its own truncation bit
+(record bit 18) set, an empty map and zeros from bit 69 up, with the
+frame's truncation flag set. In the last the mode field must be a code that the mode
+never sends (0 and 6 in mode 6, 5 and 6 in mode 7). The messages
+``record not cut to no cells`` and ``without the truncation flag`` are those
+that the deliberate test bugs ``auto_disagree_uncut`` and
+``auto_cut_unflagged`` must bring out.
+
 Coverage
 --------
 
@@ -3022,9 +3271,9 @@ active table, which is the table of that frame.
 ==================== ========================================================
 Covergroup           Bins
 ==================== ========================================================
-cg_frame_mode        a frame in each of the six modes
-cg_mode_change       each of the 30 changes among the six modes, with a link
-                     locked
+cg_frame_mode        a frame in each of the eight modes
+cg_mode_change       each of the 56 changes among the eight mode codes, with
+                     a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
@@ -3044,11 +3293,37 @@ cg_config            a commit accepted, rejected for its target, rejected by
                      the check and cancelled, a register write held by the
                      commit window, an I2C write, read and refused address,
                      and each upset counter counting
+cg_auto_frame        a record frame and a latents frame in mode 6 and in
+                     mode 7, by the frame's mode field
+cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
+                     AUTO_MAX_CELLS + 1 in mode 6 or 7
+cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
+                     length disagree, and one whose record is longer than P
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
+
+The points of the automatic modes take each crossing's occupancy from the
+selector's count chain (``cells_reg``) and its record and length
+(``record_reg``, ``length_reg``) where the choice reads them, at token
+position 59, and judge them with the mode field of the frame five cycles
+later. Training frames are left out. A record whose map's population count
+gives another length than ``length_reg`` counts as a disagreement, and one
+whose length exceeds P as a record longer than P, in both cases only when
+its frame is a record frame. The active AUTO_MAX_CELLS is not among the
+signals the points sample, so they read it off the block's own choices:
+within one configuration, a record of k cells and latents of k + 1 cells put
+the limit at k, and then the occupancies seen at k - 1 (as a record), k and
+k + 1 hit their bins. A record of 48 cells puts it at 48. Every commit
+starts a new configuration and the frames of the 128 cycles after it are
+left out, and a set of choices that reads as no single limit gives none.
+
+``dv/coverage/report.py`` lists every point of the test plan in
+``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+the checkers' points. A listed point missing from the data fails like one
+that was never hit, and so does a point in the data that the list lacks.
 
 The points of encoder topology B that sit inside the datapath are cover
 properties of ``mt_conv_engine_checker`` and ``mt_dense_quant_checker``. The
@@ -3101,8 +3376,8 @@ Test             What it does
 upset_counters   flips one copy of a configuration cell, or of the orbit
                  counter's triplicated register, for one clock edge, and
                  reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
-mode_crosses     walks through all 30 mode changes under traffic, one
-                 commit each
+mode_crosses     walks through all 56 changes among the eight mode codes
+                 under traffic, one commit each
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)
