@@ -4,6 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, in three passes: ordinary operation, limits and
 errors, and the budgets. A second review of the plan added the cases R1 to R5.
+The later features were reviewed the same way before their design: rows 11
+and 12 come from the review of the second encoder topology, and rows 13 to 16
+and note n2 from that of the automatic mode choice. Note n3 was found while
+the automatic mode choice was designed.
 Each row gives the failing case, its severity, the fix that the design carries
 and the test or run that covers it. Test names are those of ``make test``
 (``top_*`` are top-level tests, ``tb_*`` unit and block testbenches).
@@ -137,6 +141,60 @@ Findings
      - tb_mt_cfg_rad (commits refused without the mode field in mode 0 and
        in mode 5), the cfg_check_fields proof of ``make formal``,
        top_encoder_b_* (a refused commit in mode 5)
+   * - 13
+     - In mode 7, with record frames sent as code 7 and latents as code 5, a
+       flip of mode bit 1 in the packer turns a record frame into a frame of
+       code 5, and the back end reads an 83-bit record as 16 plausible
+       latents with nothing flagged.
+     - medium
+     - Record frames carry mode code 6 in both automatic modes and code 7
+       never appears in a frame. The two codes of each mode (0 and 6, 5 and
+       6) differ in two bits, so one flipped bit gives a code that the mode
+       never sends.
+     - top_auto_upset_mode_field (each bit of the packer's mode value
+       flipped in modes 6 and 7), the field_place_frame proof, the packer
+       checker's record and latents frame assertions, tb_mt_packer
+   * - 14
+     - Threshold-sum with three records queued and a commit to mode 6 whose
+       table enables only the mode and payload fields. The commit is
+       accepted, frame T owes the truncation flag but has no field to carry
+       it, and the records vanish unmarked. A lost link or a zero sum is
+       not flagged either.
+     - medium
+     - Modes 6 and 7 require the error flags field (CHECK_STATUS bit 4).
+       AUTO_MAX_CELLS 48 still fits at 13 links (412 of 416 bits), and at 4
+       links the largest value is 7.
+     - top_auto_refused (flags, mode and payload field off), top_auto_commits
+       (commits from threshold-sum with records queued, the flag in the first
+       frame), tb_mt_cfg_rad, the cfg_check_fields proof
+   * - 15
+     - Mode 6, P = 142, AUTO_MAX_CELLS 10. An upset of the choice sends a
+       30-cell record of 279 bits, cut at bit 142 with count 30 and 30 map
+       bits set, so the back end reads 137 bits of other fields as energies.
+     - low
+     - A record whose count and length disagree, or one longer than P,
+       leaves as its header alone (count 0, an empty map, its own truncation
+       bit set, zeros from bit 69), and the frame's truncation flag is set.
+       The cut does not depend on the choice, and the packer sets the flag
+       from the choice register and the buffer's cut flag together.
+     - top_auto_upset_disagree and top_auto_upset_long with the planted bugs
+       auto_disagree_uncut and auto_cut_unflagged, top_auto_upset_map, the
+       payload_buffer_whole proof, tb_mt_payload_buffer (disagreeing count,
+       count chain and length, records over P), the buffer checker's
+       a_bad_record_header
+   * - 16
+     - The record is valid at position 59 and the payload is due at 60, but
+       the count and length check, the compare with P, the choice and a
+       select that fans out to about 445 bits had no stage planned.
+     - low
+     - One stage at 59. The choice compares the selector's registered
+       count-chain count with AUTO_MAX_CELLS, beside the two checks, the
+       length mask and the select into the buffer's payload register and
+       its two choice flops. The packer reads them at 60 and keeps its own
+       stages, so L stays 64.
+     - ``make synth`` (+506.7 ps at the buffer's payload register at the
+       slow corner), ``make pnr`` (the buffer at +275.8 ps at WC, on this
+       path), the scoreboard's latency check in every top_auto_* case
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
@@ -145,6 +203,25 @@ Findings
        trees are 16 bits at every ACC_W, so above ACC_W 16 the product is
        narrower than ACC_W + 4 bits with the same results.
      - tb_mt_dense_quant at ACC_W 14, 16 and 24, top_params
+   * - n2
+     - A zero-sum crossing at or below AUTO_MAX_CELLS must leave as an empty
+       record with the zero-sum flag, and a flipped choice that sends a
+       record within P sends the crossing's true record, so only the choice
+       is wrong.
+     - low
+     - Both follow from the design as it is. The specification states them.
+     - top_auto_zero_sum, top_auto_upset_long
+   * - n3
+     - At 5, 7 and 12 links a valid record in mode 6 or 7 can be two bits
+       longer than the threshold-sum stream's payload width (153 bits against
+       151 at 5 links), because the record pointer field is not required
+       there.
+     - medium
+     - The buffer's payload output is as wide as the longer of the stream's
+       payload and the longest whole record that a frame with the mode and
+       flags fields can hold.
+     - lint at every parameter set; no top-level case runs at 5, 7 or 12
+       links
 
 Second review
 -------------
