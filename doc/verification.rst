@@ -290,6 +290,110 @@ The expected frames agreed with the latents that the tests work out themselves
 in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
 cycles after its strobe.
 
+Automatic mode choice tests
+---------------------------
+
+In modes 6 and 7 every crossing leaves either as its own record or as the
+latents of one encoder topology, chosen by its occupancy against
+AUTO_MAX_CELLS. The tests bring the block up in mode 6 or 7 with thresholds
+drawn between two codes at each cell's gain, half of them exactly at the
+energy of the upper code, so that a cell at that code meets its threshold
+with no margin. The scoreboard checks every frame against the model as in
+any other test.
+
+Beside the scoreboard, the testbench checks every frame of an automatic mode
+against the specification itself:
+
+* the mode field is 6 or the mode's latent code (0 in mode 6, 5 in mode 7);
+* a record frame carries the record of its own crossing, with a count equal
+  to the cells in its map and at most AUTO_MAX_CELLS, its own truncation bit
+  clear, link and strobe error bits equal to the frame's flags, zeros from
+  bit 69 + 7 x count up and record pointer 0;
+* a latents frame has zeros above 16 x LW and record pointer 0x1FF;
+* a frame with the zero-sum flag carries an empty record and a zero module
+  sum code, since every threshold is above zero;
+* no frame has the truncation flag, since nothing is queued or discarded;
+* a training frame carries TRAIN_WORD below OUT_LINKS and IDLE_WORD above.
+
+Where a test needs an exact occupancy, it names the cells that meet their
+thresholds for a run of crossings, and the cell source draws every other cell
+below its own threshold. The test then knows each crossing's map, and checks
+both the choice and the map of every record frame.
+
+=================== ===============================================================
+Test                What it checks
+=================== ===============================================================
+auto_long           20,000 crossings in mode 6 at an AUTO_MAX_CELLS of 12 to 28, with
+                    the latency of every frame. Parts of 500 crossings draw Poisson
+                    occupancy well below or well above the limit, or showers, random
+                    codes, pedestals, codes at the maximum, zero cells or a mean at
+                    the limit. Records and latents must each make up a third of the
+                    frames or more, counted in the block's frames and in the
+                    expected file.
+auto_b_long         the same in mode 7
+auto_boundary       occupancy exactly one below, at and one above the limit, each
+                    twice with other cells, at the limit 0 and at the largest limit
+                    the build carries (48 at 13 links, 7 at 4 links), each in modes
+                    6 and 7
+auto_refused        commits that the table check refuses: the mode, error flags or
+                    payload field disabled, P below 16 x LW, P below the longest
+                    record, and each AUTO_MAX_CELLS from 49 to 63. CHECK_STATUS is
+                    read against the specification's value before each commit
+                    (0x10, or 0x12 where the limit is above 48 and its record does
+                    not fit P), COMMIT_STATUS must read 0x10 after it, and the
+                    frames stay in the table of bring-up. The limit 63 in mode 0 or
+                    5 reads CHECK_STATUS 0.
+auto_link_loss      mode 7 with one link sending zero words and then random words.
+                    The selected cells of the other eleven links are exact in every
+                    crossing. While the link sends zero words every frame has the
+                    link error flag and no record maps one of its cells.
+auto_zero_sum       every cell zero, at the limit 0 in mode 6 and below a limit of 1
+                    to 20 in mode 7. The log shows the first frames, each an empty
+                    record of 69 bits with the zero-sum flag.
+auto_max_code       every cell at the maximum code: latents in mode 6 below the limit
+                    48 with the module sum code worked out by the test, then in mode
+                    7 at the limit 48 the record of all 48 cells, each energy code
+                    worked out by the test
+auto_crossing_reset two crossing resets off the wrap in mode 6, and a third that
+                    delays a commit of a wider limit. Around the delayed target the
+                    occupancy is one above the old limit, so the frames before it
+                    carry latents and those from it records.
+auto_out_link_reset output link resets in mode 7: training frames, a second reset
+                    during training, a commit of new training settings and limit
+                    with a reset on its target, and TRAIN_COUNT 0
+=================== ===============================================================
+
+On the RTL of commit c1da57e all ten cases passed in the team's simulator,
+and again with the checking pass in Verilator with coverage, each with every
+frame and read equal to the model and no error from the testbench's own
+checks. ``auto_long`` (seed 161, AUTO_MAX_CELLS 22, P 223) sent 9,775 records
+(48.9%) and 10,225 latents frames, and ``auto_b_long`` (seed 162,
+AUTO_MAX_CELLS 16, P 181) 10,319 records (51.6%) and 9,681 latents frames,
+the same counts in the block's frames and in the expected file. Both measured
+20,000 frames, each 64 cycles after its strobe. Wall times, taken two cases at
+a time on the shared machine at a load of 12 to 26:
+
+======================================== ================ ====================
+Case                                     Team's simulator Verilator, checking
+                                         (both passes)    pass with coverage
+======================================== ================ ====================
+``auto_long`` seed 161                   120 s            68 s
+``auto_b_long`` seed 162                 110 s            70 s
+``auto_boundary`` seed 163               88 s             41 s
+``auto_boundary`` seed 164 (small set)   57 s             (runs in the
+                                                          simulator)
+``auto_refused`` seed 165                115 s            70 s
+``auto_link_loss`` seed 166              59 s             25 s
+``auto_zero_sum`` seed 167               81 s             34 s
+``auto_max_code`` seed 168               75 s             25 s
+``auto_crossing_reset`` seed 169         70 s             24 s
+``auto_out_link_reset`` seed 170         62 s             25 s
+======================================== ================ ====================
+
+The Verilator column for the short cases is the whole case (stimulus pass in
+the simulator, model and checking pass), and for the two long ones the
+checking pass alone, beside the one coverage build they shared (232 s).
+
 Checkers under top-level traffic
 --------------------------------
 
