@@ -596,10 +596,10 @@
       report_auto("auto_boundary");
     endtask
 
-    // Every new check rule broken alone, each committed and refused. The
-    // frames stay in the table of bring-up throughout. The table has P below
-    // 404 and room for the latents at LATENT_WIDTH 9 above the longest
-    // record, so that each rule can be broken without another.
+    // Each check rule of the automatic modes broken alone, committed and
+    // refused, while the frames stay in the table of bring-up. That table has
+    // P below 404 and room for the latents at LATENT_WIDTH 9 above the
+    // longest record, so that each rule can be broken without another.
     task refuse(mt_tb_config bad, int limit, bit [7:0] check, string what);
       shadow.copy_from(bad);
       shadow_limit = limit;
