@@ -22,18 +22,30 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                  upset-hardened bits, commit at a programmed crossing, event and upset counters
 ```
 
-This is version 1.1 of the block: every feature of the first release, and
-the first item of the requirements' later work, encoder topology B (mode 5),
-with its tests, proofs, mutants, upset runs, layout and gate-level runs. The
+This is version 1.2 of the block: every feature of the first release, and
+the first two items of the requirements' later work, encoder topology B
+(mode 5) and the automatic mode choice by occupancy (modes 6 and 7), with
+their tests, proofs, mutants, upset runs, layout and gate-level runs. The
 known issues at the end list each target that the block misses, with its
-best figure and the reason.
+best figure and the reason, and each run that was not repeated on the
+present RTL.
 
 ## Features
 
-- Six modes on every crossing, chosen by a register at a commit crossing
+- Eight modes on every crossing, chosen by a register at a commit crossing
   with no dead time: the encoder in two topologies, threshold-sum,
   best-choice (top N of 48, N up to 16), super-trigger-cell sums with the
-  position of the largest cell, and the repeater of the 48 raw codes.
+  position of the largest cell, the repeater of the 48 raw codes, and the
+  automatic choice in either topology.
+- Automatic mode choice (modes 6 and 7): every crossing on its own leaves as
+  its own whole threshold-sum record when at most AUTO_MAX_CELLS cells are
+  selected, and as the latents of topology A (mode 6) or B (mode 7)
+  otherwise, in one frame of the table's size at the same latency, never cut
+  for room and never queued. The frame's mode field names the payload (6 for
+  a record, 0 or 5 for latents), one registered choice drives the payload,
+  mode field and record pointer together, and a record that an upset leaves
+  inconsistent or too long goes out as its header alone with the truncation
+  flag.
 - Encoder path: charge-code expansion, 11-bit gains on four time-shared
   multipliers, module sum in carry-save form, a radix-4 reciprocal, 48
   fractions, 8 ternary 3x3x3 filters with ReLU, shift and saturation, a
