@@ -352,6 +352,43 @@ the field is enabled, no truncation flag, and in a record frame the
 crossing's own record with zeros above it. The test fails when a mode never
 had a frame checked one below, at or one above its limit.
 
+On the RTL of commit c1da57e these cases passed in the team's simulator,
+every frame and read equal to the model, with the checkers of the automatic
+modes bound. Two columns count the frames in modes 6 and 7 and how many of
+them were record frames. The soak tests count the applied commits of those
+modes instead.
+
+===================== ==== ========== ======= ================ ================ =========
+Test                  Seed Parameters Frames  Mode 6 (records) Mode 7 (records) Wall time
+===================== ==== ========== ======= ================ ================ =========
+mode_changes          33   defaults   37,391  3,554 (3,554)    3,280 (2,996)    109 s
+mode_changes          35   large set  40,025  3,224 (1,648)    3,305 (3,294)    191 s
+mode_changes          37   small set  47,788  8,027 (5,624)    7,801 (6,045)    256 s
+max_code_modes        34   defaults   26,045  6,028 (0)        244 (244)        72 s
+max_code_modes        36   small set  20,085  1,608 (0)        244 (0)          114 s
+mode_crosses          62   defaults   122,452 15,149 (6,994)   19,519 (18,731)  305 s
+threshold_mode_switch 46   defaults   41,366  1,524 (1,524)    209 (209)        115 s
+threshold_mode_switch 47   small set  42,471  1,616 (127)      215 (48)         166 s
+threshold_mode_switch 47   large set  42,222  1,626 (678)      228 (228)        157 s
+soak                  1    defaults   25,164  one commit       none             141 s
+soak_threshold        1    defaults   28,249  none             none             160 s
+auto_commits          135  defaults   60,479  14,610 (5,883)   14,651 (5,145)   214 s
+auto_limit_commits    136  defaults   11,923  1,975 (1,391)    2,357 (1,224)    94 s
+auto_limit_commits    137  small set  11,914  1,945 (791)      2,378 (1,314)    112 s
+===================== ==== ========== ======= ================ ================ =========
+
+Wall times are of both passes and the model, one thread each, at a load of
+about 20 on 8 cores. In ``auto_commits`` the 46 frames planned against the
+discard rules agreed in the model's frames and the block's, among them the
+flagged first frame after each commit from the threshold-sum mode and the
+empty, unflagged frame of each commit into it. In ``auto_limit_commits``
+every commit switched exactly at its target in both directions, and the
+frames checked one below, at and one above the limit were 44, 65 and 40 in
+mode 6 and 41, 75 and 47 in mode 7 at the defaults (28, 68, 61 and 36, 77,
+61 at the small set, where the limit reaches 7). Every expected frame
+checked (410 at the defaults) had the choice and the record of the
+specification.
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -3039,6 +3076,35 @@ never sends (0 and 6 in mode 6, 5 and 6 in mode 7). The messages
 that the deliberate test bugs ``auto_disagree_uncut`` and
 ``auto_cut_unflagged`` must bring out.
 
+On the RTL of commit c1da57e, in the team's simulator:
+
+===================== ==== ========== ========================================== ======
+Test                  Seed Injections Result                                     Wall
+                                                                                 time
+===================== ==== ========== ========================================== ======
+auto_upset_disagree   131  10         pass, every record cut to no cells and     58 s
+                                      flagged
+auto_upset_long       132  12         pass, every record cut to no cells and     39 s
+                                      flagged
+auto_upset_mode_field 133  12         pass, fields 7, 4 and 2 for the record     36 s
+                                      frames, 1, 2 and 4 for mode 6's latents
+                                      and 4, 7 and 1 for mode 7's
+auto_upset_map        134  12         fail, none of the 12 records cut or        55 s
+                                      flagged
+===================== ==== ========== ========================================== ======
+
+``auto_upset_map`` fails on this RTL. After a map bit of ``record_reg`` is
+set or cleared, the frame carries the record with its count field as the
+selector wrote it and the flipped map, whose population count no longer
+gives its length, and neither truncation flag is set. For example, at seed
+134 crossing 3288 in mode 6 (limit 2) selects one cell, bit 42 of the map is
+set, and the frame carries count 1 with two map bits set and no flag. The
+block does cut a record whose count field is flipped instead (tried by hand
+on the same RTL, six flips, each cut and flagged), so it compares the count
+field with the length, where the specification compares the map's
+population count. The case stays in the list until the design follows the
+specification.
+
 Coverage
 --------
 
@@ -3414,6 +3480,11 @@ cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wr
                                     arm over an armed commit, target 0 by a crossing reset),
                                     ``tag_wrap`` (target 3563), ``commit_passed_over`` (a target
                                     that an early relock passes over waits for the counter)
+Commits into and out of modes 6     ``auto_commits`` (every other mode both ways, 6 to 7 and back
+and 7, AUTO_MAX_CELLS committed     with new weights, records queued where mode 1 is left),
+under traffic                       ``auto_limit_commits``, the mode walks and the soak tests
+Record upsets of modes 6 and 7      ``auto_upset_disagree``, ``auto_upset_long``, ``auto_upset_map``
+(Radiation hardening)               and ``auto_upset_mode_field``
 Upset counters                      ``upset_counters``; the upset campaign
 Later records intact after an       ``record_length_upset`` (count and map bits of an empty record
 upset in the threshold-sum mode     with the buffer nearly full); the upset campaign's unprotected

@@ -93,7 +93,7 @@ Verilator with line, branch and cover-point coverage, and the few cases at
 the small and large lint sets (a repeater case at each, and the clamp case
 of encoder topology B at each) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs five planted test bugs that must fail, the
+"Bring-up"). `make test` also runs seven planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
@@ -197,13 +197,18 @@ syn/README.rst).
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
 - The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
-  `threshold_mode_switch` and the soak tests) draw mode 5 beside modes 0 to
-  4. `make test` and all ten soak
-  cases passed with them, and so did the walk cases of `make regress` at the
-  small and large sets, but those in the team's simulator, not in Verilator
-  as `make regress` runs them. `make regress` as a whole has not run since
-  (its last result, 35 of 35, is from before the change), and no walk ran at
-  further seeds (doc/verification.rst, "Encoder topology B tests").
+  `threshold_mode_switch` and the soak tests) draw modes 5, 6 and 7 beside
+  modes 0 to 4. With modes 6 and 7 drawn, the walk cases of `make test` and
+  of `make regress` and both soak tests at seed 1 passed in the team's
+  simulator, but not yet in Verilator, and the other soak cases and
+  `make regress` as a whole have not run since (doc/verification.rst,
+  "Automatic mode tests: commits and the limit").
+- `auto_upset_map` fails: a map bit of a record of mode 6 or 7, flipped in
+  the selector's record register, leaves the record whole and unflagged,
+  where the specification cuts a record whose map's population count and
+  length disagree to no cells and flags it. The block compares the record's
+  count field with its length instead (doc/verification.rst, "Record upsets
+  of the automatic modes").
 - An upset that clears a bit of a record's cell count, or flips a bit of its
   map, between the selector's compare and its record register still shortens
   that record, but it no longer leaves as a plausible wrong one. The
