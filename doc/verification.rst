@@ -378,7 +378,11 @@ auto_limit_commits    137  small set  11,914  1,945 (791)      2,378 (1,314)    
 ===================== ==== ========== ======= ================ ================ =========
 
 Wall times are of both passes and the model, one thread each, at a load of
-about 20 on 8 cores. In ``auto_commits`` the 46 frames planned against the
+about 20 on 8 cores. The ten soak cases of ``dv/tests/cases/soak_tests.txt``
+passed as well (``make soak``, two at a time, 578 s in all), with 21,534 to
+28,698 frames each. Five of them applied commits of mode 6 or 7 (seed 65 one
+of mode 6, 67 three of mode 6, 68 and 69 one of mode 7, and
+``soak_threshold`` seed 72 two of mode 7). In ``auto_commits`` the 46 frames planned against the
 discard rules agreed in the model's frames and the block's, among them the
 flagged first frame after each commit from the threshold-sum mode and the
 empty, unflagged frame of each commit into it. In ``auto_limit_commits``
@@ -388,6 +392,19 @@ mode 6 and 41, 75 and 47 in mode 7 at the defaults (28, 68, 61 and 36, 77,
 61 at the small set, where the limit reaches 7). Every expected frame
 checked (410 at the defaults) had the choice and the record of the
 specification.
+
+With the checking pass in Verilator, in the coverage build of ``make test``
+(240 s to build with two jobs), ``mode_crosses`` (542 s), ``auto_commits``
+(106 s), ``auto_limit_commits`` (21 s) and the three upset cases that pass
+(6 s each, see "Record upsets of the automatic modes") passed as well, and
+so did ``mode_changes`` (120 s), ``max_code_modes`` (51 s),
+``threshold_mode_switch`` (73 s), ``soak`` (44 s) and ``soak_threshold``
+(52 s) at their seeds of ``make test``. The first six cases'
+merged data held each of the 148 points of the test plan's list and no
+other. ``mode_crosses`` alone hit all 56 bins of ``cg_mode_change``, and
+together they hit both frame kinds in both automatic modes, the three
+occupancies at the limit and both record upsets, the disagreement 10 times
+and the record longer than P 12 times, once for each injection.
 
 Checkers under top-level traffic
 --------------------------------

@@ -199,9 +199,10 @@ syn/README.rst).
 - The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
   `threshold_mode_switch` and the soak tests) draw modes 5, 6 and 7 beside
   modes 0 to 4. With modes 6 and 7 drawn, the walk cases of `make test` and
-  of `make regress` and both soak tests at seed 1 passed in the team's
-  simulator, but not yet in Verilator, and the other soak cases and
-  `make regress` as a whole have not run since (doc/verification.rst,
+  of `make regress` and all twelve soak cases passed in the team's
+  simulator, and the walk and soak cases of `make test` also in Verilator.
+  The walk cases of `make regress` have not run in Verilator, as `make
+  regress` runs them, and no walk ran at further seeds (doc/verification.rst,
   "Automatic mode tests: commits and the limit").
 - `auto_upset_map` fails: a map bit of a record of mode 6 or 7, flipped in
   the selector's record register, leaves the record whole and unflagged,
