@@ -198,12 +198,6 @@
       $finish;
     endtask
 
-    function int unprovided_mode();
-      int modes [$];
-      for (int m = `MT_MODES; m < 8; m++) modes.push_back(m);
-      return modes[rng.range(0, modes.size() - 1)];
-    endfunction
-
     function int smallest_payload(int mode);
       case (mode)
         `MT_MODE_ENCODER:     return `MT_LATENTS * `MT_LW_MIN;
@@ -778,14 +772,17 @@
       commit_and_wait(1'b0);
       write_reg(`MT_REG_LOSS_N, 8'(good.loss_n));
 
-      // a mode code that no release provides
+      // every mode code is provided, so an automatic mode with a limit above 48 cells
       bad.copy_from(good);
-      bad.mode = unprovided_mode();
+      bad.mode = rng.chance(50) ? `MT_MODE_AUTO : `MT_MODE_AUTO_B;
+      bad.auto_max_cells = rng.range(`MT_CELLS + 1, (1 << `MT_AUTO_MAX_W) - 1);
+      write_reg(`MT_REG_AUTO_MAX_CELLS, 8'(bad.auto_max_cells));
       write_reg(`MT_REG_MODE, 8'(bad.mode));
       read_regs(`MT_REG_CHECK_STATUS, 1);
       shadow.copy_from(bad);
       commit_and_wait(1'b0);
       write_reg(`MT_REG_MODE, 8'(`MT_MODE_ENCODER));
+      write_reg(`MT_REG_AUTO_MAX_CELLS, 8'(good.auto_max_cells));
 
       // valid again
       good.header = rng.next();
@@ -1891,7 +1888,7 @@
       read_expect(`MT_REG_ID, 8'h4D, "ID");
       read_regs(`MT_REG_ID, 5);
       write_reg(`MT_REG_REVISION, 8'(rng.next()));
-      read_expect(`MT_REG_REVISION, 8'h02, "REVISION after a write");
+      read_expect(`MT_REG_REVISION, `MT_REVISION_VALUE, "REVISION after a write");
       write_reg(`MT_REG_MAX_LINKS, 8'(rng.next()));
       read_expect(`MT_REG_MAX_LINKS, 8'(MAX_LINKS), "MAX_LINKS after a write");
       read_regs(`MT_REG_COMMIT_CTRL, 1);

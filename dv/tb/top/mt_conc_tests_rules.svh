@@ -131,15 +131,10 @@
       if (MAX_LINKS >= REPEATER_MIN_LINKS && count != 5)
         tb_log.error($sformatf("check_ranges: only %0d modes fit the build", count));
 
-      // threshold-sum without the record pointer, and a mode code of no mode
-      // with the payload field alone
+      // threshold-sum without the record pointer; every mode code names a mode, so the mode
+      // bit is never set (checked for all eight codes above)
       void'(bare_table(next, `MT_MODE_THRESHOLD, `MT_REC_EMPTY_W + rng.range(0, 20), 1'b0));
       expect_check(next, 8'h01 << `MT_CHECK_PAYLOAD, "threshold-sum without the record pointer");
-      void'(bare_table(next, rng.range(`MT_MODES, 7), 1, 1'b0));
-      expect_check(next, 8'h01 << `MT_CHECK_MODE, "mode code of no mode, payload enabled");
-      next.field_enable[`MT_FIELD_PAYLOAD] = 1'b0;
-      expect_check(next, (8'h01 << `MT_CHECK_MODE) | (8'h01 << `MT_CHECK_PAYLOAD),
-                   "mode code of no mode, payload disabled");
 
       // a threshold-sum table at P = 68 is rejected at its target and changes nothing
       void'(bare_table(next, `MT_MODE_THRESHOLD, `MT_REC_EMPTY_W - 1, 1'b1));
