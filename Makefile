@@ -344,11 +344,15 @@ coverage: $(BUILD)
 
 coverage-collect: test-top $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner
 
-# Every data file that the runs must have left, merged; a missing one fails
+# Every data file that the runs must have left, merged; a missing one fails. A
+# listed known failure leaves no data and is named instead.
 coverage-report:
 	@names=$$($(TOP_LIST) --coverage-names) || { echo "FAIL the case list does not read"; exit 1; }; \
 	files=""; missing=0; \
-	for name in $$names; do files="$$files $(TOP_DIR)/$$name/coverage.dat"; done; \
+	for name in $$names; do \
+	  if [[ " $(KNOWN_FAIL) " == *" top_$$name "* ]]; then echo "known issue: top_$$name left out, no coverage data of a failing run"; \
+	  else files="$$files $(TOP_DIR)/$$name/coverage.dat"; fi; \
+	done; \
 	for tb in $(COVERAGE_TESTBENCHES); do files="$$files $(COVERAGE_DIR)/data/$$tb.dat"; done; \
 	for file in $$files; do \
 	  [ -s $$file ] || { echo "FAIL no coverage data $$file"; missing=$$((missing + 1)); }; \
