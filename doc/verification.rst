@@ -66,8 +66,8 @@ Soak tests
 The other top-level tests drive one kind of event at a time. The two soak
 tests mix them all under traffic, the way the block will meet them in the
 detector, and check every frame and every register read against the model.
-``soak`` draws each new packing table in any mode the build carries, mode 5
-included, and ``soak_threshold`` draws the threshold-sum mode for most of
+``soak`` draws each new packing table in any mode the build carries, modes 5
+to 7 included, and ``soak_threshold`` draws the threshold-sum mode for most of
 them. After
 bring-up a run goes through rounds of shuffled actions until 12,000 crossings
 have passed. The round under way is finished, so a run takes 14,000 to 19,000
@@ -81,8 +81,9 @@ commit (3)         draws a legal configuration from the last valid one (now
                    BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
                    frame words and slices of the gains, thresholds and
                    weights, and half the time new weights when the table
-                   moves between modes 0 and 5), writes the bytes that
-                   differ from the shadow and
+                   moves between the encoder topologies, and in modes 6
+                   and 7 now and then a new AUTO_MAX_CELLS that P still
+                   holds), writes the bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -289,6 +290,67 @@ mode 5 in ``cg_frame_mode`` and the four mode-5 changes of ``cg_mode_change``.
 The expected frames agreed with the latents that the tests work out themselves
 in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
 cycles after its strobe.
+
+Automatic mode tests: commits and the limit
+-------------------------------------------
+
+Modes 6 and 7 send each crossing as its own record or as latents, by its
+occupancy against AUTO_MAX_CELLS. The random mode walks draw them beside
+modes 0 to 5: ``mode_changes`` commits each of the eight modes twice,
+``mode_crosses`` walks all 56 changes among the eight mode codes,
+``max_code_modes`` visits each mode with every cell at its maximum,
+``threshold_mode_switch`` also leaves the threshold-sum mode for modes 6 and
+7 with records queued, and the soak tests draw their tables from all eight.
+A table of mode 6 or 7 has the mode and error flags fields enabled, and P
+holds both 16 x LW and the longest record that its limit lets through. The
+limit is a few cells most of the time and now and then the largest that P
+and the links hold, up to 48 at 13 links. The soak tests also change the
+limit alone now and then, within P. The walks' mode check takes a mode field
+of 6 or of the mode's latents code (0 in mode 6, 5 in mode 7) in these modes.
+Modes 5 and 7 read topology B's weights and the others topology A's, and one
+task of the tests picks the weight draw by that for the walks, the soak
+tests' table draws and their bring-up.
+
+Two more tests check the commits and the limit on their own. The planned
+crossings keep every link enabled and the gains and thresholds at reset (1.0
+and 4095), so that the cell source can put exactly the cells it is given
+above threshold. A selected cell's energy code in a record is then its own
+charge code, and the tests check the model's record frames against the
+record format of the Interface specification ("Threshold-sum records"), code
+for code, besides the scoreboard's check of the block against the model.
+
+====================== =================================================================
+Test                   What it checks
+====================== =================================================================
+auto_commits           each automatic mode to each of modes 0 to 5 and back, and 6 to 7
+                       and 7 to 6 with the new topology's weights in the same commit,
+                       each target frame and the one after it against the discard rules
+auto_limit_commits     AUTO_MAX_CELLS raised to the most that P holds, lowered to 0 and
+                       raised again under traffic, in both automatic modes, and one
+                       commit of MODE and the limit together (also at the small set)
+====================== =================================================================
+
+In ``auto_commits`` a Poisson load about the limit (a mean of the limit plus
+0.7 cells) keeps both kinds of frame coming in the automatic modes, and the
+threshold-sum mode runs records of 1.1 x P, so records are queued where it is
+left. The first frame in the automatic mode must then carry the truncation
+flag that the discard owes, and the frame after it must not. Entering the
+threshold-sum mode finds the queue empty, so the target frame takes no
+payload bits and has no flag. The commits between 6 and 7 write the new
+topology's weights and check, with every cell at its maximum around the
+target, that every crossing reads the old latents before it and the new ones
+from it on, as ``encoder_b_topology_commits`` does. The limit stays below 48
+there, so those crossings are latents frames.
+
+In ``auto_limit_commits`` every crossing from six before the target to six
+after it has the same occupancy, between the old limit and the new one, so
+the frames before the target go one way and those from it on the other. For
+40 crossings after that, three in ten crossings sit one below the limit,
+three at it and three one above it. Every planned crossing's expected frame
+must have the mode field of the choice, a record pointer of 0 or 0x1FF where
+the field is enabled, no truncation flag, and in a record frame the
+crossing's own record with zeros above it. The test fails when a mode never
+had a frame checked one below, at or one above its limit.
 
 Checkers under top-level traffic
 --------------------------------
@@ -631,9 +693,16 @@ record_count_unchecked the selector's record takes the    record_length_upset   
 count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
                        count and length that disagree                           that a disagreeing
                        (``disagree = 1'b0``)                                    record is flagged
+auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   the test's own check
+                       automatic modes only when it is                          that the record is
+                       longer than P, not when its count                        cut to no cells
+                       and length disagree
+auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
+                       flag clear in a record frame whose                       of the frame's
+                       record is cut                                            truncation flag
 ====================== ================================== ===================== ====================
 
-The last two are caught by the test itself rather than by a bound assertion,
+The last four are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
@@ -2929,6 +2998,57 @@ earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
 
+Record upsets of the automatic modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In modes 6 and 7 the choice and the record of a frame are datapath, and an
+upset there may spoil the frame of its own crossing only. Two cases must
+still reach the back end flagged, with the record cut to no cells (Interface
+specification, "Radiation hardening"): a record whose count, the population
+count of its map, and length disagree, and a record longer than P. The mode
+field codes of each mode also differ in two bits, so one flipped bit gives a
+code that the mode never sends. Four cases flip the registers where the
+choice and the packer take them, and judge the frame against the
+specification, since the model knows nothing of upsets:
+
+======================= ================================ ================== =====
+Test                    Flip                             Register           Cycle
+======================= ================================ ================== =====
+auto_upset_disagree     a bit of the record's length     ``length_reg``     59
+auto_upset_map          a map bit set (a cell below      ``record_reg``     59
+                        threshold) or cleared (a
+                        selected cell)
+auto_upset_long         a set bit of the count chain's   ``cells_reg``      59
+                        count of a crossing one cell
+                        above the limit, so the choice
+                        sends a record longer than P
+auto_upset_mode_field   each of the three bits of the    ``u_packer.``      60
+                        mode value, in a record and in a ``mode_value``
+                        latents frame
+======================= ================================ ================== =====
+
+The first three registers belong to ``u_threshold_sel`` and are loaded at the
+end of token position 58, and the flip is made as in the other record
+upsets, in the cycle given. The mode value is combinational, so its flip is
+held across the edge that ends position 60 and the value from before it is
+forced back before the release, since a variable keeps a forced value until
+its logic runs again. Each case runs both automatic modes with the same
+table, the second entered by a commit of MODE alone, with P exactly the
+longest record of the limit (2 to 10 cells). Every injection meets a crossing
+of its own, with three crossings of occupancy next to the limit before it.
+
+The scoreboard leaves frame n to the test and checks every other frame, so
+an upset that reached the next frame would fail there. The test first checks
+that the model's frame n has the choice that the plan gives. In the first
+three cases frame n must be a record frame whose record keeps its crossing
+number and its link and strobe bits, has count 0, its own truncation bit
+(record bit 18) set, an empty map and zeros from bit 69 up, with the
+frame's truncation flag set. In the last the mode field must be a code that the mode
+never sends (0 and 6 in mode 6, 5 and 6 in mode 7). The messages
+``record not cut to no cells`` and ``without the truncation flag`` are those
+that the deliberate test bugs ``auto_disagree_uncut`` and
+``auto_cut_unflagged`` must bring out.
+
 Coverage
 --------
 
@@ -3022,9 +3142,9 @@ active table, which is the table of that frame.
 ==================== ========================================================
 Covergroup           Bins
 ==================== ========================================================
-cg_frame_mode        a frame in each of the six modes
-cg_mode_change       each of the 30 changes among the six modes, with a link
-                     locked
+cg_frame_mode        a frame in each of the eight modes
+cg_mode_change       each of the 56 changes among the eight mode codes, with
+                     a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
@@ -3044,11 +3164,37 @@ cg_config            a commit accepted, rejected for its target, rejected by
                      the check and cancelled, a register write held by the
                      commit window, an I2C write, read and refused address,
                      and each upset counter counting
+cg_auto_frame        a record frame and a latents frame in mode 6 and in
+                     mode 7, by the frame's mode field
+cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
+                     AUTO_MAX_CELLS + 1 in mode 6 or 7
+cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
+                     length disagree, and one whose record is longer than P
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
+
+The points of the automatic modes take each crossing's occupancy from the
+selector's count chain (``cells_reg``) and its record and length
+(``record_reg``, ``length_reg``) where the choice reads them, at token
+position 59, and judge them with the mode field of the frame five cycles
+later. Training frames are left out. A record whose map's population count
+gives another length than ``length_reg`` counts as a disagreement, and one
+whose length exceeds P as a record longer than P, in both cases only when
+its frame is a record frame. The active AUTO_MAX_CELLS is not among the
+signals the points sample, so they read it off the block's own choices:
+within one configuration, a record of k cells and latents of k + 1 cells put
+the limit at k, and then the occupancies seen at k - 1 (as a record), k and
+k + 1 hit their bins. A record of 48 cells puts it at 48. Every commit
+starts a new configuration and the frames of the 128 cycles after it are
+left out, and a set of choices that reads as no single limit gives none.
+
+``dv/coverage/report.py`` lists every point of the test plan in
+``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+the checkers' points. A listed point missing from the data fails like one
+that was never hit, and so does a point in the data that the list lacks.
 
 The points of encoder topology B that sit inside the datapath are cover
 properties of ``mt_conv_engine_checker`` and ``mt_dense_quant_checker``. The
@@ -3101,8 +3247,8 @@ Test             What it does
 upset_counters   flips one copy of a configuration cell, or of the orbit
                  counter's triplicated register, for one clock edge, and
                  reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
-mode_crosses     walks through all 30 mode changes under traffic, one
-                 commit each
+mode_crosses     walks through all 56 changes among the eight mode codes
+                 under traffic, one commit each
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)

@@ -328,20 +328,20 @@
     endtask
 
     function void check_limit_step(longint target_period, longint last, string what);
-      int records_before;
-      int records_after;
+      int records [2];
+      int frames [2];
+      int side;
       if (WITH_DUT == 0) return;
-      records_before = 0;
-      records_after = 0;
+      records = '{0, 0};
+      frames = '{0, 0};
       for (longint p = target_period - AUTO_AROUND; p <= last; p++) begin
         if (!is_automatic(planned_mode[p])) continue;
-        if (check_planned_frame(p, what)) begin
-          if (p < target_period) records_before++;
-          else if (p < target_period + AUTO_AROUND) records_after++;
-        end
+        side = (p < target_period) ? 0 : 1;
+        if (check_planned_frame(p, what)) records[side] += (p < target_period + AUTO_AROUND);
+        frames[side] += (p < target_period + AUTO_AROUND);
       end
-      $display("%s: %0d of %0d record frames before the target, %0d of %0d after it", what, records_before, AUTO_AROUND,
-               records_after, AUTO_AROUND);
+      $display("%s: %0d of %0d record frames before the target, %0d of %0d from it on", what, records[0], frames[0],
+               records[1], frames[1]);
     endfunction
 
     task test_auto_limit_commits();
@@ -359,8 +359,13 @@
       most = auto_most_cells('0);
       if (most < 2) $fatal(1, "no room for records of two cells at %0d links", MAX_LINKS);
 
-      // The limit rises to the most that P takes, falls to 0 and goes back up
-      limits = '{rng.range(1, (most < 8) ? most : 8), most, 0, rng.range(1, most - 1)};
+      // The limit rises to the most that P takes, falls to 0 and goes back up.
+      // Each draw is a statement of its own, so that both passes draw in the
+      // same order.
+      limits.push_back(rng.range(1, (most < 8) ? most : 8));
+      limits.push_back(most);
+      limits.push_back(0);
+      limits.push_back(rng.range(1, most - 1));
       next = auto_config(autos[0], limits[0], most, 1'b0, '0);
       bring_up_auto(next, 1'b1, target_period);
       $display("auto_limit_commits: mode %0d, P %0d, limits %0d, %0d, %0d, %0d, then mode %0d", autos[0],
@@ -504,6 +509,7 @@
       auto_upset_bit.push_back(flip_bit);
       record_flip_register[u_source.phase0_of(n) + position] = register;
       record_flip_bit[u_source.phase0_of(n) + position] = flip_bit;
+      checks_off_plan[u_source.phase0_of(n) + position - 2] = (register == PACKER_MODE) ? 2'b10 : 2'b01;
     endfunction
 
     // The injections from index first on: their frames read again, and each
