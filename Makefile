@@ -552,6 +552,7 @@ UPSET_DIR := $(BUILD)/upsets
 UPSET_SAMPLE ?= 300
 UPSET_SAMPLE_SEED ?= 1
 UPSET_TEST ?= encoder_long
+UPSET_SEED ?= 1
 UPSET_ALL ?= 0
 # Wall seconds of one simulation before it counts as hung
 UPSET_TIMEOUT ?= 3600
@@ -560,7 +561,7 @@ UPSET_PER_SIM ?= 150
 # commits under traffic, I2C reads checked as well
 UPSET_LIVE ?= 24
 UPSET_LIVE_TEST ?= commit_live
-UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
+UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed $(UPSET_SEED) --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
 # One injection per simulation into the unit that handles a relock, crossing
 # reset, output link reset, link loss or commit, while it handles it; test:seed
