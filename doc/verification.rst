@@ -2203,9 +2203,9 @@ instance added to the RTL joins the list without any edit:
 ============= ========= ====== ==================
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
-mt_dice_bit   5,855     3      17,565
-mt_tmr_reg    115       3      6,495 (WIDTH x 3)
-total         5,970            24,060
+mt_dice_bit   5,869     3      17,607
+mt_tmr_reg    130       3      6,657 (WIDTH x 3)
+total         5,999            24,264
 ============= ========= ====== ==================
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
@@ -2442,7 +2442,7 @@ of the current and the next crossing only. In the threshold-sum mode it may
 instead spoil the records of those two crossings wherever they leave, and
 move the later records within the stream as long as each arrives intact
 (Interface specification, "Radiation hardening"). We check this on a seeded sample of
-1,000 of the 23,823 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+1,000 of the 24,424 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
 once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
 RAM and synchronizer wrappers are left out, because they become a macro or a
 synchronizer cell after synthesis. The injections share simulations, 12
@@ -2529,7 +2529,9 @@ verdict of one still lets the others finish. Each list has its own table and
 verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
 (3,600) counts as hung. ``make upsets UPSET_ALL=1`` takes the whole protected
 list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
-(``encoder_long`` by default). The tables are written to ``$(BUILD)/upsets``,
+(``encoder_long`` by default) and ``UPSET_SEED`` its seed (1 by default). The
+mode 6 run, for example, is ``make upsets UPSET_ALL=1 UPSET_TEST=auto_long
+UPSET_SEED=161``, the seed of ``auto_long`` in the regression. The tables are written to ``$(BUILD)/upsets``,
 and the listing files there give every run that was not masked.
 
 Each event run simulates the whole bring-up of its test, about 130,000
@@ -2548,12 +2550,50 @@ the unprotected sample (300, 80 and 24)    404        2 min 38 s
 whole list in ``encoder_long``             24,060     5 min 25 s
 whole list in ``threshold_long``           24,060     3 min 38 s
 single runs in ``commit_live``             200        18 min
+whole list in ``auto_long``                24,264     18 min 43 s
+whole list in ``encoder_long``             24,264     12 min 27 s
+``make upsets-unprotected``                2,001      11 min 50 s
+``make upsets-event-flops``                2,028      13 min 28 s
 ========================================== ========== =============
+
+The last four rows ran on the present RTL, three simulations at a time, on
+a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
 
 Results
 ~~~~~~~
 
-The whole list, in ``encoder_long`` with seed 1:
+On the present RTL (commit 05c27dc, the automatic mode choice) we took the
+whole list of 24,264 flops in ``auto_long`` (seed 161), which runs 20,000
+crossings in mode 6 with AUTO_MAX_CELLS 22. About half of its frames carry the
+crossing's own record and half the latents, so the choice, the record bypass
+of the payload buffer and the packer's record frames all run while the flops
+are flipped. Before the campaign the test passed unmutated (``make
+top-auto_long TOP_SEED=161``). The 15 simulations of up to 1,673 injections
+took 18 min 43 s of wall time, three at a time, at a load average of 27 to 40
+(153 to 342 s each):
+
+================ ======= ================ ====== ========
+Unit             Flops   detected_counted Others Share
+================ ======= ================ ====== ========
+u_cfg_rad        18,234  18,234           0      100.00%
+u_link_aligner   3,888   3,888            0      100.00%
+u_time_base      1,236   1,236            0      100.00%
+u_payload_buffer 882     882              0      100.00%
+u_packer         24      24               0      100.00%
+total            24,264  24,264           0      100.00%
+================ ======= ================ ====== ========
+
+By cell kind, 17,607 flops of mt_dice_bit and 6,657 of mt_tmr_reg. Every
+run was corrected and counted, no frame differed from the model, and no
+injection had to be judged again, so none is listed.
+
+The same 24,264 flops in ``encoder_long`` (seed 1, ``make upsets UPSET_ALL=1``,
+its first step) gave the same result, 24,264 of 24,264 corrected and counted,
+in 15 simulations of up to 1,672 injections that took 12 min 27 s, three at a
+time (113 to 187 s each). The whole lists in ``threshold_long`` and
+``encoder_b_long`` were not run on this RTL.
+
+On earlier RTL, the whole list in ``encoder_long`` with seed 1:
 
 ================ ======= ================ ====== ========
 Unit             Flops   detected_counted Others Share
@@ -2645,8 +2685,18 @@ simulation, with the list of ``make upsets-flops`` cut to the lines of
 with the simulator command and start-state options of the Makefile's
 ``UPSET_RUN``. All 108 were corrected and counted, with no wrong frame.
 
-The flops of the event-handling registers ran with ``make upsets-event-flops
-UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
+On the present RTL (commit 05c27dc) ``make upsets-event-flops UPSET_JOBS=3``
+(``UPSET_SAMPLE_SEED`` = 1) gave 2,028 of 2,028 runs corrected and counted,
+with every frame and every I2C read right, in every group and test. The 18
+simulations took 13 min 28 s, at a load average near 30, and no batch had to
+be run again alone. Of the commits that took injections, seven of
+``mode_changes`` and three of ``threshold_mode_switch`` go into, between or
+out of modes 6 and 7, so the commit machine and the payload buffer were
+flipped there as well. The other events ran in the encoder and threshold-sum
+modes only.
+
+Before that, the flops of the event-handling registers ran with ``make
+upsets-event-flops UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
 the payload buffer's later changes), with ``UPSET_SAMPLE_SEED`` = 1. The
 machine ran at a load average of 30 to 42 on its 8 cores, a simulation of
 110,000 to 350,000 cycles took 2.5 to 16 minutes, and the 20 simulations took
@@ -2710,8 +2760,52 @@ at three simulations at a time, on a machine that other jobs kept busy. No
 injection of any kind gave a flagged wrong frame, so no test checks that
 class.
 
-The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
-1,000 flops in both tests:
+On the present RTL (commit 05c27dc) the unprotected list holds 24,424 flops,
+among them the datapath of the automatic modes: the payload buffer's
+whole-record registers (``payload_reg``, ``record_reg`` and
+``record_cut_reg``), the selector's cell count (``cells_reg``) and the
+packer's record frames. ``make upsets-unprotected`` (sample seed 1) took 11 min
+50 s, three simulations at a time, at a load average near 33. We ran the same
+1,000 flops in ``auto_long`` (seed 161) as well, 12 crossings apart and 334 to
+a simulation, judged by frames only, because the automatic modes queue no
+record. A second list in ``auto_long`` aims at the new datapath. It holds the
+8 flops of ``record_reg``, ``record_cut_reg`` and ``cells_reg``, and 492 drawn
+with seed 1 from the buffer's ``payload_reg`` (407 flops) and every flop of
+the packer (2,947). Both lists ran through the runner's ``--datapath`` option
+with the settings of the encoder sample (``--test auto_long --seed 161
+--spacing 12 --per-sim 334 --rounds 8``), the first with ``--list
+$(BUILD)/upsets/unprotected.txt --sample 1000 --sample-seed 1``, and took 5 to
+6 minutes side by side:
+
+========================= ======================= ===== ====== ======== ======= ======== =====
+Test (seed)               Flops                   Runs  masked confined records findings error
+========================= ======================= ===== ====== ======== ======= ======== =====
+``encoder_long`` (1)      sample of 1,000         1,000 922    78       0       0        0
+``threshold_long`` (40)   sample of 1,000         1,000 895    87       18      0        0
+``auto_long`` (161)       sample of 1,000         1,000 909    91       0       0        0
+``auto_long`` (161)       automatic-mode datapath 500   422    78       0       0        0
+========================= ======================= ===== ====== ======== ======= ======== =====
+
+Every wrong word lay in its allowed frames. In ``auto_long`` 90 of the 91
+sampled runs spoiled one frame, and a flip of an aligner's word register
+(``u_link_aligner.g_link[3].u_lock.cur_reg[7]``) spoiled the frames of the
+crossing in flight and the next. In the second list every run with wrong
+words spoiled one frame: 53 flips of the packer's ``link_data_reg``, 24 of its
+placement, payload and cover registers, and the flip of the buffer's
+``record_reg``. The 60 flips of the buffer's ``payload_reg``, the one of
+``record_cut_reg`` and the six of ``cells_reg`` changed no frame, so the
+flagged cut of a record whose length was upset has not been reached by an
+upset here. In ``encoder_long`` 74 of the 78 runs spoiled one frame and 4
+spoiled two. In ``threshold_long`` 18 runs are confined by records and not
+by frames (9 of the aligner, 5 of the selector, 3 of the calibration and 1 of
+the buffer's ``append_row_reg``), and 201 injections were judged again in two
+more rounds. The flop of the earlier finding, alone at its cycle, now spoils
+only the frames at cycles 118,100 and 118,113, so it is confined by frames.
+With no finding in 3,500 runs, the share of unprotected flips that break the
+rule lies below 0.09% (95% confidence) for these tests.
+
+On earlier RTL, the unprotected sample (``make upsets-unprotected``, sample
+seed 1), the same 1,000 flops in both tests:
 
 ======================= ===== ====== ======== ======= ======== =====
 Test (seed)             Runs  masked confined records findings error

@@ -161,8 +161,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43), `make regress` (its runs at the small and large sets, seeds 44 and 45) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), and each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live) | `make test` |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges and the two record upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 6bfcf09, unchanged since 50c21ca): 24,228 of 24,228 protected flops in encoder_long (every copy flop of the 5,857 mt_dice_bit and 130 mt_tmr_reg cells, the topology bits, the payload buffer's voted write row and the I2C target's filter seed among them), 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits, all corrected and counted. On the same RTL at commit 50c21ca, the 33 flops added since the earlier whole-list runs each once in encoder_long, threshold_long and encoder_b_long: 99 of 99. On earlier RTL: 24,060 of 24,060 in threshold_long, 2,028 of 2,028 runs of every flop of the event-handling registers inside its event (commit 2b07b30), 200 of 200 in commit_live. The step of `make upsets` that checks flips of ten unprotected flops fails for want of verdicts, and the event-flop runs were not repeated on this RTL (known issues) | `make upsets UPSET_ALL=1`, its later steps on their own (`make upsets-events` and the commit_live runs of its recipe); the 33 flops by `dv/upset/run_upsets.py --list` |
-| An upset in an unprotected flop spoils at most the current and next crossing | 1,000 sampled flops in encoder_long: 88 runs with wrong words, all confined. In threshold_long: 69 confined by frames, 11 by records, no finding. The flop of the earlier finding alone at its cycle, over 180 crossings: confined by records. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets` (`upsets-unprotected`); the topology B sample by `dv/upset/run_upsets.py --datapath` on those units' flops |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
+| An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 111 of 111 cover points (the mode-5 frame and all 30 changes between the six modes among them), and 22 of 22 cover points of topology B in the conv and dense checkers (each Booth digit value in each place, the clamp on each side), 3 branches excluded with their reasons, over the 78 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core CI run of commit 0152c0b | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 739 s and 6 CPU-minutes, in the two-core CI run of commit 0152c0b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
@@ -317,14 +317,18 @@ syn/README.rst).
   sum_code_reg[2] and the normalizer's sum_reg[10] and cut_reg[40]) changed no
   output at any of their 8 crossings. The check needs only one run with
   wrong words, so such a flop does not fail it.
-- On the present RTL the runs of every flop of the event-handling registers
-  (`make upsets-event-flops`), the 1,000-flop unprotected sample of the
-  other units (`make upsets-unprotected`) and the whole protected list in
-  threshold_long and encoder_b_long have not run. Their last results are
-  from commit 2b07b30 and earlier, and the two whole lists were started and
-  stopped unfinished to leave the machine to the two-core CI measurement.
-  The whole list in encoder_long took 55 minutes, two simulations at a
-  time, at a load average of 27 to 41.
+- On the present RTL (commit 05c27dc) the whole protected list ran in
+  auto_long and encoder_long only (18 and 12 minutes, three simulations at a
+  time, at a load average of 27 to 40). The whole lists in threshold_long
+  and encoder_b_long, the random runs inside events (`make upsets-events`)
+  and the single runs in commit_live have their last results from earlier
+  RTL.
+- No unprotected flip in the automatic modes has reached the two cases that
+  must leave flagged (a record whose count and length disagree, or one
+  longer than P). The six flips of the selector's cell count and the one of
+  the buffer's record_cut_reg in auto_long changed no frame, so those paths
+  are checked only by the directed top-level cases auto_upset_disagree and
+  auto_upset_long.
 - The record check of the unprotected sample sees only the frames of the
   injection's own window (24 crossings). A record that is still queued when
   the window ends is compared on the part already sent.
