@@ -220,8 +220,8 @@ Findings
      - The buffer's payload output is as wide as the longer of the stream's
        payload and the longest whole record that a frame with the mode and
        flags fields can hold.
-     - lint at every parameter set; no top-level case runs at 5, 7 or 12
-       links
+     - none: no top-level case or lint set runs at 5, 7 or 12 links (a
+       Verilator lint at 5 links was clean), a listed known issue
 
 Second review
 -------------

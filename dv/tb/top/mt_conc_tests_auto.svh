@@ -464,12 +464,15 @@
     task run_auto_long(int mode);
       mt_tb_config         next;
       int                  limit;
+      int                  most;
       int                  kinds [$];
       longint              first;
       int                  parts;
       cell_kind_e          mixed [5] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_PEDESTAL, CELLS_MAX, CELLS_ZERO};
       u_source.bc0_at_wrap = 1'b1;
-      limit = rng.range(12, 28);
+      // a smaller limit where the build's links hold no record of 12 cells beside the tag
+      most = largest_limit(`MT_CNUM_W);
+      limit = (most >= 28) ? rng.range(12, 28) : rng.range((most + 1) / 2, most);
       next = draw_config_auto(mode, limit, FIELD_TAG, 1'b0);
       bring_up_auto_with(next, limit);
       parts = 40;

@@ -165,30 +165,32 @@ were taken on this RTL on a machine that other jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the six modes equal to the model, word for word | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29) |
-| Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link | `make test` (the scoreboard checks the cycle of every frame) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162) |
+| Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link, and both kinds of frame of modes 6 and 7 | `make test` (the scoreboard checks the cycle of every frame) |
 | Latents bit-exact to the model | every latent of every frame of every encoder test, in both topologies | `make test` |
 | Encoder sums checked by an integer ONNX graph in onnxruntime | topology A equal on 26,689 crossings in 13 weight settings; topology B (ConvInteger and MatMulInteger with 4-bit weights, sums clamped to ACC_W) equal on 30,795 crossings in 15 settings (all -8, all +7, alternating signs, random sets) at ACC_W 16 and again at 14, where conv and dense sums reach the clamp on both sides | `make test` (encoder_onnx) |
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | topology A: 99.33% at latent width 5 (and at 3 and 4), 94.2% to 56.9% at widths 6 to 9. Topology B: 99.98% at width 3 and 99.73% at 4, 97.81% at the default width 5 and 91.7% to 65.2% at widths 6 to 9. Both miss at the wider widths, B also at 5 (known issues) | `make encoder-accuracy` (`make test` checks width 5: encoder_accuracy for A, encoder_accuracy_b for B, a listed known failure) |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43), `make regress` (its runs at the small and large sets, seeds 44 and 45) |
-| Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), and each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live) | `make test` |
-| Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges and the two record upset cases at the small and large sets, repeater at MAX_LINKS 11) |
+| Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
+| Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
+| An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and each fails under its planted bug (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends. A map bit flipped in the selector's record register is not caught (known issues) | `make test` (auto_upset_disagree_131, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs; auto_upset_map_134 a listed known failure) |
+| Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
 | An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 111 of 111 cover points (the mode-5 frame and all 30 changes between the six modes among them), and 22 of 22 cover points of topology B in the conv and dense checkers (each Booth digit value in each place, the clamp on each side), 3 branches excluded with their reasons, over the 78 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core CI run of commit 0152c0b | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 739 s and 6 CPU-minutes, in the two-core CI run of commit 0152c0b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 13 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping and the payload buffer's row pointers inside its RAM), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,986 at the defaults, the reset synchronizer included) read only by its own voter and every mismatch output read only by the upset flags; 19 of 19 proofs and checks passed in 1,355 s and 17 CPU-minutes with one job, in the two-core CI run of commit 0152c0b. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 35 of 36 killed, 1 (M01) proved equivalent, none waived, in 262 s and 8 CPU-minutes, in the two-core CI run of commit 0152c0b | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +12.8 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0, where it had +150.6 ps), no failing endpoint of 48,340, 320,220 cells, 47,847 registers, 40,214 um², on commit 50c21ca. Topology B and the flag of a disagreeing record add 2,569 cells, 545 registers and 480 um² to release 1.0 (317,651 cells, 39,734 um²); the conv and dense engines' worst paths have +258.6 ps and +219.4 ps | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on commit 50c21ca | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +738.5 ps at BC (configuration unit), worst hold slack +51.4 ps at WC (packer) and +14.3 ps at BC (selector), 435,241 cells, no unrouted net, no DRC violation. The six units that topology B and the flag changed (conv engine, dense engine, packer, configuration unit, selector, payload buffer) were laid out on the RTL of commit 50c21ca; the other six units' RTL and layout inputs have not changed since commit 3e321c8, where their netlists were the ones laid out (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, the six changed units on the RTL of commit 50c21ca, the other six on RTL unchanged since 3e321c8 | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,857 mt_dice_bit and 130 mt_tmr_reg instances, 24,228 flops, three per RTL bit, in the synthesized netlist of commit 50c21ca and in the 12 routed netlists | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | encoder_b_topology_commits (seed 87), which commits topology A to B and B to A with new weights under traffic: 20,738 frames and 37 I2C reads equal to the model, from random flop values, in 128 s, on the netlist of commit 50c21ca. On the netlist of release 1.0 (de0319b), mode_changes (seed 33), which commits the five modes of that release twice, passed with 25,907 frames | `make gate-test` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 269,687 cycles of encoder_b_topology_commits (seed 87), with the same frames and reads equal to the model, in 124 s, on the netlist of commit 50c21ca | `make gate-xstart` (`GATE_TEST=encoder_b_topology_commits GATE_SEED=87`) |
+| SymbiYosys proofs of the five properties | 15 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7, and each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone with free lengths and counts), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,869 mt_dice_bit at the defaults, AUTO_MAX_CELLS included) read only by its own voter and every mismatch output read only by the upset flags; 21 of 21 proofs and checks passed (CI_FORMAL_FIGURE). The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 40 of 41 killed, 1 (M01) proved equivalent, none waived: the 35 earlier rows and six rows drawn once on the lines that the automatic modes changed (M39 to M44, three in control logic), each killed by a unit testbench; M38 left the table because its line is gone (make mutants, 154 s and 5.6 CPU-minutes with two jobs on the busy machine, on the RTL of commit 05c27dc) | `make mutants` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +122.9 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,379, 318,681 cells, 47,889 registers, 40,187 um², on the RTL of commit 05c27dc. Against commit 50c21ca (+12.8 ps on the same path, 320,220 cells, 47,847 registers, 40,214 um²) the automatic modes add 42 registers and 39 endpoints, and the cell count and area came out 1,539 cells and 27 um² lower, inside the spread between builds (syn/README.rst). The payload buffer's new select into its payload register has +506.7 ps, the buffer's worst path +224.6 ps | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 05c27dc | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.3 ps at BC (configuration unit), worst hold slack +51.2 ps at WC (packer) and +15.1 ps at BC (payload buffer), 436,313 cells, no unrouted net, no DRC violation. The four units that the automatic modes changed (payload buffer at +275.8 ps WC on its new check of the record length against P, packer, configuration unit, selector) were laid out on the RTL of commit 05c27dc; the other eight units' netlists came out identical before and after the change and were not laid out again (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, the four changed units on the RTL of commit 05c27dc, the others on their unchanged RTL (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,869 mt_dice_bit and 130 mt_tmr_reg instances, 24,264 flops, three per RTL bit, in the synthesized netlist of commit 05c27dc and in the 12 routed netlists; the automatic modes add exactly 12 bits (AUTO_MAX_CELLS in the shadow and in the buffer group) | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all eight modes twice, modes 6 and 7 among them: 37,391 frames, 38,493 records and 88 I2C reads equal to the model, from random flop values, on the netlist of the RTL of commit 05c27dc. Its mode-6 frames are all records, so auto_long (seed 161) ran as well: 9,775 records and 10,225 latents frames in mode 6, all equal | `make gate-test` (`GATE_TEST=mode_changes GATE_SEED=33`, and `GATE_TEST=auto_long GATE_SEED=161`) |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 486,182 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, on the netlist of the RTL of commit 05c27dc | `make gate-xstart` (`GATE_TEST=mode_changes GATE_SEED=33`) |
 | CI within 90 minutes on two cores | 66 min 21 s of wall time and 132 CPU-minutes, 6 of 6 passed: `.ci/run` on a clean clone of commit 0152c0b with an empty HOME, under `taskset -c 0,1` (nproc 2) with nothing else running. `make test` 3,714 s and 99 CPU-minutes (114 of 114 results, and the one listed known failure), `make mutants` 262 s and 8, `make lint` 739 s and 6 and `make formal` 1,355 s and 17 beside them (doc/verification.rst, "Budget"). The first measurement, on commit b5cdf5a, was stopped at 94 minutes inside `make mutants` | `.ci/run` |
-| Everything that left CI still runs, before every sign-off | 35 of 35 passed on commit 50c21ca, before the random mode walks drew mode 5 (known issues): the 25 cases of dv/tests/cases/regress_tests.txt (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
+| Everything that left CI still runs, before every sign-off | not run as a whole on the present RTL (known issues). Its nine new cases of modes 6 and 7 at the small and large sets (auto_long, auto_b_long, auto_commits, the two automatic upset cases and auto_boundary) passed on their own in Verilator, as `make regress` runs them (`make regress-top` with those lines), on commit 984523f and, for the two long ones at the small set, after the test drew a limit that 4 links hold. The last whole run, 35 of 35, is from commit 50c21ca: the 25 cases of dv/tests/cases/regress_tests.txt of that time (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -208,6 +210,10 @@ syn/README.rst).
   fix: fed the normalizer's own fractions, the floating-point network agrees
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
+- `make regress` as a whole has not run on the present RTL, because the
+  machine was kept for the two-core CI measurement. Its new cases of modes 6
+  and 7 ran on their own and passed, and the walk and soak cases of it
+  passed in the team's simulator (below).
 - The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
   `threshold_mode_switch` and the soak tests) draw modes 5, 6 and 7 beside
   modes 0 to 4. With modes 6 and 7 drawn, the walk cases of `make test` and
@@ -417,20 +423,30 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Six of the twelve unit layouts of `make pnr` come from earlier RTL
+- Eight of the twelve unit layouts of `make pnr` come from earlier RTL
   commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
-  mt_stc_repeater and mt_link_aligner. Their RTL files, syn/config.mk,
-  syn/unit.sdc and the synthesis script have not changed since commit
-  3e321c8, where their unit netlists were checked to be the same as the ones
-  laid out, so they were not laid out again. The other six, which encoder
-  topology B and the flag of a disagreeing record changed, were laid out on
-  their present RTL: mt_conv_engine, mt_dense_quant and mt_packer on commit
-  254411c, and mt_cfg_rad, mt_threshold_sel and mt_payload_buffer on commit
-  4d3d83e, whose unit RTL is that of commit 50c21ca (syn/README.rst, "Layout
-  results"). The block's worst setup slack in
-  synthesis moved by about 35 ps between builds with the normalizer's RTL
-  unchanged (+127.0 to +162.4 ps), so the margin of one build can swing by
-  that much.
+  mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8), and
+  mt_conv_engine and mt_dense_quant (laid out on commit 254411c). Their unit
+  netlists came out the same before and after the automatic modes, so they
+  were not laid out again. The four units that the automatic modes changed
+  (mt_payload_buffer, mt_packer, mt_cfg_rad, mt_threshold_sel) were laid out
+  on the RTL of commit 05c27dc (syn/README.rst, "Layout results"). The later
+  RTL commit 6d7807d only formats four of those files and widens a constant
+  of the table check, so no netlist should change, but synthesis, layout,
+  equivalence and the gate-level runs were not repeated on it. The block's
+  worst setup slack in synthesis moved by over 100 ps between builds of the
+  normalizer's unchanged RTL (+12.8 to +122.9 ps), so the margin of one
+  build can swing by that much.
+- The payload buffer compares the record's length with P straight from the
+  configuration port, where its other arithmetic on P uses the voted copy
+  of the cycle before (`u_cap`). This is the buffer's worst routed path at
+  WC (+275.8 ps, 14 cells and 26 hold buffers). It meets timing and was left
+  as it is.
+- No top-level case runs at 5, 7 or 12 links, where a whole record of modes
+  6 and 7 can be two bits longer than the threshold-sum stream's payload
+  (design review note n3), and `make lint` runs at 4, 13 and 14 links, so
+  the buffer's wider output for that case is not exercised. A Verilator lint
+  of the block at 5 links was clean when the change was made.
 - dv/run_top_test.py builds every cached Verilator binary again whenever the
   script itself changes, because its own modification time counts as a source.
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
