@@ -91,6 +91,27 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
 
+## Changes in version 1.2
+
+- Modes 6 and 7 and the register AUTO_MAX_CELLS (0x0130), with the table
+  check's new rules and REVISION 3, specified in doc/interface.rst
+  ("Automatic mode choice", "Packing table check", "Radiation hardening")
+  and in the register header.
+- The reference model, unit testbenches, bound checkers and top-level tests
+  of the two modes, the random mode walks and soak tests over all eight
+  codes, the cover points of both kinds of frame in each mode, of the three
+  occupancies at the limit and of both record upsets.
+- Proofs of the frame fields in all eight modes and of the whole record, six
+  new mutants, the upset campaign in the long mode-6 test, and layout of the
+  four changed units (results below).
+- The upset runner's own tests are gone, as tests of build scripts are out
+  of scope, and its check of the unprotected datapath flops runs each
+  injection in a simulation of its own, so that every one gets a verdict.
+- The three places that picked the weight draw by topology are one task of
+  the test class, and the Booth-digit cover points of the conv and dense
+  checkers are one macro. A broken link in doc/verification.rst and a stale
+  known issue on the layouts were mended.
+
 ## Running the checks
 
 ```
@@ -117,7 +138,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters. `make mutants` applies each of the 36
+output reaches only the upset counters. `make mutants` applies each of the 41
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
