@@ -2540,16 +2540,23 @@ same commands. The 24 single runs in ``commit_live`` (seed 1, sample seed 1)
 were all corrected and counted (18 flops of the configuration unit, 4 of the
 aligner, 1 of the payload buffer, 1 of the time base), with every frame and
 I2C read right, and so were the 36 runs inside events of ``make
-upsets-events``. The runs of every flop of the event-handling registers
-(``make upsets-event-flops``), the unprotected sample (``make
-upsets-unprotected``) and the whole list in ``threshold_long`` and
-``encoder_b_long`` were not run on this RTL: the last two were started and
+upsets-events``. The whole list in ``threshold_long`` and
+``encoder_b_long`` was not run on this RTL: both were started and
 stopped unfinished to leave the machine to the CI measurement. On the same
 RTL (commit 50c21ca) the 33 copy flops added since the earlier whole-list
 runs were each flipped once in ``encoder_long``, ``threshold_long`` and
 ``encoder_b_long`` (99 of 99 corrected and counted), and 300 sampled
 unprotected flops of the conv and dense engines in ``encoder_b_long`` gave
-259 masked runs and 41 confined to their crossing and the next.
+259 masked runs and 41 confined to their crossing and the next. On commit
+fbc962c the whole ``make upsets`` (the default sample, two simulations at a
+time) passed every step after listing the flops, in 1 h 40 min of wall time
+at a load average of 20 to 41: 300 of 300 sampled flops corrected and
+counted (48 s), this step with the verdicts above (37 min 55 s), 24 of 24 in
+``commit_live`` (22 min), 36 of 36 inside events (19 min), 2,028 of 2,028
+runs of every flop of the event-handling registers (12 min), and in 8 min
+the flop of the earlier finding (confined) and the unprotected sample, with
+921 masked and 79 confined in ``encoder_long``, 901 masked, 87 confined and
+12 confined by records in ``threshold_long``, and no finding.
 
 Two hundred single runs in ``commit_live`` (seed 1, sample seed 2) were all
 corrected and counted as well, with every frame and every I2C read right. Of

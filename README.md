@@ -311,12 +311,13 @@ syn/README.rst).
   so that outcome class is checked only by the classifier's own tests.
 - The step of `make upsets` that checks that flips of the ten unprotected
   flops of dv/tests/cases/upset_datapath.txt reach the outputs runs each of
-  its 80 injections in a simulation of its own, which took 23 minutes, two at
-  a time. On commit fbc962c every one had a verdict: 23 gave unflagged wrong
-  words and 57 were masked. Three of the ten flops (the packer's
-  sum_code_reg[2] and the normalizer's sum_reg[10] and cut_reg[40]) changed no
-  output at any of their 8 crossings. The check needs only one run with
-  wrong words, so such a flop does not fail it.
+  its 80 injections in a simulation of its own, which took 23 to 38 minutes,
+  two at a time. On commit fbc962c every one had a verdict: 23 gave unflagged
+  wrong words and 57 were masked, and `make upsets` passed every step in
+  1 h 40 min. Three of the ten flops (the packer's sum_code_reg[2] and the
+  normalizer's sum_reg[10] and cut_reg[40]) changed no output at any of their
+  8 crossings. The check needs only one run with wrong words, so such a flop
+  does not fail it.
 - On the present RTL the runs of every flop of the event-handling registers
   (`make upsets-event-flops`), the 1,000-flop unprotected sample of the
   other units (`make upsets-unprotected`) and the whole protected list in
