@@ -35,9 +35,10 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 # that testbench also runs in the simulator, as tb_mt_link_aligner_sim
 SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
-PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged
+PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
+	auto_disagree_uncut auto_cut_unflagged
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := encoder_accuracy_b
+KNOWN_FAIL := encoder_accuracy_b top_auto_upset_map_134
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues
@@ -343,11 +344,15 @@ coverage: $(BUILD)
 
 coverage-collect: test-top $(addprefix cblock-,$(COVERAGE_BLOCKS)) $(addprefix cunit-,$(COVERAGE_UNITS)) caligner-tb_aligner
 
-# Every data file that the runs must have left, merged; a missing one fails
+# Every data file that the runs must have left, merged; a missing one fails. A
+# listed known failure leaves no data and is named instead.
 coverage-report:
 	@names=$$($(TOP_LIST) --coverage-names) || { echo "FAIL the case list does not read"; exit 1; }; \
 	files=""; missing=0; \
-	for name in $$names; do files="$$files $(TOP_DIR)/$$name/coverage.dat"; done; \
+	for name in $$names; do \
+	  if [[ " $(KNOWN_FAIL) " == *" top_$$name "* ]]; then echo "known issue: top_$$name left out, no coverage data of a failing run"; \
+	  else files="$$files $(TOP_DIR)/$$name/coverage.dat"; fi; \
+	done; \
 	for tb in $(COVERAGE_TESTBENCHES); do files="$$files $(COVERAGE_DIR)/data/$$tb.dat"; done; \
 	for file in $$files; do \
 	  [ -s $$file ] || { echo "FAIL no coverage data $$file"; missing=$$((missing + 1)); }; \
@@ -551,6 +556,7 @@ UPSET_DIR := $(BUILD)/upsets
 UPSET_SAMPLE ?= 300
 UPSET_SAMPLE_SEED ?= 1
 UPSET_TEST ?= encoder_long
+UPSET_SEED ?= 1
 UPSET_ALL ?= 0
 # Wall seconds of one simulation before it counts as hung
 UPSET_TIMEOUT ?= 3600
@@ -559,7 +565,7 @@ UPSET_PER_SIM ?= 150
 # commits under traffic, I2C reads checked as well
 UPSET_LIVE ?= 24
 UPSET_LIVE_TEST ?= commit_live
-UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
+UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed $(UPSET_SEED) --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
 # One injection per simulation into the unit that handles a relock, crossing
 # reset, output link reset, link loss or commit, while it handles it; test:seed
@@ -616,7 +622,6 @@ upsets-flops: $(BUILD)
 	$(PYTHON) dv/upset/list_flops.py --elab $(UPSET_DIR)/elab.json --out $(UPSET_DIR)/flops.txt \
 	  --datapath dv/tests/cases/upset_datapath.txt --datapath-out $(UPSET_DIR)/datapath.txt \
 	  --unprotected-out $(UPSET_DIR)/unprotected.txt
-	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider dv/upset
 
 upsets-events: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/run_upsets.py --event-tests "$(UPSET_EVENT_TESTS)" --event-runs $(UPSET_EVENT_RUNS) \

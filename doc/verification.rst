@@ -66,8 +66,8 @@ Soak tests
 The other top-level tests drive one kind of event at a time. The two soak
 tests mix them all under traffic, the way the block will meet them in the
 detector, and check every frame and every register read against the model.
-``soak`` draws each new packing table in any mode the build carries, mode 5
-included, and ``soak_threshold`` draws the threshold-sum mode for most of
+``soak`` draws each new packing table in any mode the build carries, modes 5
+to 7 included, and ``soak_threshold`` draws the threshold-sum mode for most of
 them. After
 bring-up a run goes through rounds of shuffled actions until 12,000 crossings
 have passed. The round under way is finished, so a run takes 14,000 to 19,000
@@ -81,8 +81,9 @@ commit (3)         draws a legal configuration from the last valid one (now
                    BC_N, OUT_LINKS, LOCK_N, LOSS_N, LINK_ENABLE, TAG_OFFSET,
                    frame words and slices of the gains, thresholds and
                    weights, and half the time new weights when the table
-                   moves between modes 0 and 5), writes the bytes that
-                   differ from the shadow and
+                   moves between the encoder topologies, and in modes 6
+                   and 7 now and then a new AUTO_MAX_CELLS that P still
+                   holds), writes the bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -290,6 +291,224 @@ The expected frames agreed with the latents that the tests work out themselves
 in every frame checked. ``encoder_b_long`` measured 20,000 frames, each 64
 cycles after its strobe.
 
+Automatic mode choice tests
+---------------------------
+
+In modes 6 and 7 every crossing leaves either as its own record or as the
+latents of one encoder topology, chosen by its occupancy against
+AUTO_MAX_CELLS. The tests bring the block up in mode 6 or 7 with thresholds
+drawn between two codes at each cell's gain, half of them exactly at the
+energy of the upper code, so that a cell at that code meets its threshold
+with no margin. The scoreboard checks every frame against the model as in
+any other test.
+
+Beside the scoreboard, the testbench checks every frame of an automatic mode
+against the specification itself:
+
+* the mode field is 6 or the mode's latent code (0 in mode 6, 5 in mode 7);
+* a record frame carries the record of its own crossing, with a count equal
+  to the cells in its map and at most AUTO_MAX_CELLS, its own truncation bit
+  clear, link and strobe error bits equal to the frame's flags, zeros from
+  bit 69 + 7 x count up and record pointer 0;
+* a latents frame has zeros above 16 x LW and record pointer 0x1FF;
+* a frame with the zero-sum flag carries an empty record and a zero module
+  sum code, since every threshold is above zero;
+* no frame has the truncation flag, since nothing is queued or discarded;
+* a training frame carries TRAIN_WORD below OUT_LINKS and IDLE_WORD above.
+
+Where a test needs an exact occupancy, it names the cells that meet their
+thresholds for a run of crossings, and the cell source draws every other cell
+below its own threshold. The test then knows each crossing's map, and checks
+both the choice and the map of every record frame.
+
+=================== ===============================================================
+Test                What it checks
+=================== ===============================================================
+auto_long           20,000 crossings in mode 6 at an AUTO_MAX_CELLS of 12 to 28, with
+                    the latency of every frame. Parts of 500 crossings draw Poisson
+                    occupancy well below or well above the limit, or showers, random
+                    codes, pedestals, codes at the maximum, zero cells or a mean at
+                    the limit. Records and latents must each make up a third of the
+                    frames or more, counted in the block's frames and in the
+                    expected file.
+auto_b_long         the same in mode 7
+auto_boundary       occupancy exactly one below, at and one above the limit, each
+                    twice with other cells, at the limit 0 and at the largest limit
+                    the build carries (48 at 13 links, 7 at 4 links), each in modes
+                    6 and 7
+auto_refused        commits that the table check refuses: the mode, error flags or
+                    payload field disabled, P below 16 x LW, P below the longest
+                    record, and each AUTO_MAX_CELLS from 49 to 63. CHECK_STATUS is
+                    read against the specification's value before each commit
+                    (0x10, or 0x12 where the limit is above 48 and its record does
+                    not fit P), COMMIT_STATUS must read 0x10 after it, and the
+                    frames stay in the table of bring-up. The limit 63 in mode 0 or
+                    5 reads CHECK_STATUS 0.
+auto_link_loss      mode 7 with one link sending zero words and then random words.
+                    The selected cells of the other eleven links are exact in every
+                    crossing. While the link sends zero words every frame has the
+                    link error flag and no record maps one of its cells.
+auto_zero_sum       every cell zero, at the limit 0 in mode 6 and below a limit of 1
+                    to 20 in mode 7. The log shows the first frames, each an empty
+                    record of 69 bits with the zero-sum flag.
+auto_max_code       every cell at the maximum code: latents in mode 6 below the limit
+                    48 with the module sum code worked out by the test, then in mode
+                    7 at the limit 48 the record of all 48 cells, each energy code
+                    worked out by the test
+auto_crossing_reset two crossing resets off the wrap in mode 6, and a third that
+                    delays a commit of a wider limit. Around the delayed target the
+                    occupancy is one above the old limit, so the frames before it
+                    carry latents and those from it records.
+auto_out_link_reset output link resets in mode 7: training frames, a second reset
+                    during training, a commit of new training settings and limit
+                    with a reset on its target, and TRAIN_COUNT 0
+=================== ===============================================================
+
+On the RTL of commit c1da57e all ten cases passed in the team's simulator,
+and again with the checking pass in Verilator with coverage, each with every
+frame and read equal to the model and no error from the testbench's own
+checks. ``auto_long`` (seed 161, AUTO_MAX_CELLS 22, P 223) sent 9,775 records
+(48.9%) and 10,225 latents frames, and ``auto_b_long`` (seed 162,
+AUTO_MAX_CELLS 16, P 181) 10,319 records (51.6%) and 9,681 latents frames,
+the same counts in the block's frames and in the expected file. Both measured
+20,000 frames, each 64 cycles after its strobe. Wall times, taken two cases at
+a time on the shared machine at a load of 12 to 26:
+
+======================================== ================ ====================
+Case                                     Team's simulator Verilator, checking
+                                         (both passes)    pass with coverage
+======================================== ================ ====================
+``auto_long`` seed 161                   120 s            68 s
+``auto_b_long`` seed 162                 110 s            70 s
+``auto_boundary`` seed 163               88 s             41 s
+``auto_boundary`` seed 164 (small set)   57 s             (runs in the
+                                                          simulator)
+``auto_refused`` seed 165                115 s            70 s
+``auto_link_loss`` seed 166              59 s             25 s
+``auto_zero_sum`` seed 167               81 s             34 s
+``auto_max_code`` seed 168               75 s             25 s
+``auto_crossing_reset`` seed 169         70 s             24 s
+``auto_out_link_reset`` seed 170         62 s             25 s
+======================================== ================ ====================
+
+The Verilator column for the short cases is the whole case (stimulus pass in
+the simulator, model and checking pass), and for the two long ones the
+checking pass alone, beside the one coverage build they shared (232 s).
+
+Automatic mode tests: commits and the limit
+-------------------------------------------
+
+The random mode walks draw modes 6 and 7 beside modes 0 to 5:
+``mode_changes`` commits each of the eight modes twice, ``mode_crosses``
+walks all 56 changes among the eight mode codes,
+``max_code_modes`` visits each mode with every cell at its maximum,
+``threshold_mode_switch`` also leaves the threshold-sum mode for modes 6 and
+7 with records queued, and the soak tests draw their tables from all eight.
+A table of mode 6 or 7 has the mode and error flags fields enabled, and P
+holds both 16 x LW and the longest record that its limit lets through. The
+limit is a few cells most of the time and now and then the largest that P
+and the links hold, up to 48 at 13 links. The soak tests also change the
+limit alone now and then, within P. The walks' mode check takes a mode field
+of 6 or of the mode's latents code (0 in mode 6, 5 in mode 7) in these modes.
+Modes 5 and 7 read topology B's weights and the others topology A's, and one
+task of the tests picks the weight draw by that for the walks, the soak
+tests' table draws and their bring-up.
+
+Two more tests check the commits and the limit on their own. The planned
+crossings keep every link enabled and the gains and thresholds at reset (1.0
+and 4095), so that the cell source can put exactly the cells it is given
+above threshold. A selected cell's energy code in a record is then its own
+charge code, and the tests check the model's record frames against the
+record format of the Interface specification ("Threshold-sum records"), code
+for code, besides the scoreboard's check of the block against the model.
+
+====================== =================================================================
+Test                   What it checks
+====================== =================================================================
+auto_commits           each automatic mode to each of modes 0 to 5 and back, and 6 to 7
+                       and 7 to 6 with the new topology's weights in the same commit,
+                       each target frame and the one after it against the discard rules
+auto_limit_commits     AUTO_MAX_CELLS raised to the most that P holds, lowered to 0 and
+                       raised again under traffic, in both automatic modes, and one
+                       commit of MODE and the limit together (also at the small set)
+====================== =================================================================
+
+In ``auto_commits`` a Poisson load about the limit (a mean of the limit plus
+0.7 cells) keeps both kinds of frame coming in the automatic modes, and the
+threshold-sum mode runs records of 1.1 x P, so records are queued where it is
+left. The first frame in the automatic mode must then carry the truncation
+flag that the discard owes, and the frame after it must not. Entering the
+threshold-sum mode finds the queue empty, so the target frame takes no
+payload bits and has no flag. The commits between 6 and 7 write the new
+topology's weights and check, with every cell at its maximum around the
+target, that every crossing reads the old latents before it and the new ones
+from it on, as ``encoder_b_topology_commits`` does. The limit stays below 48
+there, so those crossings are latents frames.
+
+In ``auto_limit_commits`` every crossing from six before the target to six
+after it has the same occupancy, between the old limit and the new one, so
+the frames before the target go one way and those from it on the other. For
+40 crossings after that, three in ten crossings sit one below the limit,
+three at it and three one above it. Every planned crossing's expected frame
+must have the mode field of the choice, a record pointer of 0 or 0x1FF where
+the field is enabled, no truncation flag, and in a record frame the
+crossing's own record with zeros above it. The test fails when a mode never
+had a frame checked one below, at or one above its limit.
+
+On the RTL of commit c1da57e these cases passed in the team's simulator,
+every frame and read equal to the model, with the checkers of the automatic
+modes bound. Two columns count the frames in modes 6 and 7 and how many of
+them were record frames. The soak tests count the applied commits of those
+modes instead.
+
+===================== ==== ========== ======= ================ ================ =========
+Test                  Seed Parameters Frames  Mode 6 (records) Mode 7 (records) Wall time
+===================== ==== ========== ======= ================ ================ =========
+mode_changes          33   defaults   37,391  3,554 (3,554)    3,280 (2,996)    109 s
+mode_changes          35   large set  40,025  3,224 (1,648)    3,305 (3,294)    191 s
+mode_changes          37   small set  47,788  8,027 (5,624)    7,801 (6,045)    256 s
+max_code_modes        34   defaults   26,045  6,028 (0)        244 (244)        72 s
+max_code_modes        36   small set  20,085  1,608 (0)        244 (0)          114 s
+mode_crosses          62   defaults   122,452 15,149 (6,994)   19,519 (18,731)  305 s
+threshold_mode_switch 46   defaults   41,366  1,524 (1,524)    209 (209)        115 s
+threshold_mode_switch 47   small set  42,471  1,616 (127)      215 (48)         166 s
+threshold_mode_switch 47   large set  42,222  1,626 (678)      228 (228)        157 s
+soak                  1    defaults   25,164  one commit       none             141 s
+soak_threshold        1    defaults   28,249  none             none             160 s
+auto_commits          135  defaults   60,479  14,610 (5,883)   14,651 (5,145)   214 s
+auto_limit_commits    136  defaults   11,923  1,975 (1,391)    2,357 (1,224)    94 s
+auto_limit_commits    137  small set  11,914  1,945 (791)      2,378 (1,314)    112 s
+===================== ==== ========== ======= ================ ================ =========
+
+Wall times are of both passes and the model, one thread each, at a load of
+about 20 on 8 cores. The ten soak cases of ``dv/tests/cases/soak_tests.txt``
+passed as well (``make soak``, two at a time, 578 s in all), with 21,534 to
+28,698 frames each. Five of them applied commits of mode 6 or 7 (seed 65 one
+of mode 6, 67 three of mode 6, 68 and 69 one of mode 7, and
+``soak_threshold`` seed 72 two of mode 7). In ``auto_commits`` the 46 frames planned against the
+discard rules agreed in the model's frames and the block's, among them the
+flagged first frame after each commit from the threshold-sum mode and the
+empty, unflagged frame of each commit into it. In ``auto_limit_commits``
+every commit switched exactly at its target in both directions, and the
+frames checked one below, at and one above the limit were 44, 65 and 40 in
+mode 6 and 41, 75 and 47 in mode 7 at the defaults (28, 68, 61 and 36, 77,
+61 at the small set, where the limit reaches 7). Every expected frame
+checked (410 at the defaults) had the choice and the record of the
+specification.
+
+With the checking pass in Verilator, in the coverage build of ``make test``
+(240 s to build with two jobs), ``mode_crosses`` (542 s), ``auto_commits``
+(106 s), ``auto_limit_commits`` (21 s) and the three upset cases that pass
+(6 s each, see "Record upsets of the automatic modes") passed as well, and
+so did ``mode_changes`` (120 s), ``max_code_modes`` (51 s),
+``threshold_mode_switch`` (73 s), ``soak`` (44 s) and ``soak_threshold``
+(52 s) at their seeds of ``make test``. The first six cases'
+merged data held each of the 148 points of the test plan's list and no
+other. ``mode_crosses`` alone hit all 56 bins of ``cg_mode_change``, and
+together they hit both frame kinds in both automatic modes, the three
+occupancies at the limit and both record upsets, the disagreement 10 times
+and the record longer than P 12 times, once for each injection.
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -310,11 +529,13 @@ mt_normalizer_checker                mt_normalizer
 mt_conv_engine_checker               mt_conv_engine
 mt_dense_quant_checker               mt_dense_quant
 mt_packer_checker                    mt_packer
-mt_threshold_sel_checker             mt_threshold_sel (record count, length)
-mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts, rows)
+mt_threshold_sel_checker             mt_threshold_sel (record count, length, cells)
+mt_payload_buffer_checker            mt_payload_buffer (occupancy, order, cuts, rows,
+                                     whole records of modes 6 and 7)
 mt_best_choice_checker               mt_best_choice (ranks, sorted pairs)
 mt_stc_repeater_checker              mt_stc_repeater
-mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions)
+mt_cfg_rad_checker                   mt_cfg_rad (group copies at their positions,
+                                     CHECK_STATUS bits 0, 1 and 4 from the shadow)
 mt_cfg_regs_checker                  mt_cfg_regs (write path)
 mt_commit_ctrl_checker               mt_commit_ctrl (commit machine)
 mt_i2c_target_checker                mt_i2c_target
@@ -613,25 +834,32 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-====================== ================================== =================== ====================
-Bug                    Change                             Test                Assertion
-====================== ================================== =================== ====================
-token_before_lock      tokens start before the slot phase zero_sum            a_start_phase
-                       locks (``tok_start = phase_zero``)                     (token line)
-commit_stays_armed     the commit machine stays armed     zero_sum            fire_disarms
-                       after it fires                                         (commit machine)
-relock_after_two_slots the time base relocks after two    relock              a_formal_strobe_port
-                       slots with one strobe at the same                      (port checker)
+====================== ================================== ===================== ====================
+Bug                    Change                             Test                  Assertion
+====================== ================================== ===================== ====================
+token_before_lock      tokens start before the slot phase zero_sum              a_start_phase
+                       locks (``tok_start = phase_zero``)                       (token line)
+commit_stays_armed     the commit machine stays armed     zero_sum              fire_disarms
+                       after it fires                                           (commit machine)
+relock_after_two_slots the time base relocks after two    relock                a_formal_strobe_port
+                       slots with one strobe at the same                        (port checker)
                        other phase, not four
-record_count_unchecked the selector's record takes the    record_length_upset the test's own check
-                       count chain's count instead of the                     of the later records
-                       map's population count                                 and flags
-count_map_unflagged    the payload buffer never sees a    record_count_map_   the test's own check
-                       count and length that disagree     flag                that a disagreeing
-                       (``disagree = 1'b0``)                                  record is flagged
-====================== ================================== =================== ====================
+record_count_unchecked the selector's record takes the    record_length_upset   the test's own check
+                       count chain's count instead of the                       of the later records
+                       map's population count                                   and flags
+count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
+                       count and length that disagree                           that a disagreeing
+                       (``disagree = 1'b0``)                                    record is flagged
+auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   the test's own check
+                       automatic modes only when it is                          that the record is
+                       longer than P, not when its count                        cut to no cells
+                       and length disagree
+auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
+                       flag clear in a record frame whose                       of the frame's
+                       record is cut                                            truncation flag
+====================== ================================== ===================== ====================
 
-The last two are caught by the test itself rather than by a bound assertion,
+The last four are caught by the test itself rather than by a bound assertion,
 because the selector's checker is off around each flip. Their rows name the
 text of the test's mismatch message (``check`` in the table's last column).
 
@@ -997,6 +1225,12 @@ the deliberate test bugs                        the team's simulator            
 reference model, encoder checks,                Python                                    none
 register header
 =============================================== ========================================= ==========================
+
+``tb_mt_cfg_rad_modes`` builds the configuration unit's testbench with
+MT_MODES_PROVIDED set to 0x3F, which closes the automatic modes. The release
+provides every mode, so this build is the only one in which CHECK_STATUS bit 0
+is set and the mode mask refuses a commit. Its other cases repeat those of
+``tb_mt_cfg_rad`` with modes 6 and 7 refused.
 
 Every checker that is bound into the block checks in Verilator as well, since
 none of them uses a sequence operator that Verilator 5.052 leaves unchecked
@@ -1452,7 +1686,15 @@ takes the unit's logic lines that ``git diff`` shows as new since COMMIT and
 picks N rows, M of them control, by the same shuffle and operators. The six
 rows of encoder topology B (M33 to M38) were drawn this way since the commit
 before the topology, two for each of the conv engine, the dense engine and
-the configuration unit, one of each pair control.
+the configuration unit, one of each pair control. The six rows of the
+automatic mode choice (M39 to M44) were drawn in one run over the four units
+whose files that change touched, since the commit before it::
+
+  dv/mutants/draw.py --changed-since b936ce0 --rows 6 --control-rows 3 \
+      threshold_sel payload_buffer packer cfg_rad
+
+Four rows fell in the payload buffer, one in the selector and one in the
+configuration unit.
 
 =================== ==================================================
 Operator            Change
@@ -1594,7 +1836,12 @@ M34   conv_engine    control  tb_mt_conv_engine    killed
 M35   dense_quant    datapath tb_mt_dense_quant    killed
 M36   dense_quant    control  tb_mt_dense_quant    killed
 M37   cfg_rad        control  tb_mt_cfg_rad        killed
-M38   cfg_rad        datapath tb_mt_cfg_rad        killed
+M39   payload_buffer datapath tb_mt_payload_buffer killed
+M40   threshold_sel  datapath tb_mt_threshold_sel  killed
+M41   payload_buffer datapath tb_mt_payload_buffer killed
+M42   payload_buffer control  tb_mt_payload_buffer killed
+M43   cfg_rad        control  tb_mt_cfg_rad        killed
+M44   payload_buffer control  tb_mt_payload_buffer killed
 ===== ============== ======== ==================== ==========
 
 The six rows of topology B were first run with their units' older rows
@@ -1603,7 +1850,24 @@ at a time), and all 13 were killed in 397 s. M33 drops an inversion in the
 first carry row of the digit-sum tree's subtraction, M34 moves the conv engine's high-digit
 pass flag one position early, M35 removes the dense engine's clamp, M36 takes
 a batch's weights as an AND of the batch selects, M37 turns the payload
-rule's OR into an AND, and M38 makes the table check see no encoder mode.
+rule's OR into an AND, and M38 made the table check see no encoder mode. M38
+left the table when the automatic modes rewrote its line.
+
+M39 makes the whole record's length mask one bit long, M40 gives the
+automatic choice a cell count of zero, M41 resets the choice to 1, M42 drops
+the test of the record's length against P, M43 refuses LOCK_N 1, and M44
+drops the owed truncation flag from the frame. In their first run, with the
+unit tests of the automatic modes merged, M39 and M43 survived. The buffer's
+testbench set record bits above the length at random places, and none fell on
+the first bit past it, the only one that M39 lets through. The configuration
+unit's testbench checked LOCK_N 0 but not 1. Half of those record bits now
+sit on the first bit past the length, and the table check test has a LOCK_N 1
+case, so both are killed. M41 and M42 are killed by the buffer's formal twin
+(``a_formal_record_choice``), M43 by the configuration checker's CHECK_STATUS
+assertion, and M39, M40 and M44 by their testbenches' own comparisons.
+``make mutants JOBS=2 SIM_THREADS=1`` then ran all 41 rows in 154 s of wall
+time and 5.6 CPU-minutes, at a load average of about 20 on the shared
+machine: 40 were killed and M01 was proved equivalent.
 
 The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
 ``make test`` before it, so every unmutated test ran) was measured before and
@@ -1649,52 +1913,69 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
 ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run, with
-``FORMAL_JOBS=1`` while other jobs loaded the machine, took 13.8 minutes, most
-of it in the buffer's bounded proofs (201 s and 103 s), the link lock proof
-(162 s) and the packer's widest field (111 s). The run times below are from it,
-except those of ``payload_buffer_rows`` and ``voter_readers``, which come from a
-run with ``FORMAL_JOBS=2``. A later run in CI on a clean clone, with the
-default three jobs beside ``make test``, passed all 18 proofs and checks in
-394 s.
+1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
+``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
+other jobs kept the load average of the 8-core machine at about 20 to 25,
+passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
+Most of it went to the packer's frame proof (466 s, whose base case and
+induction step run side by side), the buffer's bounded proofs (172 s and
+163 s) and the table check (101 s). The run times below are from it.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
 ========================== ====================== ======================================== ============= ========= ========
-strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    38 s
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    21 s
                                                   after each token start of the time base,
                                                   and at no other time, across resets
-strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    60 s
+strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    52 s
                                                   m_link_strobe is high exactly L cycles
                                                   after each crossing that the port
                                                   checker accepts from the pins, and at
                                                   no other time
-time_base_tokens           mt_time_base           every token started at position 0        induction     proved    8 s
+time_base_tokens           mt_time_base           every token started at position 0        induction     proved    3 s
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    49 s
-                           (MAX_LINKS 4)          no two enabled fields share a bit and    4 steps
+cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    101 s
+                           (MAX_LINKS 4)          no two enabled fields share a bit and    6 steps
                                                   every enabled field ends inside the
-                                                  enabled links
-field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    6 s
+                                                  enabled links, and the mode, setting
+                                                  and payload bits follow the rules of
+                                                  every mode code, 6 and 7 included
+field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
-field_place_payload        mt_field_place         the same for the widest payload at       induction     proved    111 s
-                           (119-bit value)        MAX_LINKS 4
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    201 s
+field_place_mode           mt_field_place (3-bit  the same for the mode field              induction     proved    2 s
+                           value)
+field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
+                           (128-bit value)        MAX_LINKS 4
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    466 s
+                           4)                     enabled field of a data frame holds its  8 steps
+                                                  own value at its start bits in every
+                                                  mode, with the mode field, record
+                                                  pointer, truncation flag and payload of
+                                                  modes 6 and 7 as the buffer's choice
+                                                  gives them
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    6 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    12 s
+                           (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
+                           BUF_DEPTH 4)           header alone when the record is bad,
+                                                  nothing is queued and no frame is
+                                                  flagged, and the record is chosen only
+                                                  there and exactly when its cell count
+                                                  is at most AUTO_MAX_CELLS
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    103 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    163 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    29 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    20 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -1703,7 +1984,7 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    162 s
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    95 s
                                                   crossings in a row while the link
                                                   searches gives lock in the last of them
 link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
@@ -1736,9 +2017,11 @@ steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
 at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count, and keep P between 69 and the widest payload. The
+that matches its cell count, and keep P between 69 and the widest payload of the mode (119 bits for the
+stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
 order harness also keeps each record's own truncation flag clear, because the
-selector never sets it.
+selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
+free but for the hold.
 
 In the steady-pattern proof every word that comes with a strobe is the same
 free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
@@ -1805,6 +2088,68 @@ m_link_strobe from position L of the token line, so the units between the time
 base and the pins (aligner, datapath, buffer and the frame itself) fall out,
 which leaves about 110 cells to prove in strobe_tokens and 220 in
 strobe_ports.
+
+Fields of a frame
+~~~~~~~~~~~~~~~~~
+
+Three proofs together show that a data frame carries every enabled field at
+its own bits, with no two fields on one bit and no bit lost.
+``cfg_check_fields`` shows that a table the check passes keeps the fields apart
+and inside the enabled links, and that the check reports exactly the settings
+and payload rules of the Packing table check section, for all eight mode codes.
+``field_place_frame`` takes the packer at MAX_LINKS 4 under those conditions
+and reads every enabled field back from the frame. ``payload_buffer_whole``
+shows what the buffer hands the packer in modes 6 and 7.
+
+The table check's harness writes the rules out per mode code and compares the
+mode, setting and payload bits of CHECK_STATUS with them, two cycles after the
+settings, which are held from reset on. Copies of the check with LOCK_N 1
+refused, AUTO_MAX_CELLS 48 refused, a record of exactly P bits refused, or the
+error flags field not required in modes 6 and 7 each failed at step 4.
+
+The frame harness holds the table from reset on and assumes what the check
+guarantees: LATENT_WIDTH, BC_N and OUT_LINKS in range, the payload field
+enabled and the mode's payload no wider than P, no two enabled fields on one
+bit and every enabled field inside the enabled links. The crossing's values at
+position 58 and the buffer's payload, record pointer, truncation flag, choice
+and cut flag at position 60 are free, except that the buffer's payload is zero
+from bit P up, which the buffer's own proofs show. For every data frame the
+harness expects the header, the crossing tag, the module sum's code worked out
+by the rule of the Energy codes section, the link, zero-sum and strobe error
+flags, and:
+
+============================ ========== ============== ==================== ============================
+Frame                        Mode field Record pointer Truncation flag      Payload
+============================ ========== ============== ==================== ============================
+modes 0 to 5                 MODE       the buffer's   the buffer's         the mode's payload, from the
+                                        in mode 1,                          buffer in mode 1
+                                        else 0x1FF
+mode 6 or 7, record chosen   6          0              the buffer's, or the the buffer's
+                                                       record's cut flag
+mode 6 or 7, latents         0 or 5     0x1FF          the buffer's         the latents at LATENT_WIDTH
+============================ ========== ============== ==================== ============================
+
+Training frames are not checked. The proof is k-induction over 8 steps, one
+more than a token takes from position 58 to the frame, so its base case
+holds a whole frame. We planted four faults in copies of the packer: code 0 in
+the mode field of a mode 7 latents frame, a record frame's pointer left at
+0x1FF, the cut flag taken in mode 6 or 7 without the choice, and a record
+frame's payload taken from the latents. The proof failed at step 7 on each.
+
+``payload_buffer_whole`` runs the buffer harness with the record's length,
+its count and the choice's cell count free, so a length or count upset in the
+selector is covered too. It proves that in modes 6 and 7 each frame's payload
+is its own crossing's record, with zeros from its length up, when the count
+and the length agree and the length is at most P, and otherwise the record's
+crossing number, link and strobe error bits with count 0, an empty map, its own
+truncation bit set and zeros above. The cut flag follows the same test, the
+queue stays empty and no frame is flagged. In every mode the choice is set
+exactly when the mode is 6 or 7 and the cell count is at most AUTO_MAX_CELLS,
+and it is clear from reset to the first frame. Tokens enter this harness at
+position 0, so the base case runs 64 steps to hold a first frame. With the test
+of the length against P removed, the length mask one bit longer, the choice
+taken in every mode, or the choice's reset value set to 1, the proof failed at
+step 62 (step 2 for the last).
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2066,16 +2411,22 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,855 mt_dice_bit, 128       5,984            119 s
+defaults         5,869 mt_dice_bit, 130       6,000            37 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,855 mt_dice_bit, 120       5,976            105 s
+small            5,869 mt_dice_bit, 122       5,992            33 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,855 mt_dice_bit, 132       5,988            143 s
+large            5,869 mt_dice_bit, 134       6,004            31 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the CI run, most of each time in Yosys's elaboration
-and flattening. To see that the check can fail, we added a
+The counts and times are from the run of the automatic mode choice, most of
+each time in Yosys's elaboration and flattening. That change added 12 voted
+cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow page (byte
+48 of the settings page, at 0x0130) and six in the buffer group's active copy.
+The same elaboration of the RTL before it has 5,857 ``mt_dice_bit`` and the
+same 130 ``mt_tmr_reg``, and the 12 new instance names are exactly those. The
+flip proofs hold for any instance of the cell, so they cover the new ones
+without a change. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
 elaboration of the RTL, not the synthesized netlist.
@@ -2094,7 +2445,8 @@ mt_formal_strobe_port_checker             every top-level test (``mt_conc_tb``);
                                           proof reads the same file
 mt_formal_time_base_checker               tb_mt_time_base
 mt_formal_cfg_check_checker               tb_mt_cfg_rad, tb_mt_cfg_rad_modes
-mt_formal_field_place_checker             tb_mt_packer
+mt_formal_field_place_checker             tb_mt_packer (the file also holds
+                                          mt_formal_field_frame_checker)
 mt_formal_payload_buffer_checker          tb_mt_payload_buffer, tb_mt_payload_buffer_min,
                                           tb_mt_payload_buffer_max
 mt_formal_link_lock_checker               tb_mt_link_aligner
@@ -2109,7 +2461,18 @@ The buffer's twin goes further than its proofs. It keeps the whole stream as a
 queue of bits, and checks every payload bit of every frame (the address map
 included) and the flag of every frame in which bits were cut or discarded, over
 full and wrapped queues. Where the unit testbench changes the mode by a commit
-it checks only frames in the threshold-sum mode.
+it checks only frames in the threshold-sum mode. It also checks the whole
+record, the choice and the cut flag of every frame in modes 6 and 7, the choice
+in every cycle, and an empty queue after every decision in those modes.
+
+The frame twin (``mt_formal_field_frame_checker``, bound to ``mt_packer``)
+works out whether the table passes the check itself, and checks a data frame
+only when it does, when the table stayed the same from position 58 to the
+frame, and when the buffer's payload of a frame that takes it is zero from bit
+P up. The table check's twin compares the mode, setting and payload bits with
+the rules of every mode code once the settings have been steady for three
+cycles. Its mode bit follows ``MT_MODES_PROVIDED``, which a testbench may
+narrow.
 
 The voter check has no twin, because it is a check of the netlist, not of a
 trace.
@@ -2126,9 +2489,9 @@ instance added to the RTL joins the list without any edit:
 ============= ========= ====== ==================
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
-mt_dice_bit   5,855     3      17,565
-mt_tmr_reg    115       3      6,495 (WIDTH x 3)
-total         5,970            24,060
+mt_dice_bit   5,869     3      17,607
+mt_tmr_reg    130       3      6,657 (WIDTH x 3)
+total         5,999            24,264
 ============= ========= ====== ==================
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
@@ -2365,7 +2728,7 @@ of the current and the next crossing only. In the threshold-sum mode it may
 instead spoil the records of those two crossings wherever they leave, and
 move the later records within the stream as long as each arrives intact
 (Interface specification, "Radiation hardening"). We check this on a seeded sample of
-1,000 of the 23,823 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+1,000 of the 24,424 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
 once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
 RAM and synchronizer wrappers are left out, because they become a macro or a
 synchronizer cell after synthesis. The injections share simulations, 12
@@ -2434,9 +2797,8 @@ run without a verdict, and when no run changed the output.
 Running it
 ~~~~~~~~~~
 
-``make upsets`` first runs the tests of the outcome classes on made-up
-monitor logs (``dv/upset/test_classify.py``). It then takes a seeded sample of
-300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
+``make upsets`` first lists the flops (``make upsets-flops``). It then takes a
+seeded sample of 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
 (``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
@@ -2453,7 +2815,9 @@ verdict of one still lets the others finish. Each list has its own table and
 verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
 (3,600) counts as hung. ``make upsets UPSET_ALL=1`` takes the whole protected
 list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
-(``encoder_long`` by default). The tables are written to ``$(BUILD)/upsets``,
+(``encoder_long`` by default) and ``UPSET_SEED`` its seed (1 by default). The
+mode 6 run, for example, is ``make upsets UPSET_ALL=1 UPSET_TEST=auto_long
+UPSET_SEED=161``, the seed of ``auto_long`` in the regression. The tables are written to ``$(BUILD)/upsets``,
 and the listing files there give every run that was not masked.
 
 Each event run simulates the whole bring-up of its test, about 130,000
@@ -2472,12 +2836,50 @@ the unprotected sample (300, 80 and 24)    404        2 min 38 s
 whole list in ``encoder_long``             24,060     5 min 25 s
 whole list in ``threshold_long``           24,060     3 min 38 s
 single runs in ``commit_live``             200        18 min
+whole list in ``auto_long``                24,264     18 min 43 s
+whole list in ``encoder_long``             24,264     12 min 27 s
+``make upsets-unprotected``                2,001      11 min 50 s
+``make upsets-event-flops``                2,028      13 min 28 s
 ========================================== ========== =============
+
+The last four rows ran on the present RTL, three simulations at a time, on
+a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
 
 Results
 ~~~~~~~
 
-The whole list, in ``encoder_long`` with seed 1:
+On the present RTL (commit 05c27dc, the automatic mode choice) we took the
+whole list of 24,264 flops in ``auto_long`` (seed 161), which runs 20,000
+crossings in mode 6 with AUTO_MAX_CELLS 22. About half of its frames carry the
+crossing's own record and half the latents, so the choice, the record bypass
+of the payload buffer and the packer's record frames all run while the flops
+are flipped. Before the campaign the test passed unmutated (``make
+top-auto_long TOP_SEED=161``). The 15 simulations of up to 1,673 injections
+took 18 min 43 s of wall time, three at a time, at a load average of 27 to 40
+(153 to 342 s each):
+
+================ ======= ================ ====== ========
+Unit             Flops   detected_counted Others Share
+================ ======= ================ ====== ========
+u_cfg_rad        18,234  18,234           0      100.00%
+u_link_aligner   3,888   3,888            0      100.00%
+u_time_base      1,236   1,236            0      100.00%
+u_payload_buffer 882     882              0      100.00%
+u_packer         24      24               0      100.00%
+total            24,264  24,264           0      100.00%
+================ ======= ================ ====== ========
+
+By cell kind, 17,607 flops of mt_dice_bit and 6,657 of mt_tmr_reg. Every
+run was corrected and counted, no frame differed from the model, and no
+injection had to be judged again, so none is listed.
+
+The same 24,264 flops in ``encoder_long`` (seed 1, ``make upsets UPSET_ALL=1``,
+its first step) gave the same result, 24,264 of 24,264 corrected and counted,
+in 15 simulations of up to 1,672 injections that took 12 min 27 s, three at a
+time (113 to 187 s each). The whole lists in ``threshold_long`` and
+``encoder_b_long`` were not run on this RTL.
+
+On earlier RTL, the whole list in ``encoder_long`` with seed 1:
 
 ================ ======= ================ ====== ========
 Unit             Flops   detected_counted Others Share
@@ -2576,8 +2978,18 @@ simulation, with the list of ``make upsets-flops`` cut to the lines of
 with the simulator command and start-state options of the Makefile's
 ``UPSET_RUN``. All 108 were corrected and counted, with no wrong frame.
 
-The flops of the event-handling registers ran with ``make upsets-event-flops
-UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
+On the present RTL (commit 05c27dc) ``make upsets-event-flops UPSET_JOBS=3``
+(``UPSET_SAMPLE_SEED`` = 1) gave 2,028 of 2,028 runs corrected and counted,
+with every frame and every I2C read right, in every group and test. The 18
+simulations took 13 min 28 s, at a load average near 30, and no batch had to
+be run again alone. Of the commits that took injections, seven of
+``mode_changes`` and three of ``threshold_mode_switch`` go into, between or
+out of modes 6 and 7, so the commit machine and the payload buffer were
+flipped there as well. The other events ran in the encoder and threshold-sum
+modes only.
+
+Before that, the flops of the event-handling registers ran with ``make
+upsets-event-flops UPSET_JOBS=2`` on the RTL of commit 2b07b30 (the main line at the time, before
 the payload buffer's later changes), with ``UPSET_SAMPLE_SEED`` = 1. The
 machine ran at a load average of 30 to 42 on its 8 cores, a simulation of
 110,000 to 350,000 cycles took 2.5 to 16 minutes, and the 20 simulations took
@@ -2638,11 +3050,55 @@ the five training-count runs all hit the time base's training line (174 of the
 group's 198 flops) and none the packer's ``u_train_left``, and five of the six
 link-loss runs hit the run counters. The 36 runs took 27 min 27 s
 at three simulations at a time, on a machine that other jobs kept busy. No
-injection of any kind gave a flagged wrong frame, so that class is only
-exercised by the class tests.
+injection of any kind gave a flagged wrong frame, so no test checks that
+class.
 
-The unprotected sample (``make upsets-unprotected``, sample seed 1), the same
-1,000 flops in both tests:
+On the present RTL (commit 05c27dc) the unprotected list holds 24,424 flops,
+among them the datapath of the automatic modes: the payload buffer's
+whole-record registers (``payload_reg``, ``record_reg`` and
+``record_cut_reg``), the selector's cell count (``cells_reg``) and the
+packer's record frames. ``make upsets-unprotected`` (sample seed 1) took 11 min
+50 s, three simulations at a time, at a load average near 33. We ran the same
+1,000 flops in ``auto_long`` (seed 161) as well, 12 crossings apart and 334 to
+a simulation, judged by frames only, because the automatic modes queue no
+record. A second list in ``auto_long`` aims at the new datapath. It holds the
+8 flops of ``record_reg``, ``record_cut_reg`` and ``cells_reg``, and 492 drawn
+with seed 1 from the buffer's ``payload_reg`` (407 flops) and every flop of
+the packer (2,947). Both lists ran through the runner's ``--datapath`` option
+with the settings of the encoder sample (``--test auto_long --seed 161
+--spacing 12 --per-sim 334 --rounds 8``), the first with ``--list
+$(BUILD)/upsets/unprotected.txt --sample 1000 --sample-seed 1``, and took 5 to
+6 minutes side by side:
+
+========================= ======================= ===== ====== ======== ======= ======== =====
+Test (seed)               Flops                   Runs  masked confined records findings error
+========================= ======================= ===== ====== ======== ======= ======== =====
+``encoder_long`` (1)      sample of 1,000         1,000 922    78       0       0        0
+``threshold_long`` (40)   sample of 1,000         1,000 895    87       18      0        0
+``auto_long`` (161)       sample of 1,000         1,000 909    91       0       0        0
+``auto_long`` (161)       automatic-mode datapath 500   422    78       0       0        0
+========================= ======================= ===== ====== ======== ======= ======== =====
+
+Every wrong word lay in its allowed frames. In ``auto_long`` 90 of the 91
+sampled runs spoiled one frame, and a flip of an aligner's word register
+(``u_link_aligner.g_link[3].u_lock.cur_reg[7]``) spoiled the frames of the
+crossing in flight and the next. In the second list every run with wrong
+words spoiled one frame: 53 flips of the packer's ``link_data_reg``, 24 of its
+placement, payload and cover registers, and the flip of the buffer's
+``record_reg``. The 60 flips of the buffer's ``payload_reg``, the one of
+``record_cut_reg`` and the six of ``cells_reg`` changed no frame, so the
+flagged cut of a record whose length was upset has not been reached by an
+upset here. In ``encoder_long`` 74 of the 78 runs spoiled one frame and 4
+spoiled two. In ``threshold_long`` 18 runs are confined by records and not
+by frames (9 of the aligner, 5 of the selector, 3 of the calibration and 1 of
+the buffer's ``append_row_reg``), and 201 injections were judged again in two
+more rounds. The flop of the earlier finding, alone at its cycle, now spoils
+only the frames at cycles 118,100 and 118,113, so it is confined by frames.
+With no finding in 3,500 runs, the share of unprotected flips that break the
+rule lies below 0.09% (95% confidence) for these tests.
+
+On earlier RTL, the unprotected sample (``make upsets-unprotected``, sample
+seed 1), the same 1,000 flops in both tests:
 
 ======================= ===== ====== ======== ======= ======== =====
 Test (seed)             Runs  masked confined records findings error
@@ -2929,6 +3385,86 @@ earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
 
+Record upsets of the automatic modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In modes 6 and 7 the choice and the record of a frame are datapath, and an
+upset there may spoil the frame of its own crossing only. Two cases must
+still reach the back end flagged, with the record cut to no cells (Interface
+specification, "Radiation hardening"): a record whose count, the population
+count of its map, and length disagree, and a record longer than P. The mode
+field codes of each mode also differ in two bits, so one flipped bit gives a
+code that the mode never sends. Four cases flip the registers where the
+choice and the packer take them, and judge the frame against the
+specification, since the model knows nothing of upsets:
+
+======================= ================================ ================== =====
+Test                    Flip                             Register           Cycle
+======================= ================================ ================== =====
+auto_upset_disagree     a bit of the record's length     ``length_reg``     59
+auto_upset_map          a map bit set (a cell below      ``record_reg``     59
+                        threshold) or cleared (a
+                        selected cell)
+auto_upset_long         a set bit of the count chain's   ``cells_reg``      59
+                        count of a crossing one cell
+                        above the limit, so the choice
+                        sends a record longer than P
+auto_upset_mode_field   each of the three bits of the    ``u_packer.``      60
+                        mode value, in a record and in a ``mode_value``
+                        latents frame
+======================= ================================ ================== =====
+
+The first three registers belong to ``u_threshold_sel`` and are loaded at the
+end of token position 58, and the flip is made as in the other record
+upsets, in the cycle given. The mode value is combinational, so its flip is
+held across the edge that ends position 60 and the value from before it is
+forced back before the release, since a variable keeps a forced value until
+its logic runs again. Each case runs both automatic modes with the same
+table, the second entered by a commit of MODE alone, with P exactly the
+longest record of the limit (2 to 10 cells). Every injection meets a crossing
+of its own, with three crossings of occupancy next to the limit before it.
+
+The scoreboard leaves frame n to the test and checks every other frame, so
+an upset that reached the next frame would fail there. The test first checks
+that the model's frame n has the choice that the plan gives. In the first
+three cases frame n must be a record frame whose record keeps its crossing
+number and its link and strobe bits, has count 0, its own truncation bit
+(record bit 18) set, an empty map and zeros from bit 69 up, with the
+frame's truncation flag set. In the last the mode field must be a code that the mode
+never sends (0 and 6 in mode 6, 5 and 6 in mode 7). The messages
+``record not cut to no cells`` and ``without the truncation flag`` are those
+that the deliberate test bugs ``auto_disagree_uncut`` and
+``auto_cut_unflagged`` must bring out.
+
+On the RTL of commit c1da57e, in the team's simulator:
+
+===================== ==== ========== ========================================== ======
+Test                  Seed Injections Result                                     Wall
+                                                                                 time
+===================== ==== ========== ========================================== ======
+auto_upset_disagree   131  10         pass, every record cut to no cells and     58 s
+                                      flagged
+auto_upset_long       132  12         pass, every record cut to no cells and     39 s
+                                      flagged
+auto_upset_mode_field 133  12         pass, fields 7, 4 and 2 for the record     36 s
+                                      frames, 1, 2 and 4 for mode 6's latents
+                                      and 4, 7 and 1 for mode 7's
+auto_upset_map        134  12         fail, none of the 12 records cut or        55 s
+                                      flagged
+===================== ==== ========== ========================================== ======
+
+``auto_upset_map`` fails on this RTL. After a map bit of ``record_reg`` is
+set or cleared, the frame carries the record with its count field as the
+selector wrote it and the flipped map, whose population count no longer
+gives its length, and neither truncation flag is set. For example, at seed
+134 crossing 3288 in mode 6 (limit 2) selects one cell, bit 42 of the map is
+set, and the frame carries count 1 with two map bits set and no flag. The
+block does cut a record whose count field is flipped instead (tried by hand
+on the same RTL, six flips, each cut and flagged), so it compares the count
+field with the length, where the specification compares the map's
+population count. The case stays in the list until the design follows the
+specification.
+
 Coverage
 --------
 
@@ -3022,9 +3558,9 @@ active table, which is the table of that frame.
 ==================== ========================================================
 Covergroup           Bins
 ==================== ========================================================
-cg_frame_mode        a frame in each of the six modes
-cg_mode_change       each of the 30 changes among the six modes, with a link
-                     locked
+cg_frame_mode        a frame in each of the eight modes
+cg_mode_change       each of the 56 changes among the eight mode codes, with
+                     a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
@@ -3044,11 +3580,37 @@ cg_config            a commit accepted, rejected for its target, rejected by
                      the check and cancelled, a register write held by the
                      commit window, an I2C write, read and refused address,
                      and each upset counter counting
+cg_auto_frame        a record frame and a latents frame in mode 6 and in
+                     mode 7, by the frame's mode field
+cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
+                     AUTO_MAX_CELLS + 1 in mode 6 or 7
+cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
+                     length disagree, and one whose record is longer than P
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
+
+The points of the automatic modes take each crossing's occupancy from the
+selector's count chain (``cells_reg``) and its record and length
+(``record_reg``, ``length_reg``) where the choice reads them, at token
+position 59, and judge them with the mode field of the frame five cycles
+later. Training frames are left out. A record whose map's population count
+gives another length than ``length_reg`` counts as a disagreement, and one
+whose length exceeds P as a record longer than P, in both cases only when
+its frame is a record frame. The active AUTO_MAX_CELLS is not among the
+signals the points sample, so they read it off the block's own choices:
+within one configuration, a record of k cells and latents of k + 1 cells put
+the limit at k, and then the occupancies seen at k - 1 (as a record), k and
+k + 1 hit their bins. A record of 48 cells puts it at 48. Every commit
+starts a new configuration and the frames of the 128 cycles after it are
+left out, and a set of choices that reads as no single limit gives none.
+
+``dv/coverage/report.py`` lists every point of the test plan in
+``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+the checkers' points. A listed point missing from the data fails like one
+that was never hit, and so does a point in the data that the list lacks.
 
 The points of encoder topology B that sit inside the datapath are cover
 properties of ``mt_conv_engine_checker`` and ``mt_dense_quant_checker``. The
@@ -3081,7 +3643,12 @@ of those checkers that the report does not list.
 
 Verilator merges the cover points of one statement over the iterations of a
 generate loop into a single point, so each digit value has a cover statement
-of its own. The unit testbenches also count the digits and clamps of their
+of its own. The nine digit statements are written once, as the macro
+``MT_BOOTH_DIGIT_COVERS`` of ``dv/checkers/mt_booth_digit.svh``, which each
+checker uses on its own low and high digit flags. Verilator files the points
+of a macro under the file and line where it is used, so the report still finds
+them by checker file and label. A point filed under the shared include fails
+the report, since it could belong to either checker. The unit testbenches also count the digits and clamps of their
 own stimulus and stop with an error when one is missing, before any coverage
 data is written.
 
@@ -3096,8 +3663,8 @@ Test             What it does
 upset_counters   flips one copy of a configuration cell, or of the orbit
                  counter's triplicated register, for one clock edge, and
                  reads UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT
-mode_crosses     walks through all 30 mode changes under traffic, one
-                 commit each
+mode_crosses     walks through all 56 changes among the eight mode codes
+                 under traffic, one commit each
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)
@@ -3184,6 +3751,14 @@ digits -1 and 0 and the high digits -2 and +2 in both checkers, about 23,000
 cycles each, and no clamp. Its data merged with the two testbenches' gives
 the same 22 of 22.
 
+After the digit statements moved into the shared macro, the two testbenches
+gave the counts of the table above again, point for point, and
+``encoder_b_zero_sum`` (seed 83), whose weights are drawn over all 16 codes,
+passed in the Verilator coverage build and hit every one of the nine digit
+points in each checker (4,011 cycles each in the conv checker, 4,008 in the
+dense one) and neither conv clamp point. Merged with the two testbenches'
+data, ``dv/coverage/report.py`` found and counted 22 of 22.
+
 Rules and their tests
 ---------------------
 
@@ -3265,6 +3840,11 @@ cancel, second arm, status bits     ``write_in_window``, ``crossing_reset_off_wr
                                     arm over an armed commit, target 0 by a crossing reset),
                                     ``tag_wrap`` (target 3563), ``commit_passed_over`` (a target
                                     that an early relock passes over waits for the counter)
+Commits into and out of modes 6     ``auto_commits`` (every other mode both ways, 6 to 7 and back
+and 7, AUTO_MAX_CELLS committed     with new weights, records queued where mode 1 is left),
+under traffic                       ``auto_limit_commits``, the mode walks and the soak tests
+Record upsets of modes 6 and 7      ``auto_upset_disagree``, ``auto_upset_long``, ``auto_upset_map``
+(Radiation hardening)               and ``auto_upset_mode_field``
 Upset counters                      ``upset_counters``; the upset campaign
 Later records intact after an       ``record_length_upset`` (count and map bits of an empty record
 upset in the threshold-sum mode     with the buffer nearly full); the upset campaign's unprotected

@@ -30,8 +30,7 @@ module mt_conc #(
   localparam LATENT_BITS = `MT_LATENTS * `MT_LATENT_MAX_W;
   localparam TAG_BITS = `MT_IN_LINKS * `MT_TAG_W;
   localparam RECORD_BITS = `MT_REC_EMPTY_W + `MT_CELLS * `MT_ECODE_W;
-  localparam BUF_PAYLOAD_W = (MAX_LINKS * `MT_LINK_W - `MT_POINTER_W) < (1 << `MT_CAP_W) - 1 ?
-      MAX_LINKS * `MT_LINK_W - `MT_POINTER_W : (1 << `MT_CAP_W) - 1;
+  localparam BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
 
   // Reset
   wire                                      core_rst_n;
@@ -83,6 +82,9 @@ module mt_conc #(
   // Threshold-sum records and the payload buffer
   wire [                   RECORD_BITS-1:0] record;
   wire [                   `MT_START_W-1:0] record_length;
+  wire [               `MT_REC_COUNT_W-1:0] record_cells;
+  wire                                      buf_record;
+  wire                                      buf_record_cut;
   wire [                 BUF_PAYLOAD_W-1:0] buf_payload;
   wire [                 `MT_POINTER_W-1:0] buf_pointer;
   wire                                      buf_trunc;
@@ -117,6 +119,7 @@ module mt_conc #(
   wire [        `MT_CELLS*`MT_THRESH_W-1:0] cfg_threshold;
   wire [                    `MT_MODE_W-1:0] cfg_buf_mode;
   wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap;
+  wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells;
   wire                                      buf_discard;
 
   mt_reset_sync u_reset_sync (
@@ -252,7 +255,8 @@ module mt_conc #(
       .pack_link_err  (pack_link_err),
       .pack_strobe_err(pack_strobe_err),
       .record         (record),
-      .record_length  (record_length)
+      .record_length  (record_length),
+      .record_cells   (record_cells)
   );
 
   mt_payload_buffer #(
@@ -260,20 +264,24 @@ module mt_conc #(
       .BUF_DEPTH(BUF_DEPTH),
       .PAYLOAD_W(BUF_PAYLOAD_W)
   ) u_payload_buffer (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .tok_valid          (tok_valid),
-      .cfg_buf_mode       (cfg_buf_mode),
-      .cfg_buf_payload_cap(cfg_buf_payload_cap),
-      .buf_discard        (buf_discard),
-      .pack_train         (pack_train),
-      .frame_training     (frame_training),
-      .record             (record),
-      .record_length      (record_length),
-      .buf_payload        (buf_payload),
-      .buf_pointer        (buf_pointer),
-      .buf_trunc          (buf_trunc),
-      .upset              (buffer_upset)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .tok_valid             (tok_valid),
+      .cfg_buf_mode          (cfg_buf_mode),
+      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+      .buf_discard           (buf_discard),
+      .pack_train            (pack_train),
+      .frame_training        (frame_training),
+      .record                (record),
+      .record_length         (record_length),
+      .record_cells          (record_cells),
+      .buf_payload           (buf_payload),
+      .buf_pointer           (buf_pointer),
+      .buf_trunc             (buf_trunc),
+      .buf_record            (buf_record),
+      .buf_record_cut        (buf_record_cut),
+      .upset                 (buffer_upset)
   );
 
   mt_packer #(
@@ -296,6 +304,8 @@ module mt_conc #(
       .buf_payload     (buf_payload),
       .buf_pointer     (buf_pointer),
       .buf_trunc       (buf_trunc),
+      .buf_record      (buf_record),
+      .buf_record_cut  (buf_record_cut),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_pack_latent_width),
       .cfg_bc_n        (cfg_pack_bc_n),
@@ -325,56 +335,57 @@ module mt_conc #(
       .BUF_DEPTH(BUF_DEPTH),
       .ACC_W    (ACC_W)
   ) u_cfg_rad (
-      .clk                  (clk),
-      .rst_n                (core_rst_n),
-      .i2c_scl              (i2c_scl),
-      .i2c_sda_in           (i2c_sda_in),
-      .i2c_addr             (i2c_addr),
-      .i2c_sda_oe           (i2c_sda_oe),
-      .tok_valid            (tok_valid),
-      .tok_commit           (tok_commit),
-      .phase                (phase),
-      .cnum_next            (cnum_next),
-      .tok_crossing_reset   (tok_crossing_reset),
-      .commit_fire          (commit_fire),
-      .ev_strobe_err        (ev_strobe_err),
-      .ev_fcmd_invalid      (ev_fcmd_invalid),
-      .ev_off_wrap          (ev_off_wrap),
-      .ev_tag_mismatch      (ev_tag_mismatch),
-      .link_locked          (link_locked),
-      .phase_locked         (phase_locked),
-      .orbit_count          (orbit_count),
-      .upset_control        ({output_upset, aligner_upset, time_base_upset, reset_upset}),
-      .cfg_link_enable      (cfg_link_enable),
-      .cfg_lock_n           (cfg_lock_n),
-      .cfg_loss_n           (cfg_loss_n),
-      .cfg_tag_offset       (cfg_tag_offset),
-      .cfg_gain             (cfg_gain),
-      .cfg_threshold        (cfg_threshold),
-      .cfg_select_bc_n      (),
-      .cfg_conv_weight      (cfg_conv_weight),
-      .cfg_conv_shift       (cfg_conv_shift),
-      .cfg_conv_topology    (cfg_conv_topology),
-      .cfg_dense_weight     (cfg_dense_weight),
-      .cfg_dense_scale      (cfg_dense_scale),
-      .cfg_dense_shift      (cfg_dense_shift),
-      .cfg_latent_width     (cfg_latent_width),
-      .cfg_dense_topology   (cfg_dense_topology),
-      .cfg_mode             (cfg_mode),
-      .cfg_pack_latent_width(cfg_pack_latent_width),
-      .cfg_pack_bc_n        (cfg_pack_bc_n),
-      .cfg_out_links        (cfg_out_links),
-      .cfg_train_count      (cfg_train_count),
-      .cfg_header           (cfg_header),
-      .cfg_idle_word        (cfg_idle_word),
-      .cfg_train_word       (cfg_train_word),
-      .cfg_field_start      (cfg_field_start),
-      .cfg_field_enable     (cfg_field_enable),
-      .cfg_payload_cap      (cfg_payload_cap),
-      .upset                (),
-      .cfg_buf_mode         (cfg_buf_mode),
-      .cfg_buf_payload_cap  (cfg_buf_payload_cap),
-      .buf_discard          (buf_discard)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .i2c_scl               (i2c_scl),
+      .i2c_sda_in            (i2c_sda_in),
+      .i2c_addr              (i2c_addr),
+      .i2c_sda_oe            (i2c_sda_oe),
+      .tok_valid             (tok_valid),
+      .tok_commit            (tok_commit),
+      .phase                 (phase),
+      .cnum_next             (cnum_next),
+      .tok_crossing_reset    (tok_crossing_reset),
+      .commit_fire           (commit_fire),
+      .ev_strobe_err         (ev_strobe_err),
+      .ev_fcmd_invalid       (ev_fcmd_invalid),
+      .ev_off_wrap           (ev_off_wrap),
+      .ev_tag_mismatch       (ev_tag_mismatch),
+      .link_locked           (link_locked),
+      .phase_locked          (phase_locked),
+      .orbit_count           (orbit_count),
+      .upset_control         ({output_upset, aligner_upset, time_base_upset, reset_upset}),
+      .cfg_link_enable       (cfg_link_enable),
+      .cfg_lock_n            (cfg_lock_n),
+      .cfg_loss_n            (cfg_loss_n),
+      .cfg_tag_offset        (cfg_tag_offset),
+      .cfg_gain              (cfg_gain),
+      .cfg_threshold         (cfg_threshold),
+      .cfg_select_bc_n       (),
+      .cfg_conv_weight       (cfg_conv_weight),
+      .cfg_conv_shift        (cfg_conv_shift),
+      .cfg_conv_topology     (cfg_conv_topology),
+      .cfg_dense_weight      (cfg_dense_weight),
+      .cfg_dense_scale       (cfg_dense_scale),
+      .cfg_dense_shift       (cfg_dense_shift),
+      .cfg_latent_width      (cfg_latent_width),
+      .cfg_dense_topology    (cfg_dense_topology),
+      .cfg_mode              (cfg_mode),
+      .cfg_pack_latent_width (cfg_pack_latent_width),
+      .cfg_pack_bc_n         (cfg_pack_bc_n),
+      .cfg_out_links         (cfg_out_links),
+      .cfg_train_count       (cfg_train_count),
+      .cfg_header            (cfg_header),
+      .cfg_idle_word         (cfg_idle_word),
+      .cfg_train_word        (cfg_train_word),
+      .cfg_field_start       (cfg_field_start),
+      .cfg_field_enable      (cfg_field_enable),
+      .cfg_payload_cap       (cfg_payload_cap),
+      .upset                 (),
+      .cfg_buf_mode          (cfg_buf_mode),
+      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+      .buf_discard           (buf_discard)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -16,6 +16,7 @@ ROOT = os.path.normpath(os.path.join(HERE, "..", ".."))
 
 # Longest first, so the workers finish close together
 PROOFS = [
+    "field_place_frame",
     "payload_buffer_order",
     "strobe_ports",
     "payload_buffer_order_queue",
@@ -23,6 +24,7 @@ PROOFS = [
     "payload_buffer",
     "field_place_payload",
     "payload_buffer_rows",
+    "payload_buffer_whole",
     "voter_readers",
     "link_lock_steady",
     "strobe_tokens",

@@ -73,18 +73,27 @@ module mt_conc_tb #(
   upset_kind_e upset_plan[longint];
   int          upsets_done = 0;
 
-  // Flips of the record registers of the threshold-sum selector, by cycle
+  // Flips of the record registers of the threshold-sum selector, and of the
+  // mode value that the packer takes, by cycle
   typedef enum int {
     RECORD_COUNT,
     RECORD_HALF_COUNT,
     RECORD_PACKED_COUNT,
     RECORD_FIELD_COUNT,
-    RECORD_MAP
+    RECORD_MAP,
+    RECORD_FIELD_MAP,
+    RECORD_LENGTH,
+    RECORD_CELLS,
+    PACKER_MODE
   } record_register_e;
   record_register_e record_flip_register[longint];
   int               record_flip_bit[longint];
   longint           record_flip_before[longint];
   int               record_flips_done = 0;
+
+  // Checkers that a test turns off ahead of its flips, by cycle: bit 0 the
+  // selector's, bit 1 the packer's
+  bit [1:0]         checks_off_plan[longint];
 
   // Frame bits that a test checks itself, by cycle, and the expected values
   // the scoreboard then sees in their place
