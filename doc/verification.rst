@@ -2832,7 +2832,9 @@ injections inside the events to show the 99.5% figure there as well.
 Run                                        Injections Time
 ========================================== ========== =============
 ``make upsets`` before the event runs and
-the unprotected sample (300, 80 and 24)    404        2 min 38 s
+the unprotected sample (300, 80 and 24),
+each datapath injection in a simulation
+of its own                                 404        about 61 min
 whole list in ``encoder_long``             24,060     5 min 25 s
 whole list in ``threshold_long``           24,060     3 min 38 s
 single runs in ``commit_live``             200        18 min
@@ -2844,6 +2846,10 @@ whole list in ``encoder_long``             24,264     12 min 27 s
 
 The last four rows ran on the present RTL, three simulations at a time, on
 a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
+The first row is the sum of the protected sample (48 s), the datapath list
+(37 min 55 s) and the commit_live runs (22 min 3 s) of one ``make upsets``
+on commit fbc962c, two simulations at a time at a load average of 20 to 41.
+It took 2 min 38 s on earlier RTL, when the datapath list shared simulations.
 
 Results
 ~~~~~~~
