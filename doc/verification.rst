@@ -1458,6 +1458,33 @@ Step              Wall         CPU-minutes Result
 The top-level coverage build still took 25 minutes of wall time beside lint,
 the proofs and the testbench builds, and ``make test`` ended at minute 62.
 
+The third measurement, on commit 266b9d0 with the automatic modes (17 more
+top-level cases, two more deliberate bugs, two more proofs and five more
+mutant rows), was taken the same way. It passed 6 of 6 in 55 min 44 s of
+wall time and 111 CPU-minutes:
+
+================= ============ =========== =======================================
+Step              Wall         CPU-minutes Result
+================= ============ =========== =======================================
+``make lint``     540 s        4           pass, beside the others
+``make formal``   1,707 s      25          21 of 21, beside the others
+``make test``     3,199 s      76          132 passed, and ``encoder_accuracy_b``
+                                           and ``top_auto_upset_map_134`` failed
+                                           as listed known failures
+``make coverage`` 3 s          0           pass: 448 of 448 lines, 358 of 359
+                                           branches, 148 of 148 cover points
+                                           and 22 of 22 checker cover points
+``make elab``     0 s          0           pass
+``make mutants``  142 s        5           40 of 41 killed, M01 proved
+                                           equivalent
+================= ============ =========== =======================================
+
+The CPU time of each step is that of make and what it waited for, as
+``.ci/run`` takes it, and the run's own total includes the package checks.
+The test step took less wall and CPU time than in the run of commit 0152c0b
+although it holds more cases. The two runs are one sample each and were
+not repeated, so the difference says little beyond the budget being met.
+
 Encoder checks
 --------------
 

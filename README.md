@@ -198,11 +198,11 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
 | An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
-| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 435 of 435 lines (100%) and 352 of 353 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 111 of 111 cover points (the mode-5 frame and all 30 changes between the six modes among them), and 22 of 22 cover points of topology B in the conv and dense checkers (each Booth digit value in each place, the clamp on each side), 3 branches excluded with their reasons, over the 78 top-level cases at the defaults and 19 testbenches of `make test`, in the two-core CI run of commit 0152c0b | `make coverage` |
-| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the 27 waivers in the RTL, each with its reason beside it, in 739 s and 6 CPU-minutes, in the two-core CI run of commit 0152c0b | `make lint` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 448 of 448 lines (100%) and 358 of 359 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 148 of 148 cover points (both kinds of frame in modes 6 and 7, the three occupancies at the limit, both record upsets and all 56 changes among the eight modes among them), and 22 of 22 cover points of topology B in the conv and dense checkers, 3 branches excluded with their reasons, over the top-level cases at the defaults (the listed known failure auto_upset_map left out) and the testbenches of `make test`, in the two-core CI run of commit 266b9d0 | `make coverage` |
+| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 540 s and 4 CPU-minutes, in the two-core CI run of commit 266b9d0 | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 15 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7, and each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone with free lengths and counts), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,869 mt_dice_bit at the defaults, AUTO_MAX_CELLS included) read only by its own voter and every mismatch output read only by the upset flags; 21 of 21 proofs and checks passed (CI_FORMAL_FIGURE). The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 40 of 41 killed, 1 (M01) proved equivalent, none waived: the 35 earlier rows and six rows drawn once on the lines that the automatic modes changed (M39 to M44, three in control logic), each killed by a unit testbench; M38 left the table because its line is gone (make mutants, 154 s and 5.6 CPU-minutes with two jobs on the busy machine, on the RTL of commit 05c27dc) | `make mutants` |
+| SymbiYosys proofs of the five properties | 15 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7, and each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone with free lengths and counts), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,869 mt_dice_bit at the defaults, AUTO_MAX_CELLS included) read only by its own voter and every mismatch output read only by the upset flags; 21 of 21 proofs and checks passed in 1,707 s and 25 CPU-minutes with one job, in the two-core CI run of commit 266b9d0. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 40 of 41 killed, 1 (M01) proved equivalent, none waived: the 35 earlier rows and six rows drawn once on the lines that the automatic modes changed (M39 to M44, three in control logic), each killed by a unit testbench; M38 left the table because its line is gone (142 s and 5 CPU-minutes in the two-core CI run of commit 266b9d0) | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +122.9 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,379, 318,681 cells, 47,889 registers, 40,187 um², on the RTL of commit 05c27dc. Against commit 50c21ca (+12.8 ps on the same path, 320,220 cells, 47,847 registers, 40,214 um²) the automatic modes add 42 registers and 39 endpoints, and the cell count and area came out 1,539 cells and 27 um² lower, inside the spread between builds (syn/README.rst). The payload buffer's new select into its payload register has +506.7 ps, the buffer's worst path +224.6 ps | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 05c27dc | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.3 ps at BC (configuration unit), worst hold slack +51.2 ps at WC (packer) and +15.1 ps at BC (payload buffer), 436,313 cells, no unrouted net, no DRC violation. The four units that the automatic modes changed (payload buffer at +275.8 ps WC on its new check of the record length against P, packer, configuration unit, selector) were laid out on the RTL of commit 05c27dc; the other eight units' netlists came out identical before and after the change and were not laid out again (syn/README.rst, "Layout results") | `make pnr` |
@@ -210,7 +210,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,869 mt_dice_bit and 130 mt_tmr_reg instances, 24,264 flops, three per RTL bit, in the synthesized netlist of commit 05c27dc and in the 12 routed netlists; the automatic modes add exactly 12 bits (AUTO_MAX_CELLS in the shadow and in the buffer group) | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all eight modes twice, modes 6 and 7 among them: 37,391 frames, 38,493 records and 88 I2C reads equal to the model, from random flop values, on the netlist of the RTL of commit 05c27dc. Its mode-6 frames are all records, so auto_long (seed 161) ran as well: 9,775 records and 10,225 latents frames in mode 6, all equal | `make gate-test` (`GATE_TEST=mode_changes GATE_SEED=33`, and `GATE_TEST=auto_long GATE_SEED=161`) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 486,182 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, on the netlist of the RTL of commit 05c27dc | `make gate-xstart` (`GATE_TEST=mode_changes GATE_SEED=33`) |
-| CI within 90 minutes on two cores | 66 min 21 s of wall time and 132 CPU-minutes, 6 of 6 passed: `.ci/run` on a clean clone of commit 0152c0b with an empty HOME, under `taskset -c 0,1` (nproc 2) with nothing else running. `make test` 3,714 s and 99 CPU-minutes (114 of 114 results, and the one listed known failure), `make mutants` 262 s and 8, `make lint` 739 s and 6 and `make formal` 1,355 s and 17 beside them (doc/verification.rst, "Budget"). The first measurement, on commit b5cdf5a, was stopped at 94 minutes inside `make mutants` | `.ci/run` |
+| CI within 90 minutes on two cores | 55 min 44 s of wall time and 111 CPU-minutes, 6 of 6 passed: `.ci/run` on a clean clone of commit 266b9d0 with an empty HOME, under `taskset -c 0,1` (nproc 2) with nothing else running. `make test` 3,199 s and 76 CPU-minutes (132 passed, and the two listed known failures), `make mutants` 142 s and 5, `make lint` 540 s and 4 and `make formal` 1,707 s and 25 beside them (doc/verification.rst, "Budget") | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | not run as a whole on the present RTL (known issues). Its nine new cases of modes 6 and 7 at the small and large sets (auto_long, auto_b_long, auto_commits, the two automatic upset cases and auto_boundary) passed on their own in Verilator, as `make regress` runs them (`make regress-top` with those lines), on commit 984523f and, for the two long ones at the small set, after the test drew a limit that 4 links hold. The last whole run, 35 of 35, is from commit 50c21ca: the 25 cases of dv/tests/cases/regress_tests.txt of that time (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
