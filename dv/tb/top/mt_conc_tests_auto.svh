@@ -13,10 +13,6 @@
       return (mode == `MT_MODE_AUTO_B) ? `MT_MODE_ENCODER_B : `MT_MODE_ENCODER;
     endfunction
 
-    function int record_width(int cells);
-      return `MT_REC_EMPTY_W + `MT_ECODE_W * cells;
-    endfunction
-
     // Largest AUTO_MAX_CELLS whose record fits beside the mode and flags
     // fields and `other` more bits of fields
     function int largest_limit(int other = 0);

@@ -97,13 +97,6 @@
       if (WITH_DUT != 0) load_window_frames();
     endtask
 
-    // Bits of a frame's payload
-    function int payload_value(mt_tb_config layout, bit [FRAME_BITS-1:0] frame, int first, int width);
-      int value;
-      value = 0;
-      for (int b = 0; b < width; b++) value[b] = frame[layout.field_start[`MT_FIELD_PAYLOAD]+first+b];
-      return value;
-    endfunction
 
     // Occupancies next to the limit whose expected frames were checked, by mode
     int auto_near [8][3];
@@ -162,21 +155,21 @@
 
       // The record: crossing, count, flags, map and codes, then zeros up to P
       wrong = 0;
-      if (payload_value(layout, frame, 0, `MT_CNUM_W) != crossing) wrong++;
-      if (payload_value(layout, frame, `MT_CNUM_W, `MT_REC_COUNT_W) != count) wrong++;
-      if (payload_value(layout, frame, `MT_CNUM_W + `MT_REC_COUNT_W, 3) !=
+      if (payload_bits(layout, frame, 0, `MT_CNUM_W) != crossing) wrong++;
+      if (payload_bits(layout, frame, `MT_CNUM_W, `MT_REC_COUNT_W) != count) wrong++;
+      if (payload_bits(layout, frame, `MT_CNUM_W + `MT_REC_COUNT_W, 3) !=
           (flags[`MT_FLAG_LINK] << 1 | flags[`MT_FLAG_STROBE] << 2))
         wrong++;
-      for (int i = 0; i < `MT_CELLS; i++) if (payload_value(layout, frame, `MT_REC_HDR_W + i, 1) != cells[i]) wrong++;
+      for (int i = 0; i < `MT_CELLS; i++) if (payload_bits(layout, frame, `MT_REC_HDR_W + i, 1) != cells[i]) wrong++;
       position = `MT_REC_EMPTY_W;
       for (int i = 0; i < `MT_CELLS; i++) begin
         if (!cells[i]) continue;
         if (!u_source.codes_of.exists(period) ||
-            payload_value(layout, frame, position, `MT_ECODE_W) != u_source.codes_of[period][`MT_CODE_W*i+:`MT_CODE_W])
+            payload_bits(layout, frame, position, `MT_ECODE_W) != u_source.codes_of[period][`MT_CODE_W*i+:`MT_CODE_W])
           wrong++;
         position += `MT_ECODE_W;
       end
-      for (int b = position; b < layout.payload_cap; b++) if (payload_value(layout, frame, b, 1) != 0) wrong++;
+      for (int b = position; b < layout.payload_cap; b++) if (payload_bits(layout, frame, b, 1) != 0) wrong++;
       if (wrong != 0)
         tb_log.error($sformatf("%s: %0d record bits differ from the crossing's own record", where, wrong));
       if (count == limit - 1) auto_near[layout.mode][0]++;
@@ -546,19 +539,19 @@
         tb_log.error($sformatf("%s: frame with mode field %0d, not a record frame", what,
                                layout.field_value(got, `MT_FIELD_MODE)));
       wrong = 0;
-      if (payload_value(layout, got, 0, `MT_CNUM_W) != crossing) wrong++;
-      if (payload_value(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W) != 0) wrong++;
-      if (payload_value(layout, got, `MT_CNUM_W + `MT_REC_COUNT_W, 3) !=
+      if (payload_bits(layout, got, 0, `MT_CNUM_W) != crossing) wrong++;
+      if (payload_bits(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W) != 0) wrong++;
+      if (payload_bits(layout, got, `MT_CNUM_W + `MT_REC_COUNT_W, 3) !=
           (1 | flags[`MT_FLAG_LINK] << 1 | flags[`MT_FLAG_STROBE] << 2))
         wrong++;
-      for (int b = `MT_REC_HDR_W; b < layout.payload_cap; b++) if (payload_value(layout, got, b, 1) != 0) wrong++;
+      for (int b = `MT_REC_HDR_W; b < layout.payload_cap; b++) if (payload_bits(layout, got, b, 1) != 0) wrong++;
       if (wrong != 0)
         tb_log.error($sformatf("%s: record not cut to no cells: %0d payload bits wrong, crossing %0d, count %0d, record flags %0d, %0d map bits set",
-                               what, wrong, payload_value(layout, got, 0, `MT_CNUM_W),
-                               payload_value(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W),
-                               payload_value(layout, got, `MT_CNUM_W + `MT_REC_COUNT_W, 3),
-                               $countones(payload_value(layout, got, `MT_REC_HDR_W, 24)) +
-                               $countones(payload_value(layout, got, `MT_REC_HDR_W + 24, 24))));
+                               what, wrong, payload_bits(layout, got, 0, `MT_CNUM_W),
+                               payload_bits(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W),
+                               payload_bits(layout, got, `MT_CNUM_W + `MT_REC_COUNT_W, 3),
+                               $countones(payload_bits(layout, got, `MT_REC_HDR_W, 24)) +
+                               $countones(payload_bits(layout, got, `MT_REC_HDR_W + 24, 24))));
       flags = layout.field_value(got, `MT_FIELD_FLAGS);
       if (!flags[`MT_FLAG_TRUNC])
         tb_log.error($sformatf("%s: record frame cut to no cells without the truncation flag", what));
@@ -608,7 +601,7 @@
         default: begin
           check_cut(what, n, expected, got);
           $display("%s: the frame carries mode field %0d, record count %0d, truncation flag %0d", what,
-                   layout.field_value(got, `MT_FIELD_MODE), payload_value(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W),
+                   layout.field_value(got, `MT_FIELD_MODE), payload_bits(layout, got, `MT_CNUM_W, `MT_REC_COUNT_W),
                    layout.field_value(got, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1);
         end
       endcase
