@@ -101,7 +101,11 @@
 `define MT_TP_SEL_PAYLOAD 58
 `define MT_TP_RECORD 59
 `define MT_TP_PAYLOAD 60
+`define MT_TP_FILL 62
+`define MT_TP_CRC 63
 `define MT_L 64
+// Frame counters count a frame this many cycles after its m_link_strobe (slot phase 3)
+`define MT_FRAME_EVENT_DELAY 4
 
 // Fast-command codes (pairwise Hamming distance 4)
 `define MT_FCMD_IDLE 8'h00
@@ -129,7 +133,7 @@
 `define MT_FRAME_MODE_RECORD 3'd6
 
 // Packing table: field kinds and widths
-`define MT_FIELDS 7
+`define MT_FIELDS 8
 `define MT_FIELD_HEADER 0
 `define MT_FIELD_TAG 1
 `define MT_FIELD_MODE 2
@@ -137,11 +141,18 @@
 `define MT_FIELD_SUM 4
 `define MT_FIELD_POINTER 5
 `define MT_FIELD_PAYLOAD 6
+`define MT_FIELD_CRC 7
 `define MT_START_W 9
 `define MT_HEADER_W 8
 `define MT_FLAGS_W 4
 `define MT_POINTER_W 9
 `define MT_POINTER_NONE 9'h1FF
+
+// Frame CRC: CRC-16, x^16 + x^12 + x^5 + 1, no reflection, no final XOR, starts on a half word
+`define MT_CRC_W 16
+`define MT_CRC_POLY 16'h1021
+`define MT_CRC_INIT 16'hFFFF
+`define MT_CRC_ALIGN 16
 
 // Error flag bits
 `define MT_FLAG_LINK 0
@@ -214,6 +225,17 @@
 `define MT_REG_LINK_LOCKED_HI 16'h0021
 `define MT_REG_ORBIT_COUNT 16'h0022
 `define MT_REG_TIME_STATUS 16'h0023
+`define MT_REG_FRAME_COUNTER_CLEAR 16'h0027
+`define MT_REG_LINK_ERR_FRAMES_LO 16'h0028
+`define MT_REG_LINK_ERR_FRAMES_HI 16'h0029
+`define MT_REG_ZERO_SUM_FRAMES_LO 16'h002A
+`define MT_REG_ZERO_SUM_FRAMES_HI 16'h002B
+`define MT_REG_TRUNC_FRAMES_LO 16'h002C
+`define MT_REG_TRUNC_FRAMES_HI 16'h002D
+`define MT_REG_STROBE_ERR_FRAMES_LO 16'h002E
+`define MT_REG_STROBE_ERR_FRAMES_HI 16'h002F
+`define MT_REG_CRC_MISMATCH_LO 16'h0030
+`define MT_REG_CRC_MISMATCH_HI 16'h0031
 
 // Register map: configuration
 `define MT_REG_MODE 16'h0100
@@ -232,6 +254,7 @@
 `define MT_REG_FIELD_BASE 16'h0120
 `define MT_REG_PAYLOAD_CAP 16'h012E
 `define MT_REG_AUTO_MAX_CELLS 16'h0130
+`define MT_REG_CRC_FIELD 16'h0132
 `define MT_REG_GAIN_BASE 16'h0200
 `define MT_REG_THRESH_BASE 16'h0300
 `define MT_REG_CONV_WEIGHT_BASE 16'h0400
@@ -242,7 +265,7 @@
 
 // Fixed register values
 `define MT_ID_VALUE 8'h4D
-`define MT_REVISION_VALUE 8'h03
+`define MT_REVISION_VALUE 8'h04
 
 // Commit control and status bits
 `define MT_COMMIT_ARM 0
@@ -261,7 +284,8 @@
 `define MT_CHECK_OVERLAP 2
 `define MT_CHECK_OUTSIDE 3
 `define MT_CHECK_PAYLOAD 4
-`define MT_CHECK_STATUS_W 5
+`define MT_CHECK_CRC_START 5
+`define MT_CHECK_STATUS_W 6
 
 // Counter clear bits
 `define MT_CLEAR_STROBE_ERR 0
@@ -270,6 +294,15 @@
 `define MT_CLEAR_TAG_MISMATCH 3
 `define MT_CLEAR_UPSET_CONFIG 4
 `define MT_CLEAR_UPSET_CONTROL 5
+
+// Frame counters, in FRAME_COUNTER_CLEAR bit order (the first four in error flag order)
+`define MT_FRAME_COUNTERS 5
+`define MT_FRAME_COUNTER_W 16
+`define MT_FRAME_CLEAR_LINK_ERR 0
+`define MT_FRAME_CLEAR_ZERO_SUM 1
+`define MT_FRAME_CLEAR_TRUNC 2
+`define MT_FRAME_CLEAR_STROBE_ERR 3
+`define MT_FRAME_CLEAR_CRC_MISMATCH 4
 
 // Event counters and upset sources
 `define MT_COUNTERS 6
@@ -313,6 +346,7 @@
 `define MT_RST_START_SUM 9'd27
 `define MT_RST_START_POINTER 9'd0
 `define MT_RST_START_PAYLOAD 9'd35
-`define MT_RST_FIELD_ENABLE 7'b1011111
+`define MT_RST_START_CRC 9'd0
+`define MT_RST_FIELD_ENABLE 8'b0101_1111
 
 `endif
