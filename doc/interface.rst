@@ -405,6 +405,7 @@ error flags      4      bit 0 link error, 1 zero sum, 2 truncation, 3 strobe
 module sum       8      module sum S as an 8-bit energy code
 record pointer   9      see the threshold-sum mode
 payload          P      the mode's payload, zero above its width
+frame CRC        16     CRC of the frame's enabled links (see Frame CRC)
 ================ ====== =====================================================
 
 Each field kind has a start bit and an enable in the packing table, and P is
@@ -663,6 +664,54 @@ AUTO_MAX_CELLS 1. If crossing 100 selects only cell 9, with energy 1000 (code
 limit, so its frame has mode field 0 and the 16 latents of topology A in all
 80 payload bits.
 
+Frame CRC
+~~~~~~~~~
+
+A data frame can carry a CRC of its enabled links, so that the back end can
+tell a frame that was spoiled after it was assembled: in the output register,
+in the serializer or on the link. The frame CRC field (kind 7) is 16 bits wide
+and has its own start and enable like every other field. The table check
+requires its start to be a multiple of 16, so it always fills the low or the
+high half of one link word. It is disabled at reset and no mode requires it.
+
+The CRC is CRC-16 with the polynomial x^16 + x^12 + x^5 + 1 (0x1021), the
+initial value 0xFFFF, no reflection and no final XOR. Its message is frame
+bits 32 x OUT_LINKS - 1 down to 0, in that order, so the word of link
+OUT_LINKS - 1 comes first and each word is taken from bit 31 down to bit 0.
+The 16 bits of the CRC field itself are taken as 0. The message covers every
+bit of the enabled links, idle fill included, and no bit of the links from
+OUT_LINKS up. Bit j of the remainder (the coefficient of x^j) is placed at
+frame bit s + j, where s is the field's start. Read as bytes, most significant
+byte of link OUT_LINKS - 1 first, the message gives the same value as Python's
+binascii.crc_hqx(message, 0xFFFF).
+
+In this order frame bit b adds x^(b + 16) mod G to the remainder whatever
+OUT_LINKS is, and the initial value adds 0xFFFF x^(32 OUT_LINKS) mod G, which
+is 0x84C0 for one link and 0x4685 for 13. A link above OUT_LINKS acts as
+leading zeros.
+
+Training frames are not changed: every link below OUT_LINKS carries
+TRAIN_WORD, including the bits of an enabled CRC field, and no CRC is
+computed. A data frame whose CRC field is disabled carries no CRC, and its
+bits there are idle fill as usual.
+
+For example, take OUT_LINKS 2, MODE 2 with BC_N 1, IDLE_WORD 0 and the table
+header at 0, crossing tag at 8, mode at 20, error flags at 23, module sum at
+27, payload at 35 with P = 13 and the frame CRC at 48, with the record pointer
+disabled. Crossing 100 has no flag raised, module sum code 0x3F, and its
+highest cell is cell 9 with code 0x3F. Before the CRC, link 0 holds
+0xF82064A5 and link 1 holds 0x00007E49, so the message is the bytes
+00 00 7E 49 F8 20 64 A5 and the CRC is 0xF3FC. The frame leaves with link 0 =
+0xF82064A5 and link 1 = 0xF3FC7E49.
+
+The block also checks its own output. For every data frame with the CRC field
+enabled it computes the CRC again from the output register as it holds the
+frame in cycle S, the cycle of the frame's m_link_strobe, and compares it
+with the field's bits there. A mismatch can only come from a flip in the
+output register or in the CRC stage, and it is counted in CRC_MISMATCH (see
+Frame counters). Training frames and frames with the field disabled are not
+checked.
+
 Packing table check
 ~~~~~~~~~~~~~~~~~~~
 
@@ -678,12 +727,15 @@ A table and mode setting is valid when all of these hold:
   in threshold-sum mode the record pointer is enabled and P is at least 69;
   in every mode that sends latents (0, 5, 6 and 7) the mode field is enabled;
 * in the automatic modes (6 and 7) the error flags field is enabled,
-  AUTO_MAX_CELLS is at most 48, and 69 + 7 x AUTO_MAX_CELLS is at most P.
+  AUTO_MAX_CELLS is at most 48, and 69 + 7 x AUTO_MAX_CELLS is at most P;
+* an enabled frame CRC field starts on a multiple of 16.
 
 The record pointer is not required in modes 6 and 7. AUTO_MAX_CELLS 48 fits
 only at 13 or 14 links (405 + 3 + 4 = 412 of 416 bits at 13). At MAX_LINKS 4
 the largest valid AUTO_MAX_CELLS is 7. In modes 0 to 5 AUTO_MAX_CELLS is not
-checked.
+checked. The frame CRC field takes part in the overlap and link rules like
+every other enabled field, so with the CRC enabled AUTO_MAX_CELLS can reach 46
+at 13 links and 5 at 4 links.
 
 CHECK_STATUS shows the live result for the shadow copy.
 
@@ -703,7 +755,7 @@ Status and control
 Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 0x0000  ID                        RO   0x4D  block identifier
-0x0001  REVISION                  RO   0x03  register map revision
+0x0001  REVISION                  RO   0x04  register map revision
 0x0002  MAX_LINKS                 RO   par.  build parameter
 0x0003  BUF_DEPTH                 RO   par.  build parameter
 0x0004  ACC_W                     RO   par.  build parameter
@@ -723,12 +775,25 @@ Address Name                      Type Reset Content
 0x0021  LINK_LOCKED_HI            RO   0     lock flags of links 11:8 in 3:0
 0x0022  ORBIT_COUNT               RO   0     orbit counter
 0x0023  TIME_STATUS               RO   0     bit 0: slot phase locked
+0x0027  FRAME_COUNTER_CLEAR       WO   0     one bit per frame counter
+0x0028  LINK_ERR_FRAMES_LO        RO   0     frames with the link error flag
+0x0029  LINK_ERR_FRAMES_HI        RO   0     high byte, see Frame counters
+0x002A  ZERO_SUM_FRAMES_LO        RO   0     frames with the zero-sum flag
+0x002B  ZERO_SUM_FRAMES_HI        RO   0     high byte
+0x002C  TRUNC_FRAMES_LO           RO   0     frames with the truncation flag
+0x002D  TRUNC_FRAMES_HI           RO   0     high byte
+0x002E  STROBE_ERR_FRAMES_LO      RO   0     frames with the strobe error flag
+0x002F  STROBE_ERR_FRAMES_HI      RO   0     high byte
+0x0030  CRC_MISMATCH_LO           RO   0     frames failing the self-check
+0x0031  CRC_MISMATCH_HI           RO   0     high byte
 ======= ========================= ==== ===== ==================================
 
-The counters are 8 bits and saturate at 255. Writing 1 to a bit of
-COUNTER_CLEAR clears its counter: bit 0 STROBE_ERR_COUNT, 1 FCMD_INVALID_COUNT,
-2 OFF_WRAP_COUNT, 3 TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5
-UPSET_CONTROL_COUNT. An event in the cycle of the clear is lost.
+The event counters from 0x0019 to 0x001E are 8 bits and saturate at 255.
+Writing 1 to a bit of COUNTER_CLEAR clears its counter: bit 0
+STROBE_ERR_COUNT, 1 FCMD_INVALID_COUNT, 2 OFF_WRAP_COUNT, 3
+TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5 UPSET_CONTROL_COUNT. An event in
+the cycle of the clear is lost. The frame counters from 0x0028 up are
+described below.
 
 COMMIT_STATUS bits: 0 armed, 1 done, 2 cancelled, 3 rejected (target), 4
 rejected (check), 5 window open. Bits 1 to 4 are sticky and cleared by the next
@@ -736,10 +801,48 @@ arm.
 
 CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
-links, 4 payload rule broken. Bit 1 includes AUTO_MAX_CELLS above 48 in modes 6
+links, 4 payload rule broken, 5 an enabled frame CRC field starts off a
+multiple of 16. Bit 1 includes AUTO_MAX_CELLS above 48 in modes 6
 and 7. Bit 4 includes a mode field left disabled in modes 0, 5, 6 and 7, and in
 modes 6 and 7 an error flags field left disabled or a P below 69 + 7 x
 AUTO_MAX_CELLS. Every code of MODE names a mode, so bit 0 is always 0.
+
+Frame counters
+~~~~~~~~~~~~~~
+
+Five counters of 16 bits count frames as they leave. LINK_ERR_FRAMES,
+ZERO_SUM_FRAMES, TRUNC_FRAMES and STROBE_ERR_FRAMES count the data frames sent
+with the link error, zero-sum, truncation and strobe error flag, as those flags
+are defined for the frame whether or not the table enables the error flags
+field. CRC_MISMATCH counts the data frames that failed the output self-check
+(see Frame CRC). Training frames are never counted. Each counter saturates at
+65,535. A lost link flags every frame, so LINK_ERR_FRAMES saturates about
+1.6 ms (65,535 crossings) after the loss.
+
+A frame is counted in cycle S + 4, where S is the cycle of its m_link_strobe,
+so a read that takes its byte in cycle S + 5 or later includes it. While the
+slot phase stays locked, S + 4 is at slot phase 3.
+
+Each counter has its low byte at the even address and its high byte at the
+odd one. Reading the low byte returns bits 7:0 and, in the cycle in which the
+byte is taken (see I2C target), latches bits 15:8 of the same value into the
+counter's own high-byte register. Reading the high byte returns that latched
+byte, never the live one, so a read of the low byte followed by the high
+byte, such as one read of two bytes from the low address, gives one whole
+16-bit value even while the counter counts. A read of the high byte alone
+returns the high byte as it was at the last read of that counter's low byte,
+and 0 if there was none since reset. A clear does not change the latched
+byte.
+
+Writing 1 to a bit of FRAME_COUNTER_CLEAR clears its counter: bit 0
+LINK_ERR_FRAMES, 1 ZERO_SUM_FRAMES, 2 TRUNC_FRAMES, 3 STROBE_ERR_FRAMES, 4
+CRC_MISMATCH. The write is applied like every register write (see Register
+writes and the window), and a frame counted in the cycle in which the clear
+is applied is lost. A clear that waited while writes were held is applied at
+slot phase 3, in the cycle in which a frame is counted, so it takes that frame
+with it. Frames counted between a read and the clear that follows it are lost
+too, so software that must not lose a frame reads the counter again after the
+clear instead of subtracting.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -767,6 +870,7 @@ Address Name                Bits      Reset               Group
 0x0120  FIELD table         7 x 2     see below           pack
 0x012E  PAYLOAD_CAP         2 bytes   80                  pack, buffer
 0x0130  AUTO_MAX_CELLS      5:0       0                   buffer
+0x0132  CRC_FIELD           2 bytes   start 0, disabled   pack
 0x0200  GAIN[i]             2 bytes   1024                calib
 0x0300  THRESHOLD[i]        2 bytes   4095                select
 0x0400  CONV_WEIGHT         54 bytes  0                   conv
@@ -783,7 +887,9 @@ PAYLOAD_CAP holds P in bits 7:0 of 0x012E and bit 8 in bit 0 of 0x012F.
 The field table has two bytes per field kind k (0 header, 1 crossing tag,
 2 mode, 3 error flags, 4 module sum, 5 record pointer, 6 payload) at
 0x0120 + 2k: the low byte holds start bits 7:0, and the high byte holds start
-bit 8 in bit 0 and the enable in bit 7. The reset table is:
+bit 8 in bit 0 and the enable in bit 7. The entry of kind 7 (frame CRC) has the
+same layout at 0x0132 (CRC_FIELD), because 0x012E holds PAYLOAD_CAP. The reset
+table is:
 
 =============== ===== =======
 Field           Start Enabled
@@ -795,6 +901,7 @@ error flags     23    yes
 module sum      27    yes
 record pointer  0     no
 payload         35    yes
+frame CRC       0     no
 =============== ===== =======
 
 With P = 80, OUT_LINKS = 4 and LATENT_WIDTH = 5 this table is valid for every
@@ -1015,8 +1122,10 @@ A flipped choice sends the latents where the record was due, or the crossing's
 own record where the latents were due, in either case with the mode field that
 matches the payload. Two cases must still reach the back end flagged:
 
-* the record's count (the population count of its map) and its length (from
-  the selector's separate count chain) disagree;
+* the population count of the record's map as the payload buffer receives
+  it, the record's count field and its length (from the selector's separate
+  count chain) do not all agree, so a map bit flipped after the selector
+  counted it is caught too;
 * the record is longer than P, which the table check rules out unless the
   choice or the length was upset.
 
@@ -1026,3 +1135,14 @@ truncation bit set and zeros from payload bit 69 up. The frame's truncation
 flag is set. The two mode field codes of each automatic mode (0 and 6 in mode
 6, 5 and 6 in mode 7) differ in two bits, so one flipped bit of the mode field
 gives a code that the mode never sends.
+
+The frame CRC is computed from the frame as assembled, in the last stage
+before the output register. An upset in the datapath before that stage
+therefore leaves a frame whose CRC is right for what it carries, and spoils
+no more than the rules above allow. A flip in the output register, or in a
+register of the CRC stage, gives a frame whose CRC fails, so the back end
+sees it: such a frame is detected, not propagated. If the flip is in the
+output register in cycle S, the self-check counts the frame once in
+CRC_MISMATCH. The five frame counters and their latched high bytes are control
+state in three voted copies. The pulses that carry each frame's flags to them
+are datapath, so an upset there can miscount one frame.
