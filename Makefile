@@ -582,9 +582,13 @@ UPSET_DATAPATH_SAMPLE ?= 1000
 # simulation, whose injections are then run again, so those simulations are short
 UPSET_DATAPATH_PER_SIM ?= 334
 UPSET_THRESHOLD_PER_SIM ?= 100
+# Every bit of the output register joins the sample in both modes. Its tests
+# must enable the frame CRC, whose failure makes a wrong frame detected.
+UPSET_OUTPUT_REGISTER ?= u_packer.link_data_reg
 UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
-	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8
+	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8 \
+	$(foreach register,$(UPSET_OUTPUT_REGISTER),--output-register $(register))
 # Earlier threshold-sum findings, each flop alone at its cycle in threshold_long
 # (seed 40), judged by records up to UPSET_FIXED_SPAN crossings later. The
 # span reaches the later frames that the count flip once spoiled.

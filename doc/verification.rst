@@ -2766,6 +2766,15 @@ next injection. An encoder simulation takes up to 334 injections
 (``UPSET_THRESHOLD_PER_SIM``), because a flip that shifts the record stream
 spoils every later window of its simulation.
 
+Every bit of the packer's output register (``u_packer.link_data_reg``, 416
+flops at the defaults) joins the sample in both tests
+(``UPSET_OUTPUT_REGISTER``), in place of the few of its bits that the draw
+picks. Its flips matter for the frame CRC. The register holds the frame for
+the whole slot, so a flip there shows as words that change after the strobe,
+and the frame that the back end receives then fails its CRC. The runner
+checks every output register flip against the packing table at its cycle and
+gives it no verdict unless the CRC field is enabled there.
+
 A crossing is in flight from the slot in which its link words arrive to the
 end of the slot in which its frame is held, so about six crossings are in
 flight at any cycle. The classifier maps every wrong word to its frame (a word
@@ -2776,6 +2785,7 @@ one of these outcomes:
 Outcome   Meaning
 ========= ====================================================================
 masked    every frame right
+detected  confined as below, and every wrong frame fails its frame CRC
 confined  every wrong frame is that of a crossing in flight at the injection,
           or of the crossing after it (confined by frames)
 records   not confined by frames, but in ``threshold_long`` every change lies
@@ -2785,6 +2795,20 @@ finding   anything else, such as a changed later record, a third crossing's
           frame in the encoder mode, or a missing or unexpected frame
 error     no verdict, as for the protected flops
 ========= ====================================================================
+
+The runner computes the CRC itself, as the specification defines it
+(Interface specification, "Frame CRC"), from the frame contents that the
+monitor logs with every wrong word and from the links and CRC start of the
+packing table. A wrong frame fails its CRC when the expected frame is a data
+frame whose enabled CRC holds and the frame that the block sent does not. For
+example, with the CRC at bit 48 of two links, a flip of bit 5 of link 0 after
+the strobe leaves the field at 0xF3FC where the changed words need another
+value. A detected run is good, like a confined one, but it must still be
+confined, so a failing CRC never excuses a third crossing's frame. A flip of
+the output register that leaves a word of an enabled link wrong while the
+frame's CRC still holds is a finding. The write-up of ``make
+upsets-unprotected`` fails when none of the output register flips is
+detected.
 
 A run is judged by its records only where the frames alone do not confine
 it. The monitor then logs the whole of every wrong frame and the packing
@@ -2803,6 +2827,9 @@ is confined by records when all of these hold:
   module sum and idle bits, so that a later record cut because the spoiled
   record took its room shows as a finding, through its own truncation bit and
   through the frame's truncation flag;
+* where the expected frame carries a CRC that holds, the CRC of every other
+  frame holds for what that frame carries, even where a moved record changed
+  it;
 * the record pointer of every other frame gives the first record start of the
   block's own stream, and no payload bit is set after the last record due;
 * no word changes after the strobe, other than in the two frames.

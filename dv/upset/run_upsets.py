@@ -49,6 +49,9 @@ EVENT_TAIL = 12
 TAINT = 3
 # The events that mean a wrong, missing or unexpected output
 OUTPUT_EVENTS = ("bad", "hold", "missing", "extra", "xstrobe", "read")
+# Kind of the output register's flops in the unprotected sample, whose wrong
+# frames the frame CRC must catch
+OUTPUT_KIND = "output"
 # Outcomes of an upset that got out of its allowed frames, and may still be
 # in the block's state when the window ends
 ESCAPED = ("finding", "propagated", "hang")
@@ -229,19 +232,64 @@ def record_verdict(events, start, stop, frames, contents, flying):
     return ", ".join(found[:6]) + (f" and {len(found) - 6} more" if len(found) > 6 else "")
 
 
-def datapath_classifier(frames, carry, contents=None):
+def layout_at(events, cycle):
+    """Packing table of the frames at a cycle, from the last layout line logged at or before it."""
+    logged = [e for e in events if e[0] == "layout" and e[1] <= cycle]
+    if not logged:
+        return None
+    try:
+        return stream.Layout(logged[-1][2:])
+    except ValueError:
+        return None
+
+
+def crc_verdict(output, frames, contents, events, target):
+    """Whether the frame CRC catches every wrong frame, and why a run fails it.
+
+    A wrong frame counts as caught when its expected frame is a data frame
+    whose enabled CRC holds, and the CRC of the frame as the block sent it
+    fails. A flip of the output register that leaves a word of an enabled
+    link wrong in such a frame, with the CRC still holding, is a finding.
+    """
+    caught = True
+    for event in output:
+        index = frame_of(frames, event)
+        if not 0 <= index < len(frames) or len(event) < 5:
+            return False, f"no frame contents logged at cycle {event[1]}"
+        layout = layout_at(events, event[1])
+        want = contents[frames[index]]
+        if layout is None or not layout.crc_holds(want):
+            caught = False
+            continue
+        got = int(event[4], 16)
+        if not layout.crc_holds(got):
+            continue
+        caught = False
+        links = (1 << (32 * layout.links)) - 1
+        if target is not None and target["kind"] == OUTPUT_KIND and (want ^ got) & links:
+            return False, f"frame at {frames[index]} wrong in an enabled link, but its CRC holds"
+    return caught, None
+
+
+def datapath_classifier(frames, carry, contents, records=False):
     """Outcome of a flip of an unprotected flop.
 
     The wrong words must lie in the frames of one crossing in flight at the
     injection and of the crossing after it. A crossing is in flight from the
     slot in which its link words arrive to the end of the slot in which its
-    frame is held. With carry > 0, a flop of the record path may spoil one
-    further frame up to carry crossings after that crossing, the one that
-    takes the flipped record bit from the queue. With the expected frames'
-    contents given, a threshold-sum run that breaks these rules is judged by
-    its records instead (record_verdict), which replaces the carry rule.
+    frame is held. Such a run is detected when the frame CRC catches every
+    wrong frame (crc_verdict). With carry > 0, a flop of the record path may
+    spoil one further frame up to carry crossings after that crossing, the one
+    that takes the flipped record bit from the queue. With records, a
+    threshold-sum run that breaks these rules is judged by its records instead
+    (record_verdict), which replaces the carry rule.
     """
     def judge(events, start, stop, target=None):
+        # Output register flips only count in frames with the CRC field on
+        if target is not None and target["kind"] == OUTPUT_KIND:
+            layout = layout_at(events, start)
+            if layout is None or not layout.enable[stream.CRC]:
+                return "error", "frame CRC field not enabled at the injection"
         output = [e for e in events if start <= e[1] < stop and e[0] in OUTPUT_EVENTS]
         if not output:
             return "masked", ""
@@ -253,10 +301,15 @@ def datapath_classifier(frames, carry, contents=None):
         lost = [e for e in output if e[0] not in ("bad", "hold")]
         if lost:
             return "finding", f"{lost[0][0]} at cycle {lost[0][1]}; " + note
+        caught, reason = crc_verdict(output, frames, contents, events, target)
+        if reason is not None:
+            return "finding", reason + "; " + note
         for crossing in flying:
             if all(n in (crossing, crossing + 1) for n in wrong):
+                if caught:
+                    return "detected", note + "; frame CRC fails in every wrong frame"
                 return "confined", note
-        if contents is not None:
+        if records:
             if not flying:
                 return "finding", "no crossing in flight; " + note
             reason = record_verdict(events, start, stop, frames, contents, flying)
@@ -556,17 +609,26 @@ def main():
     parser.add_argument("--at", type=int, default=None,
                         help="inject every flop at this cycle, each in its own simulation, judged up to "
                              "--spacing crossings later")
+    parser.add_argument("--output-register", action="append", default=[],
+                        help="with --datapath, every bit of this INSTANCE.REGISTER joins the sample, judged by "
+                             "the frame CRC as well; may be given again")
     parser.add_argument("--carry", type=int, default=0,
                         help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
     if options.event_tests:
         return run_events(options)
 
-    targets = read_targets(options.list)
+    everything = read_targets(options.list)
+    targets = everything
     if options.flop:
-        targets = [t for name in options.flop for t in pick_flop(targets, name)]
+        targets = [t for name in options.flop for t in pick_flop(everything, name)]
     elif options.sample and options.sample < len(targets):
-        targets = random.Random(options.sample_seed).sample(targets, options.sample)
+        targets = random.Random(options.sample_seed).sample(everything, options.sample)
+    for name in options.output_register:
+        bits = [dict(t, kind=OUTPUT_KIND) for t in everything if f"{t['instance']}.{t['register']}" == name]
+        if not bits:
+            raise Failure(f"register {name} is not in the list")
+        targets = [t for t in targets if f"{t['instance']}.{t['register']}" != name] + bits
     targets = [target for target in targets for _ in range(options.repeat)]
     print(f"{len(targets)} injections from {options.list}, test {options.test} seed {options.seed}", flush=True)
 
@@ -581,8 +643,8 @@ def main():
 
     classifier = None
     if options.datapath:
-        contents = expected_contents(folder / "expected.txt") if options.records else None
-        classifier = datapath_classifier(expected_frames(folder / "expected.txt"), options.carry, contents)
+        classifier = datapath_classifier(expected_frames(folder / "expected.txt"), options.carry,
+                                         expected_contents(folder / "expected.txt"), options.records)
 
     results = {}
     pending = list(range(len(targets)))

@@ -1,14 +1,18 @@
 """Threshold-sum records read back from frames, for the confinement check of unprotected flops."""
 
+import binascii
+
 CROSSINGS = 3564
 POINTER_NONE = 0x1FF
 MODE_THRESHOLD = 1
 
 # Frame fields, in the order of the packing table
-HEADER, TAG, MODE, FLAGS, SUM, POINTER, PAYLOAD = range(7)
-FIELD_WIDTHS = (8, 12, 3, 4, 8, 9, None)
-FIELD_NAMES = ("header", "crossing tag", "mode", "error flags", "module sum", "record pointer", "payload")
+HEADER, TAG, MODE, FLAGS, SUM, POINTER, PAYLOAD, CRC = range(8)
+FIELD_WIDTHS = (8, 12, 3, 4, 8, 9, None, 16)
+FIELD_NAMES = ("header", "crossing tag", "mode", "error flags", "module sum", "record pointer", "payload",
+               "frame CRC")
 FRAME_BITS = 14 * 32
+CRC_INIT = 0xFFFF
 
 # Record layout
 CROSSING_BITS = 12
@@ -18,14 +22,15 @@ CODE_BITS = 7
 
 
 class Layout:
-    """Packing table as the upset monitor logs it: mode, capacity, then start and enable of each field."""
+    """Packing table as the upset monitor logs it: mode, capacity, links, then start and enable of each field."""
 
     def __init__(self, words):
         self.words = tuple(words)
         self.mode = int(words[0])
         self.cap = int(words[1])
-        self.start = [int(word) for word in words[2::2]]
-        self.enable = [word == "1" for word in words[3::2]]
+        self.links = int(words[2])
+        self.start = [int(word) for word in words[3::2]]
+        self.enable = [word == "1" for word in words[4::2]]
         if len(self.start) != len(FIELD_WIDTHS) or len(self.enable) != len(FIELD_WIDTHS):
             raise ValueError("layout line not understood: " + " ".join(words))
 
@@ -45,6 +50,15 @@ class Layout:
             if self.enable[kind]:
                 covered |= self.mask(kind)
         return ((1 << FRAME_BITS) - 1) & ~covered
+
+    def crc(self, frame):
+        """CRC of a frame's enabled links, its own field taken as 0."""
+        message = frame & ((1 << (32 * self.links)) - 1) & ~self.mask(CRC)
+        return binascii.crc_hqx(message.to_bytes(4 * self.links, "big"), CRC_INIT)
+
+    def crc_holds(self, frame):
+        """The frame's enabled CRC field matches its enabled links."""
+        return self.enable[CRC] and self.value(frame, CRC) == self.crc(frame)
 
 
 def bits_value(bits, first, width):
@@ -150,6 +164,10 @@ class Spoil:
                                      f"{layout.value(got, kind):x}, expected {layout.value(want, kind):x}")
             if (want ^ got) & idle:
                 self.note(index, f"bits outside the fields of frame {cycles[index]}")
+            # A record that moves changes the CRC of its frames, which must
+            # still be right for what they carry
+            if layout.crc_holds(want) and not layout.crc_holds(got):
+                self.note(index, f"frame CRC of frame {cycles[index]} fails")
 
         # Both streams, read by the expected frames' crossings. The first
         # record's crossing number can run on into the next frame.

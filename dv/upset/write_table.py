@@ -8,10 +8,12 @@ from collections import Counter, defaultdict
 CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
 GOOD = ("masked", "detected_counted", "detected_flagged")
 # Unprotected flops: wrong words only in the frames of the crossing in flight
-# and the next one, one later frame of a queued record, or in threshold-sum
-# runs only in the records of those two crossings
-DATAPATH_CLASSES = ("masked", "confined", "carried", "records", "finding", "error")
-DATAPATH_GOOD = ("masked", "confined", "carried", "records")
+# and the next one (detected when the frame CRC fails in each), one later
+# frame of a queued record, or in threshold-sum runs only in the records of
+# those two crossings
+DATAPATH_CLASSES = ("masked", "detected", "confined", "carried", "records", "finding", "error")
+DATAPATH_GOOD = ("masked", "detected", "confined", "carried", "records")
+OUTPUT_KIND = "output"
 
 
 def unfinished(path):
@@ -152,9 +154,14 @@ def datapath(args):
         return 1
     print(table("unit", rows, "unit", DATAPATH_CLASSES, DATAPATH_GOOD))
     print()
+    output = [row for row in rows if row["kind"] == OUTPUT_KIND]
+    if output:
+        print(table("flops", rows, "kind", DATAPATH_CLASSES, DATAPATH_GOOD))
+        print()
     counts = Counter(row["outcome"] for row in rows)
-    effect = counts["confined"] + counts["carried"] + counts["records"] + counts["finding"]
-    print(f"{len(rows)} runs: {counts['masked']} masked, {counts['confined']} confined to the frames of the crossing "
+    effect = counts["detected"] + counts["confined"] + counts["carried"] + counts["records"] + counts["finding"]
+    print(f"{len(rows)} runs: {counts['masked']} masked, {counts['detected']} detected by the frame CRC, "
+          f"{counts['confined']} confined to the frames of the crossing "
           f"in flight and the next, {counts['carried']} with one later frame of a queued record, "
           f"{counts['records']} confined to the records of those crossings, "
           f"{counts['finding']} findings, {counts['error']} without verdict")
@@ -174,6 +181,9 @@ def datapath(args):
         return 1
     if counts["finding"]:
         print(f"FAIL {counts['finding']} runs spoil frames beyond the crossing in flight and the next")
+        return 1
+    if output and not any(row["outcome"] == "detected" for row in output):
+        print(f"FAIL none of the {len(output)} output register flips was caught by the frame CRC")
         return 1
     print(f"PASS every wrong word of {effect} runs lies in its allowed frames")
     return 0

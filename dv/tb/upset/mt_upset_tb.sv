@@ -71,11 +71,11 @@ module mt_upset_tb #(
   longint              last_strobe = -1;
   string               last_layout = "";
 
-  // Packing table of the frames, for the runner's decoding of the record stream
+  // Packing table of the frames, for the runner's record stream and frame CRC
   function automatic string layout_words();
     string text;
     if (u_tb.active == null) return "";
-    text = $sformatf("%0d %0d", u_tb.active.mode, u_tb.active.payload_cap);
+    text = $sformatf("%0d %0d %0d", u_tb.active.mode, u_tb.active.payload_cap, u_tb.active.out_links);
     for (int kind = 0; kind < `MT_FIELDS; kind++)
       text = {text, $sformatf(" %0d %0d", u_tb.active.field_start[kind], u_tb.active.field_enable[kind])};
     return text;
@@ -108,8 +108,8 @@ module mt_upset_tb #(
       end else begin
         if (expected_frame.exists(at)) $fdisplay(log_fd, "missing %0d", at);
         if (last_strobe >= 0 && at - last_strobe < SLOT && frame != last_frame)
-          $fdisplay(log_fd, "hold %0d %0d %h", at, flagged(frame, last_expected),
-                    links_differ(frame, last_frame));
+          $fdisplay(log_fd, "hold %0d %0d %h %h", at, flagged(frame, last_expected),
+                    links_differ(frame, last_frame), frame);
       end
       if (u_tb.g_dut.u_dut.u_cfg_rad.config_upset_reg === 1'b1 ||
           u_tb.g_dut.u_dut.u_cfg_rad.control_upset_reg === 1'b1)
