@@ -99,6 +99,8 @@ SYN_DIR := $(BUILD)/synth
 SYN_DEFINES := MT_RAM_MACRO
 SYN_SOURCES := rtl/mt_ram_macro.v
 SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
+# Stages reported on their own: the frame CRC ends in the packer's output register
+SYN_STAGES := CRC=^u_packer[./]link_data_reg
 
 synth: $(BUILD)
 	@mkdir -p $(SYN_DIR) && rm -rf $(SYN_DIR)/*.txt $(SYN_DIR)/*.json $(SYN_DIR)/mt_conc_net.v $(SYN_DIR)/stages
@@ -119,7 +121,8 @@ synth: $(BUILD)
 	set -o pipefail; $(PYTHON) syn/check_macros.py --elab $(SYN_DIR)/elab.json --netlist $(SYN_DIR)/mt_conc_net.v \
 	  --endpoints $(SYN_DIR)/endpoints.txt --macro-cells $(call SYN_PLATFORM,MACRO_CELLS) | tee $(SYN_DIR)/macros.txt
 	set -o pipefail; $(PYTHON) syn/unit_timing.py --summary $(SYN_DIR)/results.txt \
-	  --endpoints $(SYN_DIR)/endpoints.txt --paths $(SYN_DIR)/paths.txt | tee $(SYN_DIR)/unit_timing.txt
+	  --endpoints $(SYN_DIR)/endpoints.txt --paths $(SYN_DIR)/paths.txt $(foreach stage,$(SYN_STAGES),--stage '$(stage)') \
+	  | tee $(SYN_DIR)/unit_timing.txt
 
 # Equivalence of the netlist of make synth with the RTL it was built from
 eqcheck: synth

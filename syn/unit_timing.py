@@ -91,6 +91,9 @@ def main():
     parser.add_argument("--summary", required=True)
     parser.add_argument("--endpoints", required=True)
     parser.add_argument("--paths", required=True)
+    parser.add_argument("--stage", action="append", default=[], metavar="NAME=REGEX",
+                        help="also give the worst slack of the endpoints whose names match REGEX; "
+                             "fails if none does")
     args = parser.parse_args()
 
     summary = read_summary(args.summary)
@@ -124,6 +127,16 @@ def main():
         name, slack, start = entry["worst"]
         levels = f", {paths[name][1]} cells" if name in paths else ""
         print(f"{unit:<16} {entry['count']:>9} {entry['failing']:>8} {slack:>9.1f}  {start} -> {name}{levels}")
+
+    for stage in args.stage:
+        label, _, pattern = stage.partition("=")
+        chosen = [entry for entry in endpoints if re.search(pattern, entry[0])]
+        if not chosen:
+            fail(f"no endpoint of the {label} stage matches {pattern}")
+        name, slack, start = min(chosen, key=lambda entry: entry[1])
+        levels = f", {paths[name][1]} cells" if name in paths else ""
+        print()
+        print(f"{label}: {len(chosen)} endpoints, worst {slack:.1f} ps, {start} -> {name}{levels}")
 
     failing = sum(entry["failing"] for entry in units.values())
     print()
