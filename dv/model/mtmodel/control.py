@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 from . import constants as k
 from .registers import CONFIG_LAYOUT, CONFIG_RESET, CONTROL_LAYOUT, RESET_CONFIG, check_table, decode_config
 from .stimulus import ModelError
-from .timeline import Counter, Timeline
+from .timeline import Counter, FrameCounter, Timeline
 
 ZERO_WORDS = (0,) * k.IN_LINKS
 
@@ -75,6 +75,7 @@ class Control:
         ):
             self.timelines[address] = Timeline(name)
         self.counters = [Counter(name, k.COUNTER_MAX) for name in k.COUNTER_NAMES]
+        self.frame_counters = [FrameCounter(name, k.FRAME_COUNTER_MAX) for name in k.FRAME_COUNTER_NAMES]
         self.active = self._active_cycles()
         self.segment = None
 
@@ -116,6 +117,8 @@ class Control:
                 timeline.set(cycle, cycle, 0)
         for counter in self.counters:
             counter.clear(cycle, True)
+        for counter in self.frame_counters:
+            counter.reset(cycle)
 
     def _leave_reset(self, cycle):
         self.segment = Segment(cycle)
@@ -322,6 +325,10 @@ class Control:
             for bit, counter in enumerate(self.counters):
                 if data >> bit & 1:
                     counter.clear(cycle, False)
+        elif address == k.REG_FRAME_COUNTER_CLEAR:
+            for bit, counter in enumerate(self.frame_counters):
+                if data >> bit & 1:
+                    counter.clear(cycle)
 
     def _writes(self, cycle):
         if not self.pending:

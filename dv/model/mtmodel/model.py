@@ -7,7 +7,7 @@ from .aligner import align
 from .buffer import buffer_frames, threshold_record
 from .control import READ_MARGIN, STATUS_SLACK, Control
 from .datapath import calibrate, encode, energy_codes
-from .packer import encoder_payload, pack_frame, training_frames
+from .packer import encoder_payload, frame_flags, pack_frame, training_frames
 from .selection import best_choice_payload, repeater_payload, super_cell_payload
 from .stimulus import ModelError, parse
 
@@ -100,11 +100,23 @@ def _segment_frames(control, segment):
         )
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
+        if not training[n]:
+            flags = frame_flags(token, alignment.link_error[n], zero[n], buffered[n].truncation)
+            _count_frame(control, segment, token.frame_cycle, flags)
     for stretch in stretches.values():
         control.notes.append(stream_note(stretch))
     for stretch in choices.values():
         control.notes.append(choice_note(stretch))
     return frames
+
+
+def _count_frame(control, segment, frame_cycle, flags):
+    cycle = frame_cycle + k.FRAME_COUNT_DELAY
+    if cycle >= segment.end:
+        return
+    for bit, index in k.FLAG_COUNTERS.items():
+        if flags >> bit & 1:
+            control.frame_counters[index].count(cycle)
 
 
 def _occupancy(tokens, energies):
@@ -180,6 +192,13 @@ def read_register(control, address, cycle, record, before=None):
         return fixed[address]
     if address in k.COUNTER_ADDRESSES:
         return control.counters[k.COUNTER_ADDRESSES[address]].value_at(cycle, READ_MARGIN, record)
+    index = address - k.FRAME_COUNTER_BASE
+    if 0 <= index < 2 * len(control.frame_counters):
+        # Reads must come here in cycle order, because a low byte latches its high byte.
+        counter = control.frame_counters[index // 2]
+        if index % 2:
+            return counter.read_high(cycle, record)
+        return counter.read_low(cycle, record)
     if address in control.timelines:
         return control.timelines[address].value_at(cycle, READ_MARGIN, record, before)
     return 0

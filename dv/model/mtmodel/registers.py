@@ -7,7 +7,7 @@ import numpy as np
 from . import constants as k
 from .datapath import conv_matrix
 
-RESET_FIELD_STARTS = (0, 8, 20, 23, 27, 0, 35)
+RESET_FIELD_STARTS = (0, 8, 20, 23, 27, 0, 35, 0)
 
 # Weights of each topology on the same 54 and 128 bytes
 FILTERS_A = 8
@@ -16,7 +16,15 @@ CONV_WEIGHTS_A = 216
 DENSE_WEIGHTS_A = 512
 CONV_WEIGHTS_B = 108
 DENSE_WEIGHTS_B = 256
-RESET_FIELD_ENABLES = (1, 1, 1, 1, 1, 0, 1)
+RESET_FIELD_ENABLES = (1, 1, 1, 1, 1, 0, 1, 0)
+
+
+def field_address(kind):
+    """Address of the low byte of a field kind's table entry."""
+    # The CRC entry cannot follow the payload's at 0x012E, which holds PAYLOAD_CAP.
+    if kind == k.FIELD_CRC:
+        return k.REG_CRC_FIELD
+    return k.REG_FIELD_BASE + 2 * kind
 
 
 def _config_layout():
@@ -42,8 +50,8 @@ def _config_layout():
     for kind in range(k.FIELD_COUNT):
         start = RESET_FIELD_STARTS[kind]
         high = (start >> 8) | (0x80 if RESET_FIELD_ENABLES[kind] else 0)
-        put(k.REG_FIELD_BASE + 2 * kind, 0xFF, start)
-        put(k.REG_FIELD_BASE + 2 * kind + 1, 0x81, high)
+        put(field_address(kind), 0xFF, start)
+        put(field_address(kind) + 1, 0x81, high)
     put(k.REG_PAYLOAD_CAP, 0xFF, 80)
     put(k.REG_PAYLOAD_CAP + 1, 0x01, 0)
     put(k.REG_AUTO_MAX_CELLS, 0x3F, 0)
@@ -102,8 +110,8 @@ def table_fields(shadow):
     """Start bit and enable of each field kind."""
     fields = []
     for kind in range(k.FIELD_COUNT):
-        low = shadow[k.REG_FIELD_BASE + 2 * kind]
-        high = shadow[k.REG_FIELD_BASE + 2 * kind + 1]
+        low = shadow[field_address(kind)]
+        high = shadow[field_address(kind) + 1]
         fields.append((low | ((high & 1) << 8), bool(high & 0x80)))
     return fields
 
@@ -166,6 +174,10 @@ def check_table(shadow, max_links):
                 status |= 1 << k.CHECK_OVERLAP
     if any(end > 32 * out_links for _, end in spans):
         status |= 1 << k.CHECK_OUTSIDE
+
+    crc_start, crc_enabled = fields[k.FIELD_CRC]
+    if crc_enabled and crc_start % k.CRC_ALIGN:
+        status |= 1 << k.CHECK_CRC_START
 
     payload_ok = fields[k.FIELD_PAYLOAD][1]
     width = mode_payload_width(mode, latent_width, bc_n, cap)

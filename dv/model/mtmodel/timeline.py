@@ -1,5 +1,7 @@
 """Register values over time, with the uncertainty the specification leaves."""
 
+import bisect
+
 from .stimulus import ModelError
 
 
@@ -101,3 +103,47 @@ class Counter:
                 "(the specification does not fix the cycle in which it counts)",
             )
         return low
+
+
+class FrameCounter:
+    """A 16-bit saturating frame counter with its clear and the latched high byte."""
+
+    def __init__(self, name, maximum):
+        self.name = name
+        self.maximum = maximum
+        self.counts = []
+        self.zeros = []
+        self.resets = []
+        self.latches = []
+
+    def count(self, cycle):
+        bisect.insort(self.counts, cycle)
+
+    def clear(self, cycle):
+        self.zeros.append(cycle)
+
+    def reset(self, cycle):
+        self.zeros.append(cycle)
+        self.resets.append(cycle)
+
+    def value_at(self, cycle, record):
+        """The count as a byte taken in cycle sees it."""
+        # A clear or reset in cycle z shows from z + 1 on, and a frame counted in z is lost.
+        zeros = [zero for zero in self.zeros if zero < cycle]
+        if not zeros:
+            raise ModelError(record, f"{self.name} read before the first reset")
+        start = max(zeros)
+        frames = bisect.bisect_left(self.counts, cycle) - bisect.bisect_right(self.counts, start)
+        return min(frames, self.maximum)
+
+    def read_low(self, cycle, record):
+        value = self.value_at(cycle, record)
+        self.latches.append((cycle, value >> 8))
+        return value & 0xFF
+
+    def read_high(self, cycle, record):
+        resets = [reset for reset in self.resets if reset < cycle]
+        if not resets:
+            raise ModelError(record, f"{self.name} read before the first reset")
+        latched = [(taken, byte) for taken, byte in self.latches if resets[-1] < taken < cycle]
+        return max(latched)[1] if latched else 0

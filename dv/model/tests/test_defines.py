@@ -103,7 +103,34 @@ def test_reset_values(rtl):
     assert (RESET_CONFIG.gains == rtl["MT_RST_GAIN"]).all()
     assert (RESET_CONFIG.thresholds == rtl["MT_RST_THRESH"]).all()
     assert (RESET_CONFIG.dense_scales == rtl["MT_RST_DENSE_SCALE"]).all()
-    starts = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD"]
+    starts = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC"]
     assert [rtl[f"MT_RST_START_{name}"] for name in starts] == list(RESET_FIELD_STARTS)
     enables = rtl["MT_RST_FIELD_ENABLE"]
-    assert [enables >> kind & 1 for kind in range(7)] == list(RESET_FIELD_ENABLES)
+    assert [enables >> kind & 1 for kind in range(rtl["MT_FIELDS"])] == list(RESET_FIELD_ENABLES)
+
+
+def test_packing_table_and_crc(rtl):
+    assert rtl["MT_FIELDS"] == k.FIELD_COUNT == len(k.FIELD_WIDTHS)
+    names = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC"]
+    assert [rtl[f"MT_FIELD_{name}"] for name in names] == list(range(k.FIELD_COUNT))
+    assert rtl["MT_CRC_W"] == k.CRC_WIDTH == k.FIELD_WIDTHS[k.FIELD_CRC]
+    assert rtl["MT_CRC_POLY"] == k.CRC_POLY
+    assert rtl["MT_CRC_INIT"] == k.CRC_INIT
+    assert rtl["MT_CRC_ALIGN"] == k.CRC_ALIGN
+    checks = ["MODE", "SETTING", "OVERLAP", "OUTSIDE", "PAYLOAD", "CRC_START"]
+    assert [rtl[f"MT_CHECK_{name}"] for name in checks] == [getattr(k, f"CHECK_{name}") for name in checks]
+    assert rtl["MT_CHECK_STATUS_W"] == k.CHECK_CRC_START + 1
+
+
+def test_frame_counters(rtl):
+    flags = {"LINK": k.FLAG_LINK, "ZERO_SUM": k.FLAG_ZERO_SUM, "TRUNC": k.FLAG_TRUNCATION, "STROBE": k.FLAG_STROBE}
+    for name, bit in flags.items():
+        assert rtl[f"MT_FLAG_{name}"] == bit, name
+    assert rtl["MT_FRAME_COUNTERS"] == len(k.FRAME_COUNTER_NAMES)
+    assert 1 << rtl["MT_FRAME_COUNTER_W"] == k.FRAME_COUNTER_MAX + 1
+    assert rtl["MT_FRAME_EVENT_DELAY"] == k.FRAME_COUNT_DELAY
+    for index, name in enumerate(k.FRAME_COUNTER_NAMES):
+        bit = rtl["MT_FRAME_CLEAR_" + name.replace("_FRAMES", "")]
+        assert bit == index, name
+        assert rtl[f"MT_REG_{name}_LO"] == k.FRAME_COUNTER_BASE + 2 * index
+        assert rtl[f"MT_REG_{name}_HI"] == k.FRAME_COUNTER_BASE + 2 * index + 1
