@@ -132,11 +132,11 @@ eqcheck: synth
 # Gate-level runs of the netlist of make synth, outside CI because they need
 # the netlist and take many minutes each. The netlist's top is renamed so that
 # dv/tb/gate/mt_conc_gate.sv can stand in for mt_conc with its parameters.
-# mode_changes commits every mode twice under mixed cells, so every unit's
-# result reaches the frames, the payload buffer's RAM included.
+# crc_modes commits every mode twice with the frame CRC on, so every unit's
+# result and the CRC stage reach the frames, the payload buffer's RAM included.
 GATE_DIR := $(BUILD)/gate
-GATE_TEST ?= mode_changes
-GATE_SEED ?= 33
+GATE_TEST ?= crc_modes
+GATE_SEED ?= 184
 GATE_TIMEOUT ?= 43200
 
 $(SYN_DIR)/mt_conc_net.v:
@@ -586,8 +586,12 @@ UPSET_DATAPATH_SAMPLE ?= 1000
 UPSET_DATAPATH_PER_SIM ?= 334
 UPSET_THRESHOLD_PER_SIM ?= 100
 # Every bit of the output register joins the sample in both modes. Its tests
-# must enable the frame CRC, whose failure makes a wrong frame detected.
+# must enable the frame CRC, whose failure makes a wrong frame detected, and
+# these seeds draw tables with the field on (at bit 16 of 4 links, and at bit
+# 192 of 7 links).
 UPSET_OUTPUT_REGISTER ?= u_packer.link_data_reg
+UPSET_ENCODER_SEED ?= 3
+UPSET_THRESHOLD_SEED ?= 44
 UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
 	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8 \
@@ -652,12 +656,13 @@ upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	  --spacing $(UPSET_FIXED_SPAN) --build $(UPSET_DIR)/unprotected_fixed --out $(UPSET_DIR)/unprotected_fixed.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_fixed.tsv --datapath \
 	  | tee $(UPSET_DIR)/unprotected_fixed_table.txt || touch $(UPSET_DIR)/unprotected_fixed.failed
-	$(UPSET_DATAPATH_RUN) --test encoder_long --seed 1 --spacing 12 --per-sim $(UPSET_DATAPATH_PER_SIM) \
+	$(UPSET_DATAPATH_RUN) --test encoder_long --seed $(UPSET_ENCODER_SEED) --spacing 12 --per-sim $(UPSET_DATAPATH_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_encoder --out $(UPSET_DIR)/unprotected_encoder.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_encoder.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_encoder_listing.tsv | tee $(UPSET_DIR)/unprotected_encoder_table.txt \
 	  || touch $(UPSET_DIR)/unprotected_encoder.failed
-	$(UPSET_DATAPATH_RUN) --test threshold_long --seed 40 --spacing 24 --records --per-sim $(UPSET_THRESHOLD_PER_SIM) \
+	$(UPSET_DATAPATH_RUN) --test threshold_long --seed $(UPSET_THRESHOLD_SEED) --spacing 24 --records \
+	  --per-sim $(UPSET_THRESHOLD_PER_SIM) \
 	  --build $(UPSET_DIR)/unprotected_threshold --out $(UPSET_DIR)/unprotected_threshold.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/unprotected_threshold.tsv --datapath \
 	  --listing $(UPSET_DIR)/unprotected_threshold_listing.tsv | tee $(UPSET_DIR)/unprotected_threshold_table.txt

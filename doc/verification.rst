@@ -1070,15 +1070,16 @@ instantiated on the ports and stays. The netlist is therefore checked by the
 scoreboard and the port assertions alone.
 
 Every top-level test starts with about 125,000 cycles of I2C configuration,
-so what a test reaches matters more than its length. We run ``mode_changes``
-with seed 33 (``GATE_TEST``, ``GATE_SEED``). It commits each mode twice in
-random order, with random tables, and feeds showers, random,
-pedestal, maximum and zero cells. The encoder, the three selection units and
-the payload buffer with its RAM macro therefore all fill frames that the
-scoreboard compares word for word. An encoder test would leave the payload
-buffer empty. The run on the netlist of release 1.0 below committed that
-release's five modes in 336,891 cycles. The test now commits mode 5 as well,
-so it needs a netlist with topology B.
+so what a test reaches matters more than its length. We run ``crc_modes``
+with seed 184 (``GATE_TEST``, ``GATE_SEED``). It commits each of the eight
+modes twice in random order, each time with a random table that has the
+frame CRC field on, and feeds showers, random, pedestal, maximum and zero
+cells. The encoder in both topologies, the three selection units, the
+payload buffer with its RAM macro and the packer's CRC stage therefore all
+fill frames that the scoreboard compares word for word, and the back-end
+monitor checks the CRC of every data frame. An encoder test would leave the
+payload buffer empty. Up to version 1.2 the gate-level runs took
+``mode_changes`` (seed 33), which draws the CRC field only half the time.
 
 ``make gate-test`` starts every flop of the netlist at a seeded random value,
 as the RTL runs start the block. The RTL runs use the simulator's two-state
@@ -2755,8 +2756,10 @@ of the current and the next crossing only. In the threshold-sum mode it may
 instead spoil the records of those two crossings wherever they leave, and
 move the later records within the stream as long as each arrives intact
 (Interface specification, "Radiation hardening"). We check this on a seeded sample of
-1,000 of the 24,424 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
-once in ``encoder_long`` and once in ``threshold_long``. The 74 flops of the
+1,000 of the 25,254 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+once in ``encoder_long`` and once in ``threshold_long``. The seeds are 3 and
+44 (``UPSET_ENCODER_SEED``, ``UPSET_THRESHOLD_SEED``), whose tables have the
+frame CRC field on, at bit 16 of 4 links and at bit 192 of 7 links. The 74 flops of the
 RAM and synchronizer wrappers are left out, because they become a macro or a
 synchronizer cell after synthesis. The injections share simulations, 12
 crossings apart in the encoder mode and 24 in the threshold-sum mode. The wider
