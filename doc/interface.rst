@@ -707,8 +707,8 @@ highest cell is cell 9 with code 0x3F. Before the CRC, link 0 holds
 
 The block also checks its own output. For every data frame with the CRC field
 enabled it computes the CRC again from the output register as it holds the
-frame in cycle S, the cycle of the frame's m_link_strobe, and compares it
-with the field's bits there. A mismatch can only come from a flip in the
+frame in cycle S + 2, where S is the cycle of the frame's m_link_strobe, and
+compares it with the field's bits there. A mismatch can only come from a flip in the
 output register or in the CRC stage, and it is counted in CRC_MISMATCH (see
 Frame counters). Training frames and frames with the field disabled are not
 checked.
@@ -1143,7 +1143,8 @@ therefore leaves a frame whose CRC is right for what it carries, and spoils
 no more than the rules above allow. A flip in the output register, or in a
 register of the CRC stage, gives a frame whose CRC fails, so the back end
 sees it: such a frame is detected, not propagated. If the flip is in the
-output register in cycle S, the self-check counts the frame once in
-CRC_MISMATCH. The five frame counters and their latched high bytes are control
+output register in cycle S + 2, the self-check counts the frame once in
+CRC_MISMATCH. A flip later in the slot spoils the frame on the link for the
+rest of the slot, but the self-check does not see it. The five frame counters and their latched high bytes are control
 state in three voted copies. The pulses that carry each frame's flags to them
 are datapath, so an upset there can miscount one frame.
