@@ -23,6 +23,7 @@ rtl/mt_record_cut.v
 rtl/mt_payload_buffer.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
+rtl/mt_crc_tree.v
 rtl/mt_packer.v
 rtl/mt_i2c_target.v
 rtl/mt_cfg_array.v

@@ -1,10 +1,9 @@
 // Output packer and framer. At position 58 we take the crossing's values and pick the payload of
-// the mode. The payload buffer's bits, record pointer and truncation flag only arrive at 60, so
-// that is where the seven field values are completed and every field starts through its own log
-// shifter, three shift bits per cycle at positions 60 to 62, with the placed fields ORed at 62
-// beside the coverage mask. At 63 the uncovered bits take the idle word (or the whole frame the
-// training word) on their way out. In the automatic modes the buffer's registered choice picks
-// the frame's payload, mode field and record pointer together.
+// the mode, and at 60, once the payload buffer has answered, every field starts through its own
+// log shifter, three shift bits per cycle up to 62. There the placed fields are ORed with the idle
+// fill (or the whole frame is the training word), and at 63 sixteen XOR trees put the frame CRC
+// into its half word on the way to the output register. A second set of trees checks the CRC in
+// the output register and reports it with the frame's flags four cycles after the strobe.
 `include "mt_defs.vh"
 
 module mt_packer #(
@@ -39,19 +38,26 @@ module mt_packer #(
     input  wire [                `MT_HEADER_W-1:0] cfg_header,
     input  wire [                  `MT_LINK_W-1:0] cfg_idle_word,
     input  wire [                  `MT_LINK_W-1:0] cfg_train_word,
+    /* verilator lint_off UNUSEDSIGNAL */  // the CRC's start is a multiple of 16
     input  wire [      `MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  `MT_FIELDS-1:0] cfg_field_enable,
     input  wire [                 `MT_START_W-1:0] cfg_payload_cap,
     output wire [        MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
     output wire                                    m_link_strobe,
     output wire                                    frame_training,
+    output wire [          `MT_FRAME_COUNTERS-1:0] frame_event,
     output wire                                    upset
 );
 
   localparam L = `MT_L;
   localparam LINK_W = `MT_LINK_W;
   localparam FRAME_W = MAX_LINKS * LINK_W;
-  localparam FIELDS = `MT_FIELDS;
+  localparam CRC_W = `MT_CRC_W;
+  localparam HALVES = FRAME_W / CRC_W;
+  localparam HALF_INDEX_W = `MT_START_W - $clog2(`MT_CRC_ALIGN);
+  localparam FRAME_COUNTERS = `MT_FRAME_COUNTERS;
+  localparam EVENT_DELAY = `MT_FRAME_EVENT_DELAY;
   localparam START_W = `MT_START_W;
   localparam OUT_LINKS_W = `MT_OUT_LINKS_W;
   localparam TRAIN_COUNT_W = `MT_TRAIN_COUNT_W;
@@ -91,8 +97,16 @@ module mt_packer #(
   localparam VALUE_POS = `MT_TP_PACK;
   localparam LOW_POS = `MT_TP_PAYLOAD;
   localparam MID_POS = LOW_POS + 1;
-  localparam PLACE_POS = LOW_POS + 2;
-  localparam OUT_POS = L - 1;
+  localparam FILL_POS = `MT_TP_FILL;
+  localparam CRC_POS = `MT_TP_CRC;
+
+  // Cycles after the strobe: the self-check reads the output register two cycles before the
+  // event pulse, which leaves it one cycle for the trees and one for the compare.
+  localparam CHECK_DELAY = EVENT_DELAY - 2;
+
+  // Kinds below the CRC carry a value through a shifter. The CRC only covers its half word
+  // until the remainder arrives at 63.
+  localparam PLACED_FIELDS = `MT_FIELD_CRC;
 
   function integer field_width;
     input integer kind;
@@ -104,6 +118,7 @@ module mt_packer #(
         `MT_FIELD_FLAGS:   field_width = `MT_FLAGS_W;
         `MT_FIELD_SUM:     field_width = `MT_SCODE_W;
         `MT_FIELD_POINTER: field_width = `MT_POINTER_W;
+        `MT_FIELD_CRC:     field_width = `MT_CRC_W;
         default:           field_width = FIELD_PAYLOAD_W;
       endcase
     end
@@ -120,7 +135,7 @@ module mt_packer #(
     end
   endfunction
 
-  localparam VALUES_W = field_offset(FIELDS);
+  localparam VALUES_W = field_offset(PLACED_FIELDS);
 
   // Training run
   wire [TRAIN_COUNT_W-1:0] train_left;
@@ -311,15 +326,16 @@ module mt_packer #(
 
   // Placement and coverage of each field
   //
-  // The shifters and the coverage read the start bits straight from the active copy. The pack
-  // group is copied only at position 58 of a commit token, and the previous token has left
-  // position 63 by then, so the table never changes under a frame in flight.
-  wire [FIELDS*FRAME_W-1:0] field_placed;
-  wire [FIELDS*FRAME_W-1:0] field_cover;
+  // The shifters, the coverage, the CRC masks and the self-check read the table straight from
+  // the active copy. The pack group is copied only at position 58 of a commit token, when the
+  // previous token is at 71 or later and the self-check has read its frame, so the table never
+  // changes under a frame in flight.
+  wire [PLACED_FIELDS*FRAME_W-1:0] field_placed;
+  wire [PLACED_FIELDS*FRAME_W-1:0] field_cover;
 
   genvar kind;
   generate
-    for (kind = 0; kind < FIELDS; kind = kind + 1) begin : g_field
+    for (kind = 0; kind < PLACED_FIELDS; kind = kind + 1) begin : g_field
       localparam VALUE_W = field_width(kind);
       localparam OFFSET = field_offset(kind);
       localparam [START_W-1:0] FIXED_WIDTH = VALUE_W[START_W-1:0];
@@ -359,61 +375,196 @@ module mt_packer #(
     end
   endgenerate
 
+  // CRC half word and message mask
+  //
+  // A valid table starts the CRC on a multiple of 16, so we decode only the half-word index and
+  // ignore the low start bits. The message is every bit of the enabled links but the CRC's own.
+  wire                    crc_enable;
+  wire [HALF_INDEX_W-1:0] crc_half_index;
+  wire [      HALVES-1:0] crc_half;
+  wire [     FRAME_W-1:0] crc_field_bits;
+  wire [     FRAME_W-1:0] link_enabled_bits;
+  wire [     FRAME_W-1:0] crc_message_mask;
+
+  assign crc_enable = cfg_field_enable[`MT_FIELD_CRC];
+  assign crc_half_index = cfg_field_start[`MT_FIELD_CRC*START_W+START_W-1-:HALF_INDEX_W];
+
+  genvar half;
+  generate
+    for (half = 0; half < HALVES; half = half + 1) begin : g_half
+      localparam [HALF_INDEX_W-1:0] HALF_CODE = half;
+
+      assign crc_half[half] = crc_enable & (crc_half_index == HALF_CODE);
+      assign crc_field_bits[half*CRC_W+:CRC_W] = {CRC_W{crc_half[half]}};
+    end
+  endgenerate
+
+  assign crc_message_mask = link_enabled_bits & ~crc_field_bits;
+
   // Placed fields and coverage mask
   reg     [FRAME_W-1:0] placed_next;
-  reg     [FRAME_W-1:0] placed_reg;
   reg     [FRAME_W-1:0] cover_next;
-  reg     [FRAME_W-1:0] cover_reg;
   integer               field;
 
   always @(*) begin
     placed_next = {FRAME_W{1'b0}};
-    cover_next  = {FRAME_W{1'b0}};
-    for (field = 0; field < FIELDS; field = field + 1) begin
+    cover_next  = crc_field_bits;
+    for (field = 0; field < PLACED_FIELDS; field = field + 1) begin
       placed_next = placed_next | field_placed[field*FRAME_W+:FRAME_W];
       cover_next  = cover_next | field_cover[field*FRAME_W+:FRAME_W];
     end
   end
 
-  always @(posedge clk) begin
-    if (tok_valid[PLACE_POS]) begin
-      placed_reg <= placed_next;
-      cover_reg  <= cover_next;
-    end
-  end
-
-  // Idle and training fill
+  // Idle and training words
   wire [FRAME_W-1:0] idle_frame;
   wire [FRAME_W-1:0] train_frame;
-  wire [FRAME_W-1:0] data_frame;
-  wire [FRAME_W-1:0] frame_next;
 
   genvar link;
   generate
     for (link = 0; link < MAX_LINKS; link = link + 1) begin : g_link
       localparam [OUT_LINKS_W-1:0] LINK_INDEX = link;
+      wire enabled;
 
+      assign enabled = LINK_INDEX < cfg_out_links;
+      assign link_enabled_bits[link*LINK_W+:LINK_W] = {LINK_W{enabled}};
       assign idle_frame[link*LINK_W+:LINK_W] = cfg_idle_word;
-      assign train_frame[link*LINK_W+:LINK_W] =
-          (LINK_INDEX < cfg_out_links) ? cfg_train_word : cfg_idle_word;
+      assign train_frame[link*LINK_W+:LINK_W] = enabled ? cfg_train_word : cfg_idle_word;
     end
   endgenerate
 
-  assign data_frame = placed_reg | (idle_frame & ~cover_reg);
-  assign frame_next = train_frame_reg ? train_frame : data_frame;
+  // Fill at 62
+  //
+  // The uncovered bits and both words are pack-group constants, so the idle fill is a static
+  // vector ORed beside the placed fields, and the training frame is picked here as well. That
+  // leaves position 63 to the CRC alone.
+  wire [FRAME_W-1:0] idle_fill;
+  wire [FRAME_W-1:0] frame_next;
+  reg  [FRAME_W-1:0] frame_reg;
+
+  assign idle_fill  = idle_frame & ~cover_next;
+  assign frame_next = train_frame_reg ? train_frame : placed_next | idle_fill;
+
+  always @(posedge clk) begin
+    if (tok_valid[FILL_POS]) begin
+      frame_reg <= frame_next;
+    end
+  end
+
+  // Frame CRC at 63
+  //
+  // The CRC bits of frame_reg are zero in a data frame, because no field is placed there and the
+  // fill leaves them out, so the remainder is simply ORed in.
+  wire [FRAME_W-1:0] crc_message;
+  wire [  CRC_W-1:0] crc_remainder;
+  wire [FRAME_W-1:0] crc_enable_bits;
+  wire [FRAME_W-1:0] crc_placed;
+
+  assign crc_message = frame_reg & crc_message_mask;
+
+  mt_crc_tree #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_crc (
+      .frame    (crc_message),
+      .out_links(cfg_out_links),
+      .remainder(crc_remainder)
+  );
+
+  assign crc_enable_bits = crc_field_bits & {FRAME_W{!train_frame_reg}};
+  assign crc_placed = {HALVES{crc_remainder}} & crc_enable_bits;
 
   // Output register
   reg [FRAME_W-1:0] link_data_reg;
+  reg               checked_reg;
+  reg [FLAGS_W-1:0] event_flags_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       link_data_reg <= {FRAME_W{1'b0}};
-    end else if (tok_valid[OUT_POS]) begin
-      link_data_reg <= frame_next;
+    end else if (tok_valid[CRC_POS]) begin
+      link_data_reg <= frame_reg | crc_placed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_valid[CRC_POS]) begin
+      checked_reg     <= crc_enable & !train_frame_reg;
+      event_flags_reg <= train_frame_reg ? {FLAGS_W{1'b0}} : flags;
     end
   end
 
   assign m_link_data = link_data_reg;
+
+  // Frame age after the strobe, bit k high in cycle S + k
+  reg  [EVENT_DELAY-2:0] event_line_reg;
+  wire [EVENT_DELAY-1:0] frame_age;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_line_reg <= {(EVENT_DELAY - 1) {1'b0}};
+    end else begin
+      event_line_reg <= frame_age[EVENT_DELAY-2:0];
+    end
+  end
+
+  assign frame_age = {event_line_reg, tok_valid[L]};
+
+  // Output self-check
+  //
+  // The check reads link_data_reg as late as the event delay allows, so that a flip there is
+  // seen up to the end of cycle S + 2. It has trees of its own and shares only the static masks
+  // with the generator.
+  wire    [FRAME_W-1:0] check_message;
+  wire    [  CRC_W-1:0] check_remainder;
+  reg     [  CRC_W-1:0] check_field;
+  reg     [  CRC_W-1:0] check_syndrome_reg;
+  integer               check_half;
+
+  assign check_message = link_data_reg & crc_message_mask;
+
+  mt_crc_tree #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_check (
+      .frame    (check_message),
+      .out_links(cfg_out_links),
+      .remainder(check_remainder)
+  );
+
+  always @(*) begin
+    check_field = {CRC_W{1'b0}};
+    for (check_half = 0; check_half < HALVES; check_half = check_half + 1) begin
+      check_field = check_field |
+          ({CRC_W{crc_half[check_half]}} & link_data_reg[check_half*CRC_W+:CRC_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_age[CHECK_DELAY]) begin
+      check_syndrome_reg <= check_remainder ^ check_field;
+    end
+  end
+
+  // Frame events
+  //
+  // The pulses are datapath, but we reset them so that no count comes out of a random start,
+  // and every pulse needs the frame's own age bit.
+  wire [FRAME_COUNTERS-1:0] frame_event_next;
+  reg  [FRAME_COUNTERS-1:0] frame_event_reg;
+
+  assign frame_event_next[`MT_FRAME_CLEAR_LINK_ERR] = event_flags_reg[`MT_FLAG_LINK];
+  assign frame_event_next[`MT_FRAME_CLEAR_ZERO_SUM] = event_flags_reg[`MT_FLAG_ZERO_SUM];
+  assign frame_event_next[`MT_FRAME_CLEAR_TRUNC] = event_flags_reg[`MT_FLAG_TRUNC];
+  assign frame_event_next[`MT_FRAME_CLEAR_STROBE_ERR] = event_flags_reg[`MT_FLAG_STROBE];
+  assign frame_event_next[`MT_FRAME_CLEAR_CRC_MISMATCH] = checked_reg & (|check_syndrome_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_event_reg <= {FRAME_COUNTERS{1'b0}};
+    end else begin
+      frame_event_reg <= frame_event_next & {FRAME_COUNTERS{frame_age[EVENT_DELAY-1]}};
+    end
+  end
+
+  assign frame_event = frame_event_reg;
 
   // Training flag for the payload buffer, with the token at position 58
   assign frame_training = tok_valid[VALUE_POS] & train_frame_next;

@@ -2,6 +2,7 @@ rtl/mt_tmr_reg.v
 rtl/mt_energy_code.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
+rtl/mt_crc_tree.v
 rtl/mt_packer.v
 +incdir+dv/checkers
 dv/checkers/mt_packer_checker.sv
