@@ -77,6 +77,7 @@ module mt_conc #(
   wire [             `MT_STC_PAYLOAD_W-1:0] stc_payload;
   wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
   wire                                      frame_training;
+  wire [            `MT_FRAME_COUNTERS-1:0] frame_event;
   wire                                      packer_upset;
 
   // Threshold-sum records and the payload buffer
@@ -320,6 +321,7 @@ module mt_conc #(
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
+      .frame_event     (frame_event),
       .upset           (packer_upset)
   );
 
@@ -355,6 +357,7 @@ module mt_conc #(
       .phase_locked          (phase_locked),
       .orbit_count           (orbit_count),
       .upset_control         ({output_upset, aligner_upset, time_base_upset, reset_upset}),
+      .frame_event           (frame_event),
       .cfg_link_enable       (cfg_link_enable),
       .cfg_lock_n            (cfg_lock_n),
       .cfg_loss_n            (cfg_loss_n),
