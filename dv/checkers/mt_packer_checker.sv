@@ -6,32 +6,36 @@ module mt_packer_checker #(
     parameter int MAX_LINKS     = 13,
     parameter int BUF_PAYLOAD_W = 407
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [                 `MT_L:0] tok_valid,
-    input logic                            pack_train,
-    input logic [          `MT_MODE_W-1:0] cfg_mode,
-    input logic [            `MT_LW_W-1:0] cfg_latent_width,
-    input logic [          `MT_BC_N_W-1:0] cfg_bc_n,
-    input logic [   `MT_RAW_PAYLOAD_W-1:0] payload_next,
-    input logic                            frame_training,
-    input logic [                     3:0] cfg_out_links,
-    input logic [                     7:0] cfg_train_count,
-    input logic [          `MT_LINK_W-1:0] cfg_idle_word,
-    input logic [MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
-    input logic                            m_link_strobe,
-    input logic [                     7:0] train_left,
-    input logic                            threshold_reg,
-    input logic [       BUF_PAYLOAD_W-1:0] buf_payload,
-    input logic [       `MT_POINTER_W-1:0] buf_pointer,
-    input logic                            buf_trunc,
-    input logic                            buf_record,
-    input logic                            buf_record_cut,
-    input logic [         `MT_START_W-1:0] cfg_payload_cap,
-    input logic [          `MT_MODE_W-1:0] mode_value,
-    input logic [       `MT_POINTER_W-1:0] pointer_value,
-    input logic [         `MT_FLAGS_W-1:0] flags,
-    input logic [       BUF_PAYLOAD_W-1:0] payload_value
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [                   `MT_L:0] tok_valid,
+    input logic                              pack_train,
+    input logic [            `MT_MODE_W-1:0] cfg_mode,
+    input logic [              `MT_LW_W-1:0] cfg_latent_width,
+    input logic [            `MT_BC_N_W-1:0] cfg_bc_n,
+    input logic [     `MT_RAW_PAYLOAD_W-1:0] payload_next,
+    input logic                              frame_training,
+    input logic [                       3:0] cfg_out_links,
+    input logic [                       7:0] cfg_train_count,
+    input logic [            `MT_LINK_W-1:0] cfg_idle_word,
+    input logic [            `MT_LINK_W-1:0] cfg_train_word,
+    input logic [`MT_FIELDS*`MT_START_W-1:0] cfg_field_start,
+    input logic [            `MT_FIELDS-1:0] cfg_field_enable,
+    input logic [  MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
+    input logic                              m_link_strobe,
+    input logic [                       7:0] train_left,
+    input logic                              threshold_reg,
+    input logic [         BUF_PAYLOAD_W-1:0] buf_payload,
+    input logic [         `MT_POINTER_W-1:0] buf_pointer,
+    input logic                              buf_trunc,
+    input logic                              buf_record,
+    input logic                              buf_record_cut,
+    input logic [           `MT_START_W-1:0] cfg_payload_cap,
+    input logic [            `MT_MODE_W-1:0] mode_value,
+    input logic [         `MT_POINTER_W-1:0] pointer_value,
+    input logic [           `MT_FLAGS_W-1:0] flags,
+    input logic [         BUF_PAYLOAD_W-1:0] payload_value,
+    input logic [    `MT_FRAME_COUNTERS-1:0] frame_event
 );
 
   // Off until the first reset, because the state before it is random
@@ -49,6 +53,12 @@ module mt_packer_checker #(
   localparam int PACK_POS = `MT_TP_PACK;
   localparam int PAYLOAD_W = `MT_RAW_PAYLOAD_W;
   localparam int BUF_POS = `MT_TP_PAYLOAD;
+  localparam int FRAME_W = MAX_LINKS * LINK_W;
+  localparam int START_W = `MT_START_W;
+  localparam int CRC_W = `MT_CRC_W;
+  localparam int EVENT_DELAY = `MT_FRAME_EVENT_DELAY;
+  // The self-check reads the output register in this cycle after the strobe
+  localparam int CHECK_DELAY = EVENT_DELAY - 2;
 
   // Count of the run in progress, taken when the run starts
   logic [7:0] run_count_reg;
@@ -282,6 +292,159 @@ module mt_packer_checker #(
         buf_record_cut
     );
 
+  // Frame CRC
+  //
+  // The CRC is computed here bit by bit from its definition: CRC-16 with polynomial 0x1021 and
+  // initial value 0xFFFF over frame bits 32 OUT_LINKS - 1 down to 0, the field's own bits taken
+  // as 0, remainder bit j at frame bit start + j.
+  function automatic logic [CRC_W-1:0] frame_crc(input logic [FRAME_W-1:0] data,
+                                                 input int out_links, input int crc_start);
+    logic [CRC_W-1:0] crc;
+    logic             message_bit;
+    logic             feedback;
+    int               top;
+    crc = `MT_CRC_INIT;
+    top = LINK_W * (out_links < MAX_LINKS ? out_links : MAX_LINKS);
+    for (int b = top - 1; b >= 0; b--) begin
+      message_bit = (b >= crc_start && b < crc_start + CRC_W) ? 1'b0 : data[b];
+      feedback = crc[CRC_W-1] ^ message_bit;
+      crc = {crc[CRC_W-2:0], 1'b0};
+      if (feedback) crc = crc ^ `MT_CRC_POLY;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit train_below(input logic [FRAME_W-1:0] data, input logic [3:0] out_links,
+                                     input logic [LINK_W-1:0] word);
+    train_below = 1'b1;
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      if (link < int'(out_links) && data[link*LINK_W+:LINK_W] != word) begin
+        train_below = 1'b0;
+      end
+    end
+  endfunction
+
+  logic             crc_enable;
+  int               crc_start;
+  logic [CRC_W-1:0] crc_expected;
+  logic [CRC_W-1:0] crc_carried;
+
+  assign crc_enable = cfg_field_enable[`MT_FIELD_CRC];
+  assign crc_start  = int'(cfg_field_start[`MT_FIELD_CRC*START_W+:START_W]);
+
+  always_comb begin
+    crc_expected = frame_crc(m_link_data, int'(cfg_out_links), crc_start);
+    crc_carried  = '0;
+    for (int j = 0; j < CRC_W; j++) begin
+      if (crc_start + j < FRAME_W) crc_carried[j] = m_link_data[crc_start+j];
+    end
+  end
+
+  // Training flag of the frame from position 59 until the next token reaches 58, which is after
+  // its self-check
+  logic frame_training_reg;
+
+  always_ff @(posedge clk) begin
+    if (tok_valid[PACK_POS]) begin
+      frame_training_reg <= frame_training;
+    end
+  end
+
+  // Every data frame with the field enabled carries the CRC of the rest of its enabled links
+  property p_crc_field;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe && !frame_training_reg &&
+        crc_enable |-> crc_carried == crc_expected;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_crc_field, clk, !rst_n || !reset_seen,
+                 m_link_strobe && !frame_training_reg && crc_enable)
+  a_crc_field :
+  assert property (p_crc_field)
+  else
+    $error(
+        "CRC field %04h at bit %0d, CRC of the frame %04h", crc_carried, crc_start, crc_expected
+    );
+
+  // A training frame is TRAIN_WORD on every enabled link, with no CRC in it
+  property p_training_words;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe && frame_training_reg |->
+        train_below(
+        m_link_data, cfg_out_links, cfg_train_word
+    );
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_training_words, clk, !rst_n || !reset_seen,
+                 m_link_strobe && frame_training_reg)
+  a_training_words :
+  assert property (p_training_words)
+  else $error("training frame not TRAIN_WORD on every link below OUT_LINKS %0d", cfg_out_links);
+
+  // Frame events
+  //
+  // strobe_age_reg[k] is high k cycles after a strobe, and a reset clears it as it clears the
+  // pulses. The flags are those of the frame as the packer computes them at 60, and the mismatch
+  // is our own CRC of the output register in the cycle the self-check reads it.
+  logic [  EVENT_DELAY:1] strobe_age_reg;
+  logic [`MT_FLAGS_W-1:0] event_flags_reg;
+  logic                   mismatch_reg;
+  logic [`MT_FLAGS_W-1:0] flag_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_age_reg <= '0;
+    end else begin
+      strobe_age_reg <= {strobe_age_reg[EVENT_DELAY-1:1], m_link_strobe};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tok_valid[BUF_POS]) begin
+      event_flags_reg <= frame_training_reg ? '0 : flags;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (strobe_age_reg[CHECK_DELAY]) begin
+      mismatch_reg <= !frame_training_reg && crc_enable && crc_carried != crc_expected;
+    end
+  end
+
+  assign flag_events[`MT_FLAG_LINK] = frame_event[`MT_FRAME_CLEAR_LINK_ERR];
+  assign flag_events[`MT_FLAG_ZERO_SUM] = frame_event[`MT_FRAME_CLEAR_ZERO_SUM];
+  assign flag_events[`MT_FLAG_TRUNC] = frame_event[`MT_FRAME_CLEAR_TRUNC];
+  assign flag_events[`MT_FLAG_STROBE] = frame_event[`MT_FRAME_CLEAR_STROBE_ERR];
+
+  // No event outside cycle S + 4
+  property p_event_cycle;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) frame_event != '0 |->
+        strobe_age_reg[EVENT_DELAY];
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_event_cycle, clk, !rst_n || !reset_seen, frame_event != '0)
+  a_event_cycle :
+  assert property (p_event_cycle)
+  else
+    $error(
+        "frame_event %b away from %0d cycles after a strobe", $sampled(frame_event), EVENT_DELAY
+    );
+
+  // The frame's flags, zero in a training frame, and the self-check's verdict
+  property p_event_values;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) strobe_age_reg[EVENT_DELAY] |->
+        flag_events == event_flags_reg &&
+        frame_event[`MT_FRAME_CLEAR_CRC_MISMATCH] == mismatch_reg;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_event_values, clk, !rst_n || !reset_seen,
+                 strobe_age_reg[EVENT_DELAY])
+  a_event_values :
+  assert property (p_event_values)
+  else
+    $error(
+        "frame_event %b, expected flags %b and mismatch %b",
+        $sampled(
+            frame_event
+        ),
+        event_flags_reg,
+        mismatch_reg
+    );
+
 endmodule
 
 bind mt_packer mt_packer_checker #(
@@ -300,6 +463,9 @@ bind mt_packer mt_packer_checker #(
     .cfg_out_links   (cfg_out_links),
     .cfg_train_count (cfg_train_count),
     .cfg_idle_word   (cfg_idle_word),
+    .cfg_train_word  (cfg_train_word),
+    .cfg_field_start (cfg_field_start),
+    .cfg_field_enable(cfg_field_enable),
     .m_link_data     (m_link_data),
     .m_link_strobe   (m_link_strobe),
     .train_left      (train_left),
@@ -313,5 +479,6 @@ bind mt_packer mt_packer_checker #(
     .mode_value      (mode_value),
     .pointer_value   (pointer_value),
     .flags           (flags),
-    .payload_value   (payload_value[BUF_PAYLOAD_W-1:0])
+    .payload_value   (payload_value[BUF_PAYLOAD_W-1:0]),
+    .frame_event     (frame_event)
 );
