@@ -29,6 +29,14 @@ module tb_mt_packer;
   localparam int SUM_MAX = 23_581_440;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int MAX_GAP = 25;
+  localparam int CRC_W = `MT_CRC_W;
+  localparam int CRC_FIELD = `MT_FIELD_CRC;
+  localparam int EVENTS = `MT_FRAME_COUNTERS;
+  localparam int EVENT_DELAY = `MT_FRAME_EVENT_DELAY;
+  // The self-check reads the output register in this cycle after the strobe, so a flip up to
+  // then is counted and a later one is not
+  localparam int CHECK_AGE = EVENT_DELAY - 2;
+  localparam int MISMATCH = `MT_FRAME_CLEAR_CRC_MISMATCH;
 
   typedef logic [FRAME_W-1:0] frame_t;
 
@@ -94,13 +102,20 @@ module tb_mt_packer;
   frame_t                         m_link_data;
   logic                           m_link_strobe;
   logic                           frame_training;
+  logic      [        EVENTS-1:0] frame_event;
   logic                           upset;
 
-  stimulus_t                      pending                        [$];
-  stimulus_t                      buffered                       [$];
-  frame_t                         expected                       [$];
-  bit                             expected_training              [$];
+  stimulus_t                      pending                        [     $];
+  stimulus_t                      buffered                       [     $];
+  frame_t                         expected                       [     $];
+  bit                             expected_training              [     $];
   frame_t                         current;
+  stimulus_t                      expected_stimulus              [     $];
+  logic      [        EVENTS-1:0] expected_events                [     $];
+  bit                             expected_checked               [     $];
+  stimulus_t                      current_stimulus;
+  logic      [        EVENTS-1:0] current_events = '0;
+  bit                             current_checked;
   bit                             framed = 1'b0;
   int                             tokens_total;
   int                             tokens_sent = 0;
@@ -109,10 +124,22 @@ module tb_mt_packer;
   int                             cycles_checked = 0;
   int                             training_frames = 0;
   int                             tables = 0;
-  int                             mode_frames                    [8];
+  int                             mode_frames                    [     8];
   int                             record_frames = 0;
   int                             cut_record_frames = 0;
   int                             errors = 0;
+  bit                             flips_on = 1'b0;
+  int                             flip_age = 0;
+  bit                             flip_held = 1'b0;
+  frame_t                         flipped;
+  int                             flips_counted = 0;
+  int                             flips_uncounted = 0;
+  int                             crc_frames = 0;
+  int                             crc_frames_at_zero = 0;
+  int                             crc_frames_high = 0;
+  int                             crc_frames_last = 0;
+  int                             crc_links                      [int];
+  int                             events_seen                    [EVENTS];
 
   always #1 clk = ~clk;
 
@@ -151,6 +178,7 @@ module tb_mt_packer;
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
+      .frame_event     (frame_event),
       .upset           (upset)
   );
 
@@ -171,6 +199,7 @@ module tb_mt_packer;
       3: return 4;
       4: return 8;
       5: return 9;
+      CRC_FIELD: return CRC_W;
       default: return int'(s.payload_cap);
     endcase
   endfunction
@@ -239,8 +268,46 @@ module tb_mt_packer;
         if (s.mode == `MT_MODE_THRESHOLD) return s.buf_pointer[i];
         return record_frame(s) ? 1'b0 : POINTER_NONE[i];
       end
+      CRC_FIELD: return 1'b0;
       default: return payload_bit(s, i);
     endcase
+  endfunction
+
+  // Frame CRC from its definition: the message bits from 32 OUT_LINKS - 1 down to 0 with the
+  // field's own bits as 0, through a CRC-16 register (0x1021, initial value 0xFFFF)
+  function automatic logic [CRC_W-1:0] frame_crc(input frame_t frame, input int out_links,
+                                                 input int crc_start);
+    logic [CRC_W-1:0] register = 16'hFFFF;
+    bit message[$];
+    for (int b = 32 * out_links - 1; b >= 0; b--) begin
+      message.push_back((b >= crc_start && b < crc_start + CRC_W) ? 1'b0 : frame[b]);
+    end
+    foreach (message[i]) begin
+      bit top = register[CRC_W-1];
+      register = register << 1;
+      if (top ^ message[i]) register = register ^ 16'h1021;
+    end
+    return register;
+  endfunction
+
+  function automatic int crc_start(input stimulus_t s);
+    return int'(s.field_start[CRC_FIELD*START_W+:START_W]);
+  endfunction
+
+  // The CRC field of a data frame disagrees with the CRC of the rest of the frame
+  function automatic bit crc_wrong(input frame_t frame, input stimulus_t s);
+    return frame[crc_start(s)+:CRC_W] != frame_crc(frame, int'(s.out_links), crc_start(s));
+  endfunction
+
+  // Frame events in FRAME_COUNTER_CLEAR bit order, before any flip
+  function automatic logic [EVENTS-1:0] frame_events(input stimulus_t s, input bit training);
+    logic [EVENTS-1:0] events = '0;
+    if (training) return events;
+    events[`MT_FRAME_CLEAR_LINK_ERR] = s.link_err;
+    events[`MT_FRAME_CLEAR_ZERO_SUM] = s.zero_sum;
+    events[`MT_FRAME_CLEAR_TRUNC] = s.buf_trunc || record_frame(s) && s.buf_record_cut;
+    events[`MT_FRAME_CLEAR_STROBE_ERR] = s.strobe_err;
+    return events;
   endfunction
 
   function automatic frame_t reference(input stimulus_t s, input bit training);
@@ -264,6 +331,9 @@ module tb_mt_packer;
       if (training) frame[b] = enabled_link ? s.train_word[b%32] : s.idle_word[b%32];
       else if (!covered[b]) frame[b] = s.idle_word[b%32];
     end
+    if (!training && s.field_enable[CRC_FIELD]) begin
+      frame[crc_start(s)+:CRC_W] = frame_crc(frame, int'(s.out_links), crc_start(s));
+    end
     return frame;
   endfunction
 
@@ -285,6 +355,9 @@ module tb_mt_packer;
     int gap[$];
     int position = 0;
     int style;
+    bit crc_on;
+    int candidates[$];
+    int crc_at;
 
     // Mode, with the repeater only where the frame holds its 336 bits
     case ($urandom_range(
@@ -322,7 +395,11 @@ module tb_mt_packer;
     // The table check requires the mode field in every mode that sends latents
     if (s.mode == `MT_MODE_ENCODER || s.mode == `MT_MODE_ENCODER_B || auto_mode(s))
       used += small_width[2];
-    out = $urandom_range((used + 31) / 32, MAX_LINKS);
+    // The CRC field in half of the tables where its 16 bits fit
+    crc_on = $urandom_range(0, 1) && used + CRC_W <= 32 * MAX_LINKS;
+    if (crc_on) used += CRC_W;
+    if ($urandom_range(0, 3) == 0) out = (used + 31) / 32;
+    else out = $urandom_range((used + 31) / 32, MAX_LINKS);
     s.out_links = 4'(out);
     capacity = 32 * out;
     case ($urandom_range(
@@ -399,6 +476,32 @@ module tb_mt_packer;
       s.field_start[order[i]*START_W+:START_W] = 9'(position);
       position += field_width(s, order[i]);
     end
+
+    // The fields leave 16 bits at the end for the CRC. It goes to a half word that no field
+    // straddles, and every field from there up moves 16 bits higher.
+    if (!crc_on) return;
+    for (int half = 0; CRC_W * (half + 1) <= capacity; half++) begin
+      bit straddled = 1'b0;
+      foreach (order[i]) begin
+        int first = int'(s.field_start[order[i]*START_W+:START_W]);
+        if (first < CRC_W * half && CRC_W * half < first + field_width(s, order[i]))
+          straddled = 1'b1;
+      end
+      if (!straddled) candidates.push_back(CRC_W * half);
+    end
+    case ($urandom_range(
+        0, 3
+    ))
+      0: crc_at = candidates[0];
+      1: crc_at = candidates[candidates.size()-1];
+      default: crc_at = candidates[$urandom_range(0, candidates.size()-1)];
+    endcase
+    foreach (order[i]) begin
+      int first = int'(s.field_start[order[i]*START_W+:START_W]);
+      if (first >= crc_at) s.field_start[order[i]*START_W+:START_W] = 9'(first + CRC_W);
+    end
+    s.field_start[CRC_FIELD*START_W+:START_W] = 9'(crc_at);
+    s.field_enable[CRC_FIELD] = 1'b1;
   endfunction
 
   // Buffer outputs: in threshold-sum mode the bits taken (up to P) and a pointer inside them, and
@@ -489,6 +592,7 @@ module tb_mt_packer;
     s.idle_word = 32'hFFFF_FFFF;
     s.train_word = `MT_RST_TRAIN_WORD;
     s.field_start = {
+      `MT_RST_START_CRC,
       `MT_RST_START_PAYLOAD,
       `MT_RST_START_POINTER,
       `MT_RST_START_SUM,
@@ -760,6 +864,106 @@ module tb_mt_packer;
     pending.push_back(s);
   endtask
 
+  // Frame CRC. The hand values come from binascii.crc_hqx with initial value 0xFFFF over the
+  // frame's bytes, most significant byte of the last enabled link first.
+  task automatic add_directed_crc();
+    stimulus_t s;
+    frame_t frame;
+
+    // At bit 0, with the other fields of the reset table 16 bits higher, LW 4 and P = 77
+    s = reset_table();
+    s.crossing = 12'h123;
+    s.link_err = 1'b1;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
+    s.latent_width = 4'd4;
+    s.payload_cap = 9'd77;
+    for (int kind = 0; kind < CRC_FIELD; kind++) begin
+      s.field_start[kind*START_W+:START_W] += 9'd16;
+    end
+    s.field_start[CRC_FIELD*START_W+:START_W] = 9'd0;
+    s.field_enable[CRC_FIELD] = 1'b1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'h23A5_2B26, "CRC at bit 0");
+    expect_word(frame, 1, 32'h0079_F881, "CRC at bit 0");
+    expect_word(frame, 3, 32'h0000_0000, "CRC at bit 0");
+    pending.push_back(s);
+    s.strobe_err = 1'b1;
+    s.zero_sum   = 1'b1;
+    pending.push_back(s);
+
+    // In the high half of link 1, with the payload moved to link 2 and P = 64
+    s.strobe_err = 1'b0;
+    s.zero_sum = 1'b0;
+    s.field_start = {
+      9'd48,
+      9'd64,
+      `MT_RST_START_POINTER,
+      `MT_RST_START_SUM,
+      `MT_RST_START_FLAGS,
+      `MT_RST_START_MODE,
+      `MT_RST_START_TAG,
+      `MT_RST_START_HEADER
+    };
+    s.payload_cap = 9'd64;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF881_23A5, "CRC in a high half word");
+    expect_word(frame, 1, 32'h91D5_FFF9, "CRC in a high half word");
+    expect_word(frame, 2, 32'h0000_000F, "CRC in a high half word");
+    pending.push_back(s);
+
+    // In the last half word of the last enabled link, with the payload back at 35 and P = 77
+    s.field_start[`MT_FIELD_PAYLOAD*START_W+:START_W] = `MT_RST_START_PAYLOAD;
+    s.payload_cap = 9'd77;
+    s.field_start[CRC_FIELD*START_W+:START_W] = 9'd112;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 1, 32'h0000_0079, "CRC in the last half word");
+    expect_word(frame, 3, 32'h7FEE_0000, "CRC in the last half word");
+    pending.push_back(s);
+
+    // The same field disabled: idle bits in its place
+    s.field_enable[CRC_FIELD] = 1'b0;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 3, 32'hFFFF_0000, "CRC disabled");
+    pending.push_back(s);
+
+    // Training frames with the field enabled carry the training word alone
+    s.field_enable[CRC_FIELD] = 1'b1;
+    s.train_count = 8'd2;
+    s.train = 1'b1;
+    frame = reference(s, 1'b1);
+    expect_word(frame, 3, 32'hAAAA_AAAA, "training with the CRC enabled");
+    pending.push_back(s);
+    s.train = 1'b0;
+    repeat (2) pending.push_back(s);
+
+    // Best-choice with N = 1 from bit 0 and the CRC in the last half word, at every OUT_LINKS
+    s = reset_table();
+    s.mode = `MT_MODE_BEST_CHOICE;
+    s.bc_n = 5'd1;
+    s.bc = '1;
+    s.bc[0+:PAIR_W] = {7'h3F, 6'd5};
+    s.payload_cap = 9'(PAIR_W);
+    s.field_enable = '0;
+    s.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+    s.field_enable[CRC_FIELD] = 1'b1;
+    s.field_start[`MT_FIELD_PAYLOAD*START_W+:START_W] = 9'd0;
+    for (int out = 1; out <= MAX_LINKS; out++) begin
+      s.out_links = 4'(out);
+      s.field_start[CRC_FIELD*START_W+:START_W] = 9'(32 * out - CRC_W);
+      frame = reference(s, 1'b0);
+      if (out == 1) begin
+        expect_word(frame, 0, 32'h0DA5_EFC5, "CRC on one link");
+        expect_word(frame, 1, 32'hFFFF_FFFF, "CRC on one link");
+      end
+      if (out == 4) begin
+        expect_word(frame, 0, 32'hFFFF_EFC5, "CRC on four links");
+        expect_word(frame, 3, 32'h942B_FFFF, "CRC on four links");
+      end
+      pending.push_back(s);
+    end
+  endtask
+
   task automatic add_random(input int count);
     stimulus_t s;
     s = reset_table();
@@ -816,6 +1020,9 @@ module tb_mt_packer;
       if (!training && record_frame(s) && s.buf_record_cut) cut_record_frames++;
       expected.push_back(reference(s, training));
       expected_training.push_back(training);
+      expected_stimulus.push_back(s);
+      expected_events.push_back(frame_events(s, training));
+      expected_checked.push_back(!training && s.field_enable[CRC_FIELD]);
       tokens_sent++;
     end else begin
       pack_strobe_err <= 1'($urandom);
@@ -878,8 +1085,22 @@ module tb_mt_packer;
       if (line_reg[L]) begin
         if (expected.size() == 0) $fatal(1, "frame strobe with no expected frame");
         current = expected.pop_front();
-        framed  = 1'b1;
+        current_stimulus = expected_stimulus.pop_front();
+        current_events = expected_events.pop_front();
+        current_checked = expected_checked.pop_front();
+        framed = 1'b1;
         frames_checked++;
+        if (current_checked) begin
+          int first;
+          int out;
+          first = crc_start(current_stimulus);
+          out   = int'(current_stimulus.out_links);
+          crc_frames++;
+          crc_links[out]++;
+          if (first == 0) crc_frames_at_zero++;
+          if (first % LINK_W == CRC_W) crc_frames_high++;
+          if (first == LINK_W * out - CRC_W) crc_frames_last++;
+        end
       end
       want = framed ? current : '0;
       if (m_link_data !== want) begin
@@ -897,9 +1118,65 @@ module tb_mt_packer;
         errors++;
         $error("upset raised without an injected flip");
       end
+      check_events();
+      flip_output();
       cycles_checked++;
     end
   end
+
+  // The frame's flags and the self-check's verdict four cycles after the strobe, nothing else
+  task automatic check_events();
+    logic [EVENTS-1:0] want_events;
+    want_events = line_reg[L+EVENT_DELAY] ? current_events : '0;
+    if (frame_event !== want_events) begin
+      errors++;
+      $error("frame %0d: frame_event %b, expected %b", frames_checked, frame_event, want_events);
+    end
+    for (int event_bit = 0; event_bit < EVENTS; event_bit++) begin
+      if (frame_event[event_bit] === 1'b1) events_seen[event_bit]++;
+    end
+  endtask
+
+  // Flips of the output register in the random frames, held over one rising edge. A flip up to
+  // cycle S + 2 is counted when the frame is checked and its CRC no longer holds. Verilator
+  // turns every assertion off at $assertoff, whatever the scope, so the hold check is off for
+  // that one edge only.
+  task automatic flip_output();
+    int flip_bit;
+    if (flip_held) begin
+      release dut.link_data_reg;
+      $asserton(0, dut.u_packer_checker.a_data_hold);
+      flip_held = 1'b0;
+    end
+    if (line_reg[L]) begin
+      flip_age = 0;
+      if (flips_on && $urandom_range(0, 4) == 0) begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0: flip_age = 1;
+          1: flip_age = CHECK_AGE;
+          2: flip_age = CHECK_AGE + 1;
+          default: flip_age = SLOT - 4;
+        endcase
+      end
+    end
+    if (flip_age == 0 || !line_reg[L+flip_age]) return;
+    if ($urandom_range(0, 3) == 0) flip_bit = $urandom_range(0, FRAME_W - 1);
+    else flip_bit = $urandom_range(0, LINK_W * int'(current_stimulus.out_links) - 1);
+    flipped = current;
+    flipped[flip_bit] = !flipped[flip_bit];
+    $assertoff(0, dut.u_packer_checker.a_data_hold);
+    force dut.link_data_reg = flipped;
+    flip_held = 1'b1;
+    current   = flipped;
+    if (flip_age <= CHECK_AGE) begin
+      current_events[MISMATCH] = current_checked && crc_wrong(current, current_stimulus);
+    end
+    if (current_events[MISMATCH]) flips_counted++;
+    else flips_uncounted++;
+    flip_age = 0;
+  endtask
 
   task automatic send_tokens(input int count);
     int gap;
@@ -930,6 +1207,7 @@ module tb_mt_packer;
     mode_frames = '{default: 0};
     void'($urandom(SEED));
     add_directed();
+    add_directed_crc();
     directed = pending.size();
 
     // Second half of a training run that a reset cuts short
@@ -951,6 +1229,7 @@ module tb_mt_packer;
 
     send_tokens(directed + 1);
     reset_between();
+    flips_on = 1'b1;
     send_tokens(tokens_total - directed - 1);
     repeat (LINE + 2) @(posedge clk);
 
@@ -970,6 +1249,19 @@ module tb_mt_packer;
     $display("  automatic %0d, automatic B %0d, of them %0d record frames, %0d with a cut record",
              mode_frames[`MT_MODE_AUTO], mode_frames[`MT_MODE_AUTO_B], record_frames,
              cut_record_frames);
+    $display(
+        "CRC in %0d data frames over %0d link counts, %0d at bit 0, %0d in a high half word, %0d in the last half word",
+        crc_frames, crc_links.num(), crc_frames_at_zero, crc_frames_high, crc_frames_last);
+    $display("output register flips: %0d counted, %0d not; frame events %p", flips_counted,
+             flips_uncounted, events_seen);
+    if (crc_links.num() != MAX_LINKS || crc_frames_at_zero == 0 || crc_frames_high == 0 ||
+        crc_frames_last == 0)
+      $fatal(1, "the CRC was not checked at every link count and place");
+    if (flips_counted < 5 || flips_uncounted < 5)
+      $fatal(1, "too few counted or uncounted flips of the output register");
+    foreach (events_seen[event_bit]) begin
+      if (events_seen[event_bit] == 0) $fatal(1, "frame_event bit %0d never pulsed", event_bit);
+    end
     if (mode_frames[`MT_MODE_THRESHOLD] == 0) $fatal(1, "no threshold-sum data frame was checked");
     if (mode_frames[`MT_MODE_ENCODER_B] == 0) $fatal(1, "no encoder B data frame was checked");
     if (mode_frames[`MT_MODE_AUTO] == 0 || mode_frames[`MT_MODE_AUTO_B] == 0 ||
