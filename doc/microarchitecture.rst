@@ -46,7 +46,9 @@ record choice, checks and mask       buffer             59        60
 pointers, cut of record n            buffer             60, 61    62
 mode payload, flags, sum code        packer             58
 buffer fields joined, placement      packer             60 to 62
-idle fill and output register        packer             63        64 (MT_L)
+idle fill or training frame          packer             62        63
+frame CRC and output register        packer             63        64 (MT_L)
+output self-check, frame events      packer             66, 67    68
 ==================================== ================== ========= ====================
 
 Configuration groups are copied for use from the positions in the
@@ -455,13 +457,15 @@ cfg_train_count         in  8
 cfg_header              in  8
 cfg_idle_word           in  32
 cfg_train_word          in  32
-cfg_field_start         in  63           field kind k at 9k
-cfg_field_enable        in  7
+cfg_field_start         in  72           field kind k at 9k
+cfg_field_enable        in  8
 cfg_payload_cap         in  9
 m_link_data             out MAX_LINKS*32 frame, valid from position 64
 m_link_strobe           out 1            high at position 64
 frame_training          out 1            high at position 58 when the frame is
                                          a training frame
+frame_event             out 5            one-cycle pulses at position 68, see
+                                         Frame events
 upset                   out 1
 ======================= === ============ =======================================
 
@@ -489,12 +493,14 @@ selects sit in front of the log shifters at 60, beside the choice between the
 threshold-sum and the placed payload that was already there.
 
 Each field then has its own log shifter to its start bit, three shift bits a
-cycle at positions 60, 61 and 62. The placed fields are ORed and registered at
-62 next to the coverage mask of the enabled fields, and at 63 the uncovered
-bits take the idle word (or the whole frame the training word) into the output
-register. Nothing happens at position 59. Placement can start only when the
-buffer's outputs arrive at 60, and the three shifter stages and the fill still
-fit before the frame leaves at 64.
+cycle at positions 60, 61 and 62. The CRC field (kind 7) has no shifter,
+because it has no value before 63. At 62 the placed fields are ORed with the
+idle fill into the frame register. The coverage of the enabled fields, the
+CRC's half word among them, and IDLE_WORD all belong to the pack group, so the
+fill is a static vector and the stage costs one OR more than the placement
+alone. A training frame (TRAIN_WORD below OUT_LINKS, IDLE_WORD above) is
+picked at 62 as well, which leaves position 63 to the CRC. Nothing happens at
+position 59.
 
 For example, with the reset table, the record pointer enabled at bit 35, the
 payload moved to bit 44 and P = 80, a buffer pointer of 3 appears as the value 3
@@ -502,6 +508,88 @@ in bits 3 to 11 of link 1, and payload bit 0 lands in bit 12 of link 1.
 
 The payload field is max(336, PAYLOAD_W) bits wide, cut to the frame, where
 PAYLOAD_W is the buffer's width below.
+
+Frame CRC
+^^^^^^^^^
+
+At 63 the frame register is ANDed with a static mask that keeps links 0 to
+OUT_LINKS - 1 and clears the CRC's own 16 bits, and sixteen XOR trees
+(``mt_crc_tree``) give the remainder. Frame bit b has the weight
+x^(b+16) mod G whatever OUT_LINKS is, so the taps of every tree are fixed, and
+a constant function works them out at elaboration. The initial value adds
+0xFFFF x^(32 OUT_LINKS) mod G, one of MAX_LINKS constants picked by OUT_LINKS,
+as one more leaf of each tree.
+
+The remainder is copied to every half word, ANDed with a static half-word
+enable and ORed into the output register, so remainder bit j lands on frame
+bit start + j. The enable is set for the half word at start / 16 in data
+frames with the field enabled, and nowhere in training frames. A data frame
+has zeros in the CRC bits of the frame register, because no field is placed
+there and the fill leaves them out. The table check keeps the start a
+multiple of 16, so we decode only start bits 8 to 4.
+
+At MAX_LINKS 13 a tree has 189 to 222 taps, which is eight levels of
+two-input XOR. With the mask, the constant leaf, the enable and the OR the stage is
+about eleven levels deep. The packer was synthesized alone at 85% of the
+period (1635 ps) at the slow corner with the default parameters:
+
+============================================== ===========
+Paths                                          Worst slack
+============================================== ===========
+all paths of the packer (into the fill at 62)  170 ps
+all paths into the output register             207 ps
+frame register through the CRC trees           618 ps
+output register to the self-check's register   669 ps
+============================================== ===========
+
+The worst paths start at the table inputs, which the unit constraints time
+like any other input at 15% of the period.
+
+Output self-check
+^^^^^^^^^^^^^^^^^
+
+A second ``mt_crc_tree`` reads the output register (``link_data_reg``)
+through the same static mask and recomputes the remainder of the frame held
+there. We compare it with the half word that the CRC start selects, read from
+the output register as well. Let S be the cycle in which m_link_strobe is
+high. The check reads the register in S + 2 and registers the 16-bit
+difference. In S + 3 the OR of the difference goes to the event register,
+qualified by a checked flag that is loaded with the output register and set
+for data frames with the field enabled. The mismatch pulse therefore leaves
+in S + 4 together with the frame's flags.
+
+A flip of an output register bit in the enabled links is counted when it
+takes effect before the rising edge that ends S + 2. A later flip, while the
+frame is still held until S + 12, is not counted, and neither is a flip in a
+link from OUT_LINKS up, which the CRC does not cover. The check reads the pack
+group until S + 2 (position 66), and the next token copies a new group at its
+own position 58, at S + 7 at the earliest, so the check keeps no copy of the
+table.
+
+Frame events
+^^^^^^^^^^^^
+
+frame_event feeds the frame counters of the configuration unit. Every bit is
+a one-cycle pulse in cycle S + 4 (``MT_FRAME_EVENT_DELAY``), in the bit order
+of FRAME_COUNTER_CLEAR:
+
+=== =========================================================================
+Bit Pulse in S + 4
+=== =========================================================================
+0   link error flag of the frame
+1   zero-sum flag of the frame
+2   truncation flag of the frame
+3   strobe error flag of the frame
+4   self-check mismatch, in a data frame with the CRC field enabled
+=== =========================================================================
+
+The flags are those the packer computes for every data frame, whether or not
+the error flags field is enabled, and all five bits are 0 for a training
+frame. The flags and the checked flag are loaded with the output register. A
+chain of three flops carries the strobe to S + 3, and every pulse is ANDed
+with it, so no pulse occurs without a frame. The chain and the event register
+are datapath, but they have a synchronous reset so that no pulse comes out of
+a random start. An upset in them can miscount one frame.
 
 Threshold-sum selector (mt_threshold_sel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
