@@ -118,7 +118,6 @@ module mt_packer #(
         `MT_FIELD_FLAGS:   field_width = `MT_FLAGS_W;
         `MT_FIELD_SUM:     field_width = `MT_SCODE_W;
         `MT_FIELD_POINTER: field_width = `MT_POINTER_W;
-        `MT_FIELD_CRC:     field_width = `MT_CRC_W;
         default:           field_width = FIELD_PAYLOAD_W;
       endcase
     end
