@@ -1145,6 +1145,7 @@ register of the CRC stage, gives a frame whose CRC fails, so the back end
 sees it: such a frame is detected, not propagated. If the flip is in the
 output register in cycle S + 2, the self-check counts the frame once in
 CRC_MISMATCH. A flip later in the slot spoils the frame on the link for the
-rest of the slot, but the self-check does not see it. The five frame counters and their latched high bytes are control
-state in three voted copies. The pulses that carry each frame's flags to them
-are datapath, so an upset there can miscount one frame.
+rest of the slot, but the self-check does not see it. The five frame
+counters and their latched high bytes are control state in three voted
+copies. The pulses that carry each frame's flags to them are datapath, so an
+upset there can miscount one frame.
