@@ -1,7 +1,7 @@
 // Validity check of the shadow mode settings and packing table, run every cycle in two stages.
-// The first stage forms each field's end and the pairwise overlap, range and payload tests, the
-// second reduces them to the five CHECK_STATUS bits. Writes land at phase 9 at the latest, so the
-// result is settled again by phase 12, ahead of the next token.
+// The first stage forms each field's end and the pairwise overlap, range, payload and CRC
+// alignment tests, the second reduces them to the six CHECK_STATUS bits. Writes land at phase 9
+// at the latest, so the result is settled again by phase 12, ahead of the next token.
 `include "mt_defs.vh"
 
 module mt_cfg_check #(
@@ -28,7 +28,7 @@ module mt_cfg_check #(
   localparam PAIRS = FIELDS * (FIELDS - 1) / 2;
   localparam START_W = `MT_START_W;
   localparam END_W = START_W + 1;
-  localparam SINGLE_TESTS = 3;
+  localparam SINGLE_TESTS = 4;
   localparam STAGE_W = PAIRS + FIELDS + SINGLE_TESTS;
   localparam STATUS_W = `MT_CHECK_STATUS_W;
 
@@ -38,6 +38,8 @@ module mt_cfg_check #(
   localparam [END_W-1:0] WIDTH_FLAGS = `MT_FLAGS_W;
   localparam [END_W-1:0] WIDTH_SUM = `MT_SCODE_W;
   localparam [END_W-1:0] WIDTH_POINTER = `MT_POINTER_W;
+  localparam [END_W-1:0] WIDTH_CRC = `MT_CRC_W;
+  localparam [START_W-1:0] CRC_ALIGN_MASK = `MT_CRC_ALIGN - 1;
 
   localparam [END_W-1:0] PAYLOAD_SUPER_CELL = `MT_STC_PAYLOAD_W;
   localparam [END_W-1:0] PAYLOAD_REPEATER = `MT_RAW_PAYLOAD_W;
@@ -72,7 +74,7 @@ module mt_cfg_check #(
 
   assign cap_wide = {{(END_W - `MT_CAP_W) {1'b0}}, payload_cap};
   assign field_width = {
-    cap_wide, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
+    WIDTH_CRC, cap_wide, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
   };
   assign link_limit = out_links * LINK_W;
 
@@ -160,6 +162,14 @@ module mt_cfg_check #(
   assign payload_bad = ~field_enable[`MT_FIELD_PAYLOAD] | (payload_width > cap_wide) | record_bad |
       auto_bad | mode_field_bad;
 
+  // CRC alignment
+  // The packer drops the remainder into one half of a link word, so a start off a multiple of
+  // 16 would split it over two words.
+  wire crc_start_bad;
+
+  assign crc_start_bad = field_enable[`MT_FIELD_CRC] &
+      ((field_start[START_W*`MT_FIELD_CRC+:START_W] & CRC_ALIGN_MASK) != {START_W{1'b0}});
+
   // Stage 1
   wire [STAGE_W-1:0] stage_reg;
   wire               stage_mismatch;
@@ -170,7 +180,7 @@ module mt_cfg_check #(
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (1'b1),
-      .d       ({payload_bad, setting_bad, mode_bad, field_outside, pair_overlap}),
+      .d       ({crc_start_bad, payload_bad, setting_bad, mode_bad, field_outside, pair_overlap}),
       .q       (stage_reg),
       .mismatch(stage_mismatch)
   );
@@ -184,6 +194,7 @@ module mt_cfg_check #(
   assign status_next[`MT_CHECK_OVERLAP] = |stage_reg[PAIRS-1:0];
   assign status_next[`MT_CHECK_OUTSIDE] = |stage_reg[PAIRS+FIELDS-1:PAIRS];
   assign status_next[`MT_CHECK_PAYLOAD] = stage_reg[PAIRS+FIELDS+2];
+  assign status_next[`MT_CHECK_CRC_START] = stage_reg[PAIRS+FIELDS+3];
 
   mt_tmr_reg #(
       .WIDTH(STATUS_W)

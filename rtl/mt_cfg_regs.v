@@ -97,7 +97,8 @@ module mt_cfg_regs #(
   localparam FIELD_BYTE = `MT_REG_FIELD_BASE - `MT_REG_MODE;
   localparam PAYLOAD_CAP_BYTE = `MT_REG_PAYLOAD_CAP - `MT_REG_MODE;
   localparam AUTO_MAX_CELLS_BYTE = `MT_REG_AUTO_MAX_CELLS - `MT_REG_MODE;
-  localparam SETTINGS_BYTES = AUTO_MAX_CELLS_BYTE + 1;
+  localparam CRC_FIELD_BYTE = `MT_REG_CRC_FIELD - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = CRC_FIELD_BYTE + ENTRY_BYTES;
 
   // A field table entry holds the start in its low bits and the enable in the top bit
   localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
@@ -117,6 +118,19 @@ module mt_cfg_regs #(
   // Field widths and reset values widen into the page on purpose, so the width lint is off here.
   /* verilator lint_off WIDTHEXPAND */
   localparam PAGE_BITS = DATA_W << INDEX_W;
+
+  // The bytes after the seventh entry hold PAYLOAD_CAP and AUTO_MAX_CELLS, so the CRC entry has an
+  // address of its own behind them.
+  function integer field_entry_byte;
+    input integer kind;
+    begin
+      if (kind == `MT_FIELD_CRC) begin
+        field_entry_byte = CRC_FIELD_BYTE;
+      end else begin
+        field_entry_byte = FIELD_BYTE + ENTRY_BYTES * kind;
+      end
+    end
+  endfunction
 
   function [PAGE_BITS-1:0] low_ones;
     input integer width;
@@ -161,7 +175,8 @@ module mt_cfg_regs #(
         `MT_FIELD_FLAGS: start = `MT_RST_START_FLAGS;
         `MT_FIELD_SUM: start = `MT_RST_START_SUM;
         `MT_FIELD_POINTER: start = `MT_RST_START_POINTER;
-        default: start = `MT_RST_START_PAYLOAD;
+        `MT_FIELD_PAYLOAD: start = `MT_RST_START_PAYLOAD;
+        default: start = `MT_RST_START_CRC;
       endcase
       field_reset = start;
       if (RST_FIELD_ENABLE[kind]) begin
@@ -170,14 +185,18 @@ module mt_cfg_regs #(
     end
   endfunction
 
-  function [PAGE_BITS-1:0] field_table_reset;
-    input integer kinds;
+  // Whole field table, implemented bits (with_values 0) or reset values (with_values 1)
+  function [PAGE_BITS-1:0] field_table;
+    input with_values;
     integer kind;
     begin
-      field_table_reset = {PAGE_BITS{1'b0}};
-      for (kind = 0; kind < kinds; kind = kind + 1) begin
-        field_table_reset = field_table_reset |
-            place(FIELD_BYTE + ENTRY_BYTES * kind, 1, 1, field_reset(kind));
+      field_table = {PAGE_BITS{1'b0}};
+      for (kind = 0; kind < `MT_FIELDS; kind = kind + 1) begin
+        if (with_values) begin
+          field_table = field_table | place(field_entry_byte(kind), 1, 1, field_reset(kind));
+        end else begin
+          field_table = field_table | place(field_entry_byte(kind), 1, 1, FIELD_ENTRY_MASK);
+        end
       end
     end
   endfunction
@@ -200,7 +219,7 @@ module mt_cfg_regs #(
         page = page | place(HEADER_BYTE, 1, 1, `MT_RST_HEADER);
         page = page | place(IDLE_WORD_BYTE, 1, 1, `MT_RST_IDLE_WORD);
         page = page | place(TRAIN_WORD_BYTE, 1, 1, `MT_RST_TRAIN_WORD);
-        page = page | field_table_reset(`MT_FIELDS);
+        page = page | field_table(1'b1);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, `MT_RST_PAYLOAD_CAP);
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, `MT_RST_AUTO_MAX_CELLS);
       end else begin
@@ -216,7 +235,7 @@ module mt_cfg_regs #(
         page = page | place(HEADER_BYTE, 1, 1, low_ones(`MT_HEADER_W));
         page = page | place(IDLE_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
         page = page | place(TRAIN_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
-        page = page | place(FIELD_BYTE, `MT_FIELDS, ENTRY_BYTES, FIELD_ENTRY_MASK);
+        page = page | field_table(1'b0);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, low_ones(`MT_CAP_W));
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, low_ones(`MT_AUTO_MAX_W));
       end
@@ -447,10 +466,11 @@ module mt_cfg_regs #(
   genvar item_i;
   generate
     for (item_i = 0; item_i < `MT_FIELDS; item_i = item_i + 1) begin : g_field
+      localparam ENTRY_BYTE = field_entry_byte(item_i);
+
       assign shadow_field_start[`MT_START_W*item_i+:`MT_START_W] =
-          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+:`MT_START_W];
-      assign shadow_field_enable[item_i] =
-          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+FIELD_ENABLE_BIT];
+          settings_q[DATA_W*ENTRY_BYTE+:`MT_START_W];
+      assign shadow_field_enable[item_i] = settings_q[DATA_W*ENTRY_BYTE+FIELD_ENABLE_BIT];
     end
 
     for (item_i = 0; item_i < `MT_CELLS; item_i = item_i + 1) begin : g_cell
