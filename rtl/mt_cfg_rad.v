@@ -1,6 +1,6 @@
 // Configuration and radiation unit: I2C target, shadow register bank, commit machine, active
-// copies for every unit, event counters and upset counting. Mismatches of the configuration
-// cells are ORed over two registered stages before they reach the counter.
+// copies for every unit, event and frame counters and upset counting. Mismatches of the
+// configuration cells are ORed over two registered stages before they reach the counter.
 `include "mt_defs.vh"
 
 module mt_cfg_rad #(
@@ -27,6 +27,7 @@ module mt_cfg_rad #(
     input  wire                                      ev_fcmd_invalid,
     input  wire                                      ev_off_wrap,
     input  wire                                      ev_tag_mismatch,
+    input  wire [            `MT_FRAME_COUNTERS-1:0] frame_event,
     input  wire [                  `MT_IN_LINKS-1:0] link_locked,
     input  wire                                      phase_locked,
     input  wire [                   `MT_ORBIT_W-1:0] orbit_count,
@@ -65,6 +66,8 @@ module mt_cfg_rad #(
 );
 
   localparam COUNTERS = `MT_COUNTERS;
+  localparam FRAME_COUNTERS = `MT_FRAME_COUNTERS;
+  localparam FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
   localparam SHADOW_BLOCKS = `MT_SHADOW_BLOCKS;
   localparam ACTIVE_GROUPS = `MT_CONFIG_GROUPS;
   localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS;
@@ -74,6 +77,7 @@ module mt_cfg_rad #(
   wire                           write_valid;
   wire [     `MT_REGISTER_W-1:0] write_data;
   wire [     `MT_REGISTER_W-1:0] read_data;
+  wire                           read_take;
   wire                           i2c_upset;
 
   mt_i2c_target u_i2c (
@@ -87,6 +91,7 @@ module mt_cfg_rad #(
       .write_valid(write_valid),
       .write_data (write_data),
       .read_data  (read_data),
+      .read_take  (read_take),
       .upset      (i2c_upset)
   );
 
@@ -101,11 +106,13 @@ module mt_cfg_rad #(
   wire                                      target_lo_write;
   wire                                      target_hi_write;
   wire                                      clear_write;
+  wire                                      frame_clear_write;
   wire [                `MT_REGISTER_W-1:0] apply_data;
   wire [           `MT_COMMIT_STATUS_W-1:0] commit_status;
   wire [                    `MT_CNUM_W-1:0] commit_target;
   wire [            `MT_CHECK_STATUS_W-1:0] check_status;
   wire [        `MT_COUNTER_W*COUNTERS-1:0] counter_value;
+  wire [  FRAME_COUNT_W*FRAME_COUNTERS-1:0] frame_count;
   wire [                 SHADOW_BLOCKS-1:0] shadow_mismatch;
   wire                                      regs_upset;
 
@@ -150,11 +157,14 @@ module mt_cfg_rad #(
       .target_lo_write      (target_lo_write),
       .target_hi_write      (target_hi_write),
       .clear_write          (clear_write),
+      .frame_clear_write    (frame_clear_write),
       .apply_data           (apply_data),
       .commit_status        (commit_status),
       .commit_target        (commit_target),
       .check_status         (check_status),
       .counter_value        (counter_value),
+      .frame_count          (frame_count),
+      .read_take            (read_take),
       .link_locked          (link_locked),
       .phase_locked         (phase_locked),
       .orbit_count          (orbit_count),
@@ -326,9 +336,11 @@ module mt_cfg_rad #(
   wire control_upset_reg;
   wire control_upset_mismatch;
   wire counters_upset;
+  wire frame_counters_upset;
 
   assign upset = i2c_upset | regs_upset | check_upset | commit_upset | counters_upset |
-      config_block_mismatch | config_upset_mismatch | control_upset_mismatch;
+      frame_counters_upset | config_block_mismatch | config_upset_mismatch |
+      control_upset_mismatch;
 
   mt_tmr_reg #(
       .WIDTH(1)
@@ -358,6 +370,23 @@ module mt_cfg_rad #(
       .clear(apply_data[COUNTERS-1:0] & {COUNTERS{clear_write}}),
       .count(counter_value),
       .upset(counters_upset)
+  );
+
+  // Frame counters, in FRAME_COUNTER_CLEAR bit order
+  wire [FRAME_COUNTERS-1:0] frame_clear;
+
+  assign frame_clear = apply_data[FRAME_COUNTERS-1:0] & {FRAME_COUNTERS{frame_clear_write}};
+
+  mt_event_counters #(
+      .COUNTERS(FRAME_COUNTERS),
+      .COUNT_W (FRAME_COUNT_W)
+  ) u_frame_counters (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_pulse(frame_event),
+      .clear      (frame_clear),
+      .count      (frame_count),
+      .upset      (frame_counters_upset)
   );
 
 endmodule

@@ -1,7 +1,8 @@
 // Register bank: the shadow configuration in mt_dice_bit cells, the write path and the read mux.
 // A write from the I2C target is applied in a cycle at slot phase 3 to 9 outside a commit window,
 // otherwise it waits in a triplicated held-write register and is applied at the first such cycle.
-// Control registers (commit and counter clear) are decoded here and handed out as write strobes.
+// Control registers (commit and the two counter clears) are decoded here and handed out as write
+// strobes. A read of a frame counter's low byte keeps its high byte for the read that follows.
 `include "mt_defs.vh"
 
 module mt_cfg_regs #(
@@ -9,51 +10,54 @@ module mt_cfg_regs #(
     parameter BUF_DEPTH = 12,
     parameter ACC_W = 16
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire                                      write_valid,
-    input  wire [           `MT_REGISTER_ADDR_W-1:0] reg_addr,
-    input  wire [                `MT_REGISTER_W-1:0] write_data,
-    output reg  [                `MT_REGISTER_W-1:0] read_data,
-    input  wire [                   `MT_PHASE_W-1:0] phase,
-    input  wire                                      window_hold,
-    output wire                                      ctrl_write,
-    output wire                                      target_lo_write,
-    output wire                                      target_hi_write,
-    output wire                                      clear_write,
-    output wire [                `MT_REGISTER_W-1:0] apply_data,
-    input  wire [           `MT_COMMIT_STATUS_W-1:0] commit_status,
-    input  wire [                    `MT_CNUM_W-1:0] commit_target,
-    input  wire [            `MT_CHECK_STATUS_W-1:0] check_status,
-    input  wire [    `MT_COUNTERS*`MT_COUNTER_W-1:0] counter_value,
-    input  wire [                  `MT_IN_LINKS-1:0] link_locked,
-    input  wire                                      phase_locked,
-    input  wire [                   `MT_ORBIT_W-1:0] orbit_count,
-    output wire [                    `MT_MODE_W-1:0] shadow_mode,
-    output wire [                      `MT_LW_W-1:0] shadow_latent_width,
-    output wire [                    `MT_BC_N_W-1:0] shadow_bc_n,
-    output wire [               `MT_OUT_LINKS_W-1:0] shadow_out_links,
-    output wire [                  `MT_IN_LINKS-1:0] shadow_link_enable,
-    output wire [                     `MT_RUN_W-1:0] shadow_lock_n,
-    output wire [                    `MT_LOSS_W-1:0] shadow_loss_n,
-    output wire [              `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
-    output wire [             `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
-    output wire [                  `MT_HEADER_W-1:0] shadow_header,
-    output wire [                    `MT_LINK_W-1:0] shadow_idle_word,
-    output wire [                    `MT_LINK_W-1:0] shadow_train_word,
-    output wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
-    output wire [                    `MT_FIELDS-1:0] shadow_field_enable,
-    output wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
-    output wire [                `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
-    output wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
-    output wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
-    output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
-    output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
-    output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
-    output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
-    output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
-    output wire [             `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
-    output wire                                      upset
+    input  wire                                              clk,
+    input  wire                                              rst_n,
+    input  wire                                              write_valid,
+    input  wire [                   `MT_REGISTER_ADDR_W-1:0] reg_addr,
+    input  wire [                        `MT_REGISTER_W-1:0] write_data,
+    output reg  [                        `MT_REGISTER_W-1:0] read_data,
+    input  wire [                           `MT_PHASE_W-1:0] phase,
+    input  wire                                              window_hold,
+    output wire                                              ctrl_write,
+    output wire                                              target_lo_write,
+    output wire                                              target_hi_write,
+    output wire                                              clear_write,
+    output wire                                              frame_clear_write,
+    output wire [                        `MT_REGISTER_W-1:0] apply_data,
+    input  wire [                   `MT_COMMIT_STATUS_W-1:0] commit_status,
+    input  wire [                            `MT_CNUM_W-1:0] commit_target,
+    input  wire [                    `MT_CHECK_STATUS_W-1:0] check_status,
+    input  wire [            `MT_COUNTERS*`MT_COUNTER_W-1:0] counter_value,
+    input  wire [`MT_FRAME_COUNTERS*`MT_FRAME_COUNTER_W-1:0] frame_count,
+    input  wire                                              read_take,
+    input  wire [                          `MT_IN_LINKS-1:0] link_locked,
+    input  wire                                              phase_locked,
+    input  wire [                           `MT_ORBIT_W-1:0] orbit_count,
+    output wire [                            `MT_MODE_W-1:0] shadow_mode,
+    output wire [                              `MT_LW_W-1:0] shadow_latent_width,
+    output wire [                            `MT_BC_N_W-1:0] shadow_bc_n,
+    output wire [                       `MT_OUT_LINKS_W-1:0] shadow_out_links,
+    output wire [                          `MT_IN_LINKS-1:0] shadow_link_enable,
+    output wire [                             `MT_RUN_W-1:0] shadow_lock_n,
+    output wire [                            `MT_LOSS_W-1:0] shadow_loss_n,
+    output wire [                      `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
+    output wire [                     `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
+    output wire [                          `MT_HEADER_W-1:0] shadow_header,
+    output wire [                            `MT_LINK_W-1:0] shadow_idle_word,
+    output wire [                            `MT_LINK_W-1:0] shadow_train_word,
+    output wire [                `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
+    output wire [                            `MT_FIELDS-1:0] shadow_field_enable,
+    output wire [                             `MT_CAP_W-1:0] shadow_payload_cap,
+    output wire [                        `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
+    output wire [                  `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
+    output wire [                `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
+    output wire [         `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
+    output wire [               `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
+    output wire [        `MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
+    output wire [               `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
+    output wire [               `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
+    output wire [                     `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
+    output wire                                              upset
 );
 
   localparam ADDR_W = `MT_REGISTER_ADDR_W;
@@ -343,13 +347,12 @@ module mt_cfg_regs #(
   assign apply_page = apply_addr[ADDR_W-1:INDEX_W];
   assign apply_index = apply_addr[INDEX_W-1:0];
 
-  assign upset = held_mismatch;
-
   // Control strobes
   assign ctrl_write = apply_valid & (apply_addr == `MT_REG_COMMIT_CTRL);
   assign target_lo_write = apply_valid & (apply_addr == `MT_REG_COMMIT_TARGET_LO);
   assign target_hi_write = apply_valid & (apply_addr == `MT_REG_COMMIT_TARGET_HI);
   assign clear_write = apply_valid & (apply_addr == `MT_REG_COUNTER_CLEAR);
+  assign frame_clear_write = apply_valid & (apply_addr == `MT_REG_FRAME_COUNTER_CLEAR);
 
   // Shadow pages
   /* verilator lint_off UNUSEDSIGNAL */
@@ -495,6 +498,54 @@ module mt_cfg_regs #(
   assign shadow_conv_weight  = conv_q[DATA_W*CONV_WEIGHT_BYTES-1:0];
   assign shadow_dense_weight = dense_q[DATA_W*DENSE_WEIGHT_BYTES-1:0];
 
+  // Frame counter captures
+  localparam FRAME_COUNTERS = `MT_FRAME_COUNTERS;
+  localparam FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
+
+  function [ADDR_W-1:0] frame_low_address;
+    input integer counter;
+    begin
+      case (counter)
+        `MT_FRAME_CLEAR_LINK_ERR: frame_low_address = `MT_REG_LINK_ERR_FRAMES_LO;
+        `MT_FRAME_CLEAR_ZERO_SUM: frame_low_address = `MT_REG_ZERO_SUM_FRAMES_LO;
+        `MT_FRAME_CLEAR_TRUNC: frame_low_address = `MT_REG_TRUNC_FRAMES_LO;
+        `MT_FRAME_CLEAR_STROBE_ERR: frame_low_address = `MT_REG_STROBE_ERR_FRAMES_LO;
+        default: frame_low_address = `MT_REG_CRC_MISMATCH_LO;
+      endcase
+    end
+  endfunction
+
+  wire [DATA_W*FRAME_COUNTERS-1:0] frame_low;
+  wire [DATA_W*FRAME_COUNTERS-1:0] frame_high;
+  wire [DATA_W*FRAME_COUNTERS-1:0] capture_q;
+  wire [       FRAME_COUNTERS-1:0] capture_mismatch;
+
+  genvar counter_i;
+  generate
+    for (counter_i = 0; counter_i < FRAME_COUNTERS; counter_i = counter_i + 1) begin : g_capture
+      localparam [ADDR_W-1:0] LOW_ADDRESS = frame_low_address(counter_i);
+
+      assign frame_low[DATA_W*counter_i+:DATA_W] = frame_count[FRAME_COUNT_W*counter_i+:DATA_W];
+      assign frame_high[DATA_W*counter_i+:DATA_W] =
+          frame_count[FRAME_COUNT_W*counter_i+DATA_W+:DATA_W];
+
+      // The high byte is taken in the cycle the low byte leaves for the I2C target, from the
+      // same count, so a count that moves between the two reads cannot tear the value.
+      mt_tmr_reg #(
+          .WIDTH(DATA_W)
+      ) u_capture (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .en      (read_take & (reg_addr == LOW_ADDRESS)),
+          .d       (frame_high[DATA_W*counter_i+:DATA_W]),
+          .q       (capture_q[DATA_W*counter_i+:DATA_W]),
+          .mismatch(capture_mismatch[counter_i])
+      );
+    end
+  endgenerate
+
+  assign upset = held_mismatch | (|capture_mismatch);
+
   // Status bytes
   wire [ENTRY_W-1:0] target_bytes;
   wire [ENTRY_W-1:0] locked_bytes;
@@ -535,6 +586,18 @@ module mt_cfg_regs #(
       `MT_REG_LINK_LOCKED_HI: status_read = locked_bytes[DATA_W+:DATA_W];
       `MT_REG_ORBIT_COUNT: status_read = orbit_count;
       `MT_REG_TIME_STATUS: status_read = time_status_byte;
+      `MT_REG_LINK_ERR_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_LINK_ERR+:DATA_W];
+      `MT_REG_LINK_ERR_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_LINK_ERR+:DATA_W];
+      `MT_REG_ZERO_SUM_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_ZERO_SUM+:DATA_W];
+      `MT_REG_ZERO_SUM_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_ZERO_SUM+:DATA_W];
+      `MT_REG_TRUNC_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_TRUNC+:DATA_W];
+      `MT_REG_TRUNC_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_TRUNC+:DATA_W];
+      `MT_REG_STROBE_ERR_FRAMES_LO:
+      status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_STROBE_ERR+:DATA_W];
+      `MT_REG_STROBE_ERR_FRAMES_HI:
+      status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_STROBE_ERR+:DATA_W];
+      `MT_REG_CRC_MISMATCH_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_CRC_MISMATCH+:DATA_W];
+      `MT_REG_CRC_MISMATCH_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_CRC_MISMATCH+:DATA_W];
       default: status_read = {DATA_W{1'b0}};
     endcase
   end

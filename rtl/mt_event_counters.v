@@ -2,17 +2,17 @@
 `include "mt_defs.vh"
 
 module mt_event_counters #(
-    parameter COUNTERS = `MT_COUNTERS
+    parameter COUNTERS = `MT_COUNTERS,
+    parameter COUNT_W  = `MT_COUNTER_W
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [              COUNTERS-1:0] event_pulse,
-    input  wire [              COUNTERS-1:0] clear,
-    output wire [`MT_COUNTER_W*COUNTERS-1:0] count,
-    output wire                              upset
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [        COUNTERS-1:0] event_pulse,
+    input  wire [        COUNTERS-1:0] clear,
+    output wire [COUNT_W*COUNTERS-1:0] count,
+    output wire                        upset
 );
 
-  localparam COUNT_W = `MT_COUNTER_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   wire [COUNTERS-1:0] counter_mismatch;
