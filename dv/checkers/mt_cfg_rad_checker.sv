@@ -1,5 +1,5 @@
-// Unit invariants: active copies move only at their commit positions, and CHECK_STATUS follows
-// the check rules of the shadow
+// Unit invariants: active copies move only at their commit positions, CHECK_STATUS follows the
+// check rules of the shadow, and the frame counters count, saturate and clear
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -18,7 +18,7 @@ module mt_cfg_rad_checker #(
     input logic [  580:0] select_group,
     input logic [  464:0] conv_group,
     input logic [ 1156:0] dense_group,
-    input logic [  174:0] pack_group,
+    input logic [  184:0] pack_group,
     input logic [   17:0] buffer_group,
     input logic [    2:0] buffer_mode,
     input logic           buf_discard,
@@ -28,11 +28,14 @@ module mt_cfg_rad_checker #(
     input logic [    3:0] shadow_out_links,
     input logic [    2:0] shadow_lock_n,
     input logic [    2:0] shadow_loss_n,
-    input logic [   62:0] shadow_field_start,
-    input logic [    6:0] shadow_field_enable,
+    input logic [   71:0] shadow_field_start,
+    input logic [    7:0] shadow_field_enable,
     input logic [    8:0] shadow_payload_cap,
     input logic [    5:0] shadow_auto_max_cells,
-    input logic [    4:0] check_status
+    input logic [    5:0] check_status,
+    input logic [    4:0] frame_event,
+    input logic [    4:0] frame_clear,
+    input logic [   79:0] frame_count
 );
 
   // Off until the first reset, because the state before it is random
@@ -168,6 +171,7 @@ module mt_cfg_rad_checker #(
   logic mode_bad;
   logic setting_bad;
   logic payload_bad;
+  logic crc_start_bad;
   int   payload_width;
 
   always_comb begin
@@ -192,16 +196,18 @@ module mt_cfg_rad_checker #(
         latent_mode && !shadow_field_enable[`MT_FIELD_MODE] ||
         auto_mode && (!shadow_field_enable[`MT_FIELD_FLAGS] ||
         `MT_REC_EMPTY_W + `MT_ECODE_W * int'(shadow_auto_max_cells) > int'(shadow_payload_cap));
+    crc_start_bad = shadow_field_enable[`MT_FIELD_CRC] &&
+        shadow_field_start[`MT_START_W*`MT_FIELD_CRC+:`MT_START_W] % `MT_CRC_ALIGN != 0;
   end
 
   // The status follows the shadow two cycles later, so the expected bits take two registers too,
   // and are compared from the second cycle after reset
   logic [1:0] checked_cycles;
-  logic [2:0] rules_reg;
-  logic [2:0] rules_expected;
+  logic [3:0] rules_reg;
+  logic [3:0] rules_expected;
 
   always_ff @(posedge clk) begin
-    rules_reg      <= {payload_bad, setting_bad, mode_bad};
+    rules_reg      <= {crc_start_bad, payload_bad, setting_bad, mode_bad};
     rules_expected <= rules_reg;
     if (!rst_n) begin
       checked_cycles <= '0;
@@ -245,6 +251,52 @@ module mt_cfg_rad_checker #(
         check_status[`MT_CHECK_PAYLOAD],
         rules_expected[2]
     );
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, check_crc_start_rule, clk, !rst_n || !reset_seen,
+                 checked_cycles == 2'd2 && rules_expected[3])
+  check_crc_start_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      checked_cycles == 2'd2 |-> check_status[`MT_CHECK_CRC_START] == rules_expected[3])
+  else
+    $error(
+        "CHECK_STATUS bit 5 is %0b, the CRC start gives %0b",
+        check_status[`MT_CHECK_CRC_START],
+        rules_expected[3]
+    );
+
+  // Frame counters: a clear wins, an event adds one up to 65,535, and nothing else moves them
+  localparam int FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
+  localparam logic [FRAME_COUNT_W-1:0] FRAME_COUNT_MAX = '1;
+
+  for (genvar counter = 0; counter < `MT_FRAME_COUNTERS; counter++) begin : g_frame_counter
+    logic [FRAME_COUNT_W-1:0] count;
+
+    assign count = frame_count[FRAME_COUNT_W*counter+:FRAME_COUNT_W];
+
+    `MT_ANTECEDENT(mt_cfg_rad_checker, frame_clear_wins, clk, !rst_n || !reset_seen,
+                   frame_clear[counter])
+    frame_clear_wins :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        frame_clear[counter] |=> count == '0)
+    else $error("frame counter %0d is %0d after a clear", counter, $sampled(count));
+
+    `MT_ANTECEDENT(mt_cfg_rad_checker, frame_event_counted, clk, !rst_n || !reset_seen,
+                   !frame_clear[counter] && frame_event[counter])
+    frame_event_counted :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !frame_clear[counter] && frame_event[counter] |=>
+        count == (($past(count) == FRAME_COUNT_MAX) ? FRAME_COUNT_MAX : $past(count) + 1'b1))
+    else $error("frame counter %0d is %0d after an event at %0d", counter, $sampled(count),
+                $past(count));
+
+    `MT_ANTECEDENT(mt_cfg_rad_checker, frame_count_held, clk, !rst_n || !reset_seen,
+                   !frame_clear[counter] && !frame_event[counter])
+    frame_count_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !frame_clear[counter] && !frame_event[counter] |=> count == $past(count))
+    else $error("frame counter %0d moved from %0d to %0d without an event", counter, $past(count),
+                $sampled(count));
+  end
 
 endmodule
 
@@ -291,5 +343,8 @@ bind mt_cfg_rad mt_cfg_rad_checker #(
     .shadow_field_enable(shadow_field_enable),
     .shadow_payload_cap(shadow_payload_cap),
     .shadow_auto_max_cells(shadow_auto_max_cells),
-    .check_status(check_status)
+    .check_status(check_status),
+    .frame_event(frame_event),
+    .frame_clear(frame_clear),
+    .frame_count(frame_count)
 );

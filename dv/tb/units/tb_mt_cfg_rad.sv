@@ -39,6 +39,12 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_FIELD_BASE = 16'h0120;
   localparam logic [15:0] A_PAYLOAD_CAP = 16'h012E;
   localparam logic [15:0] A_AUTO_MAX_CELLS = 16'h0130;
+  localparam logic [15:0] A_CRC_FIELD = 16'h0132;
+  localparam logic [15:0] A_FRAME_CLEAR = 16'h0027;
+  localparam logic [15:0] A_FRAMES = 16'h0028;
+  localparam int FRAME_COUNTERS = 5;
+  localparam int FRAME_COUNT_MAX = 65535;
+  localparam int CRC = 7;
 
   // Modes that pass the mode test in this build
   localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
@@ -101,6 +107,7 @@ module tb_mt_cfg_rad;
   logic phase_locked = 1'b1;
   logic [7:0] orbit_count = 8'h3C;
   logic [2:0] upset_control = 3'd0;
+  logic [FRAME_COUNTERS-1:0] frame_event = '0;
 
   // I2C bus: the controller drives SCL and pulls SDA, the target pulls SDA
   logic scl_drive = 1'b1;
@@ -131,8 +138,8 @@ module tb_mt_cfg_rad;
   wire [7:0] cfg_header;
   wire [31:0] cfg_idle_word;
   wire [31:0] cfg_train_word;
-  wire [62:0] cfg_field_start;
-  wire [6:0] cfg_field_enable;
+  wire [71:0] cfg_field_start;
+  wire [7:0] cfg_field_enable;
   wire [8:0] cfg_payload_cap;
   wire upset;
   wire [2:0] cfg_buf_mode;
@@ -161,6 +168,7 @@ module tb_mt_cfg_rad;
       .ev_fcmd_invalid       (ev_fcmd_invalid),
       .ev_off_wrap           (ev_off_wrap),
       .ev_tag_mismatch       (ev_tag_mismatch),
+      .frame_event           (frame_event),
       .link_locked           (link_locked),
       .phase_locked          (phase_locked),
       .orbit_count           (orbit_count),
@@ -231,6 +239,8 @@ module tb_mt_cfg_rad;
       16'h012E: return 8'hFF;
       16'h012F: return 8'h01;
       16'h0130: return 8'h3F;
+      16'h0132: return 8'hFF;
+      16'h0133: return 8'h81;
       default:  return 8'h00;
     endcase
   endfunction
@@ -275,11 +285,15 @@ module tb_mt_cfg_rad;
   function automatic logic [3:0] m_out_links();
     return ref_mem[16'h0103][3:0];
   endfunction
+  // The CRC entry sits behind AUTO_MAX_CELLS, the other kinds at 0x0120 + 2k
+  function automatic logic [15:0] field_address(input int k);
+    return k == CRC ? A_CRC_FIELD : 16'h0120 + 16'(2 * k);
+  endfunction
   function automatic logic [8:0] m_start(input int k);
-    return {ref_mem[16'h0121+2*k][0], ref_mem[16'h0120+2*k]};
+    return {ref_mem[field_address(k)+1][0], ref_mem[field_address(k)]};
   endfunction
   function automatic logic m_enable(input int k);
-    return ref_mem[16'h0121+2*k][7];
+    return ref_mem[field_address(k)+1][7];
   endfunction
   function automatic logic [8:0] m_cap();
     return {ref_mem[16'h012F][0], ref_mem[16'h012E]};
@@ -298,18 +312,18 @@ module tb_mt_cfg_rad;
   endfunction
 
   // Packing table check from the bit map of the frame
-  function automatic logic [4:0] model_check();
-    logic [4:0] status = '0;
+  function automatic logic [5:0] model_check();
+    logic [5:0] status = '0;
     logic covered[1024];
-    int widths[7];
+    int widths[8];
     int pw;
     for (int b = 0; b < 1024; b++) covered[b] = 1'b0;
-    widths = '{8, 12, 3, 4, 8, 9, int'(m_cap())};
+    widths = '{8, 12, 3, 4, 8, 9, int'(m_cap()), 16};
     status[0] = !mode_provided(m_mode());
     status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
         m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
         ref_mem[16'h0107][2:0] < 2 || (m_auto() && m_auto_max() > 48);
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < 8; k++) begin
       if (m_enable(k)) begin
         for (int b = int'(m_start(k)); b < int'(m_start(k)) + widths[k]; b++) begin
           if (covered[b]) status[2] = 1'b1;
@@ -329,6 +343,7 @@ module tb_mt_cfg_rad;
         (m_mode() == 3'd1 && (!m_enable(5) || m_cap() < 69)) ||
         ((m_mode() == 3'd0 || m_mode() == 3'd5 || m_auto()) && !m_enable(2)) ||
         (m_auto() && (!m_enable(3) || 69 + 7 * int'(m_auto_max()) > int'(m_cap())));
+    status[5] = m_enable(CRC) && m_start(CRC) % 16 != 0;
     return status;
   endfunction
 
@@ -378,20 +393,20 @@ module tb_mt_cfg_rad;
   endfunction
 
   // Packing table as the discard rule compares it: starts, enables and P
-  function automatic logic [78:0] exp_table();
-    logic [62:0] starts;
-    logic [ 6:0] enables;
-    for (int k = 0; k < 7; k++) begin
+  function automatic logic [88:0] exp_table();
+    logic [71:0] starts;
+    logic [ 7:0] enables;
+    for (int k = 0; k < 8; k++) begin
       starts[9*k+:9] = m_start(k);
       enables[k] = m_enable(k);
     end
     return {starts, enables, m_cap()};
   endfunction
 
-  function automatic logic [174:0] exp_pack();
-    logic [62:0] starts;
-    logic [ 6:0] enables;
-    for (int k = 0; k < 7; k++) begin
+  function automatic logic [184:0] exp_pack();
+    logic [71:0] starts;
+    logic [ 7:0] enables;
+    for (int k = 0; k < 8; k++) begin
       starts[9*k+:9] = m_start(k);
       enables[k] = m_enable(k);
     end
@@ -417,7 +432,7 @@ module tb_mt_cfg_rad;
   wire [1156:0] dut_dense = {
     cfg_dense_topology, cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width
   };
-  wire [174:0] dut_pack = {
+  wire [184:0] dut_pack = {
     cfg_mode,
     cfg_pack_latent_width,
     cfg_pack_bc_n,
@@ -430,7 +445,7 @@ module tb_mt_cfg_rad;
     cfg_field_enable,
     cfg_payload_cap
   };
-  wire [174:0] dut_shadow_pack = {
+  wire [184:0] dut_shadow_pack = {
     dut.shadow_mode,
     dut.shadow_latent_width,
     dut.shadow_bc_n,
@@ -454,6 +469,8 @@ module tb_mt_cfg_rad;
   logic m_window;
   logic m_fire;
   int m_counter[6];
+  int m_frames[FRAME_COUNTERS];
+  logic [7:0] m_kept[FRAME_COUNTERS];
 
   logic [17:0] m_align;
   logic [3:0] m_tag;
@@ -461,9 +478,9 @@ module tb_mt_cfg_rad;
   logic [580:0] m_select;
   logic [464:0] m_conv;
   logic [1156:0] m_dense;
-  logic [174:0] m_pack;
+  logic [184:0] m_pack;
   logic [17:0] m_buffer;
-  logic [78:0] m_table;
+  logic [88:0] m_table;
   logic m_discard;
 
   // Writes presented by the target, in order
@@ -495,6 +512,10 @@ module tb_mt_cfg_rad;
     {m_done, m_cancelled, m_rej_target, m_rej_check} = '0;
     m_line = '0;
     for (int i = 0; i < 6; i++) m_counter[i] = 0;
+    for (int i = 0; i < FRAME_COUNTERS; i++) begin
+      m_frames[i] = 0;
+      m_kept[i]   = 8'h00;
+    end
     m_align = exp_align();
     m_tag = exp_tag();
     m_calib = exp_calib();
@@ -514,21 +535,41 @@ module tb_mt_cfg_rad;
     if (is_config(a)) return ref_mem[a];
     case (a)
       16'h0000: return 8'h4D;
-      16'h0001: return 8'h03;
+      16'h0001: return `MT_REVISION_VALUE;
       16'h0002: return 8'(MAX_LINKS);
       16'h0003: return 8'(BUF_DEPTH);
       16'h0004: return 8'(ACC_W);
       16'h0011: return m_target[7:0];
       16'h0012: return {4'd0, m_target[11:8]};
       16'h0013: return {2'd0, m_window, m_rej_check, m_rej_target, m_cancelled, m_done, m_armed};
-      16'h0014: return {3'd0, model_check()};
+      16'h0014: return {2'd0, model_check()};
       16'h0019, 16'h001A, 16'h001B, 16'h001C, 16'h001D, 16'h001E: return 8'(m_counter[a-16'h0019]);
       16'h0020: return link_locked[7:0];
       16'h0021: return {4'd0, link_locked[11:8]};
       16'h0022: return orbit_count;
       16'h0023: return {7'd0, phase_locked};
+      16'h0028, 16'h002A, 16'h002C, 16'h002E, 16'h0030: return 8'(m_frames[(a-A_FRAMES)/2]);
+      16'h0029, 16'h002B, 16'h002D, 16'h002F, 16'h0031: return m_kept[(a-A_FRAMES)/2];
       default: return 8'h00;
     endcase
+  endfunction
+
+  // A frame counter's low byte taken for a read keeps the high byte of the same count
+  function automatic void model_take(input logic [15:0] a);
+    if (a >= A_FRAMES && a < A_FRAMES + 16'(2 * FRAME_COUNTERS) && !a[0])
+      m_kept[(a-A_FRAMES)/2] = 8'(m_frames[(a-A_FRAMES)/2] >> 8);
+  endfunction
+
+  function automatic logic [16*FRAME_COUNTERS-1:0] m_frame_counts();
+    logic [16*FRAME_COUNTERS-1:0] counts;
+    for (int i = 0; i < FRAME_COUNTERS; i++) counts[16*i+:16] = 16'(m_frames[i]);
+    return counts;
+  endfunction
+
+  function automatic logic [8*FRAME_COUNTERS-1:0] m_kept_bytes();
+    logic [8*FRAME_COUNTERS-1:0] kept;
+    for (int i = 0; i < FRAME_COUNTERS; i++) kept[8*i+:8] = m_kept[i];
+    return kept;
   endfunction
 
   function automatic void count_event(input int i);
@@ -557,6 +598,8 @@ module tb_mt_cfg_rad;
       end
     end else if (a == A_COUNTER_CLEAR) begin
       for (int i = 0; i < 6; i++) if (d[i]) m_counter[i] = 0;
+    end else if (a == A_FRAME_CLEAR) begin
+      for (int i = 0; i < FRAME_COUNTERS; i++) if (d[i]) m_frames[i] = 0;
     end
   endfunction
 
@@ -584,7 +627,7 @@ module tb_mt_cfg_rad;
       number = tok_crossing_reset ? 12'd0 : cnum_next;
       check_ok = 1'b1;
       hit = tok_start && m_armed && number == m_armed_target;
-      if (hit) check_ok = model_check() == 5'd0;
+      if (hit) check_ok = model_check() == 6'd0;
       m_fire   = hit && check_ok;
       m_window = m_fire || (|m_line[WINDOW_LAST:1]);
       if (commit_fire !== m_fire)
@@ -615,10 +658,13 @@ module tb_mt_cfg_rad;
       if (dut_shadow_align !== exp_align()) fail("link shadow");
       if (dut.shadow_tag_offset !== exp_tag()) fail("tag shadow");
       if (dut.shadow_auto_max_cells !== m_auto_max()) fail("AUTO_MAX_CELLS shadow");
+      if (dut.frame_count !== m_frame_counts()) fail("frame counters");
+      if (dut.u_regs.capture_q !== m_kept_bytes()) fail("frame counter high bytes kept");
 
       // Byte taken for a read
       if (cycle == capture_cycle) begin
         capture_expect = model_read(capture_addr);
+        model_take(capture_addr);
         if (dut.u_i2c.read_take_reg !== 1'b1) fail("read byte not taken at c + 6");
       end else if (dut.u_i2c.read_take_reg === 1'b1) begin
         fail("read byte taken at an unexpected cycle");
@@ -661,6 +707,8 @@ module tb_mt_cfg_rad;
       // Events, then the write of this cycle
       events = '{ev_strobe_err, ev_fcmd_invalid, ev_off_wrap, ev_tag_mismatch, 0, |upset_control};
       for (int i = 0; i < 6; i++) if (events[i] != 0) count_event(i);
+      for (int i = 0; i < FRAME_COUNTERS; i++)
+        if (frame_event[i] && m_frames[i] < FRAME_COUNT_MAX) m_frames[i]++;
 
       allowed = phase >= 3 && phase <= 9 && !m_window;
       if (pend_cycle.size() != 0 && pend_cycle[0] <= cycle) begin
@@ -962,7 +1010,7 @@ module tb_mt_cfg_rad;
   task automatic test_ids_and_unmapped();
     reg_read(16'h0000, 5);
     expect_byte(0, 8'h4D, "ID");
-    expect_byte(1, 8'h03, "REVISION");
+    expect_byte(1, `MT_REVISION_VALUE, "REVISION");
     expect_byte(2, 8'(MAX_LINKS), "MAX_LINKS");
     expect_byte(3, 8'(BUF_DEPTH), "BUF_DEPTH");
     expect_byte(4, 8'(ACC_W), "ACC_W");
@@ -998,6 +1046,16 @@ module tb_mt_cfg_rad;
     expect_byte(0, 8'd80, "PAYLOAD_CAP after reset");
     expect_byte(2, 8'h00, "AUTO_MAX_CELLS after reset");
     expect_byte(3, 8'h00, "unmapped 0x0131");
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(A_CRC_FIELD, 3);
+    expect_byte(0, 8'h00, "CRC field start after reset");
+    expect_byte(1, 8'h00, "CRC field disabled after reset");
+    expect_byte(2, 8'h00, "unmapped 0x0134");
+
+    // Frame counters and their kept high bytes start at zero, and 0x0024 to 0x0026 are unmapped
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(16'h0024, 14);
+    for (int i = 0; i < 14; i++) expect_byte(i, 8'h00, "frame counter page after reset");
   endtask
 
   task automatic test_read_only_ignored();
@@ -1010,11 +1068,24 @@ module tb_mt_cfg_rad;
     reg_write1(16'h2000, 8'h99);
     reg_read(16'h0000, 3);
     expect_byte(0, 8'h4D, "ID after a write");
-    expect_byte(1, 8'h03, "REVISION after a write");
+    expect_byte(1, `MT_REVISION_VALUE, "REVISION after a write");
     reg_read(A_COMMIT_STATUS, 1);
     expect_byte(0, 8'h00, "COMMIT_STATUS after a write");
     reg_read(16'h2000, 1);
     expect_byte(0, 8'h00, "unmapped after a write");
+
+    // The frame counters and their kept bytes ignore writes
+    frame_event = 5'b10101;
+    @(negedge clk);
+    frame_event = '0;
+    for (int i = 0; i < 2 * FRAME_COUNTERS; i++) wbuf[i] = 8'hC3;
+    reg_write(A_FRAMES, 2 * FRAME_COUNTERS);
+    reg_read(A_FRAMES, 2 * FRAME_COUNTERS);
+    for (int i = 0; i < FRAME_COUNTERS; i++) begin
+      expect_byte(2 * i, 8'(i % 2 == 0), "frame counter low byte after a write");
+      expect_byte(2 * i + 1, 8'h00, "frame counter high byte after a write");
+    end
+    reg_write1(A_FRAME_CLEAR, 8'h1F);
   endtask
 
   task automatic test_register_kinds();
@@ -1068,13 +1139,35 @@ module tb_mt_cfg_rad;
     reg_read(16'h010B, 6);
     expect_byte(1, 8'hEF, "IDLE_WORD byte 0");
     expect_byte(4, 8'hDE, "IDLE_WORD byte 3");
-    reg_read(16'h0120, 16);
+    reg_read(16'h0120, 20);
     expect_byte(3, 8'h80, "FIELD[1] high byte");
     expect_byte(11, 8'h00, "FIELD[5] high byte");
     expect_byte(13, 8'h80, "FIELD[6] high byte");
     expect_byte(14, 8'd80, "PAYLOAD_CAP low byte");
     reg_read(16'h0100, 11);
     check_shadow();
+
+    // The CRC entry keeps start bits 7:0, start bit 8 in bit 0 and the enable in bit 7
+    wbuf[0] = 8'hFF;
+    wbuf[1] = 8'hFF;
+    reg_write(A_CRC_FIELD, 2);
+    reg_read(16'h0131, 4);
+    expect_byte(0, 8'h00, "unmapped 0x0131 after a CRC write");
+    expect_byte(1, 8'hFF, "CRC field low byte after 0xFF");
+    expect_byte(2, 8'h81, "CRC field high byte after 0xFF");
+    expect_byte(3, 8'h00, "unmapped 0x0134 after a CRC write");
+    if (dut.shadow_field_start[9*CRC+:9] !== 9'h1FF || dut.shadow_field_enable[CRC] !== 1'b1)
+      fail("CRC shadow after 0xFF");
+    if (dut.shadow_field_start[9*`MT_FIELD_PAYLOAD+:9] !== 9'd35 ||
+        dut.shadow_payload_cap !== 9'd80)
+      fail("CRC write reached PAYLOAD_CAP or the payload entry");
+    wbuf[0] = 8'h30;
+    wbuf[1] = 8'h00;
+    reg_write(A_CRC_FIELD, 2);
+    if (dut.shadow_field_start[9*CRC+:9] !== 9'd48 || dut.shadow_field_enable[CRC] !== 1'b0)
+      fail("CRC shadow after 0x0030");
+    wbuf[0] = 8'h00;
+    reg_write(A_CRC_FIELD, 2);
 
     // AUTO_MAX_CELLS keeps bits 5:0, and the byte after it is unmapped
     wbuf[0] = 8'hFF;
@@ -1188,26 +1281,87 @@ module tb_mt_cfg_rad;
     check_case(16'h012E, 8'd68, 8'h10 | mode_bit(1), "threshold mode with P = 68");
     reg_write1(16'h0100, 8'd0);
 
-    // Every pair of fields: the later one moved onto the start of the earlier one
+    // Every pair of fields on five links with the CRC at 128: one moved onto the start of the
+    // other, where the CRC also breaks its alignment off a multiple of 16
+    reg_write1(16'h0103, 8'd5);
+    crc_case(128, 1'b1, 8'h00, "five links with the CRC at 128");
+    crc_enable(128);
     begin
-      int starts[7] = '{0, 8, 20, 23, 27, 115, 35};
-      int widths[7] = '{8, 12, 3, 4, 8, 9, 80};
-      for (int i = 0; i < 7; i++) begin
-        for (int j = 0; j < 7; j++) begin
+      int starts[8] = '{0, 8, 20, 23, 27, 115, 35, 128};
+      int widths[8] = '{8, 12, 3, 4, 8, 9, 80, 16};
+      for (int i = 0; i < 8; i++) begin
+        for (int j = 0; j < 8; j++) begin
           if (j != i) begin
-            check_case(16'h0120 + 16'(2 * j), 8'(starts[i]),
-                       (starts[i] + widths[j] > 128) ? 8'h0C : 8'h04, $sformatf(
+            check_case(field_address(j), 8'(starts[i]),
+                       8'h04 | ((starts[i] + widths[j] > 160) ? 8'h08 : 8'h00) |
+                           ((j == CRC && starts[i] % 16 != 0) ? 8'h20 : 8'h00), $sformatf(
                        "field %0d on field %0d", j, i));
           end
         end
       end
     end
+    crc_enable(-1);
+    reg_write1(16'h0103, 8'd4);
 
     wbuf[0] = 8'd0;
     wbuf[1] = 8'h00;
     reg_write(16'h012A, 2);
     reg_read(A_CHECK_STATUS, 1);
     expect_byte(0, 8'h00, "reset table restored");
+  endtask
+
+  // CRC entry: start, or disabled for a negative start
+  task automatic crc_enable(input int start);
+    wbuf[0] = start < 0 ? 8'h00 : 8'(start);
+    wbuf[1] = start < 0 ? 8'h00 : {1'b1, 6'd0, 1'(start >> 8)};
+    reg_write(A_CRC_FIELD, 2);
+  endtask
+
+  // One CRC entry against the table as it stands, CHECK_STATUS read, entry disabled again
+  task automatic crc_case(input int start, input logic enable, input logic [7:0] expected,
+                          input string what);
+    wbuf[0] = 8'(start);
+    wbuf[1] = {enable, 6'd0, 1'(start >> 8)};
+    reg_write(A_CRC_FIELD, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, expected, what);
+    crc_enable(-1);
+  endtask
+
+  // The CRC field is 16 bits wide, takes part in the overlap and link rules like any field, and
+  // must start on a multiple of 16; disabled, it is not checked, and no mode needs it
+  task automatic test_crc_rules();
+    crc_case(0, 1'b1, 8'h04, "CRC on the header");
+    crc_case(8, 1'b1, 8'h24, "CRC at 8 on the tag");
+    crc_case(112, 1'b1, 8'h04, "CRC at 112 on the end of the payload");
+    crc_case(115, 1'b1, 8'h28, "CRC at 115 past four links");
+    crc_case(120, 1'b1, 8'h28, "CRC at 120 past four links");
+    crc_case(128, 1'b1, 8'h08, "CRC at 128 past four links");
+    crc_case(256, 1'b1, 8'h08, "CRC at 256, start bit 8");
+    crc_case(5, 1'b0, 8'h00, "disabled CRC at 5");
+    crc_case(511, 1'b0, 8'h00, "disabled CRC at 511");
+    crc_case(112, 1'b0, 8'h00, "disabled CRC on the payload");
+    reg_write1(16'h0103, 8'd5);
+    crc_case(128, 1'b1, 8'h00, "CRC at 128 on five links");
+    crc_case(144, 1'b1, 8'h00, "CRC in the last half word of five links");
+    crc_case(136, 1'b1, 8'h20, "CRC at 136 on five links");
+    crc_case(145, 1'b1, 8'h28, "CRC at 145 past five links");
+    crc_case(160, 1'b1, 8'h08, "CRC at 160 past five links");
+    reg_write1(16'h0103, 8'(MAX_LINKS));
+    crc_case(176, 1'b1, 8'h00, "CRC in the high half of the last link");
+    crc_case(184, 1'b1, 8'h28, "CRC at 184 past the last link");
+    crc_case(400, 1'b1, 8'h08, "CRC at 400 past the last link");
+    reg_write1(16'h0103, 8'd4);
+
+    // No mode needs the CRC, and the automatic modes take it like any other field
+    reg_write1(16'h0100, 8'd6);
+    reg_write1(16'h0103, 8'd5);
+    crc_case(128, 1'b1, mode_bit(6), "automatic mode with the CRC at 128");
+    crc_case(130, 1'b1, 8'h20 | mode_bit(6), "automatic mode with the CRC at 130");
+    reg_write1(16'h0103, 8'd4);
+    reg_write1(16'h0100, 8'd0);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "reset table after the CRC rules");
   endtask
 
   // Payload rule of each mode at its edge, with the mode bit taken from the mask
@@ -1452,6 +1606,131 @@ module tb_mt_cfg_rad;
     for (int i = 0; i < 6; i++) expect_byte(i, 8'd0, "counter after clearing all");
   endtask
 
+  // Frame counters
+
+  task automatic frame_pulses(input logic [FRAME_COUNTERS-1:0] which, input int n);
+    for (int i = 0; i < n; i++) begin
+      frame_event = which;
+      @(negedge clk);
+      frame_event = '0;
+      @(negedge clk);
+    end
+  endtask
+
+  // All ten bytes, each low byte followed by its high byte
+  task automatic read_frames();
+    reg_read(A_FRAMES, 2 * FRAME_COUNTERS);
+  endtask
+
+  task automatic expect_frames(input int expected[FRAME_COUNTERS], input string what);
+    read_frames();
+    for (int i = 0; i < FRAME_COUNTERS; i++) begin
+      if ({rbuf[2*i+1], rbuf[2*i]} !== 16'(expected[i]))
+        fail($sformatf("%s: frame counter %0d read %04h, expected %04h", what, i,
+                       {rbuf[2*i+1], rbuf[2*i]}, expected[i]));
+    end
+  endtask
+
+  // A clear written so that it lands at phase 5 of cycle x + 6, with frame events in that cycle
+  task automatic frame_clear_with_events(input logic [7:0] clear, input logic [4:0] events);
+    int x;
+    x = cycle + 2000;
+    while (phase_at(x + 6) != 5) x++;
+    data_rise_at = x;
+    fork
+      reg_write1(A_FRAME_CLEAR, clear);
+      begin
+        wait_until(x + 6);
+        frame_event = events;
+        @(negedge clk);
+        frame_event = '0;
+      end
+    join
+  endtask
+
+  task automatic test_frame_counters();
+    int expected[FRAME_COUNTERS];
+    frame_pulses(5'b00001, 3);
+    frame_pulses(5'b00010, 260);
+    frame_pulses(5'b00100, 7);
+    frame_pulses(5'b01000, 1);
+    frame_pulses(5'b10000, 2);
+    frame_pulses(5'b10101, 4);
+    expect_frames('{7, 260, 11, 1, 6}, "frame counters after their events");
+
+    // Low then high byte while the count passes 0x01FF: the event in the cycle before the low
+    // byte is taken is read, the one in that cycle is left for the next read
+    frame_pulses(5'b00010, 250);
+    fork
+      reg_read(A_FRAMES + 16'd2, 2);
+      begin
+        repeat (4) @(ack_fall_event);
+        wait_until(last_ack_fall + 5);
+        frame_event = 5'b00010;
+        wait_cycles(2);
+        frame_event = '0;
+      end
+    join
+    expect_byte(0, 8'hFF, "ZERO_SUM_FRAMES_LO at 0x01FF");
+    expect_byte(1, 8'h01, "ZERO_SUM_FRAMES_HI kept with 0x01FF");
+    if (dut.frame_count[16+:16] !== 16'h0200) fail("zero-sum frame counter not at 0x0200");
+    reg_read(A_FRAMES + 16'd2, 2);
+    expect_byte(0, 8'h00, "ZERO_SUM_FRAMES_LO at 0x0200");
+    expect_byte(1, 8'h02, "ZERO_SUM_FRAMES_HI at 0x0200");
+
+    // A high byte read alone gives the byte kept at the last low byte read, and a clear leaves
+    // that byte alone
+    frame_pulses(5'b00010, 256);
+    reg_read(A_FRAMES + 16'd3, 1);
+    expect_byte(0, 8'h02, "ZERO_SUM_FRAMES_HI alone after 256 more events");
+    reg_write1(A_FRAME_CLEAR, 8'h02);
+    reg_read(A_FRAMES + 16'd3, 1);
+    expect_byte(0, 8'h02, "ZERO_SUM_FRAMES_HI alone after a clear");
+    expect_frames('{7, 0, 11, 1, 6}, "frame counters after the zero-sum clear");
+
+    // A clear wins over an event in its own cycle, and the other counters count it
+    frame_clear_with_events(8'h05, 5'b00111);
+    expect_frames('{0, 1, 0, 1, 6}, "clear in the cycle of an event");
+
+    // Unused bits clear nothing, and each register clears only its own counters
+    reg_write1(A_FRAME_CLEAR, 8'hE0);
+    expect_frames('{0, 1, 0, 1, 6}, "clear of the unused bits");
+    pulse(0, 2);
+    reg_write1(A_COUNTER_CLEAR, 8'h3F);
+    expect_frames('{0, 1, 0, 1, 6}, "COUNTER_CLEAR of every event counter");
+    pulse(0, 2);
+    reg_write1(A_FRAME_CLEAR, 8'h1F);
+    reg_read(A_STROBE_ERR, 1);
+    expect_byte(0, 8'd2, "STROBE_ERR_COUNT after FRAME_COUNTER_CLEAR");
+    expect_frames('{0, 0, 0, 0, 0}, "FRAME_COUNTER_CLEAR of every frame counter");
+
+    // Saturation at 65,535 with an event every cycle
+    frame_event = '1;
+    wait_cycles(FRAME_COUNT_MAX - 1);
+    frame_event = '0;
+    @(negedge clk);
+    if (dut.frame_count !== {FRAME_COUNTERS{16'hFFFE}}) fail("frame counters not at 65,534");
+    frame_pulses('1, 1);
+    if (dut.frame_count !== {FRAME_COUNTERS{16'hFFFF}}) fail("frame counters not at 65,535");
+    frame_event = '1;
+    wait_cycles(40);
+    frame_event = '0;
+    expect_frames('{FRAME_COUNT_MAX, FRAME_COUNT_MAX, FRAME_COUNT_MAX, FRAME_COUNT_MAX,
+                    FRAME_COUNT_MAX}, "frame counters saturated");
+
+    // Each clear bit alone, with every other counter away from zero
+    expected = '{FRAME_COUNTERS{FRAME_COUNT_MAX}};
+    for (int i = 0; i < FRAME_COUNTERS; i++) begin
+      frame_pulses('1, i + 1);
+      for (int j = 0; j < FRAME_COUNTERS; j++)
+        expected[j] = expected[j] + i + 1 > FRAME_COUNT_MAX ? FRAME_COUNT_MAX : expected[j] + i + 1;
+      reg_write1(A_FRAME_CLEAR, 8'(1 << i));
+      expected[i] = 0;
+      expect_frames(expected, $sformatf("FRAME_COUNTER_CLEAR bit %0d alone", i));
+    end
+    reg_write1(A_FRAME_CLEAR, 8'h1F);
+  endtask
+
   // Flips of one copy are corrected and counted once a cycle
   task automatic test_upsets();
     logic [10:0] gain_before;
@@ -1484,6 +1763,16 @@ module tb_mt_cfg_rad;
     dut.u_regs.u_held.copy_a_reg[0] = ~dut.u_regs.u_held.copy_a_reg[0];
     count_event(5);
     wait_cycles(5);
+    @(negedge clk);
+    dut.u_frame_counters.g_counter[1].u_count.copy_b_reg[12] =
+        ~dut.u_frame_counters.g_counter[1].u_count.copy_b_reg[12];
+    count_event(5);
+    wait_cycles(5);
+    @(negedge clk);
+    dut.u_regs.g_capture[3].u_capture.copy_a_reg[2] =
+        ~dut.u_regs.g_capture[3].u_capture.copy_a_reg[2];
+    count_event(5);
+    wait_cycles(5);
     upset_control = 3'b101;
     wait_cycles(3);
     upset_control = 3'b000;
@@ -1491,7 +1780,7 @@ module tb_mt_cfg_rad;
 
     reg_read(A_UPSET_CONFIG, 2);
     expect_byte(0, 8'd2, "UPSET_CONFIG_COUNT");
-    expect_byte(1, 8'd6, "UPSET_CONTROL_COUNT");
+    expect_byte(1, 8'd8, "UPSET_CONTROL_COUNT");
     reg_read(16'h0204, 2);
     reg_read(16'h001B, 1);
     expect_byte(0, 8'd0, "OFF_WRAP_COUNT after a flip");
@@ -1535,6 +1824,8 @@ module tb_mt_cfg_rad;
     wbuf[0] = 8'd96;
     wbuf[1] = 8'd0;
     reg_write(16'h012E, 2);
+    // CRC in the last half word of the five links
+    crc_enable(144);
   endtask
 
   function automatic logic [1156:0] group_value(input int g);
@@ -1603,6 +1894,8 @@ module tb_mt_cfg_rad;
     if (n_fire != fires + 1 || fire_cycle != f) fail("commit did not fire at the target token");
     if (cfg_header !== 8'h31) fail("pack group not copied");
     if (cfg_payload_cap !== 9'd96) fail("payload cap not copied");
+    if (cfg_field_start[9*CRC+:9] !== 9'd144 || cfg_field_enable[CRC] !== 1'b1)
+      fail("CRC entry not copied");
     read_status(status);
     if (status !== 8'h02) fail($sformatf("COMMIT_STATUS %02h after the commit", status));
     check_shadow();
@@ -1810,6 +2103,15 @@ module tb_mt_cfg_rad;
     discard_case("threshold-sum commit with the module sum disabled", 1);
     reg_write1(16'h0126, 8'd27);
     discard_case("threshold-sum commit with the flags moved", 1);
+    reg_write1(16'h0103, 8'd5);
+    discard_case("threshold-sum commit of five links", 0);
+    crc_enable(144);
+    discard_case("threshold-sum commit with the CRC field enabled", 1);
+    crc_enable(128);
+    discard_case("threshold-sum commit with the CRC field moved", 1);
+    crc_enable(-1);
+    discard_case("threshold-sum commit with the CRC field disabled", 1);
+    reg_write1(16'h0103, 8'd4);
     reg_write1(16'h0100, 8'd0);
     discard_case("leaving threshold-sum", 1);
     if (cfg_buf_mode !== 3'd0 || cfg_buf_payload_cap !== 9'd84)
@@ -1991,7 +2293,7 @@ module tb_mt_cfg_rad;
   task automatic refused_commit(input string what);
     int target;
     logic [7:0] status;
-    logic [174:0] pack_before;
+    logic [184:0] pack_before;
     logic [464:0] conv_before;
     logic [1156:0] dense_before;
     logic [17:0] buffer_before;
@@ -2077,8 +2379,8 @@ module tb_mt_cfg_rad;
     if (pick < 30) return 16'h0300 + 16'($urandom_range(0, 95));
     if (pick < 45) return 16'h0400 + 16'($urandom_range(0, 71));
     if (pick < 65) return 16'h0500 + 16'($urandom_range(0, 159));
-    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 49));
-    if (pick < 90) return 16'($urandom_range(0, 16'h0030));
+    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 51));
+    if (pick < 90) return 16'($urandom_range(0, 16'h0031));
     return 16'($urandom_range(0, 16'hFFFF));
   endfunction
 
@@ -2098,14 +2400,27 @@ module tb_mt_cfg_rad;
     wbuf[14] = 8'd80;
     wbuf[15] = 8'd0;
     wbuf[16] = 8'd0;
-    reg_write(16'h0120, 17);
+    wbuf[17] = 8'd0;
+    wbuf[18] = 8'd0;
+    wbuf[19] = 8'd0;
+    reg_write(16'h0120, 20);
   endtask
+
+  // Frame events now and then while the random run reads and clears the counters
+  logic frame_noise = 1'b0;
+
+  always @(negedge clk) begin
+    if (frame_noise) begin
+      for (int i = 0; i < FRAME_COUNTERS; i++) frame_event[i] = $urandom_range(0, 5) == 0;
+    end
+  end
 
   task automatic random_run();
     logic [15:0] addr;
     int n;
     int pick;
     int target;
+    frame_noise = 1'b1;
     for (int action = 0; action < RANDOM_ACTIONS; action++) begin
       pick = $urandom_range(0, 99);
       addr = random_address();
@@ -2135,6 +2450,9 @@ module tb_mt_cfg_rad;
       end
       check_shadow();
     end
+    frame_noise = 1'b0;
+    @(negedge clk);
+    frame_event = '0;
   endtask
 
   initial begin
@@ -2150,6 +2468,8 @@ module tb_mt_cfg_rad;
     test_register_kinds();
     $display("cycle %0d: check_table", cycle);
     test_check_table();
+    $display("cycle %0d: crc_rules", cycle);
+    test_crc_rules();
     $display("cycle %0d: payload_rules", cycle);
     test_payload_rules();
     $display("cycle %0d: auto_rules", cycle);
@@ -2168,6 +2488,8 @@ module tb_mt_cfg_rad;
     test_read_timing();
     $display("cycle %0d: counters", cycle);
     test_counters();
+    $display("cycle %0d: frame_counters", cycle);
+    test_frame_counters();
     $display("cycle %0d: upsets", cycle);
     test_upsets();
     $display("cycle %0d: commit", cycle);
