@@ -1,5 +1,6 @@
 // A table that mt_cfg_check passes places no two fields on one bit and every field inside the
-// links, and the mode, setting and payload bits follow the packing table check, the twins of its proof
+// links, and the mode, setting, payload and CRC start bits follow the packing table check, the
+// twins of its proof
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -53,6 +54,7 @@ module mt_formal_cfg_check_checker #(
   assign width[`MT_FIELD_SUM] = 10'd8;
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
+  assign width[`MT_FIELD_CRC] = 10'd16;
 
   always_comb begin
     overlap   = 1'b0;
@@ -159,6 +161,20 @@ module mt_formal_cfg_check_checker #(
       steady |-> check_status[`MT_CHECK_PAYLOAD] == payload_broken)
   else $error("payload bit %0d where the rules give %0d for mode %0d",
               $sampled(check_status[`MT_CHECK_PAYLOAD]), $sampled(payload_broken), $sampled(mode));
+
+  // An enabled CRC field starts on a multiple of 16, and a disabled one is not checked
+  logic crc_start_broken;
+
+  assign crc_start_broken = field_enable[`MT_FIELD_CRC] &&
+      field_start[`MT_FIELD_CRC*START_W+:START_W] % 16 != 0;
+
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_check_crc_start_bit, clk, !rst_n || !reset_seen,
+                 steady && crc_start_broken)
+  a_check_crc_start_bit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      steady |-> check_status[`MT_CHECK_CRC_START] == crc_start_broken)
+  else $error("CRC start bit %0d where the rules give %0d",
+              $sampled(check_status[`MT_CHECK_CRC_START]), $sampled(crc_start_broken));
 
 endmodule
 

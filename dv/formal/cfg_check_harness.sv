@@ -1,5 +1,6 @@
 // A table that mt_cfg_check passes places no two fields on one bit and every field inside the
-// links, and the mode, setting and payload bits follow the packing table check in every mode
+// links, and the mode, setting, payload and CRC start bits follow the packing table check in every
+// mode
 `include "mt_defs.vh"
 
 module cfg_check_harness #(
@@ -60,6 +61,7 @@ module cfg_check_harness #(
   assign width[`MT_FIELD_SUM] = 10'd8;
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
+  assign width[`MT_FIELD_CRC] = 10'd16;
 
   // Bits each enabled field covers, and the bits of the enabled links
   logic [MAP_W-1:0] covered [FIELDS];
@@ -120,6 +122,7 @@ module cfg_check_harness #(
   logic        auto_mode;
   logic        setting_rule_broken;
   logic        payload_rule_broken;
+  logic        crc_start_broken;
 
   always @(*) begin
     case (mode)
@@ -138,6 +141,8 @@ module cfg_check_harness #(
   assign setting_rule_broken = latent_width < 4'd3 || latent_width > 4'd9 ||
       bc_n < 5'd1 || bc_n > 5'd16 || out_links < 4'd1 || out_links > 4'(MAX_LINKS) ||
       lock_n < 3'd1 || loss_n < 3'd2 || (auto_mode && auto_max_cells > 6'd48);
+  assign crc_start_broken = field_enable[`MT_FIELD_CRC] &&
+      (field_start[`MT_FIELD_CRC*START_W+:4] != 4'd0);
   assign payload_rule_broken = !field_enable[`MT_FIELD_PAYLOAD] ||
       (payload_width > 11'(payload_cap)) ||
       ((mode == 3'd1) && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 9'd69)) ||
@@ -149,6 +154,7 @@ module cfg_check_harness #(
       assert (!check_status[`MT_CHECK_MODE]);
       assert (check_status[`MT_CHECK_SETTING] == setting_rule_broken);
       assert (check_status[`MT_CHECK_PAYLOAD] == payload_rule_broken);
+      assert (check_status[`MT_CHECK_CRC_START] == crc_start_broken);
     end
   end
 
