@@ -13,6 +13,7 @@ GROUPS = [
     ("MT_REG_", "MT_CONC_REG_", None),
     ("MT_FIELD_", "MT_CONC_FIELD_", None),
     ("MT_MODE_", "MT_CONC_MODE_", None),
+    ("MT_FRAME_CLEAR_", "MT_CONC_FRAME_CLEAR_", "bit"),
     ("MT_FRAME_", "MT_CONC_FRAME_", None),
     ("MT_FCMD_", "MT_CONC_FCMD_", None),
     ("MT_COMMIT_", "MT_CONC_COMMIT_", "bit"),
@@ -20,7 +21,8 @@ GROUPS = [
     ("MT_CHECK_", "MT_CONC_CHECK_", "bit"),
     ("MT_CLEAR_", "MT_CONC_CLEAR_", "bit"),
 ]
-RTL_ONLY = {"MT_MODE_W", "MT_FCMD_W", "MT_FIELDS", "MT_COMMIT_STATUS_W", "MT_CHECK_STATUS_W"}
+RTL_ONLY = {"MT_MODE_W", "MT_FCMD_W", "MT_FIELDS", "MT_COMMIT_STATUS_W", "MT_CHECK_STATUS_W",
+            "MT_FRAME_EVENT_DELAY"}
 
 
 def verilog_number(text):
@@ -59,6 +61,9 @@ def main():
         for name, value in rtl.items():
             if not name.startswith(rtl_prefix) or name in RTL_ONLY:
                 continue
+            # A name of a longer prefix belongs to that prefix's group
+            if any(len(other) > len(rtl_prefix) and name.startswith(other) for other, _, _ in GROUPS):
+                continue
             c_name = c_prefix + name[len(rtl_prefix):]
             if name.startswith("MT_FIELD_") and c_name.endswith("_W"):
                 continue
@@ -71,9 +76,10 @@ def main():
     if rtl.get("MT_I2C_BASE", -1) << 3 != header.get("MT_CONC_I2C_BASE"):
         errors.append("MT_CONC_I2C_BASE does not match MT_I2C_BASE")
     checked += 1
-    if rtl.get("MT_ID_VALUE") != header.get("MT_CONC_ID_VALUE"):
-        errors.append("MT_CONC_ID_VALUE does not match MT_ID_VALUE")
-    checked += 1
+    for value in ("ID", "REVISION"):
+        if rtl.get(f"MT_{value}_VALUE") != header.get(f"MT_CONC_{value}_VALUE"):
+            errors.append(f"MT_CONC_{value}_VALUE does not match MT_{value}_VALUE")
+        checked += 1
 
     for error in errors:
         print("FAIL", error)
