@@ -801,6 +801,9 @@ ev_strobe_err           in  1        counter events
 ev_fcmd_invalid         in  1
 ev_off_wrap             in  1
 ev_tag_mismatch         in  1
+frame_event             in  5        frame counter events from the packer, one
+                                     cycle each, in FRAME_COUNTER_CLEAR bit
+                                     order
 link_locked             in  12       status
 phase_locked            in  1
 orbit_count             in  8
@@ -834,7 +837,7 @@ resets to the encoder (mode 0).
 
 The shadow check (mt_cfg_check) takes two registered stages. The first forms
 the end bit of every field, the pairwise overlaps, the range tests and the
-payload rule, and the second reduces them to the five CHECK_STATUS bits, which
+payload rule, and the second reduces them to the six CHECK_STATUS bits, which
 settle by phase 12. The payload rule asks for the payload field and for the
 mode's width W within P. Modes 0 and 5 both have W = 16 LW, and both also need
 the mode field enabled, because their payloads have the same layout and only
@@ -858,6 +861,56 @@ group's mode with threshold-sum and nothing else, and it looks at P and the
 field table but not at AUTO_MAX_CELLS. A commit from threshold-sum to mode 5,
 6 or 7 therefore discards the queue as any other exit does, and one that
 changes only AUTO_MAX_CELLS discards nothing.
+
+The frame CRC is field kind 7. Its entry cannot follow the other seven at
+0x012E, where PAYLOAD_CAP is, so it has the bytes 0x0132 and 0x0133 of the
+settings page in the layout of the others (start bits 7:0, then start bit 8 in
+bit 0 and the enable in bit 7), and it resets to start 0, disabled. Only
+mt_cfg_regs knows that address. Everywhere else the CRC is entry 7 of the
+field arrays, so the shadow, the pack group's copy (its only active copy), the
+check and the discard's table compare take it like the other entries.
+Because the discard looks at every start and enable, a threshold-sum commit
+that only enables or moves the CRC field discards the queue.
+
+The check gives the CRC field a width of 16 and puts it through the overlap and
+link rules (bits 2 and 3) like any enabled field. The first stage also tests
+the low four start bits of an enabled CRC field, and the second stage turns
+that into bit 5. A disabled CRC field is not checked, and no mode needs one.
+For example, the reset table with the CRC enabled at 120 reads 0x28 on four
+links (past the links and off a multiple of 16), and the same table reads 0x00
+with the CRC at 128 on five links. Eight fields make 28 pair tests in the first
+stage instead of 21, all side by side, and their OR in the second stage is
+still five levels deep, so the timing argument stands.
+
+The five frame counters are a second instance of mt_event_counters, with
+COUNT_W 16 where the event counters keep 8. They count the packer's
+``frame_event`` pulses in the cycle they are high, so a read sees the new value
+from the next cycle on. FRAME_COUNTER_CLEAR (0x0027) is decoded beside
+COUNTER_CLEAR and goes through the same write path, so its clear is applied
+at phase 3 to 9 outside a commit window and wins over an event in its cycle.
+
+A count of 16 bits is read over I2C one byte at a time and can move between
+the two bytes. We therefore keep its high byte when its low byte is read. In
+the cycle in which the I2C target takes a byte from the bank (``read_take``,
+a port of mt_i2c_target) at a counter's even address, mt_cfg_regs loads
+bits 15:8 of the same count into that counter's capture register. The odd
+address always reads the capture register, never the live count. For example,
+with a count of 0x01FF and an event in the cycle the low byte is taken, the
+two reads give 0xFF and 0x01, and the next pair gives 0x00 and 0x02. A high
+byte read alone gives what the last low byte read left (0 after reset), and a
+clear leaves the capture register alone.
+
+============================================= ===== ===========================
+Register                                      Width Content
+============================================= ===== ===========================
+``u_frame_counters.g_counter[i].u_count``     16    frame count i, saturating at
+                                                    65,535
+``u_regs.g_capture[i].u_capture``             8     high byte of count i, taken
+                                                    with the low byte
+============================================= ===== ===========================
+
+Both are mt_tmr_reg, reset to 0, and their mismatches join the control-state
+upset count (UPSET_CONTROL_COUNT) like those of the other counters.
 
 The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
 synchronizer and a glitch filter that takes a new level after three equal
