@@ -115,6 +115,7 @@ module mt_cfg_rad #(
   wire [  FRAME_COUNT_W*FRAME_COUNTERS-1:0] frame_count;
   wire [                 SHADOW_BLOCKS-1:0] shadow_mismatch;
   wire                                      regs_upset;
+  wire                                      capture_upset;
 
   wire [                    `MT_MODE_W-1:0] shadow_mode;
   wire [                      `MT_LW_W-1:0] shadow_latent_width;
@@ -192,7 +193,8 @@ module mt_cfg_rad #(
       .shadow_dense_scale   (shadow_dense_scale),
       .shadow_dense_shift   (shadow_dense_shift),
       .shadow_mismatch      (shadow_mismatch),
-      .upset                (regs_upset)
+      .upset                (regs_upset),
+      .capture_upset        (capture_upset)
   );
 
   // Shadow check
@@ -338,8 +340,8 @@ module mt_cfg_rad #(
   wire counters_upset;
   wire frame_counters_upset;
 
-  assign upset = i2c_upset | regs_upset | check_upset | commit_upset | counters_upset |
-      frame_counters_upset | config_block_mismatch | config_upset_mismatch |
+  assign upset = i2c_upset | regs_upset | capture_upset | check_upset | commit_upset |
+      counters_upset | frame_counters_upset | config_block_mismatch | config_upset_mismatch |
       control_upset_mismatch;
 
   mt_tmr_reg #(

@@ -57,7 +57,8 @@ module mt_cfg_regs #(
     output wire [               `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
     output wire [               `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
     output wire [                     `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
-    output wire                                              upset
+    output wire                                              upset,
+    output wire                                              capture_upset
 );
 
   localparam ADDR_W = `MT_REGISTER_ADDR_W;
@@ -347,6 +348,8 @@ module mt_cfg_regs #(
   assign apply_page = apply_addr[ADDR_W-1:INDEX_W];
   assign apply_index = apply_addr[INDEX_W-1:0];
 
+  assign upset = held_mismatch;
+
   // Control strobes
   assign ctrl_write = apply_valid & (apply_addr == `MT_REG_COMMIT_CTRL);
   assign target_lo_write = apply_valid & (apply_addr == `MT_REG_COMMIT_TARGET_LO);
@@ -544,7 +547,7 @@ module mt_cfg_regs #(
     end
   endgenerate
 
-  assign upset = held_mismatch | (|capture_mismatch);
+  assign capture_upset = |capture_mismatch;
 
   // Status bytes
   wire [ENTRY_W-1:0] target_bytes;
