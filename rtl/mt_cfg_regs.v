@@ -1,7 +1,8 @@
 // Register bank: the shadow configuration in mt_dice_bit cells, the write path and the read mux.
 // A write from the I2C target is applied in a cycle at slot phase 3 to 9 outside a commit window,
 // otherwise it waits in a triplicated held-write register and is applied at the first such cycle.
-// Control registers (commit and counter clear) are decoded here and handed out as write strobes.
+// Control registers (commit and the two counter clears) are decoded here and handed out as write
+// strobes. A read of a frame counter's low byte keeps its high byte for the read that follows.
 `include "mt_defs.vh"
 
 module mt_cfg_regs #(
@@ -9,51 +10,55 @@ module mt_cfg_regs #(
     parameter BUF_DEPTH = 12,
     parameter ACC_W = 16
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire                                      write_valid,
-    input  wire [           `MT_REGISTER_ADDR_W-1:0] reg_addr,
-    input  wire [                `MT_REGISTER_W-1:0] write_data,
-    output reg  [                `MT_REGISTER_W-1:0] read_data,
-    input  wire [                   `MT_PHASE_W-1:0] phase,
-    input  wire                                      window_hold,
-    output wire                                      ctrl_write,
-    output wire                                      target_lo_write,
-    output wire                                      target_hi_write,
-    output wire                                      clear_write,
-    output wire [                `MT_REGISTER_W-1:0] apply_data,
-    input  wire [           `MT_COMMIT_STATUS_W-1:0] commit_status,
-    input  wire [                    `MT_CNUM_W-1:0] commit_target,
-    input  wire [            `MT_CHECK_STATUS_W-1:0] check_status,
-    input  wire [    `MT_COUNTERS*`MT_COUNTER_W-1:0] counter_value,
-    input  wire [                  `MT_IN_LINKS-1:0] link_locked,
-    input  wire                                      phase_locked,
-    input  wire [                   `MT_ORBIT_W-1:0] orbit_count,
-    output wire [                    `MT_MODE_W-1:0] shadow_mode,
-    output wire [                      `MT_LW_W-1:0] shadow_latent_width,
-    output wire [                    `MT_BC_N_W-1:0] shadow_bc_n,
-    output wire [               `MT_OUT_LINKS_W-1:0] shadow_out_links,
-    output wire [                  `MT_IN_LINKS-1:0] shadow_link_enable,
-    output wire [                     `MT_RUN_W-1:0] shadow_lock_n,
-    output wire [                    `MT_LOSS_W-1:0] shadow_loss_n,
-    output wire [              `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
-    output wire [             `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
-    output wire [                  `MT_HEADER_W-1:0] shadow_header,
-    output wire [                    `MT_LINK_W-1:0] shadow_idle_word,
-    output wire [                    `MT_LINK_W-1:0] shadow_train_word,
-    output wire [        `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
-    output wire [                    `MT_FIELDS-1:0] shadow_field_enable,
-    output wire [                     `MT_CAP_W-1:0] shadow_payload_cap,
-    output wire [                `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
-    output wire [          `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
-    output wire [        `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
-    output wire [ `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
-    output wire [       `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
-    output wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
-    output wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
-    output wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
-    output wire [             `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
-    output wire                                      upset
+    input  wire                                              clk,
+    input  wire                                              rst_n,
+    input  wire                                              write_valid,
+    input  wire [                   `MT_REGISTER_ADDR_W-1:0] reg_addr,
+    input  wire [                        `MT_REGISTER_W-1:0] write_data,
+    output reg  [                        `MT_REGISTER_W-1:0] read_data,
+    input  wire [                           `MT_PHASE_W-1:0] phase,
+    input  wire                                              window_hold,
+    output wire                                              ctrl_write,
+    output wire                                              target_lo_write,
+    output wire                                              target_hi_write,
+    output wire                                              clear_write,
+    output wire                                              frame_clear_write,
+    output wire [                        `MT_REGISTER_W-1:0] apply_data,
+    input  wire [                   `MT_COMMIT_STATUS_W-1:0] commit_status,
+    input  wire [                            `MT_CNUM_W-1:0] commit_target,
+    input  wire [                    `MT_CHECK_STATUS_W-1:0] check_status,
+    input  wire [            `MT_COUNTERS*`MT_COUNTER_W-1:0] counter_value,
+    input  wire [`MT_FRAME_COUNTERS*`MT_FRAME_COUNTER_W-1:0] frame_count,
+    input  wire                                              read_take,
+    input  wire [                          `MT_IN_LINKS-1:0] link_locked,
+    input  wire                                              phase_locked,
+    input  wire [                           `MT_ORBIT_W-1:0] orbit_count,
+    output wire [                            `MT_MODE_W-1:0] shadow_mode,
+    output wire [                              `MT_LW_W-1:0] shadow_latent_width,
+    output wire [                            `MT_BC_N_W-1:0] shadow_bc_n,
+    output wire [                       `MT_OUT_LINKS_W-1:0] shadow_out_links,
+    output wire [                          `MT_IN_LINKS-1:0] shadow_link_enable,
+    output wire [                             `MT_RUN_W-1:0] shadow_lock_n,
+    output wire [                            `MT_LOSS_W-1:0] shadow_loss_n,
+    output wire [                      `MT_TAG_OFFSET_W-1:0] shadow_tag_offset,
+    output wire [                     `MT_TRAIN_COUNT_W-1:0] shadow_train_count,
+    output wire [                          `MT_HEADER_W-1:0] shadow_header,
+    output wire [                            `MT_LINK_W-1:0] shadow_idle_word,
+    output wire [                            `MT_LINK_W-1:0] shadow_train_word,
+    output wire [                `MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
+    output wire [                            `MT_FIELDS-1:0] shadow_field_enable,
+    output wire [                             `MT_CAP_W-1:0] shadow_payload_cap,
+    output wire [                        `MT_AUTO_MAX_W-1:0] shadow_auto_max_cells,
+    output wire [                  `MT_CELLS*`MT_GAIN_W-1:0] shadow_gain,
+    output wire [                `MT_CELLS*`MT_THRESH_W-1:0] shadow_threshold,
+    output wire [         `MT_CONV_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_conv_weight,
+    output wire [               `MT_FILTERS*`MT_SHIFT_W-1:0] shadow_conv_shift,
+    output wire [        `MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
+    output wire [               `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
+    output wire [               `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
+    output wire [                     `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
+    output wire                                              upset,
+    output wire                                              capture_upset
 );
 
   localparam ADDR_W = `MT_REGISTER_ADDR_W;
@@ -97,7 +102,8 @@ module mt_cfg_regs #(
   localparam FIELD_BYTE = `MT_REG_FIELD_BASE - `MT_REG_MODE;
   localparam PAYLOAD_CAP_BYTE = `MT_REG_PAYLOAD_CAP - `MT_REG_MODE;
   localparam AUTO_MAX_CELLS_BYTE = `MT_REG_AUTO_MAX_CELLS - `MT_REG_MODE;
-  localparam SETTINGS_BYTES = AUTO_MAX_CELLS_BYTE + 1;
+  localparam CRC_FIELD_BYTE = `MT_REG_CRC_FIELD - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = CRC_FIELD_BYTE + ENTRY_BYTES;
 
   // A field table entry holds the start in its low bits and the enable in the top bit
   localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
@@ -117,6 +123,19 @@ module mt_cfg_regs #(
   // Field widths and reset values widen into the page on purpose, so the width lint is off here.
   /* verilator lint_off WIDTHEXPAND */
   localparam PAGE_BITS = DATA_W << INDEX_W;
+
+  // The bytes after the seventh entry hold PAYLOAD_CAP and AUTO_MAX_CELLS, so the CRC entry has an
+  // address of its own behind them.
+  function integer field_entry_byte;
+    input integer kind;
+    begin
+      if (kind == `MT_FIELD_CRC) begin
+        field_entry_byte = CRC_FIELD_BYTE;
+      end else begin
+        field_entry_byte = FIELD_BYTE + ENTRY_BYTES * kind;
+      end
+    end
+  endfunction
 
   function [PAGE_BITS-1:0] low_ones;
     input integer width;
@@ -161,7 +180,8 @@ module mt_cfg_regs #(
         `MT_FIELD_FLAGS: start = `MT_RST_START_FLAGS;
         `MT_FIELD_SUM: start = `MT_RST_START_SUM;
         `MT_FIELD_POINTER: start = `MT_RST_START_POINTER;
-        default: start = `MT_RST_START_PAYLOAD;
+        `MT_FIELD_PAYLOAD: start = `MT_RST_START_PAYLOAD;
+        default: start = `MT_RST_START_CRC;
       endcase
       field_reset = start;
       if (RST_FIELD_ENABLE[kind]) begin
@@ -170,14 +190,18 @@ module mt_cfg_regs #(
     end
   endfunction
 
-  function [PAGE_BITS-1:0] field_table_reset;
-    input integer kinds;
+  // Whole field table, implemented bits (with_values 0) or reset values (with_values 1)
+  function [PAGE_BITS-1:0] field_table;
+    input with_values;
     integer kind;
     begin
-      field_table_reset = {PAGE_BITS{1'b0}};
-      for (kind = 0; kind < kinds; kind = kind + 1) begin
-        field_table_reset = field_table_reset |
-            place(FIELD_BYTE + ENTRY_BYTES * kind, 1, 1, field_reset(kind));
+      field_table = {PAGE_BITS{1'b0}};
+      for (kind = 0; kind < `MT_FIELDS; kind = kind + 1) begin
+        if (with_values) begin
+          field_table = field_table | place(field_entry_byte(kind), 1, 1, field_reset(kind));
+        end else begin
+          field_table = field_table | place(field_entry_byte(kind), 1, 1, FIELD_ENTRY_MASK);
+        end
       end
     end
   endfunction
@@ -200,7 +224,7 @@ module mt_cfg_regs #(
         page = page | place(HEADER_BYTE, 1, 1, `MT_RST_HEADER);
         page = page | place(IDLE_WORD_BYTE, 1, 1, `MT_RST_IDLE_WORD);
         page = page | place(TRAIN_WORD_BYTE, 1, 1, `MT_RST_TRAIN_WORD);
-        page = page | field_table_reset(`MT_FIELDS);
+        page = page | field_table(1'b1);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, `MT_RST_PAYLOAD_CAP);
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, `MT_RST_AUTO_MAX_CELLS);
       end else begin
@@ -216,7 +240,7 @@ module mt_cfg_regs #(
         page = page | place(HEADER_BYTE, 1, 1, low_ones(`MT_HEADER_W));
         page = page | place(IDLE_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
         page = page | place(TRAIN_WORD_BYTE, 1, 1, low_ones(`MT_LINK_W));
-        page = page | place(FIELD_BYTE, `MT_FIELDS, ENTRY_BYTES, FIELD_ENTRY_MASK);
+        page = page | field_table(1'b0);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, low_ones(`MT_CAP_W));
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, low_ones(`MT_AUTO_MAX_W));
       end
@@ -331,6 +355,7 @@ module mt_cfg_regs #(
   assign target_lo_write = apply_valid & (apply_addr == `MT_REG_COMMIT_TARGET_LO);
   assign target_hi_write = apply_valid & (apply_addr == `MT_REG_COMMIT_TARGET_HI);
   assign clear_write = apply_valid & (apply_addr == `MT_REG_COUNTER_CLEAR);
+  assign frame_clear_write = apply_valid & (apply_addr == `MT_REG_FRAME_COUNTER_CLEAR);
 
   // Shadow pages
   /* verilator lint_off UNUSEDSIGNAL */
@@ -447,10 +472,11 @@ module mt_cfg_regs #(
   genvar item_i;
   generate
     for (item_i = 0; item_i < `MT_FIELDS; item_i = item_i + 1) begin : g_field
+      localparam ENTRY_BYTE = field_entry_byte(item_i);
+
       assign shadow_field_start[`MT_START_W*item_i+:`MT_START_W] =
-          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+:`MT_START_W];
-      assign shadow_field_enable[item_i] =
-          settings_q[DATA_W*(FIELD_BYTE+ENTRY_BYTES*item_i)+FIELD_ENABLE_BIT];
+          settings_q[DATA_W*ENTRY_BYTE+:`MT_START_W];
+      assign shadow_field_enable[item_i] = settings_q[DATA_W*ENTRY_BYTE+FIELD_ENABLE_BIT];
     end
 
     for (item_i = 0; item_i < `MT_CELLS; item_i = item_i + 1) begin : g_cell
@@ -474,6 +500,54 @@ module mt_cfg_regs #(
 
   assign shadow_conv_weight  = conv_q[DATA_W*CONV_WEIGHT_BYTES-1:0];
   assign shadow_dense_weight = dense_q[DATA_W*DENSE_WEIGHT_BYTES-1:0];
+
+  // Frame counter captures
+  localparam FRAME_COUNTERS = `MT_FRAME_COUNTERS;
+  localparam FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
+
+  function [ADDR_W-1:0] frame_low_address;
+    input integer counter;
+    begin
+      case (counter)
+        `MT_FRAME_CLEAR_LINK_ERR: frame_low_address = `MT_REG_LINK_ERR_FRAMES_LO;
+        `MT_FRAME_CLEAR_ZERO_SUM: frame_low_address = `MT_REG_ZERO_SUM_FRAMES_LO;
+        `MT_FRAME_CLEAR_TRUNC: frame_low_address = `MT_REG_TRUNC_FRAMES_LO;
+        `MT_FRAME_CLEAR_STROBE_ERR: frame_low_address = `MT_REG_STROBE_ERR_FRAMES_LO;
+        default: frame_low_address = `MT_REG_CRC_MISMATCH_LO;
+      endcase
+    end
+  endfunction
+
+  wire [DATA_W*FRAME_COUNTERS-1:0] frame_low;
+  wire [DATA_W*FRAME_COUNTERS-1:0] frame_high;
+  wire [DATA_W*FRAME_COUNTERS-1:0] capture_q;
+  wire [       FRAME_COUNTERS-1:0] capture_mismatch;
+
+  genvar counter_i;
+  generate
+    for (counter_i = 0; counter_i < FRAME_COUNTERS; counter_i = counter_i + 1) begin : g_capture
+      localparam [ADDR_W-1:0] LOW_ADDRESS = frame_low_address(counter_i);
+
+      assign frame_low[DATA_W*counter_i+:DATA_W] = frame_count[FRAME_COUNT_W*counter_i+:DATA_W];
+      assign frame_high[DATA_W*counter_i+:DATA_W] =
+          frame_count[FRAME_COUNT_W*counter_i+DATA_W+:DATA_W];
+
+      // The high byte is taken in the cycle the low byte leaves for the I2C target, from the
+      // same count, so a count that moves between the two reads cannot tear the value.
+      mt_tmr_reg #(
+          .WIDTH(DATA_W)
+      ) u_capture (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .en      (read_take & (reg_addr == LOW_ADDRESS)),
+          .d       (frame_high[DATA_W*counter_i+:DATA_W]),
+          .q       (capture_q[DATA_W*counter_i+:DATA_W]),
+          .mismatch(capture_mismatch[counter_i])
+      );
+    end
+  endgenerate
+
+  assign capture_upset = |capture_mismatch;
 
   // Status bytes
   wire [ENTRY_W-1:0] target_bytes;
@@ -515,6 +589,18 @@ module mt_cfg_regs #(
       `MT_REG_LINK_LOCKED_HI: status_read = locked_bytes[DATA_W+:DATA_W];
       `MT_REG_ORBIT_COUNT: status_read = orbit_count;
       `MT_REG_TIME_STATUS: status_read = time_status_byte;
+      `MT_REG_LINK_ERR_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_LINK_ERR+:DATA_W];
+      `MT_REG_LINK_ERR_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_LINK_ERR+:DATA_W];
+      `MT_REG_ZERO_SUM_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_ZERO_SUM+:DATA_W];
+      `MT_REG_ZERO_SUM_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_ZERO_SUM+:DATA_W];
+      `MT_REG_TRUNC_FRAMES_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_TRUNC+:DATA_W];
+      `MT_REG_TRUNC_FRAMES_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_TRUNC+:DATA_W];
+      `MT_REG_STROBE_ERR_FRAMES_LO:
+      status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_STROBE_ERR+:DATA_W];
+      `MT_REG_STROBE_ERR_FRAMES_HI:
+      status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_STROBE_ERR+:DATA_W];
+      `MT_REG_CRC_MISMATCH_LO: status_read = frame_low[DATA_W*`MT_FRAME_CLEAR_CRC_MISMATCH+:DATA_W];
+      `MT_REG_CRC_MISMATCH_HI: status_read = capture_q[DATA_W*`MT_FRAME_CLEAR_CRC_MISMATCH+:DATA_W];
       default: status_read = {DATA_W{1'b0}};
     endcase
   end
