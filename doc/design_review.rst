@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, in three passes: ordinary operation, limits and
 errors, and the budgets. A second review of the plan added the cases R1 to R5.
 The later features were reviewed the same way before their design: rows 11
-and 12 come from the review of the second encoder topology, and rows 13 to 16
-and note n2 from that of the automatic mode choice. Note n3 was found while
-the automatic mode choice was designed.
+and 12 come from the review of the second encoder topology, rows 13 to 16
+and note n2 from that of the automatic mode choice, and rows 17 to 19 from
+that of the frame CRC with note n4. Note n3 was found while the automatic mode choice was
+designed.
 Each row gives the failing case, its severity, the fix that the design carries
 and the test or run that covers it. Test names are those of ``make test``
 (``top_*`` are top-level tests, ``tb_*`` unit and block testbenches).
@@ -195,6 +196,43 @@ Findings
      - ``make synth`` (+506.7 ps at the buffer's payload register at the
        slow corner), ``make pnr`` (the buffer at +275.8 ps at WC, on this
        path), the scoreboard's latency check in every top_auto_* case
+   * - 17
+     - MAX_LINKS 4, OUT_LINKS 1 and link 0 = 0x00000002 before the CRC. The
+       CRC taken link 0 first is 0xA482, but fixed XOR trees over the whole
+       128-bit frame with links 1 to 3 masked give 0xE0CC. In that order the
+       weight of a bit depends on OUT_LINKS, and a self-check built the same
+       way agrees with the wrong value.
+     - high
+     - The message runs from frame bit 32 x OUT_LINKS - 1 down to bit 0, so
+       frame bit b always weighs x^(b + 16) mod G. Links from OUT_LINKS up
+       are leading zeros, and the initial value adds one of MAX_LINKS
+       constants picked by OUT_LINKS.
+     - the model's CRC against binascii.crc_hqx at every OUT_LINKS from 1 to
+       14 (test_crc), the scoreboard's own CRC check of every data frame,
+       top_crc_out_links at the defaults and at 14 links, top_crc_positions,
+       tb_mt_packer (every OUT_LINKS from 1 to MAX_LINKS)
+   * - 18
+     - The CRC stage at position 63 with the fill, the link mask, XOR trees
+       of about 220 inputs, a placement shifter and the OR is about 20 logic
+       levels, 2.3 to 2.7 ns at the slow corner against 1.63 ns.
+     - high
+     - The CRC field starts on a multiple of 16, so the remainder is placed
+       by an AND with a static half-word enable. The idle fill and the
+       training word are chosen at 62, so 63 holds only the masked trees,
+       the constant of OUT_LINKS and the OR. L stays 64.
+     - the packer alone at 85% of the period (+618 ps on the CRC stage,
+       +170 ps worst), ``make synth``, ``make pnr``, the scoreboard's latency
+       check in every top-level case
+   * - 19
+     - With both a per-crossing upset report and the CRC enabled, a protected
+       flip that sets a report bit changes the CRC too, so a containment rule
+       of "no output changes" fails a correct design.
+     - medium
+     - This release has no upset report, so the rule stands unchanged: a
+       protected flip changes no output, the CRC included. The finding is
+       carried to the upset report's design.
+     - ``make upsets`` (protected flips with the CRC field on compared word
+       for word with the model)
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
@@ -222,6 +260,15 @@ Findings
        flags fields can hold.
      - none: no top-level case or lint set runs at 5, 7 or 12 links (a
        Verilator lint at 5 links was clean), a listed known issue
+   * - n4
+     - A flagged-frame counter saturates about 1.6 ms after a link is lost,
+       and frames counted between a read and the clear that follows are
+       lost.
+     - low
+     - Both are stated in the specification ("Frame counters"), with a
+       clear that meets a count taking it away.
+     - top_frame_counter_clears, tb_mt_event_counters (saturation at
+       65,535, a clear in the cycle of an event)
 
 Second review
 -------------
