@@ -51,6 +51,7 @@ module mt_payload_buffer #(
   localparam TRUNC_BIT = CNUM_W + COUNT_W;
   localparam LINK_BIT = TRUNC_BIT + 1;
   localparam STROBE_BIT = TRUNC_BIT + 2;
+  localparam MAP_LSB = TRUNC_BIT + 3;
   localparam STREAM_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
   localparam WHOLE_W = PAYLOAD_W < RECORD_W ? PAYLOAD_W : RECORD_W;
 
@@ -486,7 +487,7 @@ module mt_payload_buffer #(
   // room, even when nothing is lost, because its map and codes may no longer pair up.
   wire    [   COUNT_W-1:0] record_count;
   wire    [  LENGTH_W-1:0] count_length;
-  wire                     disagree;
+  wire                     length_disagree;
   wire    [     CELLS-1:0] count_passes;
   wire    [     CELLS-1:0] length_passes;
   wire    [     CELLS-1:0] fits;
@@ -497,7 +498,7 @@ module mt_payload_buffer #(
 
   assign record_count = record[TRUNC_BIT-1:CNUM_W];
   assign count_length = EMPTY_W[LENGTH_W-1:0] + {record_count, 3'b000} - {3'b000, record_count};
-  assign disagree = record_length != count_length;
+  assign length_disagree = record_length != count_length;
 
   genvar cells_kept;
   generate
@@ -522,7 +523,7 @@ module mt_payload_buffer #(
     end
   end
 
-  assign short_next = |(wanted & ~fits) | disagree;
+  assign short_next = |(wanted & ~fits) | length_disagree;
   assign cut_next = kept_count;
 
   assign head_sum = {{(OFF_W + ROWS_W + 1 - TAKE_W) {1'b0}}, take} +
@@ -570,14 +571,41 @@ module mt_payload_buffer #(
       .mismatch(head_upset)
   );
 
+  // Map count of record n
+  //
+  // The selector takes the record's count from the map one edge before we see it, so a map bit
+  // flipped in its record register after that edge leaves the count and the length agreeing. We
+  // therefore count the map again here. The count stays in carry-save form and is compared with
+  // the count field without resolving it: when count = save + carry, bit i of count ^ save ^ carry
+  // is the carry into bit i, which the three operands give directly. That keeps a carry chain out
+  // of the path into payload_reg, which must settle in this cycle.
+  wire [COUNT_W-1:0] map_save;
+  wire [COUNT_W-1:0] map_carry;
+  wire [COUNT_W-2:0] map_sum_carry;
+  wire               map_disagree;
+
+  mt_population_count #(
+      .BITS (CELLS),
+      .WIDTH(COUNT_W)
+  ) u_map_count (
+      .bits       (record[EMPTY_W-1:MAP_LSB]),
+      .count_save (map_save),
+      .count_carry(map_carry)
+  );
+
+  assign map_sum_carry = (map_save[COUNT_W-2:0] & map_carry[COUNT_W-2:0]) |
+      ((map_save[COUNT_W-2:0] | map_carry[COUNT_W-2:0]) & ~record_count[COUNT_W-2:0]);
+  assign map_disagree = (record_count ^ map_save ^ map_carry) != {map_sum_carry, 1'b0};
+
   // Whole record of the automatic modes
   //
-  // A record whose count and length disagree, or one longer than P, can only come from an upset.
-  // It leaves as its header alone, with no cells and its own truncation bit, so that a back end
-  // never reads energies that are not there. The choice is datapath like the record: a flip in it
-  // spoils this frame only.
+  // A record whose map count, count field and length do not all agree, or one longer than P, can
+  // only come from an upset. It leaves as its header alone, with no cells and its own truncation
+  // bit, so that a back end never reads energies that are not there. The choice is datapath like
+  // the record: a flip in it spoils this frame only.
   wire                  auto_mode;
   wire                  choose_record;
+  wire                  disagree;
   wire                  record_long;
   wire                  record_bad;
   reg     [WHOLE_W-1:0] length_mask;
@@ -588,6 +616,7 @@ module mt_payload_buffer #(
 
   assign auto_mode = (cfg_buf_mode == `MT_MODE_AUTO) | (cfg_buf_mode == `MT_MODE_AUTO_B);
   assign choose_record = record_cells <= cfg_buf_auto_max_cells;
+  assign disagree = length_disagree | map_disagree;
   assign record_long = record_length > cfg_buf_payload_cap;
   assign record_bad = disagree | record_long;
 
