@@ -196,9 +196,9 @@ module mt_formal_payload_buffer_checker #(
   else $error("queued bits discarded without the truncation flag");
 
   // Automatic modes: the frame's own record whole, zero above its length, or its header alone with
-  // no cells and its own truncation bit when its count and length disagree or it is longer than P.
-  // The record is chosen when its cell count is at most the limit, and never outside these modes
-  // or before the first frame after reset. Nothing is queued.
+  // no cells and its own truncation bit when its map count, count field and length do not all
+  // agree or it is longer than P. The record is chosen when its cell count is at most the limit,
+  // and never outside these modes or before the first frame after reset. Nothing is queued.
   logic                 auto_mode;
   logic                 whole_ok;
   logic [PAYLOAD_W-1:0] whole_payload;
@@ -210,6 +210,7 @@ module mt_formal_payload_buffer_checker #(
 
   assign auto_mode = cfg_buf_mode == `MT_MODE_AUTO || cfg_buf_mode == `MT_MODE_AUTO_B;
   assign whole_ok = int'(record_length) == EMPTY_W + ECODE_W * int'(record[CNUM_W+:COUNT_W]) &&
+      int'(record[CNUM_W+:COUNT_W]) == $countones(record[MAP_LSB+:CELLS]) &&
       record_length <= cfg_buf_payload_cap;
 
   always_comb begin

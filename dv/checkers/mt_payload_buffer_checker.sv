@@ -362,9 +362,11 @@ module mt_payload_buffer_checker #(
   // Automatic modes
   //
   // Nothing is queued, and frame n carries record n itself, chosen when its cell count (from the
-  // selector's count chain) is at most AUTO_MAX_CELLS. A record whose count and length disagree,
-  // or one longer than P, leaves as its header alone with its own truncation bit set. The record
-  // and the settings are taken at the drain position, one cycle before the outputs.
+  // selector's count chain) is at most AUTO_MAX_CELLS. A record whose map count, count field and
+  // length do not all agree, or one longer than P, leaves as its header alone with its own
+  // truncation bit set. The record and the settings are taken at the drain position, one cycle
+  // before the outputs.
+  int                     map_cells;
   logic                   record_chosen;
   logic                   record_bad;
   logic [  PAYLOAD_W-1:0] whole_payload;
@@ -375,9 +377,10 @@ module mt_payload_buffer_checker #(
   logic [  PAYLOAD_W-1:0] drain_whole;
   logic [  PAYLOAD_W-1:0] drain_header;
 
+  assign map_cells = $countones(record[MAP_LSB+:CELLS]);
   assign record_chosen = auto_mode && record_cells <= cfg_buf_auto_max_cells;
   assign record_bad = int'(record_length) != EMPTY_W + ECODE_W * int'(record[TRUNC_BIT-1:CNUM_W]) ||
-      record_length > cfg_buf_payload_cap;
+      int'(record[TRUNC_BIT-1:CNUM_W]) != map_cells || record_length > cfg_buf_payload_cap;
 
   always_comb begin
     whole_payload = '0;
@@ -443,7 +446,7 @@ module mt_payload_buffer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tok_valid[OUT_POS] && drain_auto && drain_bad |-> buf_payload == drain_header &&
       buf_record_cut)
-  else $error("record with disagreeing count or longer than P not sent as its header alone");
+  else $error("record with a map, count or length that disagree, or over P, not cut to its header");
 
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_written_matches_occupancy, clk,
                  !rst_n || !reset_seen, tok_valid[ADVANCE_POS+1])

@@ -40,6 +40,7 @@ module payload_buffer_harness #(
   localparam int EMPTY_W = `MT_REC_EMPTY_W;
   localparam int ECODE_W = `MT_ECODE_W;
   localparam int TRUNC_BIT = CNUM_W + COUNT_W;
+  localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int DRAIN_POS = `MT_TP_PAYLOAD - 1;
   localparam int ROWS = (BUF_DEPTH * MAX_LINKS * `MT_LINK_W + 63) / 64;
   localparam int ROW_ADDR_W = $clog2(ROWS);
@@ -163,9 +164,10 @@ module payload_buffer_harness #(
   end
 
   // Automatic modes: the frame's own record from payload bit 0 and zeros above its length, or,
-  // when its count and length disagree or it is longer than P, its header alone with no cells and
-  // its own truncation bit. The choice is the record when its cell count is at most the limit.
-  // Outside these modes, and from reset to the first frame, no record is chosen.
+  // when its map count, count field and length do not all agree or it is longer than P, its header
+  // alone with no cells and its own truncation bit. The choice is the record when its cell count
+  // is at most the limit. Outside these modes, and from reset to the first frame, no record is
+  // chosen.
   logic                 whole_ok;
   logic [PAYLOAD_W-1:0] whole_payload;
   logic [PAYLOAD_W-1:0] expect_payload;
@@ -174,6 +176,7 @@ module payload_buffer_harness #(
   logic                 frame_auto;
 
   assign whole_ok = record_length == LENGTH_W'(EMPTY_W + ECODE_W * record_count) &&
+      int'(record_count) == $countones(record[MAP_LSB+:`MT_CELLS]) &&
       record_length <= cfg_buf_payload_cap;
 
   always @(*) begin

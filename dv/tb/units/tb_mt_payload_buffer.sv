@@ -50,14 +50,17 @@ module tb_mt_payload_buffer;
   typedef logic [RECORD_W-1:0] record_t;
 
   // Selector register flipped in a record presented to the buffer: the record's count, the length,
-  // the count chain before both the length and the cell count of the choice, that cell count, or
-  // a record bit above the length
+  // the count chain before both the length and the cell count of the choice, that cell count, a
+  // record bit above the length, or a map bit after the count was taken from the map. A map flip
+  // sets the clear bit, or clears the set bit, whose rank from the lowest address is flip_bit.
   localparam int FLIP_NONE = 0;
   localparam int FLIP_COUNT = 1;
   localparam int FLIP_LENGTH = 2;
   localparam int FLIP_CHAIN = 3;
   localparam int FLIP_CELLS = 4;
   localparam int FLIP_ABOVE = 5;
+  localparam int FLIP_MAP_SET = 6;
+  localparam int FLIP_MAP_CLEAR = 7;
 
   // What happens to one token at the buffer
   typedef struct {
@@ -234,6 +237,8 @@ module tb_mt_payload_buffer;
   int           seen_auto_long = 0;
   int           seen_auto_choice_flip = 0;
   int           seen_auto_above_flip = 0;
+  int           seen_auto_map_set = 0;
+  int           seen_auto_map_clear = 0;
   int           seen_auto_b = 0;
 
   function automatic int poisson(input real mean);
@@ -537,6 +542,30 @@ module tb_mt_payload_buffer;
     return $countones(token.record[MAP_LSB+:CELLS]);
   endfunction
 
+  // The map as the buffer sees it
+  function automatic logic [CELLS-1:0] flipped_map(input token_t token);
+    logic [CELLS-1:0] map;
+    logic             target;
+    int               rank;
+    bit               done;
+    map = token.record[MAP_LSB+:CELLS];
+    if (token.flip == FLIP_MAP_SET || token.flip == FLIP_MAP_CLEAR) begin
+      target = token.flip == FLIP_MAP_CLEAR;
+      rank   = 0;
+      done   = 1'b0;
+      for (int address = 0; address < CELLS; address++) begin
+        if (!done && map[address] == target) begin
+          if (rank == token.flip_bit) begin
+            map[address] = !target;
+            done         = 1'b1;
+          end
+          rank++;
+        end
+      end
+    end
+    return map;
+  endfunction
+
   function automatic bit count_disagrees(input token_t token);
     return flipped_count(token) != map_cells(token) ||
         flipped_length(token) != EMPTY_W + ECODE_W * map_cells(token);
@@ -612,9 +641,11 @@ module tb_mt_payload_buffer;
   endtask
 
   // An upset in the automatic modes: one bit of the record's count, the length, the count chain,
-  // the choice's own cell count, or the record above its length, which the mask must hide
+  // the choice's own cell count, the record above its length, which the mask must hide, or the map
   task automatic draw_auto_flip(inout token_t token);
-    token.flip = $urandom_range(FLIP_COUNT, FLIP_ABOVE);
+    int set_cells;
+    token.flip = $urandom_range(FLIP_COUNT, FLIP_MAP_CLEAR);
+    set_cells  = map_cells(token);
     case (token.flip)
       FLIP_LENGTH: token.flip_bit = $urandom_range(0, LENGTH_W - 1);
       FLIP_ABOVE: begin
@@ -630,21 +661,37 @@ module tb_mt_payload_buffer;
           seen_auto_above_flip++;
         end
       end
+      FLIP_MAP_SET: begin
+        if (set_cells == CELLS) begin
+          token.flip = FLIP_NONE;
+        end else begin
+          token.flip_bit = $urandom_range(0, CELLS - set_cells - 1);
+        end
+      end
+      FLIP_MAP_CLEAR: begin
+        if (set_cells == 0) begin
+          token.flip = FLIP_NONE;
+        end else begin
+          token.flip_bit = $urandom_range(0, set_cells - 1);
+        end
+      end
       default: token.flip_bit = $urandom_range(0, COUNT_W - 1);
     endcase
   endtask
 
   // Frame of a crossing in the automatic modes: the record is chosen by the count chain's cell
-  // count, and it leaves as its header alone when its count and length disagree or it is longer
-  // than P
+  // count, and it leaves as its header alone when its map count, count field and length do not
+  // all agree or it is longer than P
   task automatic model_auto(input token_t token, inout expect_t frame);
     int count;
     int length;
+    int map_count;
     bit long;
     bit disagree;
     count            = flipped_count(token);
     length           = flipped_length(token);
-    disagree         = length != EMPTY_W + ECODE_W * count;
+    map_count        = $countones(flipped_map(token));
+    disagree         = length != EMPTY_W + ECODE_W * count || count != map_count;
     long             = length > token.cap;
     frame.auto       = 1'b1;
     frame.record     = flipped_cells(token) <= token.auto_max;
@@ -666,6 +713,8 @@ module tb_mt_payload_buffer;
     if (frame.record && disagree) seen_auto_disagree++;
     if (frame.record && long && !disagree) seen_auto_long++;
     if (token.flip == FLIP_CELLS) seen_auto_choice_flip++;
+    if (token.flip == FLIP_MAP_SET) seen_auto_map_set++;
+    if (token.flip == FLIP_MAP_CLEAR) seen_auto_map_clear++;
     if (token.mode == MODE_AUTO_B) seen_auto_b++;
   endtask
 
@@ -829,6 +878,7 @@ module tb_mt_payload_buffer;
     if (tok_valid[RECORD_POS-1]) begin
       record <= tokens[tok_id[RECORD_POS-1]].record;
       record[TRUNC_BIT-1:CNUM_W] <= COUNT_W'(flipped_count(tokens[tok_id[RECORD_POS-1]]));
+      record[MAP_LSB+:CELLS] <= flipped_map(tokens[tok_id[RECORD_POS-1]]);
       record_length <= LENGTH_W'(flipped_length(tokens[tok_id[RECORD_POS-1]]));
       record_cells <= COUNT_W'(flipped_cells(tokens[tok_id[RECORD_POS-1]]));
       if (tokens[tok_id[RECORD_POS-1]].flip == FLIP_ABOVE) begin
@@ -1186,9 +1236,10 @@ module tb_mt_payload_buffer;
   // Directed cases of the automatic modes
   //
   // AUTO_MAX_CELLS 3 and P = 104 hold records of up to five cells. Every frame is checked: the
-  // record is chosen up to three cells, and a record whose count and length disagree (a flip in
-  // the record's count, the count chain or the length) or that is longer than P after a flipped
-  // choice leaves as its header alone. The encoder mode first lets any owed flag go.
+  // record is chosen up to three cells, and a record whose map count, count field and length do
+  // not all agree (a flip in the record's count, the count chain, the length or the map) or that
+  // is longer than P after a flipped choice leaves as its header alone. The encoder mode first lets
+  // any owed flag go.
   localparam int AUTO_CAP = 104;
   localparam int AUTO_MAX = 3;
 
@@ -1241,6 +1292,18 @@ module tb_mt_payload_buffer;
     step = auto_step({name, ", length that disagrees"}, 2, 1'b1, 1'b1);
     step.flip = FLIP_LENGTH;
     step.flip_bit = 0;
+    script.push_back(step);
+
+    // Two cells and a third map bit set after the count was taken: count 2 and length 83 agree
+    step = auto_step({name, ", map bit set after the count"}, 2, 1'b1, 1'b1);
+    step.flip = FLIP_MAP_SET;
+    step.flip_bit = 0;
+    script.push_back(step);
+
+    // Three cells and the highest map bit cleared: count 3 and length 90 against a map of two
+    step = auto_step({name, ", map bit cleared after the count"}, 3, 1'b1, 1'b1);
+    step.flip = FLIP_MAP_CLEAR;
+    step.flip_bit = 2;
     script.push_back(step);
 
     // Seven cells (118 bits) chosen as three
@@ -1422,8 +1485,9 @@ module tb_mt_payload_buffer;
     $display(
         "    %0d one above, %0d records cut for disagreeing, %0d for length, %0d choices flipped,",
         seen_auto_above, seen_auto_disagree, seen_auto_long, seen_auto_choice_flip);
-    $display("    %0d record bits set above the length, %0d frames in mode 7",
-             seen_auto_above_flip, seen_auto_b);
+    $display("    %0d record bits set above the length, %0d map bits set and %0d cleared,",
+             seen_auto_above_flip, seen_auto_map_set, seen_auto_map_clear);
+    $display("    %0d frames in mode 7", seen_auto_b);
     $display(
         "  write row upsets %0d, reported %0d, frames with a spoilable record %0d, spoiled %0d",
         row_flips, row_flips_reported, row_flip_frames, row_flip_frames_spoiled);
@@ -1455,12 +1519,13 @@ module tb_mt_payload_buffer;
       fail("a case of the selector upsets was not met");
     if (seen_auto_record < 100 || seen_auto_latents < 100 || seen_auto_limit == 0 ||
         seen_auto_above == 0 || seen_auto_disagree == 0 || seen_auto_long == 0 ||
-        seen_auto_choice_flip == 0 || seen_auto_above_flip == 0 || seen_auto_b == 0)
+        seen_auto_choice_flip == 0 || seen_auto_above_flip == 0 || seen_auto_map_set < 4 ||
+        seen_auto_map_clear < 4 || seen_auto_b == 0)
       fail("a case of the automatic modes was not met");
     if (row_flips_writing[0] == 0 || row_flips_writing[1] == 0 || row_flips_writing[2] == 0)
       fail("a write row upset in one of the first three write slots was not met");
     if (row_flips_queued < 20) fail("too few write row upsets with older records queued");
-    if (hand_planned != 2 * 27 + 2 * 14 || hand_expected != hand_planned ||
+    if (hand_planned != 2 * 27 + 2 * 16 || hand_expected != hand_planned ||
         hand_checked != hand_expected)
       fail($sformatf("%0d of %0d directed frames checked", hand_checked, hand_expected));
     if (measured_crossings < MEASURED_TOKENS * 9 / 10)
