@@ -652,11 +652,12 @@ record cut to its room. For example, with 300 bits free, a record of 23 cells
 flagged because 69 + 7 x 55 is not 230. With 200 bits free and no upset the
 free space allows 18 cells, so the record is cut to 18 and flagged.
 
-The check sees the map only through the count that the selector took from it
-at 58. A flip in the map bits of the selector's record register after that
-edge, while the buffer reads it at 59 to 61, is not seen: the record keeps its
-count, and it leaves unflagged with a map one cell off or with the map and the
-codes out of pair.
+In threshold-sum mode the check sees the map only through the count that the
+selector took from it at 58. A flip in the map bits of the selector's record
+register after that edge, while the buffer reads it at 59 to 61, is not seen:
+the record keeps its count, and it leaves unflagged with a map one cell off or
+with the map and the codes out of pair. Modes 6 and 7 count the map again
+(below).
 
 The count that mt_record_cut writes into the record is the cut itself, and it
 clears the map past that many cells and the codes from that slot up, so the
@@ -687,8 +688,9 @@ Four things are formed at 59, all from the record's registers and the buffer
 group:
 
 * the choice, record_cells <= cfg_buf_auto_max_cells, a 6-bit compare;
-* the checks, the same count and length compare as in threshold-sum mode
-  (disagree) and record_length > cfg_buf_payload_cap;
+* the checks, the count and length compare of threshold-sum mode, a compare
+  of the count field with the map's own population count, and
+  record_length > cfg_buf_payload_cap;
 * a mask of the bits below record_length, from the same kind of thermometer
   as the take mask;
 * the payload select between the masked record and its header alone (crossing
@@ -709,9 +711,30 @@ gives a record of 83 bits, buf_record high and buf_record_cut low. If a flip
 raises its count to 6, the length of 83 no longer agrees with 69 + 7 x 6, and
 the frame carries the 69-bit header with bit 18 set and buf_record_cut high.
 
-The list of record starts lives in mt_record_bounds and the cut of a record in
-mt_record_cut, both below the buffer. Control state is triplicated, each
-register an mt_tmr_reg. Widths are at the defaults.
+The map count is there for a flip that the selector cannot see. The selector
+writes the population count of its map into the record on the same edge as
+the map, so a map bit flipped in its record register after that edge leaves
+the count field and the length in agreement. In the example above, a flip
+that sets a third map bit keeps count 2 and length 83, while the map now holds
+three cells. We therefore count the record's 48 map bits again at 59, in
+mt_population_count, and the frame again carries the header alone with
+buf_record_cut high.
+
+The count has to fit into the cycle beside the mask and the 407-bit select, so
+it is never resolved into a binary number. mt_population_count reduces the map
+by columns, each level of full adders turning three bits of a column into one
+there and one in the next column up, and delivers a save and a carry row after
+seven levels (a tree of whole rows would take nine). The count field c equals
+save + carry exactly when, for every bit i, c ^ save ^ carry has bit i equal to
+bit i - 1 of (save & carry) | ((save | carry) & ~c), with bit 0 compared
+against 0. That takes a few gate levels and a 6-bit OR, with no carry chain.
+Both rows wrap at 64, which is harmless because the map holds at most 48
+cells.
+
+The list of record starts lives in mt_record_bounds, the cut of a record in
+mt_record_cut and the map count of modes 6 and 7 in mt_population_count, all
+below the buffer. Control state is triplicated, each register an mt_tmr_reg.
+Widths are at the defaults.
 
 =================== ===== =====================================================
 Register            Width Content
