@@ -38,7 +38,7 @@ SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
 	auto_disagree_uncut auto_cut_unflagged
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := encoder_accuracy_b top_auto_upset_map_134
+KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues
