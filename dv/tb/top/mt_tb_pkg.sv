@@ -9,6 +9,13 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_FLAGS = 1 << `MT_FIELD_FLAGS;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
+  localparam bit [`MT_FIELDS-1:0] FIELD_CRC = 1 << `MT_FIELD_CRC;
+
+  // Frame CRC of the interface specification, kept apart from the shared defines
+  localparam int CRC_BITS = 16;
+  localparam bit [CRC_BITS-1:0] CRC_POLY = 16'h1021;
+  localparam bit [CRC_BITS-1:0] CRC_START = 16'hFFFF;
+  localparam int CRC_ALIGN = 16;
 
   // Modes that the random mode walks commit, bit m for mode m
   localparam bit [7:0] MODES_COMMITTED = 8'b1111_1111;
@@ -46,6 +53,42 @@ package mt_tb_pkg;
   // Longest record that the choice may send under a limit of cells
   function automatic int record_width(int cells);
     return `MT_REC_EMPTY_W + `MT_ECODE_W * cells;
+  endfunction
+
+  // Bitwise CRC of the enabled links, link links - 1 first and each word from
+  // bit 31 down, with the 16 bits of the field at start read as 0
+  function automatic bit [CRC_BITS-1:0] frame_crc(bit [FRAME_BITS-1:0] frame, int links, int start);
+    bit [CRC_BITS-1:0] crc;
+    bit                feedback;
+    crc = CRC_START;
+    for (int b = `MT_LINK_W * links - 1; b >= 0; b--) begin
+      feedback = crc[CRC_BITS-1] ^ ((b >= start && b < start + CRC_BITS) ? 1'b0 : frame[b]);
+      crc = {crc[CRC_BITS-2:0], 1'b0} ^ (feedback ? CRC_POLY : '0);
+    end
+    return crc;
+  endfunction
+
+  // The field's bits as the frame carries them
+  function automatic bit [CRC_BITS-1:0] crc_field(bit [FRAME_BITS-1:0] frame, int start);
+    return frame[start+:CRC_BITS];
+  endfunction
+
+  // The worked frame and the two start values that the specification gives.
+  // Returns an empty string when frame_crc agrees with all three.
+  function automatic string crc_self_test();
+    bit [FRAME_BITS-1:0] frame;
+    frame = '0;
+    frame[31:0] = 32'hF820_64A5;
+    frame[63:32] = 32'h0000_7E49;
+    if (frame_crc(frame, 2, 48) != 16'hF3FC)
+      return $sformatf("worked frame gives %04h, not F3FC", frame_crc(frame, 2, 48));
+    frame[63:48] = 16'hF3FC;
+    if (frame_crc(frame, 2, 48) != 16'hF3FC) return "worked frame depends on its own CRC bits";
+    frame = '0;
+    if (frame_crc(frame, 1, 0) != 16'h84C0) return $sformatf("one zero link gives %04h, not 84C0", frame_crc(frame, 1, 0));
+    if (frame_crc(frame, 13, 0) != 16'h4685)
+      return $sformatf("13 zero links give %04h, not 4685", frame_crc(frame, 13, 0));
+    return "";
   endfunction
 
   // Every stimulus stream draws from a generator of its own, seeded from the
@@ -135,6 +178,7 @@ package mt_tb_pkg;
       field_start[`MT_FIELD_SUM]     = `MT_RST_START_SUM;
       field_start[`MT_FIELD_POINTER] = `MT_RST_START_POINTER;
       field_start[`MT_FIELD_PAYLOAD] = `MT_RST_START_PAYLOAD;
+      field_start[`MT_FIELD_CRC]     = `MT_RST_START_CRC;
       for (int k = 0; k < `MT_FIELDS; k++) field_enable[k] = `MT_RST_FIELD_ENABLE >> k;
       foreach (gain[i]) gain[i] = `MT_RST_GAIN;
       foreach (threshold[i]) threshold[i] = `MT_RST_THRESH;
@@ -179,8 +223,38 @@ package mt_tb_pkg;
         `MT_FIELD_FLAGS:   return `MT_FLAGS_W;
         `MT_FIELD_SUM:     return `MT_SCODE_W;
         `MT_FIELD_POINTER: return `MT_POINTER_W;
+        `MT_FIELD_CRC:     return CRC_BITS;
         default:           return payload_cap;
       endcase
+    endfunction
+
+    function int field_end(int kind);
+      return field_start[kind] + field_width(kind);
+    endfunction
+
+    // CHECK_STATUS that the table check gives for this shadow in a build of
+    // max_links links
+    function bit [7:0] check_status(int max_links);
+      bit [7:0] status;
+      status = 8'h00;
+      if (!(latent_width inside {[`MT_LW_MIN : `MT_LW_MAX]}) || !(bc_n inside {[`MT_BC_N_MIN : `MT_BC_N_MAX]}) ||
+          !(out_links inside {[1 : max_links]}) || !(lock_n inside {[1 : 7]}) || !(loss_n inside {[2 : 7]}) ||
+          (is_automatic(mode) && auto_max_cells > `MT_CELLS))
+        status[`MT_CHECK_SETTING] = 1'b1;
+      for (int a = 0; a < `MT_FIELDS; a++) begin
+        if (!field_enable[a]) continue;
+        if (field_end(a) > `MT_LINK_W * out_links) status[`MT_CHECK_OUTSIDE] = 1'b1;
+        for (int b = a + 1; b < `MT_FIELDS; b++)
+          if (field_enable[b] && field_start[a] < field_end(b) && field_start[b] < field_end(a))
+            status[`MT_CHECK_OVERLAP] = 1'b1;
+      end
+      if (!field_enable[`MT_FIELD_PAYLOAD] || (mode != `MT_MODE_THRESHOLD && payload_width(mode) > payload_cap) ||
+          (mode == `MT_MODE_THRESHOLD && (!field_enable[`MT_FIELD_POINTER] || payload_cap < `MT_REC_EMPTY_W)) ||
+          (sends_latents(mode) && !field_enable[`MT_FIELD_MODE]) ||
+          (is_automatic(mode) && (!field_enable[`MT_FIELD_FLAGS] || record_width(auto_max_cells) > payload_cap)))
+        status[`MT_CHECK_PAYLOAD] = 1'b1;
+      if (field_enable[`MT_FIELD_CRC] && field_start[`MT_FIELD_CRC] % CRC_ALIGN != 0) status[`MT_CHECK_CRC_START] = 1'b1;
+      return status;
     endfunction
 
     // Encoder weights, gains, shifts and scales
@@ -239,13 +313,20 @@ package mt_tb_pkg;
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       // The table check requires the mode field in both encoder modes
       field_enable[`MT_FIELD_MODE] = 1'b1;
+      field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
 
       lw = rng.range(`MT_LW_MIN, `MT_LW_MAX);
       forever begin
         payload_cap = `MT_LATENTS * lw + (rng.chance(50) ? 0 : rng.range(1, 24));
         total = 0;
         for (int k = 0; k < `MT_FIELDS; k++) if (field_enable[k]) total += field_width(k);
-        if (total <= 32 * max_links || lw == `MT_LW_MIN) break;
+        if (total <= 32 * max_links) break;
+        if (lw == `MT_LW_MIN) begin
+          if (keep[`MT_FIELD_CRC] || !field_enable[`MT_FIELD_CRC]) break;
+          field_enable[`MT_FIELD_CRC] = 1'b0;
+          total -= CRC_BITS;
+          break;
+        end
         lw--;
       end
       latent_width = lw;
@@ -258,13 +339,9 @@ package mt_tb_pkg;
     function void place_fields(tb_rng rng, int max_links, int total);
       int order [$];
       int min_links;
-      int slack;
-      int position;
-      int gap;
 
       min_links = (total + 31) / 32;
       out_links = rng.range(min_links, (min_links < max_links) ? min_links + 1 : max_links);
-      slack = 32 * out_links - total;
 
       for (int k = 0; k < `MT_FIELDS; k++) begin
         if (field_enable[k]) order.push_back(k);
@@ -278,14 +355,79 @@ package mt_tb_pkg;
         order[i] = order[j];
         order[j] = held;
       end
-      position = 0;
+      if (!lay_out(rng, order, out_links, 40, 12, 1'b0, 1'b0))
+        $fatal(1, "%0d bits of fields do not fit %0d links", total, out_links);
+    endfunction
+
+    // Starts of the enabled fields in the order given over links links. Each
+    // gap before a field is drawn with gap_percent chance, up to gap_most bits
+    // (no limit when negative). With pin_first the first field starts at bit 0,
+    // with pin_last the last one ends on the last bit. An enabled CRC field
+    // is moved in the order where its half word cannot be reached, and lands
+    // on a half word drawn from those the other fields leave free. Returns 0
+    // when the fields do not fit.
+    function bit lay_out(tb_rng rng, ref int order [$], input int links, input int gap_percent,
+                         input int gap_most, input bit pin_first, input bit pin_last);
+      int total;
+      int slack;
+      int crc_index;
+      int prefix;
+      int crc_at;
+      int budget;
+      int position;
+      int gap;
+      int tries [$];
+
+      total = 0;
+      crc_index = -1;
       foreach (order[i]) begin
-        gap = (slack > 0 && rng.chance(40)) ? rng.range(0, (slack < 12) ? slack : 12) : 0;
+        total += field_width(order[i]);
+        if (order[i] == `MT_FIELD_CRC) crc_index = i;
+      end
+      slack = `MT_LINK_W * links - total;
+      if (slack < 0) return 1'b0;
+
+      // a half word within reach of the CRC field
+      crc_at = -1;
+      if (crc_index >= 0) begin
+        prefix = 0;
+        for (int i = 0; i < crc_index; i++) prefix += field_width(order[i]);
+        if (crc_gap(prefix) > slack) begin
+          for (int i = (pin_first ? 1 : 0); i < order.size() - (pin_last ? 1 : 0); i++)
+            if (i != crc_index) tries.insert(rng.range(0, tries.size()), i);
+          foreach (tries[t]) begin
+            order.delete(crc_index);
+            order.insert(tries[t], `MT_FIELD_CRC);
+            crc_index = tries[t];
+            prefix = 0;
+            for (int i = 0; i < crc_index; i++) prefix += field_width(order[i]);
+            if (crc_gap(prefix) <= slack) break;
+          end
+          if (crc_gap(prefix) > slack) return 1'b0;
+        end
+        if (pin_first && crc_index == 0) crc_at = 0;
+        else if (pin_last && crc_index == order.size() - 1) crc_at = prefix + slack;
+        else crc_at = CRC_ALIGN * rng.range((prefix + crc_gap(prefix)) / CRC_ALIGN, (prefix + slack) / CRC_ALIGN);
+      end
+
+      position = 0;
+      budget = (crc_index >= 0) ? crc_at - prefix : slack;
+      foreach (order[i]) begin
+        if (i == crc_index + 1 && crc_index >= 0) budget = slack - (crc_at - prefix);
+        gap = (budget > 0 && rng.chance(gap_percent)) ? rng.range(0, (gap_most >= 0 && budget > gap_most) ? gap_most : budget) : 0;
+        if (i == 0 && pin_first) gap = 0;
+        if (i == crc_index || (i == order.size() - 1 && pin_last)) gap = budget;
         position += gap;
-        slack -= gap;
+        budget -= gap;
         field_start[order[i]] = position;
         position += field_width(order[i]);
       end
+      return 1'b1;
+    endfunction
+
+    // Bits from position to the next half word
+    static function int crc_gap(int position);
+      return (CRC_ALIGN - position % CRC_ALIGN) % CRC_ALIGN;
     endfunction
 
     function int payload_width(int for_mode);
@@ -318,6 +460,7 @@ package mt_tb_pkg;
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
       if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
       if (sends_latents(new_mode)) field_enable[`MT_FIELD_MODE] = 1'b1;
       if (is_automatic(new_mode)) field_enable[`MT_FIELD_FLAGS] = 1'b1;
@@ -330,8 +473,8 @@ package mt_tb_pkg;
         total -= payload_cap - width;
         payload_cap = width;
       end
-      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
-        if (field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) &&
+      for (int k = 0; k < `MT_FIELDS; k++)
+        if (k != `MT_FIELD_PAYLOAD && field_enable[k] && !keep[k] && !(new_mode == `MT_MODE_THRESHOLD && k == `MT_FIELD_POINTER) &&
             !(sends_latents(new_mode) && k == `MT_FIELD_MODE) && !(is_automatic(new_mode) && k == `MT_FIELD_FLAGS))
           spare.push_back(k);
       while (total > 32 * max_links && spare.size() > 0) begin
@@ -387,8 +530,9 @@ package mt_tb_pkg;
       int index;
       value = 8'h00;
       used  = 8'hFF;
-      if (address >= `MT_REG_FIELD_BASE && address < `MT_REG_PAYLOAD_CAP) begin
-        index = (address - `MT_REG_FIELD_BASE) / 2;
+      if ((address >= `MT_REG_FIELD_BASE && address < `MT_REG_PAYLOAD_CAP) ||
+          address == `MT_REG_CRC_FIELD || address == `MT_REG_CRC_FIELD + 1) begin
+        index = (address >= `MT_REG_CRC_FIELD) ? `MT_FIELD_CRC : (address - `MT_REG_FIELD_BASE) / 2;
         if (address % 2 == 0) begin
           value = 8'(field_start[index]);
         end else begin
