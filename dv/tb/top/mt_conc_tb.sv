@@ -234,6 +234,122 @@ module mt_conc_tb #(
     end
   endfunction
 
+  // Back-end CRC monitor. It reads the frames as the link carries them, with
+  // its own CRC and the table that the tests committed. A test learns the
+  // table of a commit's first frame only after that frame has left, so every
+  // frame waits CRC_LAG cycles before its check.
+  localparam longint CRC_LAG = 200 * SLOT;
+
+  longint              crc_table_from[$];
+  mt_tb_config         crc_table_of[$];
+  longint              crc_wait_at[$];
+  bit [FRAME_BITS-1:0] crc_wait_frame[$];
+  longint              crc_checked_until = -1;
+
+  // Frames that a test spoils after the CRC stage, by cycle: their CRC must fail
+  bit                  crc_spoiled[longint];
+
+  // Counts of the frames checked: by OUT_LINKS and half word, by start, by
+  // MODE, and the record frames of modes 6 and 7
+  int                  crc_frames = 0;
+  int                  crc_frames_low = 0;
+  int                  crc_frames_high = 0;
+  int                  crc_frames_by[15][2];
+  int                  crc_frames_at[int];
+  int                  crc_frames_in_mode[8];
+  int                  crc_record_frames[8];
+  int                  crc_training_frames = 0;
+  int                  crc_disabled_frames = 0;
+  int                  crc_masked_frames = 0;
+  int                  crc_spoiled_frames = 0;
+
+  // The frames from cycle `from` on are formed under `layout`. A later entry
+  // that starts at or after `from` is dropped, since a reset or a new commit
+  // has taken its place.
+  function automatic void crc_table(longint from, mt_tb_config layout);
+    mt_tb_config copy;
+    if (from <= crc_checked_until)
+      $fatal(1, "table of the frames from cycle %0d given after the frame of cycle %0d was checked", from,
+             crc_checked_until);
+    while (crc_table_from.size() > 0 && crc_table_from[$] >= from) begin
+      void'(crc_table_from.pop_back());
+      void'(crc_table_of.pop_back());
+    end
+    copy = new();
+    copy.copy_from(layout);
+    crc_table_from.push_back(from);
+    crc_table_of.push_back(copy);
+  endfunction
+
+  function automatic void crc_check(longint at, bit [FRAME_BITS-1:0] frame);
+    mt_tb_config        layout;
+    bit                 training;
+    int                 start;
+    bit [CRC_BITS-1:0]  expected;
+    bit [CRC_BITS-1:0]  carried;
+    bit                 spoiled;
+    crc_checked_until = at;
+    while (crc_table_from.size() > 1 && crc_table_from[1] <= at) begin
+      void'(crc_table_from.pop_front());
+      void'(crc_table_of.pop_front());
+    end
+    layout = crc_table_of[0];
+    spoiled = crc_spoiled.exists(at);
+    crc_spoiled.delete(at);
+    if (scoreboard_mask.exists(at) && !spoiled) begin
+      crc_masked_frames++;
+      return;
+    end
+
+    // Every enabled link of a training frame holds TRAIN_WORD, CRC bits included
+    training = 1'b1;
+    for (int k = 0; k < layout.out_links; k++) if (frame[32*k+:32] != layout.train_word) training = 1'b0;
+    if (training && !spoiled) begin
+      crc_training_frames++;
+      return;
+    end
+    if (!layout.field_enable[`MT_FIELD_CRC]) begin
+      crc_disabled_frames++;
+      if (spoiled) tb_log.error($sformatf("frame at cycle %0d is planned spoiled, but its table has no CRC", at));
+      return;
+    end
+
+    start = layout.field_start[`MT_FIELD_CRC];
+    expected = frame_crc(frame, layout.out_links, start);
+    carried = crc_field(frame, start);
+    if (spoiled) begin
+      crc_spoiled_frames++;
+      if (carried == expected)
+        tb_log.error($sformatf("frame at cycle %0d was spoiled after its CRC was formed, but its CRC %04h still holds",
+                               at, carried));
+      return;
+    end
+    crc_frames++;
+    if (start % `MT_LINK_W == 0) crc_frames_low++;
+    else crc_frames_high++;
+    crc_frames_by[layout.out_links][(start % `MT_LINK_W) / CRC_ALIGN]++;
+    crc_frames_at[start] = crc_frames_at.exists(start) ? crc_frames_at[start] + 1 : 1;
+    crc_frames_in_mode[layout.mode]++;
+    if (is_automatic(layout.mode) && layout.field_enable[`MT_FIELD_MODE] &&
+        layout.field_value(frame, `MT_FIELD_MODE) == `MT_FRAME_MODE_RECORD)
+      crc_record_frames[layout.mode]++;
+    if (carried != expected)
+      tb_log.error($sformatf("frame CRC at cycle %0d (crossing %0d): the field at bit %0d of %0d links holds %04h, the frame gives %04h",
+                             at, u_source.crossing_at(at - L), start, layout.out_links, carried, expected));
+  endfunction
+
+  // Frames still waiting at the end of the run, and the monitor's counts
+  function automatic void crc_finish();
+    longint at;
+    while (crc_wait_at.size() > 0) begin
+      crc_check(crc_wait_at.pop_front(), crc_wait_frame.pop_front());
+    end
+    if (crc_spoiled.first(at)) tb_log.error($sformatf("planned spoiled frame at cycle %0d never came", at));
+    $display("frame CRC: %0d data frames checked (%0d in a low half word, %0d in a high one), %0d training frames, %0d with the field disabled, %0d spoiled as planned, %0d left to the test",
+             crc_frames, crc_frames_low, crc_frames_high, crc_training_frames, crc_disabled_frames, crc_spoiled_frames,
+             crc_masked_frames);
+  endfunction
+
   // Scoreboard: every cycle of pass B. The outputs are left unchecked from the
   // cycle rst_n falls in to the last cycle of the synchronizer's release,
   // since the specification gives no output values for that time.
@@ -249,7 +365,15 @@ module mt_conc_tb #(
       in_reset = cycle >= reset_from && cycle <= reset_to + 1;
       if (scoreboard_mask.exists(cycle)) frame = (frame & ~scoreboard_mask[cycle]) | scoreboard_fill[cycle];
       tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), in_reset);
-      if (m_link_strobe === 1'b1 && !in_reset) direct_checks(frame);
+      if (m_link_strobe === 1'b1 && !in_reset) begin
+        direct_checks(frame);
+        frame = '0;
+        frame[MAX_LINKS*32-1:0] = m_link_data;
+        crc_wait_at.push_back(cycle);
+        crc_wait_frame.push_back(frame);
+      end
+      while (crc_wait_at.size() > 0 && crc_wait_at[0] + CRC_LAG <= cycle)
+        crc_check(crc_wait_at.pop_front(), crc_wait_frame.pop_front());
     end
   end
 
@@ -312,6 +436,12 @@ module mt_conc_tb #(
     rng = new(seed, 1);
     shadow = new();
     active = new();
+    crc_table(0, active);
+    begin
+      string problem;
+      problem = crc_self_test();
+      if (problem != "") $fatal(1, "frame CRC of the testbench: %s", problem);
+    end
     latency_reset();
     i2c_addr = 3'(rng.range(0, 7));
     u_source.init(seed);

@@ -116,11 +116,29 @@
         $fatal(1, "commit to crossing %0d armed too late", target);
     endtask
 
+    // The active copy from the frame at cycle `from` on, for the tests' own
+    // checks and for the CRC monitor
+    function void activate(longint from, mt_tb_config layout);
+      bit [7:0] status;
+      status = layout.check_status(MAX_LINKS);
+      if (status != 8'h00)
+        tb_log.error($sformatf("the table taken as active from cycle %0d fails the table check (CHECK_STATUS %02h)",
+                               from, status));
+      active.copy_from(layout);
+      crc_table(from, layout);
+    endfunction
+
+    // Every active setting back at reset from a block reset at cycle `from` on
+    function void reset_active(longint from);
+      active.set_reset();
+      crc_table(from, active);
+    endfunction
+
     task commit_and_wait(bit applies = 1'b1, int ahead = 400);
       longint target_period;
       commit(ahead, target_period);
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-      if (applies) active.copy_from(shadow);
+      if (applies) activate(u_source.phase0_of(target_period) + L, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
 
@@ -186,6 +204,7 @@
       wait_periods(8);
       last = cycle;
       @(posedge clk);
+      if (WITH_DUT != 0) crc_finish();
       tb_log.finish(last);
       if (tb_log.errors == 0) begin
         $display("TB RESULT PASS test %s seed %0d: %0d records, %0d frames and %0d reads checked", test_name, seed,
@@ -308,7 +327,7 @@
       if (mode_watched) plan_mode(switch_at, next);
       if (sum_from >= 0 && sum_until > switch_at) sum_until = switch_at;
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       if (sum_from >= 0 && sum_until == switch_at) begin
         sum_from  = cycle;
         sum_until = 64'h7FFF_FFFF_FFFF;
@@ -683,7 +702,7 @@
       u_source.fcmd_plan[reset_period] = `MT_FCMD_CROSSING_RESET;
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       wait_cycle(u_source.phase0_of(reset_period + target) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(reset_period + target) + L, shadow);
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
     endtask
@@ -833,7 +852,7 @@
       wait_cycle(u_source.phase0_of(first_period) + L + SLOT);
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       wait_cycle(u_source.phase0_of(second_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(second_period) + L, shadow);
       read_regs(`MT_REG_COMMIT_STATUS, 1);
 
       // arm and cancel together act as a cancel, and a cancel of nothing does nothing
@@ -866,7 +885,7 @@
       next.header = rng.next();
       write_reg(`MT_REG_HEADER, next.header, window + rng.range(8, 45) - 6);
       wait_cycle(window + L + SLOT);
-      active.copy_from(shadow);
+      activate(window + L, shadow);
       shadow.copy_from(next);
       read_regs(`MT_REG_HEADER, 1);
       read_regs(`MT_REG_COMMIT_STATUS, 1);
@@ -881,7 +900,7 @@
       read_regs(`MT_REG_COMMIT_STATUS, 1, taken - 6 - u_i2c.read_ack_delay());
       if (u_i2c.read_cycle + 6 != taken) $fatal(1, "status read taken in cycle %0d, not %0d", u_i2c.read_cycle + 6, taken);
       wait_cycle(window + L + SLOT);
-      active.copy_from(shadow);
+      activate(window + L, shadow);
 
       // a cancel written inside the window waits for its end and finds nothing armed
       next.draw_frame_words(rng);
@@ -891,7 +910,7 @@
       window = u_source.phase0_of(target_period);
       write_reg(`MT_REG_COMMIT_CTRL, 8'h01 << `MT_COMMIT_CANCEL, window + rng.range(8, 45) - 6);
       wait_cycle(window + L + SLOT);
-      active.copy_from(shadow);
+      activate(window + L, shadow);
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       wait_periods(40);
     endtask
@@ -1007,7 +1026,7 @@
       commit(400, target_period);
       u_source.fcmd_plan[target_period] = `MT_FCMD_OUT_LINK_RESET;
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(target_period) + L, shadow);
       wait_periods(20);
 
       // no training frames with TRAIN_COUNT 0
@@ -1076,7 +1095,7 @@
 
       // the block works again after a new configuration
       shadow.set_reset();
-      active.set_reset();
+      reset_active(reset_from);
       next = new();
       next.draw(rng, MAX_LINKS, '0);
       write_settings(next);
@@ -1197,7 +1216,7 @@
       if (discard) watch.plan_resync(switch_at);
       if (mode_watched) plan_mode(switch_at, next);
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
 
@@ -1514,7 +1533,7 @@
       watch.plan_check(data_at + SLOT, 1'b0, 1'b0);
       watch.plan_resync(data_at);
       wait_cycle(data_at + 2 * SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
       wait_periods(rng.range(20, 40));
     endtask

@@ -357,7 +357,7 @@
       if (reset_on_target) plan_training_auto(target_period, next.train_count);
       if (sum_from >= 0 && sum_until > switch_at) sum_until = switch_at;
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       active_limit = limit;
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
       read_regs(`MT_REG_AUTO_MAX_CELLS, 1);
@@ -888,7 +888,7 @@
       for (longint n = target_period - 8; n < target_period + 8; n += 4) plan_selected(n, 4, draw_mask(limit + 1));
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       wait_cycle(u_source.phase0_of(target_period + 8) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(target_period) + L, shadow);
       active_limit = wider;
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       read_regs(`MT_REG_OFF_WRAP_COUNT, 1);

@@ -271,7 +271,7 @@
       watch.plan_table(switch_at, next);
       walk_topology_b = is_topology_b(autos[0]);
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
       start_mode_watch();
       wait_periods(60);
@@ -365,7 +365,7 @@
                next.payload_cap, limits[0], limits[1], limits[2], limits[3], autos[1]);
       auto_limit_step(target_period, autos[0], 0, limits[0], last);
       wait_cycle(frame_cycle(target_period) + SLOT);
-      active.copy_from(shadow);
+      activate(frame_cycle(target_period), shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
       start_mode_watch();
       wait_cycle(frame_cycle(last) + 1);
@@ -387,7 +387,7 @@
           if (mode_watched) plan_mode(frame_cycle(target_period), next);
           auto_limit_step(target_period, next.mode, old_limit, limits[i], last);
           wait_cycle(frame_cycle(target_period) + SLOT);
-          active.copy_from(shadow);
+          activate(frame_cycle(target_period), shadow);
           read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
           wait_cycle(frame_cycle(last) + 1);
           check_limit_step(target_period, last, what);
@@ -641,7 +641,7 @@
         repeat (AUTO_UPSET_GAP) plan_occupancy(draw_cells(occupancy_near(limit)), autos[a], limit);
         arm_auto_upsets(first);
         wait_cycle(frame_cycle(target_period) + SLOT);
-        active.copy_from(shadow);
+        activate(frame_cycle(target_period), shadow);
         read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
         if (a == 0) start_mode_watch();
         wait_cycle(frame_cycle(planned_period - 1) + 1);

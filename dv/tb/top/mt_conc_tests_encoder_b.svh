@@ -222,7 +222,7 @@
       wait_cycle(u_source.phase0_of(target_period + around + 1));
       u_source.cells.kind = CELLS_SHOWER;
       wait_cycle(switch_at + around * SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
 

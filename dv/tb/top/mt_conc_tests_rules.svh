@@ -190,7 +190,7 @@
       wait_cycle(u_source.phase0_of(second_period) + L + SLOT);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_ARMED, "after the rewritten target passed");
       wait_cycle(u_source.phase0_of(first_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(first_period) + L, shadow);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "after the armed target");
       wait_periods(20);
 
@@ -210,7 +210,7 @@
       arm(0);
       if (cycle + 4 * SLOT > u_source.phase0_of(reset_period)) $fatal(1, "commit to crossing 0 armed too late");
       wait_cycle(u_source.phase0_of(reset_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(reset_period) + L, shadow);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "target 0 by a crossing reset");
       read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
 
@@ -279,7 +279,7 @@
       u_source.fcmd_plan[period+1] = `MT_FCMD_CROSSING_RESET;
       reset_block(release_at - rng.range(3, 40), release_at);
       shadow.set_reset();
-      active.set_reset();
+      reset_active(reset_from);
       wait_periods(20);
       read_expect(`MT_REG_OFF_WRAP_COUNT, 8'd0, "crossing reset on the first token after reset");
       read_expect(`MT_REG_ORBIT_COUNT, 8'd0, "orbit counter after the first token");
@@ -320,7 +320,7 @@
       arm(target);
       if (cycle + 4 * SLOT > u_source.phase0_of(target_period)) $fatal(1, "commit to crossing %0d armed too late", target);
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(target_period) + L, shadow);
       wait_cycle(u_source.phase0_of(reset_period + 255) + L + 3 * SLOT);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "commit inside training");
 
@@ -454,7 +454,7 @@
       arm(CROSSINGS - 1);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_ARMED, "armed for crossing 3563");
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(target_period) + L, shadow);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "commit on crossing 3563");
       wait_periods(u_source.fe_delay + 40);
       read_expect(`MT_REG_TAG_MISMATCH_COUNT, 8'd0, $sformatf("tags across the wrap, TAG_OFFSET %0d", u_source.fe_delay));
@@ -529,7 +529,7 @@
       u_source.extra_phase_plan[period] = rng.range(1, 12);
       reset_block(release_at - rng.range(3, 40), release_at);
       shadow.set_reset();
-      active.set_reset();
+      reset_active(reset_from);
       wait_periods(20);
       read_expect(`MT_REG_STROBE_ERR_COUNT, 8'd1, "second strobe in the locking slot after a reset");
       read_regs(`MT_REG_TIME_STATUS, 1);
@@ -571,7 +571,7 @@
       watch.plan_check(u_source.phase0_of(lock_period + 1) + L, 1'b0, 1'b0);
       reset_block(u_source.phase0_of(period + 1) + L + rng.range(1, SLOT), release_at);
       shadow.set_reset();
-      active.set_reset();
+      reset_active(reset_from);
       wait_periods(20);
       read_regs(`MT_REG_COMMIT_STATUS, 2);
 
@@ -624,7 +624,7 @@
       again = u_source.period_next() + 20;
       u_source.fcmd_plan[again] = `MT_FCMD_CROSSING_RESET;
       wait_cycle(u_source.phase0_of(again + target) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(again + target) + L, shadow);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_DONE, "commit on the target reached again");
       wait_periods(20);
     endtask

@@ -392,11 +392,12 @@
 
     // Commits
 
-    task soak_applied(mt_tb_config next);
+    task soak_applied(mt_tb_config next, longint target_period);
       if (is_automatic(next.mode)) soak_count($sformatf("commits applied in mode %0d", next.mode));
+      if (next.field_enable[`MT_FIELD_CRC]) soak_count("commits applied with the frame CRC");
       if (next.tag_offset != 0 && soak_active_tag == 0) soak_tag_wrong_since = cycle;
       soak_active_tag = next.tag_offset;
-      active.copy_from(next);
+      activate(u_source.phase0_of(target_period) + L, next);
     endtask
 
     // A shadow write presented inside the window of the target at window
@@ -514,9 +515,8 @@
           commit(rng.range(250, 500), second_period);
           if (cycle + 2 * SLOT > u_source.phase0_of(target_period)) $fatal(1, "second arm landed after the first target");
           if (rng.chance(50)) soak_disturb();
-          if (second_period > target_period) target_period = second_period;
-          wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-          soak_applied(next);
+          wait_cycle(u_source.phase0_of((second_period > target_period) ? second_period : target_period) + L + SLOT);
+          soak_applied(next, second_period);
           soak_count("commits replaced by a second arm");
         end
         SOAK_JUMPED: begin
@@ -536,7 +536,7 @@
           if (rng.chance(50)) soak_disturb();
           wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
           soak_link_changed_at = cycle;
-          soak_applied(next);
+          soak_applied(next, target_period);
           soak_count("commits delayed by a crossing reset");
         end
         default: begin
@@ -553,7 +553,7 @@
           if (rng.chance(40)) soak_disturb();
           if (rng.chance(35)) soak_write_in_window(u_source.phase0_of(target_period));
           wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
-          soak_applied(next);
+          soak_applied(next, target_period);
           soak_count("commits applied");
         end
       endcase
@@ -609,7 +609,7 @@
       release_at = u_source.phase0_of(u_source.period_next() + 8) - rng.range(0, 12);
       reset_block(release_at - rng.range(3, 60), release_at);
       shadow.set_reset();
-      active.set_reset();
+      reset_active(reset_from);
       soak_good.set_reset();
       soak_active_tag = 0;
       u_source.fcmd_plan[u_source.period_next()+4] = `MT_FCMD_CROSSING_RESET;

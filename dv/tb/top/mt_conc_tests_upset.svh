@@ -465,7 +465,7 @@
       end
 
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
     endtask
 
