@@ -66,11 +66,16 @@
     endtask
 
     // AUTO_MAX_CELLS goes with the field table only when it changes, so that
-    // the tests of the other modes keep their stimulus
+    // the tests of the other modes keep their stimulus. The CRC entry is
+    // written on its own for the same reason, and because the automatic mode
+    // tests keep AUTO_MAX_CELLS apart from the shadow copy.
     task write_settings(mt_tb_config next);
       write_block(next, `MT_REG_MODE, `MT_REG_TRAIN_WORD + 3);
       write_block(next, `MT_REG_FIELD_BASE, (next.auto_max_cells != shadow.auto_max_cells) ?
                   `MT_REG_AUTO_MAX_CELLS : `MT_REG_PAYLOAD_CAP + 1);
+      if (next.field_start[`MT_FIELD_CRC] != shadow.field_start[`MT_FIELD_CRC] ||
+          next.field_enable[`MT_FIELD_CRC] != shadow.field_enable[`MT_FIELD_CRC])
+        write_block(next, `MT_REG_CRC_FIELD, `MT_REG_CRC_FIELD + 1);
     endtask
 
     task write_config(mt_tb_config next, bit encoder = 1'b1);
@@ -84,7 +89,7 @@
     task read_back(int count);
       int first [5] = '{`MT_REG_MODE, `MT_REG_FIELD_BASE, `MT_REG_GAIN_BASE, `MT_REG_CONV_WEIGHT_BASE,
                         `MT_REG_DENSE_WEIGHT_BASE};
-      int size  [5] = '{20, 16, 96, 72, 160};
+      int size  [5] = '{20, 20, 96, 72, 160};
       int pick;
       repeat (count) begin
         pick = rng.range(0, 4);
@@ -746,7 +751,7 @@
       a = kinds[0];
       b = kinds[1];
       bad.field_start[a] = bad.field_start[b] + rng.range(0, bad.field_width(b) - 1);
-      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_CRC_FIELD + 1);
       shadow.copy_from(bad);
       read_regs(`MT_REG_CHECK_STATUS, 1);
       commit_and_wait(1'b0);
@@ -754,20 +759,20 @@
       // a field past the enabled links
       bad.copy_from(good);
       bad.field_start[`MT_FIELD_PAYLOAD] = 32 * bad.out_links - bad.payload_cap + rng.range(1, 8);
-      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_CRC_FIELD + 1);
       read_regs(`MT_REG_CHECK_STATUS, 1);
 
       // payload rule: capacity below the latents, then payload disabled
       bad.copy_from(good);
       bad.field_start[`MT_FIELD_PAYLOAD] = good.field_start[`MT_FIELD_PAYLOAD];
       bad.payload_cap = `MT_LATENTS * bad.latent_width - rng.range(1, 8);
-      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_CRC_FIELD + 1);
       read_regs(`MT_REG_CHECK_STATUS, 1);
       bad.copy_from(good);
       bad.field_enable[`MT_FIELD_PAYLOAD] = 1'b0;
-      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(bad, `MT_REG_FIELD_BASE, `MT_REG_CRC_FIELD + 1);
       read_regs(`MT_REG_CHECK_STATUS, 1);
-      write_block(good, `MT_REG_FIELD_BASE, `MT_REG_PAYLOAD_CAP + 1);
+      write_block(good, `MT_REG_FIELD_BASE, `MT_REG_CRC_FIELD + 1);
 
       // settings out of range, one at a time
       write_reg(`MT_REG_LATENT_WIDTH, rng.chance(50) ? 8'd2 : 8'(rng.range(10, 15)));
@@ -1685,12 +1690,11 @@
 
     // Enabled fields in a random order over exactly `links` links. The field
     // `first` starts at bit 0 and `last` ends on the last bit when given.
+    // Returns 0 when they do not fit, or when the CRC field finds no half
+    // word between first and last in this order.
     function bit spread_fields(mt_tb_config next, int links, int first = -1, int last = -1);
       int order [$];
       int total;
-      int slack;
-      int position;
-      int gap;
       next.out_links = links;
       total = 0;
       for (int k = 0; k < `MT_FIELDS; k++) begin
@@ -1704,18 +1708,7 @@
       if (total > 32 * links) return 1'b0;
       if (first >= 0) order.push_front(first);
       if (last >= 0) order.push_back(last);
-      slack = 32 * links - total;
-      position = 0;
-      foreach (order[i]) begin
-        gap = (slack > 0 && rng.chance(50)) ? rng.range(0, slack) : 0;
-        if (i == 0 && first >= 0) gap = 0;
-        if (i == order.size() - 1 && last >= 0) gap = slack;
-        position += gap;
-        slack -= gap;
-        next.field_start[order[i]] = position;
-        position += next.field_width(order[i]);
-      end
-      return 1'b1;
+      return next.lay_out(rng, order, links, 50, -1, first >= 0, last >= 0);
     endfunction
 
     // Showers, then random codes, so that every payload bit can toggle
@@ -1744,10 +1737,11 @@
       keep[`MT_FIELD_MODE] = 1'b1;
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) next.field_enable[k] = keep[k] || rng.chance(80);
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      next.field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
       next.payload_cap = `MT_LATENTS * width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (links_for(next) > MAX_LINKS) next.payload_cap = `MT_LATENTS * width;
-      for (int k = 0; k < `MT_FIELD_PAYLOAD && links_for(next) > MAX_LINKS; k++)
-        if (!keep[k]) next.field_enable[k] = 1'b0;
+      for (int k = 0; k < `MT_FIELDS && links_for(next) > MAX_LINKS; k++)
+        if (!keep[k] && k != `MT_FIELD_PAYLOAD) next.field_enable[k] = 1'b0;
       links = links_for(next);
       if (links > MAX_LINKS) return 1'b0;
       return spread_fields(next, rng.range(links, (links < MAX_LINKS) ? links + 1 : links));
@@ -1810,8 +1804,8 @@
       foreach (next.field_enable[k]) next.field_enable[k] = 1'b1;
       next.field_enable[`MT_FIELD_POINTER] = rng.chance(50);
       next.payload_cap = `MT_BC_PAIR_W * next.bc_n;
-      for (int k = 0; k < `MT_FIELD_PAYLOAD && links_for(next) > MAX_LINKS; k++)
-        if (k != `MT_FIELD_TAG && k != `MT_FIELD_MODE) next.field_enable[k] = 1'b0;
+      for (int k = 0; k < `MT_FIELDS && links_for(next) > MAX_LINKS; k++)
+        if (k != `MT_FIELD_TAG && k != `MT_FIELD_MODE && k != `MT_FIELD_PAYLOAD) next.field_enable[k] = 1'b0;
       if (!spread_fields(next, MAX_LINKS)) $fatal(1, "N = %0d does not fit %0d links", next.bc_n, MAX_LINKS);
       commit_table(next, 250);
       expect_committed($sformatf("BC_N %0d on %0d links", next.bc_n, MAX_LINKS));
@@ -1864,7 +1858,13 @@
         links = links_for(next);
         if (links > MAX_LINKS) $fatal(1, "every field does not fit %0d links", MAX_LINKS);
         links = rng.range(links, (links < MAX_LINKS) ? links + 1 : links);
-        void'(spread_fields(next, links, kinds[i], kinds[(i+1)%kinds.size()]));
+        // The CRC field between the two pinned fields may find no half word in
+        // one order of the others, so the order is drawn again, on one more
+        // link when the build has it.
+        for (int tries = 0; !spread_fields(next, links, kinds[i], kinds[(i+1)%kinds.size()]); tries++) begin
+          if (tries == 40 && links < MAX_LINKS) links++;
+          if (tries == 80) $fatal(1, "field table %0d does not fit %0d links", i, links);
+        end
         $display("field table %0d: kind %0d at bit 0, kind %0d ends at bit %0d", i, kinds[i],
                  kinds[(i+1)%kinds.size()], 32 * links - 1);
         commit_table(next, 250);

@@ -39,12 +39,13 @@
       next.field_enable[`MT_FIELD_MODE] = 1'b1;
       next.field_enable[`MT_FIELD_FLAGS] = 1'b1;
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      next.field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
       need = record_width(limit);
       if (need < `MT_LATENTS * width_min) need = `MT_LATENTS * width_min;
 
       fixed = 0;
-      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) begin
-        if (!next.field_enable[k]) continue;
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (!next.field_enable[k] || k == `MT_FIELD_PAYLOAD) continue;
         fixed += next.field_width(k);
         if (!keep[k] && k != `MT_FIELD_MODE && k != `MT_FIELD_FLAGS) spare.push_back(k);
       end

@@ -244,12 +244,14 @@
     // Reads and writes that run across the ends of the register groups and
     // of the map, and writes to every read-only register and to absent ones
     task test_i2c_map_edges();
-      int       first [16] = '{16'h0002, 16'h000E, 16'h0012, 16'h001D, 16'h0022, 16'h00FF, 16'h0112, 16'h012C,
-                               16'h01FF, 16'h025E, 16'h035E, 16'h0434, 16'h0446, 16'h057E, 16'h059E, 16'hFFFD};
-      int       holes [12][2] = '{'{16'h0005, 16'h000F}, '{16'h0015, 16'h0017}, '{16'h001F, 16'h001F},
-                                  '{16'h0024, 16'h00FF}, '{16'h010B, 16'h010B}, '{16'h0114, 16'h011F},
-                                  '{16'h0131, 16'h01FF}, '{16'h0260, 16'h02FF}, '{16'h0360, 16'h03FF},
-                                  '{16'h0436, 16'h043F}, '{16'h0448, 16'h04FF}, '{16'h05A0, 16'hFFFF}};
+      int       first [19] = '{16'h0002, 16'h000E, 16'h0012, 16'h001D, 16'h0022, 16'h0025, 16'h002E, 16'h00FF,
+                               16'h0112, 16'h012C, 16'h012F, 16'h01FF, 16'h025E, 16'h035E, 16'h0434, 16'h0446,
+                               16'h057E, 16'h059E, 16'hFFFD};
+      int       holes [14][2] = '{'{16'h0005, 16'h000F}, '{16'h0015, 16'h0017}, '{16'h001F, 16'h001F},
+                                  '{16'h0024, 16'h0026}, '{16'h0032, 16'h00FF}, '{16'h010B, 16'h010B},
+                                  '{16'h0114, 16'h011F}, '{16'h0131, 16'h0131}, '{16'h0134, 16'h01FF},
+                                  '{16'h0260, 16'h02FF}, '{16'h0360, 16'h03FF}, '{16'h0436, 16'h043F},
+                                  '{16'h0448, 16'h04FF}, '{16'h05A0, 16'hFFFF}};
       bit [7:0] data [$];
       int       address;
       bring_up();
@@ -259,8 +261,8 @@
       // reads across every group end
       foreach (first[i]) read_regs(first[i], 6);
 
-      // writes to every read-only register, in two runs that skip
-      // COMMIT_CTRL and COUNTER_CLEAR
+      // writes to every read-only register, in runs that skip COMMIT_CTRL,
+      // COUNTER_CLEAR and FRAME_COUNTER_CLEAR
       data.delete();
       for (int i = 0; i < 5; i++) data.push_back(8'(rng.next()));
       write_bytes(`MT_REG_ID, data);
@@ -270,9 +272,13 @@
       data.delete();
       for (int i = 0; i < 11; i++) data.push_back(8'(rng.next()));
       write_bytes(`MT_REG_STROBE_ERR_COUNT, data);
+      data.delete();
+      for (int i = 0; i < 10; i++) data.push_back(8'(rng.next()));
+      write_bytes(`MT_REG_LINK_ERR_FRAMES_LO, data);
       read_regs(`MT_REG_ID, 5);
       read_regs(`MT_REG_COMMIT_STATUS, 2);
       read_regs(`MT_REG_STROBE_ERR_COUNT, 11);
+      read_regs(`MT_REG_LINK_ERR_FRAMES_LO, 10);
 
       // one write in every hole, read back with its neighbours
       foreach (holes[i]) begin
@@ -290,6 +296,10 @@
       for (int i = address; i <= `MT_REG_FIELD_BASE; i++) data.push_back(8'(rng.next()));
       write_bytes(address, data);
       read_regs(address, data.size() + 1);
+      data.delete();
+      for (int i = `MT_REG_AUTO_MAX_CELLS; i <= `MT_REG_CRC_FIELD + 2; i++) data.push_back(8'(rng.next()));
+      write_bytes(`MT_REG_AUTO_MAX_CELLS, data);
+      read_regs(`MT_REG_AUTO_MAX_CELLS, data.size() + 1);
       data.delete();
       for (int i = 0; i < 6; i++) data.push_back(8'(rng.next()));
       write_bytes(16'hFFFE, data);
