@@ -61,14 +61,19 @@ module mt_conc_cover #(
   localparam logic [2:0] I2C_ADDRESS_STATE = 3'd1;
   localparam logic [2:0] I2C_IDLE_STATE = 3'd0;
   localparam logic [3:0] I2C_LAST_BIT = 4'd7;
-  localparam int FIELD_WIDTH[`MT_FIELDS-1] = '{
+  // The payload's width is P, which field_end takes from the table
+  localparam int FIELD_WIDTH[`MT_FIELDS] = '{
       `MT_HEADER_W,
       `MT_CNUM_W,
       `MT_MODE_W,
       `MT_FLAGS_W,
       `MT_SCODE_W,
-      `MT_POINTER_W
+      `MT_POINTER_W,
+      0,
+      `MT_CRC_W
   };
+  localparam int CRC_START_LSB = `MT_FIELD_CRC * `MT_START_W;
+  localparam int HALF_WORD_BIT = 4;
 
   function automatic int change(int from, int to);
     return from * 8 + to;
@@ -193,6 +198,13 @@ module mt_conc_cover #(
     at_top_edge: coverpoint kind iff (top_edge) {bins kind[] = {[0 : `MT_FIELDS - 1]};}
   endgroup
 
+  // Frame CRC of data frames: its half word at every link count, and the field disabled
+  covergroup cg_crc with function sample (bit enabled, bit high_half, int out_links);
+    low_half: coverpoint out_links iff (enabled && !high_half) {bins links[] = {[1 : MAX_LINKS]};}
+    high_half: coverpoint out_links iff (enabled && high_half) {bins links[] = {[1 : MAX_LINKS]};}
+    field: coverpoint enabled {bins disabled = {1'b0};}
+  endgroup
+
   covergroup cg_table with function sample (int out_links, int mode, int latent_width, int bc_n);
     out_links: coverpoint out_links {
       bins one = {1};
@@ -295,6 +307,7 @@ module mt_conc_cover #(
   cg_mode_change  mode_change_cover = new();
   cg_field        field_cover = new();
   cg_table        table_cover = new();
+  cg_crc          crc_cover = new();
   cg_strobe       strobe_cover = new();
   cg_fast_command fast_command_cover = new();
   cg_link         link_cover = new();
@@ -388,6 +401,9 @@ module mt_conc_cover #(
         for (int kind = 0; kind < `MT_FIELDS; kind++)
           if (cfg_field_enable[kind]) field_cover.sample(kind, field_end(kind) == LINK_W * int'(cfg_out_links));
         table_cover.sample(int'(cfg_out_links), int'(cfg_mode), int'(cfg_latent_width), int'(cfg_bc_n));
+        if (choice_training === 1'b0)
+          crc_cover.sample(cfg_field_enable[`MT_FIELD_CRC], cfg_field_start[CRC_START_LSB+HALF_WORD_BIT],
+                           int'(cfg_out_links));
       end
 
       // Automatic modes
