@@ -2176,6 +2176,7 @@
     `include "mt_conc_tests_encoder_b.svh"
     `include "mt_conc_tests_auto.svh"
     `include "mt_conc_tests_auto_changes.svh"
+    `include "mt_conc_tests_crc.svh"
 
     task run_test(string name);
       bit found;
@@ -2230,6 +2231,7 @@
           if (!found) run_encoder_b_test(name, found);
           if (!found) run_auto_test(name, found);
           if (!found) run_auto_changes_test(name, found);
+          if (!found) run_crc_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
