@@ -547,8 +547,9 @@ takes its bits:
 * A commit whose target is crossing T leaves the threshold-sum mode. Frame T
   is formed in the new mode and the buffer stays empty.
 * A commit whose target is crossing T keeps the threshold-sum mode and changes
-  PAYLOAD_CAP or any start or enable of the field table. Frame T takes no
-  payload bits, and record T is the first record appended under the new table.
+  PAYLOAD_CAP or any start or enable of the field table, the frame CRC's
+  entry included. Frame T takes no payload bits, and record T is the first
+  record appended under the new table.
 * An output link reset on crossing R. Frames R to R + TRAIN_COUNT - 1 are
   training frames and the first data frame is D = R + TRAIN_COUNT, so D = R
   when TRAIN_COUNT is 0.
@@ -706,8 +707,8 @@ highest cell is cell 9 with code 0x3F. Before the CRC, link 0 holds
 
 The block also checks its own output. For every data frame with the CRC field
 enabled it computes the CRC again from the output register as it holds the
-frame in cycle S, the cycle of the frame's m_link_strobe, and compares it
-with the field's bits there. A mismatch can only come from a flip in the
+frame in cycle S + 2, where S is the cycle of the frame's m_link_strobe, and
+compares it with the field's bits there. A mismatch can only come from a flip in the
 output register or in the CRC stage, and it is counted in CRC_MISMATCH (see
 Frame counters). Training frames and frames with the field disabled are not
 checked.
@@ -1142,7 +1143,9 @@ therefore leaves a frame whose CRC is right for what it carries, and spoils
 no more than the rules above allow. A flip in the output register, or in a
 register of the CRC stage, gives a frame whose CRC fails, so the back end
 sees it: such a frame is detected, not propagated. If the flip is in the
-output register in cycle S, the self-check counts the frame once in
-CRC_MISMATCH. The five frame counters and their latched high bytes are control
-state in three voted copies. The pulses that carry each frame's flags to them
-are datapath, so an upset there can miscount one frame.
+output register in cycle S + 2, the self-check counts the frame once in
+CRC_MISMATCH. A flip later in the slot spoils the frame on the link for the
+rest of the slot, but the self-check does not see it. The five frame
+counters and their latched high bytes are control state in three voted
+copies. The pulses that carry each frame's flags to them are datapath, so an
+upset there can miscount one frame.
