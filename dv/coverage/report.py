@@ -33,11 +33,15 @@ SHARED_CHECKER_FILES = {"mt_booth_digit.svh"}
 
 # Cover points of the test plan in the top-level testbench, as group.point.bin.
 # Verilator names the bins of a bin array by their index from 0, not by value.
+# The coverage build of the top level has the default MAX_LINKS.
+TOP_MAX_LINKS = 13
 MODE_BINS = ["encoder", "threshold_sum", "best_choice", "super_cell", "repeater", "encoder_b", "auto", "auto_b"]
 TOP_POINTS = (
     [f"cg_frame_mode.mode.{mode}" for mode in MODE_BINS]
     + [f"cg_mode_change.mode_change.{a}_to_{b}" for a in MODE_BINS for b in MODE_BINS if a != b]
-    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(7)]
+    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(8)]
+    + [f"cg_crc.{half}.links[{index}]" for half in ("low_half", "high_half") for index in range(TOP_MAX_LINKS)]
+    + ["cg_crc.field.disabled"]
     + ["cg_table.out_links.one", "cg_table.out_links.max_links"]
     + [f"cg_table.latent_width.width[{index}]" for index in range(7)]
     + ["cg_table.bc_n.one", "cg_table.bc_n.sixteen"]
