@@ -83,7 +83,8 @@ commit (3)         draws a legal configuration from the last valid one (now
                    weights, and half the time new weights when the table
                    moves between the encoder topologies, and in modes 6
                    and 7 now and then a new AUTO_MAX_CELLS that P still
-                   holds), writes the bytes that differ from the shadow and
+                   holds, and the frame CRC field half the time), writes the
+                   bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -508,6 +509,82 @@ other. ``mode_crosses`` alone hit all 56 bins of ``cg_mode_change``, and
 together they hit both frame kinds in both automatic modes, the three
 occupancies at the limit and both record upsets, the disagreement 10 times
 and the record longer than P 12 times, once for each injection.
+
+Frame CRC tests
+---------------
+
+A data frame can carry a CRC-16 of its enabled links in the frame CRC field
+(kind 7, entry at 0x0132). The scoreboard compares these frames with the model
+word for word like any other, and a back-end monitor in ``mt_conc_tb.sv``
+checks the CRC of every data frame on its own. It computes the CRC bit by bit
+from the frame on ``m_link_data``, with the field's 16 bits taken as 0, and
+compares it with the field. At the start of every run the monitor's CRC must
+give 0xF3FC for the worked frame of the specification, and 0x84C0 and 0x4685
+for one and 13 zero links, or the run stops.
+
+The monitor takes the table of each frame from the tests. Every test hands it
+the table it committed, from the frame of the target crossing on, and the
+reset table from a block reset on (``activate`` and ``reset_active`` in
+``mt_conc_tests.svh``). A test knows that its commit was taken only after the
+target frame has left, so every frame waits 200 crossings (2,600 cycles)
+before the monitor checks it, and the rest are checked at the end of the run.
+A frame whose enabled links all hold TRAIN_WORD is a training frame and is not
+checked, since it carries no CRC. A frame that a test checks itself (its
+``scoreboard_mask``) is left to that test, unless the test marks it in
+``crc_spoiled``, and then its CRC must fail. Every table a test hands over
+must also pass the testbench's own table check (``check_status`` in
+``mt_tb_pkg.sv``), so a test that takes a refused table as active fails. The
+end of the log gives the monitor's counts, for example::
+
+    frame CRC: 16203 data frames checked (8048 in a low half word, 8155 in a
+    high one), 0 training frames, 15737 with the field disabled, 0 spoiled as
+    planned, 0 left to the test
+
+The random tables of the testbench enable the CRC field half the time where
+it fits, on a half word drawn among those the other fields leave free, and a
+disabled CRC field gets any start from 0 to 511. The mode walks, the soak
+tests and most other tests therefore run with the field in some of their
+tables, and the soak's refused commits include a CRC field that starts off a
+half word. ``field_edges`` places the field at bit 0 and on the last half
+word like every other kind.
+
+============== ==================================================================
+Test           What it checks
+============== ==================================================================
+crc_positions  the field at bit 0, in the high half of a word below the last, and
+               in the last half word of the last enabled link, each twice in a
+               mode drawn for the link count, with at least 100 frames at each
+crc_out_links  every OUT_LINKS from 1 to MAX_LINKS in a random order, each with
+               the field in a low and in a high half word, in a mode whose
+               payload fits (best-choice alone at one link), at least 50 frames
+               each (also at the large set, up to 14 links)
+crc_modes      every mode the build carries twice in a random order with the
+               field on, at least 150 frames in each mode and 10 record frames
+               in each of modes 6 and 7
+crc_training   output link resets alone, a second one inside the training, one
+               on the target of a commit that moves the field and brings a new
+               TRAIN_WORD and TRAIN_COUNT, and one at TRAIN_COUNT 0. The monitor
+               must find exactly the planned number of training frames.
+crc_disabled   the field disabled at its start, then off a half word across
+               another field, then past the enabled links, each read as
+               CHECK_STATUS 0 and committed, then enabled again elsewhere
+crc_commits    14 commits under traffic that move the field alone, change
+               OUT_LINKS alone, draw a new table, or turn the field off and on,
+               30% of them with an output link reset on the target crossing
+crc_refused    the field moved over another field, past the enabled links, off
+               a half word, and off a half word across another field. Each is
+               read in CHECK_STATUS (bits 2, 3, 5, and 2 with 5, by the test's
+               own table check and by the model), committed and rejected
+               (COMMIT_STATUS 0x10), and the frames keep the field where it was
+               until a valid move is committed.
+crc_long       20,000 crossings or more in four parts, each after a new table
+               with the field on, with a link lost and found in each part, the
+               latency of every frame, and at least 20,000 data frames checked
+============== ==================================================================
+
+The tests draw their thresholds between two codes at each cell's gain, so
+threshold-sum frames carry records with cells and modes 6 and 7 send both
+records and latents.
 
 Checkers under top-level traffic
 --------------------------------
@@ -3596,6 +3673,9 @@ cg_mode_change       each of the 56 changes among the eight mode codes, with
                      a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
+cg_crc               in data frames, the CRC field in a low and in a high
+                     half word at each OUT_LINKS from 1 to MAX_LINKS, and the
+                     field disabled
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
                      encoder mode, BC_N 1 and 16 in the best-choice mode
 cg_strobe            a missing, an off-phase and a doubled strobe (a second
@@ -3641,7 +3721,7 @@ starts a new configuration and the frames of the 128 cycles after it are
 left out, and a set of choices that reads as no single limit gives none.
 
 ``dv/coverage/report.py`` lists every point of the test plan in
-``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+``mt_conc_cover.sv`` as group, point and bin (177 of them), the way it lists
 the checkers' points. A listed point missing from the data fails like one
 that was never hit, and so does a point in the data that the list lacks.
 
@@ -3842,6 +3922,10 @@ of the sums at ACC_W, commits       ``encoder_b_clamp`` at ACC_W 14 and 24
 between the topologies
 Frame fields, placement, idle fill, ``field_edges``, ``bc_n_out_links``, ``commit_live``,
 OUT_LINKS 1 to MAX_LINKS            ``check_ranges``; ``test_frame.py``
+Frame CRC: message, field bits      the CRC monitor in every top-level test; ``crc_positions``,
+taken as 0, placement, training     ``crc_out_links``, ``crc_modes``, ``crc_training``,
+frames, the field disabled          ``crc_disabled``, ``crc_commits``, ``crc_long``;
+                                    ``test_crc.py``
 Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
 255, count fixed at the reset       during training), ``train_count_edges`` (255 with a commit of a
                                     new count inside it, then 1); ``test_frame.py``
@@ -3862,8 +3946,9 @@ errors
 Packing table check, every          ``bad_table``, ``repeater``, ``check_ranges`` (every value of
 CHECK_STATUS bit                    LATENT_WIDTH, BC_N, OUT_LINKS, LOCK_N, LOSS_N and MODE, the
                                     payload rule of each mode at W = P and W = P + 1, P = 68 in
-                                    threshold-sum, also at MAX_LINKS 4), ``encoder_b_refused``;
-                                    ``test_registers.py``, ``test_modes.py``
+                                    threshold-sum, also at MAX_LINKS 4), ``encoder_b_refused``,
+                                    ``crc_refused`` (bits 2, 3 and 5 by the CRC field),
+                                    ``crc_disabled``; ``test_registers.py``, ``test_modes.py``
 Register map, read-only and         ``counters``, ``i2c_access``, ``event_counters``; register
 unmapped addresses, counter         header check, ``test_defines.py``, ``test_registers.py``
 saturation and clear                ``counters_saturate`` (four counters to 255 and cleared)
