@@ -518,20 +518,24 @@ A data frame can carry a CRC-16 of its enabled links in the frame CRC field
 word for word like any other, and a back-end monitor in ``mt_conc_tb.sv``
 checks the CRC of every data frame on its own. It computes the CRC bit by bit
 from the frame on ``m_link_data``, with the field's 16 bits taken as 0, and
-compares it with the field. At the start of every run the monitor's CRC must
-give 0xF3FC for the worked frame of the specification, and 0x84C0 and 0x4685
-for one and 13 zero links, or the run stops.
+compares it with the field. The back end takes a frame over its whole slot,
+so the monitor checks every value that ``m_link_data`` shows from the strobe
+to the end of the slot, and a frame that changes inside its slot is an error
+of its own. At the start of every run the monitor's CRC must give 0xF3FC for
+the worked frame of the specification, and 0x84C0 and 0x4685 for one and 13
+zero links, or the run stops.
 
 The monitor takes the table of each frame from the tests. Every test hands it
-the table it committed, from the frame of the target crossing on, and the
-reset table from a block reset on (``activate`` and ``reset_active`` in
-``mt_conc_tests.svh``). A test knows that its commit was taken only after the
-target frame has left, so every frame waits 200 crossings (2,600 cycles)
-before the monitor checks it, and the rest are checked at the end of the run.
-A frame whose enabled links all hold TRAIN_WORD is a training frame and is not
-checked, since it carries no CRC. A frame that a test checks itself (its
-``scoreboard_mask``) is left to that test, unless the test marks it in
-``crc_spoiled``, and then its CRC must fail. Every table a test hands over
+the table it committed, from the frame of the target crossing on
+(``activate`` in ``mt_conc_tests.svh``), and the monitor itself returns to
+the reset table in the cycle in which rst_n falls. A test knows that its
+commit was taken only after the target frame has left, so every frame waits
+200 crossings (2,600 cycles) before the monitor checks it, and the rest are
+checked at the end of the run. A frame whose enabled links all hold
+TRAIN_WORD is a training frame and is not checked, since it carries no CRC. A
+frame that a test checks itself (its ``scoreboard_mask``) is left to that
+test, unless the test marks it in ``crc_spoiled``, and then its CRC must fail
+in some cycle of its slot. Every table a test hands over
 must also pass the testbench's own table check (``check_status`` in
 ``mt_tb_pkg.sv``), so a test that takes a refused table as active fails. The
 end of the log gives the monitor's counts, for example::

@@ -235,18 +235,24 @@ module mt_conc_tb #(
   endfunction
 
   // Back-end CRC monitor. It reads the frames as the link carries them, with
-  // its own CRC and the table that the tests committed. A test learns the
-  // table of a commit's first frame only after that frame has left, so every
-  // frame waits CRC_LAG cycles before its check.
+  // its own CRC and the table that the tests committed. The back end takes a
+  // frame over its whole slot, so every value that m_link_data shows from the
+  // strobe to the end of the slot is checked. A test learns the table of a
+  // commit's first frame only after that frame has left, so every frame
+  // waits CRC_LAG cycles before its check.
   localparam longint CRC_LAG = 200 * SLOT;
 
   longint              crc_table_from[$];
   mt_tb_config         crc_table_of[$];
   longint              crc_wait_at[$];
   bit [FRAME_BITS-1:0] crc_wait_frame[$];
+  bit [FRAME_BITS-1:0] crc_later[longint][$];
   longint              crc_checked_until = -1;
+  longint              crc_open_at = -1;
+  bit [FRAME_BITS-1:0] crc_open_frame;
 
-  // Frames that a test spoils after the CRC stage, by cycle: their CRC must fail
+  // Frames that a test spoils after the CRC stage, by the cycle of their
+  // strobe: their CRC must fail in some cycle of the slot
   bit                  crc_spoiled[longint];
 
   // Counts of the frames checked: by OUT_LINKS and half word, by start, by
@@ -281,25 +287,46 @@ module mt_conc_tb #(
     crc_table_of.push_back(copy);
   endfunction
 
+  // A block reset returns every table to its reset value, from the cycle in
+  // which rst_n falls
+  always @(negedge rst_n) begin
+    mt_tb_config reset_table;
+    reset_table = new();
+    crc_table(cycle, reset_table);
+  end
+
+  function automatic bit crc_holds(bit [FRAME_BITS-1:0] frame, mt_tb_config layout);
+    return crc_field(frame, layout.field_start[`MT_FIELD_CRC]) ==
+           frame_crc(frame, layout.out_links, layout.field_start[`MT_FIELD_CRC]);
+  endfunction
+
   function automatic void crc_check(longint at, bit [FRAME_BITS-1:0] frame);
-    mt_tb_config        layout;
-    bit                 training;
-    int                 start;
-    bit [CRC_BITS-1:0]  expected;
-    bit [CRC_BITS-1:0]  carried;
-    bit                 spoiled;
+    mt_tb_config         layout;
+    bit [FRAME_BITS-1:0] versions[$];
+    bit                  training;
+    bit                  spoiled;
+    int                  start;
+    int                  failing;
     crc_checked_until = at;
     while (crc_table_from.size() > 1 && crc_table_from[1] <= at) begin
       void'(crc_table_from.pop_front());
       void'(crc_table_of.pop_front());
     end
     layout = crc_table_of[0];
+    versions.push_back(frame);
+    if (crc_later.exists(at)) begin
+      foreach (crc_later[at][i]) versions.push_back(crc_later[at][i]);
+      crc_later.delete(at);
+    end
     spoiled = crc_spoiled.exists(at);
     crc_spoiled.delete(at);
     if (scoreboard_mask.exists(at) && !spoiled) begin
       crc_masked_frames++;
       return;
     end
+    if (versions.size() > 1 && !spoiled)
+      tb_log.error($sformatf("m_link_data changes %0d times inside the slot of the frame at cycle %0d (crossing %0d)",
+                             versions.size() - 1, at, u_source.crossing_at(at - L)));
 
     // Every enabled link of a training frame holds TRAIN_WORD, CRC bits included
     training = 1'b1;
@@ -315,13 +342,13 @@ module mt_conc_tb #(
     end
 
     start = layout.field_start[`MT_FIELD_CRC];
-    expected = frame_crc(frame, layout.out_links, start);
-    carried = crc_field(frame, start);
+    failing = 0;
+    foreach (versions[i]) if (!crc_holds(versions[i], layout)) failing++;
     if (spoiled) begin
       crc_spoiled_frames++;
-      if (carried == expected)
+      if (failing == 0)
         tb_log.error($sformatf("frame at cycle %0d was spoiled after its CRC was formed, but its CRC %04h still holds",
-                               at, carried));
+                               at, crc_field(frame, start)));
       return;
     end
     crc_frames++;
@@ -333,9 +360,13 @@ module mt_conc_tb #(
     if (is_automatic(layout.mode) && layout.field_enable[`MT_FIELD_MODE] &&
         layout.field_value(frame, `MT_FIELD_MODE) == `MT_FRAME_MODE_RECORD)
       crc_record_frames[layout.mode]++;
-    if (carried != expected)
-      tb_log.error($sformatf("frame CRC at cycle %0d (crossing %0d): the field at bit %0d of %0d links holds %04h, the frame gives %04h",
-                             at, u_source.crossing_at(at - L), start, layout.out_links, carried, expected));
+    foreach (versions[i])
+      if (!crc_holds(versions[i], layout)) begin
+        tb_log.error($sformatf("frame CRC at cycle %0d (crossing %0d): the field at bit %0d of %0d links holds %04h, the frame gives %04h",
+                               at, u_source.crossing_at(at - L), start, layout.out_links, crc_field(versions[i], start),
+                               frame_crc(versions[i], layout.out_links, start)));
+        break;
+      end
   endfunction
 
   // Frames still waiting at the end of the run, and the monitor's counts
@@ -365,12 +396,21 @@ module mt_conc_tb #(
       in_reset = cycle >= reset_from && cycle <= reset_to + 1;
       if (scoreboard_mask.exists(cycle)) frame = (frame & ~scoreboard_mask[cycle]) | scoreboard_fill[cycle];
       tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), in_reset);
-      if (m_link_strobe === 1'b1 && !in_reset) begin
-        direct_checks(frame);
-        frame = '0;
-        frame[MAX_LINKS*32-1:0] = m_link_data;
+      if (m_link_strobe === 1'b1 && !in_reset) direct_checks(frame);
+
+      // The frame on the link until the end of its slot or the next strobe
+      frame = '0;
+      frame[MAX_LINKS*32-1:0] = m_link_data;
+      if (in_reset || m_link_strobe !== 1'b1 && cycle >= crc_open_at + SLOT) begin
+        crc_open_at = -1;
+      end else if (m_link_strobe === 1'b1) begin
         crc_wait_at.push_back(cycle);
         crc_wait_frame.push_back(frame);
+        crc_open_at = cycle;
+        crc_open_frame = frame;
+      end else if (crc_open_at >= 0 && frame != crc_open_frame) begin
+        crc_later[crc_open_at].push_back(frame);
+        crc_open_frame = frame;
       end
       while (crc_wait_at.size() > 0 && crc_wait_at[0] + CRC_LAG <= cycle)
         crc_check(crc_wait_at.pop_front(), crc_wait_frame.pop_front());

@@ -133,12 +133,6 @@
       crc_table(from, layout);
     endfunction
 
-    // Every active setting back at reset from a block reset at cycle `from` on
-    function void reset_active(longint from);
-      active.set_reset();
-      crc_table(from, active);
-    endfunction
-
     task commit_and_wait(bit applies = 1'b1, int ahead = 400);
       longint target_period;
       commit(ahead, target_period);
@@ -1100,7 +1094,7 @@
 
       // the block works again after a new configuration
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
       next = new();
       next.draw(rng, MAX_LINKS, '0);
       write_settings(next);

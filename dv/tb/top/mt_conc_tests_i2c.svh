@@ -406,7 +406,7 @@
       u_i2c.answer_from = -1;
       if (request.pointer_after < 0) u_i2c.pointer = -1;
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
     endtask
 
     task test_i2c_reset_cut();
@@ -791,7 +791,7 @@
       @(negedge clk);
       if (request.kind == I2C_SCRIPT && request.pointer_after < 0) u_i2c.pointer = -1;
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
     endtask
 
     // The first START answered after reset: one in the first cycle after

@@ -279,7 +279,7 @@
       u_source.fcmd_plan[period+1] = `MT_FCMD_CROSSING_RESET;
       reset_block(release_at - rng.range(3, 40), release_at);
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
       wait_periods(20);
       read_expect(`MT_REG_OFF_WRAP_COUNT, 8'd0, "crossing reset on the first token after reset");
       read_expect(`MT_REG_ORBIT_COUNT, 8'd0, "orbit counter after the first token");
@@ -529,7 +529,7 @@
       u_source.extra_phase_plan[period] = rng.range(1, 12);
       reset_block(release_at - rng.range(3, 40), release_at);
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
       wait_periods(20);
       read_expect(`MT_REG_STROBE_ERR_COUNT, 8'd1, "second strobe in the locking slot after a reset");
       read_regs(`MT_REG_TIME_STATUS, 1);
@@ -571,7 +571,7 @@
       watch.plan_check(u_source.phase0_of(lock_period + 1) + L, 1'b0, 1'b0);
       reset_block(u_source.phase0_of(period + 1) + L + rng.range(1, SLOT), release_at);
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
       wait_periods(20);
       read_regs(`MT_REG_COMMIT_STATUS, 2);
 

@@ -613,7 +613,7 @@
       release_at = u_source.phase0_of(u_source.period_next() + 8) - rng.range(0, 12);
       reset_block(release_at - rng.range(3, 60), release_at);
       shadow.set_reset();
-      reset_active(reset_from);
+      active.set_reset();
       soak_good.set_reset();
       soak_active_tag = 0;
       u_source.fcmd_plan[u_source.period_next()+4] = `MT_FCMD_CROSSING_RESET;
