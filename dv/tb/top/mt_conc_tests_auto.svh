@@ -39,12 +39,13 @@
       next.field_enable[`MT_FIELD_MODE] = 1'b1;
       next.field_enable[`MT_FIELD_FLAGS] = 1'b1;
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+      next.field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
       need = record_width(limit);
       if (need < `MT_LATENTS * width_min) need = `MT_LATENTS * width_min;
 
       fixed = 0;
-      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) begin
-        if (!next.field_enable[k]) continue;
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (!next.field_enable[k] || k == `MT_FIELD_PAYLOAD) continue;
         fixed += next.field_width(k);
         if (!keep[k] && k != `MT_FIELD_MODE && k != `MT_FIELD_FLAGS) spare.push_back(k);
       end
@@ -357,7 +358,7 @@
       if (reset_on_target) plan_training_auto(target_period, next.train_count);
       if (sum_from >= 0 && sum_until > switch_at) sum_until = switch_at;
       wait_cycle(switch_at + SLOT);
-      active.copy_from(shadow);
+      activate(switch_at, shadow);
       active_limit = limit;
       read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
       read_regs(`MT_REG_AUTO_MAX_CELLS, 1);
@@ -888,7 +889,7 @@
       for (longint n = target_period - 8; n < target_period + 8; n += 4) plan_selected(n, 4, draw_mask(limit + 1));
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       wait_cycle(u_source.phase0_of(target_period + 8) + L + SLOT);
-      active.copy_from(shadow);
+      activate(u_source.phase0_of(target_period) + L, shadow);
       active_limit = wider;
       read_regs(`MT_REG_COMMIT_STATUS, 1);
       read_regs(`MT_REG_OFF_WRAP_COUNT, 1);
