@@ -2929,7 +2929,10 @@ injection of that simulation is judged again in a new one (up to 8 rounds), so
 that each wrong word is charged to exactly one injection. The testbench's own check of the
 threshold-sum record stream complains about the records of wrong frames. Its
 lines are accepted where the monitor saw wrong words, and make the run an
-error where it did not. ``write_table.py --datapath`` fails on any finding or
+error where it did not. The testbench's back-end CRC monitor reports a
+failing CRC or words that change inside a slot, and each of its lines must
+name a frame in whose slot the monitor saw a wrong word, or the run is an
+error. ``write_table.py --datapath`` fails on any finding or
 run without a verdict, and when no run changed the output.
 
 Running it

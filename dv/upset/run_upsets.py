@@ -61,6 +61,10 @@ ESCAPED = ("finding", "propagated", "hang")
 READ_MISMATCH = re.compile(r"^MISMATCH .*: I2C read of [0-9a-f]+ at cycle (\d+): expected")
 FRAME_MISMATCH = re.compile(r"^MISMATCH .*: (frame at cycle|no frame at cycle|unexpected frame at cycle) |"
                             r"^MISMATCH .*: block stream: ")
+# Lines of the testbench's back-end CRC monitor, by the cycle of the frame's
+# strobe. They are accepted only where the monitor saw that frame go wrong.
+CRC_MISMATCH = re.compile(r"^MISMATCH .*: (?:frame CRC at cycle (\d+) |"
+                          r"m_link_data changes \d+ times inside the slot of the frame at cycle (\d+) )")
 UPSET_CONFIG_COUNT = 0x1D
 
 
@@ -424,8 +428,13 @@ class Simulation:
         # Register reads fall inside the windows of single runs only
         for line in mismatches:
             match = READ_MISMATCH.match(line)
+            crc = CRC_MISMATCH.match(line)
             if match and self.options.single:
                 events.append(("read", int(match.group(1)), "0"))
+            elif crc:
+                strobe = int(crc.group(1) or crc.group(2))
+                if not any(e[0] in ("bad", "hold") and strobe <= e[1] < strobe + SLOT for e in events):
+                    return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
             elif not FRAME_MISMATCH.match(line):
                 return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
         if self.options.single and len(mismatches) >= 30:
