@@ -608,23 +608,32 @@ UPSET_FIXED_SPAN ?= 180
 UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
 UPSET_EVENT_GAP ?= 3
 
-.PHONY: upsets upsets-flops upsets-events upsets-event-flops upsets-unprotected
-# The event runs and the unprotected sample run after the rest, with -k, so
-# that a failing verdict of one still lets the other finish
+.PHONY: upsets upsets-flops upsets-protected upsets-datapath upsets-live upsets-events upsets-event-flops \
+	upsets-unprotected
+# Each step also runs on its own. The event runs and the unprotected sample
+# run after the rest, with -k, so that a failing verdict of one still lets the
+# other finish
 upsets: upsets-flops
+	@$(MAKE) --no-print-directory UPSET_FLOPS_DONE=1 upsets-protected upsets-datapath upsets-live
+	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-event-flops upsets-unprotected
+
+upsets-protected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv \
 	  | tee $(UPSET_DIR)/protected_table.txt
+
+upsets-datapath: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --alone --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/datapath.tsv --expect-propagated \
 	  | tee $(UPSET_DIR)/datapath_table.txt
+
+upsets-live: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
 	  | tee $(UPSET_DIR)/live_table.txt
-	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-event-flops upsets-unprotected
 
 upsets-flops: $(BUILD)
 	@mkdir -p $(UPSET_DIR)
