@@ -1199,8 +1199,33 @@ next value, so it never leaves X. The target passes only if ``zero_sum``
 Results
 ~~~~~~~
 
-Measured on the netlist of ``make synth`` on the present RTL (last changed in
-commit de0319b, 317,651 cells) with ``mode_changes`` seed 33. The times are
+Measured on the netlist of ``make synth`` on commit 3d6ad68 (version 1.3,
+325,806 cells) with ``crc_modes`` seed 184, on a machine at a load average of
+15 to 18. The times include pass A, the model and the simulator's build of
+the netlist.
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 54,481 frames, 56,249 records and 111  5 min 29 s
+                                 I2C reads equal to the model, all eight
+                                 modes committed twice (11,024 frames in
+                                 mode 0, 3,677 in 1, 3,658 in 2, 3,561 in 3,
+                                 8,111 in 4, 3,629 in 5, 2,286 in 6 with 855
+                                 records, 7,974 in 7 with 4,105 records), and
+                                 44,677 data frames with the CRC field on
+                                 checked by the back-end monitor (14,833 in a
+                                 low and 29,844 in a high half word)
+``make gate-xstart``             pass: the same frames, records and reads,    4 min 30 s
+                                 and every output known in all 708,345
+                                 cycles from the second edge after rst_n fell
+================================ ============================================ ==========
+
+The 9,804 frames with the field off are those of the bring-up table, ahead of
+the first commit. ``make gate-xstart-planted`` was not run on this netlist.
+
+On the netlist of release 1.0 (last changed in commit de0319b, 317,651
+cells) the same targets ran ``mode_changes`` seed 33. The times are
 wall-clock on a shared machine that CI and layouts kept busy, and include
 pass A, the model and the simulator's build of the netlist. The same runs
 passed on the netlists of commits 3e321c8, 784e390 and ea2a1e7 before it, in
