@@ -1221,8 +1221,8 @@ Target                           Result                                       Ti
                                  cycles from the second edge after rst_n fell
 ================================ ============================================ ==========
 
-The 9,804 frames with the field off are those of the bring-up table, ahead of
-the first commit. ``make gate-xstart-planted`` was not run on this netlist.
+The 9,804 frames with the field off leave under the reset table, before the
+commit of the bring-up. ``make gate-xstart-planted`` was not run on this netlist.
 
 On the netlist of release 1.0 (last changed in commit de0319b, 317,651
 cells) the same targets ran ``mode_changes`` seed 33. The times are
