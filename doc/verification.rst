@@ -2623,10 +2623,13 @@ instance added to the RTL joins the list without any edit:
 ============= ========= ====== ==================
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
-mt_dice_bit   5,869     3      17,607
-mt_tmr_reg    130       3      6,657 (WIDTH x 3)
-total         5,999            24,264
+mt_dice_bit   5,889     3      17,667
+mt_tmr_reg    140       3      7,047 (WIDTH x 3)
+total         6,029            24,714
 ============= ========= ====== ==================
+
+The five frame counters and their capture registers of version 1.3 are ten of
+the mt_tmr_reg instances, and the CRC entry adds twenty mt_dice_bit.
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
 the injections and ``dv/upset/write_table.py`` writes the result table. The
@@ -2962,6 +2965,12 @@ run without a verdict, and when no run changed the output.
 
 Running it
 ~~~~~~~~~~
+
+Each step of ``make upsets`` is also a target of its own:
+``upsets-protected``, ``upsets-datapath``, ``upsets-live``,
+``upsets-events``, ``upsets-event-flops`` and ``upsets-unprotected``. With
+``UPSET_FLOPS_DONE=1`` a step takes the flop lists of an earlier ``make
+upsets-flops``, so a whole list can run in several tests in turn.
 
 ``make upsets`` first lists the flops (``make upsets-flops``). It then takes a
 seeded sample of 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
