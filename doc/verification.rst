@@ -2865,7 +2865,7 @@ of the current and the next crossing only. In the threshold-sum mode it may
 instead spoil the records of those two crossings wherever they leave, and
 move the later records within the stream as long as each arrives intact
 (Interface specification, "Radiation hardening"). We check this on a seeded sample of
-1,000 of the 25,254 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
+1,000 of the 24,037 unprotected flops (``UPSET_DATAPATH_SAMPLE``), each flipped
 once in ``encoder_long`` and once in ``threshold_long``. The seeds are 3 and
 44 (``UPSET_ENCODER_SEED``, ``UPSET_THRESHOLD_SEED``), whose tables have the
 frame CRC field on, at bit 16 of 4 links and at bit 192 of 7 links. The 74 flops of the
