@@ -3019,7 +3019,7 @@ whole list in ``encoder_long``             24,264     12 min 27 s
 ``make upsets-event-flops``                2,028      13 min 28 s
 ========================================== ========== =============
 
-The last four rows ran on the present RTL, three simulations at a time, on
+The last four rows ran on commit 05c27dc, three simulations at a time, on
 a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
 The first row is the sum of the protected sample (48 s), the datapath list
 (37 min 55 s) and the commit_live runs (22 min 3 s) of one ``make upsets``
@@ -3029,7 +3029,58 @@ It took 2 min 38 s on earlier RTL, when the datapath list shared simulations.
 Results
 ~~~~~~~
 
-On the present RTL (commit 05c27dc, the automatic mode choice) we took the
+Version 1.3 was run on commit 3d6ad68 and the later commits of the same RTL
+(the merge 301933c), two simulations at a time (``UPSET_JOBS=2``,
+``SIM_THREADS=1``) with each step as its own target and ``UPSET_FLOPS_DONE=1``
+after one ``make upsets-flops``. The machine ran at a load average of 15 to 20.
+The protected list holds 24,714 flops, the frame counters and their capture
+registers among them.
+
+================================= ======== ====== ================ ====== ==========
+Target (test, seed)               CRC      Flops  detected_counted Others Time
+================================= ======== ====== ================ ====== ==========
+``upsets-protected UPSET_ALL=1``  bit 16   24,714 24,714           0      23 min 30 s
+(``auto_long``, 161)
+``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      23 min 42 s
+(``encoder_long``, 1)
+================================= ======== ====== ================ ====== ==========
+
+The CRC column gives the start of the frame CRC field in the test's table, as
+its random draw left it. Every run was corrected and counted in both tests, in
+every unit (18,684 flops of the configuration unit, 3,888 of the aligner,
+1,236 of the time base, 882 of the payload buffer and 24 of the packer), so
+no run is listed.
+
+``make upsets-unprotected`` ran the flop of the earlier finding alone at its
+cycle (confined by frames, as before) and the sample with every bit of the
+output register in ``encoder_long`` (seed 3, CRC at bit 16 of 4 links) and
+``threshold_long`` (seed 44, CRC at bit 192 of 7 links):
+
+======================= ================ ===== ====== ======== ======== ======= ======== =====
+Test (seed)             Flops            Runs  masked detected confined records findings error
+======================= ================ ===== ====== ======== ======== ======= ======== =====
+``encoder_long`` (3)    sample           977   919    0        58       0       0        0
+\                       output register  416   39     115      262      0       0        0
+``threshold_long`` (44) sample           977   890    0        28       51      0        8
+\                       output register  416   37     204      175      0       0        0
+======================= ================ ===== ====== ======== ======== ======= ======== =====
+
+The draw of 1,000 took 23 bits of the output register, which run as output
+register flips, so 977 remain in the sample. Every flip of the output register
+that changed a word in an enabled link was detected: the frame's CRC failed
+in every wrong frame, and the back-end monitor of the testbench reported the
+same frames. Flips in links from OUT_LINKS up (bits 128 to 415 in
+``encoder_long``, 224 to 415 in ``threshold_long``) change idle words, which
+the CRC does not cover, and are confined to their own frame. A flip in the
+cycle before the register loads the next frame is masked, about one in
+thirteen. No sampled flop gave a detected run, because every other register
+lies ahead of the CRC stage and its frames carry a CRC that holds. In
+``encoder_long`` the target passed in 9 min 53 s. In ``threshold_long`` many
+flips move the record stream, so every later window of their simulation is
+spoiled, and after the 8 rounds of the target 8 injections had no verdict,
+which fails the target (25 min 46 s).
+
+On commit 05c27dc (the automatic mode choice) we took the
 whole list of 24,264 flops in ``auto_long`` (seed 161), which runs 20,000
 crossings in mode 6 with AUTO_MAX_CELLS 22. About half of its frames carry the
 crossing's own record and half the latents, so the choice, the record bypass
@@ -3159,7 +3210,7 @@ simulation, with the list of ``make upsets-flops`` cut to the lines of
 with the simulator command and start-state options of the Makefile's
 ``UPSET_RUN``. All 108 were corrected and counted, with no wrong frame.
 
-On the present RTL (commit 05c27dc) ``make upsets-event-flops UPSET_JOBS=3``
+On commit 05c27dc ``make upsets-event-flops UPSET_JOBS=3``
 (``UPSET_SAMPLE_SEED`` = 1) gave 2,028 of 2,028 runs corrected and counted,
 with every frame and every I2C read right, in every group and test. The 18
 simulations took 13 min 28 s, at a load average near 30, and no batch had to
@@ -3234,7 +3285,7 @@ at three simulations at a time, on a machine that other jobs kept busy. No
 injection of any kind gave a flagged wrong frame, so no test checks that
 class.
 
-On the present RTL (commit 05c27dc) the unprotected list holds 24,424 flops,
+On commit 05c27dc the unprotected list held 24,424 flops,
 among them the datapath of the automatic modes: the payload buffer's
 whole-record registers (``payload_reg``, ``record_reg`` and
 ``record_cut_reg``), the selector's cell count (``cells_reg``) and the
