@@ -3041,7 +3041,7 @@ Target (test, seed)               CRC      Flops  detected_counted Others Time
 ================================= ======== ====== ================ ====== ==========
 ``upsets-protected UPSET_ALL=1``  bit 16   24,714 24,714           0      23 min 30 s
 (``auto_long``, 161)
-``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      23 min 42 s
+``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      23 min 41 s
 (``encoder_long``, 1)
 ================================= ======== ====== ================ ====== ==========
 
@@ -3075,7 +3075,7 @@ the CRC does not cover, and are confined to their own frame. A flip in the
 cycle before the register loads the next frame is masked, about one in
 thirteen. No sampled flop gave a detected run, because every other register
 lies ahead of the CRC stage and its frames carry a CRC that holds. In
-``encoder_long`` the target passed in 9 min 53 s. In ``threshold_long`` many
+``encoder_long`` the sample passed in 5 min 28 s. In ``threshold_long`` many
 flips move the record stream, so every later window of their simulation is
 spoiled, and after the 8 rounds of the target 8 injections had no verdict,
 which fails the target (25 min 46 s).
