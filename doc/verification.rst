@@ -3067,9 +3067,8 @@ Test (seed)             Flops            Runs  masked detected confined records 
 
 The draw of 1,000 took 23 bits of the output register, which run as output
 register flips, so 977 remain in the sample. Every flip of the output register
-that changed a word in an enabled link was detected: the frame's CRC failed
-in every wrong frame, and the back-end monitor of the testbench reported the
-same frames. Flips in links from OUT_LINKS up (bits 128 to 415 in
+that changed a word in an enabled link was detected, with the frame's CRC
+failing in every wrong frame. Flips in links from OUT_LINKS up (bits 128 to 415 in
 ``encoder_long``, 224 to 415 in ``threshold_long``) change idle words, which
 the CRC does not cover, and are confined to their own frame. A flip in the
 cycle before the register loads the next frame is masked, about one in
