@@ -592,9 +592,13 @@ UPSET_THRESHOLD_PER_SIM ?= 100
 UPSET_OUTPUT_REGISTER ?= u_packer.link_data_reg
 UPSET_ENCODER_SEED ?= 3
 UPSET_THRESHOLD_SEED ?= 44
+# Rounds for injections judged again. A flip that moves the record stream
+# spoils every later window of its simulation, and threshold_long at seed 44
+# needed 9 rounds to judge every injection.
+UPSET_DATAPATH_ROUNDS ?= 16
 UPSET_DATAPATH_RUN = $(PYTHON) dv/upset/run_upsets.py --datapath --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/unprotected.txt \
-	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds 8 \
+	--sample $(UPSET_DATAPATH_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --rounds $(UPSET_DATAPATH_ROUNDS) \
 	$(foreach register,$(UPSET_OUTPUT_REGISTER),--output-register $(register))
 # Earlier threshold-sum findings, each flop alone at its cycle in threshold_long
 # (seed 40), judged by records up to UPSET_FIXED_SPAN crossings later. The

@@ -2953,7 +2953,7 @@ gives the older frame rule (one later frame of a queued record, the
 
 Each injection is judged on the frames up to the next one. Once a window ends
 with wrong words in its last 3 crossings, or is a finding, every later
-injection of that simulation is judged again in a new one (up to 8 rounds), so
+injection of that simulation is judged again in a new one (up to 16 rounds), so
 that each wrong word is charged to exactly one injection. The testbench's own check of the
 threshold-sum record stream complains about the records of wrong frames. Its
 lines are accepted where the monitor saw wrong words, and make the run an
@@ -3061,7 +3061,7 @@ Test (seed)             Flops            Runs  masked detected confined records 
 ======================= ================ ===== ====== ======== ======== ======= ======== =====
 ``encoder_long`` (3)    sample           977   919    0        58       0       0        0
 \                       output register  416   39     115      262      0       0        0
-``threshold_long`` (44) sample           977   890    0        28       51      0        8
+``threshold_long`` (44) sample           977   897    0        29       51      0        0
 \                       output register  416   37     204      175      0       0        0
 ======================= ================ ===== ====== ======== ======== ======= ======== =====
 
@@ -3076,8 +3076,14 @@ thirteen. No sampled flop gave a detected run, because every other register
 lies ahead of the CRC stage and its frames carry a CRC that holds. In
 ``encoder_long`` the sample passed in 5 min 28 s. In ``threshold_long`` many
 flips move the record stream, so every later window of their simulation is
-spoiled, and after the 8 rounds of the target 8 injections had no verdict,
-which fails the target (25 min 46 s).
+spoiled. After the 8 rounds that the target then gave, 8 injections had no
+verdict, which failed the target (25 min 46 s). The runner was called again
+with the same options and ``--reuse --rounds 16``, which judged the finished
+simulations from their logs and the 8 injections in a ninth round (one
+simulation, 55 s): 7 masked and 1 confined, so the table above passes with
+every run judged. The target now gives 16 rounds (``UPSET_DATAPATH_ROUNDS``).
+The 51 runs confined by records come from the aligner's word registers, the
+calibration's collect and energy registers, the selector and the buffer.
 
 On commit 05c27dc (the automatic mode choice) we took the
 whole list of 24,264 flops in ``auto_long`` (seed 161), which runs 20,000
