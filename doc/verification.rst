@@ -3043,13 +3043,19 @@ Target (test, seed)               CRC      Flops  detected_counted Others Time
 (``auto_long``, 161)
 ``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      23 min 41 s
 (``encoder_long``, 1)
+``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      24 min 34 s
+(``threshold_long``, 40)
+``upsets-event-flops``            as drawn 2,028  2,028            0      20 min 21 s
 ================================= ======== ====== ================ ====== ==========
 
 The CRC column gives the start of the frame CRC field in the test's table, as
-its random draw left it. Every run was corrected and counted in both tests, in
-every unit (18,684 flops of the configuration unit, 3,888 of the aligner,
-1,236 of the time base, 882 of the payload buffer and 24 of the packer), so
-no run is listed.
+its random draw left it. Every run of the whole lists was corrected and
+counted in every unit (18,684 flops of the configuration unit, 3,888 of the
+aligner, 1,236 of the time base, 882 of the payload buffer and 24 of the
+packer), so no run is listed. The event-handling registers took the groups
+and tests of the table in "Event-handling registers", with the tables that
+each test draws, in 18 simulations. No batch had an output event, so none
+was run again alone.
 
 ``make upsets-unprotected`` ran the flop of the earlier finding alone at its
 cycle (confined by frames, as before) and the sample with every bit of the
