@@ -3045,7 +3045,10 @@ Target (test, seed)               CRC      Flops  detected_counted Others Time
 (``encoder_long``, 1)
 ``upsets-protected UPSET_ALL=1``  off      24,714 24,714           0      24 min 34 s
 (``threshold_long``, 40)
+``upsets-protected UPSET_ALL=1``  bit 16   24,714 24,714           0      22 min 49 s
+(``encoder_b_long``, 81)
 ``upsets-event-flops``            as drawn 2,028  2,028            0      20 min 21 s
+``upsets-events``                 as drawn 36     36               0      23 min 41 s
 ================================= ======== ====== ================ ====== ==========
 
 The CRC column gives the start of the frame CRC field in the test's table, as
@@ -3055,7 +3058,9 @@ aligner, 1,236 of the time base, 882 of the payload buffer and 24 of the
 packer), so no run is listed. The event-handling registers took the groups
 and tests of the table in "Event-handling registers", with the tables that
 each test draws, in 18 simulations. No batch had an output event, so none
-was run again alone.
+was run again alone. The 36 runs inside events hit every row of the table in
+"Runs inside events" (sample seed 1), the training count among them, and all
+36 were corrected and counted with every frame and checked I2C read right.
 
 ``make upsets-unprotected`` ran the flop of the earlier finding alone at its
 cycle (confined by frames, as before) and the sample with every bit of the
