@@ -1387,7 +1387,8 @@ threshold-sum tests at the large set, and ``best_choice_long``,
 set. ``threshold_mode_switch`` and ``threshold_shrink_p`` run at both sets
 with the same seed. ``make regress`` writes one line per run, the commit it
 ran on and the count to ``build/regress/summary.txt``, and fails if any run
-fails.
+fails. It has not run on the RTL of version 1.3, because the sign-off runs
+of synthesis, layout, the netlist and the upset campaign took the time.
 
 The stimulus pass stays in the team's simulator, where it costs 1 to 7
 CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
@@ -3095,6 +3096,9 @@ simulation, 55 s): 7 masked and 1 confined, so the table above passes with
 every run judged. The target now gives 16 rounds (``UPSET_DATAPATH_ROUNDS``).
 The 51 runs confined by records come from the aligner's word registers, the
 calibration's collect and energy registers, the selector and the buffer.
+
+The check of the ten flops of ``upset_datapath.txt`` (``make
+upsets-datapath``) was not run on version 1.3.
 
 On commit 05c27dc (the automatic mode choice) we took the
 whole list of 24,264 flops in ``auto_long`` (seed 161), which runs 20,000
