@@ -3052,6 +3052,8 @@ Target (test, seed)               CRC      Flops  detected_counted Others Time
 (``encoder_b_long``, 81)
 ``upsets-event-flops``            as drawn 2,028  2,028            0      20 min 21 s
 ``upsets-events``                 as drawn 36     36               0      23 min 41 s
+``upsets-live`` (``commit_live``, as drawn 24     24               0      20 min 16 s
+1)
 ================================= ======== ====== ================ ====== ==========
 
 The CRC column gives the start of the frame CRC field in the test's table, as
@@ -3063,7 +3065,9 @@ and tests of the table in "Event-handling registers", with the tables that
 each test draws, in 18 simulations. No batch had an output event, so none
 was run again alone. The 36 runs inside events hit every row of the table in
 "Runs inside events" (sample seed 1), the training count among them, and all
-36 were corrected and counted with every frame and checked I2C read right.
+36 were corrected and counted with every frame and checked I2C read right. So
+were the 24 single runs in ``commit_live`` (19 flops of the configuration
+unit, 3 of the aligner, 1 of the payload buffer and 1 of the time base).
 
 ``make upsets-unprotected`` ran the flop of the earlier finding alone at its
 cycle (confined by frames, as before) and the sample with every bit of the
