@@ -100,6 +100,11 @@ module mt_conc_tb #(
   bit [FRAME_BITS-1:0] scoreboard_mask[longint];
   bit [FRAME_BITS-1:0] scoreboard_fill[longint];
 
+  // Bits of the output register that a test inverts, by the cycle of the
+  // frame's m_link_strobe
+  bit [FRAME_BITS-1:0] output_flip_plan[longint];
+  int                  output_flips_done = 0;
+
   if (WITH_DUT != 0) begin : g_dut
     mt_conc #(
         .MAX_LINKS(MAX_LINKS),
@@ -170,6 +175,24 @@ module mt_conc_tb #(
     end
 
 `include "mt_conc_record_flips.svh"
+
+    // Output register flips. The register takes the inverted bits just after
+    // the edge that loads the frame, so that the frame leaves with them in
+    // cycle S. The force ends a cycle later, and the register keeps the
+    // flipped value until the next frame loads, as a variable does after a
+    // release.
+    logic [MAX_LINKS*32-1:0] output_flipped;
+
+    always @(posedge clk) begin
+      #0.1;
+      if (output_flip_plan.exists(cycle)) begin
+        output_flipped = u_dut.u_packer.link_data_reg ^ output_flip_plan[cycle][MAX_LINKS*32-1:0];
+        force u_dut.u_packer.link_data_reg = output_flipped;
+        output_flips_done++;
+      end else if (output_flip_plan.exists(cycle - 1)) begin
+        release u_dut.u_packer.link_data_reg;
+      end
+    end
 `endif
   end else begin : g_no_dut
     assign m_link_data   = '0;

@@ -2157,6 +2157,7 @@
     `include "mt_conc_tests_encoder_b.svh"
     `include "mt_conc_tests_auto.svh"
     `include "mt_conc_tests_auto_changes.svh"
+    `include "mt_conc_tests_counters.svh"
 
     task run_test(string name);
       bit found;
@@ -2211,6 +2212,7 @@
           if (!found) run_encoder_b_test(name, found);
           if (!found) run_auto_test(name, found);
           if (!found) run_auto_changes_test(name, found);
+          if (!found) run_counters_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
