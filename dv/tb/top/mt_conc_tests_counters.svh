@@ -287,12 +287,16 @@
     endfunction
 
     // The CRC field on a free half word of the enabled links, on one more
-    // link when none is free; 0 when the build has no room
+    // link when none is free, and without the header and the module sum
+    // when all links are full; 0 when the build has no room even then
     function bit place_crc(mt_tb_config next);
       int  free [$];
       bit  taken;
       int  last;
+      int  spare [2] = '{`MT_FIELD_HEADER, `MT_FIELD_SUM};
+      int  dropped;
       next.field_enable[`MT_FIELD_CRC] = 1'b0;
+      dropped = 0;
       forever begin
         free.delete();
         for (int start = 0; start + `MT_CRC_W <= 32 * next.out_links; start += `MT_CRC_ALIGN) begin
@@ -305,8 +309,13 @@
           if (!taken) free.push_back(start);
         end
         if (free.size() > 0) break;
-        if (next.out_links == MAX_LINKS) return 1'b0;
-        next.out_links++;
+        if (next.out_links < MAX_LINKS) begin
+          next.out_links++;
+        end else begin
+          if (dropped == $size(spare)) return 1'b0;
+          next.field_enable[spare[dropped]] = 1'b0;
+          dropped++;
+        end
       end
       next.field_start[`MT_FIELD_CRC] = free[rng.range(0, free.size() - 1)];
       next.field_enable[`MT_FIELD_CRC] = 1'b1;
@@ -454,8 +463,9 @@
                                tally_checks, least));
     endfunction
 
-    // Bring-up in the threshold-sum mode with the CRC field and P at most cap_most
-    task bring_up_threshold_crc(bit [`MT_FIELDS-1:0] keep, int cap_most);
+    // Bring-up in the threshold-sum mode with P at most cap_most, and the
+    // CRC field where asked for
+    task bring_up_small_p(bit [`MT_FIELDS-1:0] keep, int cap_most, bit crc);
       mt_tb_config next;
       start_threshold_watch();
       power_up();
@@ -467,7 +477,8 @@
       do begin
         draw_threshold_table(next, keep);
         if (next.payload_cap > cap_most) next.payload_cap = rng.range(`MT_REC_EMPTY_W, cap_most);
-      end while (!place_crc(next));
+        next.field_enable[`MT_FIELD_CRC] = 1'b0;
+      end while (crc && !place_crc(next));
       next.tag_offset = u_source.fe_delay;
       write_settings(next);
       write_crc_field(next);
@@ -578,8 +589,7 @@
       mt_tb_config next;
       int          dead;
       longint      period;
-      bring_up_threshold(FIELD_TAG);
-      note_table(switch_at, active);
+      bring_up_small_p(FIELD_TAG, 100, 1'b0);
       start_tally();
       dead = enabled_link();
       set_load(1.4);
@@ -742,7 +752,7 @@
       longint      window;
       int          planned;
       int          phases [$];
-      bring_up_threshold_crc(FIELD_TAG, 120);
+      bring_up_small_p(FIELD_TAG, 120, 1'b1);
       start_tally();
       start_flip_judge();
       dead = enabled_link();
