@@ -100,8 +100,8 @@ module mt_conc_tb #(
   bit [FRAME_BITS-1:0] scoreboard_mask[longint];
   bit [FRAME_BITS-1:0] scoreboard_fill[longint];
 
-  // Bits of the output register that a test inverts, by the cycle of the
-  // frame's m_link_strobe
+  // Bits of the output register that a test inverts, by the cycle in which
+  // the flip takes effect
   bit [FRAME_BITS-1:0] output_flip_plan[longint];
   int                  output_flips_done = 0;
 
@@ -177,20 +177,23 @@ module mt_conc_tb #(
 `include "mt_conc_record_flips.svh"
 
     // Output register flips. The register takes the inverted bits just after
-    // the edge that loads the frame, so that the frame leaves with them in
-    // cycle S. The force ends a cycle later, and the register keeps the
-    // flipped value until the next frame loads, as a variable does after a
-    // release.
+    // the rising edge that starts the planned cycle. The force ends a cycle
+    // later, and the register keeps the flipped value until the next frame
+    // loads, as a variable does after a release. A flip after the frame's
+    // first cycle moves m_link_data without m_link_strobe, so the port
+    // checker is off for the one edge that sees the move.
     logic [MAX_LINKS*32-1:0] output_flipped;
 
     always @(posedge clk) begin
       #0.1;
       if (output_flip_plan.exists(cycle)) begin
+        if (m_link_strobe !== 1'b1) $assertoff(0, u_port_checker);
         output_flipped = u_dut.u_packer.link_data_reg ^ output_flip_plan[cycle][MAX_LINKS*32-1:0];
         force u_dut.u_packer.link_data_reg = output_flipped;
         output_flips_done++;
       end else if (output_flip_plan.exists(cycle - 1)) begin
         release u_dut.u_packer.link_data_reg;
+        $asserton(0, u_port_checker);
       end
     end
 `endif

@@ -10,6 +10,7 @@
     localparam int TAKE_DELAY = 6;
     localparam int BYTE_CYCLES = 9 * 2 * `MT_I2C_MIN_PHASE;
     localparam int CLEAR_LEAD = 1200;
+    localparam int SELF_CHECK_DELAY = 2;
     localparam bit [`MT_FRAME_COUNTERS-1:0] ALL_COUNTERS = '1;
 
     string counter_names [FRAME_COUNTERS] = '{"LINK_ERR_FRAMES", "ZERO_SUM_FRAMES", "TRUNC_FRAMES",
@@ -54,6 +55,7 @@
     mt_tb_config         tally_tables [$];
     bit                  tally_training [longint];
     bit [FRAME_BITS-1:0] tally_flips [longint];
+    int                  tally_flip_delay [longint];
     longint              tally_since [FRAME_COUNTERS];
     int                  tally_latch [FRAME_COUNTERS];
     int                  tally_checks = 0;
@@ -104,13 +106,18 @@
       return mask;
     endfunction
 
-    // The self-check sees a flip only in a data frame with the field on, and
-    // only inside the enabled links, which the CRC covers
-    function bit flip_counts(longint at);
+    // A flip spoils the CRC on the link in a data frame with the field on,
+    // when it is inside the enabled links, which the CRC covers
+    function bit flip_spoils(longint at);
       mt_tb_config layout;
       layout = table_at(at);
       return tally_flips.exists(at) && !tally_training.exists(at) && layout != null &&
              layout.field_enable[`MT_FIELD_CRC] && (tally_flips[at] & links_mask(layout.out_links)) != '0;
+    endfunction
+
+    // The self-check reads the output register in S + 2
+    function bit flip_counts(longint at);
+      return flip_spoils(at) && tally_flip_delay[at] <= SELF_CHECK_DELAY;
     endfunction
 
     // Value of a counter as a byte taken in cycle `take` reads it, or 0 when a
@@ -369,11 +376,13 @@
     // Output register flips
     //
     // A flip of the frame at cycle S inverts the bits of mask in the output
-    // register from just after the edge that loads it. The scoreboard takes
-    // the model's values in those bits, and the test checks them itself.
-    int flips_judged = 0;
-    int flips_failing = 0;
-    bit flip_judge_on = 1'b0;
+    // register from just after the edge that starts cycle S + delay. With no
+    // delay the scoreboard takes the model's values in those bits, and the
+    // test checks them itself.
+    int     flips_judged = 0;
+    int     flips_failing = 0;
+    bit     flip_judge_on = 1'b0;
+    longint flip_frame_of [longint];
 
     function bit [FRAME_BITS-1:0] draw_flip(int low, int high);
       bit [FRAME_BITS-1:0] mask;
@@ -384,13 +393,17 @@
       return mask;
     endfunction
 
-    function void plan_flip(longint at, bit [FRAME_BITS-1:0] mask);
+    function void plan_flip(longint at, bit [FRAME_BITS-1:0] mask, int delay = 0);
       tally_flips[at] = mask;
+      tally_flip_delay[at] = delay;
       if (WITH_DUT == 0) return;
       if (!tally_frames.exists(at)) $fatal(1, "a flip planned at cycle %0d, which has no expected frame", at);
-      output_flip_plan[at] = mask;
-      scoreboard_mask[at] = mask;
-      scoreboard_fill[at] = tally_frames[at] & mask;
+      output_flip_plan[at+delay] = mask;
+      flip_frame_of[at+delay] = at;
+      if (delay == 0) begin
+        scoreboard_mask[at] = mask;
+        scoreboard_fill[at] = tally_frames[at] & mask;
+      end
       // The packer's checker holds assertions on the output register
       checks_off_plan[at-2] = 2'b10;
     endfunction
@@ -404,26 +417,28 @@
       if (frame !== (expected ^ tally_flips[at]))
         tb_log.error($sformatf("flipped frame at cycle %0d differs from the model's in more than the flipped bits",
                                at));
-      if (!flip_counts(at)) return;
+      if (!flip_spoils(at)) return;
       if (!crc_holds(expected, layout))
         tb_log.error($sformatf("the model's frame at cycle %0d fails its own CRC", at));
       if (crc_holds(frame, layout)) begin
         tb_log.error($sformatf("flipped frame at cycle %0d still passes its CRC", at));
       end else begin
         flips_failing++;
-        $display("flip at cycle %0d: the frame leaves with CRC %04h in its field, %04h computed, a bad CRC as planned",
-                 at, frame[layout.field_start[`MT_FIELD_CRC]+:`MT_CRC_W], frame_crc(frame, layout));
+        $display("flip in cycle S + %0d of the frame at cycle %0d: CRC field %04h, %04h computed, a bad CRC as planned",
+                 tally_flip_delay[at], at, frame[layout.field_start[`MT_FIELD_CRC]+:`MT_CRC_W],
+                 frame_crc(frame, layout));
       end
     endfunction
 
+    // Each flipped frame as the link carries it in the cycle of its flip
     task watch_flips();
       bit [FRAME_BITS-1:0] frame;
       forever begin
         @(negedge clk);
-        if (m_link_strobe !== 1'b1 || !tally_flips.exists(cycle)) continue;
+        if (!flip_frame_of.exists(cycle)) continue;
         frame = '0;
         frame[MAX_LINKS*32-1:0] = m_link_data;
-        judge_flip(cycle, frame);
+        judge_flip(flip_frame_of[cycle], frame);
       end
     endtask
 
@@ -437,11 +452,11 @@
 
     // Flips of `count` data frames from the next few periods on, one or two
     // periods apart, the bits drawn from low to high; returns the last period
-    function longint plan_flips(int count, int low, int high, longint first = -1);
+    function longint plan_flips(int count, int low, int high, longint first = -1, int delay = 0);
       longint period;
       period = (first >= 0) ? first : u_source.period_next() + 4;
       for (int i = 0; i < count; i++) begin
-        plan_flip(u_source.phase0_of(period) + L, draw_flip(low, high));
+        plan_flip(u_source.phase0_of(period) + L, draw_flip(low, high), delay);
         if (i < count - 1) period += rng.range(1, 2);
       end
       return period;
@@ -892,6 +907,17 @@
       plan_flip(u_source.phase0_of(period + 3) + L, draw_flip(0, 32 * active.out_links));
       wait_cycle(u_source.phase0_of(period + 3) + L + SLOT);
       read_frame_counters("flips in data frames");
+
+      // flips after cycle S: the self-check reads the register in S + 2. The
+      // force holds over the edge after its cycle, so no flip is made in the
+      // frame's last cycle, whose edge loads the next frame.
+      period = u_source.period_next() + 4;
+      for (int delay = 1; delay < SLOT - 1; delay++) begin
+        plan_flip(u_source.phase0_of(period) + L, draw_flip(0, 32 * active.out_links), delay);
+        period += rng.range(1, 2);
+      end
+      wait_cycle(u_source.phase0_of(period) + L + SLOT);
+      read_frame_counters("flips after the frame's first cycle");
 
       // links from OUT_LINKS up are outside the CRC
       if (active.out_links < MAX_LINKS) begin
