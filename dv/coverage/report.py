@@ -54,6 +54,8 @@ TOP_POINTS = (
     + [f"cg_auto_frame.{point}.{mode}" for point in ("record_frame", "latents_frame") for mode in ("auto", "auto_b")]
     + [f"cg_auto_limit.occupancy.{bin}" for bin in ("limit_minus_one", "limit", "limit_plus_one")]
     + [f"cg_auto_upset.record_upset.{bin}" for bin in ("count_and_length_disagree", "longer_than_p")]
+    + [f"cg_frame_count.counted.{bin}" for bin in
+       ("link_error", "zero_sum", "truncation", "strobe_error", "self_check_hit")]
 )
 
 

@@ -50,7 +50,8 @@ module mt_conc_cover #(
     input logic [                    2:0]         i2c_state_next,
     input logic [                    3:0]         i2c_count,
     input logic                                   i2c_scl_rise,
-    input logic [         `MT_COUNTERS-1:0]       counter_event
+    input logic [         `MT_COUNTERS-1:0]       counter_event,
+    input logic [   `MT_FRAME_COUNTERS-1:0]       frame_event
 );
 
   localparam int LINK_W = `MT_LINK_W;
@@ -467,6 +468,34 @@ module mt_conc_cover #(
     end
   end
 
+  // Frame counters and the output self-check: a pulse of frame_event is a
+  // frame counted, and bit 4 a frame that failed the self-check
+  typedef enum int {
+    COUNT_LINK_ERR,
+    COUNT_ZERO_SUM,
+    COUNT_TRUNC,
+    COUNT_STROBE_ERR,
+    COUNT_CRC_MISMATCH
+  } frame_count_e;
+
+  covergroup cg_frame_count with function sample (frame_count_e counter);
+    counted: coverpoint counter {
+      bins link_error = {COUNT_LINK_ERR};
+      bins zero_sum = {COUNT_ZERO_SUM};
+      bins truncation = {COUNT_TRUNC};
+      bins strobe_error = {COUNT_STROBE_ERR};
+      bins self_check_hit = {COUNT_CRC_MISMATCH};
+    }
+  endgroup
+
+  cg_frame_count frame_count_cover = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < `MT_FRAME_COUNTERS; k++) if (frame_event[k]) frame_count_cover.sample(frame_count_e'(k));
+    end
+  end
+
 endmodule
 
 bind mt_conc mt_conc_cover #(
@@ -518,5 +547,6 @@ bind mt_conc mt_conc_cover #(
     .i2c_state_next     (u_cfg_rad.u_i2c.state_next),
     .i2c_count          (u_cfg_rad.u_i2c.count_reg),
     .i2c_scl_rise       (u_cfg_rad.u_i2c.scl_rise),
-    .counter_event      (u_cfg_rad.u_counters.event_pulse)
+    .counter_event      (u_cfg_rad.u_counters.event_pulse),
+    .frame_event        (u_packer.frame_event)
 );
