@@ -19,7 +19,7 @@ LINT_PARAMS_large := MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16
 LINT_TOOLS := verilator slang
 LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SETS)))
 
-BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset
+BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset tb_mt_event_counters
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
 # Top-level cases, each once, at its own seed and parameter set. The case at
@@ -38,7 +38,7 @@ SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
 	auto_disagree_uncut auto_cut_unflagged self_check_unqualified
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := encoder_accuracy_b top_auto_upset_map_134
+KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues

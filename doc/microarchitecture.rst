@@ -740,11 +740,12 @@ record cut to its room. For example, with 300 bits free, a record of 23 cells
 flagged because 69 + 7 x 55 is not 230. With 200 bits free and no upset the
 free space allows 18 cells, so the record is cut to 18 and flagged.
 
-The check sees the map only through the count that the selector took from it
-at 58. A flip in the map bits of the selector's record register after that
-edge, while the buffer reads it at 59 to 61, is not seen: the record keeps its
-count, and it leaves unflagged with a map one cell off or with the map and the
-codes out of pair.
+In threshold-sum mode the check sees the map only through the count that the
+selector took from it at 58. A flip in the map bits of the selector's record
+register after that edge, while the buffer reads it at 59 to 61, is not seen:
+the record keeps its count, and it leaves unflagged with a map one cell off or
+with the map and the codes out of pair. Modes 6 and 7 count the map again
+(below).
 
 The count that mt_record_cut writes into the record is the cut itself, and it
 clears the map past that many cells and the codes from that slot up, so the
@@ -775,8 +776,9 @@ Four things are formed at 59, all from the record's registers and the buffer
 group:
 
 * the choice, record_cells <= cfg_buf_auto_max_cells, a 6-bit compare;
-* the checks, the same count and length compare as in threshold-sum mode
-  (disagree) and record_length > cfg_buf_payload_cap;
+* the checks, the count and length compare of threshold-sum mode, a compare
+  of the count field with the map's own population count, and
+  record_length > cfg_buf_payload_cap;
 * a mask of the bits below record_length, from the same kind of thermometer
   as the take mask;
 * the payload select between the masked record and its header alone (crossing
@@ -797,9 +799,30 @@ gives a record of 83 bits, buf_record high and buf_record_cut low. If a flip
 raises its count to 6, the length of 83 no longer agrees with 69 + 7 x 6, and
 the frame carries the 69-bit header with bit 18 set and buf_record_cut high.
 
-The list of record starts lives in mt_record_bounds and the cut of a record in
-mt_record_cut, both below the buffer. Control state is triplicated, each
-register an mt_tmr_reg. Widths are at the defaults.
+The map count is there for a flip that the selector cannot see. The selector
+writes the population count of its map into the record on the same edge as
+the map, so a map bit flipped in its record register after that edge leaves
+the count field and the length in agreement. In the example above, a flip
+that sets a third map bit keeps count 2 and length 83, while the map now holds
+three cells. We therefore count the record's 48 map bits again at 59, in
+mt_population_count, and the frame again carries the header alone with
+buf_record_cut high.
+
+The count has to fit into the cycle beside the mask and the 407-bit select, so
+it is never resolved into a binary number. mt_population_count reduces the map
+by columns, each level of full adders turning three bits of a column into one
+there and one in the next column up, and delivers a save and a carry row after
+seven levels (a tree of whole rows would take nine). The count field c equals
+save + carry exactly when, for every bit i, c ^ save ^ carry has bit i equal to
+bit i - 1 of (save & carry) | ((save | carry) & ~c), with bit 0 compared
+against 0. That takes a few gate levels and a 6-bit OR, with no carry chain.
+Both rows wrap at 64, which is harmless because the map holds at most 48
+cells.
+
+The list of record starts lives in mt_record_bounds, the cut of a record in
+mt_record_cut and the map count of modes 6 and 7 in mt_population_count, all
+below the buffer. Control state is triplicated, each register an mt_tmr_reg.
+Widths are at the defaults.
 
 =================== ===== =====================================================
 Register            Width Content
@@ -889,6 +912,9 @@ ev_strobe_err           in  1        counter events
 ev_fcmd_invalid         in  1
 ev_off_wrap             in  1
 ev_tag_mismatch         in  1
+frame_event             in  5        frame counter events from the packer, one
+                                     cycle each, in FRAME_COUNTER_CLEAR bit
+                                     order
 link_locked             in  12       status
 phase_locked            in  1
 orbit_count             in  8
@@ -922,7 +948,7 @@ resets to the encoder (mode 0).
 
 The shadow check (mt_cfg_check) takes two registered stages. The first forms
 the end bit of every field, the pairwise overlaps, the range tests and the
-payload rule, and the second reduces them to the five CHECK_STATUS bits, which
+payload rule, and the second reduces them to the six CHECK_STATUS bits, which
 settle by phase 12. The payload rule asks for the payload field and for the
 mode's width W within P. Modes 0 and 5 both have W = 16 LW, and both also need
 the mode field enabled, because their payloads have the same layout and only
@@ -946,6 +972,56 @@ group's mode with threshold-sum and nothing else, and it looks at P and the
 field table but not at AUTO_MAX_CELLS. A commit from threshold-sum to mode 5,
 6 or 7 therefore discards the queue as any other exit does, and one that
 changes only AUTO_MAX_CELLS discards nothing.
+
+The frame CRC is field kind 7. Its entry cannot follow the other seven at
+0x012E, where PAYLOAD_CAP is, so it has the bytes 0x0132 and 0x0133 of the
+settings page in the layout of the others (start bits 7:0, then start bit 8 in
+bit 0 and the enable in bit 7), and it resets to start 0, disabled. Only
+mt_cfg_regs knows that address. Everywhere else the CRC is entry 7 of the
+field arrays, so the shadow, the pack group's copy (its only active copy), the
+check and the discard's table compare take it like the other entries.
+Because the discard looks at every start and enable, a threshold-sum commit
+that only enables or moves the CRC field discards the queue.
+
+The check gives the CRC field a width of 16 and puts it through the overlap and
+link rules (bits 2 and 3) like any enabled field. The first stage also tests
+the low four start bits of an enabled CRC field, and the second stage turns
+that into bit 5. A disabled CRC field is not checked, and no mode needs one.
+For example, the reset table with the CRC enabled at 120 reads 0x28 on four
+links (past the links and off a multiple of 16), and the same table reads 0x00
+with the CRC at 128 on five links. Eight fields make 28 pair tests in the first
+stage instead of 21, all side by side, and their OR in the second stage is
+still five levels deep, so the timing argument stands.
+
+The five frame counters are a second instance of mt_event_counters, with
+COUNT_W 16 where the event counters keep 8. They count the packer's
+``frame_event`` pulses in the cycle they are high, so a read sees the new value
+from the next cycle on. FRAME_COUNTER_CLEAR (0x0027) is decoded beside
+COUNTER_CLEAR and goes through the same write path, so its clear is applied
+at phase 3 to 9 outside a commit window and wins over an event in its cycle.
+
+A count of 16 bits is read over I2C one byte at a time and can move between
+the two bytes. We therefore keep its high byte when its low byte is read. In
+the cycle in which the I2C target takes a byte from the bank (``read_take``,
+a port of mt_i2c_target) at a counter's even address, mt_cfg_regs loads
+bits 15:8 of the same count into that counter's capture register. The odd
+address always reads the capture register, never the live count. For example,
+with a count of 0x01FF and an event in the cycle the low byte is taken, the
+two reads give 0xFF and 0x01, and the next pair gives 0x00 and 0x02. A high
+byte read alone gives what the last low byte read left (0 after reset), and a
+clear leaves the capture register alone.
+
+============================================= ===== ===========================
+Register                                      Width Content
+============================================= ===== ===========================
+``u_frame_counters.g_counter[i].u_count``     16    frame count i, saturating at
+                                                    65,535
+``u_regs.g_capture[i].u_capture``             8     high byte of count i, taken
+                                                    with the low byte
+============================================= ===== ===========================
+
+Both are mt_tmr_reg, reset to 0, and their mismatches join the control-state
+upset count (UPSET_CONTROL_COUNT) like those of the other counters.
 
 The I2C target (mt_i2c_target) samples SCL and SDA through a two-flop
 synchronizer and a glitch filter that takes a new level after three equal
