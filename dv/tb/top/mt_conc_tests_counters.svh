@@ -11,6 +11,7 @@
     localparam int BYTE_CYCLES = 9 * 2 * `MT_I2C_MIN_PHASE;
     localparam int CLEAR_LEAD = 1200;
     localparam int SELF_CHECK_DELAY = 2;
+    localparam int MEETING_PHASES [9] = '{10, 11, 12, 0, 1, 2, 3, 4, 9};
     localparam bit [`MT_FRAME_COUNTERS-1:0] ALL_COUNTERS = '1;
 
     string counter_names [FRAME_COUNTERS] = '{"LINK_ERR_FRAMES", "ZERO_SUM_FRAMES", "TRUNC_FRAMES",
@@ -329,27 +330,19 @@
       return 1'b1;
     endfunction
 
-    task write_crc_field(mt_tb_config next);
-      bit [7:0] data [$];
-      data.push_back(8'(next.field_start[`MT_FIELD_CRC]));
-      data.push_back({next.field_enable[`MT_FIELD_CRC], 6'd0, 1'(next.field_start[`MT_FIELD_CRC] >> 8)});
-      write_bytes(`MT_REG_CRC_FIELD, data);
-    endtask
-
     // Commit of a table under traffic outside the threshold-sum mode, noted
     // for the tally from its target frame on
     task commit_counted(mt_tb_config next, string what, int ahead = 400);
       longint target_period;
       longint at;
       write_settings(next);
-      write_crc_field(next);
       shadow.copy_from(next);
       commit(ahead, target_period);
       at = u_source.phase0_of(target_period) + L;
       note_table(at, next);
       if (mode_watched) plan_mode(at, next);
       wait_cycle(at + SLOT);
-      active.copy_from(shadow);
+      activate(at, shadow);
       expect_committed(what);
     endtask
 
@@ -400,6 +393,7 @@
       if (!tally_frames.exists(at)) $fatal(1, "a flip planned at cycle %0d, which has no expected frame", at);
       output_flip_plan[at+delay] = mask;
       flip_frame_of[at+delay] = at;
+      if (flip_spoils(at)) crc_spoiled[at] = 1'b1;
       if (delay == 0) begin
         scoreboard_mask[at] = mask;
         scoreboard_fill[at] = tally_frames[at] & mask;
@@ -489,14 +483,11 @@
       next.draw_datapath(rng);
       next.draw_link_settings(rng);
       next.draw_frame_words(rng);
-      do begin
-        draw_threshold_table(next, keep);
-        if (next.payload_cap > cap_most) next.payload_cap = rng.range(`MT_REC_EMPTY_W, cap_most);
-        next.field_enable[`MT_FIELD_CRC] = 1'b0;
-      end while (crc && !place_crc(next));
+      draw_threshold_table(next, keep | (crc ? FIELD_CRC : '0));
+      if (next.payload_cap > cap_most) next.payload_cap = rng.range(`MT_REC_EMPTY_W, cap_most);
+      if (!crc) next.field_enable[`MT_FIELD_CRC] = 1'b0;
       next.tag_offset = u_source.fe_delay;
       write_settings(next);
-      write_crc_field(next);
       write_block(next, `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1, !lean_bring_up);
       if (lean_bring_up) next.clear_encoder();
       write_thresholds(next);
@@ -693,11 +684,8 @@
       longint      applied;
       int          order [$];
       int          planned;
-      bring_up(FIELD_TAG | FIELD_FLAGS);
+      bring_up(FIELD_TAG | FIELD_FLAGS | FIELD_CRC);
       next = new();
-      next.copy_from(shadow);
-      if (!place_crc(next)) $fatal(1, "no room for the CRC field in %0d links", MAX_LINKS);
-      commit_counted(next, "table with the CRC field");
       load_tally_frames();
       foreach (tally_latch[k]) tally_latch[k] = 0;
       note_table(cycle, active);
@@ -718,8 +706,8 @@
       // no low byte read since reset: every high byte alone reads 0
       for (int k = 0; k < FRAME_COUNTERS; k++) read_counter_high(k, "before any low byte read");
       clear_frame_counters(ALL_COUNTERS, applied);
-      for (int k = 0; k < FRAME_COUNTERS; k++) if (k != `MT_FRAME_CLEAR_TRUNC) order.push_back(k);
-      order.shuffle();
+      for (int k = 0; k < FRAME_COUNTERS; k++)
+        if (k != `MT_FRAME_CLEAR_TRUNC) order.insert(rng.range(0, order.size()), k);
       foreach (order[i]) read_across_carry(order[i], applied, "pair across a carry");
 
       // the high byte alone keeps the value latched with the low byte, through a clear
@@ -735,11 +723,9 @@
 
       // TRUNC_FRAMES: records of all 48 cells against a small P
       next.copy_from(shadow);
-      draw_threshold_table(next, FIELD_TAG);
+      draw_threshold_table(next, FIELD_TAG | FIELD_CRC);
       next.payload_cap = rng.range(`MT_REC_EMPTY_W, `MT_REC_EMPTY_W + 20);
-      if (!place_crc(next)) $fatal(1, "no room for the CRC field in %0d links", MAX_LINKS);
       write_settings(next);
-      write_crc_field(next);
       start_threshold_watch();
       commit_planned(next, 1'b0, 1'b1, 1'b1);
       note_table(switch_at, next);
@@ -788,8 +774,7 @@
       read_frame_counters("before the clears");
 
       // each bit alone, and the unused bits alone
-      for (int k = 0; k < FRAME_COUNTERS; k++) order.push_back(k);
-      order.shuffle();
+      for (int k = 0; k < FRAME_COUNTERS; k++) order.insert(rng.range(0, order.size()), k);
       foreach (order[i]) begin
         clear_frame_counters(8'h01 << order[i], applied, -1, rng.chance(50) ? 8'(rng.next()) : 8'h00);
         wait_periods(2);
@@ -803,8 +788,7 @@
       u_source.link_state[dead] = LINK_DEAD_ZERO;
       u_source.cells.kind = CELLS_ZERO;
       wait_periods(10);
-      phases = '{10, 11, 12, 0, 1, 2, 3, 4, 9};
-      phases.shuffle();
+      foreach (MEETING_PHASES[i]) phases.insert(rng.range(0, phases.size()), MEETING_PHASES[i]);
       foreach (phases[i]) begin
         clear_frame_counters((8'h01 << `MT_FRAME_CLEAR_LINK_ERR) | (rng.chance(50) ? 8'h01 << `MT_FRAME_CLEAR_ZERO_SUM :
                              8'h00), applied, phases[i]);
@@ -827,7 +811,7 @@
       tally_restart(applied, ALL_COUNTERS);
       wait_cycle(window + L + SLOT);
       note_table(window + L, next);
-      active.copy_from(shadow);
+      activate(window + L, shadow);
       expect_committed("header commit");
       read_frame_counters("after a clear in a commit window");
       u_source.link_state[dead] = LINK_ALIVE;
@@ -837,7 +821,7 @@
       report_stream("frame_counter_clears");
       check_planned();
       report_flips(planned);
-      report_tally(5 * 19);
+      report_tally(5 * 18);
     endtask
 
     // A reset in the middle of counting. No strobe comes from just before the
@@ -887,11 +871,8 @@
       longint      applied;
       int          train;
       int          start;
-      bring_up(FIELD_TAG | FIELD_FLAGS);
+      bring_up(FIELD_TAG | FIELD_FLAGS | FIELD_CRC);
       next = new();
-      next.copy_from(shadow);
-      if (!place_crc(next)) $fatal(1, "no room for the CRC field in %0d links", MAX_LINKS);
-      commit_counted(next, "table with the CRC field");
       start_tally();
       start_flip_judge();
       u_source.cells.kind = CELLS_RANDOM;
