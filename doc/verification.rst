@@ -590,6 +590,118 @@ The tests draw their thresholds between two codes at each cell's gain, so
 threshold-sum frames carry records with cells and modes 6 and 7 send both
 records and latents.
 
+Frame counter and self-check tests
+----------------------------------
+
+The five frame counters count data frames in cycle S + 4, where S is the cycle
+of the frame's m_link_strobe, and the model predicts every read of them to the
+cycle. The scoreboard therefore checks them like any other register. Beside
+it, the checking pass keeps a tally of its own. It reads the expected file
+once, and for every byte that a test reads it counts the frames whose flag is
+set in the model's frame, counted after the counter's last clear and before
+the cycle in which the byte is taken. The tests know that cycle, because every
+counter read starts at a planned cycle. Training frames are left out as the
+test planned them. A frame can only be judged where the table sends the error
+flags field, so the tally gives no value for a stretch without it, and the
+tests clear the counters to start a new one.
+
+CRC_MISMATCH counts only upsets, which the model does not see, so the model
+always expects 0. The tests flip bits of the output register
+(``u_packer.link_data_reg``) themselves, count the flipped frames in the
+tally and add that count to the model's value, the way ``upset_counters``
+adds its injected upsets. A flip inverts its bits just after the rising edge
+that starts its planned cycle, S or a later cycle of the slot, and is
+released one cycle later. The register then keeps the flipped value until the
+next frame loads, as a variable does after a release. The self-check reads
+the register in S + 2, so flips made from S to S + 2 must be counted and
+later ones must not.
+
+For a flip in cycle S the scoreboard takes the model's values in the flipped
+bits, as in the record upset tests, and a later flip leaves the scoreboard's
+sample in S alone. The test compares the frame on the link in the cycle of
+the flip with the model's frame, and the two must differ in the flipped bits
+and nowhere else. Where the flip lies inside the enabled links of a data
+frame with the CRC field on, the model's frame must pass the test's own CRC
+of the Interface specification ("Frame CRC") and the flipped frame must fail
+it. The test marks such a frame in ``crc_spoiled``, so that the back-end
+monitor expects its CRC to fail instead of reporting it, and the log shows
+each one with its CRC field and the CRC computed. Flips in links from
+OUT_LINKS up, in training frames and with the field off are left to the test
+alone. The packer's checker is off from two cycles before each flipped frame
+for two slots, because it checks the CRC and the frame events of the frames
+it sends. The port checker is off for the one edge that sees a flip after S
+move m_link_data.
+
+==================== ==================================================================
+Test                 What it checks
+==================== ==================================================================
+frame_counts         the four flag counters in the encoder mode over a link sending
+                     zero words and then random words, zero cells, a missing strobe, an
+                     off-phase strobe and doubled strobes, and an output link reset with
+                     a lost link, zero cells and doubled strobes over its training
+                     frames. Then the same without the error flags field, where two
+                     reads of LINK_ERR_FRAMES while a link is lost must differ by the
+                     number of frames counted between them.
+frame_counts_trunc   TRUNC_FRAMES in the threshold-sum mode with P of 100 or less and
+                     records of 1.4 x P, a lost link there, the flag owed by training
+                     frames with records queued and by a commit that leaves the mode
+                     with records queued, training outside the mode, and the mode
+                     entered again
+frame_counter_whole  each counter read as a pair while it counts in every frame, timed
+                     so that the count passes a multiple of 256 between the low byte
+                     and the high byte, and the pair must give the count at the low
+                     byte. Four counters count at once (a lost link, zero cells,
+                     doubled strobes and a flip in every frame), then TRUNC_FRAMES
+                     (threshold-sum with records of all 48 cells and P of 69 to 89).
+                     The high bytes read 0 before any low byte was read since reset,
+                     and a high byte alone keeps the latched value while the counter
+                     counts and through a clear.
+frame_counter_clears each clear bit alone with junk in the unused bits, a write of the
+                     unused bits alone, and clears presented at phases 10 to 2, which
+                     wait for phase 3 and meet the count of a frame there, at phase 3
+                     itself and at phases 4 and 9, while a lost link and zero cells
+                     count every frame, and a clear held by a commit window
+frame_counter_reset  a reset while a lost link and zero cells count. No strobe comes
+                     from just before the reset until the reads are done, so a read of
+                     the high byte that starts in the first cycle after reset and the
+                     read of all ten bytes after it must give 0, although a low byte
+                     read before the reset had latched a high byte of 1.
+crc_self_check       flips of one to three bits in data frames with the CRC field on,
+                     anywhere in the enabled links, in the CRC field, in the flags field
+                     and in two frames in a row, each counted once, while the flag
+                     counters keep the frame's own flags. Flips in cycles S + 1 to
+                     S + 11 count only up to S + 2. Flips in links from OUT_LINKS up, in
+                     training frames and with the field off count nothing, a flip in
+                     the first data frame after training counts, and the field is
+                     turned on again at another half word (also at the small set).
+==================== ==================================================================
+
+On the RTL of merge a9b1e01 the seven cases passed in the team's simulator,
+both passes and the model at one thread each, in 39 to 88 s a case. Every
+frame and read equalled the model, and so did every counter value that the
+tally could judge (21 to 90 a case). At seed 175 ``crc_self_check`` made 46
+flips, 36 of which left a bad CRC on the link, and CRC_MISMATCH counted the 27
+of them made by S + 2 (42, 29 and 20 at the small set). In
+``frame_counter_whole`` every counter passed a multiple of 256 between its
+two bytes and read the count at its low byte, and CRC_MISMATCH counted 3,601
+flipped frames in a row. In ``frame_counter_clears`` the held clears met the
+count of a frame 12 times in LINK_ERR_FRAMES and 7 times in
+ZERO_SUM_FRAMES. The planted bug ``self_check_unqualified`` failed
+``crc_self_check`` with the test's own message (CRC_MISMATCH reads 23 after
+the training frames, where the frames give 21).
+
+The checking pass in Verilator fails in every top-level case on the frame
+counter assertions of ``mt_cfg_rad_checker`` and ``mt_cfg_regs_checker``,
+``zero_sum`` included, while the team's simulator passes them. Each checker
+takes ``$past`` of a counter inside a generate loop, and in Verilator the
+values it reports belong to another counter (CRC_MISMATCH "kept 00, the count
+was 01bf" in ``frame_counts``, where only LINK_ERR_FRAMES counts that far).
+With those two checkers' messages set aside, the seven cases ran to their end
+in Verilator with no other error and the testbench's verdict PASS.
+``frame_counter_whole`` and ``frame_counter_clears`` each hit all five bins
+of ``cg_frame_count`` there (``crc_self_check`` hit the self-check 27 times at
+seed 175).
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -938,11 +1050,17 @@ auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   
 auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
                        flag clear in a record frame whose                       of the frame's
                        record is cut                                            truncation flag
+self_check_unqualified the output self-check counts a     crc_self_check        the test's own check
+                       mismatch without its checked flag,                       of CRC_MISMATCH
+                       so also in training frames and
+                       with the CRC field off
 ====================== ================================== ===================== ====================
 
-The last four are caught by the test itself rather than by a bound assertion,
-because the selector's checker is off around each flip. Their rows name the
-text of the test's mismatch message (``check`` in the table's last column).
+The last five are caught by the test itself rather than by a bound assertion,
+because the checker of the flipped unit is off around each flip. Their rows
+name the text of the test's mismatch message (``check`` in the table's last
+column). In ``self_check_unqualified`` the packer's checker also fires on the
+frames that carry no flip.
 
 Verilator builds
 ----------------
@@ -3703,6 +3821,9 @@ cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
                      AUTO_MAX_CELLS + 1 in mode 6 or 7
 cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
                      length disagree, and one whose record is longer than P
+cg_frame_count       a frame counted in each of the five frame counters, by
+                     the packer's frame_event pulse in S + 4. The pulse of
+                     CRC_MISMATCH is a self-check hit.
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
