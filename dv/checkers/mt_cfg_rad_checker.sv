@@ -270,8 +270,15 @@ module mt_cfg_rad_checker #(
 
   for (genvar counter = 0; counter < `MT_FRAME_COUNTERS; counter++) begin : g_frame_counter
     logic [FRAME_COUNT_W-1:0] count;
+    logic [FRAME_COUNT_W-1:0] count_before;
 
     assign count = frame_count[FRAME_COUNT_W*counter+:FRAME_COUNT_W];
+
+    // We keep the previous count in a flop of our own. Verilator gives $past of a signal declared
+    // in a generate loop one shared register, so every iteration would see counter 0's history.
+    always_ff @(posedge clk) begin
+      count_before <= count;
+    end
 
     `MT_ANTECEDENT(mt_cfg_rad_checker, frame_clear_wins, clk, !rst_n || !reset_seen,
                    frame_clear[counter])
@@ -285,17 +292,17 @@ module mt_cfg_rad_checker #(
     frame_event_counted :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !frame_clear[counter] && frame_event[counter] |=>
-        count == (($past(count) == FRAME_COUNT_MAX) ? FRAME_COUNT_MAX : $past(count) + 1'b1))
+        count == ((count_before == FRAME_COUNT_MAX) ? FRAME_COUNT_MAX : count_before + 1'b1))
     else $error("frame counter %0d is %0d after an event at %0d", counter, $sampled(count),
-                $past(count));
+                $sampled(count_before));
 
     `MT_ANTECEDENT(mt_cfg_rad_checker, frame_count_held, clk, !rst_n || !reset_seen,
                    !frame_clear[counter] && !frame_event[counter])
     frame_count_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !frame_clear[counter] && !frame_event[counter] |=> count == $past(count))
-    else $error("frame counter %0d moved from %0d to %0d without an event", counter, $past(count),
-                $sampled(count));
+        !frame_clear[counter] && !frame_event[counter] |=> count == count_before)
+    else $error("frame counter %0d moved from %0d to %0d without an event", counter,
+                $sampled(count_before), $sampled(count));
   end
 
 endmodule
