@@ -61,10 +61,19 @@ module mt_cfg_regs_checker (
     logic [15:0] count;
     logic [ 7:0] kept;
     logic        low_taken;
+    logic [15:0] count_before;
+    logic [ 7:0] kept_before;
 
     assign count = frame_count[16*counter+:16];
     assign kept = capture_q[8*counter+:8];
     assign low_taken = read_take && reg_addr == FRAME_LOW[counter];
+
+    // Previous values in flops of our own, because Verilator shares one $past register of a
+    // generate-local signal between the iterations of the loop
+    always_ff @(posedge clk) begin
+      count_before <= count;
+      kept_before  <= kept;
+    end
 
     `MT_ANTECEDENT(mt_cfg_regs_checker, low_byte_live, clk, !rst_n || !reset_seen,
                    reg_addr == FRAME_LOW[counter])
@@ -82,15 +91,15 @@ module mt_cfg_regs_checker (
                    low_taken)
     high_byte_taken_with_low :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        low_taken |=> kept == $past(count[15:8]))
+        low_taken |=> kept == count_before[15:8])
     else $error("frame counter %0d kept %02h, the count was %04h", counter, $sampled(kept),
-                $past(count));
+                $sampled(count_before));
 
     `MT_ANTECEDENT(mt_cfg_regs_checker, high_byte_only_on_take, clk, !rst_n || !reset_seen,
                    !low_taken)
     high_byte_only_on_take :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !low_taken |=> kept == $past(kept));
+        !low_taken |=> kept == kept_before);
   end
 
 endmodule
