@@ -247,10 +247,12 @@
         end
       end
       crc_settle();
-      for (int links = 1; links <= MAX_LINKS; links++)
-        for (int half = 0; half < 2; half++)
-          crc_require($sformatf("crc_out_links: frames over %0d links with the CRC in the %s half", links,
-                                (half == 0) ? "low" : "high"), crc_frames_by[links][half], 50);
+      for (int links = 1; links <= MAX_LINKS; links++) begin
+        crc_require($sformatf("crc_out_links: frames over %0d links with the CRC in the low half", links),
+                    crc_frames_by[links][0], 50);
+        crc_require($sformatf("crc_out_links: frames over %0d links with the CRC in the high half", links),
+                    crc_frames_by[links][1], 50);
+      end
     endtask
 
     // Every mode the build carries, twice in a random order, with the CRC
