@@ -590,6 +590,37 @@ The tests draw their thresholds between two codes at each cell's gain, so
 threshold-sum frames carry records with cells and modes 6 and 7 send both
 records and latents.
 
+On the RTL of commit a9b1e01 every case of the table passed its scoreboard,
+its CRC monitor and its own counts, at the defaults with the checking pass in
+Verilator and ``crc_out_links`` seed 183 at the large set in the team's
+simulator. The monitor checked these data frames:
+
+============= ==== =========== ============================================
+Case          Seed Data frames Also seen
+============= ==== =========== ============================================
+crc_positions 181  16,203
+crc_out_links 182  53,933      at least 363 at each link count and half
+crc_out_links 183  70,311      the same with OUT_LINKS 14, at the large set
+crc_modes     184  44,677      855 and 4,105 record frames in modes 6 and 7
+crc_training  185  4,240       38 training frames, as planned
+crc_disabled  186  9,918       8,405 with the field disabled
+crc_commits   187  33,577      8 moves, 8 changes of OUT_LINKS
+crc_refused   188  12,507      four refusals, COMMIT_STATUS 0x10 after each
+crc_long      189  26,456      latency of 64 cycles on 25,279 frames
+============= ==== =========== ============================================
+
+The existing cases whose tables or writes changed (``field_edges``,
+``bad_table``, ``bc_n_out_links``, ``latent_widths``, ``mode_changes``,
+``max_code_modes``, ``check_ranges``, ``i2c_access``, ``i2c_map_edges``,
+``auto_refused``, ``auto_commits``, ``threshold_mode_switch``,
+``threshold_shrink_p``, ``soak`` and ``soak_threshold`` among them) passed in
+the same way. In these Verilator runs ``mt_cfg_rad_checker`` also reported
+its frame counter properties ``frame_count_held`` and ``frame_event_counted``
+as failed in nearly every cycle, while ``crc_training`` at seed 185 passed
+without any failed assertion in the team's simulator, and the counters read
+the model's values in ``i2c_map_edges``. That is an open issue of the
+checker under Verilator.
+
 Checkers under top-level traffic
 --------------------------------
 
