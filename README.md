@@ -16,16 +16,17 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                                                       ├─► threshold-sum selector ─► payload buffer (RAM) ──┤
                                                       └─► best-choice sorter, 2x2 sums, raw codes ─────────┤
                                                                                                            ▼
- s_link_strobe ─► time base: slot phase, token line (triplicated),                             packer ─► m_link_data
- s_fast_cmd       crossing and orbit counters, fast commands                                   field table (MAX_LINKS x 32)
+ s_link_strobe ─► time base: slot phase, token line (triplicated),                    packer, frame CRC ─► m_link_data
+ s_fast_cmd       crossing and orbit counters, fast commands                          field table, self-check (MAX_LINKS x 32)
  i2c_scl/sda ──► configuration and radiation unit: I2C target, shadow and active configuration in
-                 upset-hardened bits, commit at a programmed crossing, event and upset counters
+                 upset-hardened bits, commit at a programmed crossing, event, frame and upset counters
 ```
 
-This is version 1.2 of the block: every feature of the first release, and
-the first two items of the requirements' later work, encoder topology B
-(mode 5) and the automatic mode choice by occupancy (modes 6 and 7), with
-their tests, proofs, mutants, upset runs, layout and gate-level runs. The
+This is version 1.3 of the block: every feature of the first release, and
+the first three items of the requirements' later work, encoder topology B
+(mode 5), the automatic mode choice by occupancy (modes 6 and 7) and the
+output frame CRC with error counters, with their tests, proofs, mutants,
+upset runs, layout and gate-level runs. The
 known issues at the end list each target that the block misses, with its
 best figure and the reason, and each run that was not repeated on the
 present RTL.
@@ -72,7 +73,17 @@ present RTL.
   rule that never restarts the pipeline, crossing and orbit counters and
   fast commands at Hamming distance 4.
 - Programmable packing table (header, crossing tag, mode, flags, module sum,
-  record pointer, payload), idle and training words, 1 to MAX_LINKS links.
+  record pointer, payload, frame CRC), idle and training words, 1 to
+  MAX_LINKS links.
+- Frame CRC (CRC-16, polynomial 0x1021, initial value 0xFFFF) of every data
+  frame over its enabled links, in a half word that the table places, so
+  that the back end sees a frame spoiled after it was assembled. An output
+  self-check computes it again from the output register with its own XOR
+  trees and counts every frame that fails.
+- Five 16-bit saturating frame counters: data frames sent with the link
+  error, zero-sum, truncation and strobe error flags, and self-check
+  mismatches, each with a clear bit and a high byte latched by the read of
+  its low byte.
 - Configuration over I2C in shadow copies, committed at a programmed crossing
   group by group as that crossing reaches each unit, with a validity check,
   rejection, cancel and writes held back during the window. Every commit has
@@ -91,26 +102,26 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
 
-## Changes in version 1.2
+## Changes in version 1.3
 
-- Modes 6 and 7 and the register AUTO_MAX_CELLS (0x0130), with the table
-  check's new rules and REVISION 3, specified in doc/interface.rst
-  ("Automatic mode choice", "Packing table check", "Radiation hardening")
-  and in the register header.
-- The reference model, unit testbenches, bound checkers and top-level tests
-  of the two modes, the random mode walks and soak tests over all eight
-  codes, the cover points of both kinds of frame in each mode, of the three
-  occupancies at the limit and of both record upsets.
-- Proofs of the frame fields in all eight modes and of the whole record, six
-  new mutants, the upset campaign in the long mode-6 test, and layout of the
-  four changed units (results below).
-- The upset runner's own tests are gone, as tests of build scripts are out
-  of scope, and its check of the unprotected datapath flops runs each
-  injection in a simulation of its own, so that every one gets a verdict.
-- The three places that picked the weight draw by topology are one task of
-  the test class, and the Booth-digit cover points of the conv and dense
-  checkers are one macro. A broken link in doc/verification.rst and a stale
-  known issue on the layouts were mended.
+- Field kind 7, the frame CRC, with its table entry at 0x0132, the table
+  rule that it starts on a half word (CHECK_STATUS bit 5), the output
+  self-check, the five frame counters at 0x0028 to 0x0031 with their clear
+  register at 0x0027, and REVISION 4, specified in doc/interface.rst
+  ("Frame CRC", "Frame counters", "Packing table check", "Radiation
+  hardening") and in the register header.
+- The payload buffer counts the map of an automatic-mode record in its
+  bypass, so a map bit flipped in the selector's record register after the
+  count leaves the record cut to no cells and flagged. `auto_upset_map`
+  passes and has left the known issues.
+- The reference model's CRC and counters with their own tests against
+  binascii.crc_hqx, a CRC check of every data frame in the scoreboard's
+  back-end monitor, the CRC field in the random tables, walks and soak
+  tests, 16 new top-level cases, a block testbench of the counters, a
+  planted bug in the self-check, and the new cover points.
+- Proofs of the table check and of the frame fields with the CRC field, six
+  new mutants, the upset campaign with output register flips, and layout of
+  the three changed units (results below).
 
 ## Running the checks
 
@@ -126,7 +137,7 @@ Verilator with line, branch and cover-point coverage, and the few cases at
 the small and large lint sets (a repeater case at each, and the clamp case
 of encoder topology B at each) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs seven planted test bugs that must fail, the
+"Bring-up"). `make test` also runs eight planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
