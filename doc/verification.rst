@@ -618,7 +618,9 @@ the same way. In these Verilator runs ``mt_cfg_rad_checker`` also reported
 its frame counter properties ``frame_count_held`` and ``frame_event_counted``
 as failed in nearly every cycle, while ``crc_training`` at seed 185 passed
 without any failed assertion in the team's simulator (see "Frame counter and
-self-check tests").
+self-check tests"). Once the frame counter checkers kept their own previous
+values (merge 8d434d8), the eight cases at the defaults passed whole in
+Verilator through ``dv/run_top_test.py``, with the same counts as above.
 
 Frame counter and self-check tests
 ----------------------------------
