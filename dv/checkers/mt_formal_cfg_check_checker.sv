@@ -1,5 +1,6 @@
-// A table that mt_cfg_check passes places no two fields on one bit and every field inside the
-// links, and the mode, setting and payload bits follow the packing table check, the twins of its proof
+// Every CHECK_STATUS bit follows its rule of the packing table check, and a table that
+// mt_cfg_check passes places no two fields on one bit and every field inside the links, the twins
+// of its proof
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -53,6 +54,7 @@ module mt_formal_cfg_check_checker #(
   assign width[`MT_FIELD_SUM] = 10'd8;
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
+  assign width[`MT_FIELD_CRC] = 10'd16;
 
   always_comb begin
     overlap   = 1'b0;
@@ -117,6 +119,10 @@ module mt_formal_cfg_check_checker #(
   logic latent_mode;
   logic setting_broken;
   logic payload_broken;
+  logic overlap_broken;
+  logic outside_broken;
+  logic crc_broken;
+  int   field_end      [FIELDS];
 
   always_comb begin
     case (mode)
@@ -136,6 +142,20 @@ module mt_formal_cfg_check_checker #(
         (latent_mode && !field_enable[`MT_FIELD_MODE]) ||
         (auto_mode && (!field_enable[`MT_FIELD_FLAGS] ||
                        69 + 7 * int'(auto_max_cells) > int'(payload_cap)));
+    crc_broken = field_enable[`MT_FIELD_CRC] && field_start[`MT_FIELD_CRC*START_W+:START_W] % 16 != 0;
+    overlap_broken = 1'b0;
+    outside_broken = 1'b0;
+    for (int first = 0; first < FIELDS; first++) begin
+      field_end[first] = int'(field_start[first*START_W+:START_W]) + int'(width[first]);
+      outside_broken |= field_enable[first] && field_end[first] > 32 * int'(out_links);
+    end
+    for (int first = 0; first < FIELDS; first++) begin
+      for (int second = first + 1; second < FIELDS; second++) begin
+        overlap_broken |= field_enable[first] && field_enable[second] && width[first] != 0 &&
+            width[second] != 0 && int'(field_start[first*START_W+:START_W]) < field_end[second] &&
+            int'(field_start[second*START_W+:START_W]) < field_end[first];
+      end
+    end
   end
 
   `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_check_mode_bit, clk, !rst_n || !reset_seen, steady)
@@ -159,6 +179,31 @@ module mt_formal_cfg_check_checker #(
       steady |-> check_status[`MT_CHECK_PAYLOAD] == payload_broken)
   else $error("payload bit %0d where the rules give %0d for mode %0d",
               $sampled(check_status[`MT_CHECK_PAYLOAD]), $sampled(payload_broken), $sampled(mode));
+
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_check_overlap_bit, clk, !rst_n || !reset_seen,
+                 steady && overlap_broken)
+  a_check_overlap_bit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      steady |-> check_status[`MT_CHECK_OVERLAP] == overlap_broken)
+  else $error("overlap bit %0d where the rules give %0d", $sampled(check_status[`MT_CHECK_OVERLAP]),
+              $sampled(overlap_broken));
+
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_check_outside_bit, clk, !rst_n || !reset_seen,
+                 steady && outside_broken)
+  a_check_outside_bit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      steady |-> check_status[`MT_CHECK_OUTSIDE] == outside_broken)
+  else $error("outside bit %0d where the rules give %0d", $sampled(check_status[`MT_CHECK_OUTSIDE]),
+              $sampled(outside_broken));
+
+  `MT_ANTECEDENT(mt_formal_cfg_check_checker, a_check_crc_start_bit, clk, !rst_n || !reset_seen,
+                 steady && crc_broken)
+  a_check_crc_start_bit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      steady |-> check_status[`MT_CHECK_CRC_START] == crc_broken)
+  else $error("CRC start bit %0d for a CRC field at bit %0d (enable %0d)",
+              $sampled(check_status[`MT_CHECK_CRC_START]),
+              $sampled(field_start[`MT_FIELD_CRC*START_W+:START_W]), $sampled(field_enable[`MT_FIELD_CRC]));
 
 endmodule
 

@@ -1,5 +1,5 @@
-// A table that mt_cfg_check passes places no two fields on one bit and every field inside the
-// links, and the mode, setting and payload bits follow the packing table check in every mode
+// Every CHECK_STATUS bit of mt_cfg_check follows its rule of the packing table check, in every
+// mode and with the frame CRC field among the fields
 `include "mt_defs.vh"
 
 module cfg_check_harness #(
@@ -60,6 +60,7 @@ module cfg_check_harness #(
   assign width[`MT_FIELD_SUM] = 10'd8;
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
+  assign width[`MT_FIELD_CRC] = 10'd16;
 
   // Bits each enabled field covers, and the bits of the enabled links
   logic [MAP_W-1:0] covered [FIELDS];
@@ -120,6 +121,9 @@ module cfg_check_harness #(
   logic        auto_mode;
   logic        setting_rule_broken;
   logic        payload_rule_broken;
+  logic        overlap_rule_broken;
+  logic        outside_rule_broken;
+  logic        crc_rule_broken;
 
   always @(*) begin
     case (mode)
@@ -143,12 +147,42 @@ module cfg_check_harness #(
       ((mode == 3'd1) && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 9'd69)) ||
       (latent_mode && !field_enable[`MT_FIELD_MODE]) ||
       (auto_mode && (!field_enable[`MT_FIELD_FLAGS] || longest_record > 11'(payload_cap)));
+  assign crc_rule_broken = field_enable[`MT_FIELD_CRC] &&
+      field_start[`MT_FIELD_CRC*START_W+:START_W] % 9'd16 != 9'd0;
+
+  // Overlap and link rules. Two fields share a bit when their ranges meet, which the solver
+  // compares with the check far faster than the bit maps, and the maps still back a passed table.
+  logic [10:0] field_end[FIELDS];
+
+  for (genvar field = 0; field < FIELDS; field++) begin : g_end
+    assign field_end[field] = 11'(field_start[field*START_W+:START_W]) + 11'(width[field]);
+  end
+
+  always @(*) begin
+    overlap_rule_broken = 1'b0;
+    outside_rule_broken = 1'b0;
+    for (int first = 0; first < FIELDS; first++) begin
+      if (field_enable[first] && field_end[first] > 11'(out_links) * 11'd32) begin
+        outside_rule_broken = 1'b1;
+      end
+      for (int second = first + 1; second < FIELDS; second++) begin
+        if (field_enable[first] && field_enable[second] && width[first] != '0 &&
+            width[second] != '0 && 11'(field_start[first*START_W+:START_W]) < field_end[second] &&
+            11'(field_start[second*START_W+:START_W]) < field_end[first]) begin
+          overlap_rule_broken = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (started && rst_n && settled == 2'd2) begin
       assert (!check_status[`MT_CHECK_MODE]);
       assert (check_status[`MT_CHECK_SETTING] == setting_rule_broken);
       assert (check_status[`MT_CHECK_PAYLOAD] == payload_rule_broken);
+      assert (check_status[`MT_CHECK_OVERLAP] == overlap_rule_broken);
+      assert (check_status[`MT_CHECK_OUTSIDE] == outside_rule_broken);
+      assert (check_status[`MT_CHECK_CRC_START] == crc_rule_broken);
     end
   end
 
