@@ -1,9 +1,11 @@
 // Every enabled field of a data frame holds its own value at its start bits, in every mode, for a
-// table that the packing table check passes
+// table that the packing table check passes. With CHECK_CRC set, the frame CRC field is checked
+// instead, against the CRC of the frame worked out here.
 `include "mt_defs.vh"
 
 module field_frame_harness #(
-    parameter int MAX_LINKS = 4
+    parameter int MAX_LINKS = 4,
+    parameter bit CHECK_CRC = 1'b0
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -77,6 +79,7 @@ module field_frame_harness #(
   logic [FRAME_W-1:0] m_link_data;
   logic               m_link_strobe;
   logic               frame_training;
+  logic [`MT_FRAME_COUNTERS-1:0] frame_event;
   logic               upset;
 
   mt_packer #(
@@ -114,6 +117,7 @@ module field_frame_harness #(
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
+      .frame_event     (frame_event),
       .upset           (upset)
   );
 
@@ -219,6 +223,23 @@ module field_frame_harness #(
   assign pointer_expect = cfg_mode == 3'd1 ? buffer_pointer_value : record_frame ? '0 : 9'h1FF;
   assign payload_expect = (cfg_mode == 3'd1 || record_frame) ? FRAME_W'(buffer_value) : data_value;
 
+  // CRC-16 of the frame as it leaves: polynomial 0x1021, initial value 0xFFFF, frame bits from
+  // 32 OUT_LINKS - 1 down to 0 with the field's own bits taken as 0
+  logic [FRAME_W-1:0] crc_message;
+  logic [       15:0] frame_crc;
+  logic               feedback;
+
+  always @(*) begin
+    crc_message = m_link_data & ~(FRAME_W'(16'hFFFF) << cfg_field_start[`MT_FIELD_CRC*START_W+:START_W]);
+    frame_crc = 16'hFFFF;
+    for (int frame_bit = FRAME_W - 1; frame_bit >= 0; frame_bit--) begin
+      if (frame_bit < 32 * int'(cfg_out_links)) begin
+        feedback = frame_crc[15] ^ crc_message[frame_bit];
+        frame_crc = {frame_crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+      end
+    end
+  end
+
   // Field widths and expected values, kind k at index k
   logic [START_W:0] width[FIELDS];
   logic [FRAME_W-1:0] expect_value[FIELDS];
@@ -231,6 +252,7 @@ module field_frame_harness #(
   assign width[`MT_FIELD_SUM] = (START_W + 1)'(`MT_SCODE_W);
   assign width[`MT_FIELD_POINTER] = (START_W + 1)'(`MT_POINTER_W);
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, cfg_payload_cap};
+  assign width[`MT_FIELD_CRC] = (START_W + 1)'(16);
 
   assign expect_value[`MT_FIELD_HEADER] = FRAME_W'(cfg_header);
   assign expect_value[`MT_FIELD_TAG] = FRAME_W'(tag_value);
@@ -239,6 +261,7 @@ module field_frame_harness #(
   assign expect_value[`MT_FIELD_SUM] = FRAME_W'(sum_value);
   assign expect_value[`MT_FIELD_POINTER] = FRAME_W'(pointer_expect);
   assign expect_value[`MT_FIELD_PAYLOAD] = payload_expect;
+  assign expect_value[`MT_FIELD_CRC] = FRAME_W'(frame_crc);
 
   for (genvar kind = 0; kind < FIELDS; kind++) begin : g_start
     assign start[kind] = cfg_field_start[kind*START_W+:START_W];
@@ -298,6 +321,9 @@ module field_frame_harness #(
     assume (cfg_out_links >= `MT_OUT_LINKS_MIN && cfg_out_links <= MAX_LINKS);
     assume (cfg_field_enable[`MT_FIELD_PAYLOAD]);
     assume (mode_width <= 11'(cfg_payload_cap));
+    if (cfg_field_enable[`MT_FIELD_CRC]) begin
+      assume (start[`MT_FIELD_CRC] % 9'd16 == 9'd0);
+    end
     for (int kind = 0; kind < FIELDS; kind++) begin
       if (cfg_field_enable[kind]) begin
         assume (11'(start[kind]) + 11'(width[kind]) <= 11'(cfg_out_links) * 11'(`MT_LINK_W));
@@ -318,7 +344,7 @@ module field_frame_harness #(
   always @(*) begin
     if (started && m_link_strobe && !training_value) begin
       for (int kind = 0; kind < FIELDS; kind++) begin
-        if (cfg_field_enable[kind]) begin
+        if (cfg_field_enable[kind] && CHECK_CRC == (kind == `MT_FIELD_CRC)) begin
           assert (((m_link_data >> start[kind]) & ~({FRAME_W{1'b1}} << width[kind])) ==
                   expect_value[kind]);
         end

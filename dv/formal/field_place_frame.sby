@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -I . mt_tmr_reg.v mt_energy_code.v mt_field_place.v mt_field_cover.v mt_packer.v field_frame_harness.sv --top field_frame_harness
+read_slang -I . mt_tmr_reg.v mt_energy_code.v mt_field_place.v mt_field_cover.v mt_crc_tree.v mt_packer.v field_frame_harness.sv --top field_frame_harness
 prep -top field_frame_harness
 
 [files]
@@ -15,5 +15,6 @@ mt_tmr_reg.v rtl/mt_tmr_reg.v
 mt_energy_code.v rtl/mt_energy_code.v
 mt_field_place.v rtl/mt_field_place.v
 mt_field_cover.v rtl/mt_field_cover.v
+mt_crc_tree.v rtl/mt_crc_tree.v
 mt_packer.v rtl/mt_packer.v
 field_frame_harness.sv dv/formal/field_frame_harness.sv
