@@ -32,6 +32,7 @@ PROOFS = [
     "field_place_tag",
     "field_place_mode",
     "time_base_tokens",
+    "frame_counters",
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
