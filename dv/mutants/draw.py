@@ -31,10 +31,11 @@ UNITS = {
     "stc_repeater": (["rtl/mt_stc_repeater.v"], 2, 1, [(r"raw|repeat", "top_repeater"),
                                                        (r"", "top_stc_long")]),
     "payload_buffer": (
-        ["rtl/mt_payload_buffer.v", "rtl/mt_record_bounds.v", "rtl/mt_record_cut.v"], 2, 2,
-        "tb_mt_payload_buffer"),
+        ["rtl/mt_payload_buffer.v", "rtl/mt_record_bounds.v", "rtl/mt_record_cut.v",
+         "rtl/mt_population_count.v"], 2, 2, "tb_mt_payload_buffer"),
     "packer": (
-        ["rtl/mt_packer.v", "rtl/mt_field_place.v", "rtl/mt_field_cover.v"], 3, 1, "tb_mt_packer"),
+        ["rtl/mt_packer.v", "rtl/mt_field_place.v", "rtl/mt_field_cover.v", "rtl/mt_crc_tree.v"], 3, 1,
+        "tb_mt_packer"),
     "cfg_rad": ([
         "rtl/mt_cfg_rad.v", "rtl/mt_cfg_regs.v", "rtl/mt_cfg_array.v", "rtl/mt_cfg_copy.v",
         "rtl/mt_cfg_active.v", "rtl/mt_cfg_check.v", "rtl/mt_commit_ctrl.v", "rtl/mt_i2c_target.v",
