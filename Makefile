@@ -513,6 +513,14 @@ formal: $(BUILD)
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
 	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
 
+# Proofs that close in a quarter of an hour or more, outside CI
+FORMAL_SLOW_TIMEOUT ?= 3600
+
+.PHONY: formal-slow
+formal-slow: $(BUILD)
+	$(PYTHON) dv/formal/run_formal.py --slow --build $(BUILD)/formal-slow --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_SLOW_TIMEOUT)
+
 # Long bounded proofs, outside CI: each result line (passed, failed or undecided, the last step
 # checked, the time) is printed and written to FORMAL_LONG_RESULT, and a timeout or an undecided
 # run fails the target. FORMAL_LONG_RTL runs them on another RTL folder, such as an export of a

@@ -1,11 +1,12 @@
 // Every enabled field of a data frame holds its own value at its start bits, in every mode, for a
 // table that the packing table check passes. With CHECK_CRC set, the frame CRC field is checked
-// instead, against the CRC of the frame worked out here.
+// instead, against the CRC of the frame bit by bit or, with CRC_BY_TREE, against the CRC trees.
 `include "mt_defs.vh"
 
 module field_frame_harness #(
-    parameter int MAX_LINKS = 4,
-    parameter bit CHECK_CRC = 1'b0
+    parameter int MAX_LINKS   = 4,
+    parameter bit CHECK_CRC   = 1'b0,
+    parameter bit CRC_BY_TREE = 1'b0
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -226,19 +227,34 @@ module field_frame_harness #(
   // CRC-16 of the frame as it leaves: polynomial 0x1021, initial value 0xFFFF, frame bits from
   // 32 OUT_LINKS - 1 down to 0 with the field's own bits taken as 0
   logic [FRAME_W-1:0] crc_message;
+  logic [       15:0] serial_crc;
+  logic [       15:0] tree_crc;
   logic [       15:0] frame_crc;
   logic               feedback;
 
   always @(*) begin
-    crc_message = m_link_data & ~(FRAME_W'(16'hFFFF) << cfg_field_start[`MT_FIELD_CRC*START_W+:START_W]);
-    frame_crc = 16'hFFFF;
+    crc_message = m_link_data & ~(FRAME_W'(16'hFFFF) << cfg_field_start[`MT_FIELD_CRC*START_W+:START_W]) &
+        ~({FRAME_W{1'b1}} << (11'd32 * 11'(cfg_out_links)));
+    serial_crc = 16'hFFFF;
     for (int frame_bit = FRAME_W - 1; frame_bit >= 0; frame_bit--) begin
       if (frame_bit < 32 * int'(cfg_out_links)) begin
-        feedback = frame_crc[15] ^ crc_message[frame_bit];
-        frame_crc = {frame_crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+        feedback = serial_crc[15] ^ crc_message[frame_bit];
+        serial_crc = {serial_crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
       end
     end
   end
+
+  // The solver does not close the bitwise CRC against the packer's XOR trees. The trees alone are
+  // checked against it in crc_tree_harness, and here they are a reference of their own.
+  mt_crc_tree #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_reference (
+      .frame    (crc_message),
+      .out_links(cfg_out_links),
+      .remainder(tree_crc)
+  );
+
+  assign frame_crc = CRC_BY_TREE ? tree_crc : serial_crc;
 
   // Field widths and expected values, kind k at index k
   logic [START_W:0] width[FIELDS];

@@ -29,6 +29,7 @@ PROOFS = [
     "link_lock_steady",
     "strobe_tokens",
     "cfg_check_fields",
+    "crc_tree",
     "field_place_tag",
     "field_place_mode",
     "time_base_tokens",
@@ -36,6 +37,11 @@ PROOFS = [
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
+]
+
+# Proofs that close, but take too long for CI (make formal-slow)
+SLOW_PROOFS = [
+    "field_crc_frame",
 ]
 
 # Runs of hours, outside CI (make formal-long). Each is an sby file with a cover task, which
@@ -322,6 +328,7 @@ def main():
                         help="a parameter set of the voter check, such as 'small:MAX_LINKS=4 BUF_DEPTH=4'")
     parser.add_argument("--long", action="store_true",
                         help="run the long bounded proofs, one after the other, instead of the CI set")
+    parser.add_argument("--slow", action="store_true", help="run the slow proofs instead of the CI set")
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="RTL folder of a long run")
     parser.add_argument("--label", default="", help="name of the RTL in the result lines, such as a commit")
     parser.add_argument("--result", help="file for the result lines of a long run")
@@ -336,7 +343,7 @@ def main():
         if unknown:
             raise SystemExit(f"no such long proof: {' '.join(unknown)}")
         return main_long(options)
-    options.proofs = options.proofs or PROOFS
+    options.proofs = options.proofs or (SLOW_PROOFS if options.slow else PROOFS)
 
     voter_sets = {}
     for entry in options.voter_set:
@@ -351,8 +358,8 @@ def main():
 
     # A proof file left out of the list would never run
     unlisted = sorted(set(name[:-len(".sby")] for name in os.listdir(HERE) if name.endswith(".sby")) -
-                      set(PROOFS) - set(LONG_PROOFS))
-    unknown = sorted(set(options.proofs) - set(PROOFS))
+                      set(PROOFS) - set(SLOW_PROOFS) - set(LONG_PROOFS))
+    unknown = sorted(set(options.proofs) - set(PROOFS) - set(SLOW_PROOFS))
     if unknown:
         raise SystemExit(f"no such proof: {' '.join(unknown)}")
     if unlisted:
