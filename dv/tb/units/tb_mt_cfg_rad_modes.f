@@ -17,5 +17,6 @@ dv/checkers/mt_commit_ctrl_checker.sv
 dv/checkers/mt_cfg_regs_checker.sv
 dv/checkers/mt_cfg_rad_checker.sv
 dv/checkers/mt_formal_cfg_check_checker.sv
+dv/checkers/mt_formal_event_counters_checker.sv
 dv/tb/units/tb_mt_cfg_rad.sv
 dv/tb/units/tb_mt_cfg_rad_modes.sv
