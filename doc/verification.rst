@@ -1674,8 +1674,9 @@ dense_quant    mt_dense_quant                                                   
 threshold_sel  mt_threshold_sel                                                 3    1
 best_choice    mt_best_choice                                                   3    1
 stc_repeater   mt_stc_repeater                                                  2    1
-payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut               2    2
-packer         mt_packer, mt_field_place, mt_field_cover                        3    1
+payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut,              2    2
+               mt_population_count
+packer         mt_packer, mt_field_place, mt_field_cover, mt_crc_tree           3    1
 cfg_rad        mt_cfg modules, mt_commit_ctrl, mt_i2c_target, mt_event_counters 3    2
 ============== ================================================================ ==== =======
 
@@ -1722,6 +1723,18 @@ whose files that change touched, since the commit before it::
 
 Four rows fell in the payload buffer, one in the selector and one in the
 configuration unit.
+
+The six rows of the frame CRC release (M45 to M50) were drawn the same way,
+once all of its RTL was in, over the three units whose files it changed. Its
+two new files joined their units first, ``mt_crc_tree`` the packer and
+``mt_population_count`` (the map count of the buffer's bypass) the payload
+buffer::
+
+  dv/mutants/draw.py --changed-since 11cbfb8 --rows 6 --control-rows 3 \
+      payload_buffer packer cfg_rad
+
+Two rows fell in the packer, one in the buffer and three in the
+configuration unit, which hold the three control rows.
 
 =================== ==================================================
 Operator            Change
@@ -1869,6 +1882,12 @@ M41   payload_buffer datapath tb_mt_payload_buffer killed
 M42   payload_buffer control  tb_mt_payload_buffer killed
 M43   cfg_rad        control  tb_mt_cfg_rad        killed
 M44   payload_buffer control  tb_mt_payload_buffer killed
+M45   packer         datapath tb_mt_packer         killed
+M46   packer         datapath tb_mt_packer         killed
+M47   payload_buffer datapath tb_mt_payload_buffer killed
+M48   cfg_rad        control  tb_mt_cfg_rad        killed
+M49   cfg_rad        control  tb_mt_cfg_rad        killed
+M50   cfg_rad        control  tb_mt_cfg_rad        killed
 ===== ============== ======== ==================== ==========
 
 The six rows of topology B were first run with their units' older rows
@@ -1895,6 +1914,28 @@ assertion, and M39, M40 and M44 by their testbenches' own comparisons.
 ``make mutants JOBS=2 SIM_THREADS=1`` then ran all 41 rows in 154 s of wall
 time and 5.6 CPU-minutes, at a load average of about 20 on the shared
 machine: 40 were killed and M01 was proved equivalent.
+
+The six rows of the frame CRC release were committed to the table before any
+of them ran. M45 turns the OR that puts the CRC into the output register into
+an AND, M46 never places the CRC, M47 feeds zeros to the population count of
+the bypass's map count, M48 leaves CHECK_STATUS bit 5 at 0, M49 reads every
+field start of the shadow as 0, and M50 applies the frame counter clear on a
+write to any address but FRAME_COUNTER_CLEAR. A table that holds only some
+rows (the header line and those rows) runs them alone::
+
+  SIM_THREADS=1 dv/mutants/run_mutants.py --units "payload_buffer packer cfg_rad" \
+      --table NEW_ROWS.tsv --build build/mutants --jobs 2
+
+That run, on the RTL of commit 301933c at a load average of about 20, killed
+all six in 112 s of wall time and 147 CPU-seconds, most of it the unmutated
+``tb_mt_cfg_rad`` (90 s). The packer's testbench caught M45 on its first
+frame and M46 on a frame with the CRC field enabled, the buffer's formal twin
+(``a_formal_record_choice``) caught M47 on a record cut flag that the
+frame should not carry, the configuration checker's CHECK_STATUS
+assertion caught M48, and the
+configuration unit's testbench caught M49 on its shadow read-back and M50 on
+its frame counter reads. No row survived, so none needed a new test, a proof
+or a waiver.
 
 The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
 ``make test`` before it, so every unmutated test ran) was measured before and
@@ -1938,15 +1979,25 @@ them with SymbiYosys on the smallest design that carries each one. Every
 harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
 freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
-assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
-``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+assertion. ``make formal`` runs all of them but ``field_crc_frame`` and
+``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
 ``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
 other jobs kept the load average of the 8-core machine at about 20 to 25,
 passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
 Most of it went to the packer's frame proof (466 s, whose base case and
 induction step run side by side), the buffer's bounded proofs (172 s and
-163 s) and the table check (101 s). The run times below are from it.
+163 s) and the table check (101 s). The run times below are from it, except
+for the proofs that the frame CRC release changed or added.
+
+They ran on the RTL of commit 301933c, which holds all three RTL changes of
+that release, through ``run_formal.py`` with two jobs at a load
+average of about 21 on the 8-core machine: ``field_place_frame``,
+``cfg_check_fields``, ``crc_tree``, ``frame_counters`` and the voter check at
+its three parameter sets. All seven passed in 543 s of wall time and 17.6
+CPU-minutes. ``make formal-slow FORMAL_JOBS=1`` then ran ``field_crc_frame``
+alone, which passed in 939 s and 19.7 CPU-minutes (see "Frame CRC" below).
+Their rows give the times of these runs.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
@@ -1963,12 +2014,12 @@ time_base_tokens           mt_time_base           every token started at positio
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    101 s
-                           (MAX_LINKS 4)          no two enabled fields share a bit and    6 steps
-                                                  every enabled field ends inside the
-                                                  enabled links, and the mode, setting
-                                                  and payload bits follow the rules of
-                                                  every mode code, 6 and 7 included
+cfg_check_fields           mt_cfg_check           every CHECK_STATUS bit follows its rule  k-induction,  proved    143 s
+                           (MAX_LINKS 4)          for every mode code, with the frame CRC  6 steps
+                                                  field among the fields, and for a table
+                                                  the check passes no two enabled fields
+                                                  share a bit and every enabled field
+                                                  ends inside the enabled links
 field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
@@ -1976,13 +2027,25 @@ field_place_mode           mt_field_place (3-bit  the same for the mode field   
                            value)
 field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
                            (128-bit value)        MAX_LINKS 4
-field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    466 s
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    543 s
                            4)                     enabled field of a data frame holds its  8 steps
                                                   own value at its start bits in every
                                                   mode, with the mode field, record
                                                   pointer, truncation flag and payload of
                                                   modes 6 and 7 as the buffer's choice
-                                                  gives them
+                                                  gives them, also with the CRC field
+                                                  enabled
+crc_tree                   mt_crc_tree (MAX_LINKS the CRC trees give the bitwise CRC of    k-induction,  proved    14 s
+                           14)                    every message with at most one bit set,  1 step
+                                                  at every OUT_LINKS
+field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, the CRC    k-induction,  proved    939 s
+                           4)                     field of every data frame equals the     8 steps
+                                                  CRC trees' remainder of the frame as it
+                                                  leaves, with the field's bits taken as 0
+                                                  (``make formal-slow``, outside CI)
+frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    6 s
+                           counters of 16 bits)   saturation at 65,535 and its event cycle
+                                                  by cycle, and a clear wins over an event
 payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
@@ -2128,16 +2191,26 @@ and payload rules of the Packing table check section, for all eight mode codes.
 and reads every enabled field back from the frame. ``payload_buffer_whole``
 shows what the buffer hands the packer in modes 6 and 7.
 
-The table check's harness writes the rules out per mode code and compares the
-mode, setting and payload bits of CHECK_STATUS with them, two cycles after the
-settings, which are held from reset on. Copies of the check with LOCK_N 1
-refused, AUTO_MAX_CELLS 48 refused, a record of exactly P bits refused, or the
-error flags field not required in modes 6 and 7 each failed at step 4.
+The table check's harness writes the rules out per mode code and compares
+every bit of CHECK_STATUS with them, two cycles after the settings, which are
+held from reset on. Copies of the check with LOCK_N 1 refused, AUTO_MAX_CELLS
+48 refused, a record of exactly P bits refused, or the error flags field not
+required in modes 6 and 7 each failed at step 4.
+
+The frame CRC field is 16 bits wide in both the overlap and the link rule, and
+bit 5 must be set exactly when the field is enabled at a start that is not a
+multiple of 16. The overlap rule is written as two ranges that meet. Written
+with the harness's bit maps of 1,024 bits, the same equality had not finished
+the base case's sixth step after 16 minutes, so the maps are only asserted
+for a table that passes, as before. Copies of the check that took the CRC
+start on multiples of 8, gave the CRC field a width of 8 in the overlap test,
+or left it out of the link test each failed at step 4 too.
 
 The frame harness holds the table from reset on and assumes what the check
 guarantees: LATENT_WIDTH, BC_N and OUT_LINKS in range, the payload field
 enabled and the mode's payload no wider than P, no two enabled fields on one
-bit and every enabled field inside the enabled links. The crossing's values at
+bit, every enabled field inside the enabled links and an enabled CRC field on
+a multiple of 16. The crossing's values at
 position 58 and the buffer's payload, record pointer, truncation flag, choice
 and cut flag at position 60 are free, except that the buffer's payload is zero
 from bit P up, which the buffer's own proofs show. For every data frame the
@@ -2162,6 +2235,9 @@ holds a whole frame. We planted four faults in copies of the packer: code 0 in
 the mode field of a mode 7 latents frame, a record frame's pointer left at
 0x1FF, the cut flag taken in mode 6 or 7 without the choice, and a record
 frame's payload taken from the latents. The proof failed at step 7 on each.
+With the CRC field among the fields the CRC trees are in the proof's netlist,
+and the proof took 543 s where it took 466 s before. The CRC field's own
+value is the subject of the next section.
 
 ``payload_buffer_whole`` runs the buffer harness with the record's length,
 its count and the choice's cell count free, so a length or count upset in the
@@ -2177,6 +2253,73 @@ position 0, so the base case runs 64 steps to hold a first frame. With the test
 of the length against P removed, the length mask one bit longer, the choice
 taken in every mode, or the choice's reset value set to 1, the proof failed at
 step 62 (step 2 for the last).
+
+Frame CRC
+~~~~~~~~~
+
+The claim is that the CRC field of every data frame equals the CRC of the
+frame as it leaves, with the field's bits taken as 0, as the interface
+specification defines it ("Frame CRC"). We first wrote that claim directly.
+With ``CHECK_CRC`` set, the frame harness runs the CRC-16 bit by bit over
+frame bits 32 OUT_LINKS - 1 down to 0 of m_link_data, with the polynomial
+and initial value written as numbers rather than taken from the defines,
+and compares the field with it. At MAX_LINKS 4 this did not close. Bitwuzla's
+base case checked steps 0 to 6 in 3 s and had not finished step 7, the first
+frame, after 20 minutes, and the induction step was stuck as long, so we
+stopped it. The hard part is a parity problem for the SAT solver, the serial
+CRC against the packer's flat XOR trees. The two alone, a free 128-bit
+message into ``mt_crc_tree`` against the bitwise CRC, were still undecided by
+ABC's PDR after 10 minutes.
+
+We therefore prove the claim in two parts, which both close:
+
+1. ``crc_tree`` shows that ``mt_crc_tree`` at MAX_LINKS 14 gives the bitwise
+   CRC of every message with at most one bit set, at every OUT_LINKS from 1
+   to 14. Both sides are affine in the message bits over GF(2): the CRC by
+   its definition, and the trees because each remainder bit is the XOR of the
+   message under a fixed mask and of a constant picked by OUT_LINKS, which is
+   all the file does. Two affine maps that agree on the zero message and on
+   every single-bit message agree on every message. A bit's taps depend only
+   on its position and the constants only on OUT_LINKS, so the trees of a
+   smaller build are part of those of 14 links. Copies with the constant of
+   OUT_LINKS - 1, or with the polynomial 0x8005 in the defines, failed.
+2. ``field_crc_frame`` (the frame harness with ``CHECK_CRC`` and
+   ``CRC_BY_TREE``) compares the field with the remainder of the harness's
+   own ``mt_crc_tree`` over the frame as it leaves, with the field's bits and
+   the links from OUT_LINKS up cleared by the harness. That covers all the
+   packer adds around its trees: the message mask, the half word, the
+   OUT_LINKS it gives the trees and the OR into the output register. The base
+   case took 6 minutes and the induction step 16. A copy of the packer whose
+   message keeps the links from OUT_LINKS up failed at step 7 in 12 s.
+
+Together they prove the claim at MAX_LINKS 4 for every table the check
+passes. ``crc_tree`` runs in ``make formal``. ``field_crc_frame`` takes too
+long for CI, so ``make formal-slow`` runs it, with a timeout of
+``FORMAL_SLOW_TIMEOUT`` (3,600 s) and the other rules of ``make formal``.
+Training frames carry no CRC and are not checked here. The concurrent twin
+is ``a_crc_field`` of ``mt_packer_checker``, which works out the CRC of every
+data frame bit by bit in ``tb_mt_packer`` and every top-level test, and
+``a_training_words`` of the same checker covers the training frames.
+
+Frame counters
+~~~~~~~~~~~~~~
+
+``frame_counters`` takes ``mt_event_counters`` as the configuration unit
+builds it for the frame counters, five counters of 16 bits. In every cycle
+the harness compares each count with the rule applied to the count and inputs
+of the cycle before: 0 after a reset or a clear, whatever the event, 65,535
+after 65,535, one more after an event and the same otherwise. The proof is
+ABC's PDR, so it covers the count at 65,535 without a trace of that length,
+and it took 6 s. A copy that applies the event before the clear failed at
+step 2. A copy that wraps instead of saturating needs 65,536 events to show
+it, and PDR had not found that trace after 10 minutes. At a width of 4 the
+same copy failed at step 17.
+
+Its twin, ``mt_formal_event_counters_checker``, is bound to
+``mt_event_counters`` in ``tb_mt_event_counters``, ``tb_mt_cfg_rad`` and
+``tb_mt_cfg_rad_modes``, so it also checks the 8-bit event counters there.
+With the wrapping copy, ``tb_mt_event_counters`` failed on it at the first
+saturation.
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2438,22 +2581,26 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,869 mt_dice_bit, 130       6,000            37 s
+defaults         5,889 mt_dice_bit, 140       6,030            37 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,869 mt_dice_bit, 122       5,992            33 s
+small            5,889 mt_dice_bit, 132       6,022            40 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,869 mt_dice_bit, 134       6,004            31 s
+large            5,889 mt_dice_bit, 144       6,034            45 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the run of the automatic mode choice, most of
-each time in Yosys's elaboration and flattening. That change added 12 voted
-cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow page (byte
-48 of the settings page, at 0x0130) and six in the buffer group's active copy.
-The same elaboration of the RTL before it has 5,857 ``mt_dice_bit`` and the
-same 130 ``mt_tmr_reg``, and the 12 new instance names are exactly those. The
-flip proofs hold for any instance of the cell, so they cover the new ones
-without a change. To see that the check can fail, we added a
+The counts and times are from the run of the frame CRC release, most of each
+time in Yosys's elaboration and flattening. That release added 30 voted cells
+and no reader. The frame CRC's table entry (nine start bits and the enable)
+has 10 ``mt_dice_bit`` in the shadow page (bytes 50 and 51, at 0x0132) and
+10 in the pack group's active copy, and the five frame counters and the five
+registers that keep their high bytes are 10 new ``mt_tmr_reg``. The
+elaboration of the RTL at commit 11cbfb8 has 5,869 and 130 of them, and the
+30 new instance names are exactly those. The automatic mode choice had added
+12 voted cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow
+page (byte 48 of the settings page, at 0x0130) and six in the buffer group's
+active copy. The flip proofs hold for any instance of the cell, so they cover
+the new ones without a change. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
 elaboration of the RTL, not the synthesized netlist.
@@ -2480,6 +2627,8 @@ mt_formal_link_lock_checker               tb_mt_link_aligner
 mt_formal_tmr_reg_checker                 tb_mt_tmr_reg (against a fault-free
                                           register, under the test's own upsets)
 mt_formal_dice_bit_checker                tb_mt_dice_bit (likewise)
+mt_formal_event_counters_checker          tb_mt_event_counters, tb_mt_cfg_rad,
+                                          tb_mt_cfg_rad_modes
 mt_formal_reset_sync_checker              tb_mt_reset_sync (against a fault-free
                                           chain, under the test's own upsets)
 ========================================= ==========================================
