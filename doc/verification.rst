@@ -83,7 +83,8 @@ commit (3)         draws a legal configuration from the last valid one (now
                    weights, and half the time new weights when the table
                    moves between the encoder topologies, and in modes 6
                    and 7 now and then a new AUTO_MAX_CELLS that P still
-                   holds), writes the bytes that differ from the shadow and
+                   holds, and the frame CRC field half the time), writes the
+                   bytes that differ from the shadow and
                    arms it. The commit is then applied, cancelled (alone or
                    with arm), replaced by a second arm, rejected for its target,
                    rejected by the check after one rule of the table check is
@@ -509,6 +510,228 @@ together they hit both frame kinds in both automatic modes, the three
 occupancies at the limit and both record upsets, the disagreement 10 times
 and the record longer than P 12 times, once for each injection.
 
+Frame CRC tests
+---------------
+
+A data frame can carry a CRC-16 of its enabled links in the frame CRC field
+(kind 7, entry at 0x0132). The scoreboard compares these frames with the model
+word for word like any other, and a back-end monitor in ``mt_conc_tb.sv``
+checks the CRC of every data frame on its own. It computes the CRC bit by bit
+from the frame on ``m_link_data``, with the field's 16 bits taken as 0, and
+compares it with the field. The back end takes a frame over its whole slot,
+so the monitor checks every value that ``m_link_data`` shows from the strobe
+to the end of the slot, and a frame that changes inside its slot is an error
+of its own. At the start of every run the monitor's CRC must give 0xF3FC for
+the worked frame of the specification, and 0x84C0 and 0x4685 for one and 13
+zero links, or the run stops.
+
+The monitor takes the table of each frame from the tests. Every test hands it
+the table it committed, from the frame of the target crossing on
+(``activate`` in ``mt_conc_tests.svh``), and the monitor itself returns to
+the reset table in the cycle in which rst_n falls. A test knows that its
+commit was taken only after the target frame has left, so every frame waits
+200 crossings (2,600 cycles) before the monitor checks it, and the rest are
+checked at the end of the run. A frame whose enabled links all hold
+TRAIN_WORD is a training frame and is not checked, since it carries no CRC. A
+frame that a test checks itself (its ``scoreboard_mask``) is left to that
+test, unless the test marks it in ``crc_spoiled``, and then its CRC must fail
+in some cycle of its slot. Every table a test hands over
+must also pass the testbench's own table check (``check_status`` in
+``mt_tb_pkg.sv``), so a test that takes a refused table as active fails. The
+end of the log gives the monitor's counts, for example::
+
+    frame CRC: 16203 data frames checked (8048 in a low half word, 8155 in a
+    high one), 0 training frames, 15737 with the field disabled, 0 spoiled as
+    planned, 0 left to the test
+
+The random tables of the testbench enable the CRC field half the time where
+it fits, on a half word drawn among those the other fields leave free, and a
+disabled CRC field gets any start from 0 to 511. The mode walks, the soak
+tests and most other tests therefore run with the field in some of their
+tables, and the soak's refused commits include a CRC field that starts off a
+half word. ``field_edges`` places the field at bit 0 and on the last half
+word like every other kind.
+
+============== ==================================================================
+Test           What it checks
+============== ==================================================================
+crc_positions  the field at bit 0, in the high half of a word below the last, and
+               in the last half word of the last enabled link, each twice in a
+               mode drawn for the link count, with at least 100 frames at each
+crc_out_links  every OUT_LINKS from 1 to MAX_LINKS in a random order, each with
+               the field in a low and in a high half word, in a mode whose
+               payload fits (best-choice alone at one link), at least 50 frames
+               each (also at the large set, up to 14 links)
+crc_modes      every mode the build carries twice in a random order with the
+               field on, at least 150 frames in each mode and 10 record frames
+               in each of modes 6 and 7
+crc_training   output link resets alone, a second one inside the training, one
+               on the target of a commit that moves the field and brings a new
+               TRAIN_WORD and TRAIN_COUNT, and one at TRAIN_COUNT 0. The monitor
+               must find exactly the planned number of training frames.
+crc_disabled   the field disabled at its start, then off a half word across
+               another field, then past the enabled links, each read as
+               CHECK_STATUS 0 and committed, then enabled again elsewhere
+crc_commits    14 commits under traffic that move the field alone, change
+               OUT_LINKS alone, draw a new table, or turn the field off and on,
+               30% of them with an output link reset on the target crossing
+crc_refused    the field moved over another field, past the enabled links, off
+               a half word, and off a half word across another field. Each is
+               read in CHECK_STATUS (bits 2, 3, 5, and 2 with 5, by the test's
+               own table check and by the model), committed and rejected
+               (COMMIT_STATUS 0x10), and the frames keep the field where it was
+               until a valid move is committed.
+crc_long       20,000 crossings or more in four parts, each after a new table
+               with the field on, with a link lost and found in each part, the
+               latency of every frame, and at least 20,000 data frames checked
+============== ==================================================================
+
+The tests draw their thresholds between two codes at each cell's gain, so
+threshold-sum frames carry records with cells and modes 6 and 7 send both
+records and latents.
+
+On the RTL of commit a9b1e01 every case of the table passed its scoreboard,
+its CRC monitor and its own counts, at the defaults with the checking pass in
+Verilator and ``crc_out_links`` seed 183 at the large set in the team's
+simulator. The monitor checked these data frames:
+
+============= ==== =========== ============================================
+Case          Seed Data frames Also seen
+============= ==== =========== ============================================
+crc_positions 181  16,203
+crc_out_links 182  53,933      at least 363 at each link count and half
+crc_out_links 183  70,311      the same with OUT_LINKS 14, at the large set
+crc_modes     184  44,677      855 and 4,105 record frames in modes 6 and 7
+crc_training  185  4,240       38 training frames, as planned
+crc_disabled  186  9,918       8,405 with the field disabled
+crc_commits   187  33,577      8 moves, 8 changes of OUT_LINKS
+crc_refused   188  12,507      four refusals, COMMIT_STATUS 0x10 after each
+crc_long      189  26,456      latency of 64 cycles on 25,279 frames
+============= ==== =========== ============================================
+
+The existing cases whose tables or writes changed (``field_edges``,
+``bad_table``, ``bc_n_out_links``, ``latent_widths``, ``mode_changes``,
+``max_code_modes``, ``check_ranges``, ``i2c_access``, ``i2c_map_edges``,
+``auto_refused``, ``auto_commits``, ``threshold_mode_switch``,
+``threshold_shrink_p``, ``soak`` and ``soak_threshold`` among them) passed in
+the same way. In these Verilator runs ``mt_cfg_rad_checker`` also reported
+its frame counter properties ``frame_count_held`` and ``frame_event_counted``
+as failed in nearly every cycle, while ``crc_training`` at seed 185 passed
+without any failed assertion in the team's simulator (see "Frame counter and
+self-check tests").
+
+Frame counter and self-check tests
+----------------------------------
+
+The five frame counters count data frames in cycle S + 4, where S is the cycle
+of the frame's m_link_strobe, and the model predicts every read of them to the
+cycle. The scoreboard therefore checks them like any other register. Beside
+it, the checking pass keeps a tally of its own. It reads the expected file
+once, and for every byte that a test reads it counts the frames whose flag is
+set in the model's frame, counted after the counter's last clear and before
+the cycle in which the byte is taken. The tests know that cycle, because every
+counter read starts at a planned cycle. Training frames are left out as the
+test planned them. A frame can only be judged where the table sends the error
+flags field, so the tally gives no value for a stretch without it, and the
+tests clear the counters to start a new one.
+
+CRC_MISMATCH counts only upsets, which the model does not see, so the model
+always expects 0. The tests flip bits of the output register
+(``u_packer.link_data_reg``) themselves, count the flipped frames in the
+tally and add that count to the model's value, the way ``upset_counters``
+adds its injected upsets. A flip inverts its bits just after the rising edge
+that starts its planned cycle, S or a later cycle of the slot, and is
+released one cycle later. The register then keeps the flipped value until the
+next frame loads, as a variable does after a release. The self-check reads
+the register in S + 2, so flips made from S to S + 2 must be counted and
+later ones must not.
+
+For a flip in cycle S the scoreboard takes the model's values in the flipped
+bits, as in the record upset tests, and a later flip leaves the scoreboard's
+sample in S alone. The test compares the frame on the link in the cycle of
+the flip with the model's frame, and the two must differ in the flipped bits
+and nowhere else. Where the flip lies inside the enabled links of a data
+frame with the CRC field on, the model's frame must pass the test's own CRC
+of the Interface specification ("Frame CRC") and the flipped frame must fail
+it. The test marks such a frame in ``crc_spoiled``, so that the back-end
+monitor expects its CRC to fail instead of reporting it, and the log shows
+each one with its CRC field and the CRC computed. Flips in links from
+OUT_LINKS up, in training frames and with the field off are left to the test
+alone. The packer's checker is off from two cycles before each flipped frame
+for two slots, because it checks the CRC and the frame events of the frames
+it sends. The port checker is off for the one edge that sees a flip after S
+move m_link_data.
+
+==================== ==================================================================
+Test                 What it checks
+==================== ==================================================================
+frame_counts         the four flag counters in the encoder mode over a link sending
+                     zero words and then random words, zero cells, a missing strobe, an
+                     off-phase strobe and doubled strobes, and an output link reset with
+                     a lost link, zero cells and doubled strobes over its training
+                     frames. Then the same without the error flags field, where two
+                     reads of LINK_ERR_FRAMES while a link is lost must differ by the
+                     number of frames counted between them.
+frame_counts_trunc   TRUNC_FRAMES in the threshold-sum mode with P of 100 or less and
+                     records of 1.4 x P, a lost link there, the flag owed by training
+                     frames with records queued and by a commit that leaves the mode
+                     with records queued, training outside the mode, and the mode
+                     entered again
+frame_counter_whole  each counter read as a pair while it counts in every frame, timed
+                     so that the count passes a multiple of 256 between the low byte
+                     and the high byte, and the pair must give the count at the low
+                     byte. Four counters count at once (a lost link, zero cells,
+                     doubled strobes and a flip in every frame), then TRUNC_FRAMES
+                     (threshold-sum with records of all 48 cells and P of 69 to 89).
+                     The high bytes read 0 before any low byte was read since reset,
+                     and a high byte alone keeps the latched value while the counter
+                     counts and through a clear.
+frame_counter_clears each clear bit alone with junk in the unused bits, a write of the
+                     unused bits alone, and clears presented at phases 10 to 2, which
+                     wait for phase 3 and meet the count of a frame there, at phase 3
+                     itself and at phases 4 and 9, while a lost link and zero cells
+                     count every frame, and a clear held by a commit window
+frame_counter_reset  a reset while a lost link and zero cells count. No strobe comes
+                     from just before the reset until the reads are done, so a read of
+                     the high byte that starts in the first cycle after reset and the
+                     read of all ten bytes after it must give 0, although a low byte
+                     read before the reset had latched a high byte of 1.
+crc_self_check       flips of one to three bits in data frames with the CRC field on,
+                     anywhere in the enabled links, in the CRC field, in the flags field
+                     and in two frames in a row, each counted once, while the flag
+                     counters keep the frame's own flags. Flips in cycles S + 1 to
+                     S + 11 count only up to S + 2. Flips in links from OUT_LINKS up, in
+                     training frames and with the field off count nothing, a flip in
+                     the first data frame after training counts, and the field is
+                     turned on again at another half word (also at the small set).
+==================== ==================================================================
+
+On the RTL of merge a9b1e01 the seven cases passed in the team's simulator,
+both passes and the model at one thread each, in 39 to 88 s a case. Every
+frame and read equalled the model, and so did every counter value that the
+tally could judge (21 to 90 a case). At seed 175 ``crc_self_check`` made 46
+flips, 36 of which left a bad CRC on the link, and CRC_MISMATCH counted the 27
+of them made by S + 2 (42, 29 and 20 at the small set). In
+``frame_counter_whole`` every counter passed a multiple of 256 between its
+two bytes and read the count at its low byte, and CRC_MISMATCH counted 3,601
+flipped frames in a row. In ``frame_counter_clears`` the held clears met the
+count of a frame 12 times in LINK_ERR_FRAMES and 7 times in
+ZERO_SUM_FRAMES. The planted bug ``self_check_unqualified`` failed
+``crc_self_check`` with the test's own message (CRC_MISMATCH reads 23 after
+the training frames, where the frames give 21).
+
+The checking pass in Verilator fails in every top-level case on the frame
+counter assertions of ``mt_cfg_rad_checker`` and ``mt_cfg_regs_checker``,
+``zero_sum`` included, while the team's simulator passes them. Each checker
+takes ``$past`` of a counter inside a generate loop, and in Verilator the
+values it reports belong to another counter (CRC_MISMATCH "kept 00, the count
+was 01bf" in ``frame_counts``, where only LINK_ERR_FRAMES counts that far).
+With those two checkers' messages set aside, the seven cases ran to their end
+in Verilator with no other error and the testbench's verdict PASS.
+``frame_counter_whole`` and ``frame_counter_clears`` each hit all five bins
+of ``cg_frame_count`` there (``crc_self_check`` hit the self-check 27 times at
+seed 175).
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -857,11 +1080,17 @@ auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   
 auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
                        flag clear in a record frame whose                       of the frame's
                        record is cut                                            truncation flag
+self_check_unqualified the output self-check counts a     crc_self_check        the test's own check
+                       mismatch without its checked flag,                       of CRC_MISMATCH
+                       so also in training frames and
+                       with the CRC field off
 ====================== ================================== ===================== ====================
 
-The last four are caught by the test itself rather than by a bound assertion,
-because the selector's checker is off around each flip. Their rows name the
-text of the test's mismatch message (``check`` in the table's last column).
+The last five are caught by the test itself rather than by a bound assertion,
+because the checker of the flipped unit is off around each flip. Their rows
+name the text of the test's mismatch message (``check`` in the table's last
+column). In ``self_check_unqualified`` the packer's checker also fires on the
+frames that carry no flip.
 
 Verilator builds
 ----------------
@@ -3745,6 +3974,9 @@ cg_mode_change       each of the 56 changes among the eight mode codes, with
                      a link locked
 cg_field             each field kind enabled, and each field kind ending at
                      the top of the enabled links (bit 32 OUT_LINKS - 1)
+cg_crc               in data frames, the CRC field in a low and in a high
+                     half word at each OUT_LINKS from 1 to MAX_LINKS, and the
+                     field disabled
 cg_table             OUT_LINKS 1 and MAX_LINKS, LATENT_WIDTH 3 to 9 in the
                      encoder mode, BC_N 1 and 16 in the best-choice mode
 cg_strobe            a missing, an off-phase and a doubled strobe (a second
@@ -3768,6 +4000,9 @@ cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
                      AUTO_MAX_CELLS + 1 in mode 6 or 7
 cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
                      length disagree, and one whose record is longer than P
+cg_frame_count       a frame counted in each of the five frame counters, by
+                     the packer's frame_event pulse in S + 4. The pulse of
+                     CRC_MISMATCH is a self-check hit.
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the
@@ -3790,7 +4025,7 @@ starts a new configuration and the frames of the 128 cycles after it are
 left out, and a set of choices that reads as no single limit gives none.
 
 ``dv/coverage/report.py`` lists every point of the test plan in
-``mt_conc_cover.sv`` as group, point and bin (148 of them), the way it lists
+``mt_conc_cover.sv`` as group, point and bin (177 of them), the way it lists
 the checkers' points. A listed point missing from the data fails like one
 that was never hit, and so does a point in the data that the list lacks.
 
@@ -3991,6 +4226,10 @@ of the sums at ACC_W, commits       ``encoder_b_clamp`` at ACC_W 14 and 24
 between the topologies
 Frame fields, placement, idle fill, ``field_edges``, ``bc_n_out_links``, ``commit_live``,
 OUT_LINKS 1 to MAX_LINKS            ``check_ranges``; ``test_frame.py``
+Frame CRC: message, field bits      the CRC monitor in every top-level test; ``crc_positions``,
+taken as 0, placement, training     ``crc_out_links``, ``crc_modes``, ``crc_training``,
+frames, the field disabled          ``crc_disabled``, ``crc_commits``, ``crc_long``;
+                                    ``test_crc.py``
 Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
 255, count fixed at the reset       during training), ``train_count_edges`` (255 with a commit of a
                                     new count inside it, then 1); ``test_frame.py``
@@ -4011,8 +4250,9 @@ errors
 Packing table check, every          ``bad_table``, ``repeater``, ``check_ranges`` (every value of
 CHECK_STATUS bit                    LATENT_WIDTH, BC_N, OUT_LINKS, LOCK_N, LOSS_N and MODE, the
                                     payload rule of each mode at W = P and W = P + 1, P = 68 in
-                                    threshold-sum, also at MAX_LINKS 4), ``encoder_b_refused``;
-                                    ``test_registers.py``, ``test_modes.py``
+                                    threshold-sum, also at MAX_LINKS 4), ``encoder_b_refused``,
+                                    ``crc_refused`` (bits 2, 3 and 5 by the CRC field),
+                                    ``crc_disabled``; ``test_registers.py``, ``test_modes.py``
 Register map, read-only and         ``counters``, ``i2c_access``, ``event_counters``; register
 unmapped addresses, counter         header check, ``test_defines.py``, ``test_registers.py``
 saturation and clear                ``counters_saturate`` (four counters to 255 and cleared)

@@ -33,11 +33,15 @@ SHARED_CHECKER_FILES = {"mt_booth_digit.svh"}
 
 # Cover points of the test plan in the top-level testbench, as group.point.bin.
 # Verilator names the bins of a bin array by their index from 0, not by value.
+# The coverage build of the top level has the default MAX_LINKS.
+TOP_MAX_LINKS = 13
 MODE_BINS = ["encoder", "threshold_sum", "best_choice", "super_cell", "repeater", "encoder_b", "auto", "auto_b"]
 TOP_POINTS = (
     [f"cg_frame_mode.mode.{mode}" for mode in MODE_BINS]
     + [f"cg_mode_change.mode_change.{a}_to_{b}" for a in MODE_BINS for b in MODE_BINS if a != b]
-    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(7)]
+    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(8)]
+    + [f"cg_crc.{half}.links[{index}]" for half in ("low_half", "high_half") for index in range(TOP_MAX_LINKS)]
+    + ["cg_crc.field.disabled"]
     + ["cg_table.out_links.one", "cg_table.out_links.max_links"]
     + [f"cg_table.latent_width.width[{index}]" for index in range(7)]
     + ["cg_table.bc_n.one", "cg_table.bc_n.sixteen"]
@@ -54,6 +58,8 @@ TOP_POINTS = (
     + [f"cg_auto_frame.{point}.{mode}" for point in ("record_frame", "latents_frame") for mode in ("auto", "auto_b")]
     + [f"cg_auto_limit.occupancy.{bin}" for bin in ("limit_minus_one", "limit", "limit_plus_one")]
     + [f"cg_auto_upset.record_upset.{bin}" for bin in ("count_and_length_disagree", "longer_than_p")]
+    + [f"cg_frame_count.counted.{bin}" for bin in
+       ("link_error", "zero_sum", "truncation", "strobe_error", "self_check_hit")]
 )
 
 
