@@ -5,6 +5,7 @@ rtl/mt_best_choice.v
 rtl/mt_stc_repeater.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v
+rtl/mt_crc_tree.v
 rtl/mt_packer.v
 +incdir+dv/checkers
 dv/checkers/mt_best_choice_checker.sv
