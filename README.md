@@ -206,6 +206,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
 | Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
+| Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
+| Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
 | An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
