@@ -197,7 +197,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each, and more than 20,000 crossings with the frame CRC on, in four tables, with a link lost and found in each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162, top_crc_long_189) |
 | Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link, and both kinds of frame of modes 6 and 7 | `make test` (the scoreboard checks the cycle of every frame) |
 | Latents bit-exact to the model | every latent of every frame of every encoder test, in both topologies | `make test` |
 | Encoder sums checked by an integer ONNX graph in onnxruntime | topology A equal on 26,689 crossings in 13 weight settings; topology B (ConvInteger and MatMulInteger with 4-bit weights, sums clamped to ACC_W) equal on 30,795 crossings in 15 settings (all -8, all +7, alternating signs, random sets) at ACC_W 16 and again at 14, where conv and dense sums reach the clamp on both sides | `make test` (encoder_onnx) |
