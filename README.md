@@ -234,6 +234,31 @@ syn/README.rst).
 
 ## Known issues
 
+- The payload buffer's layout does not pass `make pnr`. With the 5 um RAM
+  macro halo of syn/config.mk the router leaves 336 DRC violations on M4 and
+  V5 at the macro's pin edge, and the flow stops before its final report.
+  A second attempt, with an 8 um halo outside the repository, routed clean
+  but missed setup at WC by 20.5 ps on the new map count of the automatic
+  modes' bypass (input `record[46]` through the population count, the
+  compare and the select into `payload_reg[94]`), where 19 hold buffers that
+  the unit's input constraints add take about 0.57 ns. In synthesis the same
+  endpoints have +370.6 ps in the whole block and +287.0 ps in the unit
+  alone. The routed netlist was still proved equal to its RTL
+  (syn/README.rst, "Layout results").
+- The proof that the frame CRC field equals the CRC of the rest of the frame
+  did not close in its direct form (a serial CRC against the packer at
+  MAX_LINKS 4, unfinished after 20 minutes). It is proved in two parts: the
+  XOR trees equal the serial CRC on the empty message and on every
+  single-bit message at 14 links (`make formal`, crc_tree), which covers
+  every message only because both are linear in the message bits, an
+  argument taken from how mt_crc_tree.v is written and not from the solver;
+  and the packer's field equals the trees over the frame as it leaves
+  (`make formal-slow`, field_crc_frame, 939 s, outside CI).
+- The output self-check reads the output register two cycles after the
+  frame's strobe (doc/interface.rst, "Frame CRC"). A flip of the output
+  register later in the slot spoils the frame on the link, where the back
+  end's CRC check sees it, but is not counted in CRC_MISMATCH, and links
+  from OUT_LINKS up are covered by no CRC.
 - The encoder accuracy target is met at latent widths 3 to 5 only in
   topology A, and at 3 and 4 only in topology B. At widths 6 to 9 the share
   of latents within 1 LSB of the floating-point network is 94.2%, 81.4%,
