@@ -149,7 +149,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters. `make mutants` applies each of the 41
+output reaches only the upset counters. `make mutants` applies each of the 47
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
@@ -164,7 +164,9 @@ commit to build/regress/summary.txt (doc/verification.rst, "Where the tests
 run").
 `make soak` runs the randomized soak tests at every seed and
 parameter set of dv/tests/cases/soak_tests.txt alone, and `make test` runs
-each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-long` runs the bound of the payload buffer's record
+each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-slow` runs the proof that
+the packer's frame CRC field equals its XOR trees over the frame as it
+leaves (about 16 minutes), outside CI. `make formal-long` runs the bound of the payload buffer's record
 order that fills the queue and wraps the RAM, which takes hours and is not in
 CI either (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
