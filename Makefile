@@ -36,7 +36,7 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
-	auto_disagree_uncut auto_cut_unflagged
+	auto_disagree_uncut auto_cut_unflagged self_check_unqualified
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
@@ -515,6 +515,14 @@ FORMAL_TIMEOUT ?= 1200
 formal: $(BUILD)
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
 	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
+
+# Proofs that close in a quarter of an hour or more, outside CI
+FORMAL_SLOW_TIMEOUT ?= 3600
+
+.PHONY: formal-slow
+formal-slow: $(BUILD)
+	$(PYTHON) dv/formal/run_formal.py --slow --build $(BUILD)/formal-slow --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_SLOW_TIMEOUT)
 
 # Long bounded proofs, outside CI: each result line (passed, failed or undecided, the last step
 # checked, the time) is printed and written to FORMAL_LONG_RESULT, and a timeout or an undecided

@@ -590,6 +590,150 @@ The tests draw their thresholds between two codes at each cell's gain, so
 threshold-sum frames carry records with cells and modes 6 and 7 send both
 records and latents.
 
+On the RTL of commit a9b1e01 every case of the table passed its scoreboard,
+its CRC monitor and its own counts, at the defaults with the checking pass in
+Verilator and ``crc_out_links`` seed 183 at the large set in the team's
+simulator. The monitor checked these data frames:
+
+============= ==== =========== ============================================
+Case          Seed Data frames Also seen
+============= ==== =========== ============================================
+crc_positions 181  16,203
+crc_out_links 182  53,933      at least 363 at each link count and half
+crc_out_links 183  70,311      the same with OUT_LINKS 14, at the large set
+crc_modes     184  44,677      855 and 4,105 record frames in modes 6 and 7
+crc_training  185  4,240       38 training frames, as planned
+crc_disabled  186  9,918       8,405 with the field disabled
+crc_commits   187  33,577      8 moves, 8 changes of OUT_LINKS
+crc_refused   188  12,507      four refusals, COMMIT_STATUS 0x10 after each
+crc_long      189  26,456      latency of 64 cycles on 25,279 frames
+============= ==== =========== ============================================
+
+The existing cases whose tables or writes changed (``field_edges``,
+``bad_table``, ``bc_n_out_links``, ``latent_widths``, ``mode_changes``,
+``max_code_modes``, ``check_ranges``, ``i2c_access``, ``i2c_map_edges``,
+``auto_refused``, ``auto_commits``, ``threshold_mode_switch``,
+``threshold_shrink_p``, ``soak`` and ``soak_threshold`` among them) passed in
+the same way. In these Verilator runs ``mt_cfg_rad_checker`` also reported
+its frame counter properties ``frame_count_held`` and ``frame_event_counted``
+as failed in nearly every cycle, while ``crc_training`` at seed 185 passed
+without any failed assertion in the team's simulator (see "Frame counter and
+self-check tests"). Once the frame counter checkers kept their own previous
+values (merge 8d434d8), the eight cases at the defaults passed whole in
+Verilator through ``dv/run_top_test.py``, with the same counts as above.
+
+Frame counter and self-check tests
+----------------------------------
+
+The five frame counters count data frames in cycle S + 4, where S is the cycle
+of the frame's m_link_strobe, and the model predicts every read of them to the
+cycle. The scoreboard therefore checks them like any other register. Beside
+it, the checking pass keeps a tally of its own. It reads the expected file
+once, and for every byte that a test reads it counts the frames whose flag is
+set in the model's frame, counted after the counter's last clear and before
+the cycle in which the byte is taken. The tests know that cycle, because every
+counter read starts at a planned cycle. Training frames are left out as the
+test planned them. A frame can only be judged where the table sends the error
+flags field, so the tally gives no value for a stretch without it, and the
+tests clear the counters to start a new one.
+
+CRC_MISMATCH counts only upsets, which the model does not see, so the model
+always expects 0. The tests flip bits of the output register
+(``u_packer.link_data_reg``) themselves, count the flipped frames in the
+tally and add that count to the model's value, the way ``upset_counters``
+adds its injected upsets. A flip inverts its bits just after the rising edge
+that starts its planned cycle, S or a later cycle of the slot, and is
+released one cycle later. The register then keeps the flipped value until the
+next frame loads, as a variable does after a release. The self-check reads
+the register in S + 2, so flips made from S to S + 2 must be counted and
+later ones must not.
+
+For a flip in cycle S the scoreboard takes the model's values in the flipped
+bits, as in the record upset tests, and a later flip leaves the scoreboard's
+sample in S alone. The test compares the frame on the link in the cycle of
+the flip with the model's frame, and the two must differ in the flipped bits
+and nowhere else. Where the flip lies inside the enabled links of a data
+frame with the CRC field on, the model's frame must pass the test's own CRC
+of the Interface specification ("Frame CRC") and the flipped frame must fail
+it. The test marks such a frame in ``crc_spoiled``, so that the back-end
+monitor expects its CRC to fail instead of reporting it, and the log shows
+each one with its CRC field and the CRC computed. Flips in links from
+OUT_LINKS up, in training frames and with the field off are left to the test
+alone. The packer's checker is off from two cycles before each flipped frame
+for two slots, because it checks the CRC and the frame events of the frames
+it sends. The port checker is off for the one edge that sees a flip after S
+move m_link_data.
+
+==================== ==================================================================
+Test                 What it checks
+==================== ==================================================================
+frame_counts         the four flag counters in the encoder mode over a link sending
+                     zero words and then random words, zero cells, a missing strobe, an
+                     off-phase strobe and doubled strobes, and an output link reset with
+                     a lost link, zero cells and doubled strobes over its training
+                     frames. Then the same without the error flags field, where two
+                     reads of LINK_ERR_FRAMES while a link is lost must differ by the
+                     number of frames counted between them.
+frame_counts_trunc   TRUNC_FRAMES in the threshold-sum mode with P of 100 or less and
+                     records of 1.4 x P, a lost link there, the flag owed by training
+                     frames with records queued and by a commit that leaves the mode
+                     with records queued, training outside the mode, and the mode
+                     entered again
+frame_counter_whole  each counter read as a pair while it counts in every frame, timed
+                     so that the count passes a multiple of 256 between the low byte
+                     and the high byte, and the pair must give the count at the low
+                     byte. Four counters count at once (a lost link, zero cells,
+                     doubled strobes and a flip in every frame), then TRUNC_FRAMES
+                     (threshold-sum with records of all 48 cells and P of 69 to 89).
+                     The high bytes read 0 before any low byte was read since reset,
+                     and a high byte alone keeps the latched value while the counter
+                     counts and through a clear.
+frame_counter_clears each clear bit alone with junk in the unused bits, a write of the
+                     unused bits alone, and clears presented at phases 10 to 2, which
+                     wait for phase 3 and meet the count of a frame there, at phase 3
+                     itself and at phases 4 and 9, while a lost link and zero cells
+                     count every frame, and a clear held by a commit window
+frame_counter_reset  a reset while a lost link and zero cells count. No strobe comes
+                     from just before the reset until the reads are done, so a read of
+                     the high byte that starts in the first cycle after reset and the
+                     read of all ten bytes after it must give 0, although a low byte
+                     read before the reset had latched a high byte of 1.
+crc_self_check       flips of one to three bits in data frames with the CRC field on,
+                     anywhere in the enabled links, in the CRC field, in the flags field
+                     and in two frames in a row, each counted once, while the flag
+                     counters keep the frame's own flags. Flips in cycles S + 1 to
+                     S + 11 count only up to S + 2. Flips in links from OUT_LINKS up, in
+                     training frames and with the field off count nothing, a flip in
+                     the first data frame after training counts, and the field is
+                     turned on again at another half word (also at the small set).
+==================== ==================================================================
+
+On the RTL of merge a9b1e01 the seven cases passed in the team's simulator,
+both passes and the model at one thread each, in 39 to 88 s a case. Every
+frame and read equalled the model, and so did every counter value that the
+tally could judge (21 to 90 a case). At seed 175 ``crc_self_check`` made 46
+flips, 36 of which left a bad CRC on the link, and CRC_MISMATCH counted the 27
+of them made by S + 2 (42, 29 and 20 at the small set). In
+``frame_counter_whole`` every counter passed a multiple of 256 between its
+two bytes and read the count at its low byte, and CRC_MISMATCH counted 3,601
+flipped frames in a row. In ``frame_counter_clears`` the held clears met the
+count of a frame 12 times in LINK_ERR_FRAMES and 7 times in
+ZERO_SUM_FRAMES. The planted bug ``self_check_unqualified`` failed
+``crc_self_check`` with the test's own message (CRC_MISMATCH reads 23 after
+the training frames, where the frames give 21).
+
+The checking pass in Verilator fails in every top-level case on the frame
+counter assertions of ``mt_cfg_rad_checker`` and ``mt_cfg_regs_checker``,
+``zero_sum`` included, while the team's simulator passes them. Each checker
+takes ``$past`` of a counter inside a generate loop, and in Verilator the
+values it reports belong to another counter (CRC_MISMATCH "kept 00, the count
+was 01bf" in ``frame_counts``, where only LINK_ERR_FRAMES counts that far).
+With those two checkers' messages set aside, the seven cases ran to their end
+in Verilator with no other error and the testbench's verdict PASS.
+``frame_counter_whole`` and ``frame_counter_clears`` each hit all five bins
+of ``cg_frame_count`` there (``crc_self_check`` hit the self-check 27 times at
+seed 175).
+
 Checkers under top-level traffic
 --------------------------------
 
@@ -938,11 +1082,17 @@ auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   
 auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
                        flag clear in a record frame whose                       of the frame's
                        record is cut                                            truncation flag
+self_check_unqualified the output self-check counts a     crc_self_check        the test's own check
+                       mismatch without its checked flag,                       of CRC_MISMATCH
+                       so also in training frames and
+                       with the CRC field off
 ====================== ================================== ===================== ====================
 
-The last four are caught by the test itself rather than by a bound assertion,
-because the selector's checker is off around each flip. Their rows name the
-text of the test's mismatch message (``check`` in the table's last column).
+The last five are caught by the test itself rather than by a bound assertion,
+because the checker of the flipped unit is off around each flip. Their rows
+name the text of the test's mismatch message (``check`` in the table's last
+column). In ``self_check_unqualified`` the packer's checker also fires on the
+frames that carry no flip.
 
 Verilator builds
 ----------------
@@ -1784,8 +1934,9 @@ dense_quant    mt_dense_quant                                                   
 threshold_sel  mt_threshold_sel                                                 3    1
 best_choice    mt_best_choice                                                   3    1
 stc_repeater   mt_stc_repeater                                                  2    1
-payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut               2    2
-packer         mt_packer, mt_field_place, mt_field_cover                        3    1
+payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut,              2    2
+               mt_population_count
+packer         mt_packer, mt_field_place, mt_field_cover, mt_crc_tree           3    1
 cfg_rad        mt_cfg modules, mt_commit_ctrl, mt_i2c_target, mt_event_counters 3    2
 ============== ================================================================ ==== =======
 
@@ -1832,6 +1983,18 @@ whose files that change touched, since the commit before it::
 
 Four rows fell in the payload buffer, one in the selector and one in the
 configuration unit.
+
+The six rows of the frame CRC release (M45 to M50) were drawn the same way,
+once all of its RTL was in, over the three units whose files it changed. Its
+two new files joined their units first, ``mt_crc_tree`` the packer and
+``mt_population_count`` (the map count of the buffer's bypass) the payload
+buffer::
+
+  dv/mutants/draw.py --changed-since 11cbfb8 --rows 6 --control-rows 3 \
+      payload_buffer packer cfg_rad
+
+Two rows fell in the packer, one in the buffer and three in the
+configuration unit, which hold the three control rows.
 
 =================== ==================================================
 Operator            Change
@@ -1979,6 +2142,12 @@ M41   payload_buffer datapath tb_mt_payload_buffer killed
 M42   payload_buffer control  tb_mt_payload_buffer killed
 M43   cfg_rad        control  tb_mt_cfg_rad        killed
 M44   payload_buffer control  tb_mt_payload_buffer killed
+M45   packer         datapath tb_mt_packer         killed
+M46   packer         datapath tb_mt_packer         killed
+M47   payload_buffer datapath tb_mt_payload_buffer killed
+M48   cfg_rad        control  tb_mt_cfg_rad        killed
+M49   cfg_rad        control  tb_mt_cfg_rad        killed
+M50   cfg_rad        control  tb_mt_cfg_rad        killed
 ===== ============== ======== ==================== ==========
 
 The six rows of topology B were first run with their units' older rows
@@ -2005,6 +2174,28 @@ assertion, and M39, M40 and M44 by their testbenches' own comparisons.
 ``make mutants JOBS=2 SIM_THREADS=1`` then ran all 41 rows in 154 s of wall
 time and 5.6 CPU-minutes, at a load average of about 20 on the shared
 machine: 40 were killed and M01 was proved equivalent.
+
+The six rows of the frame CRC release were committed to the table before any
+of them ran. M45 turns the OR that puts the CRC into the output register into
+an AND, M46 never places the CRC, M47 feeds zeros to the population count of
+the bypass's map count, M48 leaves CHECK_STATUS bit 5 at 0, M49 reads every
+field start of the shadow as 0, and M50 applies the frame counter clear on a
+write to any address but FRAME_COUNTER_CLEAR. A table that holds only some
+rows (the header line and those rows) runs them alone::
+
+  SIM_THREADS=1 dv/mutants/run_mutants.py --units "payload_buffer packer cfg_rad" \
+      --table NEW_ROWS.tsv --build build/mutants --jobs 2
+
+That run, on the RTL of commit 301933c at a load average of about 20, killed
+all six in 112 s of wall time and 147 CPU-seconds, most of it the unmutated
+``tb_mt_cfg_rad`` (90 s). The packer's testbench caught M45 on its first
+frame and M46 on a frame with the CRC field enabled, the buffer's formal twin
+(``a_formal_record_choice``) caught M47 on a record cut flag that the
+frame should not carry, the configuration checker's CHECK_STATUS
+assertion caught M48, and the
+configuration unit's testbench caught M49 on its shadow read-back and M50 on
+its frame counter reads. No row survived, so none needed a new test, a proof
+or a waiver.
 
 The time of ``make mutants JOBS=2`` on two cores (``taskset -c 6,7``, no
 ``make test`` before it, so every unmutated test ran) was measured before and
@@ -2048,15 +2239,25 @@ them with SymbiYosys on the smallest design that carries each one. Every
 harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
 freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
-assertion. ``make formal`` runs all of them but ``payload_buffer_order_wrap``,
-``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+assertion. ``make formal`` runs all of them but ``field_crc_frame`` and
+``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
 ``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
 other jobs kept the load average of the 8-core machine at about 20 to 25,
 passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
 Most of it went to the packer's frame proof (466 s, whose base case and
 induction step run side by side), the buffer's bounded proofs (172 s and
-163 s) and the table check (101 s). The run times below are from it.
+163 s) and the table check (101 s). The run times below are from it, except
+for the proofs that the frame CRC release changed or added.
+
+They ran on the RTL of commit 301933c, which holds all three RTL changes of
+that release, through ``run_formal.py`` with two jobs at a load
+average of about 21 on the 8-core machine: ``field_place_frame``,
+``cfg_check_fields``, ``crc_tree``, ``frame_counters`` and the voter check at
+its three parameter sets. All seven passed in 543 s of wall time and 17.6
+CPU-minutes. ``make formal-slow FORMAL_JOBS=1`` then ran ``field_crc_frame``
+alone, which passed in 939 s and 19.7 CPU-minutes (see "Frame CRC" below).
+Their rows give the times of these runs.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
@@ -2073,12 +2274,12 @@ time_base_tokens           mt_time_base           every token started at positio
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           for a table and mode the check passes,   k-induction,  proved    101 s
-                           (MAX_LINKS 4)          no two enabled fields share a bit and    6 steps
-                                                  every enabled field ends inside the
-                                                  enabled links, and the mode, setting
-                                                  and payload bits follow the rules of
-                                                  every mode code, 6 and 7 included
+cfg_check_fields           mt_cfg_check           every CHECK_STATUS bit follows its rule  k-induction,  proved    143 s
+                           (MAX_LINKS 4)          for every mode code, with the frame CRC  6 steps
+                                                  field among the fields, and for a table
+                                                  the check passes no two enabled fields
+                                                  share a bit and every enabled field
+                                                  ends inside the enabled links
 field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
@@ -2086,13 +2287,25 @@ field_place_mode           mt_field_place (3-bit  the same for the mode field   
                            value)
 field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
                            (128-bit value)        MAX_LINKS 4
-field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    466 s
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    543 s
                            4)                     enabled field of a data frame holds its  8 steps
                                                   own value at its start bits in every
                                                   mode, with the mode field, record
                                                   pointer, truncation flag and payload of
                                                   modes 6 and 7 as the buffer's choice
-                                                  gives them
+                                                  gives them, also with the CRC field
+                                                  enabled
+crc_tree                   mt_crc_tree (MAX_LINKS the CRC trees give the bitwise CRC of    k-induction,  proved    14 s
+                           14)                    every message with at most one bit set,  1 step
+                                                  at every OUT_LINKS
+field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, the CRC    k-induction,  proved    939 s
+                           4)                     field of every data frame equals the     8 steps
+                                                  CRC trees' remainder of the frame as it
+                                                  leaves, with the field's bits taken as 0
+                                                  (``make formal-slow``, outside CI)
+frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    6 s
+                           counters of 16 bits)   saturation at 65,535 and its event cycle
+                                                  by cycle, and a clear wins over an event
 payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
@@ -2238,16 +2451,26 @@ and payload rules of the Packing table check section, for all eight mode codes.
 and reads every enabled field back from the frame. ``payload_buffer_whole``
 shows what the buffer hands the packer in modes 6 and 7.
 
-The table check's harness writes the rules out per mode code and compares the
-mode, setting and payload bits of CHECK_STATUS with them, two cycles after the
-settings, which are held from reset on. Copies of the check with LOCK_N 1
-refused, AUTO_MAX_CELLS 48 refused, a record of exactly P bits refused, or the
-error flags field not required in modes 6 and 7 each failed at step 4.
+The table check's harness writes the rules out per mode code and compares
+every bit of CHECK_STATUS with them, two cycles after the settings, which are
+held from reset on. Copies of the check with LOCK_N 1 refused, AUTO_MAX_CELLS
+48 refused, a record of exactly P bits refused, or the error flags field not
+required in modes 6 and 7 each failed at step 4.
+
+The frame CRC field is 16 bits wide in both the overlap and the link rule, and
+bit 5 must be set exactly when the field is enabled at a start that is not a
+multiple of 16. The overlap rule is written as two ranges that meet. Written
+with the harness's bit maps of 1,024 bits, the same equality had not finished
+the base case's sixth step after 16 minutes, so the maps are only asserted
+for a table that passes, as before. Copies of the check that took the CRC
+start on multiples of 8, gave the CRC field a width of 8 in the overlap test,
+or left it out of the link test each failed at step 4 too.
 
 The frame harness holds the table from reset on and assumes what the check
 guarantees: LATENT_WIDTH, BC_N and OUT_LINKS in range, the payload field
 enabled and the mode's payload no wider than P, no two enabled fields on one
-bit and every enabled field inside the enabled links. The crossing's values at
+bit, every enabled field inside the enabled links and an enabled CRC field on
+a multiple of 16. The crossing's values at
 position 58 and the buffer's payload, record pointer, truncation flag, choice
 and cut flag at position 60 are free, except that the buffer's payload is zero
 from bit P up, which the buffer's own proofs show. For every data frame the
@@ -2272,6 +2495,9 @@ holds a whole frame. We planted four faults in copies of the packer: code 0 in
 the mode field of a mode 7 latents frame, a record frame's pointer left at
 0x1FF, the cut flag taken in mode 6 or 7 without the choice, and a record
 frame's payload taken from the latents. The proof failed at step 7 on each.
+With the CRC field among the fields the CRC trees are in the proof's netlist,
+and the proof took 543 s where it took 466 s before. The CRC field's own
+value is the subject of the next section.
 
 ``payload_buffer_whole`` runs the buffer harness with the record's length,
 its count and the choice's cell count free, so a length or count upset in the
@@ -2287,6 +2513,73 @@ position 0, so the base case runs 64 steps to hold a first frame. With the test
 of the length against P removed, the length mask one bit longer, the choice
 taken in every mode, or the choice's reset value set to 1, the proof failed at
 step 62 (step 2 for the last).
+
+Frame CRC
+~~~~~~~~~
+
+The claim is that the CRC field of every data frame equals the CRC of the
+frame as it leaves, with the field's bits taken as 0, as the interface
+specification defines it ("Frame CRC"). We first wrote that claim directly.
+With ``CHECK_CRC`` set, the frame harness runs the CRC-16 bit by bit over
+frame bits 32 OUT_LINKS - 1 down to 0 of m_link_data, with the polynomial
+and initial value written as numbers rather than taken from the defines,
+and compares the field with it. At MAX_LINKS 4 this did not close. Bitwuzla's
+base case checked steps 0 to 6 in 3 s and had not finished step 7, the first
+frame, after 20 minutes, and the induction step was stuck as long, so we
+stopped it. The hard part is a parity problem for the SAT solver, the serial
+CRC against the packer's flat XOR trees. The two alone, a free 128-bit
+message into ``mt_crc_tree`` against the bitwise CRC, were still undecided by
+ABC's PDR after 10 minutes.
+
+We therefore prove the claim in two parts, which both close:
+
+1. ``crc_tree`` shows that ``mt_crc_tree`` at MAX_LINKS 14 gives the bitwise
+   CRC of every message with at most one bit set, at every OUT_LINKS from 1
+   to 14. Both sides are affine in the message bits over GF(2): the CRC by
+   its definition, and the trees because each remainder bit is the XOR of the
+   message under a fixed mask and of a constant picked by OUT_LINKS, which is
+   all the file does. Two affine maps that agree on the zero message and on
+   every single-bit message agree on every message. A bit's taps depend only
+   on its position and the constants only on OUT_LINKS, so the trees of a
+   smaller build are part of those of 14 links. Copies with the constant of
+   OUT_LINKS - 1, or with the polynomial 0x8005 in the defines, failed.
+2. ``field_crc_frame`` (the frame harness with ``CHECK_CRC`` and
+   ``CRC_BY_TREE``) compares the field with the remainder of the harness's
+   own ``mt_crc_tree`` over the frame as it leaves, with the field's bits and
+   the links from OUT_LINKS up cleared by the harness. That covers all the
+   packer adds around its trees: the message mask, the half word, the
+   OUT_LINKS it gives the trees and the OR into the output register. The base
+   case took 6 minutes and the induction step 16. A copy of the packer whose
+   message keeps the links from OUT_LINKS up failed at step 7 in 12 s.
+
+Together they prove the claim at MAX_LINKS 4 for every table the check
+passes. ``crc_tree`` runs in ``make formal``. ``field_crc_frame`` takes too
+long for CI, so ``make formal-slow`` runs it, with a timeout of
+``FORMAL_SLOW_TIMEOUT`` (3,600 s) and the other rules of ``make formal``.
+Training frames carry no CRC and are not checked here. The concurrent twin
+is ``a_crc_field`` of ``mt_packer_checker``, which works out the CRC of every
+data frame bit by bit in ``tb_mt_packer`` and every top-level test, and
+``a_training_words`` of the same checker covers the training frames.
+
+Frame counters
+~~~~~~~~~~~~~~
+
+``frame_counters`` takes ``mt_event_counters`` as the configuration unit
+builds it for the frame counters, five counters of 16 bits. In every cycle
+the harness compares each count with the rule applied to the count and inputs
+of the cycle before: 0 after a reset or a clear, whatever the event, 65,535
+after 65,535, one more after an event and the same otherwise. The proof is
+ABC's PDR, so it covers the count at 65,535 without a trace of that length,
+and it took 6 s. A copy that applies the event before the clear failed at
+step 2. A copy that wraps instead of saturating needs 65,536 events to show
+it, and PDR had not found that trace after 10 minutes. At a width of 4 the
+same copy failed at step 17.
+
+Its twin, ``mt_formal_event_counters_checker``, is bound to
+``mt_event_counters`` in ``tb_mt_event_counters``, ``tb_mt_cfg_rad`` and
+``tb_mt_cfg_rad_modes``, so it also checks the 8-bit event counters there.
+With the wrapping copy, ``tb_mt_event_counters`` failed on it at the first
+saturation.
 
 Order in the payload buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2548,22 +2841,26 @@ ever sees it. A set whose netlist cannot be elaborated or read fails.
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,869 mt_dice_bit, 130       6,000            37 s
+defaults         5,889 mt_dice_bit, 140       6,030            37 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,869 mt_dice_bit, 122       5,992            33 s
+small            5,889 mt_dice_bit, 132       6,022            40 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,869 mt_dice_bit, 134       6,004            31 s
+large            5,889 mt_dice_bit, 144       6,034            45 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the run of the automatic mode choice, most of
-each time in Yosys's elaboration and flattening. That change added 12 voted
-cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow page (byte
-48 of the settings page, at 0x0130) and six in the buffer group's active copy.
-The same elaboration of the RTL before it has 5,857 ``mt_dice_bit`` and the
-same 130 ``mt_tmr_reg``, and the 12 new instance names are exactly those. The
-flip proofs hold for any instance of the cell, so they cover the new ones
-without a change. To see that the check can fail, we added a
+The counts and times are from the run of the frame CRC release, most of each
+time in Yosys's elaboration and flattening. That release added 30 voted cells
+and no reader. The frame CRC's table entry (nine start bits and the enable)
+has 10 ``mt_dice_bit`` in the shadow page (bytes 50 and 51, at 0x0132) and
+10 in the pack group's active copy, and the five frame counters and the five
+registers that keep their high bytes are 10 new ``mt_tmr_reg``. The
+elaboration of the RTL at commit 11cbfb8 has 5,869 and 130 of them, and the
+30 new instance names are exactly those. The automatic mode choice had added
+12 voted cells and no reader: the six bits of AUTO_MAX_CELLS in the shadow
+page (byte 48 of the settings page, at 0x0130) and six in the buffer group's
+active copy. The flip proofs hold for any instance of the cell, so they cover
+the new ones without a change. To see that the check can fail, we added a
 multiplexer whose select is the mismatch of the buffer's ``u_head`` to a copy
 of the small set's netlist, and the check named it. The check reads Yosys's
 elaboration of the RTL, not the synthesized netlist.
@@ -2590,6 +2887,8 @@ mt_formal_link_lock_checker               tb_mt_link_aligner
 mt_formal_tmr_reg_checker                 tb_mt_tmr_reg (against a fault-free
                                           register, under the test's own upsets)
 mt_formal_dice_bit_checker                tb_mt_dice_bit (likewise)
+mt_formal_event_counters_checker          tb_mt_event_counters, tb_mt_cfg_rad,
+                                          tb_mt_cfg_rad_modes
 mt_formal_reset_sync_checker              tb_mt_reset_sync (against a fault-free
                                           chain, under the test's own upsets)
 ========================================= ==========================================
@@ -3847,6 +4146,9 @@ cg_auto_limit        occupancies of AUTO_MAX_CELLS - 1, AUTO_MAX_CELLS and
                      AUTO_MAX_CELLS + 1 in mode 6 or 7
 cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
                      length disagree, and one whose record is longer than P
+cg_frame_count       a frame counted in each of the five frame counters, by
+                     the packer's frame_event pulse in S + 4. The pulse of
+                     CRC_MISMATCH is a self-check hit.
 ==================== ========================================================
 
 We count a buffer as full when a record is cut down to no cells, because the

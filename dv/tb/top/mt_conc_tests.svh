@@ -2171,6 +2171,7 @@
     `include "mt_conc_tests_auto.svh"
     `include "mt_conc_tests_auto_changes.svh"
     `include "mt_conc_tests_crc.svh"
+    `include "mt_conc_tests_counters.svh"
 
     task run_test(string name);
       bit found;
@@ -2226,6 +2227,7 @@
           if (!found) run_auto_test(name, found);
           if (!found) run_auto_changes_test(name, found);
           if (!found) run_crc_test(name, found);
+          if (!found) run_counters_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

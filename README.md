@@ -16,16 +16,17 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                                                       ├─► threshold-sum selector ─► payload buffer (RAM) ──┤
                                                       └─► best-choice sorter, 2x2 sums, raw codes ─────────┤
                                                                                                            ▼
- s_link_strobe ─► time base: slot phase, token line (triplicated),                             packer ─► m_link_data
- s_fast_cmd       crossing and orbit counters, fast commands                                   field table (MAX_LINKS x 32)
+ s_link_strobe ─► time base: slot phase, token line (triplicated),                    packer, frame CRC ─► m_link_data
+ s_fast_cmd       crossing and orbit counters, fast commands                          field table, self-check (MAX_LINKS x 32)
  i2c_scl/sda ──► configuration and radiation unit: I2C target, shadow and active configuration in
-                 upset-hardened bits, commit at a programmed crossing, event and upset counters
+                 upset-hardened bits, commit at a programmed crossing, event, frame and upset counters
 ```
 
-This is version 1.2 of the block: every feature of the first release, and
-the first two items of the requirements' later work, encoder topology B
-(mode 5) and the automatic mode choice by occupancy (modes 6 and 7), with
-their tests, proofs, mutants, upset runs, layout and gate-level runs. The
+This is version 1.3 of the block: every feature of the first release, and
+the first three items of the requirements' later work, encoder topology B
+(mode 5), the automatic mode choice by occupancy (modes 6 and 7) and the
+output frame CRC with error counters, with their tests, proofs, mutants,
+upset runs, layout and gate-level runs. The
 known issues at the end list each target that the block misses, with its
 best figure and the reason, and each run that was not repeated on the
 present RTL.
@@ -72,7 +73,17 @@ present RTL.
   rule that never restarts the pipeline, crossing and orbit counters and
   fast commands at Hamming distance 4.
 - Programmable packing table (header, crossing tag, mode, flags, module sum,
-  record pointer, payload), idle and training words, 1 to MAX_LINKS links.
+  record pointer, payload, frame CRC), idle and training words, 1 to
+  MAX_LINKS links.
+- Frame CRC (CRC-16, polynomial 0x1021, initial value 0xFFFF) of every data
+  frame over its enabled links, in a half word that the table places, so
+  that the back end sees a frame spoiled after it was assembled. An output
+  self-check computes it again from the output register with its own XOR
+  trees and counts every frame that fails.
+- Five 16-bit saturating frame counters: data frames sent with the link
+  error, zero-sum, truncation and strobe error flags, and self-check
+  mismatches, each with a clear bit and a high byte latched by the read of
+  its low byte.
 - Configuration over I2C in shadow copies, committed at a programmed crossing
   group by group as that crossing reaches each unit, with a validity check,
   rejection, cancel and writes held back during the window. Every commit has
@@ -91,26 +102,26 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
 
-## Changes in version 1.2
+## Changes in version 1.3
 
-- Modes 6 and 7 and the register AUTO_MAX_CELLS (0x0130), with the table
-  check's new rules and REVISION 3, specified in doc/interface.rst
-  ("Automatic mode choice", "Packing table check", "Radiation hardening")
-  and in the register header.
-- The reference model, unit testbenches, bound checkers and top-level tests
-  of the two modes, the random mode walks and soak tests over all eight
-  codes, the cover points of both kinds of frame in each mode, of the three
-  occupancies at the limit and of both record upsets.
-- Proofs of the frame fields in all eight modes and of the whole record, six
-  new mutants, the upset campaign in the long mode-6 test, and layout of the
-  four changed units (results below).
-- The upset runner's own tests are gone, as tests of build scripts are out
-  of scope, and its check of the unprotected datapath flops runs each
-  injection in a simulation of its own, so that every one gets a verdict.
-- The three places that picked the weight draw by topology are one task of
-  the test class, and the Booth-digit cover points of the conv and dense
-  checkers are one macro. A broken link in doc/verification.rst and a stale
-  known issue on the layouts were mended.
+- Field kind 7, the frame CRC, with its table entry at 0x0132, the table
+  rule that it starts on a half word (CHECK_STATUS bit 5), the output
+  self-check, the five frame counters at 0x0028 to 0x0031 with their clear
+  register at 0x0027, and REVISION 4, specified in doc/interface.rst
+  ("Frame CRC", "Frame counters", "Packing table check", "Radiation
+  hardening") and in the register header.
+- The payload buffer counts the map of an automatic-mode record in its
+  bypass, so a map bit flipped in the selector's record register after the
+  count leaves the record cut to no cells and flagged. `auto_upset_map`
+  passes and has left the known issues.
+- The reference model's CRC and counters with their own tests against
+  binascii.crc_hqx, a CRC check of every data frame in the scoreboard's
+  back-end monitor, the CRC field in the random tables, walks and soak
+  tests, 16 new top-level cases, a block testbench of the counters, a
+  planted bug in the self-check, and the new cover points.
+- Proofs of the table check and of the frame fields with the CRC field, six
+  new mutants, the upset campaign with output register flips, and layout of
+  the three changed units (results below).
 
 ## Running the checks
 
@@ -126,7 +137,7 @@ Verilator with line, branch and cover-point coverage, and the few cases at
 the small and large lint sets (a repeater case at each, and the clamp case
 of encoder topology B at each) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs seven planted test bugs that must fail, the
+"Bring-up"). `make test` also runs eight planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
@@ -138,7 +149,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters. `make mutants` applies each of the 41
+output reaches only the upset counters. `make mutants` applies each of the 47
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
@@ -153,7 +164,9 @@ commit to build/regress/summary.txt (doc/verification.rst, "Where the tests
 run").
 `make soak` runs the randomized soak tests at every seed and
 parameter set of dv/tests/cases/soak_tests.txt alone, and `make test` runs
-each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-long` runs the bound of the payload buffer's record
+each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-slow` runs the proof that
+the packer's frame CRC field equals its XOR trees over the frame as it
+leaves (about 16 minutes), outside CI. `make formal-long` runs the bound of the payload buffer's record
 order that fills the queue and wraps the RAM, which takes hours and is not in
 CI either (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
@@ -186,7 +199,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each, and more than 20,000 crossings with the frame CRC on, in four tables, with a link lost and found in each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162, top_crc_long_189) |
 | Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link, and both kinds of frame of modes 6 and 7 | `make test` (the scoreboard checks the cycle of every frame) |
 | Latents bit-exact to the model | every latent of every frame of every encoder test, in both topologies | `make test` |
 | Encoder sums checked by an integer ONNX graph in onnxruntime | topology A equal on 26,689 crossings in 13 weight settings; topology B (ConvInteger and MatMulInteger with 4-bit weights, sums clamped to ACC_W) equal on 30,795 crossings in 15 settings (all -8, all +7, alternating signs, random sets) at ACC_W 16 and again at 14, where conv and dense sums reach the clamp on both sides | `make test` (encoder_onnx) |
@@ -194,7 +207,9 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43), `make regress` (its runs at the small and large sets, seeds 44 and 45) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
 | Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
-| An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and each fails under its planted bug (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends. A map bit flipped in the selector's record register is not caught (known issues) | `make test` (auto_upset_disagree_131, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs; auto_upset_map_134 a listed known failure) |
+| An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
+| Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
+| Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
 | An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
@@ -221,6 +236,31 @@ syn/README.rst).
 
 ## Known issues
 
+- The payload buffer's layout does not pass `make pnr`. With the 5 um RAM
+  macro halo of syn/config.mk the router leaves 336 DRC violations on M4 and
+  V5 at the macro's pin edge, and the flow stops before its final report.
+  A second attempt, with an 8 um halo outside the repository, routed clean
+  but missed setup at WC by 20.5 ps on the new map count of the automatic
+  modes' bypass (input `record[46]` through the population count, the
+  compare and the select into `payload_reg[94]`), where 19 hold buffers that
+  the unit's input constraints add take about 0.57 ns. In synthesis the same
+  endpoints have +370.6 ps in the whole block and +287.0 ps in the unit
+  alone. The routed netlist was still proved equal to its RTL
+  (syn/README.rst, "Layout results").
+- The proof that the frame CRC field equals the CRC of the rest of the frame
+  did not close in its direct form (a serial CRC against the packer at
+  MAX_LINKS 4, unfinished after 20 minutes). It is proved in two parts: the
+  XOR trees equal the serial CRC on the empty message and on every
+  single-bit message at 14 links (`make formal`, crc_tree), which covers
+  every message only because both are linear in the message bits, an
+  argument taken from how mt_crc_tree.v is written and not from the solver;
+  and the packer's field equals the trees over the frame as it leaves
+  (`make formal-slow`, field_crc_frame, 939 s, outside CI).
+- The output self-check reads the output register two cycles after the
+  frame's strobe (doc/interface.rst, "Frame CRC"). A flip of the output
+  register later in the slot spoils the frame on the link, where the back
+  end's CRC check sees it, but is not counted in CRC_MISMATCH, and links
+  from OUT_LINKS up are covered by no CRC.
 - The encoder accuracy target is met at latent widths 3 to 5 only in
   topology A, and at 3 and 4 only in topology B. At widths 6 to 9 the share
   of latents within 1 LSB of the floating-point network is 94.2%, 81.4%,
@@ -243,12 +283,6 @@ syn/README.rst).
   The walk cases of `make regress` have not run in Verilator, as `make
   regress` runs them, and no walk ran at further seeds (doc/verification.rst,
   "Automatic mode tests: commits and the limit").
-- `auto_upset_map` fails: a map bit of a record of mode 6 or 7, flipped in
-  the selector's record register, leaves the record whole and unflagged,
-  where the specification cuts a record whose map's population count and
-  length disagree to no cells and flags it. The block compares the record's
-  count field with its length instead (doc/verification.rst, "Record upsets
-  of the automatic modes").
 - An upset that clears a bit of a record's cell count, or flips a bit of its
   map, between the selector's compare and its record register still shortens
   that record, but it no longer leaves as a plausible wrong one. The
