@@ -211,22 +211,22 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the present RTL (commit 05c27dc, the automatic modes): 24,264 of 24,264 protected flops in auto_long (seed 161, 20,000 crossings in mode 6), every copy flop of the 5,869 mt_dice_bit and 130 mt_tmr_reg cells, and the same 24,264 in encoder_long, all corrected and counted, and 2,028 of 2,028 runs of every flop of the event-handling registers inside its event, commits into and out of modes 6 and 7 among them. On the RTL of commit 6bfcf09: 24 of 24 single runs in commit_live and 36 of 36 random runs inside relocks, resets, link loss, training and commits. On earlier RTL: 24,060 of 24,060 in threshold_long, 200 of 200 in commit_live. The whole lists in threshold_long and encoder_b_long were not run on the present RTL (known issues) | `make upsets UPSET_ALL=1 UPSET_TEST=auto_long UPSET_SEED=161` and `make upsets UPSET_ALL=1` (their first step), `make upsets-event-flops`, `make upsets-events` and the commit_live runs of the `make upsets` recipe |
-| An upset in an unprotected flop spoils at most the current and next crossing | On the present RTL (commit 05c27dc): 1,000 sampled flops each in encoder_long (78 runs with wrong words, all confined), threshold_long (87 confined by frames, 18 by records) and auto_long (91 confined), and 500 flops of the automatic modes' datapath in auto_long (the payload buffer's whole-record registers, the selector's cell count and the packer; 78 confined, each to one frame), no finding in 3,500 runs. The flop of the earlier finding alone at its cycle: confined by frames. On the RTL of commit 50c21ca, 300 sampled flops of the conv and dense engines in encoder_b_long (topology B): 259 masked, 41 confined to the crossing and the next, no finding | `make upsets-unprotected`; the auto_long lists and the topology B sample by `dv/upset/run_upsets.py --datapath` |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.3 (commit 3d6ad68, the RTL of the present commit): 24,714 of 24,714 protected flops, every copy flop of the 5,889 mt_dice_bit and 140 mt_tmr_reg cells with the frame counters and their latched high bytes, corrected and counted, in each of auto_long (seed 161), encoder_long (1), threshold_long (40) and encoder_b_long (81); 24 of 24 single runs in commit_live; 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event | `make upsets-protected UPSET_ALL=1` with UPSET_TEST and UPSET_SEED of each test, `make upsets-live`, `make upsets-events`, `make upsets-event-flops` |
+| An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.3 (commit 3d6ad68): 977 sampled flops in encoder_long (seed 3, 4 links, CRC on; 919 masked, 58 confined) and in threshold_long (seed 44, 7 links, CRC on; 897 masked, 29 confined by frames, 51 by records), no finding; every one of the 416 output register bits in each: 115 and 204 detected (the frame's CRC fails), 262 and 175 confined to links above OUT_LINKS, which no CRC covers, 39 and 37 masked, no finding. The flop of the earlier finding alone at its cycle: confined by frames. The 10-flop datapath check (`make upsets-datapath`) was not run on this RTL (known issues) | `make upsets-unprotected` |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 448 of 448 lines (100%) and 358 of 359 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 148 of 148 cover points (both kinds of frame in modes 6 and 7, the three occupancies at the limit, both record upsets and all 56 changes among the eight modes among them), and 22 of 22 cover points of topology B in the conv and dense checkers, 3 branches excluded with their reasons, over the top-level cases at the defaults (the listed known failure auto_upset_map left out) and the testbenches of `make test`, in the two-core CI run of commit 266b9d0 | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 540 s and 4 CPU-minutes, in the two-core CI run of commit 266b9d0 | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 15 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7, and each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone with free lengths and counts), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,869 mt_dice_bit at the defaults, AUTO_MAX_CELLS included) read only by its own voter and every mismatch output read only by the upset flags; 21 of 21 proofs and checks passed in 1,707 s and 25 CPU-minutes with one job, in the two-core CI run of commit 266b9d0. The order from an empty queue at a free stream position over 29 cycles, which fills the buffer and wraps the RAM, is undecided at its last step (`make formal-long`, known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 40 of 41 killed, 1 (M01) proved equivalent, none waived: the 35 earlier rows and six rows drawn once on the lines that the automatic modes changed (M39 to M44, three in control logic), each killed by a unit testbench; M38 left the table because its line is gone (142 s and 5 CPU-minutes in the two-core CI run of commit 266b9d0) | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +122.9 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,379, 318,681 cells, 47,889 registers, 40,187 um², on the RTL of commit 05c27dc. Against commit 50c21ca (+12.8 ps on the same path, 320,220 cells, 47,847 registers, 40,214 um²) the automatic modes add 42 registers and 39 endpoints, and the cell count and area came out 1,539 cells and 27 um² lower, inside the spread between builds (syn/README.rst). The payload buffer's new select into its payload register has +506.7 ps, the buffer's worst path +224.6 ps | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 05c27dc | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units: worst setup slack +82.6 ps at WC (normalizer) and +654.3 ps at BC (configuration unit), worst hold slack +51.2 ps at WC (packer) and +15.1 ps at BC (payload buffer), 436,313 cells, no unrouted net, no DRC violation. The four units that the automatic modes changed (payload buffer at +275.8 ps WC on its new check of the record length against P, packer, configuration unit, selector) were laid out on the RTL of commit 05c27dc; the other eight units' netlists came out identical before and after the change and were not laid out again (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, the four changed units on the RTL of commit 05c27dc, the others on their unchanged RTL (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,869 mt_dice_bit and 130 mt_tmr_reg instances, 24,264 flops, three per RTL bit, in the synthesized netlist of commit 05c27dc and in the 12 routed netlists; the automatic modes add exactly 12 bits (AUTO_MAX_CELLS in the shadow and in the buffer group) | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | mode_changes (seed 33), which commits all eight modes twice, modes 6 and 7 among them: 37,391 frames, 38,493 records and 88 I2C reads equal to the model, from random flop values, on the netlist of the RTL of commit 05c27dc. Its mode-6 frames are all records, so auto_long (seed 161) ran as well: 9,775 records and 10,225 latents frames in mode 6, all equal | `make gate-test` (`GATE_TEST=mode_changes GATE_SEED=33`, and `GATE_TEST=auto_long GATE_SEED=161`) |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 486,182 cycles of mode_changes (seed 33), with the same frames and reads equal to the model, on the netlist of the RTL of commit 05c27dc | `make gate-xstart` (`GATE_TEST=mode_changes GATE_SEED=33`) |
+| 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (MUTANTS_CI) | `make mutants` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +91.7 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,442, 325,806 cells, 47,952 registers, 40,885 um², on the RTL of version 1.3 (commit 3d6ad68). The frame CRC stage (the 416 endpoints of the output register) has +478.0 ps, from a packing table bit through the half-word select into the register. Version 1.3 adds 7,125 cells, 63 registers and 698 um² to commit 05c27dc, whose build had +122.9 ps on the same normalizer path, inside the spread between builds (syn/README.rst) | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3d6ad68 | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the new map count (known issues). Packer (+251.4 ps WC setup, +20.0 ps BC hold) and configuration unit (+224.6 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.3; the other nine units' netlists came out byte for byte the same as on commit 05c27dc and keep their layouts, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer's routed netlist with its DRC violations among them, the three changed units on the RTL of version 1.3, the others on their unchanged RTL (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,889 mt_dice_bit and 140 mt_tmr_reg instances, 24,714 flops, three per RTL bit, in the synthesized netlist of commit 3d6ad68 and in the routed netlists; version 1.3 adds 20 bits of the CRC table entry (shadow and pack group) and 10 voted registers (the five frame counters and their latched high bytes) | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | crc_modes (seed 184), which commits every mode twice with the frame CRC on: 54,481 frames, 56,249 records and 111 I2C reads equal to the model and 44,677 data frames with their CRC checked, from random flop values, on the netlist of commit 3d6ad68 | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 708,345 cycles of crc_modes (seed 184), with the same frames and reads equal to the model, on the netlist of commit 3d6ad68; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
 | CI within 90 minutes on two cores | 55 min 44 s of wall time and 111 CPU-minutes, 6 of 6 passed: `.ci/run` on a clean clone of commit 266b9d0 with an empty HOME, under `taskset -c 0,1` (nproc 2) with nothing else running. `make test` 3,199 s and 76 CPU-minutes (132 passed, and the two listed known failures), `make mutants` 142 s and 5, `make lint` 540 s and 4 and `make formal` 1,707 s and 25 beside them (doc/verification.rst, "Budget") | `.ci/run` |
-| Everything that left CI still runs, before every sign-off | not run as a whole on the present RTL (known issues). Its nine new cases of modes 6 and 7 at the small and large sets (auto_long, auto_b_long, auto_commits, the two automatic upset cases and auto_boundary) passed on their own in Verilator, as `make regress` runs them (`make regress-top` with those lines), on commit 984523f and, for the two long ones at the small set, after the test drew a limit that 4 links hold. The last whole run, 35 of 35, is from commit 50c21ca: the 25 cases of dv/tests/cases/regress_tests.txt of that time (24 at the small and large sets and repeater at MAX_LINKS 11) in Verilator, and the 10 soak cases of dv/tests/cases/soak_tests.txt in the team's simulator | `make regress` |
+| Everything that left CI still runs, before every sign-off | not run on the RTL of version 1.3 (known issues). The last whole run, 35 of 35, is from commit 50c21ca | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
