@@ -271,10 +271,10 @@ syn/README.rst).
   fix: fed the normalizer's own fractions, the floating-point network agrees
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
-- `make regress` as a whole has not run on the present RTL, because the
-  machine was kept for the two-core CI measurement. Its new cases of modes 6
-  and 7 ran on their own and passed, and the walk and soak cases of it
-  passed in the team's simulator (below).
+- `make regress` has not run on the RTL of version 1.3, because the machine
+  was kept for the upset campaign and the CI runs. Its last whole run is
+  from commit 50c21ca, and its cases of modes 6 and 7 last ran on commit
+  984523f.
 - The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
   `threshold_mode_switch` and the soak tests) draw modes 5, 6 and 7 beside
   modes 0 to 4. With modes 6 and 7 drawn, the walk cases of `make test` and
@@ -386,23 +386,25 @@ syn/README.rst).
   aligner's run counters and the payload buffer's queue entries are in no
   group. Most of these runs are batches of flips 3 cycles apart in one
   simulation, which count only when no output changes, so a flip whose effect
-  a later flip of the same batch undid would go unseen. No injection has produced a flagged frame,
-  so that outcome class is checked by no test.
+  a later flip of the same batch undid would go unseen. No protected or
+  datapath injection has produced a frame flagged by its error flags; the
+  detected outcome class is reached only by the output register flips,
+  whose frames fail their CRC.
 - The step of `make upsets` that checks that flips of the ten unprotected
   flops of dv/tests/cases/upset_datapath.txt reach the outputs runs each of
   its 80 injections in a simulation of its own, which took 23 to 38 minutes,
   two at a time. On commit fbc962c every one had a verdict: 23 gave unflagged
   wrong words and 57 were masked, and `make upsets` passed every step in
-  1 h 40 min. Three of the ten flops (the packer's sum_code_reg[2] and the
+  1 h 40 min. This step (`make upsets-datapath`) was not run on the RTL of
+  version 1.3, where the other steps ran as targets of their own. Three of the ten flops (the packer's sum_code_reg[2] and the
   normalizer's sum_reg[10] and cut_reg[40]) changed no output at any of their
   8 crossings. The check needs only one run with wrong words, so such a flop
   does not fail it.
-- On the present RTL (commit 05c27dc) the whole protected list ran in
-  auto_long and encoder_long only (18 and 12 minutes, three simulations at a
-  time, at a load average of 27 to 40). The whole lists in threshold_long
-  and encoder_b_long, the random runs inside events (`make upsets-events`)
-  and the single runs in commit_live have their last results from earlier
-  RTL.
+- In the unprotected sample of version 1.3 the unprotected threshold_long
+  run needed a ninth round to judge its last 8 injections, so its target now
+  runs 16 rounds (`UPSET_DATAPATH_ROUNDS`). The figures in the results come
+  from the eight rounds of the first call and the ninth of a second call
+  that reused them.
 - No unprotected flip in the automatic modes has reached the two cases that
   must leave flagged (a record whose count and length disagree, or one
   longer than P). The six flips of the selector's cell count and the one of
@@ -479,17 +481,15 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Eight of the twelve unit layouts of `make pnr` come from earlier RTL
+- Nine of the twelve unit layouts of `make pnr` come from earlier RTL
   commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
-  mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8), and
-  mt_conv_engine and mt_dense_quant (laid out on commit 254411c). Their unit
-  netlists came out the same before and after the automatic modes, so they
-  were not laid out again. The four units that the automatic modes changed
-  (mt_payload_buffer, mt_packer, mt_cfg_rad, mt_threshold_sel) were laid out
-  on the RTL of commit 05c27dc (syn/README.rst, "Layout results"). The later
-  RTL commit 6d7807d only formats four of those files and widens a constant
-  of the table check, so no netlist should change, but synthesis, layout,
-  equivalence and the gate-level runs were not repeated on it. The block's
+  mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8),
+  mt_conv_engine and mt_dense_quant (laid out on commit 254411c) and
+  mt_threshold_sel (commit 05c27dc). Their unit netlists came out byte for
+  byte the same on the RTL of version 1.3, so they were not laid out again.
+  The packer and the configuration unit were laid out on commit f954db2,
+  whose unit netlists equal those of the final RTL (syn/README.rst, "Layout
+  results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
   normalizer's unchanged RTL (+12.8 to +122.9 ps), so the margin of one
   build can swing by that much.
