@@ -184,6 +184,7 @@ module mt_formal_field_frame_checker #(
     width[`MT_FIELD_SUM] = `MT_SCODE_W;
     width[`MT_FIELD_POINTER] = `MT_POINTER_W;
     width[`MT_FIELD_PAYLOAD] = int'(cfg_payload_cap);
+    width[`MT_FIELD_CRC] = `MT_CRC_W;
     for (int kind = 0; kind < FIELDS; kind++) begin
       start[kind] = int'(cfg_field_start[kind*START_W+:START_W]);
     end
@@ -197,7 +198,8 @@ module mt_formal_field_frame_checker #(
     table_valid = cfg_latent_width >= `MT_LW_MIN && cfg_latent_width <= `MT_LW_MAX &&
         cfg_bc_n >= `MT_BC_N_MIN && cfg_bc_n <= `MT_BC_N_MAX && cfg_out_links >= 1 &&
         int'(cfg_out_links) <= MAX_LINKS && cfg_field_enable[`MT_FIELD_PAYLOAD] &&
-        mode_width <= int'(cfg_payload_cap);
+        mode_width <= int'(cfg_payload_cap) &&
+        !(cfg_field_enable[`MT_FIELD_CRC] && start[`MT_FIELD_CRC] % `MT_CRC_ALIGN != 0);
     for (int kind = 0; kind < FIELDS; kind++) begin
       if (cfg_field_enable[kind] && start[kind] + width[kind] > `MT_LINK_W * int'(cfg_out_links)) begin
         table_valid = 1'b0;
@@ -294,7 +296,8 @@ module mt_formal_field_frame_checker #(
     checkable = buffer_seen && !training_value && table_valid && table_now == table_value &&
         (!buffer_payload || buffer_within_cap);
     frame_right = 1'b1;
-    for (int kind = 0; kind < FIELDS; kind++) begin
+    // The CRC field's value is the packer checker's a_crc_field
+    for (int kind = 0; kind < `MT_FIELD_CRC; kind++) begin
       if (cfg_field_enable[kind] && ((m_link_data >> start[kind]) &
                                      ~({FRAME_W{1'b1}} << width[kind])) != expect_value[kind]) begin
         frame_right = 1'b0;
