@@ -912,6 +912,7 @@
       int          limit;
       longint      period;
       int          again;
+      int          most;
       limit = rng.range(4, 20);
       next = draw_config_auto(`MT_MODE_AUTO_B, limit, FIELD_TAG, 1'b0);
       next.train_count = rng.range(2, 8);
@@ -934,7 +935,11 @@
       next.train_count = rng.range(2, 12);
       write_block(next, `MT_REG_TRAIN_COUNT, `MT_REG_TRAIN_COUNT);
       write_block(next, `MT_REG_TRAIN_WORD, `MT_REG_TRAIN_WORD + 3);
-      limit = rng.range(4, 20);
+
+      // The table stays, so the new limit must leave the longest record
+      // within its P, or the check rejects the commit.
+      most = (next.payload_cap - `MT_REC_EMPTY_W) / `MT_ECODE_W;
+      limit = rng.range(4, (most < 20) ? most : 20);
       write_limit(limit);
       commit_auto(next, limit, 300, 1'b1);
       expect_committed("training settings");
