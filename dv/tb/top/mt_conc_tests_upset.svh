@@ -149,20 +149,48 @@
       end
     endtask
 
-    // The scoreboard leaves frames n and n + 1 to this test, and the payload
-    // and record pointer of the frames after them up to the end of the drain
+    // The scoreboard leaves frames n and n + 1 to this test, and the payload,
+    // record pointer and frame CRC of the frames after them up to the end of
+    // the drain. The CRC covers the shifted payload, so the model's cannot
+    // match, and window_crc checks it against the block's own frame instead.
     function void mask_window(int index);
       bit [FRAME_BITS-1:0] mask;
       longint              at;
       mask = '0;
       for (int b = 0; b < record_cap; b++) mask[record_table.field_start[`MT_FIELD_PAYLOAD]+b] = 1'b1;
       for (int b = 0; b < `MT_POINTER_W; b++) mask[record_table.field_start[`MT_FIELD_POINTER]+b] = 1'b1;
+      if (record_table.field_enable[`MT_FIELD_CRC])
+        for (int b = 0; b < `MT_CRC_W; b++) mask[record_table.field_start[`MT_FIELD_CRC]+b] = 1'b1;
       for (longint p = upset_period[index]; p <= upset_last[index]; p++) begin
         at = frame_cycle(p);
         if (!frame_expected.exists(at)) $fatal(1, "the expected file has no frame at cycle %0d", at);
         scoreboard_mask[at] = (p < upset_period[index] + 2) ? '1 : mask;
         scoreboard_fill[at] = frame_expected[at] & scoreboard_mask[at];
       end
+    endfunction
+
+    // An upset ahead of the CRC stage leaves every frame's CRC right for what
+    // the frame carries. Returns the number of frames checked.
+    function int window_crc(int index, string what);
+      bit [FRAME_BITS-1:0] frame;
+      int                  checked;
+      int                  wrong;
+      if (!record_table.field_enable[`MT_FIELD_CRC]) return 0;
+      checked = 0;
+      wrong = 0;
+      for (longint p = upset_period[index]; p <= upset_last[index]; p++) begin
+        frame = frame_block[frame_cycle(p)];
+        if (!crc_holds(frame, record_table)) begin
+          if (wrong == 0)
+            tb_log.error($sformatf("%s: the frame of crossing %0d has CRC %04h, its own bits give %04h", what,
+                                   u_source.crossing_at(u_source.phase0_of(p)),
+                                   frame[record_table.field_start[`MT_FIELD_CRC]+:`MT_CRC_W],
+                                   frame_crc(frame, record_table)));
+          wrong++;
+        end
+        checked++;
+      end
+      return checked;
     endfunction
 
     function int stream_field(ref bit bits [$], input int first, input int width);
@@ -206,6 +234,7 @@
       int                  flags_wrong;
       int                  pointers_wrong;
       int                  fill_wrong;
+      int                  crc_checked;
 
       n = upset_period[index];
       what = $sformatf("upset %0d (%s at cycle %0d, record of crossing %0d)", index, upset_name[index],
@@ -395,9 +424,10 @@
       for (int b = start_of[n]; b < start_of[n+2] && !changed; b++)
         if (block_bits[b] != model_bits[b]) changed = 1'b1;
       upsets_changed += changed;
-      $display("record_length_upset: %s: records of the two crossings %s, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d of %0d truncation flags differ, %0d record pointers and %0d fills wrong",
+      crc_checked = window_crc(index, what);
+      $display("record_length_upset: %s: records of the two crossings %s, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d of %0d truncation flags differ, %0d record pointers and %0d fills wrong, %0d frame CRCs checked",
                what, changed ? "changed" : "unchanged", shift, checked, checked_bits, records_wrong, flags_wrong,
-               flags_checked, pointers_wrong, fill_wrong);
+               flags_checked, pointers_wrong, fill_wrong, crc_checked);
       if (records_wrong + flags_wrong + pointers_wrong + fill_wrong != 0)
         tb_log.error($sformatf("%s: %0d later records, %0d truncation flags, %0d record pointers and %0d fills differ from the model's stream",
                                what, records_wrong, flags_wrong, pointers_wrong, fill_wrong));
@@ -731,6 +761,7 @@
       longint             checked_bits;
       int                 records_wrong;
       bit                 differs;
+      int                 crc_checked;
 
       n = upset_period[index];
       first = upset_first[index];
@@ -821,9 +852,11 @@
         end
       end
 
-      $display("record_count_map_flag: %s: count %0d and %0d cells in the map give a record of %0d cells (map %0d), record flag %0d, frame flag %0d, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d record pointers and %0d fills wrong",
+      crc_checked = window_crc(index, what);
+      $display("record_count_map_flag: %s: count %0d and %0d cells in the map give a record of %0d cells (map %0d), record flag %0d, frame flag %0d, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d record pointers and %0d fills wrong, %0d frame CRCs checked",
                what, upset_count_after[index], $countones(upset_map_after[index]), count, $countones(map),
-               record_flag, frame_flag, shift, checked, checked_bits, records_wrong, pointers_wrong, fill_wrong);
+               record_flag, frame_flag, shift, checked, checked_bits, records_wrong, pointers_wrong, fill_wrong,
+               crc_checked);
       if (records_wrong + pointers_wrong + fill_wrong != 0)
         tb_log.error($sformatf("%s: %0d records, %0d record pointers and %0d fills differ from the model's stream",
                                what, records_wrong, pointers_wrong, fill_wrong));
