@@ -33,6 +33,7 @@ module mt_link_source (
     bit [7:0]         fcmd;
     int               fe_count;
     int               crossing;
+    bit               steady;
     bit               clean;
     bit [WORDS_W-1:0] aligned;
   } period_t;
@@ -60,6 +61,7 @@ module mt_link_source (
   longint      grid;
   period_t     current;
   period_t     ahead;
+  period_t     last_out;
   longint      last_shift_change = -100;
   bit          crst_sent [longint];
   longint      reset_start = -1;
@@ -99,10 +101,22 @@ module mt_link_source (
     running = 1'b1;
   endfunction
 
-  // Reset in cycles c0 to c1 - 1, planned ahead of time
+  // Reset in cycles c0 to c1 - 1. A reset that cuts an I2C transfer is known
+  // only a few cycles ahead, after the periods whose strobes fall in or just
+  // after it were planned, so those periods take their lock step again.
   function automatic void plan_reset(longint c0, longint c1);
     reset_start = c0;
     first_after_reset = c1 + 2;
+    if (!running) return;
+    if (last_out.base + last_out.shift >= c0) begin
+      forget_crossing(last_out);
+      lock_step(last_out, -1);
+      set_watch(last_out);
+      note_crossing(last_out);
+      lock_step(current, last_out.crossing);
+    end else if (current.base + current.shift >= c0) begin
+      lock_step(current, last_out.crossing);
+    end
   endfunction
 
   // Next period to be put out and the block's crossing number for it
@@ -135,7 +149,6 @@ module mt_link_source (
 
   function automatic void plan(ref period_t p, input period_t previous, input longint number);
     bit [6:0] codes [`MT_CELLS];
-    longint strobe_cycle;
     bit phase0_strobe;
 
     p.number = number;
@@ -148,7 +161,7 @@ module mt_link_source (
     p.shift = shift;
     p.kind = slot_plan.exists(number) ? slot_plan[number] : SLOT_NORMAL;
     p.extra_phase = extra_phase_plan.exists(number) ? extra_phase_plan[number] : 0;
-    strobe_cycle = p.base + p.shift;
+    p.steady = number - last_shift_change > 6;
     phase0_strobe = p.kind == SLOT_NORMAL || p.kind == SLOT_DOUBLED;
 
     // fast command and the block's crossing number
@@ -156,26 +169,7 @@ module mt_link_source (
     else if (phase0_strobe && fcmd_queue.size() > 0) p.fcmd = fcmd_queue.pop_front();
     else if (bc0_at_wrap && lock_state == 2 && previous.crossing == CROSSINGS - 1) p.fcmd = `MT_FCMD_CROSSING_RESET;
     else p.fcmd = `MT_FCMD_IDLE;
-
-    if (reset_start >= 0 && strobe_cycle >= reset_start) begin
-      lock_state  = 0;
-      reset_start = -1;
-    end
-    p.crossing = -1;
-    if (strobe_cycle >= first_after_reset) begin
-      case (lock_state)
-        0: if (p.kind != SLOT_MISSING) lock_state = 1;
-        1: begin
-          lock_state = 2;
-          p.crossing = 0;
-        end
-        default: begin
-          if (phase0_strobe && p.fcmd == `MT_FCMD_CROSSING_RESET) p.crossing = 0;
-          else p.crossing = (previous.crossing + 1) % CROSSINGS;
-        end
-      endcase
-    end
-    p.clean = p.kind == SLOT_NORMAL && p.crossing >= 0 && number - last_shift_change > 6;
+    lock_step(p, previous.crossing);
 
     // front end: its own counter follows the crossing resets it is sent
     if (p.fcmd == `MT_FCMD_CROSSING_RESET) crst_sent[number] = 1'b1;
@@ -191,6 +185,34 @@ module mt_link_source (
     if (keep_codes) foreach (codes[i]) codes_of[number][`MT_CODE_W*i+:`MT_CODE_W] = codes[i];
     for (int j = 0; j < LINKS; j++)
       p.aligned[32*j+:32] = {1'b1, 3'(p.fe_count), codes[4*j], codes[4*j+1], codes[4*j+2], codes[4*j+3]};
+  endfunction
+
+  // The block's time base: after reset the first strobe locks it and the
+  // next period is crossing 0
+  function automatic void lock_step(ref period_t p, input int previous_crossing);
+    longint strobe_cycle;
+    bit phase0_strobe;
+    strobe_cycle = p.base + p.shift;
+    phase0_strobe = p.kind == SLOT_NORMAL || p.kind == SLOT_DOUBLED;
+    if (reset_start >= 0 && strobe_cycle >= reset_start) begin
+      lock_state  = 0;
+      reset_start = -1;
+    end
+    p.crossing = -1;
+    if (strobe_cycle >= first_after_reset) begin
+      case (lock_state)
+        0: if (p.kind != SLOT_MISSING) lock_state = 1;
+        1: begin
+          lock_state = 2;
+          p.crossing = 0;
+        end
+        default: begin
+          if (phase0_strobe && p.fcmd == `MT_FCMD_CROSSING_RESET) p.crossing = 0;
+          else p.crossing = (previous_crossing + 1) % CROSSINGS;
+        end
+      endcase
+    end
+    p.clean = p.kind == SLOT_NORMAL && p.crossing >= 0 && p.steady;
   endfunction
 
   function automatic bit [WORDS_W-1:0] deserialize(period_t p, period_t next);
@@ -239,12 +261,35 @@ module mt_link_source (
       end
       default: ;
     endcase
+    note_crossing(p);
+  endfunction
 
+  // Crossing numbers of the strobes put out
+  function automatic void note_crossing(period_t p);
+    longint strobe_cycle;
+    strobe_cycle = p.base + p.shift;
     if (p.crossing >= 0) crossing_at_phase0[strobe_cycle] = p.crossing;
     if (p.crossing >= 0) begin
       if (p.clean) clean_strobe_of[p.crossing] = strobe_cycle;
       else clean_strobe_of.delete(p.crossing);
     end
+  endfunction
+
+  function automatic void forget_crossing(period_t p);
+    longint strobe_cycle;
+    strobe_cycle = p.base + p.shift;
+    crossing_at_phase0.delete(strobe_cycle);
+    if (p.crossing >= 0 && clean_strobe_of.exists(p.crossing) && clean_strobe_of[p.crossing] == strobe_cycle)
+      clean_strobe_of.delete(p.crossing);
+  endfunction
+
+  // Watch flag of the strobes of a period already put out
+  function automatic void set_watch(period_t p);
+    longint strobe_cycle;
+    strobe_cycle = p.base + p.shift;
+    if (events.exists(strobe_cycle)) events[strobe_cycle].watch = p.crossing >= 0;
+    if (p.kind != SLOT_NORMAL && events.exists(strobe_cycle + p.extra_phase))
+      events[strobe_cycle+p.extra_phase].watch = p.crossing >= 0;
   endfunction
 
   function automatic string strobe_record(longint at, strobe_t s);
@@ -261,7 +306,8 @@ module mt_link_source (
     if (running && cycle >= current.base - 8) begin
       plan(ahead, current, current.number + 1);
       put_out(current, ahead);
-      current = ahead;
+      last_out = current;
+      current  = ahead;
     end
   end
 
