@@ -268,42 +268,47 @@ module mt_cfg_rad_checker #(
   localparam int FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
   localparam logic [FRAME_COUNT_W-1:0] FRAME_COUNT_MAX = '1;
 
+  // We keep the previous counts in a flop of our own outside the loop. Verilator gives $past
+  // and flops declared in a generate loop one shared register, so every iteration would see
+  // another counter's history.
+  logic [FRAME_COUNT_W*`MT_FRAME_COUNTERS-1:0] frame_count_before;
+
+  always_ff @(posedge clk) begin
+    frame_count_before <= frame_count;
+  end
+
+  // Nothing is declared inside the loop, because Verilator mixed up the iterations' own signals
+  `define MT_FRAME_COUNT frame_count[FRAME_COUNT_W*counter+:FRAME_COUNT_W]
+  `define MT_FRAME_COUNT_BEFORE frame_count_before[FRAME_COUNT_W*counter+:FRAME_COUNT_W]
+
   for (genvar counter = 0; counter < `MT_FRAME_COUNTERS; counter++) begin : g_frame_counter
-    logic [FRAME_COUNT_W-1:0] count;
-    logic [FRAME_COUNT_W-1:0] count_before;
-
-    assign count = frame_count[FRAME_COUNT_W*counter+:FRAME_COUNT_W];
-
-    // We keep the previous count in a flop of our own. Verilator gives $past of a signal declared
-    // in a generate loop one shared register, so every iteration would see counter 0's history.
-    always_ff @(posedge clk) begin
-      count_before <= count;
-    end
-
     `MT_ANTECEDENT(mt_cfg_rad_checker, frame_clear_wins, clk, !rst_n || !reset_seen,
                    frame_clear[counter])
     frame_clear_wins :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        frame_clear[counter] |=> count == '0)
-    else $error("frame counter %0d is %0d after a clear", counter, $sampled(count));
+        frame_clear[counter] |=> `MT_FRAME_COUNT == '0)
+    else $error("frame counter %0d is %0d after a clear", counter, $sampled(`MT_FRAME_COUNT));
 
     `MT_ANTECEDENT(mt_cfg_rad_checker, frame_event_counted, clk, !rst_n || !reset_seen,
                    !frame_clear[counter] && frame_event[counter])
     frame_event_counted :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !frame_clear[counter] && frame_event[counter] |=>
-        count == ((count_before == FRAME_COUNT_MAX) ? FRAME_COUNT_MAX : count_before + 1'b1))
-    else $error("frame counter %0d is %0d after an event at %0d", counter, $sampled(count),
-                $sampled(count_before));
+        `MT_FRAME_COUNT == ((`MT_FRAME_COUNT_BEFORE == FRAME_COUNT_MAX) ? FRAME_COUNT_MAX : `MT_FRAME_COUNT_BEFORE + 1'b1))
+    else $error("frame counter %0d is %0d after an event at %0d", counter, $sampled(`MT_FRAME_COUNT),
+                $sampled(`MT_FRAME_COUNT_BEFORE));
 
     `MT_ANTECEDENT(mt_cfg_rad_checker, frame_count_held, clk, !rst_n || !reset_seen,
                    !frame_clear[counter] && !frame_event[counter])
     frame_count_held :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !frame_clear[counter] && !frame_event[counter] |=> count == count_before)
+        !frame_clear[counter] && !frame_event[counter] |=> `MT_FRAME_COUNT == `MT_FRAME_COUNT_BEFORE)
     else $error("frame counter %0d moved from %0d to %0d without an event", counter,
-                $sampled(count_before), $sampled(count));
+                $sampled(`MT_FRAME_COUNT_BEFORE), $sampled(`MT_FRAME_COUNT));
   end
+
+  `undef MT_FRAME_COUNT
+  `undef MT_FRAME_COUNT_BEFORE
 
 endmodule
 

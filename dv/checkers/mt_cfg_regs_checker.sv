@@ -49,57 +49,58 @@ module mt_cfg_regs_checker (
 
   // Frame counter reads: the low byte is live, the high byte is the one kept when the low byte
   // was last taken, and only that take changes it
-  localparam logic [15:0] FRAME_LOW[`MT_FRAME_COUNTERS] = '{
-      `MT_REG_LINK_ERR_FRAMES_LO,
-      `MT_REG_ZERO_SUM_FRAMES_LO,
-      `MT_REG_TRUNC_FRAMES_LO,
-      `MT_REG_STROBE_ERR_FRAMES_LO,
-      `MT_REG_CRC_MISMATCH_LO
-  };
+
+  // Previous values in flops of our own outside the loop, because Verilator shares one $past
+  // register, and one flop, of a generate-local signal between the iterations of the loop
+  logic [79:0] frame_count_before;
+  logic [39:0] capture_before;
+
+  always_ff @(posedge clk) begin
+    frame_count_before <= frame_count;
+    capture_before     <= capture_q;
+  end
+
+  // Address decode of each counter's two bytes, outside the loop as well: a localparam of the
+  // genvar inside it gave Verilator counter 0's address in every iteration. The low bytes sit two
+  // addresses apart from LINK_ERR_FRAMES_LO up.
+  logic [`MT_FRAME_COUNTERS-1:0] low_addressed;
+  logic [`MT_FRAME_COUNTERS-1:0] high_addressed;
+
+  always_comb begin
+    for (int counter = 0; counter < `MT_FRAME_COUNTERS; counter++) begin
+      low_addressed[counter]  = reg_addr == 16'(`MT_REG_LINK_ERR_FRAMES_LO + 2 * counter);
+      high_addressed[counter] = reg_addr == 16'(`MT_REG_LINK_ERR_FRAMES_LO + 2 * counter + 1);
+    end
+  end
 
   for (genvar counter = 0; counter < `MT_FRAME_COUNTERS; counter++) begin : g_frame_counter
-    logic [15:0] count;
-    logic [ 7:0] kept;
-    logic        low_taken;
-    logic [15:0] count_before;
-    logic [ 7:0] kept_before;
-
-    assign count = frame_count[16*counter+:16];
-    assign kept = capture_q[8*counter+:8];
-    assign low_taken = read_take && reg_addr == FRAME_LOW[counter];
-
-    // Previous values in flops of our own, because Verilator shares one $past register of a
-    // generate-local signal between the iterations of the loop
-    always_ff @(posedge clk) begin
-      count_before <= count;
-      kept_before  <= kept;
-    end
-
     `MT_ANTECEDENT(mt_cfg_regs_checker, low_byte_live, clk, !rst_n || !reset_seen,
-                   reg_addr == FRAME_LOW[counter])
+                   low_addressed[counter])
     low_byte_live :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        reg_addr == FRAME_LOW[counter] |-> read_data == count[7:0]);
+        low_addressed[counter] |-> read_data == frame_count[16*counter+:8]);
 
     `MT_ANTECEDENT(mt_cfg_regs_checker, high_byte_kept, clk, !rst_n || !reset_seen,
-                   reg_addr == FRAME_LOW[counter] + 16'd1)
+                   high_addressed[counter])
     high_byte_kept :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        reg_addr == FRAME_LOW[counter] + 16'd1 |-> read_data == kept);
+        high_addressed[counter] |-> read_data == capture_q[8*counter+:8]);
 
     `MT_ANTECEDENT(mt_cfg_regs_checker, high_byte_taken_with_low, clk, !rst_n || !reset_seen,
-                   low_taken)
+                   read_take && low_addressed[counter])
     high_byte_taken_with_low :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        low_taken |=> kept == count_before[15:8])
-    else $error("frame counter %0d kept %02h, the count was %04h", counter, $sampled(kept),
-                $sampled(count_before));
+        read_take && low_addressed[counter] |=>
+        capture_q[8*counter+:8] == frame_count_before[16*counter+8+:8])
+    else $error("frame counter %0d kept %02h, the count was %04h", counter,
+                $sampled(capture_q[8*counter+:8]), $sampled(frame_count_before[16*counter+:16]));
 
     `MT_ANTECEDENT(mt_cfg_regs_checker, high_byte_only_on_take, clk, !rst_n || !reset_seen,
-                   !low_taken)
+                   !(read_take && low_addressed[counter]))
     high_byte_only_on_take :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !low_taken |=> kept == kept_before);
+        !(read_take && low_addressed[counter]) |=>
+        capture_q[8*counter+:8] == capture_before[8*counter+:8]);
   end
 
 endmodule
