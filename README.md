@@ -236,6 +236,17 @@ syn/README.rst).
 
 ## Known issues
 
+- The CI time on two cores was not measured for version 1.3. The only
+  two-core run (commit 912201c, `taskset -c 0,1`) shared the machine with
+  other jobs and was stopped in `make test` after 57 minutes, because its
+  failures were being mended. The release adds 16 top-level cases (one of
+  20,000 crossings), a block testbench, three proofs and six mutants to the
+  55 min 44 s of release 1.2, so the 90-minute budget may be close.
+- Verilator 5.052 mixed up signals declared inside a generate loop of a bound
+  checker: `$past`, flops and localparams of one iteration showed another
+  iteration's values. The frame counter checkers therefore declare nothing
+  inside their loops. Other checkers with such loops were searched only for
+  `$past` of a loop-local signal, and none was found.
 - The payload buffer's layout does not pass `make pnr`. With the 5 um RAM
   macro halo of syn/config.mk the router leaves 336 DRC violations on M4 and
   V5 at the macro's pin edge, and the flow stops before its final report.
