@@ -278,16 +278,7 @@
 
     // Frame CRC
     function bit [`MT_CRC_W-1:0] frame_crc(bit [FRAME_BITS-1:0] frame, mt_tb_config layout);
-      bit [`MT_CRC_W-1:0] crc;
-      bit                 feedback;
-      int                 start;
-      start = layout.field_start[`MT_FIELD_CRC];
-      crc = `MT_CRC_INIT;
-      for (int b = 32 * layout.out_links - 1; b >= 0; b--) begin
-        feedback = crc[`MT_CRC_W-1] ^ ((b >= start && b < start + `MT_CRC_W) ? 1'b0 : frame[b]);
-        crc = {crc[`MT_CRC_W-2:0], 1'b0} ^ (feedback ? `MT_CRC_POLY : '0);
-      end
-      return crc;
+      return mt_tb_pkg::frame_crc(frame, layout.out_links, layout.field_start[`MT_FIELD_CRC]);
     endfunction
 
     function bit crc_holds(bit [FRAME_BITS-1:0] frame, mt_tb_config layout);
