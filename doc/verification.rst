@@ -4022,6 +4022,12 @@ field with the length, where the specification compares the map's
 population count. The case stays in the list until the design follows the
 specification.
 
+Version 1.3 counts the map again in the payload buffer's bypass
+(Mountaintop-CONC microarchitecture, "Payload buffer (mt_payload_buffer)"). On
+its RTL ``auto_upset_map`` seed 134 passes, in the team's simulator and in
+Verilator, with all 12 flipped records cut to no cells and flagged, and it is
+no longer a listed known failure.
+
 Coverage
 --------
 
