@@ -213,11 +213,11 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.3 (commit 3d6ad68, the RTL of the present commit): 24,714 of 24,714 protected flops, every copy flop of the 5,889 mt_dice_bit and 140 mt_tmr_reg cells with the frame counters and their latched high bytes, corrected and counted, in each of auto_long (seed 161), encoder_long (1), threshold_long (40) and encoder_b_long (81); 24 of 24 single runs in commit_live; 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event | `make upsets-protected UPSET_ALL=1` with UPSET_TEST and UPSET_SEED of each test, `make upsets-live`, `make upsets-events`, `make upsets-event-flops` |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.3 (commit 3d6ad68): 977 sampled flops in encoder_long (seed 3, 4 links, CRC on; 919 masked, 58 confined) and in threshold_long (seed 44, 7 links, CRC on; 897 masked, 29 confined by frames, 51 by records), no finding; every one of the 416 output register bits in each: 115 and 204 detected (the frame's CRC fails), 262 and 175 confined to links above OUT_LINKS, which no CRC covers, 39 and 37 masked, no finding. The flop of the earlier finding alone at its cycle: confined by frames. The 10-flop datapath check (`make upsets-datapath`) was not run on this RTL (known issues) | `make upsets-unprotected` |
-| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 474 of 474 lines (100%) and 370 of 371 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 182 of 182 cover points (the CRC field in each half word at every OUT_LINKS, the field disabled, each frame counter counting with a self-check hit among them) and 22 of 22 checker cover points, over the coverage data of the top-level cases at the defaults and the testbenches of a `make test` run of commit fccbe86, with the nine runs that failed there (the cases mended since and two unit testbenches) left out; the report was taken by hand with the exclusions of the present commit | `make coverage` |
-| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in a CI run of commit 912201c | `make lint` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 474 of 474 lines (100%) and 370 of 371 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 182 of 182 cover points (the CRC field in each half word at every OUT_LINKS, the field disabled, each frame counter counting with a self-check hit among them) and 22 of 22 checker cover points, 3 branches excluded with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in the eight-core CI run of commit 2e2410b | `make coverage` |
+| Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 17 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 1,590 s with one job on two cores, in a CI run of commit 912201c on a loaded machine. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone; the six new rows were run on their own (6 of 6 killed in 112 s) | `make mutants` |
+| SymbiYosys proofs of the five properties | 17 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b) | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +91.7 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,442, 325,806 cells, 47,952 registers, 40,885 um², on the RTL of version 1.3 (commit 3d6ad68). The frame CRC stage (the 416 endpoints of the output register) has +478.0 ps, from a packing table bit through the half-word select into the register. Version 1.3 adds 7,125 cells, 63 registers and 698 um² to commit 05c27dc, whose build had +122.9 ps on the same normalizer path, inside the spread between builds (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3d6ad68 | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the new map count (known issues). Packer (+251.4 ps WC setup, +20.0 ps BC hold) and configuration unit (+224.6 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.3; the other nine units' netlists came out byte for byte the same as on commit 05c27dc and keep their layouts, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
@@ -225,7 +225,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,889 mt_dice_bit and 140 mt_tmr_reg instances, 24,714 flops, three per RTL bit, in the synthesized netlist of commit 3d6ad68 and in the routed netlists; version 1.3 adds 20 bits of the CRC table entry (shadow and pack group) and 10 voted registers (the five frame counters and their latched high bytes) | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | crc_modes (seed 184), which commits every mode twice with the frame CRC on: 54,481 frames, 56,249 records and 111 I2C reads equal to the model and 44,677 data frames with their CRC checked, from random flop values, on the netlist of commit 3d6ad68 | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 708,345 cycles of crc_modes (seed 184), with the same frames and reads equal to the model, on the netlist of commit 3d6ad68; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
-| CI within 90 minutes on two cores | not measured for version 1.3 (known issues). The two-core run of commit 912201c on a loaded machine passed lint (1,333 s) and formal (1,590 s) and was stopped in `make test` after 57 minutes, with 42 of 122 top-level cases done and passed, because a six-core run had shown failures that were being mended and the cores were needed for them. Release 1.2 took 55 min 44 s | `.ci/run` |
+| CI within 90 minutes on two cores | `.ci/run` on a clean clone of commit 2e2410b with an empty HOME, on eight cores: 6 of 6 passed in 26 min 35 s of wall time and 154 CPU-minutes, `make test` 151 passed and the listed known failure encoder_accuracy_b. On two cores not measured for version 1.3 (known issues). The two-core run of commit 912201c on a loaded machine passed lint (1,333 s) and formal (1,590 s) and was stopped in `make test` after 57 minutes, with 42 of 122 top-level cases done and passed, because a six-core run had shown failures that were being mended and the cores were needed for them. Release 1.2 took 55 min 44 s | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | not run on the RTL of version 1.3 (known issues). The last whole run, 35 of 35, is from commit 50c21ca | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
