@@ -406,6 +406,7 @@ module sum       8      module sum S as an 8-bit energy code
 record pointer   9      see the threshold-sum mode
 payload          P      the mode's payload, zero above its width
 frame CRC        16     CRC of the frame's enabled links (see Frame CRC)
+upset report     4      regions with a corrected upset (see Upset report)
 ================ ====== =====================================================
 
 Each field kind has a start bit and an enable in the packing table, and P is
@@ -713,6 +714,73 @@ output register or in the CRC stage, and it is counted in CRC_MISMATCH (see
 Frame counters). Training frames and frames with the field disabled are not
 checked.
 
+Upset report
+~~~~~~~~~~~~
+
+The upset counters tell how many upsets were corrected but not when. The
+upset report field (kind 8) tells the back end, frame by frame, in which
+regions of the hardened state a copy disagreed with the others since the
+previous data frame. It is 4 bits wide, has its own start and enable at
+0x0134 (REPORT_FIELD) and is disabled at reset. Bit r is set when a cell of
+region r reported a mismatch in the frame's window:
+
+====== ================== ===================================================
+Bit    Region             Cells
+====== ================== ===================================================
+0      configuration      every configuration bit, shadow and active copies
+1      time base          slot phase and strobe state, token line, crossing
+                          and orbit counters, the time base's link error,
+                          strobe error, relock, commit and training pipelines,
+                          and the reset synchronizer's chains and settle flops
+2      link aligner       lock state, run counters and offsets of every link
+3      control            payload buffer, packer and the configuration unit's
+                          own state: I2C target, register access, commit
+                          machine, table check, event and frame counters and
+                          their latched high bytes, and the registers that
+                          carry upsets to the counters and to this report
+====== ================== ===================================================
+
+Together the four regions hold every hardened cell of the block. A cell
+reports a mismatch in a cycle when its three copies do not all agree in that
+cycle. A flip of one copy that one clock edge sees, the one that ends cycle
+t, is a mismatch in cycle t, and the cell corrects it at that edge. The first
+flop of a reset synchronizer chain is the one exception: its flip shows as a
+mismatch of the chain in cycle t + 1.
+
+A mismatch reaches the report three cycles later, through the same kind of
+registered OR stages that carry it to the upset counters. Each data frame
+takes its report with its other field values at position 60, in cycle S - 4,
+where S is the cycle of the frame's m_link_strobe. A data frame that leaves in
+cycle S therefore reports the mismatches of cycles S' - 6 to S - 7, where S'
+is the strobe cycle of the previous data frame, and the first data frame
+after reset reports those from the first cycle after reset on. Every cycle
+belongs to exactly one data frame, so each mismatch cycle is reported once,
+and a mismatch that lasts over a window's end shows in two consecutive data
+frames. For example, with data frames at cycles 1000 and 1013, a mismatch in
+cycle 993 is reported in the frame at 1000, and mismatches in cycles 994 to
+1006 in the frame at 1013.
+
+Training frames carry TRAIN_WORD as usual, and their window is added to the
+next data frame's, so a report is never lost across training. A data frame
+whose report field is disabled still takes its window and carries nothing, so
+the field's enable changes no other bit of any frame. The report bits are
+placed before the frame CRC is computed, which covers them like any other
+bit. A reset clears the report, and mismatches that no data frame has taken
+by then are not reported.
+
+The three chains of the reset synchronizer can disagree for a cycle at a
+clean release of rst_n, when one of them samples the rising edge one clock
+later than the others. Their mismatch is therefore ignored during reset and
+in the first two cycles after reset, both in the report and in
+UPSET_CONTROL_COUNT. A flip of a synchronizer flop in those two cycles is not
+reported or counted either.
+
+As an example, take the frame of the Frame CRC example with OUT_LINKS 3 and
+the upset report enabled at 64. With no upset in its window the frame leaves
+with link 0 = 0xF82064A5, link 1 = 0x463B7E49 and link 2 = 0x00000000. If one
+copy of an aligner run counter was flipped in a cycle of its window, link 2 =
+0x00000004 and link 1 = 0xDAD47E49, because the CRC covers the report bit.
+
 Packing table check
 ~~~~~~~~~~~~~~~~~~~
 
@@ -736,7 +804,8 @@ only at 13 or 14 links (405 + 3 + 4 = 412 of 416 bits at 13). At MAX_LINKS 4
 the largest valid AUTO_MAX_CELLS is 7. In modes 0 to 5 AUTO_MAX_CELLS is not
 checked. The frame CRC field takes part in the overlap and link rules like
 every other enabled field, so with the CRC enabled AUTO_MAX_CELLS can reach 46
-at 13 links and 5 at 4 links.
+at 13 links and 5 at 4 links. The upset report field follows the same two rules
+and may start on any bit.
 
 CHECK_STATUS shows the live result for the shadow copy.
 
@@ -756,7 +825,7 @@ Status and control
 Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 0x0000  ID                        RO   0x4D  block identifier
-0x0001  REVISION                  RO   0x04  register map revision
+0x0001  REVISION                  RO   0x05  register map revision
 0x0002  MAX_LINKS                 RO   par.  build parameter
 0x0003  BUF_DEPTH                 RO   par.  build parameter
 0x0004  ACC_W                     RO   par.  build parameter
@@ -872,6 +941,7 @@ Address Name                Bits      Reset               Group
 0x012E  PAYLOAD_CAP         2 bytes   80                  pack, buffer
 0x0130  AUTO_MAX_CELLS      5:0       0                   buffer
 0x0132  CRC_FIELD           2 bytes   start 0, disabled   pack
+0x0134  REPORT_FIELD        2 bytes   start 0, disabled   pack
 0x0200  GAIN[i]             2 bytes   1024                calib
 0x0300  THRESHOLD[i]        2 bytes   4095                select
 0x0400  CONV_WEIGHT         54 bytes  0                   conv
@@ -889,7 +959,8 @@ The field table has two bytes per field kind k (0 header, 1 crossing tag,
 2 mode, 3 error flags, 4 module sum, 5 record pointer, 6 payload) at
 0x0120 + 2k: the low byte holds start bits 7:0, and the high byte holds start
 bit 8 in bit 0 and the enable in bit 7. The entry of kind 7 (frame CRC) has the
-same layout at 0x0132 (CRC_FIELD), because 0x012E holds PAYLOAD_CAP. The reset
+same layout at 0x0132 (CRC_FIELD), because 0x012E holds PAYLOAD_CAP, and the
+entry of kind 8 (upset report) at 0x0134 (REPORT_FIELD). The reset
 table is:
 
 =============== ===== =======
@@ -903,6 +974,7 @@ module sum      27    yes
 record pointer  0     no
 payload         35    yes
 frame CRC       0     no
+upset report    0     no
 =============== ===== =======
 
 With P = 80, OUT_LINKS = 4 and LATENT_WIDTH = 5 this table is valid for every
@@ -1072,14 +1144,27 @@ Every configuration bit, shadow and active, is an upset-hardened cell that
 corrects a flip of one of its three copies within a cycle. Control state (slot
 phase and strobe state, token line, crossing and orbit counters, aligner lock
 state and run counters, commit machine, I2C target state, counters) is held in
-three voted copies, each refreshed from the vote every cycle. A single flip in
-any of these never reaches an output. Each corrected flip is counted: once per
-cycle with any configuration mismatch in UPSET_CONFIG_COUNT, and once per cycle
-with any control-state mismatch in UPSET_CONTROL_COUNT.
+three voted copies, each refreshed from the vote every cycle. Each corrected
+flip is counted: once per cycle with any configuration mismatch in
+UPSET_CONFIG_COUNT, and once per cycle with any control-state mismatch in
+UPSET_CONTROL_COUNT. It is also reported in the frames (see Upset report).
+
+A single flip in any of these cells changes no output but three. It sets the
+report bit of its own region in the one or two data frames whose windows hold
+its mismatch, where the report field is enabled. It changes the frame CRC of
+those frames, which stays the CRC of the frame as sent, where that field is
+enabled. And it changes the upset counters that I2C reads. Every other bit
+of every frame, every frame strobe and every other register read are as
+without the flip.
 
 Datapath registers are not protected. Each holds one crossing's data and is
 overwritten within two crossings, so an upset there can spoil at most the
 current and the next crossing.
+
+The register that gathers the upset report between data frames is not
+protected either. It is reset and ORed into rather than overwritten, so a
+flip there can add a false report bit or drop a true one, in one data frame
+only.
 
 In the threshold-sum mode the data of a crossing is its record, and an upset
 may spoil the records of the current and the next crossing wherever in the

@@ -133,7 +133,7 @@
 `define MT_FRAME_MODE_RECORD 3'd6
 
 // Packing table: field kinds and widths
-`define MT_FIELDS 8
+`define MT_FIELDS 9
 `define MT_FIELD_HEADER 0
 `define MT_FIELD_TAG 1
 `define MT_FIELD_MODE 2
@@ -142,11 +142,22 @@
 `define MT_FIELD_POINTER 5
 `define MT_FIELD_PAYLOAD 6
 `define MT_FIELD_CRC 7
+`define MT_FIELD_REPORT 8
 `define MT_START_W 9
 `define MT_HEADER_W 8
 `define MT_FLAGS_W 4
 `define MT_POINTER_W 9
 `define MT_POINTER_NONE 9'h1FF
+`define MT_REPORT_W 4
+
+// Upset report: region bits, the cycles from a mismatch to the accumulator, and the cycles after
+// the voted reset release in which the reset synchronizer's chains may disagree unreported
+`define MT_REPORT_CONFIG 0
+`define MT_REPORT_TIME 1
+`define MT_REPORT_ALIGN 2
+`define MT_REPORT_CONTROL 3
+`define MT_REPORT_DELAY 3
+`define MT_RESET_SETTLE 2
 
 // Frame CRC: CRC-16, x^16 + x^12 + x^5 + 1, no reflection, no final XOR, starts on a half word
 `define MT_CRC_W 16
@@ -255,6 +266,7 @@
 `define MT_REG_PAYLOAD_CAP 16'h012E
 `define MT_REG_AUTO_MAX_CELLS 16'h0130
 `define MT_REG_CRC_FIELD 16'h0132
+`define MT_REG_REPORT_FIELD 16'h0134
 `define MT_REG_GAIN_BASE 16'h0200
 `define MT_REG_THRESH_BASE 16'h0300
 `define MT_REG_CONV_WEIGHT_BASE 16'h0400
@@ -265,7 +277,7 @@
 
 // Fixed register values
 `define MT_ID_VALUE 8'h4D
-`define MT_REVISION_VALUE 8'h04
+`define MT_REVISION_VALUE 8'h05
 
 // Commit control and status bits
 `define MT_COMMIT_ARM 0
@@ -347,6 +359,7 @@
 `define MT_RST_START_POINTER 9'd0
 `define MT_RST_START_PAYLOAD 9'd35
 `define MT_RST_START_CRC 9'd0
-`define MT_RST_FIELD_ENABLE 8'b0101_1111
+`define MT_RST_START_REPORT 9'd0
+`define MT_RST_FIELD_ENABLE 9'b0_0101_1111
 
 `endif
