@@ -67,8 +67,9 @@
 
     // AUTO_MAX_CELLS goes with the field table only when it changes, so that
     // the tests of the other modes keep their stimulus. The CRC entry is
-    // written on its own for the same reason, and because the automatic mode
-    // tests keep AUTO_MAX_CELLS apart from the shadow copy.
+    // and upset report entries are written on their own for the same reason,
+    // and because the automatic mode tests keep AUTO_MAX_CELLS apart from the
+    // shadow copy.
     task write_settings(mt_tb_config next);
       write_block(next, `MT_REG_MODE, `MT_REG_TRAIN_WORD + 3);
       write_block(next, `MT_REG_FIELD_BASE, (next.auto_max_cells != shadow.auto_max_cells) ?
@@ -76,6 +77,9 @@
       if (next.field_start[`MT_FIELD_CRC] != shadow.field_start[`MT_FIELD_CRC] ||
           next.field_enable[`MT_FIELD_CRC] != shadow.field_enable[`MT_FIELD_CRC])
         write_block(next, `MT_REG_CRC_FIELD, `MT_REG_CRC_FIELD + 1);
+      if (next.field_start[`MT_FIELD_REPORT] != shadow.field_start[`MT_FIELD_REPORT] ||
+          next.field_enable[`MT_FIELD_REPORT] != shadow.field_enable[`MT_FIELD_REPORT])
+        write_block(next, `MT_REG_REPORT_FIELD, `MT_REG_REPORT_FIELD + 1);
     endtask
 
     task write_config(mt_tb_config next, bit encoder = 1'b1);

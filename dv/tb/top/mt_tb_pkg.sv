@@ -10,6 +10,8 @@ package mt_tb_pkg;
   localparam bit [`MT_FIELDS-1:0] FIELD_SUM = 1 << `MT_FIELD_SUM;
   localparam bit [`MT_FIELDS-1:0] FIELD_MODE = 1 << `MT_FIELD_MODE;
   localparam bit [`MT_FIELDS-1:0] FIELD_CRC = 1 << `MT_FIELD_CRC;
+  localparam bit [`MT_FIELDS-1:0] FIELD_REPORT = 1 << `MT_FIELD_REPORT;
+  localparam int REPORT_BITS = 4;
 
   // Frame CRC of the interface specification, kept apart from the shared defines
   localparam int CRC_BITS = 16;
@@ -179,6 +181,7 @@ package mt_tb_pkg;
       field_start[`MT_FIELD_POINTER] = `MT_RST_START_POINTER;
       field_start[`MT_FIELD_PAYLOAD] = `MT_RST_START_PAYLOAD;
       field_start[`MT_FIELD_CRC]     = `MT_RST_START_CRC;
+      field_start[`MT_FIELD_REPORT]  = `MT_RST_START_REPORT;
       for (int k = 0; k < `MT_FIELDS; k++) field_enable[k] = `MT_RST_FIELD_ENABLE >> k;
       foreach (gain[i]) gain[i] = `MT_RST_GAIN;
       foreach (threshold[i]) threshold[i] = `MT_RST_THRESH;
@@ -224,6 +227,7 @@ package mt_tb_pkg;
         `MT_FIELD_SUM:     return `MT_SCODE_W;
         `MT_FIELD_POINTER: return `MT_POINTER_W;
         `MT_FIELD_CRC:     return CRC_BITS;
+        `MT_FIELD_REPORT:  return REPORT_BITS;
         default:           return payload_cap;
       endcase
     endfunction
@@ -531,8 +535,11 @@ package mt_tb_pkg;
       value = 8'h00;
       used  = 8'hFF;
       if ((address >= `MT_REG_FIELD_BASE && address < `MT_REG_PAYLOAD_CAP) ||
-          address == `MT_REG_CRC_FIELD || address == `MT_REG_CRC_FIELD + 1) begin
-        index = (address >= `MT_REG_CRC_FIELD) ? `MT_FIELD_CRC : (address - `MT_REG_FIELD_BASE) / 2;
+          address == `MT_REG_CRC_FIELD || address == `MT_REG_CRC_FIELD + 1 ||
+          address == `MT_REG_REPORT_FIELD || address == `MT_REG_REPORT_FIELD + 1) begin
+        if (address >= `MT_REG_REPORT_FIELD) index = `MT_FIELD_REPORT;
+        else if (address >= `MT_REG_CRC_FIELD) index = `MT_FIELD_CRC;
+        else index = (address - `MT_REG_FIELD_BASE) / 2;
         if (address % 2 == 0) begin
           value = 8'(field_start[index]);
         end else begin
