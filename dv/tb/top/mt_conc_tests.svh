@@ -66,8 +66,8 @@
     endtask
 
     // AUTO_MAX_CELLS goes with the field table only when it changes, so that
-    // the tests of the other modes keep their stimulus. The CRC entry is
-    // and upset report entries are written on their own for the same reason,
+    // the tests of the other modes keep their stimulus. The CRC and upset
+    // report entries are written on their own for the same reason,
     // and because the automatic mode tests keep AUTO_MAX_CELLS apart from the
     // shadow copy.
     task write_settings(mt_tb_config next);
