@@ -131,3 +131,19 @@ def usable_spans(spans, first, last):
     for kind, items in spans.items():
         kept[kind] = [(max(a, first), min(b, last)) for a, b in items if min(b, last) > max(a, first)]
     return kept
+
+
+def data_frames(stim_path):
+    """Per stretch between resets: its first cycle, its end (None for the last) and its data frames' strobe cycles.
+
+    Training frames are left out, and so are frames that a reset stops.
+    """
+    with open(stim_path) as handle:
+        control = Control(parse(handle)).run()
+    stretches = []
+    for segment in control.segments:
+        training = training_frames(segment.tokens)
+        strobes = [token.frame_cycle for token, train in zip(segment.tokens, training)
+                   if not train and (segment.end is None or token.frame_cycle < segment.end)]
+        stretches.append((segment.start, segment.end, strobes))
+    return stretches

@@ -6,6 +6,9 @@ import json
 import sys
 
 HARDENED = ("mt_dice_bit", "mt_tmr_reg")
+# The reset synchronizer's chains and settle flops are voted too, and report
+# like the hardened cells
+RESET_SYNC = "mt_reset_sync"
 COPIES = ("copy_a_reg", "copy_b_reg", "copy_c_reg")
 # Wrappers whose flops are a RAM macro or a synchronizer after synthesis, not datapath
 WRAPPERS = ("mt_ram_1r1w", "mt_ram_macro", "mt_sync", "mt_reset_sync")
@@ -57,6 +60,44 @@ def protected(modules, top):
     return rows
 
 
+def register_bits(module):
+    """Register name, bit and width of every net bit that a net ending in _reg carries."""
+    owner = {}
+    for net, info in module["netnames"].items():
+        if info.get("hide_name") or not net.endswith("_reg"):
+            continue
+        for bit, signal in enumerate(info["bits"]):
+            if isinstance(signal, int):
+                owner.setdefault(signal, []).append((net, bit, len(info["bits"])))
+    return owner
+
+
+def reset_sync(modules, top):
+    """Rows for the flops of every reset synchronizer, outside its hardened cells.
+
+    A flop that loads a constant is the first of its chain. Its flip reaches
+    the vote one edge later, so its row carries a lag of one cycle.
+    """
+    rows = []
+    for path, name in instances(modules, top):
+        if base_module(name) != RESET_SYNC:
+            continue
+        module = modules[name]
+        owner = register_bits(module)
+        for cell in module["cells"].values():
+            if cell["type"] not in FLOP_CELLS:
+                continue
+            data = cell["connections"]["D"]
+            for index, signal in enumerate(cell["connections"]["Q"]):
+                names = owner.get(signal, [])
+                if len(names) != 1:
+                    fail(f"{path}: flop output {signal} drives {len(names)} registers")
+                register, bit, width = names[0]
+                lag = 1 if isinstance(data[index], str) else 0
+                rows.append((path.split(".")[0], RESET_SYNC, path, register, bit, width, lag))
+    return sorted(rows, key=lambda row: (row[2], row[3], row[4]))
+
+
 def datapath(modules, top, wanted):
     """Rows for the unprotected registers named in the cases file."""
     paths = {path: name for path, name in instances(modules, top)}
@@ -91,13 +132,7 @@ def unprotected(modules, top):
         if kind in HARDENED or not path:
             continue
         module = modules[name]
-        owner = {}
-        for net, info in module["netnames"].items():
-            if info.get("hide_name") or not net.endswith("_reg"):
-                continue
-            for bit, signal in enumerate(info["bits"]):
-                if isinstance(signal, int):
-                    owner.setdefault(signal, []).append((net, bit, len(info["bits"])))
+        owner = register_bits(module)
         for cell in module["cells"].values():
             if cell["type"] not in FLOP_CELLS:
                 continue
@@ -132,6 +167,10 @@ def main():
     rows = protected(modules, args.top)
     if not rows:
         fail("no mt_dice_bit or mt_tmr_reg instance in the elaborated design")
+    synchronizer = reset_sync(modules, args.top)
+    if not synchronizer:
+        fail(f"no flop of an {RESET_SYNC} instance in the elaborated design")
+    rows += synchronizer
     header = "# unit kind instance register bit width\n"
     with open(args.out, "w") as out:
         out.write(header)
@@ -139,7 +178,8 @@ def main():
             out.write(" ".join(str(word) for word in row) + "\n")
     cells = {kind: len({row[2] for row in rows if row[1] == kind}) for kind in HARDENED}
     print(f"{len(rows)} protected flops: {cells['mt_dice_bit']} mt_dice_bit and "
-          f"{cells['mt_tmr_reg']} mt_tmr_reg instances")
+          f"{cells['mt_tmr_reg']} mt_tmr_reg instances, {len(synchronizer)} flops of the reset synchronizer "
+          f"({sum(row[6] for row in synchronizer)} first of their chains)")
 
     if args.datapath:
         with open(args.datapath) as handle:

@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -67,6 +68,18 @@ CRC_MISMATCH = re.compile(r"^MISMATCH .*: (?:frame CRC at cycle (\d+) |"
                           r"m_link_data changes \d+ times inside the slot of the frame at cycle (\d+) )")
 UPSET_CONFIG_COUNT = 0x1D
 
+# Report regions of the hardened cells, by cell kind and top-level instance
+PROTECTED_KINDS = ("mt_dice_bit", "mt_tmr_reg", "mt_reset_sync")
+REGION_NAMES = ("configuration", "time base", "link aligner", "control")
+REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_payload_buffer": 3,
+                  "u_packer": 3, "u_cfg_rad": 3}
+# A data frame with strobe S takes the mismatches of cycles up to S - 7
+REPORT_LEAD = 7
+# Protected outcomes: the report exactly as specified and the flip counted,
+# anything else the flip changed, or no verdict
+PROTECTED_GOOD = "reported"
+PROTECTED_BAD = "finding"
+
 
 class Failure(Exception):
     pass
@@ -81,10 +94,158 @@ def read_targets_text(lines):
     for line in lines:
         if line.startswith("#") or not line.strip():
             continue
-        unit, kind, instance, register, bit, width = line.split()
+        unit, kind, instance, register, bit, width, *lag = line.split()
         rows.append({"unit": unit, "kind": kind, "instance": instance, "register": register,
-                     "bit": int(bit), "width": int(width)})
+                     "bit": int(bit), "width": int(width), "lag": int(lag[0]) if lag else 0})
     return rows
+
+
+def region_of(target):
+    """Report bit of a hardened flop: every mt_dice_bit is configuration, the rest go by their unit."""
+    if target["kind"] not in PROTECTED_KINDS:
+        return None
+    if target["kind"] == "mt_dice_bit":
+        return 0
+    unit = target["instance"].split(".")[0]
+    if unit == "u_cfg_rad" and target["kind"] != "mt_tmr_reg":
+        return None
+    return REGION_OF_UNIT.get(unit)
+
+
+_references = {}
+_references_lock = threading.Lock()
+
+
+def reference_data(folder):
+    """Expected frames by cycle and the data frames of the reference run, read once per folder."""
+    with _references_lock:
+        if folder not in _references:
+            _references[folder] = (expected_contents(folder / "expected.txt"),
+                                   events.data_frames(folder / "stim.txt"))
+        return _references[folder]
+
+
+def report_frames(mismatch, stretches):
+    """Strobe cycles of the data frame that must report a mismatch cycle, and of the next one.
+
+    The first is None where a reset clears the report before any data frame
+    takes it. The second is the frame that a mismatch lasting into the next
+    cycle reaches when the first cycle ends a window.
+    """
+    for start, end, strobes in stretches:
+        if mismatch < start or (end is not None and mismatch >= end):
+            continue
+        index = bisect.bisect_left(strobes, mismatch + REPORT_LEAD)
+        first = strobes[index] if index < len(strobes) else None
+        index = bisect.bisect_left(strobes, mismatch + 1 + REPORT_LEAD)
+        second = strobes[index] if index < len(strobes) else None
+        return first, (second if second != first else None)
+    return None, None
+
+
+def describe(layout, want, got):
+    """The fields in which two frames differ, for a note."""
+    names = [stream.FIELD_NAMES[kind] for kind in range(len(stream.FIELD_WIDTHS))
+             if layout.enable[kind] and layout.value(want, kind) != layout.value(got, kind)]
+    if (want ^ got) & layout.outside():
+        names.append("idle bits")
+    return ", ".join(names) or "nothing"
+
+
+def check_reports(targets, cycles, finish_at, events, contents, stretches):
+    """Judge the report bits of a run's protected flips.
+
+    Returns the output events that the reports do not explain, and per
+    injection None or (outcome, note) when its report is missing, misplaced
+    or cannot be judged. A wrong frame is explained when it equals its
+    expected frame with the report field set to the bits the run's flips
+    name for it and the CRC made again, so several flips may share a frame.
+    """
+    required = {}
+    optional = {}
+    plans = []
+    for target, cycle in zip(targets, cycles):
+        region = region_of(target)
+        first, second = report_frames(cycle + target["lag"], stretches)
+        plans.append((region, first, second))
+        if region is None:
+            continue
+        if first is not None:
+            required[first] = required.get(first, 0) | (1 << region)
+        if second is not None:
+            optional[second] = optional.get(second, 0) | (1 << region)
+
+    seen = {}
+    unexplained = {}
+    left = []
+    for event in events:
+        if event[0] != "bad" or len(event) < 5:
+            left.append(event)
+            continue
+        strobe = event[1]
+        got = int(event[4], 16)
+        want = contents.get(strobe)
+        reason = "no expected frame"
+        layouts = [layout_at(events, strobe), layout_at(events, strobe + 2 * SLOT)]
+        for layout in [x for n, x in enumerate(layouts) if x is not None and x not in layouts[:n]]:
+            if want is None:
+                break
+            if not (layout.enable[stream.REPORT] and layout.enable[stream.CRC]):
+                reason = "report or CRC field not enabled"
+                continue
+            if layout.value(want, stream.REPORT):
+                reason = "expected frame already carries a report"
+                continue
+            bits = layout.value(got, stream.REPORT)
+            need = required.get(strobe, 0)
+            if bits & ~(need | optional.get(strobe, 0)) or need & ~bits:
+                reason = f"report {bits:x}, flips give {need:x}"
+                continue
+            if got != layout.with_report(want, bits):
+                reason = "differs in " + describe(layout, layout.with_report(want, bits), got)
+                continue
+            seen[strobe] = bits
+            break
+        else:
+            unexplained[strobe] = reason
+            left.append(event)
+
+    verdicts = []
+    for region, first, second in plans:
+        if region is None:
+            verdicts.append(("error", "flop belongs to no report region"))
+            continue
+        where = f"region {region} ({REGION_NAMES[region]})"
+        if first is None:
+            verdicts.append(("error", "a reset clears the report before a data frame takes it"))
+        elif first >= finish_at:
+            verdicts.append(("error", f"report frame {first} after the end of the run"))
+        elif first in unexplained:
+            verdicts.append((PROTECTED_BAD, f"frame {first} of {where}: {unexplained[first]}"))
+        elif first not in seen:
+            layout = layout_at(events, first)
+            if layout is None or not (layout.enable[stream.REPORT] and layout.enable[stream.CRC]):
+                verdicts.append(("error", f"report or CRC field not enabled at frame {first}"))
+            else:
+                verdicts.append((PROTECTED_BAD, f"{where} not reported in frame {first}"))
+        else:
+            note = f"{where} in frame {first}"
+            if second is not None and seen.get(second, 0) & (1 << region):
+                note += f" and {second}"
+            verdicts.append((None, note))
+    return left, verdicts
+
+
+def protected_outcome(report, outcome, note):
+    """One protected run's class, from its report and the rest of its window."""
+    result, where = report
+    if result is not None:
+        return result, where + (f"; {note}" if note else "")
+    if outcome == "detected_counted":
+        return PROTECTED_GOOD, where
+    if outcome == "masked":
+        return PROTECTED_BAD, where + "; no upset pulse"
+    return PROTECTED_BAD, f"{outcome}: {note}; {where}"
 
 
 def quiet_region(stim):
@@ -440,6 +601,13 @@ class Simulation:
         if self.options.single and len(mismatches) >= 30:
             return [("error", "scoreboard stopped listing mismatches")] * len(self.targets), done
         events.sort(key=lambda event: event[1])
+        protected = self.classifier is classify and all(region_of(t) is not None for t in self.targets)
+        if self.classifier is classify and not protected and any(region_of(t) is not None for t in self.targets):
+            return [("error", "protected and unprotected flops in one run")] * len(self.targets), done
+        reports = None
+        if protected:
+            contents, stretches = reference_data(self.reference)
+            events, reports = check_reports(self.targets, self.cycles, self.finish_at, events, contents, stretches)
         tainted = False
         for index in range(len(self.targets)):
             if injected.get(index) != self.cycles[index]:
@@ -453,6 +621,8 @@ class Simulation:
                 results.append(None)
                 continue
             outcome, note = self.classifier(events, self.cycles[index], stop, self.targets[index])
+            if reports is not None:
+                outcome, note = protected_outcome(reports[index], outcome, note)
             results.append((outcome, note))
             tainted = outcome in ESCAPED or any(e[1] >= stop - TAINT * SLOT for e in events
                                                 if self.cycles[index] <= e[1] < stop and e[0] in OUTPUT_EVENTS)

@@ -1,18 +1,18 @@
 """Threshold-sum records read back from frames, for the confinement check of unprotected flops."""
 
-import binascii
-
 CROSSINGS = 3564
 POINTER_NONE = 0x1FF
 MODE_THRESHOLD = 1
 
 # Frame fields, in the order of the packing table
-HEADER, TAG, MODE, FLAGS, SUM, POINTER, PAYLOAD, CRC = range(8)
-FIELD_WIDTHS = (8, 12, 3, 4, 8, 9, None, 16)
+HEADER, TAG, MODE, FLAGS, SUM, POINTER, PAYLOAD, CRC, REPORT = range(9)
+FIELD_WIDTHS = (8, 12, 3, 4, 8, 9, None, 16, 4)
 FIELD_NAMES = ("header", "crossing tag", "mode", "error flags", "module sum", "record pointer", "payload",
-               "frame CRC")
+               "frame CRC", "upset report")
 FRAME_BITS = 14 * 32
+CRC_POLY = 0x1021
 CRC_INIT = 0xFFFF
+CRC_BITS = 16
 
 # Record layout
 CROSSING_BITS = 12
@@ -53,12 +53,39 @@ class Layout:
 
     def crc(self, frame):
         """CRC of a frame's enabled links, its own field taken as 0."""
-        message = frame & ((1 << (32 * self.links)) - 1) & ~self.mask(CRC)
-        return binascii.crc_hqx(message.to_bytes(4 * self.links, "big"), CRC_INIT)
+        return frame_crc(frame & ~self.mask(CRC), self.links)
 
     def crc_holds(self, frame):
         """The frame's enabled CRC field matches its enabled links."""
         return self.enable[CRC] and self.value(frame, CRC) == self.crc(frame)
+
+    def with_report(self, frame, bits):
+        """The frame with its report field set to bits and, where enabled, its CRC field made again."""
+        frame = (frame & ~self.mask(REPORT)) | (bits << self.start[REPORT])
+        if self.enable[CRC]:
+            frame = (frame & ~self.mask(CRC)) | (self.crc(frame) << self.start[CRC])
+        return frame
+
+
+def frame_crc(frame, links):
+    """CRC-16 of frame bits 32 links - 1 down to 0, one bit at a time."""
+    crc = CRC_INIT
+    for bit in range(32 * links - 1, -1, -1):
+        feedback = (crc >> (CRC_BITS - 1)) ^ ((frame >> bit) & 1)
+        crc = (crc << 1) & ((1 << CRC_BITS) - 1)
+        if feedback:
+            crc ^= CRC_POLY
+    return crc
+
+
+def crc_examples():
+    """The worked frames of the specification, as (what, got, want) for each one that fails."""
+    report_at = 64
+    plain = 0xF82064A5 | (0x00007E49 << 32)
+    cases = [("two-link frame", frame_crc(plain, 2), 0xF3FC),
+             ("three-link frame, no report", frame_crc(plain, 3), 0x463B),
+             ("three-link frame, aligner report", frame_crc(plain | (1 << (report_at + 2)), 3), 0xDAD4)]
+    return [case for case in cases if case[1] != case[2]]
 
 
 def bits_value(bits, first, width):
@@ -158,7 +185,7 @@ class Spoil:
         # Non-payload fields and idle bits
         idle = layout.outside()
         for index, (want, got) in enumerate(zip(expected, block)):
-            for kind in (HEADER, TAG, MODE, FLAGS, SUM):
+            for kind in (HEADER, TAG, MODE, FLAGS, SUM, REPORT):
                 if layout.enable[kind] and layout.value(want, kind) != layout.value(got, kind):
                     self.note(index, f"{FIELD_NAMES[kind]} of frame {cycles[index]} is "
                                      f"{layout.value(got, kind):x}, expected {layout.value(want, kind):x}")
