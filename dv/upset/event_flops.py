@@ -18,7 +18,7 @@ import run_upsets as runner  # noqa: E402
 
 SLOT = runner.SLOT
 LATENCY = runner.LATENCY
-CLEAN = ("masked", "detected_counted")
+CLEAN = ("reported",)
 
 
 def read_groups(path):
@@ -198,6 +198,7 @@ def main():
     options = parser.parse_args()
 
     started = time.time()
+    runner.check_crc()
     groups = read_groups(options.groups)
     if options.only:
         groups = [g for g in groups if g["name"] in options.only]

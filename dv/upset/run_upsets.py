@@ -236,6 +236,12 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
     return left, verdicts
 
 
+def check_crc():
+    """The runner's own frame CRC against the worked examples of the specification."""
+    for what, got, want in stream.crc_examples():
+        raise Failure(f"frame CRC of the {what} is {got:04x}, the specification gives {want:04x}")
+
+
 def protected_outcome(report, outcome, note):
     """One protected run's class, from its report and the rest of its window."""
     result, where = report
@@ -794,6 +800,7 @@ def main():
     parser.add_argument("--carry", type=int, default=0,
                         help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
+    check_crc()
     if options.event_tests:
         return run_events(options)
 

@@ -5,8 +5,12 @@ import argparse
 import sys
 from collections import Counter, defaultdict
 
-CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
-GOOD = ("masked", "detected_counted", "detected_flagged")
+# Protected flops: the upset report in its frames and the flip counted, or
+# anything else changed
+CLASSES = ("reported", "finding", "error")
+GOOD = ("reported",)
+# The ten unprotected flops that must reach the outputs, judged without the report
+PROPAGATION_CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
 # Unprotected flops: wrong words only in the frames of the crossing in flight
 # and the next one (detected when the frame CRC fails in each), one later
 # frame of a queued record, or in threshold-sum runs only in the records of
@@ -78,6 +82,8 @@ def main():
         return 1
     if args.datapath:
         return datapath(args)
+    if args.expect_propagated:
+        return propagation(args)
 
     rows = read(args.results)
     if not rows:
@@ -95,27 +101,21 @@ def main():
     else:
         print(table("cell", rows, "kind"))
     print()
-    print(f"{good} of {len(rows)} runs ({share:.2f}%) gave no unflagged wrong word and recovered "
-          f"within 2 crossings")
-    listed = [row for row in rows if row["outcome"] not in ("masked", "detected_counted")]
+    two = sum(row["outcome"] == "reported" and " and " in row["note"] for row in rows)
+    print(f"{good} of {len(rows)} runs ({share:.2f}%) were counted and reported in their own region and "
+          f"frame, with every other bit right ({two} of them in two frames)")
+    listed = [row for row in rows if row["outcome"] != "reported"]
     if listed:
         print()
-        print("runs with an output effect or no verdict:")
+        print("findings and runs without a verdict:")
         for row in listed:
-            print(f"  {row['outcome']:<17} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
+            print(f"  {row['outcome']:<8} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
 
     if args.listing:
         write_listing(args.listing, rows)
     if args.runs:
         write_runs(args.runs, rows)
 
-    if args.expect_propagated:
-        seen = sum(row["outcome"] in ("propagated", "hang", "detected_flagged") for row in rows)
-        if errors or not seen:
-            print(f"FAIL unprotected flops: {seen} runs with an output effect, {errors} without verdict")
-            return 1
-        print(f"PASS unprotected flops: {seen} of {len(rows)} runs changed the output")
-        return 0
     if errors:
         print(f"FAIL {errors} runs could not be classified")
         return 1
@@ -135,6 +135,28 @@ def write_listing(path, rows):
         for row in rows:
             if row["outcome"] != "masked":
                 out.write(f"{row['outcome']}\t{row['flop']}\t{row['run']}\t{row['cycle']}\t{row['note']}\n")
+
+
+def propagation(args):
+    """Unprotected flops that must show wrong words in some run."""
+    rows = read(args.results, PROPAGATION_CLASSES)
+    if not rows:
+        print("FAIL no injection results")
+        return 1
+    print(table("unit", rows, "unit", PROPAGATION_CLASSES, ()))
+    print()
+    listed = [row for row in rows if row["outcome"] not in ("masked", "detected_counted")]
+    if listed:
+        print("runs with an output effect or no verdict:")
+        for row in listed:
+            print(f"  {row['outcome']:<17} {row['flop']:<60} {row['run']} cycle {row['cycle']}  {row['note']}")
+    errors = sum(row["outcome"] == "error" for row in rows)
+    seen = sum(row["outcome"] in ("propagated", "hang", "detected_flagged") for row in rows)
+    if errors or not seen:
+        print(f"FAIL unprotected flops: {seen} runs with an output effect, {errors} without verdict")
+        return 1
+    print(f"PASS unprotected flops: {seen} of {len(rows)} runs changed the output")
+    return 0
 
 
 def write_runs(path, rows):
