@@ -3,7 +3,8 @@
 // log shifter, three shift bits per cycle up to 62. There the placed fields are ORed with the idle
 // fill (or the whole frame is the training word), and at 63 sixteen XOR trees put the frame CRC
 // into its half word on the way to the output register. A second set of trees checks the CRC in
-// the output register and reports it with the frame's flags four cycles after the strobe.
+// the output register and reports it with the frame's flags four cycles after the strobe. Between
+// data frames we OR the upset regions into an accumulator that each data frame takes at 60.
 `include "mt_defs.vh"
 
 module mt_packer #(
@@ -30,6 +31,7 @@ module mt_packer #(
     input  wire                                    buf_trunc,
     input  wire                                    buf_record,
     input  wire                                    buf_record_cut,
+    input  wire [                `MT_REPORT_W-1:0] upset_report,
     input  wire [                  `MT_MODE_W-1:0] cfg_mode,
     input  wire [                    `MT_LW_W-1:0] cfg_latent_width,
     input  wire [                  `MT_BC_N_W-1:0] cfg_bc_n,
@@ -104,9 +106,10 @@ module mt_packer #(
   // event pulse, which leaves it one cycle for the trees and one for the compare.
   localparam CHECK_DELAY = EVENT_DELAY - 2;
 
-  // Kinds below the CRC carry a value through a shifter. The CRC only covers its half word
-  // until the remainder arrives at 63.
-  localparam PLACED_FIELDS = `MT_FIELD_CRC;
+  // Every kind but the CRC carries a value through a shifter. The CRC has no value before 63,
+  // so it takes no room among the values and only covers its half word.
+  localparam FIELDS = `MT_FIELDS;
+  localparam REPORT_W = `MT_REPORT_W;
 
   function integer field_width;
     input integer kind;
@@ -118,7 +121,9 @@ module mt_packer #(
         `MT_FIELD_FLAGS:   field_width = `MT_FLAGS_W;
         `MT_FIELD_SUM:     field_width = `MT_SCODE_W;
         `MT_FIELD_POINTER: field_width = `MT_POINTER_W;
-        default:           field_width = FIELD_PAYLOAD_W;
+        `MT_FIELD_PAYLOAD: field_width = FIELD_PAYLOAD_W;
+        `MT_FIELD_REPORT:  field_width = `MT_REPORT_W;
+        default:           field_width = 0;
       endcase
     end
   endfunction
@@ -134,7 +139,7 @@ module mt_packer #(
     end
   endfunction
 
-  localparam VALUES_W = field_offset(PLACED_FIELDS);
+  localparam VALUES_W = field_offset(FIELDS);
 
   // Training run
   wire [TRAIN_COUNT_W-1:0] train_left;
@@ -316,11 +321,35 @@ module mt_packer #(
   assign flags[`MT_FLAG_TRUNC] = buf_trunc | (record_frame & buf_record_cut);
   assign flags[`MT_FLAG_STROBE] = strobe_err_reg;
 
+  // Upset report
+  //
+  // A training frame leaves the regions in the accumulator for the next data frame. A data frame
+  // takes them even with its field disabled, so the enable changes nothing but the field's bits.
+  wire                report_take;
+  reg  [REPORT_W-1:0] report_acc_reg;
+
+  assign report_take = tok_valid[LOW_POS] & !train_frame_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_acc_reg <= {REPORT_W{1'b0}};
+    end else begin
+      report_acc_reg <= (report_take ? {REPORT_W{1'b0}} : report_acc_reg) | upset_report;
+    end
+  end
+
   // Field values, kind 0 in the low bits
   wire [VALUES_W-1:0] field_value;
 
   assign field_value = {
-    payload_value, pointer_value, sum_code_reg, flags, mode_value, tag_reg, cfg_header
+    report_acc_reg,
+    payload_value,
+    pointer_value,
+    sum_code_reg,
+    flags,
+    mode_value,
+    tag_reg,
+    cfg_header
   };
 
   // Placement and coverage of each field
@@ -329,48 +358,53 @@ module mt_packer #(
   // the active copy. The pack group is copied only at position 58 of a commit token, when the
   // previous token is at 71 or later and the self-check has read its frame, so the table never
   // changes under a frame in flight.
-  wire [PLACED_FIELDS*FRAME_W-1:0] field_placed;
-  wire [PLACED_FIELDS*FRAME_W-1:0] field_cover;
+  wire [FIELDS*FRAME_W-1:0] field_placed;
+  wire [FIELDS*FRAME_W-1:0] field_cover;
 
   genvar kind;
   generate
-    for (kind = 0; kind < PLACED_FIELDS; kind = kind + 1) begin : g_field
-      localparam VALUE_W = field_width(kind);
-      localparam OFFSET = field_offset(kind);
-      localparam [START_W-1:0] FIXED_WIDTH = VALUE_W[START_W-1:0];
-      wire               enable;
-      wire [VALUE_W-1:0] enabled_value;
-      wire [START_W-1:0] cover_width;
+    for (kind = 0; kind < FIELDS; kind = kind + 1) begin : g_field
+      if (kind == `MT_FIELD_CRC) begin : g_crc
+        assign field_placed[kind*FRAME_W+:FRAME_W] = {FRAME_W{1'b0}};
+        assign field_cover[kind*FRAME_W+:FRAME_W]  = {FRAME_W{1'b0}};
+      end else begin : g_placed
+        localparam VALUE_W = field_width(kind);
+        localparam OFFSET = field_offset(kind);
+        localparam [START_W-1:0] FIXED_WIDTH = VALUE_W[START_W-1:0];
+        wire               enable;
+        wire [VALUE_W-1:0] enabled_value;
+        wire [START_W-1:0] cover_width;
 
-      assign enable = cfg_field_enable[kind];
-      assign enabled_value = field_value[OFFSET+:VALUE_W] & {VALUE_W{enable}};
+        assign enable = cfg_field_enable[kind];
+        assign enabled_value = field_value[OFFSET+:VALUE_W] & {VALUE_W{enable}};
 
-      mt_field_place #(
-          .VALUE_W(VALUE_W),
-          .FRAME_W(FRAME_W)
-      ) u_place (
-          .clk     (clk),
-          .low_load(tok_valid[LOW_POS]),
-          .mid_load(tok_valid[MID_POS]),
-          .value   (enabled_value),
-          .start   (cfg_field_start[kind*START_W+:START_W]),
-          .placed  (field_placed[kind*FRAME_W+:FRAME_W])
-      );
+        mt_field_place #(
+            .VALUE_W(VALUE_W),
+            .FRAME_W(FRAME_W)
+        ) u_place (
+            .clk     (clk),
+            .low_load(tok_valid[LOW_POS]),
+            .mid_load(tok_valid[MID_POS]),
+            .value   (enabled_value),
+            .start   (cfg_field_start[kind*START_W+:START_W]),
+            .placed  (field_placed[kind*FRAME_W+:FRAME_W])
+        );
 
-      if (kind == `MT_FIELD_PAYLOAD) begin : g_payload_width
-        assign cover_width = cfg_payload_cap;
-      end else begin : g_fixed_width
-        assign cover_width = FIXED_WIDTH;
+        if (kind == `MT_FIELD_PAYLOAD) begin : g_payload_width
+          assign cover_width = cfg_payload_cap;
+        end else begin : g_fixed_width
+          assign cover_width = FIXED_WIDTH;
+        end
+
+        mt_field_cover #(
+            .MAX_LINKS(MAX_LINKS)
+        ) u_cover (
+            .enable (enable),
+            .start  (cfg_field_start[kind*START_W+:START_W]),
+            .width  (cover_width),
+            .covered(field_cover[kind*FRAME_W+:FRAME_W])
+        );
       end
-
-      mt_field_cover #(
-          .MAX_LINKS(MAX_LINKS)
-      ) u_cover (
-          .enable (enable),
-          .start  (cfg_field_start[kind*START_W+:START_W]),
-          .width  (cover_width),
-          .covered(field_cover[kind*FRAME_W+:FRAME_W])
-      );
     end
   endgenerate
 
@@ -408,7 +442,7 @@ module mt_packer #(
   always @(*) begin
     placed_next = {FRAME_W{1'b0}};
     cover_next  = crc_field_bits;
-    for (field = 0; field < PLACED_FIELDS; field = field + 1) begin
+    for (field = 0; field < FIELDS; field = field + 1) begin
       placed_next = placed_next | field_placed[field*FRAME_W+:FRAME_W];
       cover_next  = cover_next | field_cover[field*FRAME_W+:FRAME_W];
     end
