@@ -114,6 +114,7 @@ module mt_cfg_active (
     `MT_RST_HEADER,
     `MT_RST_IDLE_WORD,
     `MT_RST_TRAIN_WORD,
+    `MT_RST_START_REPORT,
     `MT_RST_START_CRC,
     `MT_RST_START_PAYLOAD,
     `MT_RST_START_POINTER,

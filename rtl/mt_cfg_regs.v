@@ -103,7 +103,8 @@ module mt_cfg_regs #(
   localparam PAYLOAD_CAP_BYTE = `MT_REG_PAYLOAD_CAP - `MT_REG_MODE;
   localparam AUTO_MAX_CELLS_BYTE = `MT_REG_AUTO_MAX_CELLS - `MT_REG_MODE;
   localparam CRC_FIELD_BYTE = `MT_REG_CRC_FIELD - `MT_REG_MODE;
-  localparam SETTINGS_BYTES = CRC_FIELD_BYTE + ENTRY_BYTES;
+  localparam REPORT_FIELD_BYTE = `MT_REG_REPORT_FIELD - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = REPORT_FIELD_BYTE + ENTRY_BYTES;
 
   // A field table entry holds the start in its low bits and the enable in the top bit
   localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
@@ -124,16 +125,16 @@ module mt_cfg_regs #(
   /* verilator lint_off WIDTHEXPAND */
   localparam PAGE_BITS = DATA_W << INDEX_W;
 
-  // The bytes after the seventh entry hold PAYLOAD_CAP and AUTO_MAX_CELLS, so the CRC entry has an
-  // address of its own behind them.
+  // The bytes after the seventh entry hold PAYLOAD_CAP and AUTO_MAX_CELLS, so the CRC and report
+  // entries have addresses of their own behind them.
   function integer field_entry_byte;
     input integer kind;
     begin
-      if (kind == `MT_FIELD_CRC) begin
-        field_entry_byte = CRC_FIELD_BYTE;
-      end else begin
-        field_entry_byte = FIELD_BYTE + ENTRY_BYTES * kind;
-      end
+      case (kind)
+        `MT_FIELD_CRC: field_entry_byte = CRC_FIELD_BYTE;
+        `MT_FIELD_REPORT: field_entry_byte = REPORT_FIELD_BYTE;
+        default: field_entry_byte = FIELD_BYTE + ENTRY_BYTES * kind;
+      endcase
     end
   endfunction
 
@@ -181,7 +182,8 @@ module mt_cfg_regs #(
         `MT_FIELD_SUM: start = `MT_RST_START_SUM;
         `MT_FIELD_POINTER: start = `MT_RST_START_POINTER;
         `MT_FIELD_PAYLOAD: start = `MT_RST_START_PAYLOAD;
-        default: start = `MT_RST_START_CRC;
+        `MT_FIELD_CRC: start = `MT_RST_START_CRC;
+        default: start = `MT_RST_START_REPORT;
       endcase
       field_reset = start;
       if (RST_FIELD_ENABLE[kind]) begin
