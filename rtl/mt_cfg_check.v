@@ -39,6 +39,7 @@ module mt_cfg_check #(
   localparam [END_W-1:0] WIDTH_SUM = `MT_SCODE_W;
   localparam [END_W-1:0] WIDTH_POINTER = `MT_POINTER_W;
   localparam [END_W-1:0] WIDTH_CRC = `MT_CRC_W;
+  localparam [END_W-1:0] WIDTH_REPORT = `MT_REPORT_W;
   localparam [START_W-1:0] CRC_ALIGN_MASK = `MT_CRC_ALIGN - 1;
 
   localparam [END_W-1:0] PAYLOAD_SUPER_CELL = `MT_STC_PAYLOAD_W;
@@ -74,7 +75,15 @@ module mt_cfg_check #(
 
   assign cap_wide = {{(END_W - `MT_CAP_W) {1'b0}}, payload_cap};
   assign field_width = {
-    WIDTH_CRC, cap_wide, WIDTH_POINTER, WIDTH_SUM, WIDTH_FLAGS, WIDTH_MODE, WIDTH_TAG, WIDTH_HEADER
+    WIDTH_REPORT,
+    WIDTH_CRC,
+    cap_wide,
+    WIDTH_POINTER,
+    WIDTH_SUM,
+    WIDTH_FLAGS,
+    WIDTH_MODE,
+    WIDTH_TAG,
+    WIDTH_HEADER
   };
   assign link_limit = out_links * LINK_W;
 
