@@ -1,6 +1,8 @@
 // Configuration and radiation unit: I2C target, shadow register bank, commit machine, active
 // copies for every unit, event and frame counters and upset counting. Mismatches of the
 // configuration cells are ORed over two registered stages before they reach the counter.
+// The same two stages, one bit per region, give the upset report that the packer gathers
+// between data frames, so a mismatch in cycle t shows on upset_report in cycle t + 2.
 `include "mt_defs.vh"
 
 module mt_cfg_rad #(
@@ -59,6 +61,7 @@ module mt_cfg_rad #(
     output wire [                    `MT_FIELDS-1:0] cfg_field_enable,
     output wire [                     `MT_CAP_W-1:0] cfg_payload_cap,
     output wire                                      upset,
+    output wire [                  `MT_REPORT_W-1:0] upset_report,
     output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
     output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
     output wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
@@ -71,6 +74,14 @@ module mt_cfg_rad #(
   localparam SHADOW_BLOCKS = `MT_SHADOW_BLOCKS;
   localparam ACTIVE_GROUPS = `MT_CONFIG_GROUPS;
   localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS;
+  localparam REGIONS = `MT_REPORT_W;
+  localparam LATE_REGIONS = REGIONS - 1;
+
+  // Bits of upset_control
+  localparam SOURCE_RESET = 0;
+  localparam SOURCE_TIME_BASE = 1;
+  localparam SOURCE_ALIGNER = 2;
+  localparam SOURCE_OUTPUT = 3;
 
   // I2C target
   wire [`MT_REGISTER_ADDR_W-1:0] reg_addr;
@@ -340,9 +351,12 @@ module mt_cfg_rad #(
   wire counters_upset;
   wire frame_counters_upset;
 
+  wire region_upset_mismatch;
+  wire report_upset_mismatch;
+
   assign upset = i2c_upset | regs_upset | capture_upset | check_upset | commit_upset |
       counters_upset | frame_counters_upset | config_block_mismatch | config_upset_mismatch |
-      control_upset_mismatch;
+      control_upset_mismatch | region_upset_mismatch | report_upset_mismatch;
 
   mt_tmr_reg #(
       .WIDTH(1)
@@ -353,6 +367,40 @@ module mt_cfg_rad #(
       .d       (upset | (|upset_control)),
       .q       (control_upset_reg),
       .mismatch(control_upset_mismatch)
+  );
+
+  // Upset report
+  // Region 0 reuses the configuration stage 1, the other regions get their own stage 1.
+
+  wire [LATE_REGIONS-1:0] region_next;
+  wire [LATE_REGIONS-1:0] region_upset_reg;
+
+  assign region_next = {
+    upset_control[SOURCE_OUTPUT] | upset,
+    upset_control[SOURCE_ALIGNER],
+    upset_control[SOURCE_RESET] | upset_control[SOURCE_TIME_BASE]
+  };
+
+  mt_tmr_reg #(
+      .WIDTH(LATE_REGIONS)
+  ) u_region_upset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       (region_next),
+      .q       (region_upset_reg),
+      .mismatch(region_upset_mismatch)
+  );
+
+  mt_tmr_reg #(
+      .WIDTH(REGIONS)
+  ) u_report_upset (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (1'b1),
+      .d       ({region_upset_reg, |config_block_reg}),
+      .q       (upset_report),
+      .mismatch(report_upset_mismatch)
   );
 
   // Counters, in COUNTER_CLEAR bit order
