@@ -91,6 +91,7 @@ module mt_conc #(
   wire                                      buf_trunc;
   wire                                      buffer_upset;
   wire                                      output_upset;
+  wire [                  `MT_REPORT_W-1:0] upset_report;
 
   // Active configuration
   wire [                  `MT_IN_LINKS-1:0] cfg_link_enable;
@@ -318,6 +319,7 @@ module mt_conc #(
       .cfg_field_start (cfg_field_start),
       .cfg_field_enable(cfg_field_enable),
       .cfg_payload_cap (cfg_payload_cap),
+      .upset_report    (upset_report),
       .m_link_data     (m_link_data),
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
@@ -385,6 +387,7 @@ module mt_conc #(
       .cfg_field_enable      (cfg_field_enable),
       .cfg_payload_cap       (cfg_payload_cap),
       .upset                 (),
+      .upset_report          (upset_report),
       .cfg_buf_mode          (cfg_buf_mode),
       .cfg_buf_payload_cap   (cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
