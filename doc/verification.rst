@@ -41,6 +41,9 @@ Record                                           Meaning
 ``i2c_read C ADDR``                              one data byte read: SCL falls at the
                                                  end of the acknowledge before it in
                                                  cycle C
+``upset C R``                                    a cell of region R (0 to 3) has a
+                                                 mismatch in cycle C: one copy flipped
+                                                 and seen by the edge that ends C
 ``end C``                                        last cycle of the run
 ================================================ ===================================
 
