@@ -7,7 +7,7 @@ import numpy as np
 from . import constants as k
 from .datapath import conv_matrix
 
-RESET_FIELD_STARTS = (0, 8, 20, 23, 27, 0, 35, 0)
+RESET_FIELD_STARTS = (0, 8, 20, 23, 27, 0, 35, 0, 0)
 
 # Weights of each topology on the same 54 and 128 bytes
 FILTERS_A = 8
@@ -16,14 +16,16 @@ CONV_WEIGHTS_A = 216
 DENSE_WEIGHTS_A = 512
 CONV_WEIGHTS_B = 108
 DENSE_WEIGHTS_B = 256
-RESET_FIELD_ENABLES = (1, 1, 1, 1, 1, 0, 1, 0)
+RESET_FIELD_ENABLES = (1, 1, 1, 1, 1, 0, 1, 0, 0)
 
 
 def field_address(kind):
     """Address of the low byte of a field kind's table entry."""
-    # The CRC entry cannot follow the payload's at 0x012E, which holds PAYLOAD_CAP.
+    # The CRC and report entries cannot follow the payload's at 0x012E, which holds PAYLOAD_CAP.
     if kind == k.FIELD_CRC:
         return k.REG_CRC_FIELD
+    if kind == k.FIELD_REPORT:
+        return k.REG_REPORT_FIELD
     return k.REG_FIELD_BASE + 2 * kind
 
 

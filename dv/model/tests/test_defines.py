@@ -103,7 +103,7 @@ def test_reset_values(rtl):
     assert (RESET_CONFIG.gains == rtl["MT_RST_GAIN"]).all()
     assert (RESET_CONFIG.thresholds == rtl["MT_RST_THRESH"]).all()
     assert (RESET_CONFIG.dense_scales == rtl["MT_RST_DENSE_SCALE"]).all()
-    starts = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC"]
+    starts = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC", "REPORT"]
     assert [rtl[f"MT_RST_START_{name}"] for name in starts] == list(RESET_FIELD_STARTS)
     enables = rtl["MT_RST_FIELD_ENABLE"]
     assert [enables >> kind & 1 for kind in range(rtl["MT_FIELDS"])] == list(RESET_FIELD_ENABLES)
@@ -111,7 +111,7 @@ def test_reset_values(rtl):
 
 def test_packing_table_and_crc(rtl):
     assert rtl["MT_FIELDS"] == k.FIELD_COUNT == len(k.FIELD_WIDTHS)
-    names = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC"]
+    names = ["HEADER", "TAG", "MODE", "FLAGS", "SUM", "POINTER", "PAYLOAD", "CRC", "REPORT"]
     assert [rtl[f"MT_FIELD_{name}"] for name in names] == list(range(k.FIELD_COUNT))
     assert rtl["MT_CRC_W"] == k.CRC_WIDTH == k.FIELD_WIDTHS[k.FIELD_CRC]
     assert rtl["MT_CRC_POLY"] == k.CRC_POLY
@@ -134,3 +134,12 @@ def test_frame_counters(rtl):
         assert bit == index, name
         assert rtl[f"MT_REG_{name}_LO"] == k.FRAME_COUNTER_BASE + 2 * index
         assert rtl[f"MT_REG_{name}_HI"] == k.FRAME_COUNTER_BASE + 2 * index + 1
+
+
+def test_upset_report(rtl):
+    assert rtl["MT_REPORT_W"] == k.REPORT_WIDTH == k.FIELD_WIDTHS[k.FIELD_REPORT] == k.REPORT_REGIONS
+    regions = ["CONFIG", "TIME", "ALIGN", "CONTROL"]
+    assert [rtl[f"MT_REPORT_{name}"] for name in regions] == [getattr(k, f"REPORT_{name}") for name in regions]
+    assert rtl["MT_REPORT_DELAY"] == k.REPORT_DELAY
+    assert rtl["MT_TP_PAYLOAD"] == k.REPORT_TAKE
+    assert rtl["MT_RESET_SETTLE"] == k.RESET_SETTLE
