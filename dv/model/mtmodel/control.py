@@ -17,6 +17,8 @@ READ_MARGIN = 2
 JUMP_CYCLES = 3
 # Cycle of a token at which the packer takes its flags
 PACK_FLAGS_CYCLE = 58
+# Cycles after an upset within which its counter may count
+UPSET_SLACK = 6
 
 
 @dataclass(eq=False)
@@ -46,6 +48,8 @@ class Segment:
     tokens: list = field(default_factory=list)
     history: list = field(default_factory=lambda: [ZERO_WORDS, ZERO_WORDS])
     valid: list = field(default_factory=lambda: [False, False])
+    # (cycle, region bits) of every cycle with a mismatch, in cycle order
+    upsets: list = field(default_factory=list)
 
 
 @dataclass(eq=False)
@@ -144,8 +148,8 @@ class Control:
 
     # Time base
 
-    def _count(self, index, cycle):
-        last = cycle + STATUS_SLACK
+    def _count(self, index, cycle, slack=STATUS_SLACK):
+        last = cycle + slack
         if self.segment.end is not None:
             last = min(last, self.segment.end - 1)
         self.counters[index].event(cycle, last)
@@ -348,15 +352,38 @@ class Control:
                 self._apply(cycle, record)
             self.pending = []
 
+    # Upsets
+
+    def _upsets(self, cycle, records):
+        if cycle - self.segment.start < k.RESET_SETTLE:
+            raise ModelError(
+                records[0],
+                f"upset in the first {k.RESET_SETTLE} cycles after reset, where the specification "
+                "ignores the reset synchronizer's mismatch; keep upsets out of them",
+            )
+        regions = 0
+        for record in records:
+            regions |= 1 << record.values[0]
+        self.segment.upsets.append((cycle, regions))
+        # One count per cycle and counter, however many cells disagree
+        if regions & 1 << k.REPORT_CONFIG:
+            self._count(k.COUNTER_UPSET_CONFIG, cycle, UPSET_SLACK)
+        if regions & ~(1 << k.REPORT_CONFIG):
+            self._count(k.COUNTER_UPSET_CONTROL, cycle, UPSET_SLACK)
+
     # Main loop
 
     def run(self):
         strobes = self.stimulus.strobes
         writes = self.stimulus.writes
+        upsets = self.stimulus.upsets
         active = self.active
         was_active = False
         for cycle in range(self.end + 1):
             state = active[cycle]
+            if not state and cycle in upsets:
+                where = "before the first reset" if state is None else "while the core is in reset"
+                raise ModelError(upsets[cycle][0], f"upset {where}; keep upsets out of reset")
             if state is None:
                 if cycle in strobes:
                     self.notes.append(f"strobe at cycle {cycle} before the first reset ignored")
@@ -374,6 +401,8 @@ class Control:
                 self._leave_reset(cycle)
                 was_active = True
             self._cycle(cycle, strobes.get(cycle), writes.get(cycle))
+            if cycle in upsets:
+                self._upsets(cycle, upsets[cycle])
         if self.segment is not None:
             self.segment.end = self.end + 1
         return self

@@ -1,5 +1,7 @@
 """Top level: stimulus records in, expected frames and reads out."""
 
+import bisect
+
 import numpy as np
 
 from . import constants as k
@@ -61,7 +63,9 @@ def _segment_frames(control, segment):
     depth = control.stimulus.parameters["BUF_DEPTH"]
     buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth)
     occupancy = _occupancy(tokens, energies)
+    reports, windows = upset_reports(tokens, training, segment.upsets, segment.start)
     frames = []
+    reported = 0
     stretches = {}
     choices = {}
     for n, token in enumerate(tokens):
@@ -97,17 +101,57 @@ def _segment_frames(control, segment):
             truncation=buffered[n].truncation,
             pointer=pointer,
             mode_code=mode_code,
+            report=reports[n],
         )
+        if windows[n] is not None and windows[n][2]:
+            control.notes.append(report_note(token, reports[n], windows[n]))
+            reported += windows[n][2]
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
         if not training[n]:
             flags = frame_flags(token, alignment.link_error[n], zero[n], buffered[n].truncation)
             _count_frame(control, segment, token.frame_cycle, flags)
+    if reported < len(segment.upsets):
+        first = segment.upsets[reported][0]
+        control.notes.append(f"upsets from cycle {first} on are reported in no frame of the run")
     for stretch in stretches.values():
         control.notes.append(stream_note(stretch))
     for stretch in choices.values():
         control.notes.append(choice_note(stretch))
     return frames
+
+
+def upset_reports(tokens, training, upsets, start):
+    """Per token, the report bits of its frame and (first cycle, last cycle, upsets) of its window.
+
+    upsets are (cycle, region bits) in cycle order, all from start on. A data frame
+    takes its report at token position 60, and a mismatch reaches the report three
+    cycles later, so a frame leaving in S holds the mismatches up to S - 7. Training
+    frames take nothing, and their cycles go to the next data frame.
+    """
+    cycles = [cycle for cycle, _ in upsets]
+    reports = [0] * len(tokens)
+    windows = [None] * len(tokens)
+    taken = 0
+    first = start
+    for n, token in enumerate(tokens):
+        if training[n]:
+            continue
+        last = token.cycle + k.REPORT_TAKE - k.REPORT_DELAY
+        end = bisect.bisect_right(cycles, last)
+        for _, regions in upsets[taken:end]:
+            reports[n] |= regions
+        windows[n] = (first, last, end - taken)
+        taken = end
+        first = last + 1
+    return reports, windows
+
+
+def report_note(token, report, window):
+    first, last, count = window
+    enabled = token.config.fields[k.FIELD_REPORT][1]
+    return (f"upset report {report:04b} in the frame at {token.frame_cycle}, from {count} upset cycles "
+            f"in {first} to {last}" + ("" if enabled else ", field disabled"))
 
 
 def _count_frame(control, segment, frame_cycle, flags):

@@ -80,7 +80,7 @@ def frame_flags(token, link_error, zero_sum, truncation):
 
 
 def pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, training,
-               truncation=False, pointer=k.POINTER_NONE, mode_code=None):
+               truncation=False, pointer=k.POINTER_NONE, mode_code=None, report=0):
     """mode_code is the frame's mode field, MODE unless given."""
     config = token.config
     fields = {
@@ -91,5 +91,6 @@ def pack_frame(token, max_links, link_error, zero_sum, sum_code, payload, traini
         k.FIELD_SUM: sum_code,
         k.FIELD_POINTER: pointer,
         k.FIELD_PAYLOAD: payload,
+        k.FIELD_REPORT: report,
     }
     return frame_words(config, max_links, fields, training)

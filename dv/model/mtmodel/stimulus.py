@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS
+from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS
 
 
 class ModelError(Exception):
@@ -32,6 +32,7 @@ class Stimulus:
     strobes: dict = field(default_factory=dict)
     writes: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
+    upsets: dict = field(default_factory=dict)
     end: Record = None
 
     @property
@@ -131,6 +132,14 @@ def parse(lines):
                 raise ModelError(record, "ADDR out of range")
             record.values = (address, words[2])
             stimulus.reads.append(record)
+        elif record.kind == "upset":
+            _arity(record, words, 3)
+            record.cycle = _decimal(record, words[1], "cycle")
+            region = _decimal(record, words[2], "R")
+            if region >= REPORT_REGIONS:
+                raise ModelError(record, f"region {region} is outside 0 to {REPORT_REGIONS - 1}")
+            record.values = (region,)
+            stimulus.upsets.setdefault(record.cycle, []).append(record)
         elif record.kind == "end":
             _arity(record, words, 2)
             record.cycle = _decimal(record, words[1], "cycle")
