@@ -279,6 +279,15 @@ def test_counter_read_next_to_an_upset_is_refused(taken):
         bench.run(300)
 
 
+def test_clear_next_to_an_upset_is_refused():
+    bench = Bench()
+    bench.line("upset 500 3")
+    bench.write(506, 0x0018, 1 << 5)
+    bench.read(600, CONTROL_COUNT)
+    with pytest.raises(ModelError, match="UPSET_CONTROL_COUNT"):
+        bench.run(700)
+
+
 def test_counter_read_after_the_upset():
     bench = Bench()
     bench.line("upset 200 2")
