@@ -40,6 +40,7 @@
       next.field_enable[`MT_FIELD_FLAGS] = 1'b1;
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       next.field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
+      next.field_enable[`MT_FIELD_REPORT] = keep[`MT_FIELD_REPORT] || rng.chance(50);
       need = record_width(limit);
       if (need < `MT_LATENTS * width_min) need = `MT_LATENTS * width_min;
 

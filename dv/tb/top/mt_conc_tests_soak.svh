@@ -97,7 +97,7 @@
       int first [9] = '{`MT_REG_MODE, `MT_REG_FIELD_BASE, `MT_REG_GAIN_BASE, `MT_REG_THRESH_BASE,
                         `MT_REG_CONV_WEIGHT_BASE, `MT_REG_CONV_SHIFT_BASE, `MT_REG_DENSE_WEIGHT_BASE,
                         `MT_REG_DENSE_SCALE_BASE, `MT_REG_DENSE_SHIFT_BASE};
-      int last  [9] = '{`MT_REG_TRAIN_WORD + 3, `MT_REG_CRC_FIELD + 1, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1,
+      int last  [9] = '{`MT_REG_TRAIN_WORD + 3, `MT_REG_REPORT_FIELD + 1, `MT_REG_GAIN_BASE + 2 * `MT_CELLS - 1,
                         `MT_REG_THRESH_BASE + 2 * `MT_CELLS - 1, `MT_REG_CONV_WEIGHT_BASE + `MT_CONV_WEIGHTS / 4 - 1,
                         `MT_REG_CONV_SHIFT_BASE + `MT_FILTERS - 1, `MT_REG_DENSE_WEIGHT_BASE + `MT_DENSE_WEIGHTS / 4 - 1,
                         `MT_REG_DENSE_SCALE_BASE + `MT_LATENTS - 1, `MT_REG_DENSE_SHIFT_BASE + `MT_LATENTS - 1};
@@ -228,7 +228,7 @@
       int kinds [$];
       int a;
       int b;
-      case (rng.range(0, 10))
+      case (rng.range(0, 11))
         0: bad.latent_width = rng.chance(50) ? rng.range(0, `MT_LW_MIN - 1) : rng.range(`MT_LW_MAX + 1, 15);
         1: bad.bc_n = rng.chance(50) ? 0 : rng.range(`MT_BC_N_MAX + 1, 31);
         2: bad.out_links = (rng.chance(50) || MAX_LINKS == 15) ? 0 : rng.range(MAX_LINKS + 1, 15);
@@ -254,6 +254,10 @@
         9: begin
           bad.field_enable[`MT_FIELD_CRC] = 1'b1;
           bad.field_start[`MT_FIELD_CRC] = CRC_ALIGN * rng.range(0, 2 * bad.out_links - 1) + rng.range(1, CRC_ALIGN - 1);
+        end
+        10: begin
+          bad.field_enable[`MT_FIELD_REPORT] = 1'b1;
+          bad.field_start[`MT_FIELD_REPORT] = 32 * bad.out_links - REPORT_BITS + rng.range(1, REPORT_BITS - 1);
         end
         default: begin
           case (bad.mode)
@@ -399,6 +403,7 @@
     task soak_applied(mt_tb_config next, longint target_period);
       if (is_automatic(next.mode)) soak_count($sformatf("commits applied in mode %0d", next.mode));
       if (next.field_enable[`MT_FIELD_CRC]) soak_count("commits applied with the frame CRC");
+      if (next.field_enable[`MT_FIELD_REPORT]) soak_count("commits applied with the upset report");
       if (next.tag_offset != 0 && soak_active_tag == 0) soak_tag_wrong_since = cycle;
       soak_active_tag = next.tag_offset;
       activate(u_source.phase0_of(target_period) + L, next);

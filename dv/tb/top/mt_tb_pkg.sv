@@ -318,7 +318,9 @@ package mt_tb_pkg;
       // The table check requires the mode field in both encoder modes
       field_enable[`MT_FIELD_MODE] = 1'b1;
       field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
+      field_enable[`MT_FIELD_REPORT] = keep[`MT_FIELD_REPORT] || rng.chance(50);
 
+      // narrower latents first, then the CRC and report fields unless kept
       lw = rng.range(`MT_LW_MIN, `MT_LW_MAX);
       forever begin
         payload_cap = `MT_LATENTS * lw + (rng.chance(50) ? 0 : rng.range(1, 24));
@@ -326,9 +328,14 @@ package mt_tb_pkg;
         for (int k = 0; k < `MT_FIELDS; k++) if (field_enable[k]) total += field_width(k);
         if (total <= 32 * max_links) break;
         if (lw == `MT_LW_MIN) begin
-          if (keep[`MT_FIELD_CRC] || !field_enable[`MT_FIELD_CRC]) break;
-          field_enable[`MT_FIELD_CRC] = 1'b0;
-          total -= CRC_BITS;
+          if (!keep[`MT_FIELD_CRC] && field_enable[`MT_FIELD_CRC]) begin
+            field_enable[`MT_FIELD_CRC] = 1'b0;
+            total -= CRC_BITS;
+          end
+          if (total > 32 * max_links && !keep[`MT_FIELD_REPORT] && field_enable[`MT_FIELD_REPORT]) begin
+            field_enable[`MT_FIELD_REPORT] = 1'b0;
+            total -= REPORT_BITS;
+          end
           break;
         end
         lw--;
@@ -465,6 +472,7 @@ package mt_tb_pkg;
         field_enable[k] = keep[k] || rng.chance((k == `MT_FIELD_POINTER) ? 30 : 85);
       field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
+      field_enable[`MT_FIELD_REPORT] = keep[`MT_FIELD_REPORT] || rng.chance(50);
       if (new_mode == `MT_MODE_THRESHOLD) field_enable[`MT_FIELD_POINTER] = 1'b1;
       if (sends_latents(new_mode)) field_enable[`MT_FIELD_MODE] = 1'b1;
       if (is_automatic(new_mode)) field_enable[`MT_FIELD_FLAGS] = 1'b1;
