@@ -654,6 +654,170 @@
       check_planned();
     endtask
 
+    // Upset report in the table check
+    //
+    // A table with every field kind on, then the report entry moved over each
+    // other field, across the end of the enabled links and wholly past them,
+    // each refused at its commit, and a disabled entry over a field, which is
+    // accepted. Then two valid tables: the report in the last four bits of the
+    // last link with the CRC in the low half of that link, and the report
+    // right below a CRC that fills the last half word.
+    function void full_table(mt_tb_config next);
+      int fixed;
+      int most;
+      int links;
+      next.mode = `MT_MODE_ENCODER;
+      foreach (next.field_enable[k]) next.field_enable[k] = 1'b1;
+      fixed = 0;
+      for (int k = 0; k < `MT_FIELDS; k++) if (k != `MT_FIELD_PAYLOAD) fixed += next.field_width(k);
+      most = (32 * MAX_LINKS - fixed) / `MT_LATENTS;
+      next.latent_width = rng.range(`MT_LW_MIN, (most < `MT_LW_MAX) ? most : `MT_LW_MAX);
+      next.payload_cap = `MT_LATENTS * next.latent_width;
+      links = (fixed + next.payload_cap + 31) / 32;
+      for (int tries = 0; !spread_fields(next, rng.range(links, (links < MAX_LINKS) ? links + 1 : links)); tries++)
+        if (tries == 200) $fatal(1, "report_table_check: no table with every field fits %0d links", MAX_LINKS);
+    endfunction
+
+    // The other fields below the last link, and the CRC and report in it
+    function void report_edge_table(mt_tb_config next, bit below_crc);
+      int order [$];
+      int optional [$];
+      int total;
+      int least;
+      int pick;
+      next.field_enable[`MT_FIELD_CRC] = 1'b1;
+      next.field_enable[`MT_FIELD_REPORT] = 1'b1;
+      for (int k = 0; k < `MT_FIELD_PAYLOAD; k++)
+        if (next.field_enable[k] && k != `MT_FIELD_MODE) optional.push_back(k);
+      forever begin
+        total = 0;
+        for (int k = 0; k < `MT_FIELD_CRC; k++) if (next.field_enable[k]) total += next.field_width(k);
+        least = (total + 31) / 32 + 1;
+        if (least <= MAX_LINKS) break;
+        if (optional.size() > 0) begin
+          pick = rng.range(0, optional.size() - 1);
+          next.field_enable[optional[pick]] = 1'b0;
+          optional.delete(pick);
+        end else begin
+          next.latent_width = `MT_LW_MIN;
+          next.payload_cap = `MT_LATENTS * `MT_LW_MIN;
+        end
+      end
+      for (int k = 0; k < `MT_FIELD_CRC; k++) begin
+        if (next.field_enable[k]) order.insert(rng.range(0, order.size()), k);
+        else next.field_start[k] = rng.range(0, 511);
+      end
+      next.out_links = rng.range(least, MAX_LINKS);
+      if (!next.lay_out(rng, order, next.out_links - 1, 50, -1, 1'b0, 1'b0))
+        $fatal(1, "report_table_check: %0d bits of fields do not fit %0d links", total, next.out_links - 1);
+      if (below_crc) begin
+        next.field_start[`MT_FIELD_CRC] = 32 * next.out_links - CRC_ALIGN;
+        next.field_start[`MT_FIELD_REPORT] = 32 * next.out_links - CRC_ALIGN - REPORT_BITS;
+      end else begin
+        next.field_start[`MT_FIELD_CRC] = 32 * (next.out_links - 1);
+        next.field_start[`MT_FIELD_REPORT] = 32 * next.out_links - REPORT_BITS;
+      end
+      if (next.check_status(MAX_LINKS) != 8'h00)
+        $fatal(1, "report_table_check: edge table fails the table check (%02h)", next.check_status(MAX_LINKS));
+    endfunction
+
+    task report_refuse(mt_tb_config good, mt_tb_config bad, string what);
+      bit [7:0] check;
+      check = bad.check_status(MAX_LINKS);
+      $display("report_table_check: %s, CHECK_STATUS %02h", what, check);
+      write_block(bad, `MT_REG_REPORT_FIELD, `MT_REG_REPORT_FIELD + 1);
+      shadow.copy_from(bad);
+      read_expect(`MT_REG_CHECK_STATUS, check, what);
+      commit_and_wait(1'b0, 250);
+      read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_REJECTED_CHECK, what);
+      write_block(good, `MT_REG_REPORT_FIELD, `MT_REG_REPORT_FIELD + 1);
+      shadow.copy_from(good);
+    endtask
+
+    // Frames checked by the CRC monitor with the field at start, counted
+    // over `periods` periods of traffic after a commit of next
+    task report_edge_run(mt_tb_config next, int periods, string what);
+      int start;
+      int earlier;
+      start = next.field_start[`MT_FIELD_CRC];
+      wait_cycle(cycle + CRC_LAG + 2 * SLOT);
+      earlier = crc_frames_at.exists(start) ? crc_frames_at[start] : 0;
+      $display("report_table_check: %s over %0d links, report at bit %0d, CRC at bit %0d", what, next.out_links,
+               next.field_start[`MT_FIELD_REPORT], start);
+      commit_table(next, 300);
+      expect_committed(what);
+      wait_periods(periods);
+      wait_cycle(cycle + CRC_LAG + 2 * SLOT);
+      if (WITH_DUT != 0 && (crc_frames_at.exists(start) ? crc_frames_at[start] : 0) - earlier < periods - 10)
+        tb_log.error($sformatf("report_table_check: %s, %0d frames checked with the CRC at bit %0d, fewer than %0d",
+                               what, (crc_frames_at.exists(start) ? crc_frames_at[start] : 0) - earlier, start,
+                               periods - 10));
+    endtask
+
+    task test_report_table_check();
+      mt_tb_config good;
+      mt_tb_config bad;
+      mt_tb_config next;
+      int          start;
+      bit [7:0]    check;
+      bring_up(FIELD_TAG);
+      good = new();
+      good.copy_from(shadow);
+      full_table(good);
+      commit_table(good, 300);
+      expect_committed("every field kind enabled");
+      wait_periods(20);
+      bad = new();
+
+      // over each other kind, inside the enabled links
+      for (int k = 0; k < `MT_FIELDS; k++) begin
+        if (k == `MT_FIELD_REPORT) continue;
+        bad.copy_from(good);
+        do start = good.field_start[k] + rng.range(1 - REPORT_BITS, good.field_width(k) - 1);
+        while (start < 0 || start + REPORT_BITS > 32 * good.out_links);
+        bad.field_start[`MT_FIELD_REPORT] = start;
+        if (bad.check_status(MAX_LINKS) != 8'h01 << `MT_CHECK_OVERLAP)
+          $fatal(1, "report_table_check: report at bit %0d over field %0d gives %02h", start, k,
+                 bad.check_status(MAX_LINKS));
+        report_refuse(good, bad, $sformatf("report at bit %0d over field %0d", start, k));
+      end
+
+      // across the end of the last enabled link, then past it
+      bad.copy_from(good);
+      start = 32 * good.out_links - rng.range(1, REPORT_BITS - 1);
+      bad.field_start[`MT_FIELD_REPORT] = start;
+      check = bad.check_status(MAX_LINKS);
+      if (!check[`MT_CHECK_OUTSIDE])
+        $fatal(1, "report_table_check: report at bit %0d of %0d links is not outside", start, good.out_links);
+      report_refuse(good, bad, $sformatf("report at bit %0d across the end of %0d links", start, good.out_links));
+      bad.copy_from(good);
+      start = rng.range(32 * good.out_links, (1 << `MT_START_W) - 1);
+      bad.field_start[`MT_FIELD_REPORT] = start;
+      if (bad.check_status(MAX_LINKS) != 8'h01 << `MT_CHECK_OUTSIDE)
+        $fatal(1, "report_table_check: report at bit %0d past %0d links gives %02h", start, good.out_links,
+               bad.check_status(MAX_LINKS));
+      report_refuse(good, bad, $sformatf("report at bit %0d past %0d links", start, good.out_links));
+
+      // a disabled entry over the payload is no overlap
+      bad.copy_from(good);
+      bad.field_enable[`MT_FIELD_REPORT] = 1'b0;
+      bad.field_start[`MT_FIELD_REPORT] = good.field_start[`MT_FIELD_PAYLOAD] + rng.range(0, good.payload_cap - 1);
+      write_block(bad, `MT_REG_REPORT_FIELD, `MT_REG_REPORT_FIELD + 1);
+      shadow.copy_from(bad);
+      read_expect(`MT_REG_CHECK_STATUS, 8'h00, "disabled report over the payload");
+      write_block(good, `MT_REG_REPORT_FIELD, `MT_REG_REPORT_FIELD + 1);
+      shadow.copy_from(good);
+
+      // the two edge tables, with traffic
+      next = new();
+      next.copy_from(good);
+      report_edge_table(next, 1'b0);
+      report_edge_run(next, 100, "report in the last four bits");
+      next.copy_from(good);
+      report_edge_table(next, 1'b1);
+      report_edge_run(next, 100, "report below the CRC");
+    endtask
+
     task run_rules_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -669,6 +833,7 @@
         "threshold_reset":    test_threshold_reset();
         "commit_passed_over": test_commit_passed_over();
         "threshold_relock":   test_threshold_relock();
+        "report_table_check": test_report_table_check();
         default:              found = 1'b0;
       endcase
     endtask
