@@ -244,12 +244,12 @@
     // Reads and writes that run across the ends of the register groups and
     // of the map, and writes to every read-only register and to absent ones
     task test_i2c_map_edges();
-      int       first [19] = '{16'h0002, 16'h000E, 16'h0012, 16'h001D, 16'h0022, 16'h0025, 16'h002E, 16'h00FF,
-                               16'h0112, 16'h012C, 16'h012F, 16'h01FF, 16'h025E, 16'h035E, 16'h0434, 16'h0446,
-                               16'h057E, 16'h059E, 16'hFFFD};
+      int       first [20] = '{16'h0002, 16'h000E, 16'h0012, 16'h001D, 16'h0022, 16'h0025, 16'h002E, 16'h00FF,
+                               16'h0112, 16'h012C, 16'h012F, 16'h0133, 16'h01FF, 16'h025E, 16'h035E, 16'h0434,
+                               16'h0446, 16'h057E, 16'h059E, 16'hFFFD};
       int       holes [14][2] = '{'{16'h0005, 16'h000F}, '{16'h0015, 16'h0017}, '{16'h001F, 16'h001F},
                                   '{16'h0024, 16'h0026}, '{16'h0032, 16'h00FF}, '{16'h010B, 16'h010B},
-                                  '{16'h0114, 16'h011F}, '{16'h0131, 16'h0131}, '{16'h0134, 16'h01FF},
+                                  '{16'h0114, 16'h011F}, '{16'h0131, 16'h0131}, '{16'h0136, 16'h01FF},
                                   '{16'h0260, 16'h02FF}, '{16'h0360, 16'h03FF}, '{16'h0436, 16'h043F},
                                   '{16'h0448, 16'h04FF}, '{16'h05A0, 16'hFFFF}};
       bit [7:0] data [$];
@@ -297,7 +297,7 @@
       write_bytes(address, data);
       read_regs(address, data.size() + 1);
       data.delete();
-      for (int i = `MT_REG_AUTO_MAX_CELLS; i <= `MT_REG_CRC_FIELD + 2; i++) data.push_back(8'(rng.next()));
+      for (int i = `MT_REG_AUTO_MAX_CELLS; i <= `MT_REG_REPORT_FIELD + 2; i++) data.push_back(8'(rng.next()));
       write_bytes(`MT_REG_AUTO_MAX_CELLS, data);
       read_regs(`MT_REG_AUTO_MAX_CELLS, data.size() + 1);
       data.delete();
@@ -857,6 +857,63 @@
       report_target_watch();
     endtask
 
+    // REVISION and the upset report entry: reset values, writes with junk in
+    // the unused bits, a run from the CRC entry into the hole after the
+    // report entry, and the reset values again after a reset in mid-run
+    task report_entry_expect(int start, bit enable, string what);
+      read_expect(`MT_REG_REPORT_FIELD, 8'(start), what);
+      read_expect(`MT_REG_REPORT_FIELD + 1, {enable, 6'd0, 1'(start >> 8)}, what);
+    endtask
+
+    task test_i2c_report_field();
+      bit [7:0] data [$];
+      bit [7:0] low;
+      bit [7:0] high;
+      longint   release_at;
+      power_up();
+      read_expect(`MT_REG_REVISION, `MT_REVISION_VALUE, "REVISION after reset");
+      report_entry_expect(`MT_RST_START_REPORT, 1'(`MT_RST_FIELD_ENABLE >> `MT_FIELD_REPORT), "report entry after reset");
+      read_regs(`MT_REG_CRC_FIELD, 5);
+
+      // single bytes, then the high byte with every unused bit set and with none
+      repeat (6) begin
+        low = 8'(rng.next());
+        high = 8'(rng.next());
+        write_reg(`MT_REG_REPORT_FIELD, low);
+        write_reg(`MT_REG_REPORT_FIELD + 1, high);
+        report_entry_expect({high[0], low}, high[7], $sformatf("report entry written %02h %02h", low, high));
+      end
+      write_reg(`MT_REG_REPORT_FIELD + 1, 8'hFF);
+      read_expect(`MT_REG_REPORT_FIELD + 1, 8'h81, "report high byte written FF");
+      write_reg(`MT_REG_REPORT_FIELD + 1, 8'h7E);
+      read_expect(`MT_REG_REPORT_FIELD + 1, 8'h00, "report high byte written 7E");
+
+      // one run over both entries into the hole at 0x0136
+      data.delete();
+      for (int i = 0; i < 5; i++) data.push_back(8'(rng.next()));
+      write_bytes(`MT_REG_CRC_FIELD, data);
+      read_expect(`MT_REG_CRC_FIELD, data[0], "CRC low byte in a run");
+      read_expect(`MT_REG_CRC_FIELD + 1, data[1] & 8'h81, "CRC high byte in a run");
+      report_entry_expect({data[3][0], data[2]}, data[3][7], "report entry in a run");
+      read_expect(`MT_REG_REPORT_FIELD + 2, 8'h00, "hole after the report entry");
+      read_regs(`MT_REG_CRC_FIELD, 6);
+
+      write_reg(`MT_REG_REVISION, 8'(rng.next()));
+      read_expect(`MT_REG_REVISION, `MT_REVISION_VALUE, "REVISION after a write");
+
+      // a reset in mid-run clears the entry
+      write_reg(`MT_REG_REPORT_FIELD, 8'(rng.range(1, 255)));
+      write_reg(`MT_REG_REPORT_FIELD + 1, 8'h81);
+      release_at = u_source.phase0_of(u_source.period_next() + 8) - rng.range(0, 12);
+      reset_block(release_at - rng.range(3, 60), release_at);
+      u_source.fcmd_plan[u_source.period_next() + 4] = `MT_FCMD_CROSSING_RESET;
+      wait_periods(8);
+      read_expect(`MT_REG_REVISION, `MT_REVISION_VALUE, "REVISION after a reset in mid-run");
+      report_entry_expect(`MT_RST_START_REPORT, 1'(`MT_RST_FIELD_ENABLE >> `MT_FIELD_REPORT),
+                          "report entry after a reset in mid-run");
+      read_regs(`MT_REG_CRC_FIELD, 5);
+    endtask
+
     function void report_target_watch();
       if (WITH_DUT == 0) return;
       $display("target timing: %0d changes of i2c_sda_oe watched", sda_oe_changes);
@@ -874,6 +931,7 @@
         "i2c_cut_seven":    test_i2c_cut_seven();
         "i2c_reset_low":    test_i2c_reset_low();
         "i2c_reset_start":  test_i2c_reset_start();
+        "i2c_report_field": test_i2c_report_field();
         default:            known = 1'b0;
       endcase
     endtask
