@@ -613,6 +613,38 @@
       crc_require("crc_long: data frames checked", crc_frames - checked_before, 20000);
     endtask
 
+    // A short walk for the netlist runs: the frame CRC and the upset report
+    // on from the first commit after reset, then every mode the build
+    // carries once. No weights are written after bring-up, so a mode of the
+    // other topology reads the weights as they are. With no upset, every data
+    // frame from the first commit on carries a report of 0 under its CRC.
+    task test_report_modes();
+      mt_tb_config         next;
+      int                  modes [$];
+      int                  order [$];
+      bit [`MT_FIELDS-1:0] keep;
+      keep = FIELD_MODE | FIELD_CRC | FIELD_REPORT;
+      crc_modes_at(MAX_LINKS, modes, keep);
+      crc_bring_up(keep);
+      start_mode_watch();
+      foreach (modes[i]) order.insert(rng.range(0, order.size()), modes[i]);
+      next = new();
+      foreach (order[i]) begin
+        next.copy_from(shadow);
+        next.bc_n = fit_bc_n(rng.range(1, 16));
+        draw_any_table(next, order[i], keep);
+        commit_table(next, rng.range(250, 300));
+        expect_committed($sformatf("mode %0d with the report at bit %0d and the CRC at bit %0d", order[i],
+                                   next.field_start[`MT_FIELD_REPORT], next.field_start[`MT_FIELD_CRC]));
+        crc_cells();
+        wait_periods(60);
+      end
+      report_modes(modes);
+      crc_settle();
+      foreach (modes[i])
+        crc_require($sformatf("report_modes: frames in mode %0d", modes[i]), crc_frames_in_mode[modes[i]], 50);
+    endtask
+
     task run_crc_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -624,6 +656,7 @@
         "crc_commits":   test_crc_commits();
         "crc_refused":   test_crc_refused();
         "crc_long":      test_crc_long();
+        "report_modes":  test_report_modes();
         default:         found = 1'b0;
       endcase
     endtask
