@@ -18,7 +18,7 @@ import run_upsets as runner  # noqa: E402
 
 SLOT = runner.SLOT
 LATENCY = runner.LATENCY
-CLEAN = ("reported",)
+CLEAN = ("reported", "field_off")
 
 
 def read_groups(path):

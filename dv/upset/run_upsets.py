@@ -75,9 +75,11 @@ REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_p
                   "u_packer": 3, "u_cfg_rad": 3}
 # A data frame with strobe S takes the mismatches of cycles up to S - 7
 REPORT_LEAD = 7
-# Protected outcomes: the report exactly as specified and the flip counted,
-# anything else the flip changed, or no verdict
+# Protected outcomes: the report exactly as specified and the flip counted
+# (or, in a frame with the report field off, every frame right and the flip
+# counted), anything else the flip changed, or no verdict
 PROTECTED_GOOD = "reported"
+PROTECTED_QUIET = "field_off"
 PROTECTED_BAD = "finding"
 
 
@@ -156,10 +158,11 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
     """Judge the report bits of a run's protected flips.
 
     Returns the output events that the reports do not explain, and per
-    injection None or (outcome, note) when its report is missing, misplaced
-    or cannot be judged. A wrong frame is explained when it equals its
+    injection (outcome, note), where outcome is reported or field_off when the
+    report is right, and else says why not. A wrong frame is explained when it equals its
     expected frame with the report field set to the bits the run's flips
     name for it and the CRC made again, so several flips may share a frame.
+    A frame whose report field is off must not change at all.
     """
     required = {}
     optional = {}
@@ -190,8 +193,8 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
         for layout in [x for n, x in enumerate(layouts) if x is not None and x not in layouts[:n]]:
             if want is None:
                 break
-            if not (layout.enable[stream.REPORT] and layout.enable[stream.CRC]):
-                reason = "report or CRC field not enabled"
+            if not layout.enable[stream.REPORT]:
+                reason = "report field not enabled"
                 continue
             if layout.value(want, stream.REPORT):
                 reason = "expected frame already carries a report"
@@ -224,15 +227,17 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
             verdicts.append((PROTECTED_BAD, f"frame {first} of {where}: {unexplained[first]}"))
         elif first not in seen:
             layout = layout_at(events, first)
-            if layout is None or not (layout.enable[stream.REPORT] and layout.enable[stream.CRC]):
-                verdicts.append(("error", f"report or CRC field not enabled at frame {first}"))
+            if layout is None:
+                verdicts.append(("error", f"no packing table logged by frame {first}"))
+            elif not layout.enable[stream.REPORT]:
+                verdicts.append((PROTECTED_QUIET, f"{where}, report field off in frame {first}"))
             else:
                 verdicts.append((PROTECTED_BAD, f"{where} not reported in frame {first}"))
         else:
             note = f"{where} in frame {first}"
             if second is not None and seen.get(second, 0) & (1 << region):
                 note += f" and {second}"
-            verdicts.append((None, note))
+            verdicts.append((PROTECTED_GOOD, note))
     return left, verdicts
 
 
@@ -245,10 +250,10 @@ def check_crc():
 def protected_outcome(report, outcome, note):
     """One protected run's class, from its report and the rest of its window."""
     result, where = report
-    if result is not None:
+    if result not in (PROTECTED_GOOD, PROTECTED_QUIET):
         return result, where + (f"; {note}" if note else "")
     if outcome == "detected_counted":
-        return PROTECTED_GOOD, where
+        return result, where
     if outcome == "masked":
         return PROTECTED_BAD, where + "; no upset pulse"
     return PROTECTED_BAD, f"{outcome}: {note}; {where}"

@@ -5,10 +5,11 @@ import argparse
 import sys
 from collections import Counter, defaultdict
 
-# Protected flops: the upset report in its frames and the flip counted, or
-# anything else changed
-CLASSES = ("reported", "finding", "error")
-GOOD = ("reported",)
+# Protected flops: the upset report in its frames and the flip counted (with
+# the field off, no frame changed and the flip counted), or anything else
+# changed
+CLASSES = ("reported", "field_off", "finding", "error")
+GOOD = ("reported", "field_off")
 # The ten unprotected flops that must reach the outputs, judged without the report
 PROPAGATION_CLASSES = ("masked", "detected_counted", "detected_flagged", "propagated", "hang", "error")
 # Unprotected flops: wrong words only in the frames of the crossing in flight
@@ -104,7 +105,10 @@ def main():
     two = sum(row["outcome"] == "reported" and " and " in row["note"] for row in rows)
     print(f"{good} of {len(rows)} runs ({share:.2f}%) were counted and reported in their own region and "
           f"frame, with every other bit right ({two} of them in two frames)")
-    listed = [row for row in rows if row["outcome"] != "reported"]
+    quiet = sum(row["outcome"] == "field_off" for row in rows)
+    if quiet:
+        print(f"{quiet} of them fell in frames with the report field off, where no frame changed")
+    listed = [row for row in rows if row["outcome"] not in GOOD]
     if listed:
         print()
         print("findings and runs without a verdict:")
