@@ -558,17 +558,21 @@ mutant-build-tb_%:
 mutant-build-top_%:
 	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f $(RTL_F) $(call SIM_TOP,mt_conc)
 
-# Single-upset campaign: every copy flop of mt_dice_bit and mt_tmr_reg in the
-# elaborated block, forced to its inverse for one cycle in pass B of a
-# top-level test. The short run takes a seeded sample of UPSET_SAMPLE flops,
-# UPSET_ALL=1 takes the whole list. A few unprotected datapath flops run as a
-# second list, which must show wrong words.
+# Single-upset campaign: every copy flop of mt_dice_bit and mt_tmr_reg and
+# every flop of the reset synchronizer in the elaborated block, forced to its
+# inverse for one cycle in pass B of a top-level test, which must then report
+# it in the upset report of its frame and change nothing else. The short run
+# takes a seeded sample of UPSET_SAMPLE flops, UPSET_ALL=1 takes the whole
+# list. A few unprotected datapath flops run as a second list, which must
+# show wrong words. The seeds below draw tables with the upset report and
+# frame CRC fields on (make upsets-seeds finds such seeds again).
 UPSET_DIR := $(BUILD)/upsets
 UPSET_SAMPLE ?= 300
 UPSET_SAMPLE_SEED ?= 1
 UPSET_TEST ?= encoder_long
-UPSET_SEED ?= 1
+UPSET_SEED ?= 2
 UPSET_ALL ?= 0
+UPSET_NAME ?= protected
 # Wall seconds of one simulation before it counts as hung
 UPSET_TIMEOUT ?= 3600
 UPSET_PER_SIM ?= 150
@@ -576,13 +580,13 @@ UPSET_PER_SIM ?= 150
 # commits under traffic, I2C reads checked as well
 UPSET_LIVE ?= 24
 UPSET_LIVE_TEST ?= commit_live
+UPSET_LIVE_SEED ?= 8
 UPSET_RUN = $(PYTHON) dv/upset/run_upsets.py --test $(UPSET_TEST) --seed $(UPSET_SEED) --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
 	--sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)"
 # One injection per simulation into the unit that handles a relock, crossing
-# reset, output link reset, link loss or commit, while it handles it; test:seed
-# as in the regression
-UPSET_EVENT_TESTS ?= relock:14 crossing_reset_off_wrap:5 out_link_reset:15 threshold_out_link_reset:50 \
-	link_loss:4 threshold_shrink_p:48
+# reset, output link reset, link loss or commit, while it handles it (test:seed)
+UPSET_EVENT_TESTS ?= relock:2 crossing_reset_off_wrap:2 out_link_reset:2 threshold_out_link_reset:8 \
+	link_loss:2 threshold_shrink_p:1
 UPSET_EVENT_RUNS ?= 6
 UPSET_JOBS ?= 3
 # A seeded sample of every unprotected flop, once in each mode. Threshold-sum
@@ -620,8 +624,11 @@ UPSET_FIXED_SPAN ?= 180
 UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
 UPSET_EVENT_GAP ?= 3
 
+# The whole protected list runs once in each of these tests (test:seed)
+UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4
+
 .PHONY: upsets upsets-flops upsets-protected upsets-datapath upsets-live upsets-events upsets-event-flops \
-	upsets-unprotected
+	upsets-unprotected upsets-campaign upsets-seeds
 # Each step also runs on its own. The event runs and the unprotected sample
 # run after the rest, with -k, so that a failing verdict of one still lets the
 # other finish
@@ -629,11 +636,30 @@ upsets: upsets-flops
 	@$(MAKE) --no-print-directory UPSET_FLOPS_DONE=1 upsets-protected upsets-datapath upsets-live
 	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 upsets-events upsets-event-flops upsets-unprotected
 
+# Every step of the campaign with the whole protected list in each test of
+# UPSET_WHOLE_TESTS, the event steps and the unprotected sample with -k
+upsets-campaign: upsets-flops
+	@$(MAKE) --no-print-directory -k UPSET_FLOPS_DONE=1 UPSET_ALL=1 \
+	  $(foreach case,$(UPSET_WHOLE_TESTS),upsets-whole-$(subst :,-,$(case))) upsets-datapath upsets-live upsets-events \
+	  upsets-event-flops upsets-unprotected
+
+upsets-whole-%:
+	@$(MAKE) --no-print-directory UPSET_FLOPS_DONE=1 UPSET_ALL=1 UPSET_TEST=$(word 1,$(subst -, ,$*)) \
+	  UPSET_SEED=$(word 2,$(subst -, ,$*)) UPSET_NAME=protected_$(subst -,_,$*) upsets-protected
+
 upsets-protected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
-	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/protected --out $(UPSET_DIR)/protected.tsv \
+	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/$(UPSET_NAME) --out $(UPSET_DIR)/$(UPSET_NAME).tsv \
 	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
-	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/protected.tsv --listing $(UPSET_DIR)/protected_listing.tsv \
-	  | tee $(UPSET_DIR)/protected_table.txt
+	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/$(UPSET_NAME).tsv \
+	  --listing $(UPSET_DIR)/$(UPSET_NAME)_listing.tsv | tee $(UPSET_DIR)/$(UPSET_NAME)_table.txt
+
+# Seeds whose every table has the upset report and frame CRC fields on, for
+# the tests of the campaign, after a change to the testbench's random draws
+UPSET_SEED_TESTS ?= encoder_long threshold_long auto_long encoder_b_long commit_live \
+	$(foreach case,$(UPSET_EVENT_TESTS),$(word 1,$(subst :, ,$(case))))
+upsets-seeds: $(BUILD)
+	$(PYTHON) dv/upset/pick_seeds.py $(UPSET_SEED_TESTS) --jobs $(UPSET_JOBS) --sim-cmd "$(SIM_TEMPLATE)" \
+	  --build $(UPSET_DIR)/seeds
 
 upsets-datapath: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(UPSET_RUN) --list $(UPSET_DIR)/datapath.txt --repeat 8 --alone --build $(UPSET_DIR)/datapath --out $(UPSET_DIR)/datapath.tsv
@@ -641,7 +667,8 @@ upsets-datapath: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	  | tee $(UPSET_DIR)/datapath_table.txt
 
 upsets-live: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
-	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed 1 --jobs $(UPSET_JOBS) --timeout $(UPSET_TIMEOUT) \
+	$(PYTHON) dv/upset/run_upsets.py --single --test $(UPSET_LIVE_TEST) --seed $(UPSET_LIVE_SEED) --jobs $(UPSET_JOBS) \
+	  --timeout $(UPSET_TIMEOUT) \
 	  --sim-cmd "$(SIM_TEMPLATE)" --sim-dut-opts "$(SIM_DUT_RANDOM)" --list $(UPSET_DIR)/flops.txt \
 	  --sample $(UPSET_LIVE) --sample-seed $(UPSET_SAMPLE_SEED) --build $(UPSET_DIR)/live --out $(UPSET_DIR)/live.tsv
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
