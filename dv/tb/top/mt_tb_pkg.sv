@@ -1392,7 +1392,7 @@ package mt_tb_pkg;
     endfunction
 
     function void flush();
-      string kinds [5] = '{"param", "reset", "strobe", "i2c_write", "i2c_read"};
+      string kinds [6] = '{"param", "reset", "strobe", "i2c_write", "i2c_read", "upset"};
       string words [$];
       foreach (kinds[k]) begin
         foreach (pending[i]) begin
