@@ -105,6 +105,40 @@ module mt_conc_tb #(
   bit [FRAME_BITS-1:0] output_flip_plan[longint];
   int                  output_flips_done = 0;
 
+  // Upset report flips. Each cell below sits in the region of its entry in
+  // REPORT_CELL_REGION. The plan keeps the regions by mismatch cycle, which
+  // are the stimulus records, and the cells by the cycle whose closing edge
+  // sees the flip. The first flop of a synchronizer chain is flipped a cycle
+  // before its mismatch, since the chain only shows it one edge later.
+  localparam int REPORT_CELLS = 20;
+  localparam int REPORT_FIRST_FLOP = 8;
+  localparam int REPORT_CELL_REGION[REPORT_CELLS] = '{
+      0, 0, 0, 0,
+      1, 1, 1, 1, 1,
+      2, 2, 2, 2,
+      3, 3, 3, 3, 3, 3, 3
+  };
+
+  bit [`MT_REPORT_W-1:0] report_upset_plan[longint];
+  int                    report_flip_plan[longint][$];
+  int                    report_flips_done = 0;
+
+  // Releases at which one synchronizer chain (0 to 2) samples rst_n an edge
+  // late, by the cycle in which rst_n rises
+  int                    late_chain_plan[longint];
+  int                    late_chains_done = 0;
+
+  // Upset report check, by the cycle of each frame's strobe (see report_frame)
+  bit                    report_check_on = 1'b0;
+  bit                    report_training[longint];
+  longint                report_window_from = 0;
+  bit [`MT_REPORT_W-1:0] report_expected[longint];
+  int                    report_frames = 0;
+  int                    report_frames_set = 0;
+  int                    report_region_frames[`MT_REPORT_W];
+  bit                    report_first_frame[longint];
+  int                    report_first_frames_judged = 0;
+
   if (WITH_DUT != 0) begin : g_dut
     mt_conc #(
         .MAX_LINKS(MAX_LINKS),
@@ -171,6 +205,158 @@ module mt_conc_tb #(
           default:            release u_dut.u_time_base.u_orbit.copy_c_reg;
         endcase
         upsets_done++;
+      end
+    end
+
+    // Upset report flips, with the same timing as the counter upsets above.
+    // Each cell gets its own forced value, so that cells of one cycle never
+    // share one.
+    logic [127:0] report_value[REPORT_CELLS];
+
+    task automatic report_force(int index);
+      case (index)
+        0: begin
+          report_value[0] = !u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
+          force u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg = report_value[0][0];
+        end
+        1: begin
+          report_value[1] = !u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
+          force u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg = report_value[1][0];
+        end
+        2: begin
+          report_value[2] = !u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
+          force u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg =
+              report_value[2][0];
+        end
+        3: begin
+          report_value[3] = !u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
+          force u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg = report_value[3][0];
+        end
+        4: begin
+          report_value[4] = u_dut.u_time_base.u_orbit.copy_c_reg ^ 1'b1;
+          force u_dut.u_time_base.u_orbit.copy_c_reg = report_value[4];
+        end
+        5: begin
+          report_value[5] = u_dut.u_time_base.u_phase.copy_a_reg ^ 1'b1;
+          force u_dut.u_time_base.u_phase.copy_a_reg = report_value[5];
+        end
+        6: begin
+          report_value[6] = u_dut.u_time_base.u_locked.copy_b_reg ^ 1'b1;
+          force u_dut.u_time_base.u_locked.copy_b_reg = report_value[6];
+        end
+        7: begin
+          report_value[7] = !u_dut.u_reset_sync.chain_b_sync_reg;
+          force u_dut.u_reset_sync.chain_b_sync_reg = report_value[7][0];
+        end
+        8: begin
+          report_value[8] = !u_dut.u_reset_sync.chain_c_meta_reg;
+          force u_dut.u_reset_sync.chain_c_meta_reg = report_value[8][0];
+        end
+        9: begin
+          report_value[9] = u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg ^ 1'b1;
+          force u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg = report_value[9];
+        end
+        10: begin
+          report_value[10] = u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg ^ 1'b1;
+          force u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg = report_value[10];
+        end
+        11: begin
+          report_value[11] = u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg ^ 1'b1;
+          force u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg = report_value[11];
+        end
+        12: begin
+          report_value[12] = u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg ^ 1'b1;
+          force u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg = report_value[12];
+        end
+        13: begin
+          report_value[13] = u_dut.u_payload_buffer.u_head.copy_a_reg ^ 1'b1;
+          force u_dut.u_payload_buffer.u_head.copy_a_reg = report_value[13];
+        end
+        14: begin
+          report_value[14] = u_dut.u_packer.u_train_left.copy_b_reg ^ 1'b1;
+          force u_dut.u_packer.u_train_left.copy_b_reg = report_value[14];
+        end
+        15: begin
+          report_value[15] = u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg ^ 1'b1;
+          force u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg = report_value[15];
+        end
+        16: begin
+          report_value[16] = u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg ^ 1'b1;
+          force u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg = report_value[16];
+        end
+        17: begin
+          report_value[17] = u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg ^ 1'b1;
+          force u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg = report_value[17];
+        end
+        18: begin
+          report_value[18] = u_dut.u_cfg_rad.u_report_upset.copy_c_reg ^ 1'b1;
+          force u_dut.u_cfg_rad.u_report_upset.copy_c_reg = report_value[18];
+        end
+        default: begin
+          report_value[19] = u_dut.u_cfg_rad.u_region_upset.copy_a_reg ^ 1'b1;
+          force u_dut.u_cfg_rad.u_region_upset.copy_a_reg = report_value[19];
+        end
+      endcase
+    endtask
+
+    task automatic report_release(int index);
+      case (index)
+        0: release u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
+        1: release u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
+        2: release u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
+        3: release u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
+        4: release u_dut.u_time_base.u_orbit.copy_c_reg;
+        5: release u_dut.u_time_base.u_phase.copy_a_reg;
+        6: release u_dut.u_time_base.u_locked.copy_b_reg;
+        7: release u_dut.u_reset_sync.chain_b_sync_reg;
+        8: release u_dut.u_reset_sync.chain_c_meta_reg;
+        9: release u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg;
+        10: release u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg;
+        11: release u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg;
+        12: release u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg;
+        13: release u_dut.u_payload_buffer.u_head.copy_a_reg;
+        14: release u_dut.u_packer.u_train_left.copy_b_reg;
+        15: release u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg;
+        16: release u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg;
+        17: release u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg;
+        18: release u_dut.u_cfg_rad.u_report_upset.copy_c_reg;
+        default: release u_dut.u_cfg_rad.u_region_upset.copy_a_reg;
+      endcase
+    endtask
+
+    always @(negedge clk) begin
+      int cells[$];
+      if (report_flip_plan.exists(cycle)) begin
+        cells = report_flip_plan[cycle];
+        #0.1;
+        foreach (cells[i]) report_force(cells[i]);
+        #0.8;
+        foreach (cells[i]) report_release(cells[i]);
+        report_flips_done += cells.size();
+      end
+    end
+
+    // A late chain: its first flop is held at 0 through the edge that first
+    // samples rst_n high, and released before the next edge, which then
+    // loads the held 0 into the chain's second flop.
+    always @(negedge clk) begin
+      int chain;
+      if (late_chain_plan.exists(cycle)) begin
+        chain = late_chain_plan[cycle];
+        #0.1;
+        case (chain)
+          0: force u_dut.u_reset_sync.chain_a_meta_reg = 1'b0;
+          1: force u_dut.u_reset_sync.chain_b_meta_reg = 1'b0;
+          default: force u_dut.u_reset_sync.chain_c_meta_reg = 1'b0;
+        endcase
+        @(negedge clk);
+        #0.9;
+        case (chain)
+          0: release u_dut.u_reset_sync.chain_a_meta_reg;
+          1: release u_dut.u_reset_sync.chain_b_meta_reg;
+          default: release u_dut.u_reset_sync.chain_c_meta_reg;
+        endcase
+        late_chains_done++;
       end
     end
 
@@ -344,6 +530,7 @@ module mt_conc_tb #(
       foreach (crc_later[at][i]) versions.push_back(crc_later[at][i]);
       crc_later.delete(at);
     end
+    report_judge(at, frame, layout);
     spoiled = crc_spoiled.exists(at);
     crc_spoiled.delete(at);
     if (scoreboard_mask.exists(at) && !spoiled) begin
@@ -402,6 +589,7 @@ module mt_conc_tb #(
       crc_check(crc_wait_at.pop_front(), crc_wait_frame.pop_front());
     end
     if (crc_spoiled.first(at)) tb_log.error($sformatf("planned spoiled frame at cycle %0d never came", at));
+    if (report_expected.first(at)) tb_log.error($sformatf("upset report of the frame at cycle %0d never judged", at));
     $display("frame CRC: %0d data frames checked (%0d in a low half word, %0d in a high one), %0d training frames, %0d with the field disabled, %0d spoiled as planned, %0d left to the test",
              crc_frames, crc_frames_low, crc_frames_high, crc_training_frames, crc_disabled_frames, crc_spoiled_frames,
              crc_masked_frames);
@@ -413,6 +601,53 @@ module mt_conc_tb #(
   longint reset_from = 0;
   longint reset_to = 0;
 
+  // Upset records, written by pass A and compared by pass B like any other
+  always @(negedge clk) begin
+    if (tb_log != null && report_upset_plan.exists(cycle))
+      for (int region = 0; region < `MT_REPORT_W; region++)
+        if (report_upset_plan[cycle][region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
+  end
+
+  // Upset report check. Every data frame gets the regions that the plan puts
+  // in its window, from six cycles after the previous data frame's strobe
+  // to seven cycles before its own. The test names the training frames,
+  // whose windows go to the next data frame. The frame is judged later, by
+  // the CRC monitor's table of that frame, since a commit's table is known
+  // only after its first frame.
+  function automatic bit [`MT_REPORT_W-1:0] report_window(longint from, longint to);
+    bit [`MT_REPORT_W-1:0] regions;
+    regions = '0;
+    foreach (report_upset_plan[at]) if (at >= from && at <= to) regions |= report_upset_plan[at];
+    return regions;
+  endfunction
+
+  function automatic void report_frame(longint at);
+    if (at > reset_to && report_window_from < reset_to + 2) begin
+      report_window_from = reset_to + 2;
+      report_first_frame[at] = 1'b1;
+    end
+    if (report_training.exists(at)) return;
+    if (report_check_on) report_expected[at] = report_window(report_window_from, at - 7);
+    report_window_from = at - 6;
+  endfunction
+
+  function automatic void report_judge(longint at, bit [FRAME_BITS-1:0] frame, mt_tb_config layout);
+    bit [`MT_REPORT_W-1:0] expected;
+    bit [`MT_REPORT_W-1:0] got;
+    if (!report_expected.exists(at)) return;
+    expected = report_expected[at];
+    report_expected.delete(at);
+    if (!layout.field_enable[`MT_FIELD_REPORT]) return;
+    got = `MT_REPORT_W'(layout.field_value(frame, `MT_FIELD_REPORT));
+    report_frames++;
+    if (expected != 0) report_frames_set++;
+    if (report_first_frame.exists(at)) report_first_frames_judged++;
+    for (int region = 0; region < `MT_REPORT_W; region++) if (got[region]) report_region_frames[region]++;
+    if (got != expected)
+      tb_log.error($sformatf("upset report of the frame at cycle %0d (crossing %0d): expected %h, got %h", at,
+                             u_source.crossing_at(at - L), expected, got));
+  endfunction
+
   always @(negedge clk) begin
     bit [FRAME_BITS-1:0] frame;
     bit                  in_reset;
@@ -422,7 +657,10 @@ module mt_conc_tb #(
       in_reset = cycle >= reset_from && cycle <= reset_to + 1;
       if (scoreboard_mask.exists(cycle)) frame = (frame & ~scoreboard_mask[cycle]) | scoreboard_fill[cycle];
       tb_log.check_cycle(cycle, m_link_strobe, frame, u_source.crossing_at(cycle - L), in_reset);
-      if (m_link_strobe === 1'b1 && !in_reset) direct_checks(frame);
+      if (m_link_strobe === 1'b1 && !in_reset) begin
+        direct_checks(frame);
+        report_frame(cycle);
+      end
 
       // The frame on the link until the end of its slot or the next strobe
       frame = '0;

@@ -2176,6 +2176,7 @@
     `include "mt_conc_tests_auto_changes.svh"
     `include "mt_conc_tests_crc.svh"
     `include "mt_conc_tests_counters.svh"
+    `include "mt_conc_tests_report.svh"
 
     task run_test(string name);
       bit found;
@@ -2232,6 +2233,7 @@
           if (!found) run_auto_changes_test(name, found);
           if (!found) run_crc_test(name, found);
           if (!found) run_counters_test(name, found);
+          if (!found) run_report_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
