@@ -35,7 +35,9 @@ module mt_packer_checker #(
     input logic [         `MT_POINTER_W-1:0] pointer_value,
     input logic [           `MT_FLAGS_W-1:0] flags,
     input logic [         BUF_PAYLOAD_W-1:0] payload_value,
-    input logic [    `MT_FRAME_COUNTERS-1:0] frame_event
+    input logic [    `MT_FRAME_COUNTERS-1:0] frame_event,
+    input logic [          `MT_REPORT_W-1:0] upset_report,
+    input logic [          `MT_REPORT_W-1:0] report_acc_reg
 );
 
   // Off until the first reset, because the state before it is random
@@ -377,6 +379,107 @@ module mt_packer_checker #(
   assert property (p_training_words)
   else $error("training frame not TRAIN_WORD on every link below OUT_LINKS %0d", cfg_out_links);
 
+  // Upset report
+  //
+  // A data frame taken at position 60 in cycle C reports every region that pulsed on upset_report
+  // in a cycle from the previous data frame's C (or from the first cycle after reset) to C - 1.
+  // We keep the cycle of each region's latest pulse and compare it with the window's first cycle,
+  // so the expectation does not depend on how the packer gathers the pulses.
+  localparam int REPORT_W = `MT_REPORT_W;
+  localparam int REPORT_FIELD = `MT_FIELD_REPORT;
+
+  longint                cycle_count = 0;
+  longint                window_first = 0;
+  longint                last_pulse        [REPORT_W];
+  logic   [REPORT_W-1:0] report_window;
+  logic   [REPORT_W-1:0] report_expect_reg;
+  logic                  report_enable;
+  int                    report_start;
+  logic   [REPORT_W-1:0] report_carried;
+  logic   [REPORT_W-1:0] report_train_bits;
+  logic                  data_take;
+
+  initial begin
+    for (int region = 0; region < REPORT_W; region++) last_pulse[region] = -1;
+  end
+
+  assign data_take = tok_valid[BUF_POS] && !frame_training_reg;
+
+  always_comb begin
+    for (int region = 0; region < REPORT_W; region++) begin
+      report_window[region] = last_pulse[region] >= window_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    for (int region = 0; region < REPORT_W; region++) begin
+      if (upset_report[region]) last_pulse[region] <= cycle_count;
+    end
+    if (!rst_n) begin
+      window_first <= cycle_count + 1;
+    end else if (data_take) begin
+      window_first <= cycle_count;
+      report_expect_reg <= report_window;
+    end
+  end
+
+  assign report_enable = cfg_field_enable[REPORT_FIELD];
+  assign report_start  = int'(cfg_field_start[REPORT_FIELD*START_W+:START_W]);
+
+  always_comb begin
+    report_carried = '0;
+    report_train_bits = '0;
+    for (int j = 0; j < REPORT_W; j++) begin
+      if (report_start + j < FRAME_W) begin
+        report_carried[j] = m_link_data[report_start+j];
+        report_train_bits[j] = cfg_train_word[(report_start+j)%LINK_W];
+      end
+    end
+  end
+
+  // Every data frame with the field enabled carries the regions of its window
+  property p_report_field;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe && !frame_training_reg &&
+        report_enable |-> report_carried == report_expect_reg;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_report_field, clk, !rst_n || !reset_seen,
+                 m_link_strobe && !frame_training_reg && report_enable)
+  a_report_field :
+  assert property (p_report_field)
+  else
+    $error(
+        "report field %b at bit %0d, regions of the window %b",
+        $sampled(
+            report_carried
+        ),
+        report_start,
+        report_expect_reg
+    );
+
+  // A training frame carries TRAIN_WORD where the report would be
+  property p_report_training;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) m_link_strobe && frame_training_reg &&
+        report_enable && report_start + REPORT_W <= LINK_W * int'(cfg_out_links) |->
+        report_carried == report_train_bits;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_report_training, clk, !rst_n || !reset_seen,
+                 m_link_strobe && frame_training_reg && report_enable)
+  a_report_training :
+  assert property (p_report_training)
+  else $error("training frame with report bits %b at bit %0d", report_carried, report_start);
+
+  // The accumulator starts empty after reset
+  property p_report_reset;
+    @(posedge clk) disable iff (!reset_seen) $past(
+        !rst_n
+    ) |-> report_acc_reg == '0;
+  endproperty
+  `MT_ANTECEDENT(mt_packer_checker, a_report_reset, clk, !reset_seen, $past(!rst_n))
+  a_report_reset :
+  assert property (p_report_reset)
+  else $error("report accumulator %b after reset", report_acc_reg);
+
   // Frame events
   //
   // strobe_age_reg[k] is high k cycles after a strobe, and a reset clears it as it clears the
@@ -480,5 +583,7 @@ bind mt_packer mt_packer_checker #(
     .pointer_value   (pointer_value),
     .flags           (flags),
     .payload_value   (payload_value[BUF_PAYLOAD_W-1:0]),
-    .frame_event     (frame_event)
+    .frame_event     (frame_event),
+    .upset_report    (upset_report),
+    .report_acc_reg  (report_acc_reg)
 );

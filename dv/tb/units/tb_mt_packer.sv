@@ -37,36 +37,45 @@ module tb_mt_packer;
   // then is counted and a later one is not
   localparam int CHECK_AGE = EVENT_DELAY - 2;
   localparam int MISMATCH = `MT_FRAME_CLEAR_CRC_MISMATCH;
+  localparam int REPORT_W = `MT_REPORT_W;
+  localparam int REPORT_FIELD = `MT_FIELD_REPORT;
+  // A frame's pulse plan covers the cycles from two before its capture at position 60 on
+  localparam int PLAN_CYCLES = 16;
+  localparam int PLAN_LEAD = 2;
 
   typedef logic [FRAME_W-1:0] frame_t;
 
   typedef struct packed {
-    logic [2:0]                mode;
-    logic [3:0]                latent_width;
-    logic [4:0]                bc_n;
-    logic [3:0]                out_links;
-    logic [7:0]                train_count;
-    logic [7:0]                header;
-    logic [31:0]               idle_word;
-    logic [31:0]               train_word;
-    logic [FIELDS*START_W-1:0] field_start;
-    logic [FIELDS-1:0]         field_enable;
-    logic [8:0]                payload_cap;
-    logic                      strobe_err;
-    logic                      link_err;
-    logic                      train;
-    logic [11:0]               crossing;
-    logic [24:0]               module_sum;
-    logic                      zero_sum;
-    logic [LATENT_BITS-1:0]    latent;
-    logic [BC_BITS-1:0]        bc;
-    logic [STC_BITS-1:0]       stc;
-    logic [RAW_BITS-1:0]       raw;
-    logic [BUF_BITS-1:0]       buf_payload;
-    logic [8:0]                buf_pointer;
-    logic                      buf_trunc;
-    logic                      buf_record;
-    logic                      buf_record_cut;
+    logic [2:0]                      mode;
+    logic [3:0]                      latent_width;
+    logic [4:0]                      bc_n;
+    logic [3:0]                      out_links;
+    logic [7:0]                      train_count;
+    logic [7:0]                      header;
+    logic [31:0]                     idle_word;
+    logic [31:0]                     train_word;
+    logic [FIELDS*START_W-1:0]       field_start;
+    logic [FIELDS-1:0]               field_enable;
+    logic [8:0]                      payload_cap;
+    logic                            strobe_err;
+    logic                            link_err;
+    logic                            train;
+    logic [11:0]                     crossing;
+    logic [24:0]                     module_sum;
+    logic                            zero_sum;
+    logic [LATENT_BITS-1:0]          latent;
+    logic [BC_BITS-1:0]              bc;
+    logic [STC_BITS-1:0]             stc;
+    logic [RAW_BITS-1:0]             raw;
+    logic [BUF_BITS-1:0]             buf_payload;
+    logic [8:0]                      buf_pointer;
+    logic                            buf_trunc;
+    logic                            buf_record;
+    logic                            buf_record_cut;
+    logic [PLAN_CYCLES*REPORT_W-1:0] report_plan;
+    logic                            report_known;
+    logic [REPORT_W-1:0]             report_hand;
+    logic [REPORT_W-1:0]             report;
   } stimulus_t;
 
   logic                           clk = 1'b0;
@@ -104,15 +113,16 @@ module tb_mt_packer;
   logic                           frame_training;
   logic      [        EVENTS-1:0] frame_event;
   logic                           upset;
+  logic      [      REPORT_W-1:0] upset_report = '0;
 
-  stimulus_t                      pending                        [     $];
-  stimulus_t                      buffered                       [     $];
-  frame_t                         expected                       [     $];
-  bit                             expected_training              [     $];
+  stimulus_t                      pending                        [       $];
+  stimulus_t                      buffered                       [       $];
+  frame_t                         expected                       [       $];
+  bit                             expected_training              [       $];
   frame_t                         current;
-  stimulus_t                      expected_stimulus              [     $];
-  logic      [        EVENTS-1:0] expected_events                [     $];
-  bit                             expected_checked               [     $];
+  stimulus_t                      expected_stimulus              [       $];
+  logic      [        EVENTS-1:0] expected_events                [       $];
+  bit                             expected_checked               [       $];
   stimulus_t                      current_stimulus;
   logic      [        EVENTS-1:0] current_events = '0;
   bit                             current_checked;
@@ -124,7 +134,7 @@ module tb_mt_packer;
   int                             cycles_checked = 0;
   int                             training_frames = 0;
   int                             tables = 0;
-  int                             mode_frames                    [     8];
+  int                             mode_frames                    [       8];
   int                             record_frames = 0;
   int                             cut_record_frames = 0;
   int                             errors = 0;
@@ -139,7 +149,23 @@ module tb_mt_packer;
   int                             crc_frames_high = 0;
   int                             crc_frames_last = 0;
   int                             crc_links                      [int];
-  int                             events_seen                    [EVENTS];
+  int                             events_seen                    [  EVENTS];
+  stimulus_t                      taken                          [       $];
+  bit                             taken_training                 [       $];
+  logic      [      REPORT_W-1:0] report_schedule                [       $];
+  logic      [      REPORT_W-1:0] report_log                     [int];
+  int                             cycle_now = 0;
+  int                             window_first = 0;
+  bit                             report_noise = 1'b0;
+  bit                             noise_armed = 1'b0;
+  bit                             report_after_training = 1'b0;
+  int                             report_frames = 0;
+  int                             report_frames_last = 0;
+  int                             report_frames_by_crc = 0;
+  int                             report_frames_carried = 0;
+  int                             report_frames_hidden = 0;
+  int                             report_bits_seen               [REPORT_W];
+  int                             frames_taken = 0;
 
   always #1 clk = ~clk;
 
@@ -164,6 +190,7 @@ module tb_mt_packer;
       .buf_trunc       (buf_trunc),
       .buf_record      (buf_record),
       .buf_record_cut  (buf_record_cut),
+      .upset_report    (upset_report),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_latent_width),
       .cfg_bc_n        (cfg_bc_n),
@@ -200,6 +227,7 @@ module tb_mt_packer;
       4: return 8;
       5: return 9;
       CRC_FIELD: return CRC_W;
+      REPORT_FIELD: return REPORT_W;
       default: return int'(s.payload_cap);
     endcase
   endfunction
@@ -269,6 +297,7 @@ module tb_mt_packer;
         return record_frame(s) ? 1'b0 : POINTER_NONE[i];
       end
       CRC_FIELD: return 1'b0;
+      REPORT_FIELD: return s.report[i];
       default: return payload_bit(s, i);
     endcase
   endfunction
@@ -441,6 +470,11 @@ module tb_mt_packer;
         order.push_back(kind);
       end
     end
+    if ($urandom_range(0, 1) == 0 && used + REPORT_W <= capacity) begin
+      s.field_enable[REPORT_FIELD] = 1'b1;
+      used += REPORT_W;
+      order.push_back(REPORT_FIELD);
+    end
 
     // Payload capacity from W to what is left
     cap_max = capacity - (used - payload_w);
@@ -592,6 +626,7 @@ module tb_mt_packer;
     s.idle_word = 32'hFFFF_FFFF;
     s.train_word = `MT_RST_TRAIN_WORD;
     s.field_start = {
+      `MT_RST_START_REPORT,
       `MT_RST_START_CRC,
       `MT_RST_START_PAYLOAD,
       `MT_RST_START_POINTER,
@@ -964,6 +999,151 @@ module tb_mt_packer;
     end
   endtask
 
+  // Upset report pulses, by cycle from the frame's own capture at position 60
+  function automatic void add_pulse(inout stimulus_t s, input int offset,
+                                    input logic [REPORT_W-1:0] regions);
+    int index = offset + PLAN_LEAD;
+    s.report_plan[index*REPORT_W+:REPORT_W] |= regions;
+  endfunction
+
+  // Upset report. Each data frame here names the regions of its window by hand, and the
+  // reference's window must agree before the frame is built.
+  task automatic add_directed_report();
+    stimulus_t s;
+    frame_t frame;
+
+    // Reset table with the report after the payload, nothing in the first window
+    s = reset_table();
+    s.crossing = 12'h123;
+    s.module_sum = 25'd1000;
+    s.latent[4:0] = 5'd31;
+    s.field_enable[REPORT_FIELD] = 1'b1;
+    s.field_start[REPORT_FIELD*START_W+:START_W] = 9'd115;
+    s.report_known = 1'b1;
+    s.report = 4'b1001;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 3, 32'hFFC8_0000, "report after the payload");
+    pending.push_back(s);
+
+    // Pulses one cycle before, at and after the capture: only the first is this frame's
+    add_pulse(s, -1, 4'b0001);
+    add_pulse(s, 0, 4'b0010);
+    add_pulse(s, 1, 4'b0100);
+    s.report_hand = 4'b0001;
+    pending.push_back(s);
+
+    // The other two, and a pulse for the next frame
+    s.report_plan = '0;
+    add_pulse(s, 6, 4'b1000);
+    s.report_hand = 4'b0110;
+    pending.push_back(s);
+
+    // Disabled: the frame takes its window and shows idle bits there
+    s.report_plan = '0;
+    s.field_enable[REPORT_FIELD] = 1'b0;
+    s.report_hand = 4'b1000;
+    s.report = 4'b1000;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 3, 32'hFFF8_0000, "report disabled");
+    pending.push_back(s);
+
+    // Enabled again with nothing left over, and two regions for the next window
+    s.field_enable[REPORT_FIELD] = 1'b1;
+    add_pulse(s, 3, 4'b0001);
+    add_pulse(s, 9, 4'b0100);
+    s.report_hand = 4'b0000;
+    pending.push_back(s);
+
+    // Both regions, and one more pulse into a training run of two frames, which adds a pulse of
+    // each of its frames to the next data frame
+    s.report_plan = '0;
+    add_pulse(s, 4, 4'b0010);
+    s.report_hand = 4'b0101;
+    pending.push_back(s);
+    s.report_plan = '0;
+    s.report_known = 1'b0;
+    s.train_count = 8'd2;
+    s.train = 1'b1;
+    add_pulse(s, 1, 4'b1000);
+    pending.push_back(s);
+    s.report_plan = '0;
+    s.train = 1'b0;
+    add_pulse(s, -2, 4'b0001);
+    pending.push_back(s);
+    s.report_plan  = '0;
+    s.report_known = 1'b1;
+    s.report_hand  = 4'b1011;
+    pending.push_back(s);
+
+    // Best-choice with N = 1 from bit 0 at every OUT_LINKS from 2: the report just below the CRC
+    // in the last half word, then with the CRC at 16 in the last bits of the last link, then
+    // right after that CRC
+    s = reset_table();
+    s.mode = `MT_MODE_BEST_CHOICE;
+    s.bc_n = 5'd1;
+    s.bc = '1;
+    s.bc[0+:PAIR_W] = {7'h3F, 6'd5};
+    s.payload_cap = 9'(PAIR_W);
+    s.field_enable = '0;
+    s.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
+    s.field_enable[CRC_FIELD] = 1'b1;
+    s.field_enable[REPORT_FIELD] = 1'b1;
+    s.field_start[`MT_FIELD_PAYLOAD*START_W+:START_W] = 9'd0;
+    s.report_known = 1'b1;
+    for (int out = 2; out <= MAX_LINKS; out++) begin
+      s.out_links = 4'(out);
+      s.field_start[CRC_FIELD*START_W+:START_W] = 9'(32 * out - CRC_W);
+      s.field_start[REPORT_FIELD*START_W+:START_W] = 9'(32 * out - CRC_W - REPORT_W);
+      s.report_plan = '0;
+      add_pulse(s, -1, 4'(1 << (out % REPORT_W)));
+      s.report_hand = 4'(1 << (out % REPORT_W));
+      pending.push_back(s);
+      s.field_start[CRC_FIELD*START_W+:START_W] = 9'd16;
+      s.field_start[REPORT_FIELD*START_W+:START_W] = 9'(32 * out - REPORT_W);
+      s.report_plan = '0;
+      add_pulse(s, -1, 4'(1 << ((out + 1) % REPORT_W)));
+      s.report_hand = 4'(1 << ((out + 1) % REPORT_W));
+      pending.push_back(s);
+      s.field_start[REPORT_FIELD*START_W+:START_W] = 9'd32;
+      s.report_plan = '0;
+      add_pulse(s, -2, 4'b0011);
+      add_pulse(s, -1, 4'b1100);
+      s.report_hand = 4'b1111;
+      pending.push_back(s);
+    end
+
+    // The frame of the specification's example with three links and the report at 64, without
+    // and with an aligner upset in its window
+    s = reset_table();
+    s.mode = `MT_MODE_BEST_CHOICE;
+    s.bc_n = 5'd1;
+    s.bc = '0;
+    s.bc[0+:PAIR_W] = {7'h3F, 6'd9};
+    s.crossing = 12'd100;
+    s.module_sum = 25'd1000;
+    s.idle_word = '0;
+    s.out_links = 4'd3;
+    s.payload_cap = 9'd13;
+    s.field_start[CRC_FIELD*START_W+:START_W] = 9'd48;
+    s.field_start[REPORT_FIELD*START_W+:START_W] = 9'd64;
+    s.field_enable[`MT_FIELD_POINTER] = 1'b0;
+    s.field_enable[CRC_FIELD] = 1'b1;
+    s.field_enable[REPORT_FIELD] = 1'b1;
+    s.report_known = 1'b1;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 0, 32'hF820_64A5, "report example");
+    expect_word(frame, 1, 32'h463B_7E49, "report example");
+    expect_word(frame, 2, 32'h0000_0000, "report example");
+    pending.push_back(s);
+    s.report = 4'b0100;
+    frame = reference(s, 1'b0);
+    expect_word(frame, 1, 32'hDAD4_7E49, "report example with an aligner upset");
+    expect_word(frame, 2, 32'h0000_0004, "report example with an aligner upset");
+    add_pulse(s, -2, 4'b0100);
+    s.report_hand = 4'b0100;
+    pending.push_back(s);
+  endtask
+
   task automatic add_random(input int count);
     stimulus_t s;
     s = reset_table();
@@ -973,6 +1153,8 @@ module tb_mt_packer;
         tables++;
       end
       random_crossing(s);
+      s.report_plan = '0;
+      s.report_known = 1'b0;
       s.train = ($urandom_range(0, 15) == 0);
       pending.push_back(s);
     end
@@ -1018,12 +1200,15 @@ module tb_mt_packer;
       else mode_frames[s.mode]++;
       if (!training && record_frame(s)) record_frames++;
       if (!training && record_frame(s) && s.buf_record_cut) cut_record_frames++;
-      expected.push_back(reference(s, training));
+      taken.push_back(s);
+      taken_training.push_back(training);
       expected_training.push_back(training);
-      expected_stimulus.push_back(s);
-      expected_events.push_back(frame_events(s, training));
-      expected_checked.push_back(!training && s.field_enable[CRC_FIELD]);
       tokens_sent++;
+      // The schedule starts with the cycle in which this token is at 58
+      for (int k = 0; k < PLAN_CYCLES; k++) begin
+        if (report_schedule.size() <= k) report_schedule.push_back('0);
+        report_schedule[k] |= s.report_plan[k*REPORT_W+:REPORT_W];
+      end
     end else begin
       pack_strobe_err <= 1'($urandom);
       pack_link_err <= 1'($urandom);
@@ -1038,7 +1223,80 @@ module tb_mt_packer;
         for (int b = 0; b < RAW_BITS; b++) raw_payload[b] <= 1'($urandom);
       end
     end
+    send_report();
   end
+
+  // Upset report pulses of the schedule, and noise in the random frames
+  task automatic send_report();
+    logic [REPORT_W-1:0] regions = '0;
+    if (report_schedule.size() != 0) regions = report_schedule.pop_front();
+    if (report_noise && $urandom_range(0, 9) == 0) regions |= REPORT_W'($urandom);
+    upset_report <= regions;
+  endtask
+
+  // Frame values at the capture in position 60, the report from its window: every cycle from the
+  // previous data frame's capture, or from the first cycle after reset, up to this capture
+  int log_first = 0;
+
+  always @(negedge clk) begin
+    cycle_now++;
+    if (!rst_n) window_first = cycle_now + 1;
+    else if (line_reg[BUF_POS]) take_frame();
+    report_log[cycle_now] = upset_report;
+  end
+
+  task automatic take_frame();
+    stimulus_t s;
+    bit training;
+    logic [REPORT_W-1:0] window = '0;
+    int first;
+    int out;
+    if (taken.size() == 0) $fatal(1, "token at 60 with no frame values");
+    s = taken.pop_front();
+    training = taken_training.pop_front();
+    for (int c = window_first; c < cycle_now; c++) begin
+      if (report_log.exists(c)) window |= report_log[c];
+    end
+    s.report = '0;
+    if (training) begin
+      if (window != '0) report_after_training = 1'b1;
+    end else begin
+      s.report = window;
+      window_first = cycle_now;
+      for (int c = log_first; c < cycle_now; c++) report_log.delete(c);
+      log_first = cycle_now;
+      if (s.report_known && window !== s.report_hand) begin
+        $fatal(1, "reference report %b of token %0d, hand value %b", window, frames_taken,
+               s.report_hand);
+      end
+      first = int'(s.field_start[REPORT_FIELD*START_W+:START_W]);
+      out   = int'(s.out_links);
+      if (s.field_enable[REPORT_FIELD]) begin
+        report_frames++;
+        for (int b = 0; b < REPORT_W; b++) if (window[b]) report_bits_seen[b]++;
+        if (first == LINK_W * out - REPORT_W) report_frames_last++;
+        if (s.field_enable[CRC_FIELD] && (first + REPORT_W == crc_start(
+                s
+            ) || first == crc_start(
+                s
+            ) + CRC_W))
+          report_frames_by_crc++;
+        if (report_after_training && window != '0) report_frames_carried++;
+      end else if (window != '0) begin
+        report_frames_hidden++;
+      end
+      report_after_training = 1'b0;
+      if (noise_armed) begin
+        report_noise = 1'b1;
+        noise_armed  = 1'b0;
+      end
+    end
+    frames_taken++;
+    expected.push_back(reference(s, training));
+    expected_stimulus.push_back(s);
+    expected_events.push_back(frame_events(s, training));
+    expected_checked.push_back(!training && s.field_enable[CRC_FIELD]);
+  endtask
 
   // Buffer outputs from position 60; noise outside their window
   always @(posedge clk) begin
@@ -1189,28 +1447,44 @@ module tb_mt_packer;
     end
   endtask
 
-  // Reset with the line empty: the output clears and a training run is dropped
+  // Reset with the line empty: the output clears and a training run is dropped. Of three report
+  // pulses, before, during and in the first cycle after the reset, only the last reaches a frame.
+  task automatic add_report_pulse(input logic [REPORT_W-1:0] regions);
+    @(negedge clk);
+    if (report_schedule.size() == 0) report_schedule.push_back('0);
+    report_schedule[0] |= regions;
+  endtask
+
   task automatic reset_between();
     wait (line_reg == '0);
     @(posedge clk);
     if (!framed) $fatal(1, "no frame before the reset");
+    add_report_pulse(4'b1000);
+    repeat (2) @(posedge clk);
     rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    add_report_pulse(4'b0010);
+    repeat (2) @(posedge clk);
+    add_report_pulse(4'b0101);
+    @(posedge clk);
     train_end = tokens_sent;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
     if (m_link_data !== '0) $fatal(1, "m_link_data not cleared by reset");
+    noise_armed = 1'b1;
   endtask
 
   initial begin
     int directed;
     mode_frames = '{default: 0};
+    report_bits_seen = '{default: 0};
     void'($urandom(SEED));
     add_directed();
     add_directed_crc();
+    add_directed_report();
     directed = pending.size();
 
-    // Second half of a training run that a reset cuts short
+    // Second half of a training run that a reset cuts short. Its first data frame after the
+    // reset reports the pulse of the first cycle after reset, in the last bits of link 3.
     begin
       stimulus_t s;
       s = reset_table();
@@ -1218,7 +1492,13 @@ module tb_mt_packer;
       s.train = 1'b1;
       pending.push_back(s);
       s.train = 1'b0;
-      repeat (3) pending.push_back(s);
+      s.field_enable[REPORT_FIELD] = 1'b1;
+      s.field_start[REPORT_FIELD*START_W+:START_W] = 9'd124;
+      s.report_known = 1'b1;
+      s.report_hand = 4'b0101;
+      pending.push_back(s);
+      s.report_known = 1'b0;
+      repeat (2) pending.push_back(s);
     end
     add_random(RANDOM_TOKENS);
     tokens_total = pending.size();
@@ -1261,6 +1541,16 @@ module tb_mt_packer;
       $fatal(1, "too few counted or uncounted flips of the output register");
     foreach (events_seen[event_bit]) begin
       if (events_seen[event_bit] == 0) $fatal(1, "frame_event bit %0d never pulsed", event_bit);
+    end
+    $display(
+        "upset report in %0d data frames, bits %p, %0d in the last bits, %0d beside the CRC, %0d after training, %0d taken disabled",
+        report_frames, report_bits_seen, report_frames_last, report_frames_by_crc,
+        report_frames_carried, report_frames_hidden);
+    if (report_frames < 50 || report_frames_last == 0 || report_frames_by_crc == 0 ||
+        report_frames_carried == 0 || report_frames_hidden == 0)
+      $fatal(1, "the upset report was not checked in every case");
+    foreach (report_bits_seen[b]) begin
+      if (report_bits_seen[b] == 0) $fatal(1, "report bit %0d never set in a frame", b);
     end
     if (mode_frames[`MT_MODE_THRESHOLD] == 0) $fatal(1, "no threshold-sum data frame was checked");
     if (mode_frames[`MT_MODE_ENCODER_B] == 0) $fatal(1, "no encoder B data frame was checked");
