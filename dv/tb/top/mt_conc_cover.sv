@@ -51,7 +51,8 @@ module mt_conc_cover #(
     input logic [                    3:0]         i2c_count,
     input logic                                   i2c_scl_rise,
     input logic [         `MT_COUNTERS-1:0]       counter_event,
-    input logic [   `MT_FRAME_COUNTERS-1:0]       frame_event
+    input logic [   `MT_FRAME_COUNTERS-1:0]       frame_event,
+    input logic [        `MT_REPORT_W-1:0]        report_acc
 );
 
   localparam int LINK_W = `MT_LINK_W;
@@ -71,10 +72,12 @@ module mt_conc_cover #(
       `MT_SCODE_W,
       `MT_POINTER_W,
       0,
-      `MT_CRC_W
+      `MT_CRC_W,
+      `MT_REPORT_W
   };
   localparam int CRC_START_LSB = `MT_FIELD_CRC * `MT_START_W;
   localparam int HALF_WORD_BIT = 4;
+  localparam int REPORT_START_LSB = `MT_FIELD_REPORT * `MT_START_W;
 
   function automatic int change(int from, int to);
     return from * 8 + to;
@@ -206,6 +209,28 @@ module mt_conc_cover #(
     field: coverpoint enabled {bins disabled = {1'b0};}
   endgroup
 
+  // Upset report of data frames: each region's bit, two regions in one
+  // frame, and a region held over training frames
+  typedef enum int {
+    REPORT_CONFIG,
+    REPORT_TIME,
+    REPORT_ALIGN,
+    REPORT_CONTROL,
+    REPORT_TWO_REGIONS,
+    REPORT_AFTER_TRAINING
+  } report_event_e;
+
+  covergroup cg_report with function sample (report_event_e event_kind);
+    report: coverpoint event_kind {
+      bins configuration = {REPORT_CONFIG};
+      bins time_base = {REPORT_TIME};
+      bins link_aligner = {REPORT_ALIGN};
+      bins control = {REPORT_CONTROL};
+      bins two_regions = {REPORT_TWO_REGIONS};
+      bins across_training = {REPORT_AFTER_TRAINING};
+    }
+  endgroup
+
   covergroup cg_table with function sample (int out_links, int mode, int latent_width, int bc_n);
     out_links: coverpoint out_links {
       bins one = {1};
@@ -317,6 +342,7 @@ module mt_conc_cover #(
   cg_auto_frame   auto_frame_cover = new();
   cg_auto_limit   auto_limit_cover = new();
   cg_auto_upset   auto_upset_cover = new();
+  cg_report       report_cover = new();
 
   // Sampling
   logic [`MT_MODE_W-1:0] last_mode;
@@ -328,6 +354,15 @@ module mt_conc_cover #(
     int width;
     width = (kind == `MT_FIELD_PAYLOAD) ? int'(cfg_payload_cap) : FIELD_WIDTH[kind];
     return int'(cfg_field_start[kind*`MT_START_W+:`MT_START_W]) + width;
+  endfunction
+
+  function automatic logic [`MT_REPORT_W-1:0] frame_report_field();
+    int start;
+    logic [`MT_REPORT_W-1:0] value;
+    start = int'(cfg_field_start[REPORT_START_LSB+:`MT_START_W]);
+    value = '0;
+    for (int b = 0; b < `MT_REPORT_W; b++) if (start + b < MAX_LINKS * LINK_W) value[b] = m_link_data[start+b];
+    return value;
   endfunction
 
   function automatic int frame_mode_field();
@@ -346,6 +381,11 @@ module mt_conc_cover #(
   logic [`MT_REC_COUNT_W-1:0] choice_occupancy;
   logic                       choice_disagrees;
   logic                       choice_above_p;
+
+  // Set when a training frame's token passes its field capture with a region
+  // in the report accumulator, which the next data frame must then carry
+  logic                       report_held;
+  logic [`MT_REPORT_W-1:0]    report_value;
 
   // The limit is not among the signals we sample, so we take it from the
   // block's own choices: within one configuration, a record of k cells next
@@ -391,6 +431,7 @@ module mt_conc_cover #(
       record_seen     <= '0;
       latents_seen    <= '0;
       settle          <= SETTLE_CYCLES;
+      report_held     <= 1'b0;
     end else begin
       // Frames and the table that formed them
       if (m_link_strobe) begin
@@ -405,7 +446,16 @@ module mt_conc_cover #(
         if (choice_training === 1'b0)
           crc_cover.sample(cfg_field_enable[`MT_FIELD_CRC], cfg_field_start[CRC_START_LSB+HALF_WORD_BIT],
                            int'(cfg_out_links));
+        if (choice_training === 1'b0 && cfg_field_enable[`MT_FIELD_REPORT]) begin
+          report_value = frame_report_field();
+          for (int region = 0; region < `MT_REPORT_W; region++)
+            if (report_value[region]) report_cover.sample(report_event_e'(region));
+          if ($countones(report_value) >= 2) report_cover.sample(REPORT_TWO_REGIONS);
+          if (report_held && report_value != '0) report_cover.sample(REPORT_AFTER_TRAINING);
+        end
+        if (choice_training === 1'b0) report_held <= 1'b0;
       end
+      if (tok_valid[`MT_TP_PAYLOAD] && choice_training === 1'b1 && report_acc != '0) report_held <= 1'b1;
 
       // Automatic modes
       if (tok_valid[`MT_TP_PACK]) choice_training <= frame_training;
@@ -564,5 +614,6 @@ bind mt_conc mt_conc_cover #(
     .i2c_count          (u_cfg_rad.u_i2c.count_reg),
     .i2c_scl_rise       (u_cfg_rad.u_i2c.scl_rise),
     .counter_event      (u_cfg_rad.u_counters.event_pulse),
-    .frame_event        (u_packer.frame_event)
+    .frame_event        (u_packer.frame_event),
+    .report_acc         (u_packer.report_acc_reg)
 );
