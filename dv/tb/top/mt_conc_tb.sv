@@ -110,11 +110,11 @@ module mt_conc_tb #(
   // are the stimulus records, and the cells by the cycle whose closing edge
   // sees the flip. The first flop of a synchronizer chain is flipped a cycle
   // before its mismatch, since the chain only shows it one edge later.
-  localparam int REPORT_CELLS = 20;
+  localparam int REPORT_CELLS = 21;
   localparam int REPORT_FIRST_FLOP = 8;
   localparam int REPORT_CELL_REGION[REPORT_CELLS] = '{
       0, 0, 0, 0,
-      1, 1, 1, 1, 1,
+      1, 1, 1, 1, 1, 1,
       2, 2, 2, 2,
       3, 3, 3, 3, 3, 3, 3
   };
@@ -213,125 +213,126 @@ module mt_conc_tb #(
     // share one.
     logic [127:0] report_value[REPORT_CELLS];
 
-    task automatic report_force(int index);
-      case (index)
-        0: begin
-          report_value[0] = !u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
-          force u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg = report_value[0][0];
-        end
-        1: begin
-          report_value[1] = !u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
-          force u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg = report_value[1][0];
-        end
-        2: begin
-          report_value[2] = !u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
-          force u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg =
-              report_value[2][0];
-        end
-        3: begin
-          report_value[3] = !u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
-          force u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg = report_value[3][0];
-        end
-        4: begin
-          report_value[4] = u_dut.u_time_base.u_orbit.copy_c_reg ^ 1'b1;
-          force u_dut.u_time_base.u_orbit.copy_c_reg = report_value[4];
-        end
-        5: begin
-          report_value[5] = u_dut.u_time_base.u_phase.copy_a_reg ^ 1'b1;
-          force u_dut.u_time_base.u_phase.copy_a_reg = report_value[5];
-        end
-        6: begin
-          report_value[6] = u_dut.u_time_base.u_locked.copy_b_reg ^ 1'b1;
-          force u_dut.u_time_base.u_locked.copy_b_reg = report_value[6];
-        end
-        7: begin
-          report_value[7] = !u_dut.u_reset_sync.chain_b_sync_reg;
-          force u_dut.u_reset_sync.chain_b_sync_reg = report_value[7][0];
-        end
-        8: begin
-          report_value[8] = !u_dut.u_reset_sync.chain_c_meta_reg;
-          force u_dut.u_reset_sync.chain_c_meta_reg = report_value[8][0];
-        end
-        9: begin
-          report_value[9] = u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg ^ 1'b1;
-          force u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg = report_value[9];
-        end
-        10: begin
-          report_value[10] = u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg ^ 1'b1;
-          force u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg = report_value[10];
-        end
-        11: begin
-          report_value[11] = u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg ^ 1'b1;
-          force u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg = report_value[11];
-        end
-        12: begin
-          report_value[12] = u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg ^ 1'b1;
-          force u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg = report_value[12];
-        end
-        13: begin
-          report_value[13] = u_dut.u_payload_buffer.u_head.copy_a_reg ^ 1'b1;
-          force u_dut.u_payload_buffer.u_head.copy_a_reg = report_value[13];
-        end
-        14: begin
-          report_value[14] = u_dut.u_packer.u_train_left.copy_b_reg ^ 1'b1;
-          force u_dut.u_packer.u_train_left.copy_b_reg = report_value[14];
-        end
-        15: begin
-          report_value[15] = u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg ^ 1'b1;
-          force u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg = report_value[15];
-        end
-        16: begin
-          report_value[16] = u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg ^ 1'b1;
-          force u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg = report_value[16];
-        end
-        17: begin
-          report_value[17] = u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg ^ 1'b1;
-          force u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg = report_value[17];
-        end
-        18: begin
-          report_value[18] = u_dut.u_cfg_rad.u_report_upset.copy_c_reg ^ 1'b1;
-          force u_dut.u_cfg_rad.u_report_upset.copy_c_reg = report_value[18];
-        end
-        default: begin
-          report_value[19] = u_dut.u_cfg_rad.u_region_upset.copy_a_reg ^ 1'b1;
-          force u_dut.u_cfg_rad.u_region_upset.copy_a_reg = report_value[19];
-        end
-      endcase
-    endtask
-
-    task automatic report_release(int index);
-      case (index)
-        0: release u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
-        1: release u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
-        2: release u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
-        3: release u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
-        4: release u_dut.u_time_base.u_orbit.copy_c_reg;
-        5: release u_dut.u_time_base.u_phase.copy_a_reg;
-        6: release u_dut.u_time_base.u_locked.copy_b_reg;
-        7: release u_dut.u_reset_sync.chain_b_sync_reg;
-        8: release u_dut.u_reset_sync.chain_c_meta_reg;
-        9: release u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg;
-        10: release u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg;
-        11: release u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg;
-        12: release u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg;
-        13: release u_dut.u_payload_buffer.u_head.copy_a_reg;
-        14: release u_dut.u_packer.u_train_left.copy_b_reg;
-        15: release u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg;
-        16: release u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg;
-        17: release u_dut.u_cfg_rad.u_counters.u_count.copy_b_reg;
-        18: release u_dut.u_cfg_rad.u_report_upset.copy_c_reg;
-        default: release u_dut.u_cfg_rad.u_region_upset.copy_a_reg;
-      endcase
-    endtask
-
     always @(negedge clk) begin
       int cells[$];
       if (report_flip_plan.exists(cycle)) begin
         cells = report_flip_plan[cycle];
         #0.1;
-        foreach (cells[i]) report_force(cells[i]);
+        foreach (cells[i]) begin
+          case (cells[i])
+            0: begin
+              report_value[0] = !u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
+              force u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg = report_value[0][0];
+            end
+            1: begin
+              report_value[1] = !u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
+              force u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg = report_value[1][0];
+            end
+            2: begin
+              report_value[2] = !u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
+              force u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg =
+                  report_value[2][0];
+            end
+            3: begin
+              report_value[3] = !u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
+              force u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg = report_value[3][0];
+            end
+            4: begin
+              report_value[4] = u_dut.u_time_base.u_orbit.copy_c_reg ^ 1'b1;
+              force u_dut.u_time_base.u_orbit.copy_c_reg = report_value[4];
+            end
+            5: begin
+              report_value[5] = u_dut.u_time_base.u_phase.copy_a_reg ^ 1'b1;
+              force u_dut.u_time_base.u_phase.copy_a_reg = report_value[5];
+            end
+            6: begin
+              report_value[6] = u_dut.u_time_base.u_locked.copy_b_reg ^ 1'b1;
+              force u_dut.u_time_base.u_locked.copy_b_reg = report_value[6];
+            end
+            7: begin
+              report_value[7] = !u_dut.u_reset_sync.chain_b_sync_reg;
+              force u_dut.u_reset_sync.chain_b_sync_reg = report_value[7][0];
+            end
+            8: begin
+              report_value[8] = !u_dut.u_reset_sync.chain_c_meta_reg;
+              force u_dut.u_reset_sync.chain_c_meta_reg = report_value[8][0];
+            end
+            9: begin
+              report_value[9] = !u_dut.u_reset_sync.settle_a_second_reg;
+              force u_dut.u_reset_sync.settle_a_second_reg = report_value[9][0];
+            end
+            10: begin
+              report_value[10] = u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg ^ 1'b1;
+              force u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg = report_value[10];
+            end
+            11: begin
+              report_value[11] = u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg ^ 1'b1;
+              force u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg = report_value[11];
+            end
+            12: begin
+              report_value[12] = u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg ^ 1'b1;
+              force u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg = report_value[12];
+            end
+            13: begin
+              report_value[13] = u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg ^ 1'b1;
+              force u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg = report_value[13];
+            end
+            14: begin
+              report_value[14] = u_dut.u_payload_buffer.u_head.copy_a_reg ^ 1'b1;
+              force u_dut.u_payload_buffer.u_head.copy_a_reg = report_value[14];
+            end
+            15: begin
+              report_value[15] = u_dut.u_packer.u_train_left.copy_b_reg ^ 1'b1;
+              force u_dut.u_packer.u_train_left.copy_b_reg = report_value[15];
+            end
+            16: begin
+              report_value[16] = u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg ^ 1'b1;
+              force u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg = report_value[16];
+            end
+            17: begin
+              report_value[17] = u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg ^ 1'b1;
+              force u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg = report_value[17];
+            end
+            18: begin
+              report_value[18] = u_dut.u_cfg_rad.u_counters.g_counter[2].u_count.copy_b_reg ^ 1'b1;
+              force u_dut.u_cfg_rad.u_counters.g_counter[2].u_count.copy_b_reg = report_value[18];
+            end
+            19: begin
+              report_value[19] = u_dut.u_cfg_rad.u_report_upset.copy_c_reg ^ 1'b1;
+              force u_dut.u_cfg_rad.u_report_upset.copy_c_reg = report_value[19];
+            end
+            default: begin
+              report_value[20] = u_dut.u_cfg_rad.u_region_upset.copy_a_reg ^ 1'b1;
+              force u_dut.u_cfg_rad.u_region_upset.copy_a_reg = report_value[20];
+            end
+          endcase
+        end
         #0.8;
-        foreach (cells[i]) report_release(cells[i]);
+        foreach (cells[i]) begin
+          case (cells[i])
+            0: release u_dut.u_cfg_rad.u_active.u_align.g_bit[0].u_bit.copy_b_reg;
+            1: release u_dut.u_cfg_rad.u_active.u_pack.g_bit[5].u_bit.copy_c_reg;
+            2: release u_dut.u_cfg_rad.u_regs.u_settings.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_a_reg;
+            3: release u_dut.u_cfg_rad.u_regs.u_gain.g_byte[0].g_used.g_bit[0].g_cell.u_bit.copy_b_reg;
+            4: release u_dut.u_time_base.u_orbit.copy_c_reg;
+            5: release u_dut.u_time_base.u_phase.copy_a_reg;
+            6: release u_dut.u_time_base.u_locked.copy_b_reg;
+            7: release u_dut.u_reset_sync.chain_b_sync_reg;
+            8: release u_dut.u_reset_sync.chain_c_meta_reg;
+            9: release u_dut.u_reset_sync.settle_a_second_reg;
+            10: release u_dut.u_link_aligner.g_link[0].u_lock.u_lock_flag.copy_a_reg;
+            11: release u_dut.u_link_aligner.g_link[6].u_lock.u_run_counts.copy_b_reg;
+            12: release u_dut.u_link_aligner.g_link[11].u_lock.u_lock_offset.copy_c_reg;
+            13: release u_dut.u_link_aligner.g_link[3].u_lock.u_loss_count.copy_a_reg;
+            14: release u_dut.u_payload_buffer.u_head.copy_a_reg;
+            15: release u_dut.u_packer.u_train_left.copy_b_reg;
+            16: release u_dut.u_cfg_rad.u_i2c.u_state.copy_c_reg;
+            17: release u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg;
+            18: release u_dut.u_cfg_rad.u_counters.g_counter[2].u_count.copy_b_reg;
+            19: release u_dut.u_cfg_rad.u_report_upset.copy_c_reg;
+            default: release u_dut.u_cfg_rad.u_region_upset.copy_a_reg;
+          endcase
+        end
         report_flips_done += cells.size();
       end
     end

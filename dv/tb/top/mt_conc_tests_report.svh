@@ -298,7 +298,7 @@
       next = new();
       next.copy_from(shadow);
       report_table(next);
-      crc_commit(next, 40);
+      crc_commit(next);
       start = cycle;
       plan_report_upset(report_frame_at(u_source.period_next() + 4) - 7, `MT_REPORT_TIME);
       wait_periods(10);
@@ -335,7 +335,7 @@
       next = new();
       next.copy_from(shadow);
       report_table(next);
-      crc_commit(next, 40);
+      crc_commit(next);
       period = u_source.period_next() + 3;
       for (int region = 0; region < `MT_REPORT_W; region++)
         plan_report_upset(report_frame_at(period + 2 * region) - 7 - rng.range(0, SLOT - 1), region);
