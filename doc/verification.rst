@@ -1048,6 +1048,104 @@ each with ``dv/run_top_test.py``: ``i2c_pointer`` (seed 65) and
 and ``i2c_timing`` (seed 69) at MAX_LINKS 14. They are not in the list of
 parameter runs, and the other ACC_W and BUF_DEPTH values were not run.
 
+Upset report tests
+------------------
+
+The upset report (field kind 8) sets bit r of a data frame when a hardened
+cell of region r had a mismatch in the frame's window. The tests make such
+mismatches themselves. Pass B flips one copy of a chosen cell for exactly one
+clock edge, and pass A writes an ``upset C R`` record for each region R that
+has a mismatch in cycle C, so that the model knows of every flip and gives
+the frames, the CRC and the upset counters that go with it. The flip has the
+timing of the counter upsets: the copy is forced to its inverted value from
+just after the falling edge inside cycle C to just before the rising edge
+that ends C, and the cell corrects it at that edge. The first flop of a
+reset synchronizer chain is flipped a cycle earlier, because the chain shows
+that flip only in the next cycle.
+
+Each upset draws its cell from the region's list with the test's random
+generator:
+
+====== ============= ======================================================================
+Region Bit           Cells that the tests flip
+====== ============= ======================================================================
+0      configuration active ALIGN bit 0 and PACK bit 5, shadow MODE bit 0 and GAIN[0] bit 0
+1      time base     ``u_orbit``, ``u_phase`` and ``u_locked`` of the time base, the second
+                     flop of chain b and the first of chain c of the reset synchronizer,
+                     and its settle flop ``settle_a_second_reg``
+2      link aligner  lock flag of link 0, run counters of link 6, lock offset of link 11,
+                     loss counter of link 3
+3      control       the payload buffer's head, the packer's ``u_train_left``, the I2C
+                     target's state, the commit machine's armed flag, one event counter,
+                     and the configuration unit's ``u_report_upset`` and ``u_region_upset``
+====== ============= ======================================================================
+
+No test flips two cells of one region in one cycle. Two flips of the reset
+synchronizer's chains in one cycle would move its vote, which a single
+upset cannot do.
+
+Beside the scoreboard, the testbench checks the report of every data frame
+against the plan, from the specification's windows alone. A data frame with
+strobe S takes the regions planned from cycle S' - 6 to S - 7, where S' is
+the strobe of the previous data frame, or from the first cycle after reset
+for the first data frame after a reset. The test names the training frames it
+causes, and their windows go to the next data frame. The frame is judged with
+the CRC monitor's table of that frame, so frames with the field disabled are
+left alone and the first frame of a commit is judged by its new table. Each
+test then requires a number of data frames with a region set, and that every
+planned flip was made. Where a test reads UPSET_CONFIG_COUNT and
+UPSET_CONTROL_COUNT, it also checks them against the plan: one count per
+cycle with a region 0 mismatch, and one per cycle with a mismatch of regions 1
+to 3.
+
+A late synchronizer chain is made at a release of rst_n. Its first flop is
+held at 0 through the first edge that samples rst_n high, so its second flop
+rises one edge after the other two chains. No record is written, since the
+specification ignores that mismatch.
+
+==================== ====================================================================
+Test                 What it checks
+==================== ====================================================================
+report_capture_edges one flip of each region 8, 7 and 6 cycles before a frame's strobe,
+                     each with quiet frames around it: the first two go to that frame,
+                     the third to the next one. The upset counters are read at the end.
+report_two_regions   two regions in one window in different cycles, two regions in one
+                     cycle, all four in one cycle, and one region twice in one window,
+                     four times each
+report_training      three output link resets at the table's TRAIN_COUNT (2 to 6), each
+                     with flips in the windows of the first and the last training frame,
+                     in the last cycle of the first data frame's window, and in the last
+                     cycle of the data frame before the reset. The first data frame after
+                     the training reports the first three.
+report_disabled      eight flips with the report field disabled, which leave every frame
+                     as without them and are counted. A commit then enables the field,
+                     with flips in the last cycle of the window of the frame before the
+                     commit's first frame (not reported), in the cycle after it
+                     (reported in the first frame) and one slot later.
+report_sync_late     a late chain at the power-up release and at a later reset:
+                     UPSET_CONTROL_COUNT reads 0 after both, and the first data frame
+                     after power-up, which carries the field, reports nothing. A flip of
+                     the time base afterwards is reported and counted.
+report_reset_start   the first 40 data frames after power-up, from random start values,
+                     with the field enabled from the first data frame on: the reset
+                     table, the report entry (and the CRC on a fifth link where MAX_LINKS
+                     allows it) written before the first strobe and committed for
+                     crossing 0. Two flips just before a later reset are lost with the
+                     frame that would have taken them, and four flips after a new commit
+                     are reported.
+report_counts        24 cycles with one to four regions each, read in UPSET_CONFIG_COUNT
+                     and UPSET_CONTROL_COUNT, then each counter cleared on its own, and a
+                     flip of each region counted again
+==================== ====================================================================
+
+The report field and the frame CRC are enabled in the tables of these tests,
+except where the test says otherwise. The tables are drawn like those of the
+CRC tests, in a mode that fits the build.
+
+The cover group ``cg_report`` of the top level samples each region's bit in a
+data frame, two regions in one frame, and a data frame that reports a region
+held in the accumulator while a training frame passed its field capture.
+
 Deliberate test bugs
 --------------------
 
@@ -1059,37 +1157,45 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
-====================== ================================== ===================== ====================
-Bug                    Change                             Test                  Assertion
-====================== ================================== ===================== ====================
-token_before_lock      tokens start before the slot phase zero_sum              a_start_phase
-                       locks (``tok_start = phase_zero``)                       (token line)
-commit_stays_armed     the commit machine stays armed     zero_sum              fire_disarms
-                       after it fires                                           (commit machine)
-relock_after_two_slots the time base relocks after two    relock                a_formal_strobe_port
-                       slots with one strobe at the same                        (port checker)
-                       other phase, not four
-record_count_unchecked the selector's record takes the    record_length_upset   the test's own check
-                       count chain's count instead of the                       of the later records
-                       map's population count                                   and flags
-count_map_unflagged    the payload buffer never sees a    record_count_map_flag the test's own check
-                       count and length that disagree                           that a disagreeing
-                       (``disagree = 1'b0``)                                    record is flagged
-auto_disagree_uncut    the buffer cuts a record of the    auto_upset_disagree   the test's own check
-                       automatic modes only when it is                          that the record is
-                       longer than P, not when its count                        cut to no cells
-                       and length disagree
-auto_cut_unflagged     the packer leaves the truncation   auto_upset_long       the test's own check
-                       flag clear in a record frame whose                       of the frame's
-                       record is cut                                            truncation flag
-self_check_unqualified the output self-check counts a     crc_self_check        the test's own check
-                       mismatch without its checked flag,                       of CRC_MISMATCH
-                       so also in training frames and
-                       with the CRC field off
-====================== ================================== ===================== ====================
+======================= ================================== ===================== ====================
+Bug                     Change                             Test                  Assertion
+======================= ================================== ===================== ====================
+token_before_lock       tokens start before the slot phase zero_sum              a_start_phase
+                        locks (``tok_start = phase_zero``)                       (token line)
+commit_stays_armed      the commit machine stays armed     zero_sum              fire_disarms
+                        after it fires                                           (commit machine)
+relock_after_two_slots  the time base relocks after two    relock                a_formal_strobe_port
+                        slots with one strobe at the same                        (port checker)
+                        other phase, not four
+record_count_unchecked  the selector's record takes the    record_length_upset   the test's own check
+                        count chain's count instead of the                       of the later records
+                        map's population count                                   and flags
+count_map_unflagged     the payload buffer never sees a    record_count_map_flag the test's own check
+                        count and length that disagree                           that a disagreeing
+                        (``disagree = 1'b0``)                                    record is flagged
+auto_disagree_uncut     the buffer cuts a record of the    auto_upset_disagree   the test's own check
+                        automatic modes only when it is                          that the record is
+                        longer than P, not when its count                        cut to no cells
+                        and length disagree
+auto_cut_unflagged      the packer leaves the truncation   auto_upset_long       the test's own check
+                        flag clear in a record frame whose                       of the frame's
+                        record is cut                                            truncation flag
+self_check_unqualified  the output self-check counts a     crc_self_check        the test's own check
+                        mismatch without its checked flag,                       of CRC_MISMATCH
+                        so also in training frames and
+                        with the CRC field off
+report_wrong_region     the time base's stage-1 report bit report_capture_edges  the test's own check
+                        takes the aligner's mismatch                             of each frame's
+                        instead of the time base's                               report
+report_lost_in_training training frames clear the report   report_training       the test's own check
+                        accumulator like data frames                             of each frame's
+                                                                                 report
+======================= ================================== ===================== ====================
 
-The last five are caught by the test itself rather than by a bound assertion,
-because the checker of the flipped unit is off around each flip. Their rows
+Five of them are caught by the test itself rather than by a bound assertion,
+because the checker of the flipped unit is off around each flip. The two
+report bugs are caught by the testbench's check of the report against its
+windows, which the model does not share. Their rows
 name the text of the test's mismatch message (``check`` in the table's last
 column). In ``self_check_unqualified`` the packer's checker also fires on the
 frames that carry no flip.
