@@ -1,0 +1,133 @@
+"""The campaign's report rule on frames worked out by hand from the specification's examples."""
+
+import binascii
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parent))
+sys.dont_write_bytecode = True
+import run_upsets  # noqa: E402
+import stream  # noqa: E402
+
+# The frame of the Frame CRC and Upset report examples: OUT_LINKS 3, header
+# at 0, tag at 8, mode at 20, flags at 23, sum at 27, payload at 35 (P 13),
+# CRC at 48 and the report at 64
+LAYOUT = ["2", "13", "3", "0", "1", "8", "1", "20", "1", "23", "1", "27", "1", "0", "0", "35", "1", "48", "1",
+          "64", "1"]
+PLAIN = 0xF82064A5 | (0x463B7E49 << 32)
+ALIGNER = 0xF82064A5 | (0xDAD47E49 << 32) | (0x4 << 64)
+
+# Data frames at 1000 and 1013 as in the specification, and more every slot
+STRETCHES = [(0, None, [974, 987, 1000, 1013, 1026, 1039])]
+CONTENTS = {cycle: PLAIN for cycle in STRETCHES[0][2]}
+TARGETS = {
+    0: {"kind": "mt_dice_bit", "instance": "u_cfg_rad.u_active.u_pack.g_bit[3].u_bit", "lag": 0},
+    1: {"kind": "mt_tmr_reg", "instance": "u_time_base.u_phase", "lag": 0},
+    2: {"kind": "mt_tmr_reg", "instance": "u_link_aligner.g_link[6].u_lock.u_run_counts", "lag": 0},
+    3: {"kind": "mt_tmr_reg", "instance": "u_cfg_rad.u_report_upset", "lag": 0},
+}
+
+
+def bad(cycle, frame):
+    return ("bad", cycle, "0", "0", f"{frame:x}")
+
+
+def judge(regions, cycles, frames, layout=LAYOUT, stretches=STRETCHES):
+    events = [("layout", 900, *layout)] + [bad(cycle, frame) for cycle, frame in frames]
+    events += [("upset", cycle + 2, "0", "1") for cycle in cycles]
+    targets = [TARGETS[region] for region in regions]
+    left, verdicts = run_upsets.check_reports(targets, cycles, 2000, events, CONTENTS, stretches)
+    outcomes = []
+    for index, verdict in enumerate(verdicts):
+        stop = cycles[index + 1] if index + 1 < len(cycles) else 2000
+        outcome, note = run_upsets.classify(left, cycles[index], stop)
+        outcomes.append(run_upsets.protected_outcome(verdict, outcome, note)[0])
+    return outcomes
+
+
+def test_crc_matches_the_specification_and_crc_hqx():
+    assert stream.crc_examples() == []
+    rng = random.Random(5)
+    for _ in range(100):
+        links = rng.randint(1, 14)
+        frame = rng.getrandbits(32 * links)
+        assert stream.frame_crc(frame, links) == binascii.crc_hqx(frame.to_bytes(4 * links, "big"), 0xFFFF)
+
+
+def test_report_of_the_example_frame():
+    layout = stream.Layout(LAYOUT)
+    assert layout.crc_holds(PLAIN)
+    assert layout.with_report(PLAIN, 0x4) == ALIGNER
+
+
+def test_regions_by_hierarchy():
+    assert [run_upsets.region_of(TARGETS[region]) for region in range(4)] == [0, 1, 2, 3]
+    assert run_upsets.region_of({"kind": "mt_reset_sync", "instance": "u_reset_sync", "lag": 1}) == 1
+    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_payload_buffer.u_head", "lag": 0}) == 3
+    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_packer.u_train_left", "lag": 0}) == 3
+    assert run_upsets.region_of({"kind": "datapath", "instance": "u_packer", "lag": 0}) is None
+
+
+def test_window_edges():
+    assert run_upsets.report_frames(993, STRETCHES) == (1000, 1013)
+    assert run_upsets.report_frames(994, STRETCHES) == (1013, None)
+    assert run_upsets.report_frames(1006, STRETCHES) == (1013, 1026)
+
+
+def test_training_frames_pass_their_window_on():
+    assert run_upsets.report_frames(1001, [(0, None, [1000, 1039])]) == (1039, None)
+
+
+def test_reset_clears_the_report():
+    assert run_upsets.report_frames(1005, [(0, 1010, [1000]), (1020, None, [1100])]) == (None, None)
+
+
+def test_flip_reported_in_its_frame():
+    assert judge([2], [994], [(1013, ALIGNER)]) == ["reported"]
+
+
+def test_flip_at_the_window_end_may_show_in_both_frames():
+    assert judge([2], [993], [(1000, ALIGNER)]) == ["reported"]
+    assert judge([2], [993], [(1000, ALIGNER), (1013, ALIGNER)]) == ["reported"]
+    assert judge([2], [993], [(1013, ALIGNER)]) == ["finding"]
+
+
+def test_report_missing_or_late():
+    assert judge([2], [994], []) == ["finding"]
+    assert judge([2], [994], [(1026, ALIGNER)]) == ["finding"]
+
+
+def test_wrong_region():
+    layout = stream.Layout(LAYOUT)
+    assert judge([2], [994], [(1013, layout.with_report(PLAIN, 0x2))]) == ["finding"]
+    assert judge([2], [994], [(1013, layout.with_report(PLAIN, 0x6))]) == ["finding"]
+
+
+def test_crc_not_made_again():
+    assert judge([2], [994], [(1013, PLAIN | (0x4 << 64))]) == ["finding"]
+
+
+def test_another_bit_changed():
+    assert judge([2], [994], [(1013, ALIGNER ^ (1 << 40))]) == ["finding"]
+
+
+def test_two_regions_in_one_frame():
+    layout = stream.Layout(LAYOUT)
+    assert judge([0, 3], [995, 1001], [(1013, layout.with_report(PLAIN, 0x9))]) == ["reported", "reported"]
+
+
+def test_not_counted():
+    events = [("layout", 900, *LAYOUT), bad(1013, ALIGNER)]
+    left, verdicts = run_upsets.check_reports([TARGETS[2]], [994], 2000, events, CONTENTS, STRETCHES)
+    outcome, note = run_upsets.classify(left, 994, 2000)
+    assert run_upsets.protected_outcome(verdicts[0], outcome, note)[0] == "finding"
+
+
+def test_field_off_changes_nothing():
+    layout = list(LAYOUT)
+    layout[-1] = "0"
+    assert judge([2], [994], [], layout) == ["field_off"]
+    assert judge([2], [994], [(1013, ALIGNER)], layout) == ["finding"]
