@@ -628,7 +628,7 @@ UPSET_EVENT_GAP ?= 3
 UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4
 
 .PHONY: upsets upsets-flops upsets-protected upsets-datapath upsets-live upsets-events upsets-event-flops \
-	upsets-unprotected upsets-campaign upsets-seeds
+	upsets-unprotected upsets-campaign upsets-seeds upsets-check
 # Each step also runs on its own. The event runs and the unprotected sample
 # run after the rest, with -k, so that a failing verdict of one still lets the
 # other finish
@@ -674,7 +674,12 @@ upsets-live: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/live.tsv --listing $(UPSET_DIR)/live_listing.tsv \
 	  | tee $(UPSET_DIR)/live_table.txt
 
-upsets-flops: $(BUILD)
+# The runner's report rule on frames worked out by hand, before any simulation
+upsets-check: $(BUILD)
+	PYTHONPYCACHEPREFIX=$(BUILD)/pycache $(PYTHON) -m pytest -q -p no:cacheprovider --basetemp $(BUILD)/pytest-upsets \
+	  dv/upset/test_reports.py
+
+upsets-flops: upsets-check
 	@mkdir -p $(UPSET_DIR)
 	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top mt_conc; hierarchy -top mt_conc; \
 	  opt_clean; delete t:\$$* t:\$$*dff* %d; write_json $(UPSET_DIR)/elab.json" > $(UPSET_DIR)/elab.log 2>&1 || { cat $(UPSET_DIR)/elab.log; exit 1; }
