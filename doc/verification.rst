@@ -3026,21 +3026,28 @@ Upset campaign
 --------------
 
 The campaign flips one copy of a hardened register at a time while the block
-runs a top-level test, and checks that the output stays right. Every copy flop
-of every ``mt_dice_bit`` and ``mt_tmr_reg`` is a target. The list comes from
-the elaborated block (Yosys with ``read_slang --keep-hierarchy``), so an
+runs a top-level test. Since version 1.4 such a flip must show in the upset
+report of the frame whose window holds its mismatch, and change nothing else
+but that frame's CRC and the upset counters. Every copy flop of every
+``mt_dice_bit`` and ``mt_tmr_reg`` is a target, and so is every flop of the
+reset synchronizer (its three chains and their settle flops). The list comes
+from the elaborated block (Yosys with ``read_slang --keep-hierarchy``), so an
 instance added to the RTL joins the list without any edit:
 
 ============= ========= ====== ==================
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
-mt_dice_bit   5,889     3      17,667
-mt_tmr_reg    140       3      7,047 (WIDTH x 3)
-total         6,029            24,714
+mt_dice_bit   5,909     3      17,727
+mt_tmr_reg    142       3      7,095 (WIDTH x 3)
+mt_reset_sync 1                12
+total         6,052            24,834
 ============= ========= ====== ==================
 
-The five frame counters and their capture registers of version 1.3 are ten of
-the mt_tmr_reg instances, and the CRC entry adds twenty mt_dice_bit.
+Version 1.4 adds the report entry (twenty mt_dice_bit), the configuration
+unit's two report stages ``u_region_upset`` and ``u_report_upset`` and the
+six settle flops of the synchronizer. A synchronizer flop that loads a
+constant is the first of its chain, and the list marks it with a lag of one
+cycle, because its flip reaches the vote one edge later.
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
 the injections and ``dv/upset/write_table.py`` writes the result table. The
@@ -3231,31 +3238,80 @@ Outcome of a run
 
 The monitor compares every frame at ``m_link_strobe`` with the expected file,
 checks that the words stay unchanged for the rest of the slot, and notes a
-missing or unexpected frame. A wrong frame counts as flagged when the frame's
-error flags field is enabled and holds a flag that the expected frame does
-not. The monitor also watches the two upset pulses of the configuration unit
-(``config_upset_reg`` and ``control_upset_reg``), which feed
-UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT. We use them only to tell a masked
-run from a counted one. The counters are not read over I2C, because the
-reference model does not predict them. The classes are taken in this order:
+missing or unexpected frame. It logs the whole of every wrong frame and the
+packing table of the frames. It also watches the two upset pulses of the
+configuration unit (``config_upset_reg`` and ``control_upset_reg``), which
+feed UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT. The counters are not read
+over I2C, because the stimulus carries no upset records for the model to
+count, so a pulse in the injection's window stands for the count.
+
+The reference model sees no flip, so every expected frame carries a report
+of 0. The runner works out the frame that must carry each flip from the
+specification (Interface specification, "Upset report"):
+
+1. The flop's region comes from its place in the hierarchy:
+
+   ====== ============= =====================================================
+   Bit    Region        Flops
+   ====== ============= =====================================================
+   0      configuration every ``mt_dice_bit``, wherever it is
+   1      time base     ``u_time_base`` and ``u_reset_sync``
+   2      link aligner  ``u_link_aligner``
+   3      control       ``u_payload_buffer``, ``u_packer`` and every
+                        ``mt_tmr_reg`` of ``u_cfg_rad``
+   ====== ============= =====================================================
+
+   A flop outside these has no verdict.
+2. The mismatch cycle is the injection cycle, since the edge that ends it is
+   the one that sees the flipped copy. For the first flop of a synchronizer
+   chain it is one cycle later.
+3. The data frames of the run come from the reference model's own run of the
+   stimulus (``dv/upset/events.py``), with the training frames left out. A
+   mismatch in cycle t goes to the first data frame whose strobe S has
+   t <= S - 7. If a reset comes first, the flip has no verdict.
+4. That frame must equal its expected frame with the region's bit set in the
+   report field and the CRC field made again. The runner has its own CRC-16
+   (``dv/upset/stream.py``), which it checks against the worked examples of
+   the specification before a run starts.
+
+For example, with data frames at cycles 1000 and 1013, a flip of an aligner
+copy in cycle 994 must leave the frame at 1000 as expected and set bit 2 of
+the frame at 1013, whose CRC changes with it. A flip in cycle 993 sets bit 2
+at 1000. A mismatch may last into the next cycle (a settle flop's flip moves
+on to the next settle flop), so a flip in the last cycle of a window may set
+its bit in the next data frame too, but never there alone.
+
+Several flips of one simulation may share a frame, as in the batches of the
+event-handling registers. A wrong frame then counts as explained when its
+report holds every bit that some flip requires there, no bit that no flip
+allows there, and the frame is otherwise the expected one with its CRC made
+again. Explained frames are taken out, and every other output event is
+charged to the window it falls in, as before. A frame whose report field is
+disabled must not change at all. ``dv/upset/test_reports.py`` checks these
+rules on the frames of the specification's examples (``make upsets-check``,
+which runs ahead of the flop list).
 
 ================= ==========================================================
 Outcome           Meaning
 ================= ==========================================================
-propagated        a wrong frame word without a flag, or a wrong I2C read
-                  byte in a single run
-hang              a missing or unexpected frame, or wrong words spread over
-                  more than 2 crossings
-detected_flagged  wrong words, all flagged, within 2 crossings
-detected_counted  every frame right, and an upset pulse in the window
-masked            every frame right, and no upset pulse
+reported          the region's bit in its frame (or that frame and the
+                  next), every other bit of every frame right, every
+                  checked I2C read right, and an upset pulse in the window
+field_off         the report field off in that frame, every frame right,
+                  and an upset pulse in the window
+finding           anything else: a missing, late or extra report bit, a
+                  wrong region, a CRC not made again, another wrong bit or
+                  word, a missing or unexpected frame, a wrong I2C read, or
+                  no upset pulse
 error             no verdict (the simulation stopped early, an event came
-                  before the first injection, or the testbench's scoreboard
-                  saw a mismatch that the monitor did not)
+                  before the first injection, the testbench's scoreboard
+                  saw a mismatch that the monitor did not, the flop has no
+                  region, or its report frame lies past the end of the run)
 ================= ==========================================================
 
-A run meets the target when it is masked or detected. ``write_table.py``
-fails below 99.5% of the runs, or on any run without a verdict.
+A run meets the target when it is reported or field_off. ``write_table.py``
+fails below 99.5% of the runs, or on any run without a verdict, and lists
+every finding with its note.
 
 Unprotected flops
 ~~~~~~~~~~~~~~~~~
@@ -3401,10 +3457,53 @@ verdict of one still lets the others finish. Each list has its own table and
 verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
 (3,600) counts as hung. ``make upsets UPSET_ALL=1`` takes the whole protected
 list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
-(``encoder_long`` by default) and ``UPSET_SEED`` its seed (1 by default). The
+(``encoder_long`` by default) and ``UPSET_SEED`` its seed (2 by default). The
 mode 6 run, for example, is ``make upsets UPSET_ALL=1 UPSET_TEST=auto_long
-UPSET_SEED=161``, the seed of ``auto_long`` in the regression. The tables are written to ``$(BUILD)/upsets``,
+UPSET_SEED=1``. The tables are written to ``$(BUILD)/upsets``,
 and the listing files there give every run that was not masked.
+
+``make upsets-campaign`` runs the whole campaign: the flop list, the whole
+protected list once in each test of ``UPSET_WHOLE_TESTS`` (``encoder_long``
+seed 2, ``threshold_long`` seed 8, ``auto_long`` seed 1 and
+``encoder_b_long`` seed 4, each with its own table
+``protected_TEST_SEED_table.txt``), and then the datapath list, the single
+runs, the runs inside events, the event-handling registers and the
+unprotected sample, with ``make -k``. With two simulations at a time it is
+``make upsets-campaign UPSET_JOBS=2 SIM_THREADS=1``.
+
+Seeds
+~~~~~
+
+The report is checked only where the packing table enables its field, and
+the CRC that covers it only where the CRC field is on. The testbench draws
+each field for half of its tables, so the campaign's seeds are those of the
+tests whose every table enables both fields:
+
+================================ ==== ===================================
+Test                             Seed Where
+================================ ==== ===================================
+``encoder_long``                 2    ``UPSET_SEED``, ``UPSET_WHOLE_TESTS``
+``threshold_long``               8    ``UPSET_WHOLE_TESTS``
+``auto_long``                    1    ``UPSET_WHOLE_TESTS``
+``encoder_b_long``               4    ``UPSET_WHOLE_TESTS``
+``commit_live`` (both tables)    8    ``UPSET_LIVE_SEED``
+``relock``                       2    ``UPSET_EVENT_TESTS``
+``crossing_reset_off_wrap``      2    ``UPSET_EVENT_TESTS``
+``out_link_reset``               2    ``UPSET_EVENT_TESTS``
+``threshold_out_link_reset``     8    ``UPSET_EVENT_TESTS``
+``link_loss``                    2    ``UPSET_EVENT_TESTS``
+``threshold_shrink_p``           1    ``UPSET_EVENT_TESTS``
+================================ ==== ===================================
+
+``make upsets-seeds`` finds such seeds again after a change to the random
+draws. It runs pass A of each test from seed 1 up and takes the first seed
+whose stimulus writes the enable bit of the CRC entry (0x0133) and of the
+report entry (0x0135) every time it writes them. Pass A takes a few seconds.
+The tests that commit four or five random tables (``threshold_train_commits``
+and ``threshold_mode_switch`` among them) had no such seed among the first 60,
+since each table keeps both fields only one time in four. Those keep their
+seeds, and a flip whose frame has the report field off is judged by the
+field_off rule.
 
 Each event run simulates the whole bring-up of its test, about 130,000
 cycles, because the events come after it. That took 2 to 2.5 minutes per run
