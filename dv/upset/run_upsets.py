@@ -543,7 +543,10 @@ class Simulation:
             self.seconds = 0
             return self.judge(log)
         listing.write_text(text)
-        entries = run_top_test.read_file_list(RTL_LIST) + run_top_test.read_file_list(TB_LIST)
+        planted = getattr(self.options, "rtl_root", None)
+        root = Path(planted).resolve() if planted else REPO
+        entries = run_top_test.read_file_list(root / RTL_LIST.relative_to(REPO), root=root)
+        entries += run_top_test.read_file_list(TB_LIST)
         entries.append(f"+incdir+{self.folder}")
         args = self.folder / "args.f"
         args.write_text("\n".join(entries) + "\n")
@@ -779,6 +782,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--sim-cmd", required=True, help="simulator command template, as run_top_test.py takes")
     parser.add_argument("--sim-dut-opts", default="")
+    parser.add_argument("--rtl-root", help="folder holding a copy of rtl/ to inject into, such as a planted bug's")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--rounds", type=int, default=3, help="simulations rounds for injections judged again")
