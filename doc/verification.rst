@@ -3108,15 +3108,15 @@ to the unit that handles the event, and the cycle lies inside the event:
 ================================= ============== ===========================
 Test (seed)                       Event          Flops
 ================================= ============== ===========================
-``relock`` (14)                   relock         time base
-``crossing_reset_off_wrap`` (5)   crossing reset time base
+``relock`` (2)                    relock         time base
+``crossing_reset_off_wrap`` (2)   crossing reset time base
 \                                 commit         commit machine
-``out_link_reset`` (15)           training       training count
+``out_link_reset`` (2)            training       training count
 \                                 commit         commit machine
-``threshold_out_link_reset`` (50) training       training count
+``threshold_out_link_reset`` (8)  training       training count
 \                                 training       payload buffer
-``link_loss`` (4)                 lock change    link aligner
-``threshold_shrink_p`` (48)       commit         payload buffer
+``link_loss`` (2)                 lock change    link aligner
+``threshold_shrink_p`` (1)        commit         payload buffer
 \                                 commit         commit machine
 ================================= ============== ===========================
 
@@ -3171,25 +3171,25 @@ its instance paths:
 ====================== ================================================ ===== =============== =====================================
 Group                  Registers                                        Flops Event           Tests (seed)
 ====================== ================================================ ===== =============== =====================================
-training count         ``u_packer.u_train_left``                        24    training count  ``train_count_edges`` (68), then
+training count         ``u_packer.u_train_left``                        24    training count  ``train_count_edges`` (2), then
                                                                                               ``threshold_train_commits`` (52)
 payload buffer         ``u_head``, ``u_tail``, ``u_occupancy``,         357   commit          ``threshold_mode_switch`` (46),
-                       ``u_append``, ``u_cut``, ``u_cap``,                                    ``threshold_shrink_p`` (48),
-                       ``u_discard_seen``, ``u_pending_trunc``,                               ``threshold_out_link_reset`` (50,
+                       ``u_append``, ``u_cut``, ``u_cap``,                                    ``threshold_shrink_p`` (1),
+                       ``u_discard_seen``, ``u_pending_trunc``,                               ``threshold_out_link_reset`` (8,
                        ``u_decision`` and the queue's ``u_head_index``                        training)
                        and ``u_push_index`` of ``u_payload_buffer``
 commit machine         ``u_cfg_rad.u_commit``, ``u_time_base.u_commit`` 285   commit          ``mode_changes`` (33),
-                                                                                              ``threshold_shrink_p`` (48)
-time base              ``u_phase``, ``u_locked``, ``u_relock``,         300   relock          ``relock_each_q`` (69),
-                       ``u_slot_err``, ``u_strobe_err``, ``u_first``,                         ``relock`` (14),
-                       ``u_wrap``, ``u_restart``, ``u_cnum_next`` and                         ``threshold_relock`` (76)
+                                                                                              ``threshold_shrink_p`` (1)
+time base              ``u_phase``, ``u_locked``, ``u_relock``,         300   relock          ``relock_each_q`` (5),
+                       ``u_slot_err``, ``u_strobe_err``, ``u_first``,                         ``relock`` (2),
+                       ``u_wrap``, ``u_restart``, ``u_cnum_next`` and                         ``threshold_relock`` (8)
                        ``u_orbit`` of ``u_time_base``
-aligner, link loss     ``u_lock_flag``, ``u_lock_offset``,              432   lock change     ``link_loss`` (4),
-                       ``u_loss_count`` and ``u_captured_valid`` of                           ``threshold_link_loss`` (51)
+aligner, link loss     ``u_lock_flag``, ``u_lock_offset``,              432   lock change     ``link_loss`` (2),
+                       ``u_loss_count`` and ``u_captured_valid`` of                           ``threshold_link_loss`` (8)
                        every ``u_link_aligner`` link
 training flags         ``u_time_base.u_train``                          174   training        ``threshold_train_commits`` (52)
-aligner, relock        as for link loss                                 432   relock          ``relock_each_q`` (69),
-                                                                                              ``threshold_relock`` (76)
+aligner, relock        as for link loss                                 432   relock          ``relock_each_q`` (5),
+                                                                                              ``threshold_relock`` (8)
 total                                                                   2,004
 ====================== ================================================ ===== =============== =====================================
 
