@@ -75,8 +75,12 @@ def register_bits(module):
 def reset_sync(modules, top):
     """Rows for the flops of every reset synchronizer, outside its hardened cells.
 
-    A flop that loads a constant is the first of its chain. Its flip reaches
-    the vote one edge later, so its row carries a lag of one cycle.
+    The last column gives the cycles, after the one whose edge sees the flip,
+    in which the synchronizer shows a mismatch. A flop that loads a constant
+    is the first of its chain and is not compared itself, so its flip shows
+    only one cycle later, in the next flop. Another flop that feeds a flop
+    directly shows its flip in both cycles (a first settle flop). Every other
+    flop shows it in its own cycle only.
     """
     rows = []
     for path, name in instances(modules, top):
@@ -84,17 +88,22 @@ def reset_sync(modules, top):
             continue
         module = modules[name]
         owner = register_bits(module)
-        for cell in module["cells"].values():
-            if cell["type"] not in FLOP_CELLS:
-                continue
+        flops = [cell for cell in module["cells"].values() if cell["type"] in FLOP_CELLS]
+        loaded = {signal for cell in flops for signal in cell["connections"]["D"] if isinstance(signal, int)}
+        for cell in flops:
             data = cell["connections"]["D"]
             for index, signal in enumerate(cell["connections"]["Q"]):
                 names = owner.get(signal, [])
                 if len(names) != 1:
                     fail(f"{path}: flop output {signal} drives {len(names)} registers")
                 register, bit, width = names[0]
-                lag = 1 if isinstance(data[index], str) else 0
-                rows.append((path.split(".")[0], RESET_SYNC, path, register, bit, width, lag))
+                if isinstance(data[index], str):
+                    cycles = "1"
+                elif signal in loaded:
+                    cycles = "0,1"
+                else:
+                    cycles = "0"
+                rows.append((path.split(".")[0], RESET_SYNC, path, register, bit, width, cycles))
     return sorted(rows, key=lambda row: (row[2], row[3], row[4]))
 
 
@@ -179,7 +188,8 @@ def main():
     cells = {kind: len({row[2] for row in rows if row[1] == kind}) for kind in HARDENED}
     print(f"{len(rows)} protected flops: {cells['mt_dice_bit']} mt_dice_bit and "
           f"{cells['mt_tmr_reg']} mt_tmr_reg instances, {len(synchronizer)} flops of the reset synchronizer "
-          f"({sum(row[6] for row in synchronizer)} first of their chains)")
+          f"({sum(row[6] == '1' for row in synchronizer)} first of their chains, "
+          f"{sum(row[6] == '0,1' for row in synchronizer)} feeding another flop)")
 
     if args.datapath:
         with open(args.datapath) as handle:

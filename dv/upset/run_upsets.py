@@ -75,6 +75,8 @@ REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_p
                   "u_packer": 3, "u_cfg_rad": 3}
 # A data frame with strobe S takes the mismatches of cycles up to S - 7
 REPORT_LEAD = 7
+# Cycles after reset in which the synchronizer's chains are not judged
+SYNC_SETTLE = 2
 # Protected outcomes: the report exactly as specified and the flip counted
 # (or, in a frame with the report field off, every frame right and the flip
 # counted), anything else the flip changed, or no verdict
@@ -96,9 +98,10 @@ def read_targets_text(lines):
     for line in lines:
         if line.startswith("#") or not line.strip():
             continue
-        unit, kind, instance, register, bit, width, *lag = line.split()
+        unit, kind, instance, register, bit, width, *mismatch = line.split()
         rows.append({"unit": unit, "kind": kind, "instance": instance, "register": register,
-                     "bit": int(bit), "width": int(width), "lag": int(lag[0]) if lag else 0})
+                     "bit": int(bit), "width": int(width),
+                     "mismatch": [int(offset) for offset in mismatch[0].split(",")] if mismatch else [0]})
     return rows
 
 
@@ -127,22 +130,19 @@ def reference_data(folder):
         return _references[folder]
 
 
-def report_frames(mismatch, stretches):
-    """Strobe cycles of the data frame that must report a mismatch cycle, and of the next one.
-
-    The first is None where a reset clears the report before any data frame
-    takes it. The second is the frame that a mismatch lasting into the next
-    cycle reaches when the first cycle ends a window.
-    """
+def report_frame(mismatch, stretches):
+    """Strobe cycle of the data frame that reports a mismatch cycle, or None where a reset clears it first."""
     for start, end, strobes in stretches:
         if mismatch < start or (end is not None and mismatch >= end):
             continue
         index = bisect.bisect_left(strobes, mismatch + REPORT_LEAD)
-        first = strobes[index] if index < len(strobes) else None
-        index = bisect.bisect_left(strobes, mismatch + 1 + REPORT_LEAD)
-        second = strobes[index] if index < len(strobes) else None
-        return first, (second if second != first else None)
-    return None, None
+        return strobes[index] if index < len(strobes) else None
+    return None
+
+
+def settling(cycle, stretches):
+    """The cycle falls in a reset or in the first two cycles after it, where the synchronizer is not judged."""
+    return not any(start + SYNC_SETTLE <= cycle and (end is None or cycle < end) for start, end, _ in stretches)
 
 
 def describe(layout, want, got):
@@ -159,24 +159,24 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
 
     Returns the output events that the reports do not explain, and per
     injection (outcome, note), where outcome is reported or field_off when the
-    report is right, and else says why not. A wrong frame is explained when it equals its
-    expected frame with the report field set to the bits the run's flips
-    name for it and the CRC made again, so several flips may share a frame.
-    A frame whose report field is off must not change at all.
+    report is right, and else says why not. A wrong frame is explained when
+    it equals its expected frame with the report field set to the bits that
+    the run's flips name for it and the CRC made again, so several flips may
+    share a frame. A frame whose report field is off must not change at all.
     """
     required = {}
-    optional = {}
     plans = []
     for target, cycle in zip(targets, cycles):
         region = region_of(target)
-        first, second = report_frames(cycle + target["lag"], stretches)
-        plans.append((region, first, second))
+        mismatches = [cycle + offset for offset in target["mismatch"]]
+        frames = sorted({report_frame(mismatch, stretches) for mismatch in mismatches}, key=lambda f: (f is None, f))
+        plans.append((region, frames, any(settling(mismatch, stretches) for mismatch in mismatches)
+                      and target["kind"] == "mt_reset_sync"))
         if region is None:
             continue
-        if first is not None:
-            required[first] = required.get(first, 0) | (1 << region)
-        if second is not None:
-            optional[second] = optional.get(second, 0) | (1 << region)
+        for frame in frames:
+            if frame is not None:
+                required[frame] = required.get(frame, 0) | (1 << region)
 
     seen = {}
     unexplained = {}
@@ -201,7 +201,7 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
                 continue
             bits = layout.value(got, stream.REPORT)
             need = required.get(strobe, 0)
-            if bits & ~(need | optional.get(strobe, 0)) or need & ~bits:
+            if bits != need:
                 reason = f"report {bits:x}, flips give {need:x}"
                 continue
             if got != layout.with_report(want, bits):
@@ -214,30 +214,40 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
             left.append(event)
 
     verdicts = []
-    for region, first, second in plans:
+    for region, frames, early in plans:
         if region is None:
             verdicts.append(("error", "flop belongs to no report region"))
             continue
+        if early:
+            verdicts.append(("error", "synchronizer flip in reset or the two cycles after it"))
+            continue
         where = f"region {region} ({REGION_NAMES[region]})"
-        if first is None:
+        if None in frames:
             verdicts.append(("error", "a reset clears the report before a data frame takes it"))
-        elif first >= finish_at:
-            verdicts.append(("error", f"report frame {first} after the end of the run"))
-        elif first in unexplained:
-            verdicts.append((PROTECTED_BAD, f"frame {first} of {where}: {unexplained[first]}"))
-        elif first not in seen:
-            layout = layout_at(events, first)
-            if layout is None:
-                verdicts.append(("error", f"no packing table logged by frame {first}"))
-            elif not layout.enable[stream.REPORT]:
-                verdicts.append((PROTECTED_QUIET, f"{where}, report field off in frame {first}"))
-            else:
-                verdicts.append((PROTECTED_BAD, f"{where} not reported in frame {first}"))
+            continue
+        if frames[-1] >= finish_at:
+            verdicts.append(("error", f"report frame {frames[-1]} after the end of the run"))
+            continue
+        problems = []
+        quiet = []
+        for frame in frames:
+            if frame in unexplained:
+                problems.append(f"frame {frame}: {unexplained[frame]}")
+            elif frame not in seen:
+                layout = layout_at(events, frame)
+                if layout is None:
+                    problems.append(f"no packing table logged by frame {frame}")
+                elif layout.enable[stream.REPORT]:
+                    problems.append(f"not reported in frame {frame}")
+                else:
+                    quiet.append(frame)
+        listed = " and ".join(str(frame) for frame in frames)
+        if problems:
+            verdicts.append((PROTECTED_BAD, f"{where}: " + "; ".join(problems)))
+        elif quiet:
+            verdicts.append((PROTECTED_QUIET, f"{where}, report field off in frame {listed}"))
         else:
-            note = f"{where} in frame {first}"
-            if second is not None and seen.get(second, 0) & (1 << region):
-                note += f" and {second}"
-            verdicts.append((PROTECTED_GOOD, note))
+            verdicts.append((PROTECTED_GOOD, f"{where} in frame {listed}"))
     return left, verdicts
 
 

@@ -24,10 +24,12 @@ ALIGNER = 0xF82064A5 | (0xDAD47E49 << 32) | (0x4 << 64)
 STRETCHES = [(0, None, [974, 987, 1000, 1013, 1026, 1039])]
 CONTENTS = {cycle: PLAIN for cycle in STRETCHES[0][2]}
 TARGETS = {
-    0: {"kind": "mt_dice_bit", "instance": "u_cfg_rad.u_active.u_pack.g_bit[3].u_bit", "lag": 0},
-    1: {"kind": "mt_tmr_reg", "instance": "u_time_base.u_phase", "lag": 0},
-    2: {"kind": "mt_tmr_reg", "instance": "u_link_aligner.g_link[6].u_lock.u_run_counts", "lag": 0},
-    3: {"kind": "mt_tmr_reg", "instance": "u_cfg_rad.u_report_upset", "lag": 0},
+    0: {"kind": "mt_dice_bit", "instance": "u_cfg_rad.u_active.u_pack.g_bit[3].u_bit", "mismatch": [0]},
+    1: {"kind": "mt_tmr_reg", "instance": "u_time_base.u_phase", "mismatch": [0]},
+    2: {"kind": "mt_tmr_reg", "instance": "u_link_aligner.g_link[6].u_lock.u_run_counts", "mismatch": [0]},
+    3: {"kind": "mt_tmr_reg", "instance": "u_cfg_rad.u_report_upset", "mismatch": [0]},
+    "chain": {"kind": "mt_reset_sync", "instance": "u_reset_sync", "mismatch": [1]},
+    "settle": {"kind": "mt_reset_sync", "instance": "u_reset_sync", "mismatch": [0, 1]},
 }
 
 
@@ -65,34 +67,51 @@ def test_report_of_the_example_frame():
 
 def test_regions_by_hierarchy():
     assert [run_upsets.region_of(TARGETS[region]) for region in range(4)] == [0, 1, 2, 3]
-    assert run_upsets.region_of({"kind": "mt_reset_sync", "instance": "u_reset_sync", "lag": 1}) == 1
-    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_payload_buffer.u_head", "lag": 0}) == 3
-    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_packer.u_train_left", "lag": 0}) == 3
-    assert run_upsets.region_of({"kind": "datapath", "instance": "u_packer", "lag": 0}) is None
+    assert run_upsets.region_of(TARGETS["chain"]) == 1
+    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_payload_buffer.u_head", "mismatch": [0]}) == 3
+    assert run_upsets.region_of({"kind": "mt_tmr_reg", "instance": "u_packer.u_train_left", "mismatch": [0]}) == 3
+    assert run_upsets.region_of({"kind": "datapath", "instance": "u_packer", "mismatch": [0]}) is None
 
 
 def test_window_edges():
-    assert run_upsets.report_frames(993, STRETCHES) == (1000, 1013)
-    assert run_upsets.report_frames(994, STRETCHES) == (1013, None)
-    assert run_upsets.report_frames(1006, STRETCHES) == (1013, 1026)
+    assert run_upsets.report_frame(993, STRETCHES) == 1000
+    assert run_upsets.report_frame(994, STRETCHES) == 1013
+    assert run_upsets.report_frame(1006, STRETCHES) == 1013
+    assert run_upsets.report_frame(1007, STRETCHES) == 1026
 
 
 def test_training_frames_pass_their_window_on():
-    assert run_upsets.report_frames(1001, [(0, None, [1000, 1039])]) == (1039, None)
+    assert run_upsets.report_frame(1001, [(0, None, [1000, 1039])]) == 1039
 
 
 def test_reset_clears_the_report():
-    assert run_upsets.report_frames(1005, [(0, 1010, [1000]), (1020, None, [1100])]) == (None, None)
+    assert run_upsets.report_frame(1005, [(0, 1010, [1000]), (1020, None, [1100])]) is None
+    assert run_upsets.settling(1021, [(0, 1010, [1000]), (1020, None, [1100])])
+    assert not run_upsets.settling(1022, [(0, 1010, [1000]), (1020, None, [1100])])
 
 
 def test_flip_reported_in_its_frame():
     assert judge([2], [994], [(1013, ALIGNER)]) == ["reported"]
 
 
-def test_flip_at_the_window_end_may_show_in_both_frames():
+def test_flip_at_the_window_end():
     assert judge([2], [993], [(1000, ALIGNER)]) == ["reported"]
-    assert judge([2], [993], [(1000, ALIGNER), (1013, ALIGNER)]) == ["reported"]
+    assert judge([2], [993], [(1000, ALIGNER), (1013, ALIGNER)]) == ["finding"]
     assert judge([2], [993], [(1013, ALIGNER)]) == ["finding"]
+
+
+def test_first_flop_of_a_chain_one_cycle_late():
+    layout = stream.Layout(LAYOUT)
+    assert judge(["chain"], [993], [(1013, layout.with_report(PLAIN, 0x2))]) == ["reported"]
+    assert judge(["chain"], [993], [(1000, layout.with_report(PLAIN, 0x2))]) == ["finding"]
+
+
+def test_first_settle_flop_in_two_cycles():
+    layout = stream.Layout(LAYOUT)
+    both = [(1000, layout.with_report(PLAIN, 0x2)), (1013, layout.with_report(PLAIN, 0x2))]
+    assert judge(["settle"], [993], both) == ["reported"]
+    assert judge(["settle"], [993], both[:1]) == ["finding"]
+    assert judge(["settle"], [990], both[:1]) == ["reported"]
 
 
 def test_report_missing_or_late():
