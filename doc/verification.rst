@@ -3045,9 +3045,13 @@ total         6,052            24,834
 
 Version 1.4 adds the report entry (twenty mt_dice_bit), the configuration
 unit's two report stages ``u_region_upset`` and ``u_report_upset`` and the
-six settle flops of the synchronizer. A synchronizer flop that loads a
-constant is the first of its chain, and the list marks it with a lag of one
-cycle, because its flip reaches the vote one edge later.
+six settle flops of the synchronizer. The list gives each synchronizer flop
+the cycles in which its flip shows as a mismatch, counted from the cycle
+whose edge sees it, and takes them from how the flops connect. A flop that
+loads a constant is the first of its chain and is not compared itself, so
+its flip shows one cycle later only (1). A flop that feeds another flop
+directly, which is a first settle flop, shows it in its own cycle and in the
+next (0,1). Every other flop shows it in its own cycle (0).
 
 ``dv/upset/list_flops.py`` writes the list, ``dv/upset/run_upsets.py`` runs
 the injections and ``dv/upset/write_table.py`` writes the result table. The
@@ -3263,40 +3267,42 @@ specification (Interface specification, "Upset report"):
 
    A flop outside these has no verdict.
 2. The mismatch cycle is the injection cycle, since the edge that ends it is
-   the one that sees the flipped copy. For the first flop of a synchronizer
-   chain it is one cycle later.
+   the one that sees the flipped copy. For a synchronizer flop the list gives
+   the cycles, as above.
 3. The data frames of the run come from the reference model's own run of the
    stimulus (``dv/upset/events.py``), with the training frames left out. A
    mismatch in cycle t goes to the first data frame whose strobe S has
-   t <= S - 7. If a reset comes first, the flip has no verdict.
-4. That frame must equal its expected frame with the region's bit set in the
-   report field and the CRC field made again. The runner has its own CRC-16
-   (``dv/upset/stream.py``), which it checks against the worked examples of
-   the specification before a run starts.
+   t <= S - 7. If a reset comes first, the flip has no verdict, and so has a
+   synchronizer flip in reset or in the two cycles after it.
+4. Each such frame must equal its expected frame with the region's bit set
+   in the report field and the CRC field made again. The runner has its own
+   CRC-16 (``dv/upset/stream.py``), which it checks against the worked
+   examples of the specification before a run starts.
 
 For example, with data frames at cycles 1000 and 1013, a flip of an aligner
 copy in cycle 994 must leave the frame at 1000 as expected and set bit 2 of
 the frame at 1013, whose CRC changes with it. A flip in cycle 993 sets bit 2
-at 1000. A mismatch may last into the next cycle (a settle flop's flip moves
-on to the next settle flop), so a flip in the last cycle of a window may set
-its bit in the next data frame too, but never there alone.
+at 1000 only, and the frame at 1013 must stay as expected. A first settle
+flop flipped in cycle 993 must set bit 1 in both frames, and the first flop
+of a chain flipped then must set it at 1013 only.
 
 Several flips of one simulation may share a frame, as in the batches of the
 event-handling registers. A wrong frame then counts as explained when its
-report holds every bit that some flip requires there, no bit that no flip
-allows there, and the frame is otherwise the expected one with its CRC made
-again. Explained frames are taken out, and every other output event is
-charged to the window it falls in, as before. A frame whose report field is
-disabled must not change at all. ``dv/upset/test_reports.py`` checks these
+report holds exactly the bits that the run's flips require there, and the
+frame is otherwise the expected one with its CRC made again. Explained
+frames are taken out, and every other output event is charged to the window
+it falls in, as before. A frame whose report field is disabled must not
+change at all. ``dv/upset/test_reports.py`` checks these
 rules on the frames of the specification's examples (``make upsets-check``,
 which runs ahead of the flop list).
 
 ================= ==========================================================
 Outcome           Meaning
 ================= ==========================================================
-reported          the region's bit in its frame (or that frame and the
-                  next), every other bit of every frame right, every
-                  checked I2C read right, and an upset pulse in the window
+reported          the region's bit in its frame (both frames of a first
+                  settle flop, where they differ), every other bit of every
+                  frame right, every checked I2C read right, and an upset
+                  pulse in the window
 field_off         the report field off in that frame, every frame right,
                   and an upset pulse in the window
 finding           anything else: a missing, late or extra report bit, a
@@ -3306,7 +3312,8 @@ finding           anything else: a missing, late or extra report bit, a
 error             no verdict (the simulation stopped early, an event came
                   before the first injection, the testbench's scoreboard
                   saw a mismatch that the monitor did not, the flop has no
-                  region, or its report frame lies past the end of the run)
+                  region, its report frame lies past the end of the run, or
+                  a reset clears its report)
 ================= ==========================================================
 
 A run meets the target when it is reported or field_off. ``write_table.py``
