@@ -3478,6 +3478,37 @@ runs, the runs inside events, the event-handling registers and the
 unprotected sample, with ``make -k``. With two simulations at a time it is
 ``make upsets-campaign UPSET_JOBS=2 SIM_THREADS=1``.
 
+Each event run simulates the whole bring-up of its test, about 130,000
+cycles, because the events come after it. That took 2 to 2.5 minutes per run
+on a loaded machine, so six runs per test keep the 36 runs near half an hour at
+three simulations at a time. Note that 36 runs without a failure bound the
+failing share only below 8% (95% confidence). They show that the events are
+handled. The runs of the event-handling registers (below) put enough
+injections inside the events to show the 99.5% figure there as well.
+
+========================================== ========== =============
+Run                                        Injections Time
+========================================== ========== =============
+``make upsets`` before the event runs and
+the unprotected sample (300, 80 and 24),
+each datapath injection in a simulation
+of its own                                 404        about 61 min
+whole list in ``encoder_long``             24,060     5 min 25 s
+whole list in ``threshold_long``           24,060     3 min 38 s
+single runs in ``commit_live``             200        18 min
+whole list in ``auto_long``                24,264     18 min 43 s
+whole list in ``encoder_long``             24,264     12 min 27 s
+``make upsets-unprotected``                2,001      11 min 50 s
+``make upsets-event-flops``                2,028      13 min 28 s
+========================================== ========== =============
+
+The last four rows ran on commit 05c27dc, three simulations at a time, on
+a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
+The first row is the sum of the protected sample (48 s), the datapath list
+(37 min 55 s) and the commit_live runs (22 min 3 s) of one ``make upsets``
+on commit fbc962c, two simulations at a time at a load average of 20 to 41.
+It took 2 min 38 s on earlier RTL, when the datapath list shared simulations.
+
 Seeds
 ~~~~~
 
@@ -3511,37 +3542,6 @@ and ``threshold_mode_switch`` among them) had no such seed among the first 60,
 since each table keeps both fields only one time in four. Those keep their
 seeds, and a flip whose frame has the report field off is judged by the
 field_off rule.
-
-Each event run simulates the whole bring-up of its test, about 130,000
-cycles, because the events come after it. That took 2 to 2.5 minutes per run
-on a loaded machine, so six runs per test keep the 36 runs near half an hour at
-three simulations at a time. Note that 36 runs without a failure bound the
-failing share only below 8% (95% confidence). They show that the events are
-handled. The runs of the event-handling registers (below) put enough
-injections inside the events to show the 99.5% figure there as well.
-
-========================================== ========== =============
-Run                                        Injections Time
-========================================== ========== =============
-``make upsets`` before the event runs and
-the unprotected sample (300, 80 and 24),
-each datapath injection in a simulation
-of its own                                 404        about 61 min
-whole list in ``encoder_long``             24,060     5 min 25 s
-whole list in ``threshold_long``           24,060     3 min 38 s
-single runs in ``commit_live``             200        18 min
-whole list in ``auto_long``                24,264     18 min 43 s
-whole list in ``encoder_long``             24,264     12 min 27 s
-``make upsets-unprotected``                2,001      11 min 50 s
-``make upsets-event-flops``                2,028      13 min 28 s
-========================================== ========== =============
-
-The last four rows ran on commit 05c27dc, three simulations at a time, on
-a machine that other jobs kept at a load average of 27 to 40 on its 8 cores.
-The first row is the sum of the protected sample (48 s), the datapath list
-(37 min 55 s) and the commit_live runs (22 min 3 s) of one ``make upsets``
-on commit fbc962c, two simulations at a time at a load average of 20 to 41.
-It took 2 min 38 s on earlier RTL, when the datapath list shared simulations.
 
 Results
 ~~~~~~~
