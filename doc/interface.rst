@@ -548,8 +548,8 @@ takes its bits:
 * A commit whose target is crossing T leaves the threshold-sum mode. Frame T
   is formed in the new mode and the buffer stays empty.
 * A commit whose target is crossing T keeps the threshold-sum mode and changes
-  PAYLOAD_CAP or any start or enable of the field table, the frame CRC's
-  entry included. Frame T takes no payload bits, and record T is the first
+  PAYLOAD_CAP or any start or enable of the field table, the entries of the
+  frame CRC and the upset report included. Frame T takes no payload bits, and record T is the first
   record appended under the new table.
 * An output link reset on crossing R. Frames R to R + TRAIN_COUNT - 1 are
   training frames and the first data frame is D = R + TRAIN_COUNT, so D = R
