@@ -122,13 +122,8 @@ def _segment_frames(control, segment):
 
 
 def upset_reports(tokens, training, upsets, start):
-    """Per token, the report bits of its frame and (first cycle, last cycle, upsets) of its window.
-
-    upsets are (cycle, region bits) in cycle order, all from start on. A data frame
-    takes its report at token position 60, and a mismatch reaches the report three
-    cycles later, so a frame leaving in S holds the mismatches up to S - 7. Training
-    frames take nothing, and their cycles go to the next data frame.
-    """
+    """Per token, the report bits of its frame and the first and last cycle and the upset
+    count of its window; upsets are (cycle, region bits) in cycle order from start on."""
     cycles = [cycle for cycle, _ in upsets]
     reports = [0] * len(tokens)
     windows = [None] * len(tokens)
@@ -137,6 +132,7 @@ def upset_reports(tokens, training, upsets, start):
     for n, token in enumerate(tokens):
         if training[n]:
             continue
+        # taken at position 60, three cycles after the last mismatch it can hold
         last = token.cycle + k.REPORT_TAKE - k.REPORT_DELAY
         end = bisect.bisect_right(cycles, last)
         for _, regions in upsets[taken:end]:
@@ -150,8 +146,8 @@ def upset_reports(tokens, training, upsets, start):
 def report_note(token, report, window):
     first, last, count = window
     enabled = token.config.fields[k.FIELD_REPORT][1]
-    return (f"upset report {report:04b} in the frame at {token.frame_cycle}, from {count} upset cycles "
-            f"in {first} to {last}" + ("" if enabled else ", field disabled"))
+    return (f"upset report {report:04b} in the frame at {token.frame_cycle}, upsets in {count} of the "
+            f"cycles {first} to {last}" + ("" if enabled else ", field disabled"))
 
 
 def _count_frame(control, segment, frame_cycle, flags):
