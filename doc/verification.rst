@@ -43,7 +43,10 @@ Record                                           Meaning
                                                  cycle C
 ``upset C R``                                    a cell of region R (0 to 3) has a
                                                  mismatch in cycle C: one copy flipped
-                                                 and seen by the edge that ends C
+                                                 and seen by the edge that ends C (by
+                                                 the edge that ends C - 1 for the
+                                                 first flop of a reset synchronizer
+                                                 chain)
 ``end C``                                        last cycle of the run
 ================================================ ===================================
 
