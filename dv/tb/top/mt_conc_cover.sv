@@ -71,7 +71,8 @@ module mt_conc_cover #(
       `MT_SCODE_W,
       `MT_POINTER_W,
       0,
-      `MT_CRC_W
+      `MT_CRC_W,
+      `MT_REPORT_W
   };
   localparam int CRC_START_LSB = `MT_FIELD_CRC * `MT_START_W;
   localparam int HALF_WORD_BIT = 4;
