@@ -83,21 +83,25 @@ def write_flip_copy(module, width, folder):
 
 
 def write_reset_sync_flip(folder):
-    """Copy of mt_reset_sync with one fault input per chain flop XORed into the value it loads.
+    """Copy of mt_reset_sync with one fault input per flop XORed into the value it loads.
 
     Only the clocked loads are disturbed. While rst_n_async is low every flop is
     held clear, so a flip there does not last.
     """
     module = "mt_reset_sync"
+    stages = ("meta", "sync", "first", "second")
     with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
         text = handle.read()
-    ports = "".join(f"\\1input  wire fault_{c}_{stage},\n" for c in "abc" for stage in ("meta", "sync"))
+    ports = "".join(f"\\1input  wire fault_{c}_{stage},\n" for c in "abc" for stage in stages)
     edits = [(rf"^module {module} \(", f"module {module}_flip (")]
     edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
     for copy in "abc":
         edits.append((rf"(chain_{copy}_meta_reg <= )1'b1;", rf"\g<1>1'b1 ^ fault_{copy}_meta;"))
         edits.append((rf"(chain_{copy}_sync_reg <= )chain_{copy}_meta_reg;",
                       rf"\1chain_{copy}_meta_reg ^ fault_{copy}_sync;"))
+        edits.append((rf"(settle_{copy}_first_reg\s*<= )vote;", rf"\1vote ^ fault_{copy}_first;"))
+        edits.append((rf"(settle_{copy}_second_reg\s*<= )settle_{copy}_first_reg;",
+                      rf"\1settle_{copy}_first_reg ^ fault_{copy}_second;"))
     for pattern, replacement in edits:
         text, count = re.subn(pattern, replacement, text, flags=re.M)
         if count != 1:
