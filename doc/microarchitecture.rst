@@ -64,6 +64,75 @@ repeated items are flat, item i in bits ``W*i+W-1 : W*i``. Each unit with
 triplicated state has an ``upset`` output, high in a cycle in which any of its
 copies disagree.
 
+Reset synchronizer (mt_reset_sync)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The synchronizer sits in mt_conc and drives ``rst_n`` of every unit. It has
+three chains of two flops, each cleared asynchronously by the pin's rst_n and
+loading 1 once it is released. ``rst_n_sync`` is the 2-of-3 vote of the second
+flops, so the core leaves reset on the second edge that samples the pin high.
+
+Each chain also carries two settle flops, cleared with it. Every first settle
+flop loads the vote of the chains, and every second one loads the first
+settle flop of its own chain. The vote of the three second settle flops
+(``settled``) goes high two cycles after ``rst_n_sync``:
+
+================================= ===== ==========================================
+Register                          Count Content
+================================= ===== ==========================================
+``chain_{a,b,c}_meta_reg``        3     first flop of a chain, samples the release
+``chain_{a,b,c}_sync_reg``        3     second flop of a chain, voted into
+                                        ``rst_n_sync``
+``settle_{a,b,c}_first_reg``      3     vote of the chains, one cycle later
+``settle_{a,b,c}_second_reg``     3     first settle flop of the same chain,
+                                        voted into ``settled``
+================================= ===== ==========================================
+
+The ``mismatch`` output is the chains' disagreement while ``settled`` is
+high, ORed with any disagreement among the first or the second settle flops.
+We need the mask because the pin can rise inside the sampling spread of the
+three chains. Two of them then release on edge k and the third on edge k + 1,
+and their one-cycle disagreement is not an upset. Without the mask it would
+be counted in UPSET_CONTROL_COUNT and set bit 1 of the first frame's report.
+The first settle flops load the vote rather than their own chain, so a late
+chain leaves the three settle chains in step and raises nothing.
+
+For example, with the pin rising between edges 0 and 1 and chain c sampling it
+one edge late (cycle n starts at edge n):
+
+===== ========== ========== ============== ============== =========== ========
+Cycle Meta a b c Sync a b c ``rst_n_sync`` First settle   ``settled`` mismatch
+===== ========== ========== ============== ============== =========== ========
+1     1 1 0      0 0 0      0              0 0 0          0           0
+2     1 1 1      1 1 0      1              0 0 0          0           0
+3     1 1 1      1 1 1      1              1 1 1          0           0
+4     1 1 1      1 1 1      1              1 1 1          1           0
+===== ========== ========== ============== ============== =========== ========
+
+Cycle 2 is the first cycle after reset, and the chain compare is masked in
+cycles 2 and 3 (MT_RESET_SETTLE = 2). A single flip of any flop never changes
+``rst_n_sync`` or ``settled``, because both are votes. After the window, a
+flip held in cycle t shows as follows:
+
+============================= ==================== =====================================
+Flop flipped                  ``mismatch`` high in Why
+============================= ==================== =====================================
+``chain_x_meta_reg``          t + 1                reaches the compared flop an edge later
+``chain_x_sync_reg``          t
+``settle_x_first_reg``        t and t + 1          passed on to the second settle flop
+``settle_x_second_reg``       t
+============================= ==================== =====================================
+
+A chain flop whose flip would show in the window raises nothing. The settle
+flops are never masked, so a flip of one is reported in the window too. Note that a first settle flop's flip gives two
+mismatch cycles and is counted twice in UPSET_CONTROL_COUNT, which counts
+cycles. While the pin is low every flop is held clear, so a flip there does
+not last and ``mismatch`` stays low.
+
+The vote feeding the first settle stage is one majority gate between flops,
+and ``mismatch`` is a few gates after flops on its way to the upset registers
+of mt_cfg_rad, so neither path is close to the clock.
+
 Time base (mt_time_base)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
