@@ -90,7 +90,8 @@ module mt_reset_sync (
 
   // Settle flops
   // Every first stage loads the vote rather than its own chain, so a chain that releases an edge late
-  // leaves the three settle chains in step.
+  // leaves the three settle chains in step. Their clear is released with the chains' and is not timed,
+  // which is safe because they load 0, their reset value, until the vote rises.
   always @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
       settle_a_first_reg  <= 1'b0;
