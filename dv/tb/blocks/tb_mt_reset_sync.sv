@@ -221,6 +221,7 @@ module tb_mt_reset_sync;
     int late_chain;
     int start;
     int flip_cycle;
+    int later_flips;
 
     for (int flop = 0; flop < FLOPS; flop++) begin
       late_flips[flop]   = 0;
@@ -249,9 +250,8 @@ module tb_mt_reset_sync;
       flip($urandom_range(0, FLOPS - 1));
 
       // Flips after the window, then the next reset
-      repeat ($urandom_range(
-          0, 3
-      )) begin
+      later_flips = $urandom_range(0, 3);
+      repeat (later_flips) begin
         while (cycle < release_cycle + SETTLE) next_cycle();
         repeat ($urandom_range(0, 3)) next_cycle();
         flip($urandom_range(0, FLOPS - 1));
