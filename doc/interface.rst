@@ -743,9 +743,10 @@ Bit    Region             Cells
 Together the four regions hold every hardened cell of the block. A cell
 reports a mismatch in a cycle when its three copies do not all agree in that
 cycle. A flip of one copy that one clock edge sees, the one that ends cycle
-t, is a mismatch in cycle t, and the cell corrects it at that edge. The first
-flop of a reset synchronizer chain is the one exception: its flip shows as a
-mismatch of the chain in cycle t + 1.
+t, is a mismatch in cycle t, and the cell corrects it at that edge. The reset
+synchronizer has two exceptions. A flip of the first flop of a chain shows as
+a mismatch of the chain in cycle t + 1 only, and a flip of a first settle flop
+shows in cycles t and t + 1, because the second settle flop takes it on.
 
 A mismatch reaches the report three cycles later, through the same kind of
 registered OR stages that carry it to the upset counters. Each data frame
@@ -772,8 +773,9 @@ The three chains of the reset synchronizer can disagree for a cycle at a
 clean release of rst_n, when one of them samples the rising edge one clock
 later than the others. Their mismatch is therefore ignored during reset and
 in the first two cycles after reset, both in the report and in
-UPSET_CONTROL_COUNT. A flip of a synchronizer flop in those two cycles is not
-reported or counted either.
+UPSET_CONTROL_COUNT. A flip of a chain flop in those two cycles is not
+reported or counted either. The settle flops that time this window are voted
+too, and a flip of one of them is reported and counted at any time.
 
 As an example, take the frame of the Frame CRC example with OUT_LINKS 3 and
 the upset report enabled at 64. With no upset in its window the frame leaves
