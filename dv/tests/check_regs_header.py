@@ -20,9 +20,10 @@ GROUPS = [
     ("MT_STATUS_", "MT_CONC_STATUS_", "bit"),
     ("MT_CHECK_", "MT_CONC_CHECK_", "bit"),
     ("MT_CLEAR_", "MT_CONC_CLEAR_", "bit"),
+    ("MT_REPORT_", "MT_CONC_REPORT_", "bit"),
 ]
 RTL_ONLY = {"MT_MODE_W", "MT_FCMD_W", "MT_FIELDS", "MT_COMMIT_STATUS_W", "MT_CHECK_STATUS_W",
-            "MT_FRAME_EVENT_DELAY"}
+            "MT_FRAME_EVENT_DELAY", "MT_REPORT_W", "MT_REPORT_DELAY"}
 
 
 def verilog_number(text):

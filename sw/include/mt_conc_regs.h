@@ -61,6 +61,7 @@
 #define MT_CONC_REG_PAYLOAD_CAP 0x012Eu
 #define MT_CONC_REG_AUTO_MAX_CELLS 0x0130u
 #define MT_CONC_REG_CRC_FIELD 0x0132u
+#define MT_CONC_REG_REPORT_FIELD 0x0134u
 #define MT_CONC_REG_GAIN_BASE 0x0200u
 #define MT_CONC_REG_THRESH_BASE 0x0300u
 #define MT_CONC_REG_CONV_WEIGHT_BASE 0x0400u
@@ -72,9 +73,11 @@
 /* Per-item addresses */
 #define MT_CONC_REG_GAIN(i) (MT_CONC_REG_GAIN_BASE + 2u * (i))
 #define MT_CONC_REG_THRESH(i) (MT_CONC_REG_THRESH_BASE + 2u * (i))
-/* The CRC entry is not at 0x0120 + 2k, where PAYLOAD_CAP sits */
-#define MT_CONC_REG_FIELD(k) \
-  ((k) == MT_CONC_FIELD_CRC ? MT_CONC_REG_CRC_FIELD : MT_CONC_REG_FIELD_BASE + 2u * (k))
+/* The CRC and report entries are not at 0x0120 + 2k, where PAYLOAD_CAP and AUTO_MAX_CELLS sit */
+#define MT_CONC_REG_FIELD(k)                                \
+  ((k) == MT_CONC_FIELD_CRC      ? MT_CONC_REG_CRC_FIELD    \
+   : (k) == MT_CONC_FIELD_REPORT ? MT_CONC_REG_REPORT_FIELD \
+                                 : MT_CONC_REG_FIELD_BASE + 2u * (k))
 #define MT_CONC_REG_CONV_SHIFT(f) (MT_CONC_REG_CONV_SHIFT_BASE + (f))
 #define MT_CONC_REG_DENSE_SCALE(j) (MT_CONC_REG_DENSE_SCALE_BASE + (j))
 #define MT_CONC_REG_DENSE_SHIFT(j) (MT_CONC_REG_DENSE_SHIFT_BASE + (j))
@@ -88,6 +91,7 @@
 #define MT_CONC_FIELD_POINTER 5u
 #define MT_CONC_FIELD_PAYLOAD 6u
 #define MT_CONC_FIELD_CRC 7u
+#define MT_CONC_FIELD_REPORT 8u
 #define MT_CONC_FIELD_ENABLE 0x80u
 
 /* Modes */
@@ -102,6 +106,12 @@
 
 /* Mode field of a frame that carries its own crossing's whole record */
 #define MT_CONC_FRAME_MODE_RECORD 6u
+
+/* Upset report field: one bit per region with a corrected upset since the previous data frame */
+#define MT_CONC_REPORT_CONFIG (1u << 0)
+#define MT_CONC_REPORT_TIME (1u << 1)
+#define MT_CONC_REPORT_ALIGN (1u << 2)
+#define MT_CONC_REPORT_CONTROL (1u << 3)
 
 /* COMMIT_CTRL bits */
 #define MT_CONC_COMMIT_ARM (1u << 0)
@@ -146,6 +156,6 @@
 #define MT_CONC_FCMD_OUT_LINK_RESET 0xCCu
 
 #define MT_CONC_ID_VALUE 0x4Du
-#define MT_CONC_REVISION_VALUE 0x04u
+#define MT_CONC_REVISION_VALUE 0x05u
 
 #endif
