@@ -55,6 +55,7 @@ module mt_formal_cfg_check_checker #(
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
   assign width[`MT_FIELD_CRC] = 10'd16;
+  assign width[`MT_FIELD_REPORT] = 10'd4;
 
   always_comb begin
     overlap   = 1'b0;

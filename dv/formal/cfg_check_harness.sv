@@ -1,5 +1,5 @@
 // Every CHECK_STATUS bit of mt_cfg_check follows its rule of the packing table check, in every
-// mode and with the frame CRC field among the fields
+// mode and with the frame CRC and upset report fields among the fields
 `include "mt_defs.vh"
 
 module cfg_check_harness #(
@@ -61,6 +61,7 @@ module cfg_check_harness #(
   assign width[`MT_FIELD_POINTER] = 10'd9;
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, payload_cap};
   assign width[`MT_FIELD_CRC] = 10'd16;
+  assign width[`MT_FIELD_REPORT] = 10'd4;
 
   // Bits each enabled field covers, and the bits of the enabled links
   logic [MAP_W-1:0] covered [FIELDS];
