@@ -1,5 +1,6 @@
 // Unit invariants: active copies move only at their commit positions, CHECK_STATUS follows the
-// check rules of the shadow, and the frame counters count, saturate and clear
+// check rules of the shadow, the frame counters count, saturate and clear, and the upset report
+// repeats each region's mismatches two cycles later
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -18,7 +19,7 @@ module mt_cfg_rad_checker #(
     input logic [  580:0] select_group,
     input logic [  464:0] conv_group,
     input logic [ 1156:0] dense_group,
-    input logic [  184:0] pack_group,
+    input logic [  194:0] pack_group,
     input logic [   17:0] buffer_group,
     input logic [    2:0] buffer_mode,
     input logic           buf_discard,
@@ -28,14 +29,18 @@ module mt_cfg_rad_checker #(
     input logic [    3:0] shadow_out_links,
     input logic [    2:0] shadow_lock_n,
     input logic [    2:0] shadow_loss_n,
-    input logic [   71:0] shadow_field_start,
-    input logic [    7:0] shadow_field_enable,
+    input logic [   80:0] shadow_field_start,
+    input logic [    8:0] shadow_field_enable,
     input logic [    8:0] shadow_payload_cap,
     input logic [    5:0] shadow_auto_max_cells,
     input logic [    5:0] check_status,
     input logic [    4:0] frame_event,
     input logic [    4:0] frame_clear,
-    input logic [   79:0] frame_count
+    input logic [   79:0] frame_count,
+    input logic [   12:0] config_mismatch,
+    input logic [    3:0] upset_control,
+    input logic           unit_upset,
+    input logic [    3:0] upset_report
 );
 
   // Off until the first reset, because the state before it is random
@@ -310,6 +315,43 @@ module mt_cfg_rad_checker #(
   `undef MT_FRAME_COUNT
   `undef MT_FRAME_COUNT_BEFORE
 
+  // Upset report: each region's mismatches of cycle t, and only those, on its bit in cycle t + 2.
+  // The report stages are triplicated, so a flip of one of their own copies leaves the vote
+  // as it is and shows up in region 3 two cycles later.
+  logic [`MT_REPORT_W-1:0] region_mismatch;
+  logic [`MT_REPORT_W-1:0] region_reg;
+  logic [`MT_REPORT_W-1:0] region_expected;
+  logic [             1:0] run_cycles;
+
+  always_comb begin
+    region_mismatch[`MT_REPORT_CONFIG]  = |config_mismatch;
+    region_mismatch[`MT_REPORT_TIME]    = upset_control[0] | upset_control[1];
+    region_mismatch[`MT_REPORT_ALIGN]   = upset_control[2];
+    region_mismatch[`MT_REPORT_CONTROL] = upset_control[3] | unit_upset;
+  end
+
+  always_ff @(posedge clk) begin
+    region_reg      <= region_mismatch;
+    region_expected <= region_reg;
+    run_cycles      <= {run_cycles[0], rst_n};
+  end
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, report_follows_regions, clk, !rst_n || !reset_seen,
+                 &run_cycles && |region_expected)
+  report_follows_regions :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      &run_cycles |-> upset_report == region_expected)
+  else
+    $error(
+        "upset_report is %04b, the region mismatches two cycles before give %04b",
+        upset_report,
+        region_expected
+    );
+
+  `MT_ANTECEDENT(mt_cfg_rad_checker, report_clear_after_reset, clk, !reset_seen, !(&run_cycles))
+  report_clear_after_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) !(&run_cycles) |-> upset_report == '0);
+
 endmodule
 
 bind mt_cfg_rad mt_cfg_rad_checker #(
@@ -358,5 +400,9 @@ bind mt_cfg_rad mt_cfg_rad_checker #(
     .check_status(check_status),
     .frame_event(frame_event),
     .frame_clear(frame_clear),
-    .frame_count(frame_count)
+    .frame_count(frame_count),
+    .config_mismatch({active_mismatch, shadow_mismatch}),
+    .upset_control(upset_control),
+    .unit_upset(upset),
+    .upset_report(upset_report)
 );

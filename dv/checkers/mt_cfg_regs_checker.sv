@@ -1,20 +1,22 @@
-// Register write path and frame counter capture invariants
+// Register write path, field table read-back and frame counter capture invariants
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
 module mt_cfg_regs_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] phase,
-    input logic        window_hold,
-    input logic        write_valid,
-    input logic        apply_valid,
-    input logic        held_valid,
-    input logic        read_take,
-    input logic [15:0] reg_addr,
-    input logic [ 7:0] read_data,
-    input logic [79:0] frame_count,
-    input logic [39:0] capture_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [                       3:0] phase,
+    input logic                              window_hold,
+    input logic                              write_valid,
+    input logic                              apply_valid,
+    input logic                              held_valid,
+    input logic                              read_take,
+    input logic [                      15:0] reg_addr,
+    input logic [                       7:0] read_data,
+    input logic [                      79:0] frame_count,
+    input logic [                      39:0] capture_q,
+    input logic [`MT_FIELDS*`MT_START_W-1:0] shadow_field_start,
+    input logic [            `MT_FIELDS-1:0] shadow_field_enable
 );
 
   // Off until the first reset, because the state before it is random
@@ -46,6 +48,53 @@ module mt_cfg_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held_valid && apply_valid |=> !held_valid || $past(
       write_valid
   ));
+
+  `MT_ANTECEDENT(mt_cfg_regs_checker, revision_read, clk, !rst_n || !reset_seen,
+                 reg_addr == `MT_REG_REVISION)
+  revision_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      reg_addr == `MT_REG_REVISION |-> read_data == `MT_REVISION_VALUE);
+
+  // Field table entries read back as start 7:0 in the low byte, start bit 8 and the enable in
+  // bits 0 and 7 of the high byte, and 0 elsewhere. Kinds 7 and 8 sit behind AUTO_MAX_CELLS.
+  function automatic logic [15:0] field_entry_address(int kind);
+    case (kind)
+      `MT_FIELD_CRC: return `MT_REG_CRC_FIELD;
+      `MT_FIELD_REPORT: return `MT_REG_REPORT_FIELD;
+      default: return 16'(`MT_REG_FIELD_BASE + 2 * kind);
+    endcase
+  endfunction
+
+  logic       entry_addressed;
+  logic [7:0] entry_expected;
+
+  always_comb begin
+    entry_addressed = 1'b0;
+    entry_expected  = '0;
+    for (int kind = 0; kind < `MT_FIELDS; kind++) begin
+      if (reg_addr == field_entry_address(kind)) begin
+        entry_addressed = 1'b1;
+        entry_expected  = shadow_field_start[`MT_START_W*kind+:8];
+      end else if (reg_addr == field_entry_address(kind) + 16'd1) begin
+        entry_addressed = 1'b1;
+        entry_expected = {
+          shadow_field_enable[kind], 6'b0, shadow_field_start[`MT_START_W*kind+`MT_START_W-1]
+        };
+      end
+    end
+  end
+
+  `MT_ANTECEDENT(mt_cfg_regs_checker, field_entry_read, clk, !rst_n || !reset_seen, entry_addressed)
+  field_entry_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      entry_addressed |-> read_data == entry_expected)
+  else
+    $error(
+        "field table byte %04h reads %02h, the shadow entry gives %02h",
+        reg_addr,
+        read_data,
+        entry_expected
+    );
 
   // Frame counter reads: the low byte is live, the high byte is the one kept when the low byte
   // was last taken, and only that take changes it
@@ -106,16 +155,18 @@ module mt_cfg_regs_checker (
 endmodule
 
 bind mt_cfg_regs mt_cfg_regs_checker u_mt_cfg_regs_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .phase      (phase),
-    .window_hold(window_hold),
-    .write_valid(write_valid),
-    .apply_valid(apply_valid),
-    .held_valid (held_valid),
-    .read_take  (read_take),
-    .reg_addr   (reg_addr),
-    .read_data  (read_data),
-    .frame_count(frame_count),
-    .capture_q  (capture_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .phase              (phase),
+    .window_hold        (window_hold),
+    .write_valid        (write_valid),
+    .apply_valid        (apply_valid),
+    .held_valid         (held_valid),
+    .read_take          (read_take),
+    .reg_addr           (reg_addr),
+    .read_data          (read_data),
+    .frame_count        (frame_count),
+    .capture_q          (capture_q),
+    .shadow_field_start (shadow_field_start),
+    .shadow_field_enable(shadow_field_enable)
 );
