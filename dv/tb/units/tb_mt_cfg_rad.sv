@@ -40,11 +40,15 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_PAYLOAD_CAP = 16'h012E;
   localparam logic [15:0] A_AUTO_MAX_CELLS = 16'h0130;
   localparam logic [15:0] A_CRC_FIELD = 16'h0132;
+  localparam logic [15:0] A_REPORT_FIELD = 16'h0134;
   localparam logic [15:0] A_FRAME_CLEAR = 16'h0027;
   localparam logic [15:0] A_FRAMES = 16'h0028;
   localparam int FRAME_COUNTERS = 5;
   localparam int FRAME_COUNT_MAX = 65535;
   localparam int CRC = 7;
+  localparam int REPORT = 8;
+  localparam int FIELDS = 9;
+  localparam int REGIONS = 4;
 
   // Modes that pass the mode test in this build
   localparam logic [7:0] MODES_PROVIDED = `MT_MODES_PROVIDED;
@@ -106,7 +110,7 @@ module tb_mt_cfg_rad;
   logic [11:0] link_locked = 12'hA5C;
   logic phase_locked = 1'b1;
   logic [7:0] orbit_count = 8'h3C;
-  logic [2:0] upset_control = 3'd0;
+  logic [3:0] upset_control = 4'd0;
   logic [FRAME_COUNTERS-1:0] frame_event = '0;
 
   // I2C bus: the controller drives SCL and pulls SDA, the target pulls SDA
@@ -138,10 +142,11 @@ module tb_mt_cfg_rad;
   wire [7:0] cfg_header;
   wire [31:0] cfg_idle_word;
   wire [31:0] cfg_train_word;
-  wire [71:0] cfg_field_start;
-  wire [7:0] cfg_field_enable;
+  wire [80:0] cfg_field_start;
+  wire [8:0] cfg_field_enable;
   wire [8:0] cfg_payload_cap;
   wire upset;
+  wire [3:0] upset_report;
   wire [2:0] cfg_buf_mode;
   wire [8:0] cfg_buf_payload_cap;
   wire [5:0] cfg_buf_auto_max_cells;
@@ -200,6 +205,7 @@ module tb_mt_cfg_rad;
       .cfg_field_enable      (cfg_field_enable),
       .cfg_payload_cap       (cfg_payload_cap),
       .upset                 (upset),
+      .upset_report          (upset_report),
       .cfg_buf_mode          (cfg_buf_mode),
       .cfg_buf_payload_cap   (cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
@@ -241,6 +247,8 @@ module tb_mt_cfg_rad;
       16'h0130: return 8'h3F;
       16'h0132: return 8'hFF;
       16'h0133: return 8'h81;
+      16'h0134: return 8'hFF;
+      16'h0135: return 8'h81;
       default:  return 8'h00;
     endcase
   endfunction
@@ -285,9 +293,11 @@ module tb_mt_cfg_rad;
   function automatic logic [3:0] m_out_links();
     return ref_mem[16'h0103][3:0];
   endfunction
-  // The CRC entry sits behind AUTO_MAX_CELLS, the other kinds at 0x0120 + 2k
+  // The CRC and report entries sit behind AUTO_MAX_CELLS, the other kinds at 0x0120 + 2k
   function automatic logic [15:0] field_address(input int k);
-    return k == CRC ? A_CRC_FIELD : 16'h0120 + 16'(2 * k);
+    if (k == CRC) return A_CRC_FIELD;
+    if (k == REPORT) return A_REPORT_FIELD;
+    return 16'h0120 + 16'(2 * k);
   endfunction
   function automatic logic [8:0] m_start(input int k);
     return {ref_mem[field_address(k)+1][0], ref_mem[field_address(k)]};
@@ -315,15 +325,15 @@ module tb_mt_cfg_rad;
   function automatic logic [5:0] model_check();
     logic [5:0] status = '0;
     logic covered[1024];
-    int widths[8];
+    int widths[FIELDS];
     int pw;
     for (int b = 0; b < 1024; b++) covered[b] = 1'b0;
-    widths = '{8, 12, 3, 4, 8, 9, int'(m_cap()), 16};
+    widths = '{8, 12, 3, 4, 8, 9, int'(m_cap()), 16, 4};
     status[0] = !mode_provided(m_mode());
     status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
         m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
         ref_mem[16'h0107][2:0] < 2 || (m_auto() && m_auto_max() > 48);
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < FIELDS; k++) begin
       if (m_enable(k)) begin
         for (int b = int'(m_start(k)); b < int'(m_start(k)) + widths[k]; b++) begin
           if (covered[b]) status[2] = 1'b1;
@@ -393,20 +403,20 @@ module tb_mt_cfg_rad;
   endfunction
 
   // Packing table as the discard rule compares it: starts, enables and P
-  function automatic logic [88:0] exp_table();
-    logic [71:0] starts;
-    logic [ 7:0] enables;
-    for (int k = 0; k < 8; k++) begin
+  function automatic logic [98:0] exp_table();
+    logic [80:0] starts;
+    logic [ 8:0] enables;
+    for (int k = 0; k < FIELDS; k++) begin
       starts[9*k+:9] = m_start(k);
       enables[k] = m_enable(k);
     end
     return {starts, enables, m_cap()};
   endfunction
 
-  function automatic logic [184:0] exp_pack();
-    logic [71:0] starts;
-    logic [ 7:0] enables;
-    for (int k = 0; k < 8; k++) begin
+  function automatic logic [194:0] exp_pack();
+    logic [80:0] starts;
+    logic [ 8:0] enables;
+    for (int k = 0; k < FIELDS; k++) begin
       starts[9*k+:9] = m_start(k);
       enables[k] = m_enable(k);
     end
@@ -432,7 +442,7 @@ module tb_mt_cfg_rad;
   wire [1156:0] dut_dense = {
     cfg_dense_topology, cfg_dense_weight, cfg_dense_scale, cfg_dense_shift, cfg_latent_width
   };
-  wire [184:0] dut_pack = {
+  wire [194:0] dut_pack = {
     cfg_mode,
     cfg_pack_latent_width,
     cfg_pack_bc_n,
@@ -445,7 +455,7 @@ module tb_mt_cfg_rad;
     cfg_field_enable,
     cfg_payload_cap
   };
-  wire [184:0] dut_shadow_pack = {
+  wire [194:0] dut_shadow_pack = {
     dut.shadow_mode,
     dut.shadow_latent_width,
     dut.shadow_bc_n,
@@ -478,10 +488,14 @@ module tb_mt_cfg_rad;
   logic [580:0] m_select;
   logic [464:0] m_conv;
   logic [1156:0] m_dense;
-  logic [184:0] m_pack;
+  logic [194:0] m_pack;
   logic [17:0] m_buffer;
-  logic [88:0] m_table;
+  logic [98:0] m_table;
   logic m_discard;
+
+  // Report bits due per cycle
+  logic [REGIONS-1:0] report_due[int];
+  int n_report_bits = 0;
 
   // Writes presented by the target, in order
   int pend_cycle[$];
@@ -529,6 +543,7 @@ module tb_mt_cfg_rad;
     pend_cycle.delete();
     pend_addr.delete();
     pend_data.delete();
+    report_due.delete();
   endfunction
 
   function automatic logic [7:0] model_read(input logic [15:0] a);
@@ -607,6 +622,13 @@ module tb_mt_cfg_rad;
     n_errors++;
     $error("cycle %0d: %s", cycle, msg);
   endtask
+
+  // A mismatch in cycle t is due on upset_report in cycle t + 2
+  function automatic void note_upset(input int region, input int mismatch_cycle);
+    logic [REGIONS-1:0] due;
+    due = report_due.exists(mismatch_cycle + 2) ? report_due[mismatch_cycle+2] : '0;
+    report_due[mismatch_cycle+2] = due | REGIONS'(1 << region);
+  endfunction
 
   logic in_reset = 1'b0;
 
@@ -703,6 +725,16 @@ module tb_mt_cfg_rad;
           n_reject_check++;
         end
       end
+
+      // Upset report of this cycle, then the control sources of this cycle
+      if (upset_report !== (report_due.exists(cycle) ? report_due[cycle] : '0))
+        fail($sformatf("upset_report %04b, expected %04b", upset_report,
+                       report_due.exists(cycle) ? report_due[cycle] : '0));
+      if (upset_report !== '0) n_report_bits++;
+      report_due.delete(cycle);
+      if (upset_control[0] || upset_control[1]) note_upset(`MT_REPORT_TIME, cycle);
+      if (upset_control[2]) note_upset(`MT_REPORT_ALIGN, cycle);
+      if (upset_control[3]) note_upset(`MT_REPORT_CONTROL, cycle);
 
       // Events, then the write of this cycle
       events = '{ev_strobe_err, ev_fcmd_invalid, ev_off_wrap, ev_tag_mismatch, 0, |upset_control};
@@ -1047,10 +1079,12 @@ module tb_mt_cfg_rad;
     expect_byte(2, 8'h00, "AUTO_MAX_CELLS after reset");
     expect_byte(3, 8'h00, "unmapped 0x0131");
     foreach (rbuf[i]) rbuf[i] = 8'hEE;
-    reg_read(A_CRC_FIELD, 3);
+    reg_read(A_CRC_FIELD, 5);
     expect_byte(0, 8'h00, "CRC field start after reset");
     expect_byte(1, 8'h00, "CRC field disabled after reset");
-    expect_byte(2, 8'h00, "unmapped 0x0134");
+    expect_byte(2, 8'h00, "report field start after reset");
+    expect_byte(3, 8'h00, "report field disabled after reset");
+    expect_byte(4, 8'h00, "unmapped 0x0136");
 
     // Frame counters and their kept high bytes start at zero, and 0x0024 to 0x0026 are unmapped
     foreach (rbuf[i]) rbuf[i] = 8'hEE;
@@ -1155,7 +1189,7 @@ module tb_mt_cfg_rad;
     expect_byte(0, 8'h00, "unmapped 0x0131 after a CRC write");
     expect_byte(1, 8'hFF, "CRC field low byte after 0xFF");
     expect_byte(2, 8'h81, "CRC field high byte after 0xFF");
-    expect_byte(3, 8'h00, "unmapped 0x0134 after a CRC write");
+    expect_byte(3, 8'h00, "report field low byte after a CRC write");
     if (dut.shadow_field_start[9*CRC+:9] !== 9'h1FF || dut.shadow_field_enable[CRC] !== 1'b1)
       fail("CRC shadow after 0xFF");
     if (dut.shadow_field_start[9*`MT_FIELD_PAYLOAD+:9] !== 9'd35 ||
@@ -1168,6 +1202,33 @@ module tb_mt_cfg_rad;
       fail("CRC shadow after 0x0030");
     wbuf[0] = 8'h00;
     reg_write(A_CRC_FIELD, 2);
+
+    // The report entry has the same layout, and the byte after it is unmapped
+    wbuf[0] = 8'hFF;
+    wbuf[1] = 8'hFF;
+    wbuf[2] = 8'hFF;
+    reg_write(A_REPORT_FIELD, 3);
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(16'h0133, 4);
+    expect_byte(0, 8'h00, "CRC field high byte after a report write");
+    expect_byte(1, 8'hFF, "report field low byte after 0xFF");
+    expect_byte(2, 8'h81, "report field high byte after 0xFF");
+    expect_byte(3, 8'h00, "unmapped 0x0136 after a report write");
+    if (dut.shadow_field_start[9*REPORT+:9] !== 9'h1FF || dut.shadow_field_enable[REPORT] !== 1'b1)
+      fail("report shadow after 0xFF");
+    if (dut.shadow_field_start[9*CRC+:9] !== 9'd0 || dut.shadow_field_enable[CRC] !== 1'b0)
+      fail("report write reached the CRC entry");
+    wbuf[0] = 8'h2B;
+    wbuf[1] = 8'h01;
+    reg_write(A_REPORT_FIELD, 2);
+    reg_read(A_REPORT_FIELD, 2);
+    expect_byte(0, 8'h2B, "report field low byte after 0x012B");
+    expect_byte(1, 8'h01, "report field high byte after 0x012B");
+    if (dut.shadow_field_start[9*REPORT+:9] !== 9'h12B || dut.shadow_field_enable[REPORT] !== 1'b0)
+      fail("report shadow after 0x012B");
+    wbuf[0] = 8'h00;
+    wbuf[1] = 8'h00;
+    reg_write(A_REPORT_FIELD, 2);
 
     // AUTO_MAX_CELLS keeps bits 5:0, and the byte after it is unmapped
     wbuf[0] = 8'hFF;
@@ -1281,16 +1342,18 @@ module tb_mt_cfg_rad;
     check_case(16'h012E, 8'd68, 8'h10 | mode_bit(1), "threshold mode with P = 68");
     reg_write1(16'h0100, 8'd0);
 
-    // Every pair of fields on five links with the CRC at 128: one moved onto the start of the
-    // other, where the CRC also breaks its alignment off a multiple of 16
+    // Every pair of fields on five links with the CRC at 128 and the report at 144: one moved
+    // onto the start of the other, where the CRC also breaks its alignment off a multiple of 16
     reg_write1(16'h0103, 8'd5);
     crc_case(128, 1'b1, 8'h00, "five links with the CRC at 128");
     crc_enable(128);
+    report_case(144, 1'b1, 8'h00, "five links with the CRC at 128 and the report at 144");
+    report_enable(144);
     begin
-      int starts[8] = '{0, 8, 20, 23, 27, 115, 35, 128};
-      int widths[8] = '{8, 12, 3, 4, 8, 9, 80, 16};
-      for (int i = 0; i < 8; i++) begin
-        for (int j = 0; j < 8; j++) begin
+      int starts[FIELDS] = '{0, 8, 20, 23, 27, 115, 35, 128, 144};
+      int widths[FIELDS] = '{8, 12, 3, 4, 8, 9, 80, 16, 4};
+      for (int i = 0; i < FIELDS; i++) begin
+        for (int j = 0; j < FIELDS; j++) begin
           if (j != i) begin
             check_case(field_address(j), 8'(starts[i]),
                        8'h04 | ((starts[i] + widths[j] > 160) ? 8'h08 : 8'h00) |
@@ -1301,6 +1364,7 @@ module tb_mt_cfg_rad;
       end
     end
     crc_enable(-1);
+    report_enable(-1);
     reg_write1(16'h0103, 8'd4);
 
     wbuf[0] = 8'd0;
@@ -1362,6 +1426,77 @@ module tb_mt_cfg_rad;
     reg_write1(16'h0100, 8'd0);
     reg_read(A_CHECK_STATUS, 1);
     expect_byte(0, 8'h00, "reset table after the CRC rules");
+  endtask
+
+  // Report entry: start, or disabled for a negative start
+  task automatic report_enable(input int start);
+    wbuf[0] = start < 0 ? 8'h00 : 8'(start);
+    wbuf[1] = start < 0 ? 8'h00 : {1'b1, 6'd0, 1'(start >> 8)};
+    reg_write(A_REPORT_FIELD, 2);
+  endtask
+
+  // One report entry against the table as it stands, CHECK_STATUS read, entry disabled again
+  task automatic report_case(input int start, input logic enable, input logic [7:0] expected,
+                             input string what);
+    wbuf[0] = 8'(start);
+    wbuf[1] = {enable, 6'd0, 1'(start >> 8)};
+    reg_write(A_REPORT_FIELD, 2);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, expected, what);
+    report_enable(-1);
+  endtask
+
+  // The report field is 4 bits wide and takes part in the overlap and link rules from any start
+  // bit. Disabled, it is not checked, and no mode needs it.
+  task automatic test_report_rules();
+    report_case(0, 1'b1, 8'h04, "report on the header");
+    report_case(5, 1'b1, 8'h04, "report over the header and the tag");
+    report_case(33, 1'b1, 8'h04, "report over the sum and the payload");
+    report_case(111, 1'b1, 8'h04, "report on the end of the payload");
+    report_case(115, 1'b1, 8'h00, "report at 115, right after the payload");
+    report_case(121, 1'b1, 8'h00, "report at 121");
+    report_case(124, 1'b1, 8'h00, "report ending on the last link bit");
+    report_case(125, 1'b1, 8'h08, "report one bit past four links");
+    report_case(128, 1'b1, 8'h08, "report at 128 past four links");
+    report_case(300, 1'b1, 8'h08, "report at 300, start bit 8");
+    report_case(0, 1'b0, 8'h00, "disabled report on the header");
+    report_case(125, 1'b0, 8'h00, "disabled report past the links");
+    report_case(511, 1'b0, 8'h00, "disabled report at 511");
+
+    // Overlapping a field and past the links at once: a record pointer at 119 ends on bit 127
+    wbuf[0] = 8'd119;
+    wbuf[1] = 8'h80;
+    reg_write(16'h012A, 2);
+    report_case(116, 1'b1, 8'h04, "report at 116 on the pointer");
+    report_case(126, 1'b1, 8'h0C, "report at 126 on the pointer and past four links");
+    report_case(128, 1'b1, 8'h08, "report at 128 past four links, after the pointer");
+    wbuf[0] = 8'd0;
+    wbuf[1] = 8'h00;
+    reg_write(16'h012A, 2);
+
+    // Against the CRC on five links, whose alignment rule the report does not share
+    reg_write1(16'h0103, 8'd5);
+    crc_enable(128);
+    report_case(140, 1'b1, 8'h04, "report at 140 on the CRC");
+    report_case(125, 1'b1, 8'h04, "report at 125 over the CRC's first bit");
+    report_case(124, 1'b1, 8'h00, "report at 124 just before the CRC");
+    report_case(144, 1'b1, 8'h00, "report right after the CRC");
+    report_case(156, 1'b1, 8'h00, "report ending on the last bit of five links");
+    report_case(157, 1'b1, 8'h08, "report one bit past five links");
+    crc_enable(-1);
+    reg_write1(16'h0103, 8'(MAX_LINKS));
+    report_case(188, 1'b1, 8'h00, "report on the last bits of the last link");
+    report_case(189, 1'b1, 8'h08, "report one bit past the last link");
+    report_case(259, 1'b1, 8'h08, "report at 259 past the last link");
+    reg_write1(16'h0103, 8'd4);
+
+    // No mode needs the report, and the automatic modes take it like any other field
+    reg_write1(16'h0100, 8'd6);
+    report_case(115, 1'b1, mode_bit(6), "automatic mode with the report at 115");
+    report_case(114, 1'b1, 8'h04 | mode_bit(6), "automatic mode with the report on the payload");
+    reg_write1(16'h0100, 8'd0);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "reset table after the report rules");
   endtask
 
   // Payload rule of each mode at its edge, with the mode bit taken from the mask
@@ -1740,6 +1875,7 @@ module tb_mt_cfg_rad;
     dut.u_regs.u_gain.g_byte[5].g_used.g_bit[1].g_cell.u_bit.copy_b_reg =
         ~dut.u_regs.u_gain.g_byte[5].g_used.g_bit[1].g_cell.u_bit.copy_b_reg;
     count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_active.u_calib.g_bit[22].u_bit.copy_a_reg =
@@ -1747,6 +1883,7 @@ module tb_mt_cfg_rad;
     dut.u_active.u_dense.g_bit[700].u_bit.copy_c_reg =
         ~dut.u_active.u_dense.g_bit[700].u_bit.copy_c_reg;
     count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
     wait_cycles(5);
     if (cfg_gain[11*2+:11] !== gain_before) fail("active gain moved by a flip");
 
@@ -1754,28 +1891,33 @@ module tb_mt_cfg_rad;
     dut.u_counters.g_counter[2].u_count.copy_a_reg[3] =
         ~dut.u_counters.g_counter[2].u_count.copy_a_reg[3];
     count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_i2c.u_pointer.copy_c_reg[9] = ~dut.u_i2c.u_pointer.copy_c_reg[9];
     count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_regs.u_held.copy_a_reg[0] = ~dut.u_regs.u_held.copy_a_reg[0];
     count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_frame_counters.g_counter[1].u_count.copy_b_reg[12] =
         ~dut.u_frame_counters.g_counter[1].u_count.copy_b_reg[12];
     count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_regs.g_capture[3].u_capture.copy_a_reg[2] =
         ~dut.u_regs.g_capture[3].u_capture.copy_a_reg[2];
     count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
     wait_cycles(5);
-    upset_control = 3'b101;
+    upset_control = 4'b0101;
     wait_cycles(3);
-    upset_control = 3'b000;
+    upset_control = 4'b0000;
     wait_cycles(5);
 
     reg_read(A_UPSET_CONFIG, 2);
@@ -1788,6 +1930,91 @@ module tb_mt_cfg_rad;
     reg_read(A_UPSET_CONFIG, 2);
     expect_byte(0, 8'd0, "UPSET_CONFIG_COUNT cleared");
     expect_byte(1, 8'd0, "UPSET_CONTROL_COUNT cleared");
+  endtask
+
+  // Called at the negedge of the mismatch cycle t: the region's bit alone in cycle t + 2, and
+  // nothing in the cycles around it
+  task automatic expect_report_pulse(input int region, input string what);
+    logic [REGIONS-1:0] expected;
+    int mismatch_cycle;
+    mismatch_cycle = cycle;
+    for (int delay = 1; delay <= 4; delay++) begin
+      @(negedge clk);
+      if (delay == 1) upset_control = '0;
+      expected = (delay == 2) ? REGIONS'(1 << region) : '0;
+      if (upset_report !== expected)
+        fail($sformatf("%s: upset_report %04b in cycle t + %0d (t = %0d), expected %04b", what,
+                       upset_report, cycle - mismatch_cycle, mismatch_cycle, expected));
+    end
+  endtask
+
+  // One upset-control source high for one cycle
+  task automatic control_pulse(input int source, input int region, input string what);
+    @(negedge clk);
+    upset_control[source] = 1'b1;
+    expect_report_pulse(region, what);
+  endtask
+
+  // One copy of one cell per region flipped for one edge, and the counters as before
+  task automatic test_upset_report();
+    reg_write1(A_COUNTER_CLEAR, 8'h30);
+    wait_cycles(4);
+    if (upset_report !== '0) fail("upset_report set without an upset");
+
+    // Region 0: the report entry's enable in the shadow and in the pack group's active copy
+    @(negedge clk);
+    dut.u_regs.u_settings.g_byte[53].g_used.g_bit[7].g_cell.u_bit.copy_c_reg =
+        ~dut.u_regs.u_settings.g_byte[53].g_used.g_bit[7].g_cell.u_bit.copy_c_reg;
+    count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
+    expect_report_pulse(`MT_REPORT_CONFIG, "shadow report enable flip");
+    @(negedge clk);
+    dut.u_active.u_pack.g_bit[17].u_bit.copy_a_reg = ~dut.u_active.u_pack.g_bit[17].u_bit.copy_a_reg;
+    count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
+    expect_report_pulse(`MT_REPORT_CONFIG, "active report enable flip");
+    if (cfg_field_enable[REPORT] !== 1'b0) fail("active report enable moved by a flip");
+
+    // Regions 1 and 2 from the other units: reset synchronizer and time base, then the aligner
+    control_pulse(0, `MT_REPORT_TIME, "reset synchronizer mismatch");
+    control_pulse(1, `MT_REPORT_TIME, "time base mismatch");
+    control_pulse(2, `MT_REPORT_ALIGN, "aligner mismatch");
+
+    // Region 3: packer and buffer, this unit's own cells, and the report stages themselves
+    control_pulse(3, `MT_REPORT_CONTROL, "packer or buffer mismatch");
+    @(negedge clk);
+    dut.u_check.u_stage.copy_b_reg[0] = ~dut.u_check.u_stage.copy_b_reg[0];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "table check stage flip");
+    @(negedge clk);
+    dut.u_region_upset.copy_a_reg[1] = ~dut.u_region_upset.copy_a_reg[1];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "stage 1 report register flip");
+    @(negedge clk);
+    dut.u_report_upset.copy_c_reg[0] = ~dut.u_report_upset.copy_c_reg[0];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "stage 2 report register flip");
+
+    // Two regions in one cycle, each on its own bit
+    @(negedge clk);
+    upset_control[2] = 1'b1;
+    dut.u_active.u_calib.g_bit[5].u_bit.copy_b_reg = ~dut.u_active.u_calib.g_bit[5].u_bit.copy_b_reg;
+    count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
+    @(negedge clk);
+    upset_control = '0;
+    @(negedge clk);
+    if (upset_report !== 4'b0101) fail($sformatf("two regions: upset_report %04b", upset_report));
+    @(negedge clk);
+    if (upset_report !== '0) fail("two regions: upset_report held past t + 2");
+    wait_cycles(5);
+
+    reg_read(A_UPSET_CONFIG, 2);
+    expect_byte(0, 8'd3, "UPSET_CONFIG_COUNT after the report upsets");
+    expect_byte(1, 8'd8, "UPSET_CONTROL_COUNT after the report upsets");
   endtask
 
   // New values in every group, then a commit; each group moves exactly at its position
@@ -2293,7 +2520,7 @@ module tb_mt_cfg_rad;
   task automatic refused_commit(input string what);
     int target;
     logic [7:0] status;
-    logic [184:0] pack_before;
+    logic [194:0] pack_before;
     logic [464:0] conv_before;
     logic [1156:0] dense_before;
     logic [17:0] buffer_before;
@@ -2359,11 +2586,13 @@ module tb_mt_cfg_rad;
     dut.u_active.u_conv.g_bit[464].u_bit.copy_b_reg =
         ~dut.u_active.u_conv.g_bit[464].u_bit.copy_b_reg;
     count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
     wait_cycles(5);
     @(negedge clk);
     dut.u_active.u_dense.g_bit[1156].u_bit.copy_a_reg =
         ~dut.u_active.u_dense.g_bit[1156].u_bit.copy_a_reg;
     count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
     wait_cycles(5);
     if (cfg_conv_topology !== conv_before || cfg_dense_topology !== dense_before)
       fail("topology bit moved by a flip");
@@ -2379,7 +2608,7 @@ module tb_mt_cfg_rad;
     if (pick < 30) return 16'h0300 + 16'($urandom_range(0, 95));
     if (pick < 45) return 16'h0400 + 16'($urandom_range(0, 71));
     if (pick < 65) return 16'h0500 + 16'($urandom_range(0, 159));
-    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 51));
+    if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 53));
     if (pick < 90) return 16'($urandom_range(0, 16'h0031));
     return 16'($urandom_range(0, 16'hFFFF));
   endfunction
@@ -2403,7 +2632,9 @@ module tb_mt_cfg_rad;
     wbuf[17] = 8'd0;
     wbuf[18] = 8'd0;
     wbuf[19] = 8'd0;
-    reg_write(16'h0120, 20);
+    wbuf[20] = 8'd0;
+    wbuf[21] = 8'd0;
+    reg_write(16'h0120, 22);
   endtask
 
   // Frame events now and then while the random run reads and clears the counters
@@ -2470,6 +2701,8 @@ module tb_mt_cfg_rad;
     test_check_table();
     $display("cycle %0d: crc_rules", cycle);
     test_crc_rules();
+    $display("cycle %0d: report_rules", cycle);
+    test_report_rules();
     $display("cycle %0d: payload_rules", cycle);
     test_payload_rules();
     $display("cycle %0d: auto_rules", cycle);
@@ -2492,6 +2725,8 @@ module tb_mt_cfg_rad;
     test_frame_counters();
     $display("cycle %0d: upsets", cycle);
     test_upsets();
+    $display("cycle %0d: upset_report", cycle);
+    test_upset_report();
     $display("cycle %0d: commit", cycle);
     test_commit();
     $display("cycle %0d: reject_target", cycle);
@@ -2523,6 +2758,7 @@ module tb_mt_cfg_rad;
     test_sda_release_in_reset();
     if (n_fire < 2 || n_reject_check < 7) fail("commit cases not reached");
     if (mode_provided(1) && n_discard < 4) fail("discard cases not reached");
+    if (n_report_bits < 20) fail("upset report cases not reached");
     $display(
         "tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected, %0d discards",
         n_applied, n_held, n_reads, n_fire, n_reject_check, n_discard);
