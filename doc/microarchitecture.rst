@@ -932,6 +932,9 @@ cfg_buf_auto_max_cells  out 6        buffer group, AUTO_MAX_CELLS
 buf_discard             out 1        with tok_commit[57] when the commit
                                      leaves the threshold-sum mode or keeps
                                      it and changes P or the field table
+upset                   out 1        this unit's own control-state mismatches
+upset_report            out 4        regions with a mismatch two cycles
+                                     before, one bit per region, to the packer
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
@@ -989,9 +992,50 @@ the low four start bits of an enabled CRC field, and the second stage turns
 that into bit 5. A disabled CRC field is not checked, and no mode needs one.
 For example, the reset table with the CRC enabled at 120 reads 0x28 on four
 links (past the links and off a multiple of 16), and the same table reads 0x00
-with the CRC at 128 on five links. Eight fields make 28 pair tests in the first
-stage instead of 21, all side by side, and their OR in the second stage is
-still five levels deep, so the timing argument stands.
+with the CRC at 128 on five links.
+
+The upset report is field kind 8, with its entry at 0x0134 and 0x0135, right
+behind the CRC entry and in the same layout. It resets to start 0, disabled,
+and like the CRC it is entry 8 of the field arrays everywhere but in
+mt_cfg_regs, so it lives in the shadow and in the pack group's copy and takes
+part in the discard's table compare. The settings page now ends at 0x0135. The
+check gives the field a width of 4 and puts it through the overlap and link
+rules only, from any start bit. Nine fields make 36 pair tests in the first
+stage, all side by side with the depth of one, and their OR in the second
+stage is six levels of two-input gates. In a synthesis of the unit alone at
+the slow corner the first stage keeps 499 ps of the 1,923 ps period (551 ps
+with eight fields), and the second stage about 1.1 ns. For example, on the
+reset table with four links the report reads 0x04 at 33 (over the sum and the
+payload), 0x00 at 124 (ending on the last link bit) and 0x08 at 125. With a
+record pointer enabled at 119 it reads 0x0C at 126.
+
+Mismatches reach the report over the same two registered OR stages that feed
+the upset counters, one bit per region. Region 0 (configuration) takes the
+existing per-block stage ``u_config_block``, so bit 0 of the second stage has
+the same D as ``u_config_upset``. Regions 1 to 3 get a stage 1 of their own,
+``u_region_upset``, which ORs the upset_control bits of each region. Region 3
+also takes this unit's own ``upset``, which includes the mismatch outputs of
+both report registers, so a flip in the report path reports itself in region
+3 like any other control register of the unit.
+
+======================= ===== ===============================================
+Register                Width Content
+======================= ===== ===============================================
+``u_region_upset``      3     regions 1 to 3 in bits 0 to 2: reset
+                              synchronizer or time base, aligner, packer or
+                              payload buffer or this unit
+``u_report_upset``      4     stage 2, drives upset_report, bit r is region r
+======================= ===== ===============================================
+
+Both are mt_tmr_reg, reset to 0, refreshed every cycle. A mismatch in cycle t
+is high on upset_report in cycle t + 2 and on nothing else, and the packer's
+accumulator adds one more cycle (MT_REPORT_DELAY). For example, a flip of one
+copy of a gain's active cell that the edge at the end of cycle 1000 sees sets
+bit 0 in cycle 1002, and an aligner mismatch in the same cycle sets bit 2
+beside it. UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT keep their paths and
+timing, so each such flip is also counted once as before. The reset
+synchronizer's masking after reset lies in mt_reset_sync, so this unit takes
+upset_control[0] as it comes.
 
 The five frame counters are a second instance of mt_event_counters, with
 COUNT_W 16 where the event counters keep 8. They count the packer's
