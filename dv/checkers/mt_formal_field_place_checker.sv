@@ -92,6 +92,7 @@ module mt_formal_field_frame_checker #(
     input logic                                    buf_trunc,
     input logic                                    buf_record,
     input logic                                    buf_record_cut,
+    input logic [                `MT_REPORT_W-1:0] upset_report,
     input logic [                  `MT_MODE_W-1:0] cfg_mode,
     input logic [                    `MT_LW_W-1:0] cfg_latent_width,
     input logic [                  `MT_BC_N_W-1:0] cfg_bc_n,
@@ -185,6 +186,7 @@ module mt_formal_field_frame_checker #(
     width[`MT_FIELD_POINTER] = `MT_POINTER_W;
     width[`MT_FIELD_PAYLOAD] = int'(cfg_payload_cap);
     width[`MT_FIELD_CRC] = `MT_CRC_W;
+    width[`MT_FIELD_REPORT] = `MT_REPORT_W;
     for (int kind = 0; kind < FIELDS; kind++) begin
       start[kind] = int'(cfg_field_start[kind*START_W+:START_W]);
     end
@@ -257,6 +259,22 @@ module mt_formal_field_frame_checker #(
     end
   end
 
+  // Regions pulsed from the previous data frame's capture, or from the first cycle after reset, up
+  // to the cycle before this frame's capture
+  logic [`MT_REPORT_W-1:0] window_regions;
+  logic [`MT_REPORT_W-1:0] report_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_regions <= '0;
+    end else if (tok_valid[BUFFER_POS] && !training_value) begin
+      report_value   <= window_regions;
+      window_regions <= upset_report;
+    end else begin
+      window_regions <= window_regions | upset_report;
+    end
+  end
+
   // Expected fields, from the tables of the Frame and Payloads sections
   logic                     auto_mode;
   logic                     record_frame;
@@ -292,13 +310,15 @@ module mt_formal_field_frame_checker #(
     expect_value[`MT_FIELD_SUM] = FRAME_W'(sum_value);
     expect_value[`MT_FIELD_POINTER] = FRAME_W'(pointer_expect);
     expect_value[`MT_FIELD_PAYLOAD] = payload_expect;
+    expect_value[`MT_FIELD_CRC] = '0;
+    expect_value[`MT_FIELD_REPORT] = FRAME_W'(report_value);
 
     checkable = buffer_seen && !training_value && table_valid && table_now == table_value &&
         (!buffer_payload || buffer_within_cap);
     frame_right = 1'b1;
     // The CRC field's value is the packer checker's a_crc_field
-    for (int kind = 0; kind < `MT_FIELD_CRC; kind++) begin
-      if (cfg_field_enable[kind] && ((m_link_data >> start[kind]) &
+    for (int kind = 0; kind < FIELDS; kind++) begin
+      if (kind != `MT_FIELD_CRC && cfg_field_enable[kind] && ((m_link_data >> start[kind]) &
                                      ~({FRAME_W{1'b1}} << width[kind])) != expect_value[kind]) begin
         frame_right = 1'b0;
       end
@@ -336,6 +356,7 @@ bind mt_packer mt_formal_field_frame_checker #(
     .buf_trunc       (buf_trunc),
     .buf_record      (buf_record),
     .buf_record_cut  (buf_record_cut),
+    .upset_report    (upset_report),
     .cfg_mode        (cfg_mode),
     .cfg_latent_width(cfg_latent_width),
     .cfg_bc_n        (cfg_bc_n),

@@ -26,6 +26,7 @@ module field_frame_harness #(
     input logic                                    buf_trunc,
     input logic                                    buf_record,
     input logic                                    buf_record_cut,
+    input logic [                `MT_REPORT_W-1:0] upset_report,
     input logic [                  `MT_MODE_W-1:0] cfg_mode,
     input logic [                    `MT_LW_W-1:0] cfg_latent_width,
     input logic [                  `MT_BC_N_W-1:0] cfg_bc_n,
@@ -104,6 +105,7 @@ module field_frame_harness #(
       .buf_trunc       (buf_trunc),
       .buf_record      (buf_record),
       .buf_record_cut  (buf_record_cut),
+      .upset_report    (upset_report),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(cfg_latent_width),
       .cfg_bc_n        (cfg_bc_n),
@@ -198,6 +200,24 @@ module field_frame_harness #(
     end
   end
 
+  // Upset report: the regions pulsed from the previous data frame's capture at BUFFER_POS, or
+  // from the first cycle after reset, up to the cycle before this frame's capture. The
+  // accumulator must hold exactly the regions of the open window, which also gives the induction
+  // the packer's state that a window longer than the proof depth leaves free.
+  logic [`MT_REPORT_W-1:0] window_regions;
+  logic [`MT_REPORT_W-1:0] report_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_regions <= '0;
+    end else if (tok_valid[BUFFER_POS] && !training_value) begin
+      report_value   <= window_regions;
+      window_regions <= upset_report;
+    end else begin
+      window_regions <= window_regions | upset_report;
+    end
+  end
+
   // Expected fields, from the tables of the Frame and Payloads sections
   logic                      auto_mode;
   logic                      record_frame;
@@ -269,6 +289,7 @@ module field_frame_harness #(
   assign width[`MT_FIELD_POINTER] = (START_W + 1)'(`MT_POINTER_W);
   assign width[`MT_FIELD_PAYLOAD] = {1'b0, cfg_payload_cap};
   assign width[`MT_FIELD_CRC] = (START_W + 1)'(16);
+  assign width[`MT_FIELD_REPORT] = (START_W + 1)'(`MT_REPORT_W);
 
   assign expect_value[`MT_FIELD_HEADER] = FRAME_W'(cfg_header);
   assign expect_value[`MT_FIELD_TAG] = FRAME_W'(tag_value);
@@ -278,6 +299,7 @@ module field_frame_harness #(
   assign expect_value[`MT_FIELD_POINTER] = FRAME_W'(pointer_expect);
   assign expect_value[`MT_FIELD_PAYLOAD] = payload_expect;
   assign expect_value[`MT_FIELD_CRC] = FRAME_W'(frame_crc);
+  assign expect_value[`MT_FIELD_REPORT] = FRAME_W'(report_value);
 
   for (genvar kind = 0; kind < FIELDS; kind++) begin : g_start
     assign start[kind] = cfg_field_start[kind*START_W+:START_W];
@@ -353,6 +375,12 @@ module field_frame_harness #(
     end
     if (tok_valid[BUFFER_POS]) begin
       assume ((buf_payload >> cfg_payload_cap) == '0);
+    end
+  end
+
+  always @(*) begin
+    if (started) begin
+      assert (u_packer.report_acc_reg == window_regions);
     end
   end
 
