@@ -46,6 +46,7 @@ record choice, checks and mask       buffer             59        60
 pointers, cut of record n            buffer             60, 61    62
 mode payload, flags, sum code        packer             58
 buffer fields joined, placement      packer             60 to 62
+upset report taken                   packer             60
 idle fill or training frame          packer             62        63
 frame CRC and output register        packer             63        64 (MT_L)
 output self-check, frame events      packer             66, 67    68
@@ -449,6 +450,8 @@ buf_record              in  1            valid from position 60, the record
                                          was chosen (modes 6 and 7)
 buf_record_cut          in  1            valid from position 60, the record
                                          left as its header alone
+upset_report            in  4            regions with a mismatch, from the
+                                         radiation unit, every cycle
 cfg_mode                in  3            pack group
 cfg_latent_width        in  4
 cfg_bc_n                in  5
@@ -457,8 +460,8 @@ cfg_train_count         in  8
 cfg_header              in  8
 cfg_idle_word           in  32
 cfg_train_word          in  32
-cfg_field_start         in  72           field kind k at 9k
-cfg_field_enable        in  8
+cfg_field_start         in  81           field kind k at 9k
+cfg_field_enable        in  9
 cfg_payload_cap         in  9
 m_link_data             out MAX_LINKS*32 frame, valid from position 64
 m_link_strobe           out 1            high at position 64
@@ -474,7 +477,7 @@ it above the mode's width W, turns the module sum into its code and steps the
 training count. Encoder B (mode 5) places the latents as mode 0 does, LW bits
 each from payload bit 0, and the mode field carries 5. Best-choice pairs from N up are masked with the pack group's
 BC_N. The payload buffer answers only at position 60, so the seven field values
-are completed there. In threshold-sum mode the payload field takes the
+are completed there, together with the upset report. In threshold-sum mode the payload field takes the
 buffer's bits and the record pointer field takes its pointer. In every other
 mode the pointer field is 0x1FF and the buffer's bits are ignored. The
 truncation flag comes from the buffer in every mode, because the first data
@@ -493,8 +496,8 @@ selects sit in front of the log shifters at 60, beside the choice between the
 threshold-sum and the placed payload that was already there.
 
 Each field then has its own log shifter to its start bit, three shift bits a
-cycle at positions 60, 61 and 62. The CRC field (kind 7) has no shifter,
-because it has no value before 63. At 62 the placed fields are ORed with the
+cycle at positions 60, 61 and 62. The upset report (kind 8) has one as well.
+The CRC field (kind 7) has no shifter, because it has no value before 63. At 62 the placed fields are ORed with the
 idle fill into the frame register. The coverage of the enabled fields, the
 CRC's half word among them, and IDLE_WORD all belong to the pack group, so the
 fill is a static vector and the stage costs one OR more than the placement
@@ -530,20 +533,7 @@ multiple of 16, so we decode only start bits 8 to 4.
 
 At MAX_LINKS 13 a tree has 189 to 222 taps, which is eight levels of
 two-input XOR. With the mask, the constant leaf, the enable and the OR the stage is
-about eleven levels deep. The packer was synthesized alone at 85% of the
-period (1635 ps) at the slow corner with the default parameters:
-
-============================================== ===========
-Paths                                          Worst slack
-============================================== ===========
-all paths of the packer (into the fill at 62)  170 ps
-all paths into the output register             207 ps
-frame register through the CRC trees           618 ps
-output register to the self-check's register   669 ps
-============================================== ===========
-
-The worst paths start at the table inputs, which the unit constraints time
-like any other input at 15% of the period.
+about eleven levels deep. Its slack is under Timing below.
 
 Output self-check
 ^^^^^^^^^^^^^^^^^
@@ -590,6 +580,59 @@ chain of three flops carries the strobe to S + 3, and every pulse is ANDed
 with it, so no pulse occurs without a frame. The chain and the event register
 are datapath, but they have a synchronous reset so that no pulse comes out of
 a random start. An upset in them can miscount one frame.
+
+Upset report
+^^^^^^^^^^^^
+
+The configuration unit gathers the mismatches of the four regions and hands
+them to us on ``upset_report``: bit r is high in cycle t + 2 for a mismatch
+of region r in cycle t. We OR them into ``report_acc_reg``, a 4-bit register
+with a synchronous reset. In the cycle in which a data frame's token is at
+position 60 the frame takes the register with its other field values, and
+the register starts again from that cycle's ``upset_report`` rather than from
+zero, so no pulse falls between two windows. A training frame takes nothing
+and leaves the register alone, so its window goes to the next data frame. A
+data frame takes and restarts the register whether its report field is
+enabled or not.
+
+A pulse on ``upset_report`` in cycle u therefore goes out in the first data
+frame whose position 60 comes in cycle u + 1 or later. For example, with data
+frames at strobe cycles 1000 and 1013, their positions 60 are cycles 996 and
+1009. Pulses in cycles 996 to 1008, which are mismatches of cycles 994 to
+1006, go out in the frame at 1013.
+
+The value goes through its own ``mt_field_place`` and ``mt_field_cover`` like
+the other placed fields and is ANDed only with the field's enable. The fill at
+62 gets one more field in its OR. The CRC at 63 covers the report like any
+other bit of the frame, so neither the CRC trees nor the self-check change.
+
+The register is not triplicated. It is reset and only ORed into, so a flip
+there can add or drop a bit in the one data frame that takes it. The
+packer's ``upset`` output still comes from the training counter alone.
+
+Timing
+^^^^^^
+
+We synthesize the packer alone at 85% of the period (1635 ps) at the slow
+corner with the default parameters, to see the room left in each stage. For
+version 1.4 the worst slack by the register that a path ends in was:
+
+========= ============================================= ===========
+Position  Paths ending in                               Worst slack
+========= ============================================= ===========
+60        first shifter stage (``low_reg``)             507 ps
+61        second shifter stage (``mid_reg``)            442 ps
+62        frame register, placed fields and fill        153 ps
+63        output register, through the CRC trees        221 ps
+66        self-check's syndrome register                278 ps
+every     ``report_acc_reg``                            930 ps
+========= ============================================= ===========
+
+The worst paths start at the table inputs, which the unit constraints time
+like any other input at 15% of the period. The report's own shifter has
+786 ps at 60. The same run on the packer of version 1.3 gave 110 ps into the
+frame register and 217 ps into the output register, so the spread between
+runs is larger than what the report adds.
 
 Threshold-sum selector (mt_threshold_sel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
