@@ -370,8 +370,7 @@ module mt_cfg_rad #(
   );
 
   // Upset report
-  // Region 0 reuses the configuration stage 1, the other regions get their own stage 1.
-
+  // Region 0 reuses the configuration stage 1, regions 3 down to 1 get their own stage 1.
   wire [LATE_REGIONS-1:0] region_next;
   wire [LATE_REGIONS-1:0] region_upset_reg;
 
