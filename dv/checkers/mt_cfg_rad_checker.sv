@@ -344,8 +344,8 @@ module mt_cfg_rad_checker #(
   else
     $error(
         "upset_report is %04b, the region mismatches two cycles before give %04b",
-        upset_report,
-        region_expected
+        $sampled(upset_report),
+        $sampled(region_expected)
     );
 
   `MT_ANTECEDENT(mt_cfg_rad_checker, report_clear_after_reset, clk, !reset_seen, !(&run_cycles))
