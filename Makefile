@@ -599,11 +599,10 @@ UPSET_DATAPATH_PER_SIM ?= 334
 UPSET_THRESHOLD_PER_SIM ?= 100
 # Every bit of the output register joins the sample in both modes. Its tests
 # must enable the frame CRC, whose failure makes a wrong frame detected, and
-# these seeds draw tables with the field on (at bit 16 of 4 links, and at bit
-# 192 of 7 links).
+# these seeds draw tables with the CRC and upset report fields on.
 UPSET_OUTPUT_REGISTER ?= u_packer.link_data_reg
-UPSET_ENCODER_SEED ?= 3
-UPSET_THRESHOLD_SEED ?= 44
+UPSET_ENCODER_SEED ?= 8
+UPSET_THRESHOLD_SEED ?= 8
 # Rounds for injections judged again. A flip that moves the record stream
 # spoils every later window of its simulation, and threshold_long at seed 44
 # needed 9 rounds to judge every injection.
