@@ -72,14 +72,29 @@ module mt_upset_tb #(
   string               last_layout = "";
 
   // Packing table of the frames, for the runner's record stream and frame CRC
-  function automatic string layout_words();
+  function automatic string table_words(mt_tb_config layout);
     string text;
-    if (u_tb.active == null) return "";
-    text = $sformatf("%0d %0d %0d", u_tb.active.mode, u_tb.active.payload_cap, u_tb.active.out_links);
+    if (layout == null) return "";
+    text = $sformatf("%0d %0d %0d", layout.mode, layout.payload_cap, layout.out_links);
     for (int kind = 0; kind < `MT_FIELDS; kind++)
-      text = {text, $sformatf(" %0d %0d", u_tb.active.field_start[kind], u_tb.active.field_enable[kind])};
+      text = {text, $sformatf(" %0d %0d", layout.field_start[kind], layout.field_enable[kind])};
     return text;
   endfunction
+
+  function automatic string layout_words();
+    return table_words(u_tb.active);
+  endfunction
+
+  // The testbench's own timeline of tables, which gives the first frame of
+  // each. The active copy follows a commit only after that frame.
+  mt_tb_config last_table;
+
+  always @(negedge u_tb.clk) begin
+    if (log_fd != 0 && u_tb.crc_table_of.size() > 0 && u_tb.crc_table_of[$] != last_table) begin
+      last_table = u_tb.crc_table_of[$];
+      $fdisplay(log_fd, "table %0d %s", u_tb.crc_table_from[$], table_words(last_table));
+    end
+  end
 
   always @(negedge u_tb.clk) begin
     bit [FRAME_BITS-1:0] frame;
@@ -138,6 +153,11 @@ module mt_upset_tb #(
       unflip(index);
     end
     while (u_tb.cycle < finish_at) @(negedge u_tb.clk);
+    // The scoreboard lists only its first mismatches. Its count, taken once
+    // this edge's checks have run, tells whether any mismatch other than the
+    // frames' went unlisted.
+    #0.2;
+    $fdisplay(log_fd, "errors %0d %0d", u_tb.cycle, mt_tb_pkg::tb_log.errors);
     $fdisplay(log_fd, "done %0d", u_tb.cycle);
     $fclose(log_fd);
     log_fd = 0;
