@@ -67,6 +67,9 @@ FRAME_MISMATCH = re.compile(r"^MISMATCH .*: (frame at cycle|no frame at cycle|un
 CRC_MISMATCH = re.compile(r"^MISMATCH .*: (?:frame CRC at cycle (\d+) |"
                           r"m_link_data changes \d+ times inside the slot of the frame at cycle (\d+) )")
 UPSET_CONFIG_COUNT = 0x1D
+# The scoreboard lists its first 30 mismatches, and at most 3 wrong links of a frame
+SCOREBOARD_LINES = 30
+LINKS_LISTED = 3
 
 # Report regions of the hardened cells, by cell kind and top-level instance
 PROTECTED_KINDS = ("mt_dice_bit", "mt_tmr_reg", "mt_reset_sync")
@@ -154,7 +157,44 @@ def describe(layout, want, got):
     return ", ".join(names) or "nothing"
 
 
-def check_reports(targets, cycles, finish_at, events, contents, stretches):
+def table_at(tables, cycle):
+    """Packing table of the frame at a cycle, from the testbench's own timeline of (first cycle, table words)."""
+    chosen = None
+    for start, words in tables:
+        if start <= cycle:
+            chosen = words
+    if chosen is None:
+        return None
+    try:
+        return stream.Layout(chosen)
+    except ValueError:
+        return None
+
+
+def timeline(entries):
+    """Tables in the order the testbench gave them, where a later one drops those that start at or after it."""
+    kept = []
+    for start, words in entries:
+        while kept and kept[-1][0] >= start:
+            kept.pop()
+        kept.append((start, words))
+    return kept
+
+
+def frame_layouts(events, tables, cycle):
+    """The tables a frame may have been formed under.
+
+    With the testbench's timeline that is one table. Without it, the monitor's
+    own log follows a commit's table only after its first frame, so the next
+    logged table counts as well.
+    """
+    if tables:
+        return [table_at(tables, cycle)]
+    layouts = [layout_at(events, cycle), layout_at(events, cycle + 2 * SLOT)]
+    return [x for n, x in enumerate(layouts) if x is not None and x not in layouts[:n]]
+
+
+def check_reports(targets, cycles, finish_at, events, contents, stretches, tables=None):
     """Judge the report bits of a run's protected flips.
 
     Returns the output events that the reports do not explain, and per
@@ -189,9 +229,8 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
         got = int(event[4], 16)
         want = contents.get(strobe)
         reason = "no expected frame"
-        layouts = [layout_at(events, strobe), layout_at(events, strobe + 2 * SLOT)]
-        for layout in [x for n, x in enumerate(layouts) if x is not None and x not in layouts[:n]]:
-            if want is None:
+        for layout in frame_layouts(events, tables, strobe):
+            if layout is None or want is None:
                 break
             if not layout.enable[stream.REPORT]:
                 reason = "report field not enabled"
@@ -234,13 +273,13 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches):
             if frame in unexplained:
                 problems.append(f"frame {frame}: {unexplained[frame]}")
             elif frame not in seen:
-                layout = layout_at(events, frame)
-                if layout is None:
+                layouts = [x for x in frame_layouts(events, tables, frame) if x is not None]
+                if not layouts:
                     problems.append(f"no packing table logged by frame {frame}")
-                elif layout.enable[stream.REPORT]:
-                    problems.append(f"not reported in frame {frame}")
-                else:
+                elif any(not layout.enable[stream.REPORT] for layout in layouts):
                     quiet.append(frame)
+                else:
+                    problems.append(f"not reported in frame {frame}")
         listed = " and ".join(str(frame) for frame in frames)
         if problems:
             verdicts.append((PROTECTED_BAD, f"{where}: " + "; ".join(problems)))
@@ -583,12 +622,18 @@ class Simulation:
             return [("error", "simulation left no event log")] * len(self.targets), False
         events = []
         injected = {}
+        tables = []
+        counted = None
         done = False
         for line in log.read_text().splitlines():
             words = line.split()
             if not words:
                 continue
-            if words[0] == "inject":
+            if words[0] == "table":
+                tables.append((int(words[1]), words[2:]))
+            elif words[0] == "errors":
+                counted = int(words[2])
+            elif words[0] == "inject":
                 injected[int(words[1])] = int(words[2])
             elif words[0] == "done":
                 done = True
@@ -622,8 +667,13 @@ class Simulation:
                     return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
             elif not FRAME_MISMATCH.match(line):
                 return [("error", "scoreboard: " + line[:120])] * len(self.targets), done
-        if self.options.single and len(mismatches) >= 30:
-            return [("error", "scoreboard stopped listing mismatches")] * len(self.targets), done
+        # Past its listed lines the scoreboard's count must be that of the
+        # wrong frames alone, or a wrong read may have gone unlisted
+        if self.options.single and len(mismatches) >= SCOREBOARD_LINES:
+            frames = sum(min(LINKS_LISTED, bin(int(e[3], 16)).count("1")) for e in events if e[0] == "bad")
+            if counted != frames:
+                note = f"scoreboard stopped listing mismatches at {counted}, {frames} of them in frames"
+                return [("error", note)] * len(self.targets), done
         events.sort(key=lambda event: event[1])
         protected = self.classifier is classify and all(region_of(t) is not None for t in self.targets)
         if self.classifier is classify and not protected and any(region_of(t) is not None for t in self.targets):
@@ -631,7 +681,8 @@ class Simulation:
         reports = None
         if protected:
             contents, stretches = reference_data(self.reference)
-            events, reports = check_reports(self.targets, self.cycles, self.finish_at, events, contents, stretches)
+            events, reports = check_reports(self.targets, self.cycles, self.finish_at, events, contents, stretches,
+                                            timeline(tables))
         tainted = False
         for index in range(len(self.targets)):
             if injected.get(index) != self.cycles[index]:

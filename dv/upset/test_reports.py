@@ -150,3 +150,16 @@ def test_field_off_changes_nothing():
     layout[-1] = "0"
     assert judge([2], [994], [], layout) == ["field_off"]
     assert judge([2], [994], [(1013, ALIGNER)], layout) == ["finding"]
+
+
+def test_table_timeline_decides_the_frame():
+    off = list(LAYOUT)
+    off[-1] = "0"
+    tables = run_upsets.timeline([(0, LAYOUT), (1100, off), (1013, off)])
+    assert [start for start, _ in tables] == [0, 1013]
+    events = [("layout", 900, *LAYOUT), ("layout", 1039, *off), ("upset", 996, "0", "1")]
+    _, verdicts = run_upsets.check_reports([TARGETS[2]], [994], 2000, events, CONTENTS, STRETCHES, tables)
+    assert verdicts[0][0] == "field_off"
+    tables = run_upsets.timeline([(0, LAYOUT), (1026, off)])
+    _, verdicts = run_upsets.check_reports([TARGETS[2]], [994], 2000, events, CONTENTS, STRETCHES, tables)
+    assert verdicts[0][0] == "finding"
