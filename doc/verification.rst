@@ -3246,7 +3246,10 @@ Outcome of a run
 The monitor compares every frame at ``m_link_strobe`` with the expected file,
 checks that the words stay unchanged for the rest of the slot, and notes a
 missing or unexpected frame. It logs the whole of every wrong frame and the
-packing table of the frames. It also watches the two upset pulses of the
+packing table of the frames. Each table is logged with the cycle of its first
+frame, from the timeline that the testbench keeps for its CRC monitor,
+because the test's own active copy follows a commit only one slot after
+that frame. It also watches the two upset pulses of the
 configuration unit (``config_upset_reg`` and ``control_upset_reg``), which
 feed UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT. The counters are not read
 over I2C, because the stimulus carries no upset records for the model to
@@ -3322,6 +3325,15 @@ error             no verdict (the simulation stopped early, an event came
 A run meets the target when it is reported or field_off. ``write_table.py``
 fails below 99.5% of the runs, or on any run without a verdict, and lists
 every finding with its note.
+
+The testbench's scoreboard prints only its first 30 mismatches, and at most
+three wrong links of a frame. With the report on, a batch of flips passes
+that many in its report frames alone, so a wrong I2C read later in the run
+would not be printed. At the end of every run the monitor therefore logs the
+scoreboard's count of mismatches. Where the printed lines run out, a run that
+checks reads gets a verdict only when that count equals what the monitor's
+own wrong frames give (at most three per frame), so that no other mismatch
+can hide behind them.
 
 Unprotected flops
 ~~~~~~~~~~~~~~~~~
