@@ -3464,7 +3464,7 @@ upsets-flops``, so a whole list can run in several tests in turn.
 ``make upsets`` first lists the flops (``make upsets-flops``). It then takes a
 seeded sample of 300 flops (``UPSET_SAMPLE``, ``UPSET_SAMPLE_SEED`` = 1) in two simulations of
 150 injections, the unprotected list, and 24 single runs in ``commit_live``
-(``UPSET_LIVE``, ``UPSET_LIVE_TEST``). After these come 6 runs inside events
+(``UPSET_LIVE``, ``UPSET_LIVE_TEST``, ``UPSET_LIVE_SEED``). After these come 6 runs inside events
 for each of the six tests (``make upsets-events``, with ``UPSET_EVENT_RUNS``
 and ``UPSET_EVENT_TESTS``), the flops of the event-handling registers (``make
 upsets-event-flops``, with ``UPSET_EVENT_FLOPS`` and ``UPSET_EVENT_GAP``) and
@@ -3492,6 +3492,15 @@ seed 2, ``threshold_long`` seed 8, ``auto_long`` seed 1 and
 runs, the runs inside events, the event-handling registers and the
 unprotected sample, with ``make -k``. With two simulations at a time it is
 ``make upsets-campaign UPSET_JOBS=2 SIM_THREADS=1``.
+
+On version 1.4 a simulation of 1,672 injections, the size of those of a
+whole list, took 69 s at a load average of 8 and a run of 150 took 126 to
+133 s at 14, so a whole list of 15 simulations should take 10 to 20 minutes
+at two at a time, and the four lists 40 to 80 minutes. With the other steps
+(about 40 minutes for the datapath list, 10 to 20 for the single runs, 15 to
+30 for the runs inside events, 10 for the event-handling registers and 30 to
+45 for the unprotected sample, from the runs below and those of version 1.3)
+we expect the whole campaign to take 2.5 to 4 hours.
 
 Each event run simulates the whole bring-up of its test, about 130,000
 cycles, because the events come after it. That took 2 to 2.5 minutes per run
@@ -3560,6 +3569,73 @@ field_off rule.
 
 Results
 ~~~~~~~
+
+Version 1.4 was run on commit 22f79b9, whose RTL is that of the report,
+its two stages and the settle flops, two simulations at a time
+(``UPSET_JOBS=2``, ``SIM_THREADS=1``) with each step as its own target and
+``UPSET_FLOPS_DONE=1`` after one ``make upsets-flops``. The protected sample
+and the single runs ran on the commit before it, whose RTL differs in two
+comments, and with the monitor's own table log only (the single runs' frames
+lie far from their table changes). The machine ran at a load average of 7 to
+14. The protected list holds 24,834 flops.
+
+======================================= ====== ======== ========= ======== ==========
+Target (test, seed)                     Flops  reported field_off findings Time
+======================================= ====== ======== ========= ======== ==========
+``upsets-protected``, sample of 300     300    300      0         0        2 min 20 s
+(``encoder_long``, 2)
+``upsets-live`` (``commit_live``, 8)    24     11       13        0        18 min 21 s
+``upsets-event-flops``                  2,028  1,530    498       0        8 min 22 s
+``upsets-protected``, sample of 1,672  1,672  1,672    0         0        1 min 15 s
+in one simulation (``threshold_long``,
+8)
+EVENTS_ROW
+======================================= ====== ======== ========= ======== ==========
+
+In the protected sample 231 flops were of the configuration unit, 44 of the
+aligner, 15 of the time base and 10 of the payload buffer (217 of
+mt_dice_bit, 83 of mt_tmr_reg), each reported in its own region and frame.
+The sample of 1,672 in ``threshold_long`` (``UPSET_SAMPLE=1672
+UPSET_PER_SIM=1672``), one simulation as large as those of a whole list,
+took 1,269 flops of the configuration unit, 259 of the aligner, 86 of the
+time base, 54 of the payload buffer, 2 of the packer and 2 of the
+synchronizer, all reported.
+The 13 single runs with the field off all lie before the first frame of the
+bring-up's table (cycle 129,320), while the bring-up writes the whole
+configuration. That is about half of ``commit_live``, whose two later tables
+both enable the field. In the event-handling registers the field was off
+in 498 runs, nearly all in the tests that commit random tables
+(``mode_changes``, ``threshold_mode_switch`` and
+``threshold_train_commits``). The rest came before the bring-up's table took
+effect, while the links locked after reset or inside the bring-up's own
+commit.
+Every batch was clean, so none was run again alone.
+
+Beside the targets, a few runs checked the rule where it is easy to get
+wrong, in ``encoder_long`` (seed 2):
+
+* The eleven flops of the synchronizer's chains and settle flops and of the
+  configuration unit's stages ``u_region_upset``, ``u_report_upset``,
+  ``u_config_block``, ``u_config_upset`` and ``u_control_upset``, three
+  times each: 33 of 33 reported, in region 1 for the synchronizer and
+  region 3 for the stages.
+* Four synchronizer flops alone, each flipped in cycle 131,456, which is
+  S - 7 of the frame at 131,463: a chain's second flop and a second settle
+  flop reported at 131,463 only, the first flop of a chain at 131,476 only,
+  and a first settle flop in both frames.
+* The planted bug ``report_wrong_region`` (the aligner's mismatch in place of
+  the time base's in bit 1), through the runner's ``--rtl-root``: a flip of
+  the time base's phase is a finding (not reported), an aligner run counter
+  is a finding (report 6 where 4 is due), and flips of a synchronizer chain,
+  a configuration bit and the payload buffer's head are reported.
+
+The whole lists (``make upsets-campaign``), the datapath list and the
+unprotected sample were not run on this RTL. The unprotected sample now
+takes ``encoder_long`` and ``threshold_long`` at seed 8, whose tables have the
+report and CRC fields on, so its figures below are from version 1.3.
+The fixed run of ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
+``threshold_long`` (seed 40) no longer meets the stimulus of its finding,
+since the random draws of the tables changed with the report field.
 
 Version 1.3 was run on commit 3d6ad68 and the later commits of the same RTL
 (the merge 301933c), two simulations at a time (``UPSET_JOBS=2``,
