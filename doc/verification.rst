@@ -3571,35 +3571,38 @@ Results
 ~~~~~~~
 
 Version 1.4 was run on commit 22f79b9, whose RTL is that of the report,
-its two stages and the settle flops, two simulations at a time
-(``UPSET_JOBS=2``, ``SIM_THREADS=1``) with each step as its own target and
-``UPSET_FLOPS_DONE=1`` after one ``make upsets-flops``. The protected sample
+its two stages and the settle flops, at most two simulations at a time
+(``UPSET_JOBS=2`` or two targets with ``UPSET_JOBS=1``, ``SIM_THREADS=1``)
+with each step as its own target and ``UPSET_FLOPS_DONE=1`` after one
+``make upsets-flops``. The protected sample
 and the single runs ran on the commit before it, whose RTL differs in two
 comments, and with the monitor's own table log only (the single runs' frames
 lie far from their table changes). The machine ran at a load average of 7 to
 14. The protected list holds 24,834 flops.
 
-======================================= ====== ======== ========= ======== ==========
-Target (test, seed)                     Flops  reported field_off findings Time
-======================================= ====== ======== ========= ======== ==========
-``upsets-protected``, sample of 300     300    300      0         0        2 min 20 s
+============================================ ===== ======== ========= ======== ==========
+Target (test, seed)                          Flops reported field_off findings Time
+============================================ ===== ======== ========= ======== ==========
+``upsets-protected``, sample of 300          300   300      0         0        2 min 20 s
 (``encoder_long``, 2)
-``upsets-live`` (``commit_live``, 8)    24     11       13        0        18 min 21 s
-``upsets-event-flops``                  2,028  1,530    498       0        8 min 22 s
-``upsets-protected``, sample of 1,672  1,672  1,672    0         0        1 min 15 s
-in one simulation (``threshold_long``,
-8)
-EVENTS_ROW
-======================================= ====== ======== ========= ======== ==========
+``upsets-protected``, sample of 1,672 in one 1,672 1,672    0         0        1 min 15 s
+simulation (``threshold_long``, 8)
+the same (``auto_long``, 1)                  1,672 1,672    0         0        1 min 57 s
+the same (``encoder_b_long``, 4)             1,672 1,672    0         0        1 min 30 s
+``upsets-live`` (``commit_live``, 8)         24    11       13        0        18 min 21 s
+``upsets-events``                            36    30       6         0        12 min 24 s
+``upsets-event-flops``                       2,028 1,530    498       0        8 min 22 s
+============================================ ===== ======== ========= ======== ==========
 
 In the protected sample 231 flops were of the configuration unit, 44 of the
 aligner, 15 of the time base and 10 of the payload buffer (217 of
 mt_dice_bit, 83 of mt_tmr_reg), each reported in its own region and frame.
-The sample of 1,672 in ``threshold_long`` (``UPSET_SAMPLE=1672
-UPSET_PER_SIM=1672``), one simulation as large as those of a whole list,
-took 1,269 flops of the configuration unit, 259 of the aligner, 86 of the
-time base, 54 of the payload buffer, 2 of the packer and 2 of the
-synchronizer, all reported.
+The samples of 1,672 (``UPSET_SAMPLE=1672 UPSET_PER_SIM=1672``), each one
+simulation as large as those of a whole list, took the same flops in each
+test: 1,269 of the configuration unit, 259 of the aligner, 86 of the time
+base, 54 of the payload buffer, 2 of the packer and 2 of the synchronizer
+(a second settle flop and a first one), all reported. They ran one
+simulation at a time, beside the runs inside events.
 The 13 single runs with the field off all lie before the first frame of the
 bring-up's table (cycle 129,320), while the bring-up writes the whole
 configuration. That is about half of ``commit_live``, whose two later tables
@@ -3609,7 +3612,10 @@ in 498 runs, nearly all in the tests that commit random tables
 ``threshold_train_commits``). The rest came before the bring-up's table took
 effect, while the links locked after reset or inside the bring-up's own
 commit.
-Every batch was clean, so none was run again alone.
+Every batch was clean, so none was run again alone. The 36 runs inside
+events hit every row of the table in "Runs inside events", and their six
+runs with the field off lie inside the bring-up's commit or in the links'
+first lock after reset.
 
 Beside the targets, a few runs checked the rule where it is easy to get
 wrong, in ``encoder_long`` (seed 2):
@@ -3629,10 +3635,15 @@ wrong, in ``encoder_long`` (seed 2):
   is a finding (report 6 where 4 is due), and flips of a synchronizer chain,
   a configuration bit and the payload buffer's head are reported.
 
+Of the unprotected sample only the ``encoder_long`` part ran (seed 8, report
+and CRC fields on, one simulation at a time): of 1,393 runs (977 sampled
+flops and the 416 bits of the output register) 918 were masked, 209
+detected by the frame CRC and 266 confined, with no finding, in 2 min 53 s.
+The draw missed the four flops of the packer's report accumulator
+(``report_acc_reg``), so each was flipped three times on its own: all 12
+changed the report of one frame only, whose CRC held, which is confined.
 The whole lists (``make upsets-campaign``), the datapath list and the
-unprotected sample were not run on this RTL. The unprotected sample now
-takes ``encoder_long`` and ``threshold_long`` at seed 8, whose tables have the
-report and CRC fields on, so its figures below are from version 1.3.
+``threshold_long`` part of the unprotected sample were not run on this RTL.
 The fixed run of ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
 ``threshold_long`` (seed 40) no longer meets the stimulus of its finding,
 since the random draws of the tables changed with the report field.
