@@ -471,11 +471,9 @@ module mt_packer_checker #(
 
   // The accumulator starts empty after reset
   property p_report_reset;
-    @(posedge clk) disable iff (!reset_seen) $past(
-        !rst_n
-    ) |-> report_acc_reg == '0;
+    @(posedge clk) disable iff (!reset_seen) !rst_n |=> report_acc_reg == '0;
   endproperty
-  `MT_ANTECEDENT(mt_packer_checker, a_report_reset, clk, !reset_seen, $past(!rst_n))
+  `MT_ANTECEDENT(mt_packer_checker, a_report_reset, clk, !reset_seen, !rst_n)
   a_report_reset :
   assert property (p_report_reset)
   else $error("report accumulator %b after reset", report_acc_reg);
