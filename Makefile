@@ -132,11 +132,12 @@ eqcheck: synth
 # Gate-level runs of the netlist of make synth, outside CI because they need
 # the netlist and take many minutes each. The netlist's top is renamed so that
 # dv/tb/gate/mt_conc_gate.sv can stand in for mt_conc with its parameters.
-# crc_modes commits every mode twice with the frame CRC on, so every unit's
-# result and the CRC stage reach the frames, the payload buffer's RAM included.
+# report_modes commits every mode once with the frame CRC and the upset report
+# on, so every unit's result, the CRC stage and the report field reach the
+# frames, the payload buffer's RAM included.
 GATE_DIR := $(BUILD)/gate
-GATE_TEST ?= crc_modes
-GATE_SEED ?= 184
+GATE_TEST ?= report_modes
+GATE_SEED ?= 192
 GATE_TIMEOUT ?= 43200
 
 $(SYN_DIR)/mt_conc_net.v:
