@@ -36,7 +36,7 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
-	auto_disagree_uncut auto_cut_unflagged self_check_unqualified
+	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
@@ -132,11 +132,12 @@ eqcheck: synth
 # Gate-level runs of the netlist of make synth, outside CI because they need
 # the netlist and take many minutes each. The netlist's top is renamed so that
 # dv/tb/gate/mt_conc_gate.sv can stand in for mt_conc with its parameters.
-# crc_modes commits every mode twice with the frame CRC on, so every unit's
-# result and the CRC stage reach the frames, the payload buffer's RAM included.
+# report_modes commits every mode once with the frame CRC and the upset report
+# on, so every unit's result, the CRC stage and the report field reach the
+# frames, the payload buffer's RAM included.
 GATE_DIR := $(BUILD)/gate
-GATE_TEST ?= crc_modes
-GATE_SEED ?= 184
+GATE_TEST ?= report_modes
+GATE_SEED ?= 192
 GATE_TIMEOUT ?= 43200
 
 $(SYN_DIR)/mt_conc_net.v:
