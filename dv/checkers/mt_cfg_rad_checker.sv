@@ -348,9 +348,13 @@ module mt_cfg_rad_checker #(
         $sampled(region_expected)
     );
 
-  `MT_ANTECEDENT(mt_cfg_rad_checker, report_clear_after_reset, clk, !reset_seen, !(&run_cycles))
+  // reset_seen is taken sampled in the antecedent as well, because the edge that first sees reset
+  // sets it while upset_report still holds its random start.
+  `MT_ANTECEDENT(mt_cfg_rad_checker, report_clear_after_reset, clk, !reset_seen,
+                 reset_seen && !(&run_cycles))
   report_clear_after_reset :
-  assert property (@(posedge clk) disable iff (!reset_seen) !(&run_cycles) |-> upset_report == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      reset_seen && !(&run_cycles) |-> upset_report == '0);
 
 endmodule
 
