@@ -6,8 +6,8 @@ requirements and the plan, in three passes: ordinary operation, limits and
 errors, and the budgets. A second review of the plan added the cases R1 to R5.
 The later features were reviewed the same way before their design: rows 11
 and 12 come from the review of the second encoder topology, rows 13 to 16
-and note n2 from that of the automatic mode choice, and rows 17 to 19 from
-that of the frame CRC with note n4. Note n3 was found while the automatic mode choice was
+and note n2 from that of the automatic mode choice, and rows 17 to 21 from
+that of the frame CRC and the upset report with note n4. Note n3 was found while the automatic mode choice was
 designed.
 Each row gives the failing case, its severity, the fix that the design carries
 and the test or run that covers it. Test names are those of ``make test``
@@ -224,15 +224,46 @@ Findings
        +170 ps worst), ``make synth``, ``make pnr``, the scoreboard's latency
        check in every top-level case
    * - 19
-     - With both a per-crossing upset report and the CRC enabled, a protected
-       flip that sets a report bit changes the CRC too, so a containment rule
-       of "no output changes" fails a correct design.
+     - Report at bits 115 to 118 and CRC at 119 to 134. An aligner copy
+       flipped before frame n takes its values sets report bit 2, and the CRC
+       changes by that bit's weight, 0x6EF6, which flips 11 more frame bits.
+       A containment rule of "no output changes" fails a correct design.
      - medium
-     - This release has no upset report, so the rule stands unchanged: a
-       protected flip changes no output, the CRC included. The finding is
-       carried to the upset report's design.
-     - ``make upsets`` (protected flips with the CRC field on compared word
-       for word with the model)
+     - A single flip in a protected cell may change only its region's report
+       bit, in the one or two data frames whose windows hold its mismatch, a
+       CRC field that stays the CRC of the frame as sent, and reads of the
+       upset counters (specification, "Radiation hardening"). The
+       containment proof masks the CRC field and leaves its consistency to
+       the CRC proofs, and the upset campaign compares every frame with the
+       model's frame with the expected report and CRC.
+     - the report containment proof (``report_contain``), ``check_voters``
+       (mismatches reach only the counters and the report stages),
+       ``make upsets-protected`` with the report and CRC fields on,
+       top_report_capture_edges, top_report_two_regions
+   * - 20
+     - The report's accumulator as unreset datapath: a power-up value 0101
+       survives reset and is ORed into, so frame 0 reports regions 0 and 2
+       with no upset, and the X-start gate run has X in the report and in all
+       16 CRC bits.
+     - medium
+     - The 4-bit accumulator has a synchronous reset to 0 and stays
+       unprotected. The first data frame reports mismatches from the first
+       cycle after reset on.
+     - top_report_reset_start (random start, field on from the first commit),
+       ``make gate-xstart`` on report_modes, the packer checker's
+       accumulator check after reset, tb_mt_packer
+   * - 21
+     - rst_n rises inside the sampling spread of the three synchronizer
+       chains. Two release at edge k and the third at k + 1, and their
+       one-cycle disagreement is counted in UPSET_CONTROL_COUNT and would set
+       report bit 1 in the first frame.
+     - low
+     - Two voted settle flops per chain hold the chain mismatch off during
+       reset and for the two cycles after the voted release, in the report
+       and in UPSET_CONTROL_COUNT alike. A flip of a settle flop is itself
+       reported.
+     - top_report_sync_late, tb_mt_reset_sync (one chain an edge late at
+       half of 1,000 releases), the synchronizer proof (``flip_reset_sync``)
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
