@@ -383,13 +383,14 @@ module mt_packer_checker #(
   //
   // A data frame taken at position 60 in cycle C reports every region that pulsed on upset_report
   // in a cycle from the previous data frame's C (or from the first cycle after reset) to C - 1.
-  // We keep the cycle of each region's latest pulse and compare it with the window's first cycle,
-  // so the expectation does not depend on how the packer gathers the pulses.
+  // We number the cycles from the first one after reset, keep the cycle of each region's latest
+  // pulse and compare it with the window's first cycle, so the expectation does not depend on how
+  // the packer gathers the pulses.
   localparam int REPORT_W = `MT_REPORT_W;
   localparam int REPORT_FIELD = `MT_FIELD_REPORT;
 
-  longint                cycle_count = 0;
-  longint                window_first = 0;
+  longint                cycle_count;
+  longint                window_first;
   longint                last_pulse        [REPORT_W];
   logic   [REPORT_W-1:0] report_window;
   logic   [REPORT_W-1:0] report_expect_reg;
@@ -399,10 +400,6 @@ module mt_packer_checker #(
   logic   [REPORT_W-1:0] report_train_bits;
   logic                  data_take;
 
-  initial begin
-    for (int region = 0; region < REPORT_W; region++) last_pulse[region] = -1;
-  end
-
   assign data_take = tok_valid[BUF_POS] && !frame_training_reg;
 
   always_comb begin
@@ -411,16 +408,20 @@ module mt_packer_checker #(
     end
   end
 
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    for (int region = 0; region < REPORT_W; region++) begin
-      if (upset_report[region]) last_pulse[region] <= cycle_count;
-    end
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_first <= cycle_count + 1;
-    end else if (data_take) begin
-      window_first <= cycle_count;
-      report_expect_reg <= report_window;
+      cycle_count  <= 0;
+      window_first <= 0;
+      for (int region = 0; region < REPORT_W; region++) last_pulse[region] <= -1;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      for (int region = 0; region < REPORT_W; region++) begin
+        if (upset_report[region]) last_pulse[region] <= cycle_count;
+      end
+      if (data_take) begin
+        window_first <= cycle_count;
+        report_expect_reg <= report_window;
+      end
     end
   end
 
