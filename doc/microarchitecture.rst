@@ -617,16 +617,16 @@ We synthesize the packer alone at 85% of the period (1635 ps) at the slow
 corner with the default parameters, to see the room left in each stage. For
 version 1.4 the worst slack by the register that a path ends in was:
 
-========= ============================================= ===========
-Position  Paths ending in                               Worst slack
-========= ============================================= ===========
-60        first shifter stage (``low_reg``)             507 ps
-61        second shifter stage (``mid_reg``)            442 ps
-62        frame register, placed fields and fill        153 ps
-63        output register, through the CRC trees        221 ps
-66        self-check's syndrome register                278 ps
-every     ``report_acc_reg``                            930 ps
-========= ============================================= ===========
+========== ============================================= ===========
+Loaded at  Paths ending in                               Worst slack
+========== ============================================= ===========
+60         first shifter stage (``low_reg``)             507 ps
+61         second shifter stage (``mid_reg``)            442 ps
+62         frame register, placed fields and fill        153 ps
+63         output register, through the CRC trees        221 ps
+66         self-check's syndrome register                278 ps
+each cycle ``report_acc_reg``                            930 ps
+========== ============================================= ===========
 
 The worst paths start at the table inputs, which the unit constraints time
 like any other input at 15% of the period. The report's own shifter has
