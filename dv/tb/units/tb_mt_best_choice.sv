@@ -133,6 +133,7 @@ module tb_mt_best_choice;
       .buf_trunc       (1'b0),
       .buf_record      (1'b0),
       .buf_record_cut  (1'b0),
+      .upset_report    ('0),
       .cfg_mode        (cfg_mode),
       .cfg_latent_width(4'd5),
       .cfg_bc_n        (cfg_bc_n),
