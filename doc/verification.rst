@@ -640,9 +640,9 @@ tests clear the counters to start a new one.
 CRC_MISMATCH counts only upsets, which the model does not see, so the model
 always expects 0. The tests flip bits of the output register
 (``u_packer.link_data_reg``) themselves, count the flipped frames in the
-tally and add that count to the model's value, the way ``upset_counters``
-adds its injected upsets. A flip inverts its bits just after the rising edge
-that starts its planned cycle, S or a later cycle of the slot, and is
+tally and add that count to the model's value. A flip inverts its bits just
+after the rising edge that starts its planned cycle, S or a later cycle of
+the slot, and is
 released one cycle later. The register then keeps the flipped value until the
 next frame loads, as a variable does after a release. The self-check reads
 the register in S + 2, so flips made from S to S + 2 must be counted and
@@ -4345,10 +4345,11 @@ threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  MAX_LINKS 4 and BUF_DEPTH 4)
 ================ ===========================================================
 
-The reference model knows nothing of an injected upset, so in
-``upset_counters`` the scoreboard adds the number of flips to the model's
-value of each upset counter. Each flip is one cycle with a mismatch, and so
-one count. The test also flips two cells in two cycles in a row (two counts)
+Each flip of ``upset_counters`` goes to the stimulus file as an upset record
+(region 0 for a configuration cell, region 1 for the orbit counter), so the
+model counts it like the upset report tests' flips, and a random table with
+the report field enabled carries its bit. Each flip is one cycle with a
+mismatch, and so one count. The test also flips two cells in two cycles in a row (two counts)
 and checks that COUNTER_CLEAR takes each counter back to the model's value.
 The forced copy keeps its inverted bit for one edge only, as in the upset
 campaign, so the single-upset assertions of the bound checkers stay on.

@@ -602,11 +602,17 @@ module mt_conc_tb #(
   longint reset_from = 0;
   longint reset_to = 0;
 
-  // Upset records, written by pass A and compared by pass B like any other
+  // Upset records, written by pass A and compared by pass B like any other.
+  // The counter upsets flip configuration cells and the orbit counter.
   always @(negedge clk) begin
-    if (tb_log != null && report_upset_plan.exists(cycle))
+    bit [`MT_REPORT_W-1:0] regions;
+    if (tb_log != null) begin
+      regions = report_upset_plan.exists(cycle) ? report_upset_plan[cycle] : '0;
+      if (upset_plan.exists(cycle))
+        regions[(upset_plan[cycle] == UPSET_CONTROL) ? `MT_REPORT_TIME : `MT_REPORT_CONFIG] = 1'b1;
       for (int region = 0; region < `MT_REPORT_W; region++)
-        if (report_upset_plan[cycle][region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
+        if (regions[region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
+    end
   end
 
   // Upset report check. Every data frame gets the regions that the plan puts

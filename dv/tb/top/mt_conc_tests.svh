@@ -2061,8 +2061,8 @@
     // Upset counters. Pass B flips one copy of a configuration cell or of the
     // orbit counter's triplicated register for one edge at a time. The cell
     // corrects it in that edge, so each flip is one cycle with a mismatch and
-    // one count. The model sees no upset, so the test adds its own flips to
-    // the expected counter values and checks that a clear takes them back.
+    // one count. Each flip goes to the stimulus file as an upset record, so
+    // the model counts it too, and a clear takes the counts back.
     task inject_upsets(int config_flips, int control_flips);
       longint at;
       int     done_before;
@@ -2091,30 +2091,22 @@
       config_count  = rng.range(1, 5);
       control_count = rng.range(1, 5);
       inject_upsets(config_count, control_count);
-      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT]  = config_count;
-      tb_log.read_offset[`MT_REG_UPSET_CONTROL_COUNT] = control_count;
       read_counters();
 
       // Flips of two cells in two cycles in a row count twice
       upset_plan[cycle + 2 * SLOT]     = UPSET_CONFIG;
       upset_plan[cycle + 2 * SLOT + 1] = UPSET_CONFIG_OTHER;
-      config_count += 2;
       wait_periods(4);
-      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT] = config_count;
       read_regs(`MT_REG_UPSET_CONFIG_COUNT, 2);
 
       // Clear one counter, then the other
       write_reg(`MT_REG_COUNTER_CLEAR, 8'h10);
-      tb_log.read_offset.delete(`MT_REG_UPSET_CONFIG_COUNT);
       read_counters();
       write_reg(`MT_REG_COUNTER_CLEAR, 8'h20);
-      tb_log.read_offset.delete(`MT_REG_UPSET_CONTROL_COUNT);
       read_counters();
 
       // Counting again after the clear, with traffic checked throughout
       inject_upsets(1, 1);
-      tb_log.read_offset[`MT_REG_UPSET_CONFIG_COUNT]  = 1;
-      tb_log.read_offset[`MT_REG_UPSET_CONTROL_COUNT] = 1;
       read_counters();
       wait_periods(10);
     endtask
