@@ -53,14 +53,13 @@
       read_expect(`MT_REG_UPSET_CONTROL_COUNT, 8'(control_count), {what, ", UPSET_CONTROL_COUNT"});
     endtask
 
-    // A table in a mode that fits the build, with the report field and,
-    // unless told otherwise, the CRC field. TRAIN_COUNT is 2 to 6.
-    function void report_table(mt_tb_config next, bit report = 1'b1, bit crc = 1'b1);
+    // A CRC table in a mode that fits the build, with the report field unless
+    // told otherwise, and TRAIN_COUNT 2 to 6
+    function void report_table(mt_tb_config next, bit report = 1'b1);
       bit [`MT_FIELDS-1:0] keep;
       keep = FIELD_TAG | (report ? FIELD_REPORT : '0);
       crc_any_table(next, rng.range(crc_least_links(keep), MAX_LINKS), -1, keep);
       if (!report) next.field_enable[`MT_FIELD_REPORT] = 1'b0;
-      if (!crc) next.field_enable[`MT_FIELD_CRC] = 1'b0;
       next.train_count = rng.range(2, 6);
     endfunction
 
