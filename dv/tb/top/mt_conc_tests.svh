@@ -2066,10 +2066,11 @@
     task inject_upsets(int config_flips, int control_flips);
       longint at;
       int     done_before;
+      int     order [$];
       upset_kind_e kinds [$];
-      repeat (config_flips) kinds.push_back(UPSET_CONFIG);
-      repeat (control_flips) kinds.push_back(UPSET_CONTROL);
-      kinds.shuffle();
+      for (int i = 0; i < config_flips + control_flips; i++) order.push_back(i);
+      soak_shuffle(order);
+      foreach (order[i]) kinds.push_back((order[i] < config_flips) ? UPSET_CONFIG : UPSET_CONTROL);
       done_before = upsets_done;
       at = cycle + 2 * SLOT;
       foreach (kinds[i]) begin

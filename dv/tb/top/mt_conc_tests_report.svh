@@ -176,7 +176,7 @@
       period = u_source.period_next() + 4;
       repeat (4) begin
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         frame_at = report_frame_at(period);
         first = frame_at - 7 - rng.range(0, SLOT - 1);
         do second = frame_at - 7 - rng.range(0, SLOT - 1); while (second == first);
@@ -216,7 +216,7 @@
       count = active.train_count;
       repeat (3) begin
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         reset_period = u_source.period_next() + 4;
         data_period = reset_period + count;
         plan_report_training(reset_period, count);
@@ -262,7 +262,7 @@
       commit(300, target_period);
       switch_at = report_frame_at(target_period);
       regions = '{0, 1, 2, 3};
-      regions.shuffle();
+      soak_shuffle(regions);
       plan_report_upset(switch_at - SLOT - 7, regions[0]);
       plan_report_upset(switch_at - 7 - SLOT + 1, regions[1]);
       plan_report_upset(switch_at - 7 + SLOT, regions[2]);
@@ -357,7 +357,7 @@
       repeat (24) begin
         count = rng.range(1, `MT_REPORT_W);
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         for (int k = 0; k < count; k++) plan_report_upset(at, regions[k]);
         at += rng.range(1, 2 * SLOT);
       end
