@@ -1138,7 +1138,7 @@ report_reset_start   the first 40 data frames after power-up, from random start 
                      allows it) written before the first strobe and committed for
                      crossing 0. Two flips just before a later reset are lost with the
                      frame that would have taken them, and four flips after a new commit
-                     are reported.
+                     are reported (also at the small set, in the team's simulator).
 report_counts        24 cycles with one to four regions each, read in UPSET_CONFIG_COUNT
                      and UPSET_CONTROL_COUNT, then each counter cleared on its own, and a
                      flip of each region counted again
@@ -1151,6 +1151,34 @@ CRC tests, in a mode that fits the build.
 The cover group ``cg_report`` of the top level samples each region's bit in a
 data frame, two regions in one frame, and a data frame that reports a region
 held in the accumulator while a training frame passed its field capture.
+
+On the RTL of commit 00f8ea5 every case of the table passed, at the defaults
+with the stimulus pass in the team's simulator and the checking pass in
+Verilator, and ``report_reset_start`` seed 208 at the small set with both
+passes in the team's simulator. ``upset_counters`` seed 61 passed as well,
+with its nine flips read by the model from their records. The testbench's own
+check judged these data frames with the field enabled:
+
+==================== ==== ======= ============ =================== ===============
+Case                 Seed Upsets  Data frames  With a region set   Bits 0 to 3 set
+==================== ==== ======= ============ =================== ===============
+report_capture_edges 201  12      317          12                  3, 3, 3, 3
+report_two_regions   202  40      219          16                  9, 8, 10, 9
+report_training      203  12      213          6                   3, 3, 3, 3
+report_disabled      204  11      431          2                   1, 0, 0, 1
+report_sync_late     205  1       709          1                   0, 1, 0, 0
+report_reset_start   206  6       645          4                   1, 1, 1, 1
+report_counts        207  63      986          25                  13, 16, 15, 16
+report_reset_start   208  6       644          4                   1, 1, 1, 1
+==================== ==== ======= ============ =================== ===============
+
+In ``report_sync_late`` and ``report_reset_start`` the first data frame after
+power-up carried the field and was judged. ``report_training`` seed 203 also
+ran with both passes in the team's simulator. Its scoreboard and checks
+passed there, but the configuration unit's checker failed
+``report_clear_after_reset`` at the first clock edge, where upset_report
+still shows the random start state that the synchronous reset clears at that
+edge. The same failure shows in the two planted bug runs below.
 
 Deliberate test bugs
 --------------------
@@ -1201,7 +1229,10 @@ report_lost_in_training training frames clear the report   report_training      
 Five of them are caught by the test itself rather than by a bound assertion,
 because the checker of the flipped unit is off around each flip. The two
 report bugs are caught by the testbench's check of the report against its
-windows, which the model does not share. Their rows
+windows, and also by ``report_follows_regions`` of the configuration unit's
+checker (wrong region) and ``a_report_field`` of the packer's checker (lost in
+training). Both were caught in the team's simulator on the RTL of commit
+00f8ea5. Their rows
 name the text of the test's mismatch message (``check`` in the table's last
 column). In ``self_check_unqualified`` the packer's checker also fires on the
 frames that carry no flip.
