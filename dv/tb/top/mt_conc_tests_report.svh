@@ -144,8 +144,6 @@
     // reports. Each flip has a frame of its own with two quiet frames around.
     task test_report_capture_edges();
       int     offsets[3] = '{-8, -7, -6};
-      int     region_of[$];
-      int     offset_of[$];
       int     order[$];
       longint period;
       longint start;
@@ -264,7 +262,7 @@
       regions = '{0, 1, 2, 3};
       soak_shuffle(regions);
       plan_report_upset(switch_at - SLOT - 7, regions[0]);
-      plan_report_upset(switch_at - 7 - SLOT + 1, regions[1]);
+      plan_report_upset(switch_at - SLOT - 6, regions[1]);
       plan_report_upset(switch_at - 7 + SLOT, regions[2]);
       wait_cycle(switch_at + 3 * SLOT);
       activate(switch_at, shadow);
