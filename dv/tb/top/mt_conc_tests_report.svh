@@ -53,14 +53,13 @@
       read_expect(`MT_REG_UPSET_CONTROL_COUNT, 8'(control_count), {what, ", UPSET_CONTROL_COUNT"});
     endtask
 
-    // A table in a mode that fits the build, with the report field and,
-    // unless told otherwise, the CRC field. TRAIN_COUNT is 2 to 6.
-    function void report_table(mt_tb_config next, bit report = 1'b1, bit crc = 1'b1);
+    // A CRC table in a mode that fits the build, with the report field unless
+    // told otherwise, and TRAIN_COUNT 2 to 6
+    function void report_table(mt_tb_config next, bit report = 1'b1);
       bit [`MT_FIELDS-1:0] keep;
       keep = FIELD_TAG | (report ? FIELD_REPORT : '0);
       crc_any_table(next, rng.range(crc_least_links(keep), MAX_LINKS), -1, keep);
       if (!report) next.field_enable[`MT_FIELD_REPORT] = 1'b0;
-      if (!crc) next.field_enable[`MT_FIELD_CRC] = 1'b0;
       next.train_count = rng.range(2, 6);
     endfunction
 
@@ -145,8 +144,6 @@
     // reports. Each flip has a frame of its own with two quiet frames around.
     task test_report_capture_edges();
       int     offsets[3] = '{-8, -7, -6};
-      int     region_of[$];
-      int     offset_of[$];
       int     order[$];
       longint period;
       longint start;
@@ -177,7 +174,7 @@
       period = u_source.period_next() + 4;
       repeat (4) begin
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         frame_at = report_frame_at(period);
         first = frame_at - 7 - rng.range(0, SLOT - 1);
         do second = frame_at - 7 - rng.range(0, SLOT - 1); while (second == first);
@@ -217,7 +214,7 @@
       count = active.train_count;
       repeat (3) begin
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         reset_period = u_source.period_next() + 4;
         data_period = reset_period + count;
         plan_report_training(reset_period, count);
@@ -263,9 +260,9 @@
       commit(300, target_period);
       switch_at = report_frame_at(target_period);
       regions = '{0, 1, 2, 3};
-      regions.shuffle();
+      soak_shuffle(regions);
       plan_report_upset(switch_at - SLOT - 7, regions[0]);
-      plan_report_upset(switch_at - 7 - SLOT + 1, regions[1]);
+      plan_report_upset(switch_at - SLOT - 6, regions[1]);
       plan_report_upset(switch_at - 7 + SLOT, regions[2]);
       wait_cycle(switch_at + 3 * SLOT);
       activate(switch_at, shadow);
@@ -358,7 +355,7 @@
       repeat (24) begin
         count = rng.range(1, `MT_REPORT_W);
         regions = '{0, 1, 2, 3};
-        regions.shuffle();
+        soak_shuffle(regions);
         for (int k = 0; k < count; k++) plan_report_upset(at, regions[k]);
         at += rng.range(1, 2 * SLOT);
       end
