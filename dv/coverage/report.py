@@ -39,7 +39,7 @@ MODE_BINS = ["encoder", "threshold_sum", "best_choice", "super_cell", "repeater"
 TOP_POINTS = (
     [f"cg_frame_mode.mode.{mode}" for mode in MODE_BINS]
     + [f"cg_mode_change.mode_change.{a}_to_{b}" for a in MODE_BINS for b in MODE_BINS if a != b]
-    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(8)]
+    + [f"cg_field.{point}.kind[{k}]" for point in ("enabled", "at_top_edge") for k in range(9)]
     + [f"cg_crc.{half}.links[{index}]" for half in ("low_half", "high_half") for index in range(TOP_MAX_LINKS)]
     + ["cg_crc.field.disabled"]
     + ["cg_table.out_links.one", "cg_table.out_links.max_links"]
@@ -60,6 +60,8 @@ TOP_POINTS = (
     + [f"cg_auto_upset.record_upset.{bin}" for bin in ("count_and_length_disagree", "longer_than_p")]
     + [f"cg_frame_count.counted.{bin}" for bin in
        ("link_error", "zero_sum", "truncation", "strobe_error", "self_check_hit")]
+    + [f"cg_report.report.{bin}" for bin in
+       ("configuration", "time_base", "link_aligner", "control", "two_regions", "across_training")]
 )
 
 
