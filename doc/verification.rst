@@ -3605,11 +3605,11 @@ Version 1.4 was run on commit 22f79b9, whose RTL is that of the report,
 its two stages and the settle flops, at most two simulations at a time
 (``UPSET_JOBS=2`` or two targets with ``UPSET_JOBS=1``, ``SIM_THREADS=1``)
 with each step as its own target and ``UPSET_FLOPS_DONE=1`` after one
-``make upsets-flops``. The protected sample
-and the single runs ran on the commit before it, whose RTL differs in two
-comments, and with the monitor's own table log only (the single runs' frames
-lie far from their table changes). The machine ran at a load average of 7 to
-14. The protected list holds 24,834 flops.
+``make upsets-flops``. The protected sample and the single runs ran on the
+commit before it, whose RTL differs in two comments, with the monitor's own
+table log only (the single runs' frames lie far from their table changes).
+The machine ran at a load average of 7 to 14. The protected list holds
+24,834 flops.
 
 ============================================ ===== ======== ========= ======== ==========
 Target (test, seed)                          Flops reported field_off findings Time
@@ -3651,11 +3651,11 @@ first lock after reset.
 Beside the targets, a few runs checked the rule where it is easy to get
 wrong, in ``encoder_long`` (seed 2):
 
-* The eleven flops of the synchronizer's chains and settle flops and of the
-  configuration unit's stages ``u_region_upset``, ``u_report_upset``,
-  ``u_config_block``, ``u_config_upset`` and ``u_control_upset``, three
-  times each: 33 of 33 reported, in region 1 for the synchronizer and
-  region 3 for the stages.
+* Four flops of the synchronizer (the first and second flop of a chain, a
+  first and a second settle flop) and seven copy flops of the configuration
+  unit's stages ``u_region_upset``, ``u_report_upset``, ``u_config_block``,
+  ``u_config_upset`` and ``u_control_upset``, three times each: 33 of 33
+  reported, in region 1 for the synchronizer and region 3 for the stages.
 * Four synchronizer flops alone, each flipped in cycle 131,456, which is
   S - 7 of the frame at 131,463: a chain's second flop and a second settle
   flop reported at 131,463 only, the first flop of a chain at 131,476 only,
