@@ -450,6 +450,9 @@
       next.header = rng.next();
       write_reg(`MT_REG_HEADER, next.header);
       shadow.copy_from(next);
+      // The arm and the read of its status take about 250 crossings, so a
+      // target closer than that is left for the next orbit.
+      while ((CROSSINGS - 1 - u_source.crossing_next() + CROSSINGS) % CROSSINGS < 400) wait_periods(20);
       target_period = u_source.period_of_crossing(CROSSINGS - 1);
       arm(CROSSINGS - 1);
       read_expect(`MT_REG_COMMIT_STATUS, 8'h01 << `MT_STATUS_ARMED, "armed for crossing 3563");
