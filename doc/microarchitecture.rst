@@ -46,6 +46,7 @@ record choice, checks and mask       buffer             59        60
 pointers, cut of record n            buffer             60, 61    62
 mode payload, flags, sum code        packer             58
 buffer fields joined, placement      packer             60 to 62
+upset report taken                   packer             60
 idle fill or training frame          packer             62        63
 frame CRC and output register        packer             63        64 (MT_L)
 output self-check, frame events      packer             66, 67    68
@@ -518,6 +519,8 @@ buf_record              in  1            valid from position 60, the record
                                          was chosen (modes 6 and 7)
 buf_record_cut          in  1            valid from position 60, the record
                                          left as its header alone
+upset_report            in  4            regions with a mismatch, from the
+                                         radiation unit, every cycle
 cfg_mode                in  3            pack group
 cfg_latent_width        in  4
 cfg_bc_n                in  5
@@ -526,8 +529,8 @@ cfg_train_count         in  8
 cfg_header              in  8
 cfg_idle_word           in  32
 cfg_train_word          in  32
-cfg_field_start         in  72           field kind k at 9k
-cfg_field_enable        in  8
+cfg_field_start         in  81           field kind k at 9k
+cfg_field_enable        in  9
 cfg_payload_cap         in  9
 m_link_data             out MAX_LINKS*32 frame, valid from position 64
 m_link_strobe           out 1            high at position 64
@@ -543,7 +546,7 @@ it above the mode's width W, turns the module sum into its code and steps the
 training count. Encoder B (mode 5) places the latents as mode 0 does, LW bits
 each from payload bit 0, and the mode field carries 5. Best-choice pairs from N up are masked with the pack group's
 BC_N. The payload buffer answers only at position 60, so the seven field values
-are completed there. In threshold-sum mode the payload field takes the
+are completed there, together with the upset report. In threshold-sum mode the payload field takes the
 buffer's bits and the record pointer field takes its pointer. In every other
 mode the pointer field is 0x1FF and the buffer's bits are ignored. The
 truncation flag comes from the buffer in every mode, because the first data
@@ -562,8 +565,8 @@ selects sit in front of the log shifters at 60, beside the choice between the
 threshold-sum and the placed payload that was already there.
 
 Each field then has its own log shifter to its start bit, three shift bits a
-cycle at positions 60, 61 and 62. The CRC field (kind 7) has no shifter,
-because it has no value before 63. At 62 the placed fields are ORed with the
+cycle at positions 60, 61 and 62. The upset report (kind 8) has one as well.
+The CRC field (kind 7) has no shifter, because it has no value before 63. At 62 the placed fields are ORed with the
 idle fill into the frame register. The coverage of the enabled fields, the
 CRC's half word among them, and IDLE_WORD all belong to the pack group, so the
 fill is a static vector and the stage costs one OR more than the placement
@@ -599,20 +602,7 @@ multiple of 16, so we decode only start bits 8 to 4.
 
 At MAX_LINKS 13 a tree has 189 to 222 taps, which is eight levels of
 two-input XOR. With the mask, the constant leaf, the enable and the OR the stage is
-about eleven levels deep. The packer was synthesized alone at 85% of the
-period (1635 ps) at the slow corner with the default parameters:
-
-============================================== ===========
-Paths                                          Worst slack
-============================================== ===========
-all paths of the packer (into the fill at 62)  170 ps
-all paths into the output register             207 ps
-frame register through the CRC trees           618 ps
-output register to the self-check's register   669 ps
-============================================== ===========
-
-The worst paths start at the table inputs, which the unit constraints time
-like any other input at 15% of the period.
+about eleven levels deep. Its slack is under Timing below.
 
 Output self-check
 ^^^^^^^^^^^^^^^^^
@@ -659,6 +649,59 @@ chain of three flops carries the strobe to S + 3, and every pulse is ANDed
 with it, so no pulse occurs without a frame. The chain and the event register
 are datapath, but they have a synchronous reset so that no pulse comes out of
 a random start. An upset in them can miscount one frame.
+
+Upset report
+^^^^^^^^^^^^
+
+The configuration unit gathers the mismatches of the four regions and hands
+them to us on ``upset_report``: bit r is high in cycle t + 2 for a mismatch
+of region r in cycle t. We OR them into ``report_acc_reg``, a 4-bit register
+with a synchronous reset. In the cycle in which a data frame's token is at
+position 60 the frame takes the register with its other field values, and
+the register starts again from that cycle's ``upset_report`` rather than from
+zero, so no pulse falls between two windows. A training frame takes nothing
+and leaves the register alone, so its window goes to the next data frame. A
+data frame takes and restarts the register whether its report field is
+enabled or not.
+
+A pulse on ``upset_report`` in cycle u therefore goes out in the first data
+frame whose position 60 comes in cycle u + 1 or later. For example, with data
+frames at strobe cycles 1000 and 1013, their positions 60 are cycles 996 and
+1009. Pulses in cycles 996 to 1008, which are mismatches of cycles 994 to
+1006, go out in the frame at 1013.
+
+The value goes through its own ``mt_field_place`` and ``mt_field_cover`` like
+the other placed fields and is ANDed only with the field's enable. The fill at
+62 gets one more field in its OR. The CRC at 63 covers the report like any
+other bit of the frame, so neither the CRC trees nor the self-check change.
+
+The register is not triplicated. It is reset and only ORed into, so a flip
+there can add or drop a bit in the one data frame that takes it. The
+packer's ``upset`` output still comes from the training counter alone.
+
+Timing
+^^^^^^
+
+We synthesize the packer alone at 85% of the period (1635 ps) at the slow
+corner with the default parameters, to see the room left in each stage. For
+version 1.4 the worst slack by the register that a path ends in was:
+
+========== ============================================= ===========
+Loaded at  Paths ending in                               Worst slack
+========== ============================================= ===========
+60         first shifter stage (``low_reg``)             507 ps
+61         second shifter stage (``mid_reg``)            442 ps
+62         frame register, placed fields and fill        153 ps
+63         output register, through the CRC trees        221 ps
+66         self-check's syndrome register                278 ps
+each cycle ``report_acc_reg``                            930 ps
+========== ============================================= ===========
+
+The worst paths start at the table inputs, which the unit constraints time
+like any other input at 15% of the period. The report's own shifter has
+786 ps at 60. The same run on the packer of version 1.3 gave 110 ps into the
+frame register and 217 ps into the output register, so the spread between
+runs is larger than what the report adds.
 
 Threshold-sum selector (mt_threshold_sel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1001,6 +1044,9 @@ cfg_buf_auto_max_cells  out 6        buffer group, AUTO_MAX_CELLS
 buf_discard             out 1        with tok_commit[57] when the commit
                                      leaves the threshold-sum mode or keeps
                                      it and changes P or the field table
+upset                   out 1        this unit's own control-state mismatches
+upset_report            out 4        regions with a mismatch two cycles
+                                     before, one bit per region, to the packer
 ======================= === ======== ===========================================
 
 Parameters MAX_LINKS, BUF_DEPTH and ACC_W are readable as registers.
@@ -1058,9 +1104,50 @@ the low four start bits of an enabled CRC field, and the second stage turns
 that into bit 5. A disabled CRC field is not checked, and no mode needs one.
 For example, the reset table with the CRC enabled at 120 reads 0x28 on four
 links (past the links and off a multiple of 16), and the same table reads 0x00
-with the CRC at 128 on five links. Eight fields make 28 pair tests in the first
-stage instead of 21, all side by side, and their OR in the second stage is
-still five levels deep, so the timing argument stands.
+with the CRC at 128 on five links.
+
+The upset report is field kind 8, with its entry at 0x0134 and 0x0135, right
+behind the CRC entry and in the same layout. It resets to start 0, disabled,
+and like the CRC it is entry 8 of the field arrays everywhere but in
+mt_cfg_regs, so it lives in the shadow and in the pack group's copy and takes
+part in the discard's table compare. The settings page now ends at 0x0135. The
+check gives the field a width of 4 and puts it through the overlap and link
+rules only, from any start bit. Nine fields make 36 pair tests in the first
+stage, all side by side with the depth of one, and their OR in the second
+stage is six levels of two-input gates. In a synthesis of the unit alone at
+the slow corner the first stage keeps 499 ps of the 1,923 ps period (551 ps
+with eight fields), and the second stage about 1.1 ns. For example, on the
+reset table with four links the report reads 0x04 at 33 (over the sum and the
+payload), 0x00 at 124 (ending on the last link bit) and 0x08 at 125. With a
+record pointer enabled at 119 it reads 0x0C at 126.
+
+Mismatches reach the report over the same two registered OR stages that feed
+the upset counters, one bit per region. Region 0 (configuration) takes the
+existing per-block stage ``u_config_block``, so bit 0 of the second stage has
+the same D as ``u_config_upset``. Regions 1 to 3 get a stage 1 of their own,
+``u_region_upset``, which ORs the upset_control bits of each region. Region 3
+also takes this unit's own ``upset``, which includes the mismatch outputs of
+both report registers, so a flip in the report path reports itself in region
+3 like any other control register of the unit.
+
+======================= ===== ===============================================
+Register                Width Content
+======================= ===== ===============================================
+``u_region_upset``      3     regions 1 to 3 in bits 0 to 2: reset
+                              synchronizer or time base, aligner, packer or
+                              payload buffer or this unit
+``u_report_upset``      4     stage 2, drives upset_report, bit r is region r
+======================= ===== ===============================================
+
+Both are mt_tmr_reg, reset to 0, refreshed every cycle. A mismatch in cycle t
+is high on upset_report in cycle t + 2 and on nothing else, and the packer's
+accumulator adds one more cycle (MT_REPORT_DELAY). For example, a flip of one
+copy of a gain's active cell that the edge at the end of cycle 1000 sees sets
+bit 0 in cycle 1002, and an aligner mismatch in the same cycle sets bit 2
+beside it. UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT keep their paths and
+timing, so each such flip is also counted once as before. The reset
+synchronizer's masking after reset lies in mt_reset_sync, so this unit takes
+upset_control[0] as it comes.
 
 The five frame counters are a second instance of mt_event_counters, with
 COUNT_W 16 where the event counters keep 8. They count the packer's
