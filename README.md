@@ -22,11 +22,12 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                  upset-hardened bits, commit at a programmed crossing, event, frame and upset counters
 ```
 
-This is version 1.3 of the block: every feature of the first release, and
-the first three items of the requirements' later work, encoder topology B
-(mode 5), the automatic mode choice by occupancy (modes 6 and 7) and the
-output frame CRC with error counters, with their tests, proofs, mutants,
-upset runs, layout and gate-level runs. The
+This is version 1.4 of the block: every feature of the first release, and
+the first four items of the requirements' later work, encoder topology B
+(mode 5), the automatic mode choice by occupancy (modes 6 and 7), the
+output frame CRC with error counters and the per-crossing upset report in
+the frame, with their tests, proofs, mutants, upset runs, layout and
+gate-level runs. The
 known issues at the end list each target that the block misses, with its
 best figure and the reason, and each run that was not repeated on the
 present RTL.
@@ -73,8 +74,8 @@ present RTL.
   rule that never restarts the pipeline, crossing and orbit counters and
   fast commands at Hamming distance 4.
 - Programmable packing table (header, crossing tag, mode, flags, module sum,
-  record pointer, payload, frame CRC), idle and training words, 1 to
-  MAX_LINKS links.
+  record pointer, payload, frame CRC, upset report), idle and training
+  words, 1 to MAX_LINKS links.
 - Frame CRC (CRC-16, polynomial 0x1021, initial value 0xFFFF) of every data
   frame over its enabled links, in a half word that the table places, so
   that the back end sees a frame spoiled after it was assembled. An output
@@ -92,6 +93,15 @@ present RTL.
 - Every configuration bit is a self-correcting three-copy cell, all control
   state is triplicated with voting and refresh, and the reset synchronizer is
   three voted chains. Corrected upsets are counted.
+- Per-crossing upset report: a 4-bit field that the table places, one bit
+  per region of the hardened state (configuration bits, time base and reset
+  synchronizer, link aligner, and the buffer, packer and configuration
+  unit's own control state). Each data frame reports the regions that had a
+  corrected mismatch since the previous data frame, so every mismatch cycle
+  shows in exactly one data frame, training frames pass theirs on, and the
+  frame CRC covers the report. The reset synchronizer's chains are not
+  reported or counted in the two cycles after a release, where they may
+  disagree without an upset.
 - Build parameters MAX_LINKS (4 to 14), ACC_W (14 to 24) and BUF_DEPTH (4 to
   16).
 
@@ -102,26 +112,29 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
 
-## Changes in version 1.3
+## Changes in version 1.4
 
-- Field kind 7, the frame CRC, with its table entry at 0x0132, the table
-  rule that it starts on a half word (CHECK_STATUS bit 5), the output
-  self-check, the five frame counters at 0x0028 to 0x0031 with their clear
-  register at 0x0027, and REVISION 4, specified in doc/interface.rst
-  ("Frame CRC", "Frame counters", "Packing table check", "Radiation
-  hardening") and in the register header.
-- The payload buffer counts the map of an automatic-mode record in its
-  bypass, so a map bit flipped in the selector's record register after the
-  count leaves the record cut to no cells and flagged. `auto_upset_map`
-  passes and has left the known issues.
-- The reference model's CRC and counters with their own tests against
-  binascii.crc_hqx, a CRC check of every data frame in the scoreboard's
-  back-end monitor, the CRC field in the random tables, walks and soak
-  tests, 16 new top-level cases, a block testbench of the counters, a
-  planted bug in the self-check, and the new cover points.
-- Proofs of the table check and of the frame fields with the CRC field, six
-  new mutants, the upset campaign with output register flips, and layout of
-  the three changed units (results below).
+- Field kind 8, the upset report, with its table entry at 0x0134, the
+  overlap and link rules of the table check, the report stages of the
+  configuration unit, the accumulator in the packer and REVISION 5,
+  specified in doc/interface.rst ("Upset report", "Radiation hardening")
+  and in the register header. A change of the report's entry empties the
+  threshold-sum queue like any table change.
+- Two voted settle flops per chain of the reset synchronizer hold its
+  mismatch off in reset and for two cycles after the voted release, in the
+  report and in UPSET_CONTROL_COUNT (design review, row 21).
+- The containment rule: a single flip in a protected cell now changes its
+  region's report bit, the CRC of the frames that carry it and the upset
+  counters, and nothing else (design review, row 19).
+- The reference model takes the testbench's injections as `upset` records
+  of the stimulus file and gives each frame its report and CRC, and counts
+  them. The testbench flips cells of all four regions from its random
+  generator, checks every data frame's report against the specification's
+  windows, and draws the report field in the random tables, walks and soak
+  tests. 11 new top-level cases, two planted bugs, six cover points, proofs
+  of the report's window and of the containment miter, six mutants, the
+  upset campaign under the new rule, and layout of the two changed units
+  (results below).
 
 ## Running the checks
 
@@ -137,7 +150,7 @@ Verilator with line, branch and cover-point coverage, and the few cases at
 the small and large lint sets (a repeater case at each, and the clamp case
 of encoder topology B at each) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs eight planted test bugs that must fail, the
+"Bring-up"). `make test` also runs ten planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
@@ -149,7 +162,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters. `make mutants` applies each of the 47
+output reaches only the upset counters and the report stages. `make mutants` applies each of the 53
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
