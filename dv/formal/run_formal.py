@@ -34,6 +34,8 @@ PROOFS = [
     "field_place_mode",
     "time_base_tokens",
     "frame_counters",
+    "report_once",
+    "report_window",
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
