@@ -34,6 +34,7 @@ PROOFS = [
     "field_place_mode",
     "time_base_tokens",
     "frame_counters",
+    "report_contain",
     "report_once",
     "report_window",
     "flip_tmr",
