@@ -280,8 +280,9 @@ module report_contain_harness #(
     end
   end
 
-  // Bits where the two frames may differ: the region's report bit. The frame CRC field is left
-  // out, because the field proofs show that it is the CRC of the rest of its own frame.
+  // Bits where the two frames may differ: the region's report bit. The frame CRC field of a data
+  // frame is left out, because the field proofs show that it is the CRC of the rest of its frame.
+  logic               output_training;
   logic               report_on;
   logic [FRAME_W-1:0] report_bit;
   logic [FRAME_W-1:0] crc_field;
@@ -289,7 +290,8 @@ module report_contain_harness #(
 
   assign report_on = cfg_field_enable[`MT_FIELD_REPORT];
   assign report_bit = report_on ? FRAME_W'(1) << (start[`MT_FIELD_REPORT] + 9'(region)) : '0;
-  assign crc_field = cfg_field_enable[`MT_FIELD_CRC] ? FRAME_W'(16'hFFFF) << start[`MT_FIELD_CRC] : '0;
+  assign crc_field = cfg_field_enable[`MT_FIELD_CRC] && !output_training ?
+      FRAME_W'(16'hFFFF) << start[`MT_FIELD_CRC] : '0;
   assign frame_difference = (m_link_data_a ^ m_link_data_b) & ~crc_field;
 
   // Frames that differ, at most one
@@ -315,6 +317,9 @@ module report_contain_harness #(
     if (tok_valid[VALUE_POS]) begin
       frame_training_reg <= frame_training_a;
     end
+    if (tok_valid[L-1]) begin
+      output_training <= frame_training_reg;
+    end
     if (!rst_n) begin
       taken_difference <= 1'b0;
     end else if (take) begin
@@ -335,6 +340,9 @@ module report_contain_harness #(
         end
       end
       assert (u_packer_a.train_left == u_packer_b.train_left);
+      if (since_start != 5'(SLOT)) begin
+        assert (u_packer_a.train_frame_reg == u_packer_b.train_frame_reg);
+      end
       assert ((acc_difference & ~(REPORT_W'(1) << region)) == '0);
       assert (differed == 2'd0 || pulsed);
       assert (!taken_difference || pulsed);
@@ -343,13 +351,18 @@ module report_contain_harness #(
     end
   end
 
-  // Outputs alike but for the allowed bits
+  // Outputs alike but for the allowed bits. Of the frame events only the four flag pulses are
+  // compared: the self-check's pulse needs the CRC field to be right in both frames, which the
+  // field proofs show.
+  localparam int FLAG_EVENTS = `MT_FRAME_CLEAR_CRC_MISMATCH;
+
   always @(*) begin
     if (started) begin
       assert ((frame_difference & ~report_bit) == '0);
       assert (m_link_strobe_a == m_link_strobe_b);
       assert (frame_training_a == frame_training_b);
       assert (upset_a == upset_b);
+      assert (FLAG_EVENTS'(frame_event_a) == FLAG_EVENTS'(frame_event_b));
       assert (differed <= 2'd1);
       if (m_link_strobe_a) begin
         assert ((frame_difference != '0) == (report_on && difference_in_flight));
