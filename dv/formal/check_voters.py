@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Check on the elaborated block that every copy flop of a voted cell is read only by that cell's voter,
 and that every mismatch output reaches, through OR gates alone, the upset counters' flag registers and
-the upset report stage of its own region, and nothing else."""
+the upset report stage of its own region, and nothing else. The report's stage 2 must reach only the
+packer's accumulator."""
 
 import argparse
 import itertools
@@ -37,6 +38,8 @@ REPORT_STAGE = "u_cfg_rad.u_report_upset"
 UPSET_FLAGS = (CONFIG_FLAG, CONTROL_FLAG, REGION_STAGE, REPORT_STAGE)
 UPSET_FLAG_PORT = "d"
 REPORT_REGIONS = 4
+# The only register that reads the report's stage 2
+REPORT_ACCUMULATOR = "u_packer.report_acc_reg"
 
 # Report region of each voted cell by its place in the block. Every mt_dice_bit is region 0.
 CONFIG_REGION = 0
@@ -290,6 +293,40 @@ def report_stage_regions(top, drivers, errors):
     return stage_bit
 
 
+def check_report_readers(top, readers, errors):
+    """The report's stage 1 feeds only stage 2, and stage 2 through any logic only the packer's accumulator."""
+    for bit in top["cells"][REGION_STAGE]["connections"]["q"]:
+        outside = [name for name, port in readers[bit] if (name, port) != (REPORT_STAGE, UPSET_FLAG_PORT)]
+        if outside:
+            errors.append(f"{REGION_STAGE}: q read by {sorted(outside)}")
+    accumulator = set(top["netnames"].get(REPORT_ACCUMULATOR, {}).get("bits", []))
+    if not accumulator:
+        errors.append(f"no register {REPORT_ACCUMULATOR}")
+    reached, seen, found = False, set(), set()
+    stack = list(top["cells"][REPORT_STAGE]["connections"]["q"])
+    while stack:
+        bit = stack.pop()
+        if bit in seen or isinstance(bit, str):
+            continue
+        seen.add(bit)
+        for name, port in readers[bit]:
+            cell = top["cells"][name]
+            if cell["type"] in FLOPS:
+                if set(cell["connections"]["Q"]) <= accumulator:
+                    reached = True
+                else:
+                    found.add(f"{REPORT_STAGE}: q reaches the register {name}")
+            elif base_name(cell["type"]) in CELLS:
+                found.add(f"{REPORT_STAGE}: q reaches the voted cell {name}")
+            else:
+                directions = cell["port_directions"]
+                stack.extend(b for out, bits in cell["connections"].items()
+                             if directions.get(out) == "output" for b in bits)
+    errors.extend(sorted(found))
+    if not reached:
+        errors.append(f"{REPORT_STAGE}: q does not reach {REPORT_ACCUMULATOR}")
+
+
 def check_mismatch_readers(modules, top_name, errors):
     """Follow every mismatch output forward through the flattened top.
 
@@ -331,6 +368,7 @@ def check_mismatch_readers(modules, top_name, errors):
     if found_flags != flags:
         return 0, {}
     stage_bit = report_stage_regions(top, drivers, errors)
+    check_report_readers(top, readers, errors)
 
     sources = [(name, cell) for name, cell in top["cells"].items() if base_name(cell["type"]) in CELLS]
     per_region = defaultdict(int)
@@ -417,7 +455,7 @@ def main():
     print(f"every copy flop is read only by its own voter and mismatch gates: {summary}; "
           f"the mismatch of each of the {sources} cells ({regions}) reaches through OR gates only "
           f"{CONFIG_FLAG} in region 0, and {CONTROL_FLAG} and its own bit of {REGION_STAGE} in regions "
-          f"1 to 3")
+          f"1 to 3; the report's stage 2 reaches only {REPORT_ACCUMULATOR}")
     return 0
 
 
