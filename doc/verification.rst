@@ -2241,28 +2241,22 @@ freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
 assertion. ``make formal`` runs all of them but ``field_crc_frame`` and
 ``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
-1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target. The last run,
-``make formal FORMAL_JOBS=2`` on the RTL of the automatic mode choice while
-other jobs kept the load average of the 8-core machine at about 20 to 25,
-passed all 21 proofs and checks in 678 s of wall time and 24.6 CPU-minutes.
-Most of it went to the packer's frame proof (466 s, whose base case and
-induction step run side by side), the buffer's bounded proofs (172 s and
-163 s) and the table check (101 s). The run times below are from it, except
-for the proofs that the frame CRC release changed or added.
+1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target.
 
-They ran on the RTL of commit 301933c, which holds all three RTL changes of
-that release, through ``run_formal.py`` with two jobs at a load
-average of about 21 on the 8-core machine: ``field_place_frame``,
-``cfg_check_fields``, ``crc_tree``, ``frame_counters`` and the voter check at
-its three parameter sets. All seven passed in 543 s of wall time and 17.6
-CPU-minutes. ``make formal-slow FORMAL_JOBS=1`` then ran ``field_crc_frame``
-alone, which passed in 939 s and 19.7 CPU-minutes (see "Frame CRC" below).
-Their rows give the times of these runs.
+The last run was ``run_formal.py`` with one job on the RTL of the upset report
+(the packer's accumulator and field, the configuration unit's report stages
+and the reset synchronizer's settle flops), on the 8-core machine at a load
+average of about 8 to 11 from other work. All 26 proofs and checks of
+``make formal`` passed in 1,307 s of wall time, one after the other. The three
+new report proofs took 74 s of it, so with the three jobs of CI the target
+should grow by about half a minute over the 392 s of the frame CRC release.
+The rows give the times of this run, and ``field_crc_frame``'s row that of
+``make formal-slow`` with one job on the same RTL.
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
 ========================== ====================== ======================================== ============= ========= ========
-strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    21 s
+strobe_tokens              mt_conc (MAX_LINKS 4)  m_link_strobe is high exactly L cycles   induction     proved    20 s
                                                   after each token start of the time base,
                                                   and at no other time, across resets
 strobe_ports               mt_conc (MAX_LINKS 4)  with free strobes and resets,            induction     proved    52 s
@@ -2274,7 +2268,7 @@ time_base_tokens           mt_time_base           every token started at positio
                                                   reaches position L exactly L cycles
                                                   later, and no two tokens start less than
                                                   13 cycles apart
-cfg_check_fields           mt_cfg_check           every CHECK_STATUS bit follows its rule  k-induction,  proved    143 s
+cfg_check_fields           mt_cfg_check           every CHECK_STATUS bit follows its rule  k-induction,  proved    122 s
                            (MAX_LINKS 4)          for every mode code, with the frame CRC  6 steps
                                                   field among the fields, and for a table
                                                   the check passes no two enabled fields
@@ -2283,19 +2277,19 @@ cfg_check_fields           mt_cfg_check           every CHECK_STATUS bit follows
 field_place_tag            mt_field_place (12-bit the packer's field shifter places every  induction     proved    3 s
                            value, 128-bit frame)  bit of the value at its start bit and
                                                   clears every other bit
-field_place_mode           mt_field_place (3-bit  the same for the mode field              induction     proved    2 s
+field_place_mode           mt_field_place (3-bit  the same for the mode field              induction     proved    1 s
                            value)
-field_place_payload        mt_field_place         the same for the payload field at        induction     proved    48 s
+field_place_payload        mt_field_place         the same for the payload field at        induction     proved    47 s
                            (128-bit value)        MAX_LINKS 4
-field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    543 s
+field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, every      k-induction,  proved    469 s
                            4)                     enabled field of a data frame holds its  8 steps
                                                   own value at its start bits in every
                                                   mode, with the mode field, record
                                                   pointer, truncation flag and payload of
                                                   modes 6 and 7 as the buffer's choice
-                                                  gives them, also with the CRC field
-                                                  enabled
-crc_tree                   mt_crc_tree (MAX_LINKS the CRC trees give the bitwise CRC of    k-induction,  proved    14 s
+                                                  gives them, also with the CRC and
+                                                  report fields enabled
+crc_tree                   mt_crc_tree (MAX_LINKS the CRC trees give the bitwise CRC of    k-induction,  proved    13 s
                            14)                    every message with at most one bit set,  1 step
                                                   at every OUT_LINKS
 field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, the CRC    k-induction,  proved    939 s
@@ -2303,13 +2297,29 @@ field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, 
                                                   CRC trees' remainder of the frame as it
                                                   leaves, with the field's bits taken as 0
                                                   (``make formal-slow``, outside CI)
-frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    6 s
+report_window              mt_packer (MAX_LINKS   the report bits of every data frame are  k-induction,  proved    14 s
+                           4)                     the regions that pulsed in its window,   8 steps
+                                                  and those of a training frame are its
+                                                  training word, across training runs and
+                                                  resets
+report_once                mt_packer (MAX_LINKS   one pulse of one region in one cycle is  k-induction,  proved    15 s
+                           4)                     carried by the first data frame that     8 steps
+                                                  takes its report after it, and by no
+                                                  other data frame ever
+report_contain             two mt_packer          with upset_report apart in one bit in    k-induction,  proved    45 s
+                           (MAX_LINKS 4)          one cycle, the frames differ only in     8 steps
+                                                  that region's report bit and a data
+                                                  frame's CRC field, in one data frame at
+                                                  most and in none with the field
+                                                  disabled, and strobe, training flag,
+                                                  upset and flag pulses are equal
+frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    4 s
                            counters of 16 bits)   saturation at 65,535 and its event cycle
                                                   by cycle, and a clear wins over an event
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    172 s
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    159 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    12 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    19 s
                            (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
                            BUF_DEPTH 4)           header alone when the record is bad,
                                                   nothing is queued and no frame is
@@ -2319,13 +2329,13 @@ payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame ta
 payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    163 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    101 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    20 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    19 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -2334,22 +2344,27 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    95 s
+link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    91 s
                                                   crossings in a row while the link
                                                   searches gives lock in the last of them
 link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
                                                   from the first captured word on, at                              below
                                                   any LOCK_N and with missing strobes
-flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved    1 s
+flip_tmr                   mt_tmr_reg (4 bits)    one flipped bit in one copy never        k-induction   proved    <1 s
                                                   changes q
-flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved    1 s
-flip_reset_sync            mt_reset_sync          one flipped chain flop never asserts or  k-induction   proved    1 s
-                                                  releases the voted reset
+flip_dice                  mt_dice_bit            one flipped copy never changes q         k-induction   proved    <1 s
+flip_reset_sync            mt_reset_sync          one flipped chain or settle flop never   k-induction   proved    1 s
+                                                  asserts or releases the voted reset,
+                                                  mismatch is high exactly in the cycles
+                                                  of the specification, and chains
+                                                  released an edge apart raise none
 voter_readers              mt_conc (default,      every copy flop of a voted cell is read  check of the  passed    see
                            small and large lint   only by that cell's voter and mismatch   elaborated              below
-                           parameters)            gates, q is the majority of the copies,  netlist
-                                                  and every mismatch reaches only the
-                                                  upset flag registers
+                           parameters)            gates, q is the majority of the copies   netlist
+                                                  and mismatch their disagreement, every
+                                                  mismatch reaches only the upset flags
+                                                  and its own region's report bit, and
+                                                  the report reaches only the packer
 ========================== ====================== ======================================== ============= ========= ========
 
 "Induction" is ABC's PDR, which proves the property for every reachable state.
@@ -2560,6 +2575,98 @@ Training frames carry no CRC and are not checked here. The concurrent twin
 is ``a_crc_field`` of ``mt_packer_checker``, which works out the CRC of every
 data frame bit by bit in ``tb_mt_packer`` and every top-level test, and
 ``a_training_words`` of the same checker covers the training frames.
+
+Upset report
+~~~~~~~~~~~~
+
+The report field has two claims to meet: every mismatch cycle shows in
+exactly one data frame, and a pulse on the report changes nothing else in any
+frame. Three proofs take the packer at MAX_LINKS 4 with ``upset_report`` as a
+free input. They keep the frame harness's assumptions (a table held from
+reset that the check passes, with the report field's width of 4 in the overlap
+and link rules, tokens entering at position 58 at least one slot apart, and
+free crossing values and buffer outputs). ``pack_train`` and TRAIN_COUNT are
+free too, so training runs start and restart anywhere, and rst_n is free after
+the first cycle.
+
+``report_window`` keeps its own copy of the window as the specification
+defines it: the regions that pulsed since the previous data frame took its
+values at position 60, or since reset. A pulse in the cycle of a take belongs
+to the next window. At every strobe the four report bits of a data frame must
+equal the window that it took, and those of a training frame the training
+word's bits there. Because ``upset_report`` is free, this covers both
+directions: no report bit appears without a pulse in the window, and no pulse
+is lost, across training runs included.
+
+``report_once`` lets the solver pick one region and one cycle t0 out of reset
+in which that region pulses, and no other cycle in which it does. The other
+three regions stay free. The first data frame whose position 60 comes after
+t0 owns the pulse. The harness asserts that this frame carries the bit and
+that every other data frame has it clear, and it counts the data frames that
+carry it, which must never pass one. With the time base's tokens one slot
+apart, the owner leaves at most 13 cycles after t0 plus one slot for each
+training frame in between.
+
+Both proofs are k-induction over 8 steps. Two helper invariants let the step
+close: the token line holds at most one token between 58 and 64, at the
+position that the harness's slot count gives, and ``report_acc_reg``, the
+accumulator named in the packer's port contract, equals the harness's window.
+``report_once`` adds that the pulse is pending in at most one place (the
+accumulator or a data frame in flight) and only while no frame has carried it.
+We planted five faults in copies of the packer. Training frames taking the
+report, the take at position 61, an accumulator that a take does not clear,
+and the report bits rotated in the field each made ``report_once`` fail, and
+the live ``upset_report`` ORed into the field value made ``report_window``
+fail.
+
+``report_contain`` is a miter of two packers that share every input but
+``upset_report``. That of the second is the first's, which is free, with one
+region bit flipped in one cycle out of reset. In every cycle the two
+``m_link_data`` may differ only in that region's report bit, with the CRC half
+word of a data frame left out. They differ exactly in the data frame that took
+the flipped bit, if its report field is enabled, so in one data frame at most
+and in none with the field disabled. ``m_link_strobe``, ``frame_training``,
+``upset`` and the four flag pulses of ``frame_event`` must be equal. After
+flattening, Yosys merges the registers of the two packers that load the same
+values (``opt -share_all``). That gives both packers the same power-up state,
+as one chip run with and without the flip, which is the claim. Without the
+merge, yices had not finished the base case after 15 minutes and ABC's PDR
+was still at frame 8 after 5 minutes. The hardened copies keep their
+``keep`` attribute and are not merged, so the training count, the training
+flag of the frame in flight and the accumulators' difference are helper
+invariants. Copies of the packer that XOR accumulator bit 0 into the header,
+or place the report with the field disabled, failed at step 7. A copy that
+XORs the accumulator into the flag pulses ended undecided, because the pulses
+come four cycles after the strobe, past the base case, and its induction step
+failed. ``run_formal.py`` counts that as a failure.
+
+Together with the voter check and the frame CRC proofs, these cover the rule of
+"Radiation hardening" that a flip changes only its region's report bit, the
+frame CRC and the upset counters:
+
+================================= ==============================================
+Part of the rule                  Shown by
+================================= ==============================================
+the mismatch reaches its region's ``voter_readers``: only OR gates between each
+bit of ``upset_report`` in cycle  mismatch and its own region's bit of
+t + 2, and no other bit           ``u_region_upset``, stage 2 taking stage 1 as
+                                  it is, both loading every cycle
+the bit is in exactly the data    ``report_once``, ``report_window``
+frames whose windows hold the
+mismatch
+no other frame bit changes        ``report_contain``, outside the CRC field of
+                                  data frames
+the CRC field of each frame is    ``field_crc_frame`` (``make formal-slow``),
+the CRC of that frame             whose harness also has ``upset_report`` free,
+                                  with ``crc_tree``
+the self-check counts neither     follows from the row above, because its trees
+frame                             are ``mt_crc_tree`` too; not proved on its own
+================================= ==============================================
+
+``voter_readers`` also checks that ``upset_report`` reaches nothing in the
+block but the packer's accumulator, through any logic. The concurrent
+twins are ``a_report_field``, ``a_report_training`` and ``a_report_reset`` of
+``mt_packer_checker``, in ``tb_mt_packer`` and every top-level test.
 
 Frame counters
 ~~~~~~~~~~~~~~
@@ -2815,43 +2922,92 @@ the requirements:
    that the voted output is the bitwise majority of the three copies.
 3. The voted output is the only one that carries data. ``mismatch`` does change
    under a flip, by design, and only feeds the upset counters
-   (UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT), which the specification
-   expects to count one for each corrected flip.
+   (UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT) and the upset report of the
+   cell's own region, which the specification expects to show each corrected
+   flip.
 
 Given these, a flip in any instance leaves the voted output as it would have
-been, so the rest of the block sees the same values cycle by cycle.
+been, so the rest of the block sees the same values cycle by cycle, except for
+the counters and the report. What the report then changes in the frames is
+the subject of "Upset report" above.
 
 ``voter_readers`` checks conditions 2 and 3 at the three parameter sets of
 ``make lint`` (defaults, MAX_LINKS 4 with ACC_W 14 and BUF_DEPTH 4, and
 MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16). For each set Yosys elaborates
 the block and flattens everything but the voted cells, which keep their
-hierarchy. Condition 2 is checked inside each cell. For condition 3 the script
-follows every ``mismatch`` output forward through the flattened block, bit by
-bit. A net on the way may be read only by an OR gate (``$or``,
-``$reduce_or``, ``$logic_or`` or ``$reduce_bool``), whose output is followed
-in turn, or by the ``d`` input of one of the two upset flag registers of the
-configuration unit: ``u_control_upset``, which feeds UPSET_CONTROL_COUNT, and
-``u_config_block``, which feeds UPSET_CONFIG_COUNT through
-``u_config_upset``. Any other reader, such as a multiplexer, a compare, a
-plain flop, another voted cell or a port of the block, fails the check, and so
-does a mismatch that reaches neither flag register or is tied to a constant.
-So every corrected flip can set an upset flag, and nothing else in the block
-ever sees it. A set whose netlist cannot be elaborated or read fails.
+hierarchy. Condition 2 is checked inside each cell. There the script also
+evaluates the cell's gates: ``mismatch`` must be high exactly when the three
+copies of a bit disagree. The reset synchronizer's six settle flops are in its
+cell table: each first stage loads the voted release and feeds only its own
+second stage and the mismatch gates, and each second stage feeds only the
+mismatch gates. Its ``mismatch`` is checked over all 4,096 values of the three
+chain outputs and the six settle flops: the chains' disagreement counts only
+while at least two second stages are high, and any disagreement among the
+settle flops counts at once.
+
+For condition 3 the script follows every ``mismatch`` output forward through
+the flattened block, bit by bit. A net on the way may be read only by an OR
+gate (``$or``, ``$reduce_or``, ``$logic_or`` or ``$reduce_bool``), whose
+output is followed in turn, or by the ``d`` input of one of four registers of
+the configuration unit, where the way ends:
+
+==================== ========================================================
+Register             Use
+==================== ========================================================
+``u_config_block``   per-block configuration mismatches, which feed
+                     UPSET_CONFIG_COUNT through ``u_config_upset`` and bit 0
+                     of the report
+``u_control_upset``  control-state mismatches, which feed UPSET_CONTROL_COUNT
+``u_region_upset``   stage 1 of the report for regions 1 to 3
+``u_report_upset``   stage 2 of the report, which drives ``upset_report``
+==================== ========================================================
+
+Every ``mt_dice_bit`` is region 0, and the other cells take their region from
+their place in the block: ``u_reset_sync`` and ``u_time_base`` region 1,
+``u_link_aligner`` region 2, and ``u_payload_buffer``, ``u_packer`` and
+``u_cfg_rad`` region 3. A cell elsewhere fails the check. A mismatch of region
+0 must reach ``u_config_block`` and nothing else. One of regions 1 to 3 must
+reach ``u_control_upset`` and exactly the bit of ``u_region_upset`` that
+feeds its own report bit. The script finds that bit from stage 2, whose ``d``
+bits 1 to 3 must be bits of stage 1 as they are, and whose bit 0 must be an OR
+of every bit of ``u_config_block``. A mismatch must not reach stage 2
+directly, because it would then arrive a cycle early. All four registers must
+load every cycle, so a mismatch in cycle t is on ``upset_report`` in cycle
+t + 2. Stage 1 may feed only stage 2, and ``upset_report`` may reach, through
+any logic, no register but the packer's ``report_acc_reg``.
+
+Any other reader, such as a multiplexer, a compare, a plain flop, another
+voted cell or a port of the block, fails the check, and so does a mismatch
+that misses its registers or is tied to a constant. So every corrected flip
+sets its upset flag and its region's report bit, and nothing else in the block
+ever sees it. A set whose netlist cannot be elaborated or read fails. To see
+that the check can fail, we ran it at the small set on copies of the RTL with
+the reset synchronizer's mismatch ORed into the aligner's report bit, with
+the unit's own ``upset`` ORed into stage 2, with the chains' mismatch not
+gated by the settle flops, and with ``upset_report[0]`` ORed into the
+packer's link error flag. The check named each of them.
 
 ================ ============================ ================ ========
 Parameter set    Voted cells                  Mismatch outputs Run time
 ================ ============================ ================ ========
-defaults         5,889 mt_dice_bit, 140       6,030            37 s
+defaults         5,909 mt_dice_bit, 142       6,052            33 s
                  mt_tmr_reg, 1 mt_reset_sync
-small            5,889 mt_dice_bit, 132       6,022            40 s
+small            5,909 mt_dice_bit, 134       6,044            31 s
                  mt_tmr_reg, 1 mt_reset_sync
-large            5,889 mt_dice_bit, 144       6,034            45 s
+large            5,909 mt_dice_bit, 146       6,056            36 s
                  mt_tmr_reg, 1 mt_reset_sync
 ================ ============================ ================ ========
 
-The counts and times are from the run of the frame CRC release, most of each
-time in Yosys's elaboration and flattening. That release added 30 voted cells
-and no reader. The frame CRC's table entry (nine start bits and the enable)
+The counts and times are from the run of the upset report release, most of
+each time in Yosys's elaboration and flattening. Of the mismatch outputs,
+5,909 are in region 0, 21 in region 1 (20 of the time base and the reset
+synchronizer) and 60 in region 2 at every set, and 62, 54 and 66 in region 3
+at the defaults, small and large sets. The release added 22 voted cells: the
+REPORT_FIELD entry (nine start bits and the enable) as 10 ``mt_dice_bit`` in
+the shadow page and 10 in the pack group's active copy, and the report's two
+stages as ``mt_tmr_reg``. The readers it added are the report stages above.
+The settle flops are inside the one reset synchronizer. The frame CRC release
+had added 30 voted cells and no reader. The frame CRC's table entry (nine start bits and the enable)
 has 10 ``mt_dice_bit`` in the shadow page (bytes 50 and 51, at 0x0132) and
 10 in the pack group's active copy, and the five frame counters and the five
 registers that keep their high bytes are 10 new ``mt_tmr_reg``. The
