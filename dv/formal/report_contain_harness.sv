@@ -75,18 +75,18 @@ module report_contain_harness #(
     end
   end
 
-  logic [            FRAME_W-1:0] m_link_data_a;
-  logic [            FRAME_W-1:0] m_link_data_b;
-  logic                           m_link_strobe_a;
-  logic                           m_link_strobe_b;
-  logic                           frame_training_a;
-  logic                           frame_training_b;
+  logic [           FRAME_W-1:0] m_link_data_a;
+  logic [           FRAME_W-1:0] m_link_data_b;
+  logic                          m_link_strobe_a;
+  logic                          m_link_strobe_b;
+  logic                          frame_training_a;
+  logic                          frame_training_b;
   logic [`MT_FRAME_COUNTERS-1:0] frame_event_a;
   logic [`MT_FRAME_COUNTERS-1:0] frame_event_b;
-  logic                           upset_a;
-  logic                           upset_b;
-  logic [       REPORT_W-1:0] flip;
-  logic [       REPORT_W-1:0] upset_report_b;
+  logic                          upset_a;
+  logic                          upset_b;
+  logic [          REPORT_W-1:0] flip;
+  logic [          REPORT_W-1:0] upset_report_b;
 
   assign flip = pulse ? REPORT_W'(1) << region : '0;
   assign upset_report_b = upset_report ^ flip;
@@ -172,7 +172,7 @@ module report_contain_harness #(
   );
 
   // Field widths of the frame format
-  logic [START_W:0] width[FIELDS];
+  logic [  START_W:0] width[FIELDS];
   logic [START_W-1:0] start[FIELDS];
 
   assign width[`MT_FIELD_HEADER] = (START_W + 1)'(`MT_HEADER_W);
@@ -228,7 +228,7 @@ module report_contain_harness #(
     endcase
   end
 
-  // A table that passes the check, The buffer's payload is zero
+  // A table that passes the check. The buffer's payload is zero
   // from bit P up, as its own proofs show.
   always @(*) begin
     if (!started) begin

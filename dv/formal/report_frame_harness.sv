@@ -76,11 +76,11 @@ module report_frame_harness #(
     end
   end
 
-  logic [       FRAME_W-1:0] m_link_data;
-  logic                      m_link_strobe;
-  logic                      frame_training;
+  logic [           FRAME_W-1:0] m_link_data;
+  logic                          m_link_strobe;
+  logic                          frame_training;
   logic [`MT_FRAME_COUNTERS-1:0] frame_event;
-  logic                      upset;
+  logic                          upset;
 
   mt_packer #(
       .MAX_LINKS(MAX_LINKS)
@@ -123,7 +123,7 @@ module report_frame_harness #(
   );
 
   // Field widths of the frame format
-  logic [START_W:0] width[FIELDS];
+  logic [  START_W:0] width[FIELDS];
   logic [START_W-1:0] start[FIELDS];
 
   assign width[`MT_FIELD_HEADER] = (START_W + 1)'(`MT_HEADER_W);
@@ -270,7 +270,7 @@ module report_frame_harness #(
   logic [REPORT_W-1:0] train_bits;
 
   assign sent_report = REPORT_W'(m_link_data >> start[`MT_FIELD_REPORT]);
-  assign train_bits = REPORT_W'({MAX_LINKS{cfg_train_word}} >> start[`MT_FIELD_REPORT]);
+  assign train_bits  = REPORT_W'({MAX_LINKS{cfg_train_word}} >> start[`MT_FIELD_REPORT]);
 
   // Data frames that reported the pulse, at most one ever
   logic [1:0] reported;
