@@ -2251,7 +2251,9 @@ average of about 8 to 11 from other work. All 26 proofs and checks of
 new report proofs took 74 s of it, so with the three jobs of CI the target
 should grow by about half a minute over the 392 s of the frame CRC release.
 The rows give the times of this run, and ``field_crc_frame``'s row that of
-``make formal-slow`` with one job on the same RTL.
+``run_formal.py --slow`` with one job on the same RTL, with the report field
+among the fields (base case 4.6 minutes and induction step 5.8, side by
+side).
 
 ========================== ====================== ======================================== ============= ========= ========
 Proof                      Unit                   Property                                 Method        Result    Run time
@@ -2292,7 +2294,7 @@ field_place_frame          mt_packer (MAX_LINKS   for a table the check passes, 
 crc_tree                   mt_crc_tree (MAX_LINKS the CRC trees give the bitwise CRC of    k-induction,  proved    13 s
                            14)                    every message with at most one bit set,  1 step
                                                   at every OUT_LINKS
-field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, the CRC    k-induction,  proved    939 s
+field_crc_frame            mt_packer (MAX_LINKS   for a table the check passes, the CRC    k-induction,  proved    352 s
                            4)                     field of every data frame equals the     8 steps
                                                   CRC trees' remainder of the frame as it
                                                   leaves, with the field's bits taken as 0
