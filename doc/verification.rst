@@ -2598,7 +2598,9 @@ to the next window. At every strobe the four report bits of a data frame must
 equal the window that it took, and those of a training frame the training
 word's bits there. Because ``upset_report`` is free, this covers both
 directions: no report bit appears without a pulse in the window, and no pulse
-is lost, across training runs included.
+is lost, across training runs included. The report field's enable is free in
+this proof (held from reset like the rest of the table), and the frames are
+checked where it is set.
 
 ``report_once`` lets the solver pick one region and one cycle t0 out of reset
 in which that region pulses, and no other cycle in which it does. The other
@@ -2615,10 +2617,12 @@ position that the harness's slot count gives, and ``report_acc_reg``, the
 accumulator named in the packer's port contract, equals the harness's window.
 ``report_once`` adds that the pulse is pending in at most one place (the
 accumulator or a data frame in flight) and only while no frame has carried it.
-We planted five faults in copies of the packer. Training frames taking the
-report, the take at position 61, an accumulator that a take does not clear,
-and the report bits rotated in the field each made ``report_once`` fail, and
-the live ``upset_report`` ORed into the field value made ``report_window``
+With the field disabled, the accumulator invariant still shows that every
+data frame takes and clears its window. We planted six faults in copies of
+the packer. Training frames taking the report, the take at position 61, an
+accumulator that a take does not clear, and the report bits rotated in the
+field each made ``report_once`` fail. The live ``upset_report`` ORed into the
+field value, and a take only with the field enabled, made ``report_window``
 fail.
 
 ``report_contain`` is a miter of two packers that share every input but

@@ -1,6 +1,6 @@
 // Upset report of mt_packer against the frames. With SINGLE_PULSE, one region pulses in one cycle
 // and exactly one data frame reports it; otherwise every data frame reports the regions that
-// pulsed in its own window, and nothing else.
+// pulsed in its own window, and nothing else, and takes its window also with the field disabled.
 `include "mt_defs.vh"
 
 module report_frame_harness #(
@@ -179,8 +179,8 @@ module report_frame_harness #(
     endcase
   end
 
-  // A table that passes the check, with the report field enabled. The buffer's payload is zero
-  // from bit P up, as its own proofs show.
+  // A table that passes the check, with the report field enabled for the single pulse. The
+  // buffer's payload is zero from bit P up, as its own proofs show.
   always @(*) begin
     if (!started) begin
       assume (!rst_n);
@@ -194,7 +194,7 @@ module report_frame_harness #(
     assume (cfg_bc_n >= `MT_BC_N_MIN && cfg_bc_n <= `MT_BC_N_MAX);
     assume (cfg_out_links >= `MT_OUT_LINKS_MIN && cfg_out_links <= MAX_LINKS);
     assume (cfg_field_enable[`MT_FIELD_PAYLOAD]);
-    assume (cfg_field_enable[`MT_FIELD_REPORT]);
+    assume (cfg_field_enable[`MT_FIELD_REPORT] || !SINGLE_PULSE);
     assume (mode_width <= 11'(cfg_payload_cap));
     if (cfg_field_enable[`MT_FIELD_CRC]) begin
       assume (start[`MT_FIELD_CRC] % 9'd16 == 9'd0);
@@ -298,7 +298,7 @@ module report_frame_harness #(
   end
 
   always @(*) begin
-    if (started && m_link_strobe) begin
+    if (started && m_link_strobe && cfg_field_enable[`MT_FIELD_REPORT]) begin
       if (frame_training_reg) begin
         assert (sent_report == train_bits);
       end else begin
