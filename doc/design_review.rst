@@ -249,7 +249,8 @@ Findings
      - The 4-bit accumulator has a synchronous reset to 0 and stays
        unprotected. The first data frame reports mismatches from the first
        cycle after reset on.
-     - top_report_reset_start (random start, field on from the first commit),
+     - top_report_reset_start (random start, field on from the first data
+       frame),
        ``make gate-xstart`` on report_modes, the packer checker's
        accumulator check after reset, tb_mt_packer
    * - 21
