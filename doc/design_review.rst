@@ -250,8 +250,7 @@ Findings
        unprotected. The first data frame reports mismatches from the first
        cycle after reset on.
      - top_report_reset_start (random start, field on from the first data
-       frame),
-       ``make gate-xstart`` on report_modes, the packer checker's
+       frame), ``make gate-xstart`` on report_modes, the packer checker's
        accumulator check after reset, tb_mt_packer
    * - 21
      - rst_n rises inside the sampling spread of the three synchronizer
