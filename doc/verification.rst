@@ -1178,7 +1178,9 @@ ran with both passes in the team's simulator. Its scoreboard and checks
 passed there, but the configuration unit's checker failed
 ``report_clear_after_reset`` at the first clock edge, where upset_report
 still shows the random start state that the synchronous reset clears at that
-edge. The same failure shows in the two planted bug runs below.
+edge. The check now takes the first reset edge as sampled in its antecedent,
+and ``report_modes`` seed 192, which failed the same way, passed in the team's
+simulator with the corrected check.
 
 Deliberate test bugs
 --------------------
