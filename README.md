@@ -223,6 +223,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
+| Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_once, report_contain, voter_readers) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.3 (commit 3d6ad68, the RTL of the present commit): 24,714 of 24,714 protected flops, every copy flop of the 5,889 mt_dice_bit and 140 mt_tmr_reg cells with the frame counters and their latched high bytes, corrected and counted, in each of auto_long (seed 161), encoder_long (1), threshold_long (40) and encoder_b_long (81); 24 of 24 single runs in commit_live; 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event | `make upsets-protected UPSET_ALL=1` with UPSET_TEST and UPSET_SEED of each test, `make upsets-live`, `make upsets-events`, `make upsets-event-flops` |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.3 (commit 3d6ad68): 977 sampled flops in encoder_long (seed 3, 4 links, CRC on; 919 masked, 58 confined) and in threshold_long (seed 44, 7 links, CRC on; 897 masked, 29 confined by frames, 51 by records), no finding; every one of the 416 output register bits in each: 115 and 204 detected (the frame's CRC fails), 262 and 175 confined to links above OUT_LINKS, which no CRC covers, 39 and 37 masked, no finding. The flop of the earlier finding alone at its cycle: confined by frames. The 10-flop datapath check (`make upsets-datapath`) was not run on this RTL (known issues) | `make upsets-unprotected` |
@@ -231,13 +232,13 @@ were taken on this RTL on a machine that other jobs kept busy.
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 17 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b) | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +91.7 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,442, 325,806 cells, 47,952 registers, 40,885 um², on the RTL of version 1.3 (commit 3d6ad68). The frame CRC stage (the 416 endpoints of the output register) has +478.0 ps, from a packing table bit through the half-word select into the register. Version 1.3 adds 7,125 cells, 63 registers and 698 um² to commit 05c27dc, whose build had +122.9 ps on the same normalizer path, inside the spread between builds (syn/README.rst) | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit 3d6ad68 | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the new map count (known issues). Packer (+251.4 ps WC setup, +20.0 ps BC hold) and configuration unit (+224.6 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.3; the other nine units' netlists came out byte for byte the same as on commit 05c27dc and keep their layouts, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer's routed netlist with its DRC violations among them, the three changed units on the RTL of version 1.3, the others on their unchanged RTL (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,889 mt_dice_bit and 140 mt_tmr_reg instances, 24,714 flops, three per RTL bit, in the synthesized netlist of commit 3d6ad68 and in the routed netlists; version 1.3 adds 20 bits of the CRC table entry (shadow and pack group) and 10 voted registers (the five frame counters and their latched high bytes) | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | crc_modes (seed 184), which commits every mode twice with the frame CRC on: 54,481 frames, 56,249 records and 111 I2C reads equal to the model and 44,677 data frames with their CRC checked, from random flop values, on the netlist of commit 3d6ad68 | `make gate-test` |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 708,345 cycles of crc_modes (seed 184), with the same frames and reads equal to the model, on the netlist of commit 3d6ad68; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the map count of version 1.3 (known issues). Packer (+246.9 ps WC setup, +19.0 ps BC hold) and configuration unit (+269.2 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.4 (commit c2f5bf0), the only units whose files changed; the reset synchronizer, which sits in the top level, laid out alone as a trial (+1,180.5 ps WC, +21.5 ps BC). The other units keep their layouts of earlier commits on unchanged RTL, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer's routed netlist with its DRC violations among them, the packer and the configuration unit on the RTL of version 1.4, the others on their unchanged RTL, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,909 mt_dice_bit and 142 mt_tmr_reg instances, 24,822 flops, three per RTL bit, in the synthesized netlist of commit c2f5bf0 and in the routed netlists of the packer and configuration unit, and the reset synchronizer's three chains with two voted settle flops each; version 1.4 adds the 20 bits of the report's table entry (shadow and pack group) and the two report stages (7 voted bits) | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | report_modes (seed 192), which commits every mode once with the frame CRC and the upset report on from the first commit after bring-up: 31,449 frames, 32,489 records and 69 I2C reads equal to the model and 21,576 data frames with their CRC checked, from random flop values, on the netlist of commit c2f5bf0 | `make gate-test` |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 408,937 cycles of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit c2f5bf0; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
 | CI within 90 minutes on two cores | `.ci/run` on a clean clone of commit 2e2410b with an empty HOME, on eight cores: 6 of 6 passed in 26 min 35 s of wall time and 154 CPU-minutes, `make test` 151 passed and the listed known failure encoder_accuracy_b. On two cores not measured for version 1.3 (known issues). The two-core run of commit 912201c on a loaded machine passed lint (1,333 s) and formal (1,590 s) and was stopped in `make test` after 57 minutes, with 42 of 122 top-level cases done and passed, because a six-core run had shown failures that were being mended and the cores were needed for them. Release 1.2 took 55 min 44 s | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | not run on the RTL of version 1.3 (known issues). The last whole run, 35 of 35, is from commit 50c21ca | `make regress` |
 
