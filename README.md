@@ -420,8 +420,9 @@ syn/README.rst).
   its 80 injections in a simulation of its own, which took 23 to 38 minutes,
   two at a time. On commit fbc962c every one had a verdict: 23 gave unflagged
   wrong words and 57 were masked, and `make upsets` passed every step in
-  1 h 40 min. This step (`make upsets-datapath`) was not run on the RTL of
-  version 1.3, where the other steps ran as targets of their own. Three of the ten flops (the packer's sum_code_reg[2] and the
+  1 h 40 min. On the RTL of version 1.4 (commit 3ebdc87, in `make
+  upsets-campaign`) 35 of the 80 changed the output and the step passed.
+  Three of the ten flops (the packer's sum_code_reg[2] and the
   normalizer's sum_reg[10] and cut_reg[40]) changed no output at any of their
   8 crossings. The check needs only one run with wrong words, so such a flop
   does not fail it.
@@ -506,15 +507,15 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Nine of the twelve unit layouts of `make pnr` come from earlier RTL
+- Ten of the twelve unit layouts of `make pnr` come from earlier RTL
   commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
   mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8),
-  mt_conv_engine and mt_dense_quant (laid out on commit 254411c) and
-  mt_threshold_sel (commit 05c27dc). Their unit netlists came out byte for
-  byte the same on the RTL of version 1.3, so they were not laid out again.
-  The packer and the configuration unit were laid out on commit f954db2,
-  whose unit netlists equal those of the final RTL (syn/README.rst, "Layout
-  results"). The block's
+  mt_conv_engine and mt_dense_quant (laid out on commit 254411c),
+  mt_threshold_sel (commit 05c27dc) and the payload buffer's failing layout
+  (version 1.3). Their files did not change in version 1.4, so they were not
+  laid out again. The packer and the configuration unit were laid out on
+  commit c2f5bf0, whose RTL differs from the final RTL in one comment
+  (syn/README.rst, "Layout results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
   normalizer's unchanged RTL (+12.8 to +122.9 ps), so the margin of one
   build can swing by that much.
@@ -533,3 +534,37 @@ syn/README.rst).
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
+- The upset report's proofs (`make formal`, report_window, report_once and
+  report_contain) run on the packer at MAX_LINKS 4 with a valid table held
+  from reset, so a commit that turns the field on or moves it is covered
+  only by the top-level cases (report_disabled, report_reset_start and the
+  random tables). The containment miter does not compare the self-check's
+  CRC_MISMATCH pulse, which stays low only because the CRC field is right
+  (field_crc_frame) and the self-check uses the same tree module, an
+  argument, not a proof.
+- The region stages and the report's accumulator are checked at the top
+  level and in the unit testbenches, but the proofs of a mismatch reaching
+  `upset_report` two cycles later are structural only (`check_voters`, OR
+  gates into the two stages), not a sequential proof through mt_cfg_rad.
+- Three tests of the upset campaign that commit four or five random tables
+  (threshold_train_commits, threshold_mode_switch and mode_changes) had no
+  seed among the first 60 with the report and CRC fields in every table. They
+  keep their old seeds, and their flips in frames without the field are
+  judged by the rule that such a frame must not change at all.
+- The earlier unprotected finding's run (`u_threshold_sel.partial_reg[43]` at
+  cycle 118,075 of threshold_long seed 40) no longer meets the situation of
+  that finding, because the random tables now draw the report field and
+  the stimulus changed. It was not derived again.
+- The mutant rows of version 1.4 (M51 to M56) were drawn on the packer and
+  the configuration unit only. The reset synchronizer's settle flops are in
+  the top level, which dv/mutants/draw.py does not know as a unit, so no
+  mutant was drawn on them. Its block testbench and proof catch seven
+  deliberate faults tried by hand, and one more (a single second settle flop
+  in place of the vote) behaves the same under a single flip.
+- A flip of a first settle flop of the reset synchronizer is a mismatch in
+  two cycles, and counts twice in UPSET_CONTROL_COUNT, as the specification
+  says. Loading the second stage from the vote of the first would make it one.
+- `encoder_table` of the top-level tests (latent_widths, bc_n_out_links)
+  never draws the report field, and the random read-back of `read_back`
+  stops at 0x0133, so it never reads the report's entry. The entry is read
+  by i2c_report_field and i2c_map_edges.
