@@ -558,9 +558,9 @@ syn/README.rst).
 - The mutant rows of version 1.4 (M51 to M56) were drawn on the packer and
   the configuration unit only. The reset synchronizer's settle flops are in
   the top level, which dv/mutants/draw.py does not know as a unit, so no
-  mutant was drawn on them. Its block testbench and proof catch seven
-  deliberate faults tried by hand, and one more (a single second settle flop
-  in place of the vote) behaves the same under a single flip.
+  mutant was drawn on them. Its block testbench caught the five deliberate
+  faults tried on it and its proof six of seven. The seventh (a single second
+  settle flop in place of their vote) behaves the same under a single flip.
 - A flip of a first settle flop of the reset synchronizer is a mismatch in
   two cycles, and counts twice in UPSET_CONTROL_COUNT, as the specification
   says. Loading the second stage from the vote of the first would make it one.
