@@ -278,7 +278,7 @@ simunit-%: $(BUILD)
 	$(call record,$*_sim,$(call unit_command,$*))
 
 block-%: $(BUILD)
-	$(call record,$*,$(SIM_RUN) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1))
+	$(call record,$*,$(strip $(SIM_RUN) $(SIM_STOP) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*) $(call SIM_SEED,1)))
 
 unit-%: $(BUILD)
 	$(call record,$*,$(call unit_command,$*))
@@ -504,7 +504,8 @@ clean:
 
 # Mutant runs: every row of dv/mutants/table.tsv for these units, each on its own
 # copy of the tree under $(BUILD)/mutants
-MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad
+MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad \
+	reset_sync
 MUTANT_TIMEOUT ?= 900
 
 # Formal proofs at small sizes and the check of the voted cells' readers at every lint parameter
@@ -555,6 +556,10 @@ mutant-build-tb_aligner:
 
 mutant-build-tb_%:
 	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f dv/tb/units/tb_$*.f $(call SIM_TOP,tb_$*)
+
+# Block testbenches build as block-% runs them
+$(addprefix mutant-build-,$(BLOCK_TESTS)): mutant-build-%:
+	$(SIM_RUN) $(SIM_BUILD_ONLY) -f dv/tb/blocks/$*.f $(call SIM_TOP,$*)
 
 mutant-build-top_%:
 	$(SIM_RUN) $(SIM_BUILD_ONLY) $(call SIM_INCDIR,$(RTL_INC)) -f $(RTL_F) $(call SIM_TOP,mt_conc)

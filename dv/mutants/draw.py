@@ -41,11 +41,14 @@ UNITS = {
         "rtl/mt_cfg_active.v", "rtl/mt_cfg_check.v", "rtl/mt_commit_ctrl.v", "rtl/mt_i2c_target.v",
         "rtl/mt_event_counters.v"
     ], 3, 2, "tb_mt_cfg_rad"),
+    # The reset synchronizer of the top level, caught by its block testbench
+    "reset_sync": (["rtl/mt_reset_sync.v"], 3, 1, "tb_mt_reset_sync"),
 }
 
 # Control logic: a line that names a signal on the d, q or en pin of an mt_tmr_reg
-# in its file, a token line bit (tok_*), the reset, or a signal whose name speaks of
-# state, lock, commit, count, phase, valid, armed or window. Everything else is datapath.
+# in its file, a token line bit (tok_*), the reset (a rst* name, or a signal that a
+# rst* name is assigned from as it is), or a signal whose name speaks of state, lock,
+# commit, count, phase, valid, armed or window. Everything else is datapath.
 CONTROL_NAME = re.compile(r"^tok_|^rst|state|lock|commit|count|phase|valid|armed|window")
 
 OPERATORS = [
@@ -221,6 +224,9 @@ def control_names(path):
     for instance in re.finditer(r"mt_tmr_reg\s*#\s*\(.*?\)\s*;", text, re.S):
         for pin in re.finditer(r"\.(d|q|en)\s*\((.*?)\)\s*,?\s*$", instance.group(0), re.M):
             names.update(IDENT.findall(pin.group(2)))
+    # A reset that leaves the file under a rst* name carries the reset under its own name too
+    for alias in re.finditer(r"^\s*assign\s+rst\w*\s*=\s*([A-Za-z_]\w*)\s*;", text, re.M):
+        names.add(alias.group(1))
     return names
 
 

@@ -62,6 +62,8 @@ def run_group(command, timeout, **options):
 def make_target(test):
     if test == "tb_aligner":
         return "test-aligner"
+    if os.path.exists(os.path.join(ROOT, "dv", "tb", "blocks", f"{test}.f")):
+        return f"block-{test}"
     if test.startswith("tb_"):
         return f"unit-{test}"
     if test.startswith("top_"):

@@ -162,7 +162,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters and the report stages. `make mutants` applies each of the 53
+output reaches only the upset counters and the report stages. `make mutants` applies each of the 56
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
@@ -231,7 +231,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 17 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b) | `make mutants` |
+| 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b). The reset synchronizer's three rows (unit reset_sync, M57 to M59, drawn on the lines version 1.4 changed, one in control logic) run alone with one job: 3 of 3 killed by tb_mt_reset_sync, in 1 s of wall time and 1 CPU-second | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the map count of version 1.3 (known issues). Packer (+246.9 ps WC setup, +19.0 ps BC hold) and configuration unit (+269.2 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.4 (commit c2f5bf0), the only units whose files changed; the reset synchronizer, which sits in the top level, laid out alone as a trial (+1,180.5 ps WC, +21.5 ps BC). The other units keep their layouts of earlier commits on unchanged RTL, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
@@ -557,8 +557,9 @@ syn/README.rst).
   the stimulus changed. It was not derived again.
 - The mutant rows of version 1.4 (M51 to M56) were drawn on the packer and
   the configuration unit only. The reset synchronizer's settle flops are in
-  the top level, which dv/mutants/draw.py does not know as a unit, so no
-  mutant was drawn on them. Its block testbench caught the five deliberate
+  the top level, which dv/mutants/draw.py did not know as a unit; it is now
+  the unit reset_sync, whose three rows (M57 to M59) were drawn afterwards on
+  the lines version 1.4 changed. Its block testbench caught the five deliberate
   faults tried on it and its proof six of seven. The seventh (a single second
   settle flop in place of their vote) behaves the same under a single flip.
 - A flip of a first settle flop of the reset synchronizer is a mismatch in
