@@ -10,10 +10,24 @@
       return cells[rng.range(0, cells.size() - 1)];
     endfunction
 
-    // A mismatch of the region in cycle `at`
+    // Whether the cell is already flipped in the cycle before or after its
+    // flip for a mismatch in cycle `at`
+    function bit report_cell_near(int flipped, longint at);
+      longint flip_at;
+      flip_at = (flipped == REPORT_FIRST_FLOP) ? at - 1 : at;
+      for (longint near = flip_at - 1; near <= flip_at + 1; near++)
+        if (report_flip_plan.exists(near))
+          foreach (report_flip_plan[near][i]) if (report_flip_plan[near][i] == flipped) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A mismatch of the region in cycle `at`. A drawn cell is drawn again
+    // when it is already flipped in the cycle before or after, since the cell
+    // checkers expect every mismatch to be gone after the next edge.
     function void plan_report_upset(longint at, int region, int flipped = -1);
       bit [`MT_REPORT_W-1:0] regions;
-      if (flipped < 0) flipped = report_cell(region);
+      if (flipped < 0)
+        do flipped = report_cell(region); while (report_cell_near(flipped, at));
       regions = report_upset_plan.exists(at) ? report_upset_plan[at] : '0;
       if (regions[region]) $fatal(1, "two mismatches of region %0d planned in cycle %0d", region, at);
       regions[region] = 1'b1;
