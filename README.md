@@ -147,8 +147,10 @@ sets. `make test` runs every case of dv/tests/cases/top_tests.txt once (test,
 seed and build parameters) and the block, unit and aligner testbenches once,
 all with every unit's assertions bound. The cases at the defaults run in
 Verilator with line, branch and cover-point coverage, and the few cases at
-the small and large lint sets (a repeater case at each, and the clamp case
-of encoder topology B at each) run in the team's simulator. Cases that never
+the small and large lint sets (a repeater case and the clamp case of encoder
+topology B at each, `crc_out_links` at the large set, and `auto_boundary`,
+`auto_limit_commits`, `crc_self_check` and `report_reset_start` at the small
+set) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
 "Bring-up"). `make test` also runs ten planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
