@@ -2819,6 +2819,27 @@ block but the packer's accumulator, through any logic. The concurrent
 twins are ``a_report_field``, ``a_report_training`` and ``a_report_reset`` of
 ``mt_packer_checker``, in ``tb_mt_packer`` and every top-level test.
 
+``report_stages`` shows the rule's first row in sequence on ``mt_cfg_rad`` at
+its defaults: bit r of ``upset_report`` in cycle t + 2 is the OR of region r's
+mismatch signals in cycle t when rst_n was high in t and t + 1, and 0
+otherwise. ``upset_control`` is free, and so are the mismatch ORs of the
+sub-units (register bank, active copies, I2C target, table check, commit
+machine and both counter banks), which the sby file cuts at their outputs.
+That every cell's mismatch reaches those outputs through OR gates alone is
+``voter_readers``'s part. The unit's five voted registers, the two stages
+among them, are not cut, and their mismatch outputs count in region 3.
+``flip_report_stages`` runs the same harness on a copy whose five registers
+take fault inputs (``run_formal.py``), with one copy bit flipped once per run.
+The flip is a mismatch of its own register in the next cycle only, and the
+report property still holds, so it reaches bit 3 two cycles later and no
+other bit. Both are k-induction over 4 steps and took about 20 s each, mostly
+the elaboration of the unit. Asserting t + 1 or t + 3 instead failed at steps
+2 and 3, and so did copies whose stage 2 takes the region bits a stage early,
+that swap regions 1 and 2, or that leave one configuration flag out of bit 0.
+A copy that leaves the region stage's mismatch out of ``upset`` passed
+``report_stages`` and failed ``flip_report_stages``, which also failed with
+two flips in one cycle allowed.
+
 Frame counters
 ~~~~~~~~~~~~~~
 

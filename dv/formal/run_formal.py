@@ -35,6 +35,8 @@ PROOFS = [
     "time_base_tokens",
     "frame_counters",
     "report_contain",
+    "report_stages",
+    "flip_report_stages",
     "report_once",
     "report_window",
     "flip_tmr",
@@ -105,6 +107,42 @@ def write_reset_sync_flip(folder):
         edits.append((rf"(settle_{copy}_first_reg\s*<= )vote;", rf"\1vote ^ fault_{copy}_first;"))
         edits.append((rf"(settle_{copy}_second_reg\s*<= )settle_{copy}_first_reg;",
                       rf"\1settle_{copy}_first_reg ^ fault_{copy}_second;"))
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
+    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
+        handle.write(text)
+
+
+# Voted registers of the configuration unit whose copies flip_report_stages disturbs: instance, the
+# WIDTH it has in mt_cfg_rad, and the width of its fault ports in the port list of the copy
+CFG_RAD_FLIP_STAGES = (
+    ("u_config_block", "CONFIG_BLOCKS", "`MT_SHADOW_BLOCKS+`MT_CONFIG_GROUPS-1:0"),
+    ("u_config_upset", "1", "0:0"),
+    ("u_control_upset", "1", "0:0"),
+    ("u_region_upset", "LATE_REGIONS", "`MT_REPORT_W-2:0"),
+    ("u_report_upset", "REGIONS", "`MT_REPORT_W-1:0"),
+)
+
+
+def write_cfg_rad_flip(folder):
+    """Copy of mt_cfg_rad whose own voted registers are mt_tmr_reg_flip, with their fault inputs as ports.
+
+    The sub-units are not touched. Each edit must match exactly once, and each register must have the
+    width of the table, so a change of the RTL stops the proof instead of weakening it.
+    """
+    module = "mt_cfg_rad"
+    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
+        text = handle.read()
+    ports = "".join(f"\\1input  wire [{bits}] fault_{instance[2:]}_{c},\n"
+                    for instance, _, bits in CFG_RAD_FLIP_STAGES for c in "abc")
+    edits = [(rf"^module {module} #\(", f"module {module}_flip #(")]
+    edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
+    for instance, parameter, _ in CFG_RAD_FLIP_STAGES:
+        faults = "".join(f"\\3.fault_{c} (fault_{instance[2:]}_{c}),\n" for c in "abc")
+        edits.append((rf"^( *)mt_tmr_reg( #\(\n *\.WIDTH\({parameter}\)\n *\) {instance} \(\n)( *)",
+                       rf"\1mt_tmr_reg_flip\2{faults}\3"))
     for pattern, replacement in edits:
         text, count = re.subn(pattern, replacement, text, flags=re.M)
         if count != 1:
@@ -383,6 +421,7 @@ def main():
     for module, width in FLIP_COPIES.items():
         write_flip_copy(module, width, os.path.join(work, "gen"))
     write_reset_sync_flip(os.path.join(work, "gen"))
+    write_cfg_rad_flip(os.path.join(work, "gen"))
 
     names = []
     for name in options.proofs:

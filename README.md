@@ -230,7 +230,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 474 of 474 lines (100%) and 370 of 371 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 182 of 182 cover points (the CRC field in each half word at every OUT_LINKS, the field disabled, each frame counter counting with a self-check hit among them) and 22 of 22 checker cover points, 3 branches excluded with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in the eight-core CI run of commit 2e2410b | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 17 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
+| SymbiYosys proofs of the five properties | 23 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b) | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
@@ -542,10 +542,13 @@ syn/README.rst).
   CRC_MISMATCH pulse, which stays low only because the CRC field is right
   (field_crc_frame) and the self-check uses the same tree module, an
   argument, not a proof.
-- The region stages and the report's accumulator are checked at the top
-  level and in the unit testbenches, but the proofs of a mismatch reaching
-  `upset_report` two cycles later are structural only (`check_voters`, OR
-  gates into the two stages), not a sequential proof through mt_cfg_rad.
+- The proof of a mismatch reaching `upset_report` two cycles later through
+  mt_cfg_rad's two stages, with and without a flip of their copies
+  (report_stages, flip_report_stages), cuts the sub-units at their mismatch
+  ORs and leaves the other units' upset_control free, so the way from each
+  cell to those points is structural only (`check_voters`, forward through OR
+  gates), and that nothing but mismatches joins those ORs rests on reading
+  the RTL.
 - Three tests of the upset campaign that commit four or five random tables
   (threshold_train_commits, threshold_mode_switch and mode_changes) had no
   seed among the first 60 with the report and CRC fields in every table. They
