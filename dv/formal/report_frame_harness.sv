@@ -1,11 +1,13 @@
 // Upset report of mt_packer against the frames. With SINGLE_PULSE, one region pulses in one cycle
 // and exactly one data frame reports it; otherwise every data frame reports the regions that
 // pulsed in its own window, and nothing else, and takes its window also with the field disabled.
+// With COMMITS the table may change wherever a commit or a reset changes the pack group.
 `include "mt_defs.vh"
 
 module report_frame_harness #(
     parameter int MAX_LINKS    = 4,
-    parameter bit SINGLE_PULSE = 1'b1
+    parameter bit SINGLE_PULSE = 1'b1,
+    parameter bit COMMITS      = 1'b0
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -51,7 +53,7 @@ module report_frame_harness #(
   localparam int PAIR_W = `MT_BC_PAIR_W;
   localparam int VALUE_POS = `MT_TP_PACK;
   localparam int TAKE_POS = `MT_TP_PAYLOAD;
-  localparam int SETTINGS_W = 2 + `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W +
+  localparam int SETTINGS_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W +
       `MT_TRAIN_COUNT_W + `MT_HEADER_W + 2 * `MT_LINK_W + FIELDS * (START_W + 1) + START_W;
 
   // Token line as the time base drives it, one start per slot at most. The packer reads no
@@ -140,13 +142,14 @@ module report_frame_harness #(
     assign start[kind] = cfg_field_start[kind*START_W+:START_W];
   end
 
-  // Settings and the chosen region held from reset on
+  // Settings and the chosen region of the cycle before
   logic [SETTINGS_W-1:0] settings;
   logic [SETTINGS_W-1:0] settings_before;
+  logic [           1:0] region_before;
+  logic                  reset_before;
   logic                  started;
 
   assign settings = {
-    region,
     cfg_mode,
     cfg_latent_width,
     cfg_bc_n,
@@ -164,6 +167,8 @@ module report_frame_harness #(
   always @(posedge clk) begin
     started <= 1'b1;
     settings_before <= settings;
+    region_before <= region;
+    reset_before <= !rst_n;
   end
 
   // Width of the mode's payload, for the table check's rule W <= P
@@ -179,13 +184,18 @@ module report_frame_harness #(
     endcase
   end
 
-  // A table that passes the check, with the report field enabled for the single pulse. The
-  // buffer's payload is zero from bit P up, as its own proofs show.
+  // A table that passes the check, held from reset or, with COMMITS, changed only where the pack
+  // group loads: by a commit, for use from position 58 of its target token, and by a reset.
+  // Without COMMITS the single pulse needs the report field enabled. The buffer's payload is zero
+  // from bit P up, as its own proofs show.
   always @(*) begin
     if (!started) begin
       assume (!rst_n);
     end else begin
-      assume (settings == settings_before);
+      assume (region == region_before);
+      if (!COMMITS || !(token_start || reset_before)) begin
+        assume (settings == settings_before);
+      end
     end
     if (token_start) begin
       assume (since_start == 5'(SLOT));
@@ -194,7 +204,7 @@ module report_frame_harness #(
     assume (cfg_bc_n >= `MT_BC_N_MIN && cfg_bc_n <= `MT_BC_N_MAX);
     assume (cfg_out_links >= `MT_OUT_LINKS_MIN && cfg_out_links <= MAX_LINKS);
     assume (cfg_field_enable[`MT_FIELD_PAYLOAD]);
-    assume (cfg_field_enable[`MT_FIELD_REPORT] || !SINGLE_PULSE);
+    assume (cfg_field_enable[`MT_FIELD_REPORT] || !SINGLE_PULSE || COMMITS);
     assume (mode_width <= 11'(cfg_payload_cap));
     if (cfg_field_enable[`MT_FIELD_CRC]) begin
       assume (start[`MT_FIELD_CRC] % 9'd16 == 9'd0);
@@ -272,13 +282,18 @@ module report_frame_harness #(
   assign sent_report = REPORT_W'(m_link_data >> start[`MT_FIELD_REPORT]);
   assign train_bits  = REPORT_W'({MAX_LINKS{cfg_train_word}} >> start[`MT_FIELD_REPORT]);
 
-  // Data frames that reported the pulse, at most one ever
+  // Data frames that reported the pulse in an enabled field, at most one ever
   logic [1:0] reported;
+  logic       data_strobe;
+  logic       report_enabled;
+
+  assign data_strobe = m_link_strobe && !frame_training_reg;
+  assign report_enabled = cfg_field_enable[`MT_FIELD_REPORT];
 
   always @(posedge clk) begin
     if (!started) begin
       reported <= 2'd0;
-    end else if (m_link_strobe && !frame_training_reg && sent_report[region] && reported != 2'd3) begin
+    end else if (data_strobe && report_enabled && sent_report[region] && reported != 2'd3) begin
       reported <= reported + 1'b1;
     end
   end
@@ -330,8 +345,43 @@ module report_frame_harness #(
         if (window[region] || owner_in_flight) begin
           assert (pulsed && reported == 2'd0);
         end
-        if (m_link_strobe && !frame_training_reg) begin
+        if (data_strobe && report_enabled) begin
           assert (sent_report[region] == owner);
+        end
+      end
+    end
+
+    // Where the pulse went, exactly one of: pending in the accumulator or in its owner, carried by
+    // the owner, dropped because the owner left with its field disabled, or cleared by a reset
+    // before the owner left. A strobe in a reset cycle still sends its frame.
+    if (COMMITS) begin : g_outcome
+      logic       pending;
+      logic [1:0] carried;
+      logic [1:0] dropped;
+      logic       lost;
+
+      assign pending = window[region] || owner_in_flight;
+
+      always @(posedge clk) begin
+        if (!started) begin
+          carried <= 2'd0;
+          dropped <= 2'd0;
+          lost <= 1'b0;
+        end else if (data_strobe && owner) begin
+          if (report_enabled) begin
+            carried <= carried + (carried != 2'd3);
+          end else begin
+            dropped <= dropped + (dropped != 2'd3);
+          end
+        end else if (!rst_n && pending) begin
+          lost <= 1'b1;
+        end
+      end
+
+      always @(*) begin
+        if (started) begin
+          assert (reported == carried);
+          assert (3'(pending) + 3'(carried) + 3'(dropped) + 3'(lost) == 3'(pulsed));
         end
       end
     end

@@ -35,6 +35,7 @@ PROOFS = [
     "time_base_tokens",
     "frame_counters",
     "report_contain",
+    "report_commit",
     "report_once",
     "report_window",
     "flip_tmr",

@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . mt_tmr_reg.v mt_energy_code.v mt_field_place.v mt_field_cover.v mt_crc_tree.v mt_packer.v report_frame_harness.sv --top report_frame_harness -G SINGLE_PULSE=1 -G COMMITS=1
+prep -top report_frame_harness
+
+[files]
+mt_defs.vh rtl/include/mt_defs.vh
+mt_tmr_reg.v rtl/mt_tmr_reg.v
+mt_energy_code.v rtl/mt_energy_code.v
+mt_field_place.v rtl/mt_field_place.v
+mt_field_cover.v rtl/mt_field_cover.v
+mt_crc_tree.v rtl/mt_crc_tree.v
+mt_packer.v rtl/mt_packer.v
+report_frame_harness.sv dv/formal/report_frame_harness.sv
