@@ -2770,6 +2770,17 @@ field each made ``report_once`` fail. The live ``upset_report`` ORed into the
 field value, and a take only with the field enabled, made ``report_window``
 fail.
 
+``report_commit`` runs ``report_once`` with the harness's ``COMMITS`` set. The
+pack table, the report's enable and start included, may change to any table
+the check passes in a cycle with a token at position 58 (where a commit's pack
+group takes effect) or after a reset cycle, and the report field's enable is
+free. A pulse then has exactly one outcome: pending, carried by its owner if
+the owner's table enables the field, dropped if it does not, or cleared by a
+reset before the owner leaves. No later data frame carries a dropped pulse.
+It was proved in 18 s with one job. A copy of the packer that takes only with
+the field enabled failed at step 6, and assertions that nothing is dropped or
+that a dropped pulse is carried later failed in bounded runs.
+
 ``report_contain`` is a miter of two packers that share every input but
 ``upset_report``. That of the second is the first's, which is free, with one
 region bit flipped in one cycle out of reset. In every cycle the two

@@ -536,9 +536,12 @@ syn/README.rst).
   specification's fields add up to that.
 - The upset report's proofs (`make formal`, report_window, report_once and
   report_contain) run on the packer at MAX_LINKS 4 with a valid table held
-  from reset, so a commit that turns the field on or moves it is covered
-  only by the top-level cases (report_disabled, report_reset_start and the
-  random tables). The containment miter does not compare the self-check's
+  from reset. report_commit lets a valid table change at every commit and
+  reset, and proves that each pulse is carried by its owner frame if that
+  frame's table enables the field and dropped otherwise. The containment
+  miter still holds its table, so a commit is covered there only by the
+  top-level cases (report_disabled, report_reset_start and the random
+  tables). The containment miter does not compare the self-check's
   CRC_MISMATCH pulse, which stays low only because the CRC field is right
   (field_crc_frame) and the self-check uses the same tree module, an
   argument, not a proof.
