@@ -37,6 +37,7 @@ PROOFS = [
     "report_contain",
     "report_stages",
     "flip_report_stages",
+    "report_commit",
     "report_once",
     "report_window",
     "flip_tmr",
