@@ -1479,8 +1479,8 @@ It samples the outputs at every falling edge of clk and fails the run when
 
 The first unknown of each signal, and of each output link's word, is reported
 with its cycle. At the end the checker prints every unknown signal with its
-first and last cycle, the number of cycles and the bits, which is what a
-designer needs to trace it. It also fails if it saw no frame. Note that the
+first and last cycle, the number of cycles and the bits, which is what is needed
+to trace it. It also fails if it saw no frame. Note that the
 scoreboard copies each frame into two-state bits, where an X reads as 0. Out
 of reset the port checker already asserts known outputs (m_link_data from the
 first frame on), so this checker adds the cycles in reset, the words before
@@ -2083,6 +2083,7 @@ payload_buffer mt_payload_buffer, mt_record_bounds, mt_record_cut,              
                mt_population_count
 packer         mt_packer, mt_field_place, mt_field_cover, mt_crc_tree           3    1
 cfg_rad        mt_cfg modules, mt_commit_ctrl, mt_i2c_target, mt_event_counters 3    2
+reset_sync     mt_reset_sync                                                    3    1
 ============== ================================================================ ==== =======
 
 A unit's files follow its instance tree. ``mt_energy_code`` is shared by
@@ -2102,7 +2103,8 @@ in its file, because a row finds its line by its text. The operators that can
 change a width (``swap_add_sub``, ``constant_off_by_one`` and
 ``signal_to_zero``) are not used inside a concatenation that spans lines. A line counts as
 control when it names a signal on the d, q or en pin of an ``mt_tmr_reg`` in
-the same file, a token line bit (``tok_*``), the reset, or a signal whose name
+the same file, a token line bit (``tok_*``), the reset (a ``rst*`` name, or a
+signal that a ``rst*`` output is assigned from as it is), or a signal whose name
 contains state, lock, commit, count, phase, valid, armed or window. Every
 other line is datapath.
 
@@ -2165,7 +2167,7 @@ before any of its rows counts. Each row then gets its own copy under
 ``$(BUILD)/mutants``, where the new text goes on the line whose text matches
 the row's old text exactly. The test is built with the simulator's build-only
 option and run through the same Makefile target as in ``make test``.
-``MUTANT_UNITS`` lists the units whose rows run (all twelve), and
+``MUTANT_UNITS`` lists the units whose rows run (all thirteen), and
 ``MUTANT_TIMEOUT`` is the wall-clock limit of one test in seconds.
 
 The unmutated tests and the rows share one queue of ``JOBS`` runs at a time,
@@ -2215,7 +2217,7 @@ error         the test left no verdict
 
 The target fails unless every row is killed, equivalent or waived. At most two
 rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``. There
-are none today. A row that is gone or does not build also fails the target
+are none today, and the file is absent. A row that is gone or does not build also fails the target
 until it is taken out of the table.
 
 A survivor gets a new test case, with expected values from the specification,
@@ -3019,7 +3021,7 @@ ABC's bmc3 beside it checked steps 0 to 27 in 2.6 minutes and was stopped
 after 74 minutes on step 28. On the RTL of commit df51db3, where the buffer
 takes the smaller of the record's count and its length's cells, Bitwuzla
 checked steps 0 to 27 in 4.1 minutes and had not finished step 28 after about
-85 minutes. On the present RTL (commit de0319b, with the voted write row)
+85 minutes. On the RTL of commit de0319b (with the voted write row)
 ``make formal-long`` checked steps 0 to 27 and had not finished step 28 after
 about 95 minutes. The 3e321c8 run was stopped once the RTL had moved on, and
 the other two were stopped with the session that ran them, all short of the
@@ -3869,8 +3871,34 @@ detected by the frame CRC and 266 confined, with no finding, in 2 min 53 s.
 The draw missed the four flops of the packer's report accumulator
 (``report_acc_reg``), so each was flipped three times on its own: all 12
 changed the report of one frame only, whose CRC held, which is confined.
-The whole lists (``make upsets-campaign``), the datapath list and the
-``threshold_long`` part of the unprotected sample were not run on this RTL.
+The whole campaign then ran on commit 9af84ea, whose RTL is that of the
+release, as ``make upsets-campaign UPSET_JOBS=6`` on a machine that other
+jobs kept at a load average of about 30. Every step passed:
+
+========================================== ====== ======================== ==========
+Step (test, seed)                          Runs   Result                   Judged in
+========================================== ====== ======================== ==========
+whole list (``encoder_long``, 2)           24,834 24,834 reported          654 s
+whole list (``threshold_long``, 8)         24,834 24,834 reported          430 s
+whole list (``auto_long``, 1)              24,834 24,834 reported          528 s
+whole list (``encoder_b_long``, 4)         24,834 24,834 reported          601 s
+datapath list (``encoder_long``, 2)        80     35 changed the output    949 s
+``commit_live`` (8)                        24     24 reported              312 s
+event runs                                 36     36 reported              352 s
+event flops                                2,028  2,028 reported           351 s
+earlier finding (``threshold_long``, 40)   1      confined                 30 s
+unprotected sample (``encoder_long``, 8)   1,393  918 masked, 209          98 s
+                                                  detected, 266 confined
+unprotected sample (``threshold_long``, 8) 1,393  936 masked, 208          242 s
+                                                  detected, 219 confined,
+                                                  30 confined by records
+========================================== ====== ======================== ==========
+
+"Reported" means counted and reported in the cell's own region bit of the
+data frame that the window names, with every other bit of every frame equal
+to the model's. Two runs of ``encoder_long`` were reported in two frames,
+which a first settle flop's mismatch of two cycles allows when the two cycles
+straddle a window's end. No run of the unprotected sample was a finding.
 The fixed run of ``u_threshold_sel.partial_reg[43]`` at cycle 118,075 of
 ``threshold_long`` (seed 40) no longer meets the stimulus of its finding,
 since the random draws of the tables changed with the report field.
@@ -4003,7 +4031,7 @@ at the strobe). The other 57 left every output right, because a datapath
 register only matters in the cycles where its value is used. In
 ``threshold_long`` 18 of the 80 gave wrong words.
 
-On the RTL of commit 6bfcf09, which is the present RTL and unchanged since
+On the RTL of commit 6bfcf09, unchanged since
 encoder topology B (commit 50c21ca), ``make upsets UPSET_ALL=1`` took the
 whole list again in ``encoder_long`` with seed 1. It has 24,228 flops now
 (the topology bits of the conv and dense groups, the payload buffer's voted
@@ -4798,7 +4826,7 @@ the figures come from passing runs only.
 Results
 ~~~~~~~
 
-Measured by ``.ci/run`` on a clean clone of commit de0319b (the present RTL),
+Measured by ``.ci/run`` on a clean clone of commit de0319b,
 through ``make test`` and ``make coverage``: every case of the list (91 at
 the defaults and the small and large sets) and the 19 Verilator testbenches.
 ``tb_mt_payload_buffer_min`` failed in that run on a check of its own stimulus

@@ -210,7 +210,8 @@ and the cycle in which it leaves.
 
 Each row gives a target of the requirements, what was measured against it,
 and the make target that measured it. Figures from outside CI
-were taken on this RTL on a machine that other jobs kept busy.
+name the commit they were taken on, and were taken on a machine that other
+jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
@@ -227,8 +228,8 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_once, report_contain, voter_readers) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.3 (commit 3d6ad68, the RTL of the present commit): 24,714 of 24,714 protected flops, every copy flop of the 5,889 mt_dice_bit and 140 mt_tmr_reg cells with the frame counters and their latched high bytes, corrected and counted, in each of auto_long (seed 161), encoder_long (1), threshold_long (40) and encoder_b_long (81); 24 of 24 single runs in commit_live; 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event | `make upsets-protected UPSET_ALL=1` with UPSET_TEST and UPSET_SEED of each test, `make upsets-live`, `make upsets-events`, `make upsets-event-flops` |
-| An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.3 (commit 3d6ad68): 977 sampled flops in encoder_long (seed 3, 4 links, CRC on; 919 masked, 58 confined) and in threshold_long (seed 44, 7 links, CRC on; 897 masked, 29 confined by frames, 51 by records), no finding; every one of the 416 output register bits in each: 115 and 204 detected (the frame's CRC fails), 262 and 175 confined to links above OUT_LINKS, which no CRC covers, 39 and 37 masked, no finding. The flop of the earlier finding alone at its cycle: confined by frames. The 10-flop datapath check (`make upsets-datapath`) was not run on this RTL (known issues) | `make upsets-unprotected` |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.4 (commit 9af84ea, whose RTL is the present RTL), with the upset report and frame CRC fields on: 24,834 of 24,834 protected flops (every copy flop of the 5,909 mt_dice_bit and 142 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in each of encoder_long (seed 2), threshold_long (8), auto_long (1) and encoder_b_long (4), two of encoder_long's in two frames as a first settle flop's mismatch of two cycles allows; 24 of 24 single runs in commit_live (seed 8); 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event. Six jobs, on a loaded machine | `make upsets-campaign` |
+| An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 474 of 474 lines (100%) and 370 of 371 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 182 of 182 cover points (the CRC field in each half word at every OUT_LINKS, the field disabled, each frame counter counting with a self-check hit among them) and 22 of 22 checker cover points, 3 branches excluded with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in the eight-core CI run of commit 2e2410b | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
@@ -242,7 +243,7 @@ were taken on this RTL on a machine that other jobs kept busy.
 | Synthesized netlist passes a top-level test | report_modes (seed 192), which commits every mode once with the frame CRC and the upset report on from the first commit after bring-up: 31,449 frames, 32,489 records and 69 I2C reads equal to the model and 21,576 data frames with their CRC checked, from random flop values, on the netlist of commit c2f5bf0 | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 408,937 cycles of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit c2f5bf0; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
 | CI within 90 minutes on two cores | `.ci/run` on a clean clone of commit 2e2410b with an empty HOME, on eight cores: 6 of 6 passed in 26 min 35 s of wall time and 154 CPU-minutes, `make test` 151 passed and the listed known failure encoder_accuracy_b. On two cores not measured for version 1.3 (known issues). The two-core run of commit 912201c on a loaded machine passed lint (1,333 s) and formal (1,590 s) and was stopped in `make test` after 57 minutes, with 42 of 122 top-level cases done and passed, because a six-core run had shown failures that were being mended and the cores were needed for them. Release 1.2 took 55 min 44 s | `.ci/run` |
-| Everything that left CI still runs, before every sign-off | not run on the RTL of version 1.3 (known issues). The last whole run, 35 of 35, is from commit 50c21ca | `make regress` |
+| Everything that left CI still runs, before every sign-off | 44 of 44 passed on commit 9af84ea (the present RTL): the cases of dv/tests/cases/regress_tests.txt at the small and large sets and repeater at MAX_LINKS 11 in Verilator, and the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, in 1,923 s with two jobs on a loaded machine | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -298,10 +299,6 @@ syn/README.rst).
   fix: fed the normalizer's own fractions, the floating-point network agrees
   to 100% in A and 99.99% in B at width 5. B's settings follow A's rule with
   weights drawn over all 16 codes, and were not tuned to the result.
-- `make regress` has not run on the RTL of version 1.3, because the machine
-  was kept for the upset campaign and the CI runs. Its last whole run is
-  from commit 50c21ca, and its cases of modes 6 and 7 last ran on commit
-  984523f.
 - The random mode walks (`mode_changes`, `mode_crosses`, `max_code_modes`,
   `threshold_mode_switch` and the soak tests) draw modes 5, 6 and 7 beside
   modes 0 to 4. With modes 6 and 7 drawn, the walk cases of `make test` and
@@ -370,7 +367,7 @@ syn/README.rst).
   A bound of 29 cycles from an empty queue at any stream position, which fills
   the buffer and reads it back across the RAM's end in its third frame, runs
   outside CI (`make formal-long`, payload_buffer_order_wrap, 4-hour timeout).
-  It is undecided at its last step: on the present RTL (commit de0319b) it
+  It is undecided at its last step: on the RTL of commit de0319b it
   checked steps 0 to 27 and had not finished step 28 after about 95 minutes,
   and runs on two earlier buffer RTLs stalled at the same step for 83 and 85
   minutes (smtbmc with Bitwuzla; the verification document has the details
@@ -422,7 +419,7 @@ syn/README.rst).
   its 80 injections in a simulation of its own, which took 23 to 38 minutes,
   two at a time. On commit fbc962c every one had a verdict: 23 gave unflagged
   wrong words and 57 were masked, and `make upsets` passed every step in
-  1 h 40 min. On the RTL of version 1.4 (commit 3ebdc87, in `make
+  1 h 40 min. On the RTL of version 1.4 (commit 9af84ea, in `make
   upsets-campaign`) 35 of the 80 changed the output and the step passed.
   Three of the ten flops (the packer's sum_code_reg[2] and the
   normalizer's sum_reg[10] and cut_reg[40]) changed no output at any of their
@@ -574,6 +571,27 @@ syn/README.rst).
   two cycles, and counts twice in UPSET_CONTROL_COUNT, as the specification
   says. Loading the second stage from the vote of the first would make it one.
 - `encoder_table` of the top-level tests (latent_widths, bc_n_out_links)
-  never draws the report field, and the random read-back of `read_back`
-  stops at 0x0133, so it never reads the report's entry. The entry is read
-  by i2c_report_field and i2c_map_edges.
+  never draws the report field's enable. It keeps the shadow's enable from
+  bring-up, and once its drop loop turns the field off it stays off. The
+  random read-back of `read_back` stops at 0x0133, so it never reads the
+  report's entry (0x0134 and 0x0135). The entry is read by i2c_report_field
+  and i2c_map_edges.
+- The reference model refuses an `upset` record in the first two cycles after
+  a reset for every region, while the specification masks only the
+  synchronizer's chains there, so a flip of another region in those cycles is
+  never tested. No top-level case flips a first settle flop (the mismatch of
+  two cycles) or a chain flop inside the settle window. Those cases are met
+  only by the upset campaign and the synchronizer's block testbench.
+- The upset campaign judges a protected flip as counted when any upset
+  counter counts it. It does not check that a configuration flip went to
+  UPSET_CONFIG_COUNT and the others to UPSET_CONTROL_COUNT, nor the number of
+  counts, so a flip counted in the wrong counter would still pass.
+- The specification's sentence on the synchronizer's settle window speaks of
+  the cycle of a flip, while the model, the testbench and the campaign key on
+  the cycle of the mismatch, which for a first chain flop is one cycle later.
+  Its sentence that the field's enable "changes no other bit of any frame"
+  leaves out the frame CRC over the field's bits and the discard of the queue
+  by a commit that changes the entry in the threshold-sum mode.
+- A top-level case whose bound checker assertion fires still prints its own
+  last line as a pass. The runner fails the case on the assertion's message,
+  so the verdict is right, but the log's last line misleads.
