@@ -190,7 +190,9 @@ Cells and the link error flag
 
 A link delivers its four codes only when it is enabled in LINK_ENABLE, locked
 after this crossing's lock decision, and its header at the lock offset
-qualifies on this crossing. In every other case the link gives four zero codes.
+qualifies on this crossing, and, for a link that selects the pattern
+generator, its aligned word takes no bit of a flagged word (see Failures and
+flags). In every other case the link gives four zero codes.
 An enabled link that does not deliver sets the frame's link error flag. This
 includes a locked link whose header fails, so a link that goes dead is flagged
 from its first bad crossing, not only once LOSS_N failures have dropped it.
@@ -727,17 +729,22 @@ region r reported a mismatch in the frame's window:
 ====== ================== ===================================================
 Bit    Region             Cells
 ====== ================== ===================================================
-0      configuration      every configuration bit, shadow and active copies
+0      configuration      every configuration bit, shadow and active copies,
+                          and the snapshot settings
 1      time base          slot phase and strobe state, token line, crossing
                           and orbit counters, the time base's link error,
                           strobe error, relock, commit and training pipelines,
                           and the reset synchronizer's chains and settle flops
-2      link aligner       lock state, run counters and offsets of every link
-3      control            payload buffer, packer and the configuration unit's
-                          own state: I2C target, register access, commit
-                          machine, table check, event and frame counters and
-                          their latched high bytes, and the registers that
-                          carry upsets to the counters and to this report
+2      link aligner       lock state, run counters and offsets of every link,
+                          and the pattern generator's state kept across
+                          crossings
+3      control            payload buffer, packer, snapshot buffer (run state,
+                          ring pointer, post count and status) and the
+                          configuration unit's own state: I2C target,
+                          register access, commit machine, table check,
+                          event and frame counters and their latched high
+                          bytes, and the registers that carry upsets to the
+                          counters and to this report
 ====== ================== ===================================================
 
 Together the four regions hold every hardened cell of the block. A cell
@@ -827,7 +834,7 @@ Status and control
 Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 0x0000  ID                        RO   0x4D  block identifier
-0x0001  REVISION                  RO   0x05  register map revision
+0x0001  REVISION                  RO   0x06  register map revision
 0x0002  MAX_LINKS                 RO   par.  build parameter
 0x0003  BUF_DEPTH                 RO   par.  build parameter
 0x0004  ACC_W                     RO   par.  build parameter
@@ -843,10 +850,15 @@ Address Name                      Type Reset Content
 0x001C  TAG_MISMATCH_COUNT        RO   0     crossings with a tag mismatch
 0x001D  UPSET_CONFIG_COUNT        RO   0     corrected configuration upsets
 0x001E  UPSET_CONTROL_COUNT       RO   0     corrected control-state upsets
+0x001F  GEN_ERROR_COUNT           RO   0     crossings with a flagged generated
+                                             word (see Pattern generator)
 0x0020  LINK_LOCKED_LO            RO   0     lock flags of links 7:0
 0x0021  LINK_LOCKED_HI            RO   0     lock flags of links 11:8 in 3:0
 0x0022  ORBIT_COUNT               RO   0     orbit counter
 0x0023  TIME_STATUS               RO   0     bit 0: slot phase locked
+0x0024  PATTERN_STATUS            RO   0     bit 0 generator owns the pattern
+                                             memory, bit 1 a window access
+                                             was refused (sticky)
 0x0027  FRAME_COUNTER_CLEAR       WO   0     one bit per frame counter
 0x0028  LINK_ERR_FRAMES_LO        RO   0     frames with the link error flag
 0x0029  LINK_ERR_FRAMES_HI        RO   0     high byte, see Frame counters
@@ -858,12 +870,27 @@ Address Name                      Type Reset Content
 0x002F  STROBE_ERR_FRAMES_HI      RO   0     high byte
 0x0030  CRC_MISMATCH_LO           RO   0     frames failing the self-check
 0x0031  CRC_MISMATCH_HI           RO   0     high byte
+0x0040  SNAPSHOT_CTRL             WO   0     bit 0 arm, 1 trigger, 2 stop
+0x0041  SNAPSHOT_STATUS           RO   0     see Snapshot buffer
+0x0042  SNAPSHOT_TRIGGER_ENTRY    RO   0     trigger entry in 3:0
+0x0043  SNAPSHOT_VALID            RO   0     entries written, 4:0
+0x0044  SNAPSHOT_NEXT             RO   0     ring pointer in 3:0
+0x0045  SNAPSHOT_TRIG_CROSSING_LO RO   0     trigger crossing bits 7:0
+0x0046  SNAPSHOT_TRIG_CROSSING_HI RO   0     trigger crossing bits 11:8 in 3:0
+0x0048  SNAPSHOT_SOURCE           RW   0     bit 0: 0 input words, 1 frames
+0x0049  SNAPSHOT_TRIGGER          RW   0     trigger kinds in 6:0
+0x004A  SNAPSHOT_POST             RW   0     entries after the trigger, 3:0
+0x004B  SNAPSHOT_CROSSING_LO      RW   0     crossing trigger bits 7:0
+0x004C  SNAPSHOT_CROSSING_HI      RW   0     crossing trigger bits 11:8 in 3:0
+0x0800  pattern window            RW   --    see Pattern generator
+0x1000  snapshot window           RO   --    see Snapshot buffer
 ======= ========================= ==== ===== ==================================
 
-The event counters from 0x0019 to 0x001E are 8 bits and saturate at 255.
+The event counters from 0x0019 to 0x001F are 8 bits and saturate at 255.
 Writing 1 to a bit of COUNTER_CLEAR clears its counter: bit 0
 STROBE_ERR_COUNT, 1 FCMD_INVALID_COUNT, 2 OFF_WRAP_COUNT, 3
-TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5 UPSET_CONTROL_COUNT. An event in
+TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5 UPSET_CONTROL_COUNT, 6
+GEN_ERROR_COUNT. Bit 7 clears PATTERN_STATUS bit 1. An event in
 the cycle of the clear is lost. The frame counters from 0x0028 up are
 described below.
 
@@ -875,7 +902,7 @@ CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
 links, 4 payload rule broken, 5 an enabled frame CRC field starts off a
 multiple of 16. Bit 1 includes AUTO_MAX_CELLS above 48 in modes 6
-and 7. Bit 4 includes a mode field left disabled in modes 0, 5, 6 and 7, and in
+and 7, and a PATTERN_LENGTH code above 4. Bit 4 includes a mode field left disabled in modes 0, 5, 6 and 7, and in
 modes 6 and 7 an error flags field left disabled or a P below 69 + 7 x
 AUTO_MAX_CELLS. Every code of MODE names a mode, so bit 0 is always 0.
 
@@ -934,7 +961,7 @@ Address Name                Bits      Reset               Group
 0x0105  LINK_ENABLE_HI      3:0       0xF                 align
 0x0106  LOCK_N              2:0       3                   align
 0x0107  LOSS_N              2:0       4                   align
-0x0108  TAG_OFFSET          3:0       0                   tag
+0x0108  TAG_OFFSET          3:0       0                   tag, pattern
 0x0109  TRAIN_COUNT         7:0       4                   pack
 0x010A  HEADER              7:0       0xA5                pack
 0x010C  IDLE_WORD           4 bytes   0x00000000          pack
@@ -944,6 +971,11 @@ Address Name                Bits      Reset               Group
 0x0130  AUTO_MAX_CELLS      5:0       0                   buffer
 0x0132  CRC_FIELD           2 bytes   start 0, disabled   pack
 0x0134  REPORT_FIELD        2 bytes   start 0, disabled   pack
+0x0138  PATTERN_SOURCE_LO   7:0       0                   pattern
+0x0139  PATTERN_SOURCE_HI   3:0       0                   pattern
+0x013A  PATTERN_LENGTH      2:0       4 (16 entries)      pattern
+0x013B  PATTERN_SLIP        4:0       0                   pattern
+0x013C  PATTERN_HEADER      0         1                   pattern
 0x0200  GAIN[i]             2 bytes   1024                calib
 0x0300  THRESHOLD[i]        2 bytes   4095                select
 0x0400  CONV_WEIGHT         54 bytes  0                   conv
@@ -1026,8 +1058,10 @@ arm bit of COMMIT_CTRL.
 * If it passes, the window opens. Each unit's group is copied from the shadow
   as the target token reaches it, so that crossing and every later one use the
   new values in every unit, and no crossing sees a mix. The groups are copied
-  for use from these cycles of the target token: align 2, tag 4, calib 4,
-  select 19, conv 37, dense 49, buffer 58, pack 58. The window closes after
+  for use from these cycles of the target token: pattern 1, align 2, tag 4,
+  calib 4, select 19, conv 37, dense 49, buffer 58, pack 58. The pattern
+  group acts on later crossings than its copy suggests (see Commit of the
+  pattern group). The window closes after
   the pack group is copied, and done is set.
 * Writing the cancel bit drops an armed commit and sets cancelled. A cancel
   with nothing armed has no effect.
@@ -1139,6 +1173,341 @@ c + 6 as above. A reset after that drops a write that is still held, and
 releases SDA at once in a read, so the controller sees the byte's bits that it
 sampled before rst_n fell and ones from then on.
 
+Pattern generator
+-----------------
+
+The pattern generator replaces the words of chosen input links with
+crossings stored on chip, so that the aligner, the datapath and the back end
+can be checked against known input without the front end. It holds
+PATTERN_DEPTH = 16 entries, each the twelve link words of one crossing, and
+the aligned word of crossing n on a link that selects the generator is word j
+of entry E(n) = n mod PATTERN_LENGTH. Every generated word is therefore a
+function of the crossing number alone, and a back end can predict it from the
+frame's crossing tag.
+
+Settings
+~~~~~~~~
+
+The generator's settings form the pattern group (see Configuration):
+
+============== ===== ===== ===================================================
+Field          Bits  Reset Meaning
+============== ===== ===== ===================================================
+PATTERN_SOURCE 12    0     bit j: link j takes its words from the generator
+PATTERN_LENGTH 3     4     replayed entries, code c gives 2^c (1 to 16);
+                           codes 5 to 7 fail the check (CHECK_STATUS bit 1)
+PATTERN_SLIP   5     0     bit offset k at which the generated stream reaches
+                           the aligner
+PATTERN_HEADER 1     1     1: bits 31:28 of every generated word are replaced
+                           by the marker and the expected tag, 0: the word
+                           goes out as stored
+============== ===== ===== ===================================================
+
+With PATTERN_HEADER 1, bits 31:28 of the word generated for crossing n are
+{1, t} with t = ((n - TAG_OFFSET) mod 3564) mod 8, the tag that the tag check
+expects. TAG_OFFSET here is the pattern group's own copy. With PATTERN_HEADER
+0 the stored word goes out unchanged, so header and tag errors can be played.
+
+Generated words
+~~~~~~~~~~~~~~~
+
+The generated words enter at the aligner's capture through a select per link.
+With slip k the word captured for crossing n on link j is
+
+  {W(n)[31-k:0], W(n+1)[31:32-k]}
+
+where W(m) is word j of the entry staged for crossing m, with its header
+replaced when PATTERN_HEADER is 1. With k = 0 it is W(n). The aligner then
+finds W(n) at offset k (see Input words and alignment), so the aligned word of
+crossing n is W(n). Everything after the capture is unchanged and L stays 64.
+A crossing without a strobe at its phase 0 is processed as usual: every word,
+generated or not, is captured as zero and is not valid.
+
+The generator reads one entry per slot, two crossings ahead. In the slot of
+the token with crossing number m it reads entry ((m + 2) mod 3564) mod
+PATTERN_LENGTH and stages it for crossing number (m + 2) mod 3564. The entry
+staged for the token after next is therefore right only when the crossing
+numbers run on without a break. At the capture of each token the generator
+compares the token's crossing number with the number its staged entries were
+read for. An entry staged for another number, or staged in a slot in which the
+generator did not own the pattern memory (see Pattern memory), is staged for
+a wrong number. The wrap from 3563 to 0 is predicted and costs nothing.
+
+For example, take PATTERN_LENGTH 16 and a crossing reset on the token after
+crossing 7 (so that token is crossing 0, off the wrap). Entries 8 and 9 were
+staged for crossings 8 and 9, and the tag of entry 8's header would be 0 like
+the tag of crossing 0 expected after the reset, so nothing else would catch
+the error. Crossings 0 and 1 take entries staged for wrong numbers and are
+flagged as described below, and crossing 2 on takes entries 2, 3 and so on,
+read in the slots of crossings 0 and 1.
+
+Failures and flags
+~~~~~~~~~~~~~~~~~~
+
+Each stored word carries a parity bit, written with the word, that makes the
+33 bits even. The parity is checked on the word as read, before its header is
+replaced. A word of a link is flagged when its parity fails or its entry was
+staged for a wrong number.
+
+The aligned word of a crossing takes bits of one or two captured words, and
+each captured word holds bits of W(n) (its bits 31:k) and, when k is 1 to 31,
+of W(n + 1) (its bits k - 1:0). A link that selects the generator does not
+deliver on a crossing whose aligned word takes any bit of a flagged word. It
+gives four zero codes and, when enabled, sets the frame's link error flag,
+exactly like a link whose header fails. It takes no part in the tag check on
+that crossing. A flagged word does not change the search, the lock or the
+loss count, which see the word as captured. With the aligner locked at the
+slip's own offset k the aligned word of crossing n holds bits of W(n) only, so
+a parity failure of W(n) flags crossing n alone, and a crossing reset off the
+wrap flags the two crossings after it, as in the example.
+
+GEN_ERROR_COUNT counts the crossings in which the word captured for at least
+one link that selects the generator takes bits of a flagged word, once per
+crossing, in cycle 4 of the crossing's token. It is 8 bits, saturates at 255
+and is cleared by COUNTER_CLEAR bit 6. Words captured without a strobe hold no
+generated bits and are never flagged or counted.
+
+Pattern memory
+~~~~~~~~~~~~~~
+
+The pattern memory is a one-port RAM of 128 rows of 64 bits. Entry e takes
+rows 8e to 8e + 7. Row 8e + r, for r from 0 to 5, holds word 2r in bits 31:0
+and word 2r + 1 in bits 63:32. Row 8e + 6 holds the parity bit of word j in
+bit j. Row 8e + 7 is not used. The memory is not reset and not protected
+beyond its parity.
+
+Software reads and writes it one byte at a time through the pattern window:
+
+================== =============================================================
+Address            Content
+================== =============================================================
+0x0800 + 64e + 4j  byte 0 (bits 7:0) of word j of entry e, j from 0 to 11
+ + b               byte b (bits 8b + 7 to 8b) for b from 1 to 3
+================== =============================================================
+
+Addresses of the window from 0x0800 to 0x0BFF whose offset within its 64
+bytes is 48 or more are not mapped. The generator owns the memory while any
+bit of the pattern group's PATTERN_SOURCE is 1. A window access while the
+generator owns the memory is refused: a write has no effect, a read returns
+0, and PATTERN_STATUS bit 1 is set. It stays set until reset or a write of 1
+to COUNTER_CLEAR bit 7. PATTERN_STATUS bit 0 shows whether the generator owns
+the memory.
+
+An access is judged in the cycle in which it would use the memory port. A byte
+to be read, taken from the register in cycle c + 6 (see I2C target), has its
+row read in cycle c + 5, so it is refused when the generator owns the memory
+in cycle c + 5. A byte write is a read-modify-write of its data row and of the
+entry's parity row that uses the port in the four cycles from the cycle a in
+which the write is applied (see Register writes and the window), and it is
+refused when the generator owns the memory in cycle a. The new parity bit is
+computed from the whole new word. A reset between the two row writes leaves
+the word's parity wrong, so the word is flagged when it is replayed.
+
+Software therefore loads and checks the patterns with every link on the
+deserializer, commits the sources, and reads the patterns back after the run.
+
+Commit of the pattern group
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pattern group is copied later than the other groups, because entries are
+read two crossings ahead and the select acts at the capture, before the check
+at the target token. It is copied in cycle 1 of the target token T, and the
+copy drives the reads, the select, the slip, the header and the ownership of
+the memory from then on:
+
+* the capture select and the slip change from the capture of T + 1;
+* the entries of crossings T + 2 on are read with the new settings, in the
+  slots of T and later, so every aligned word from T + 2 on is generated under
+  the new settings and every earlier one under the old;
+* a link whose source changes, or that selects the generator after the commit
+  while PATTERN_SLIP changes, restarts its search on T + 1, as an input link
+  reset does for every link. The link delivers nothing, and sets the link
+  error flag when enabled, until it has locked on the new stream.
+
+For example, take a commit with target 1000 that switches link 3 to the
+generator with PATTERN_LENGTH 4, PATTERN_SLIP 8 and PATTERN_HEADER 1, while no
+link used the generator before. The group is copied in cycle 1 of token 1000,
+which still captures link 3 from the deserializer. Token 1001 captures the
+generated stream, and link 3 restarts its search on it. The entry staged for
+1001 was read in the slot of 999, when the generator did not own the memory,
+so it is staged for a wrong number: crossing 1001 is counted in
+GEN_ERROR_COUNT. Entry 2 is read for crossing 1002 in the slot of 1000 and
+entry 3 for 1003 in the slot of 1001. The words of 1001 are not valid for a
+lock at offset 8 (the word one crossing earlier came from the deserializer),
+so the header of 1002 qualifies first and, with LOCK_N 3, link 3 delivers again
+from crossing 1004, within the bound of LOCK_N + 2 crossings from 1002.
+
+A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
+Crossing T + 1 is generated under the old settings and T + 2 under the new,
+and the replay runs on without a relock.
+
+Snapshot buffer
+---------------
+
+The snapshot buffer records the input words or the output frames of a run of
+consecutive crossings around a trigger, for software to read over I2C. It
+holds SNAPSHOT_DEPTH = 16 entries, each one crossing of one source, in a
+one-port RAM of 128 rows of 64 bits, entry e in rows 8e to 8e + 7. The
+snapshot never drives a frame.
+
+Settings and control
+~~~~~~~~~~~~~~~~~~~~
+
+The settings are registers in upset-hardened cells, read by the snapshot at
+the arm, so a run keeps the settings it was armed with:
+
+================== ===== ===== ================================================
+Register           Bits  Reset Meaning
+================== ===== ===== ================================================
+SNAPSHOT_SOURCE    1     0     0: input words, 1: output frames
+SNAPSHOT_TRIGGER   7     0     trigger kinds, see below
+SNAPSHOT_POST      4     0     entries written after the trigger entry
+SNAPSHOT_CROSSING  12    0     crossing number of the crossing trigger
+================== ===== ===== ================================================
+
+SNAPSHOT_TRIGGER bits:
+
+==== ============================================================ ============
+Bit  The entry's crossing triggers when                           Sources
+==== ============================================================ ============
+0    its crossing number equals SNAPSHOT_CROSSING                 both
+1    an enabled link does not deliver                             input words
+2    it is a data frame with the link error flag                  output frames
+3    it is a data frame with the zero-sum flag                    output frames
+4    it is a data frame with the truncation flag                  output frames
+5    it is a data frame with the strobe error flag                output frames
+6    it is a data frame that fails the output self-check          output frames
+==== ============================================================ ============
+
+The frame flags are those defined for the frame whether or not the table
+enables the error flags field (see Frame counters). A manual trigger is
+written over I2C to SNAPSHOT_CTRL and works with both sources.
+
+SNAPSHOT_CTRL (write only) has bit 0 arm, bit 1 trigger and bit 2 stop. Its
+bits act in that order when written together, in the cycle in which the write
+is applied:
+
+* An arm with a trigger kind that the source cannot see is refused: nothing
+  else changes and SNAPSHOT_STATUS bit 4 is set. Any other arm clears bits 1
+  to 4 of SNAPSHOT_STATUS, marks every entry empty, sets the ring pointer to
+  entry 0, reads the settings and arms the buffer, whether or not a run was
+  armed or done before.
+* A trigger while armed and not yet triggered requests a manual trigger, which
+  the next entry to end takes. Otherwise it has no effect.
+* A stop while armed ends the run: the buffer is no longer armed, sets done,
+  and writes no row after this cycle. The entry being written is not
+  completed and stays empty, and a pending manual trigger is dropped. A stop
+  while not armed has no effect.
+
+Capture
+~~~~~~~
+
+Once armed, the buffer writes every crossing of its source into the entry at
+the ring pointer and then advances the pointer modulo 16, from the first
+entry that starts after the cycle of the arm. Each entry is written at fixed
+cycles and ends with its last row:
+
+============== ============================== ======================
+Source         Rows, one per cycle            Entry ends in
+============== ============================== ======================
+input words    rows 0 to 5 in cycles 1 to 6   cycle 7 of the token
+               of the token, row 7 in cycle 7
+output frames  rows 0 to 7 in cycles S + 4    cycle S + 11
+               to S + 11
+============== ============================== ======================
+
+S is the cycle of the frame's m_link_strobe. Input entries are written for
+every token and output entries for every frame, training frames included. In
+the cycle in which an entry ends, the buffer counts it as written, decides its
+trigger, and, when triggered, counts it toward the post entries, all before a
+stop applied in the same cycle. An entry triggers when the buffer is not yet
+triggered and a manual trigger is pending or one of the enabled kinds of
+SNAPSHOT_TRIGGER holds for its crossing. The first trigger fixes the trigger
+entry and its crossing number. SNAPSHOT_POST entries after the trigger entry
+the buffer is done: it is no longer armed and writes nothing more. With
+SNAPSHOT_POST 0 the trigger entry is the last one written. The ring then holds
+up to 15 - SNAPSHOT_POST entries before the trigger entry, fewer when the
+trigger came early, the trigger entry, and SNAPSHOT_POST entries after it.
+
+Entry layout
+~~~~~~~~~~~~
+
+An entry is read as 128 bytes, byte b in row b / 8 at bits 8 (b mod 8) + 7 to
+8 (b mod 8) of the row. Bytes that the table below does not name read 0.
+
+Input words:
+
+============ =================================================================
+Bytes        Content
+============ =================================================================
+4j to 4j + 3 the word captured for link j (after the select), least
+             significant byte first, j from 0 to 11
+56, 57       crossing number, bits 11:8 in bits 3:0 of byte 57
+58           bit 0: the words were captured with a strobe (valid)
+59, 60       bit j (j in 8 to 11 as bits 0 to 3 of byte 60): link j's captured
+             word takes bits of a word that failed its parity
+61, 62       the same for a word of an entry staged for a wrong number
+============ =================================================================
+
+Output frames:
+
+============ =================================================================
+Bytes        Content
+============ =================================================================
+4k to 4k + 3 the word sent on link k, least significant byte first, k from 0
+             to MAX_LINKS - 1, including any CRC and upset report bits
+56, 57       crossing number of the frame's token
+58           bit 0 training frame, bits 4:1 the frame's link error, zero-sum,
+             truncation and strobe error flags, bit 5 the output self-check
+             failed; bits 5:1 are 0 in a training frame
+============ =================================================================
+
+At MAX_LINKS 14 the words fill bytes 0 to 55, so both layouts keep the
+crossing number at byte 56.
+
+Status
+~~~~~~
+
+================================ ==============================================
+Register                         Content
+================================ ==============================================
+SNAPSHOT_STATUS                  bit 0 armed, 1 triggered, 2 done, 3 a window
+                                 read was refused, 4 an arm was refused
+SNAPSHOT_TRIGGER_ENTRY           bits 3:0: the trigger entry
+SNAPSHOT_VALID                   bits 4:0: entries written in the run, at most
+                                 16
+SNAPSHOT_NEXT                    bits 3:0: the ring pointer, the next entry to
+                                 write
+SNAPSHOT_TRIG_CROSSING_LO, HI    crossing number of the trigger entry, bits
+                                 11:8 in 3:0 of the high byte
+================================ ==============================================
+
+Bits 3 and 4 of SNAPSHOT_STATUS are sticky until the next arm that is not
+refused, or reset. The valid entries are the SNAPSHOT_VALID entries before the
+ring pointer, so the oldest is entry (SNAPSHOT_NEXT - SNAPSHOT_VALID) mod 16.
+The trigger entry and trigger crossing read 0 until the first trigger of a
+run. A reset leaves the buffer idle, not armed, with every entry empty and
+every status field 0.
+
+Snapshot window
+~~~~~~~~~~~~~~~
+
+Software reads entries through the snapshot window once the buffer is no
+longer armed. Byte b of entry e is at 0x1000 + 128e + b, from 0x1000 to
+0x17FF. Writes to the window have no effect. A byte to be read, taken in cycle
+c + 6, has its row read in cycle c + 5, and the read is refused when the
+buffer is armed in cycle c + 5: it returns 0 and sets SNAPSHOT_STATUS bit 3. A
+read of an entry that is not one of the valid entries returns 0.
+
+For example, after an arm with SNAPSHOT_SOURCE 1, SNAPSHOT_TRIGGER 0x04 and
+SNAPSHOT_POST 2, take a link lost from crossing 500 on, with entries written
+for crossings 480 to 502. Entries 0 to 15 take crossings 480 to 495, the
+pointer wraps, and crossing 500 goes into entry 4. Crossing 500 is the first
+data frame with the link error flag, so entry 4 is the trigger entry, its
+crossing 500, and the run is done after crossings 501 and 502 in entries 5
+and 6. SNAPSHOT_VALID reads 16, SNAPSHOT_NEXT 7, and the oldest entry is 7
+(crossing 487).
+
 Radiation hardening
 -------------------
 
@@ -1155,13 +1524,19 @@ A single flip in any of these cells changes no output but three. It sets the
 report bit of its own region in the one or two data frames whose windows hold
 its mismatch, where the report field is enabled. It changes the frame CRC of
 those frames, which stays the CRC of the frame as sent, where that field is
-enabled. And it changes the upset counters that I2C reads. Every other bit
-of every frame, every frame strobe and every other register read are as
-without the flip.
+enabled. And it changes the upset counters that I2C reads. Where the
+snapshot buffer captures output frames, the same report and CRC bits of the
+captured frames change in what its window reads. Every other bit of every
+frame, every frame strobe and every other register read are as without the
+flip.
 
 Datapath registers are not protected. Each holds one crossing's data and is
 overwritten within two crossings, so an upset there can spoil at most the
-current and the next crossing.
+current and the next crossing. The pattern generator's staged entries are
+datapath in this sense. The pattern memory is protected by its parity only,
+so a flipped bit there makes its word fail on every replay until it is
+written again, each time flagged. A flipped bit of the snapshot memory spoils
+one captured bit and no frame.
 
 The register that gathers the upset report between data frames is not
 protected either. It is reset and ORed into rather than overwritten, so a

@@ -128,6 +128,61 @@
 // Bit m set: mode m is built and passes the commit check
 `ifndef MT_MODES_PROVIDED
 `define MT_MODES_PROVIDED 8'b1111_1111
+// Pattern generator: 16 entries of 12 words, eight rows of the one-port RAM each (six rows of two
+// words, one row of parity bits, one spare); the length is a code c for 2^c entries
+`define MT_PATTERN_DEPTH 16
+`define MT_PATTERN_ENTRY_W 4
+`define MT_PATTERN_LENGTH_W 3
+`define MT_PATTERN_LENGTH_MAX 3'd4
+`define MT_PATTERN_SLIP_W 5
+`define MT_PATTERN_ROW_W 64
+`define MT_PATTERN_ROWS 128
+`define MT_PATTERN_ROW_ADDR_W 7
+`define MT_PATTERN_DATA_ROWS 6
+`define MT_PATTERN_PARITY_ROW 6
+`define MT_PATTERN_ENTRY_ROWS 8
+`define MT_PATTERN_BYTES_PER_ENTRY 64
+`define MT_PATTERN_READ_AHEAD 2
+// Cycle of a token in which GEN_ERROR_COUNT counts its crossing
+`define MT_TP_GEN_COUNT 4
+`define MT_PATTERN_STATUS_OWNED 0
+`define MT_PATTERN_STATUS_REFUSED 1
+
+// Snapshot buffer: 16 entries of eight rows in a one-port RAM
+`define MT_SNAPSHOT_DEPTH 16
+`define MT_SNAPSHOT_ENTRY_W 4
+`define MT_SNAPSHOT_ROWS 128
+`define MT_SNAPSHOT_ROW_ADDR_W 7
+`define MT_SNAPSHOT_ENTRY_ROWS 8
+`define MT_SNAPSHOT_BYTES_PER_ENTRY 128
+`define MT_SNAPSHOT_POST_W 4
+`define MT_SNAPSHOT_VALID_W 5
+`define MT_SNAPSHOT_SOURCE_INPUT 1'b0
+`define MT_SNAPSHOT_SOURCE_OUTPUT 1'b1
+// Input entries: rows 0 to 5 in cycles 1 to 6 of the token, row 7 in cycle 7; output entries:
+// rows 0 to 7 from S + 4, S being the cycle of m_link_strobe (position 64)
+`define MT_TP_SNAP_INPUT_FIRST 1
+`define MT_TP_SNAP_INPUT_END 7
+`define MT_SNAP_OUTPUT_FIRST 4
+`define MT_SNAP_OUTPUT_END 11
+`define MT_SNAPSHOT_META_ROW 7
+// SNAPSHOT_CTRL bits
+`define MT_SNAPSHOT_ARM 0
+`define MT_SNAPSHOT_TRIGGER 1
+`define MT_SNAPSHOT_STOP 2
+// SNAPSHOT_TRIGGER bits
+`define MT_SNAPSHOT_TRIGGER_W 7
+`define MT_TRIGGER_CROSSING 0
+`define MT_TRIGGER_LINK 1
+`define MT_TRIGGER_FLAG_FIRST 2
+`define MT_TRIGGER_SELF_CHECK 6
+// SNAPSHOT_STATUS bits
+`define MT_SNAPSHOT_STATUS_ARMED 0
+`define MT_SNAPSHOT_STATUS_TRIGGERED 1
+`define MT_SNAPSHOT_STATUS_DONE 2
+`define MT_SNAPSHOT_STATUS_READ_REFUSED 3
+`define MT_SNAPSHOT_STATUS_ARM_REFUSED 4
+
 `endif
 // Mode field of a frame that carries its own crossing's whole record
 `define MT_FRAME_MODE_RECORD 3'd6
@@ -247,6 +302,26 @@
 `define MT_REG_STROBE_ERR_FRAMES_HI 16'h002F
 `define MT_REG_CRC_MISMATCH_LO 16'h0030
 `define MT_REG_CRC_MISMATCH_HI 16'h0031
+`define MT_REG_GEN_ERROR_COUNT 16'h001F
+`define MT_REG_PATTERN_STATUS 16'h0024
+`define MT_REG_SNAPSHOT_CTRL 16'h0040
+`define MT_REG_SNAPSHOT_STATUS 16'h0041
+`define MT_REG_SNAPSHOT_TRIGGER_ENTRY 16'h0042
+`define MT_REG_SNAPSHOT_VALID 16'h0043
+`define MT_REG_SNAPSHOT_NEXT 16'h0044
+`define MT_REG_SNAPSHOT_TRIG_CROSSING_LO 16'h0045
+`define MT_REG_SNAPSHOT_TRIG_CROSSING_HI 16'h0046
+`define MT_REG_SNAPSHOT_SOURCE 16'h0048
+`define MT_REG_SNAPSHOT_TRIGGER 16'h0049
+`define MT_REG_SNAPSHOT_POST 16'h004A
+`define MT_REG_SNAPSHOT_CROSSING_LO 16'h004B
+`define MT_REG_SNAPSHOT_CROSSING_HI 16'h004C
+
+// Register map: windows
+`define MT_PATTERN_WINDOW_BASE 16'h0800
+`define MT_PATTERN_WINDOW_END 16'h0BFF
+`define MT_SNAPSHOT_WINDOW_BASE 16'h1000
+`define MT_SNAPSHOT_WINDOW_END 16'h17FF
 
 // Register map: configuration
 `define MT_REG_MODE 16'h0100
@@ -267,6 +342,11 @@
 `define MT_REG_AUTO_MAX_CELLS 16'h0130
 `define MT_REG_CRC_FIELD 16'h0132
 `define MT_REG_REPORT_FIELD 16'h0134
+`define MT_REG_PATTERN_SOURCE_LO 16'h0138
+`define MT_REG_PATTERN_SOURCE_HI 16'h0139
+`define MT_REG_PATTERN_LENGTH 16'h013A
+`define MT_REG_PATTERN_SLIP 16'h013B
+`define MT_REG_PATTERN_HEADER 16'h013C
 `define MT_REG_GAIN_BASE 16'h0200
 `define MT_REG_THRESH_BASE 16'h0300
 `define MT_REG_CONV_WEIGHT_BASE 16'h0400
@@ -306,6 +386,8 @@
 `define MT_CLEAR_TAG_MISMATCH 3
 `define MT_CLEAR_UPSET_CONFIG 4
 `define MT_CLEAR_UPSET_CONTROL 5
+`define MT_CLEAR_GEN_ERROR 6
+`define MT_CLEAR_PATTERN_REFUSED 7
 
 // Frame counters, in FRAME_COUNTER_CLEAR bit order (the first four in error flag order)
 `define MT_FRAME_COUNTERS 5
@@ -360,6 +442,65 @@
 `define MT_RST_START_PAYLOAD 9'd35
 `define MT_RST_START_CRC 9'd0
 `define MT_RST_START_REPORT 9'd0
+`define MT_RST_PATTERN_SOURCE 12'h000
+`define MT_RST_PATTERN_LENGTH 3'd4
+`define MT_RST_PATTERN_SLIP 5'd0
+`define MT_RST_PATTERN_HEADER 1'b1
 `define MT_RST_FIELD_ENABLE 9'b0_0101_1111
+
+// Pattern generator: 16 entries of 12 words, eight rows of the one-port RAM each (six rows of two
+// words, one row of parity bits, one spare); the length is a code c for 2^c entries
+`define MT_PATTERN_DEPTH 16
+`define MT_PATTERN_ENTRY_W 4
+`define MT_PATTERN_LENGTH_W 3
+`define MT_PATTERN_LENGTH_MAX 3'd4
+`define MT_PATTERN_SLIP_W 5
+`define MT_PATTERN_ROW_W 64
+`define MT_PATTERN_ROWS 128
+`define MT_PATTERN_ROW_ADDR_W 7
+`define MT_PATTERN_DATA_ROWS 6
+`define MT_PATTERN_PARITY_ROW 6
+`define MT_PATTERN_ENTRY_ROWS 8
+`define MT_PATTERN_BYTES_PER_ENTRY 64
+`define MT_PATTERN_READ_AHEAD 2
+// Cycle of a token in which GEN_ERROR_COUNT counts its crossing
+`define MT_TP_GEN_COUNT 4
+`define MT_PATTERN_STATUS_OWNED 0
+`define MT_PATTERN_STATUS_REFUSED 1
+
+// Snapshot buffer: 16 entries of eight rows in a one-port RAM
+`define MT_SNAPSHOT_DEPTH 16
+`define MT_SNAPSHOT_ENTRY_W 4
+`define MT_SNAPSHOT_ROWS 128
+`define MT_SNAPSHOT_ROW_ADDR_W 7
+`define MT_SNAPSHOT_ENTRY_ROWS 8
+`define MT_SNAPSHOT_BYTES_PER_ENTRY 128
+`define MT_SNAPSHOT_POST_W 4
+`define MT_SNAPSHOT_VALID_W 5
+`define MT_SNAPSHOT_SOURCE_INPUT 1'b0
+`define MT_SNAPSHOT_SOURCE_OUTPUT 1'b1
+// Input entries: rows 0 to 5 in cycles 1 to 6 of the token, row 7 in cycle 7; output entries:
+// rows 0 to 7 from S + 4, S being the cycle of m_link_strobe (position 64)
+`define MT_TP_SNAP_INPUT_FIRST 1
+`define MT_TP_SNAP_INPUT_END 7
+`define MT_SNAP_OUTPUT_FIRST 4
+`define MT_SNAP_OUTPUT_END 11
+`define MT_SNAPSHOT_META_ROW 7
+// SNAPSHOT_CTRL bits
+`define MT_SNAPSHOT_ARM 0
+`define MT_SNAPSHOT_TRIGGER 1
+`define MT_SNAPSHOT_STOP 2
+// SNAPSHOT_TRIGGER bits
+`define MT_SNAPSHOT_TRIGGER_W 7
+`define MT_TRIGGER_CROSSING 0
+`define MT_TRIGGER_LINK 1
+`define MT_TRIGGER_FLAG_FIRST 2
+`define MT_TRIGGER_SELF_CHECK 6
+// SNAPSHOT_STATUS bits
+`define MT_SNAPSHOT_STATUS_ARMED 0
+`define MT_SNAPSHOT_STATUS_TRIGGERED 1
+`define MT_SNAPSHOT_STATUS_DONE 2
+`define MT_SNAPSHOT_STATUS_READ_REFUSED 3
+`define MT_SNAPSHOT_STATUS_ARM_REFUSED 4
 
 `endif
