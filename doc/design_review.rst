@@ -264,6 +264,90 @@ Findings
        reported.
      - top_report_sync_late, tb_mt_reset_sync (one chain an edge late at
        half of 1,000 releases), the synchronizer proof (``flip_reset_sync``)
+   * - 22
+     - With PATTERN_SLIP 8 the aligned word of crossing 100 takes its bits
+       31:24 from the word captured for crossing 99, when only crossing 99's
+       entry is staged. Either the header carries crossing 99's tag and
+       every frame is tag-flagged, or cell 4j's exponent comes from the
+       previous entry unflagged.
+     - high
+     - The word captured for crossing n is {E(n)[31-k:0], E(n+1)[31:32-k]}.
+       Two entries are staged at every capture and one entry is read per
+       slot, two crossings ahead. A parity failure flags every crossing
+       whose aligned word takes bits of the word.
+     - top_pattern_lengths (slips 0, 1, 8 and 31), tb_mt_pattern_gen
+   * - 23
+     - A commit at 1000 switches every link to the generator with
+       PATTERN_LENGTH 4. Entry 0 must be read in slot 999 and selected at
+       cycle 0 of token 1000, before the check and before any group copy,
+       and a length change at 1004 replays entry 0 instead of 4, unflagged.
+     - high
+     - The pattern group is copied in cycle 1 of the target token T. The
+       select and slip change from the capture of T + 1 and the entries
+       from T + 2. A change of a link's source or slip restarts its search
+       on T + 1, so no crossing is delivered from two streams.
+     - top_pattern_switch (sources, slips and the length switched under
+       traffic, with and without a relock), tb_mt_cfg_rad (the group's copy
+       cycle)
+   * - 24
+     - PATTERN_LENGTH 16 and a crossing reset on the token after crossing
+       7. Entry 8 was staged, the token is crossing 0, the tag is 0 either
+       way, so the tag check passes and the frame carries entry 8's cells
+       with no flag.
+     - high
+     - At every capture the generator compares the token's crossing number
+       with the number its entries were staged for. The crossings staged
+       for wrong numbers (two at most) deliver zero cells with the link
+       error flag and are counted in GEN_ERROR_COUNT. The wrap is
+       predicted.
+     - top_pattern_crossing_reset (on and off the wrap, a missing strobe),
+       the planted bug prediction_unchecked, the generator's prediction
+       proof
+   * - 25
+     - Input words, trigger on truncation, SNAPSHOT_POST 0. Frame 1000's
+       flag is known in slot 1004, by which time entries 1001 to 1004 are
+       written, so the ring holds 11 crossings before the trigger, not 15,
+       and a trigger soon after the arm names an entry never written.
+     - high
+     - Every trigger is decided while its own entry is written: manual and
+       crossing number triggers with both sources, a non-delivering enabled
+       link with input words, the frame flags and the self-check with output
+       frames. Other pairs are refused at the arm with a status bit.
+     - top_snapshot_triggers (every allowed pair and a refused one),
+       tb_mt_snapshot, the snapshot's stop proof, the planted bug
+       snapshot_post_overrun
+   * - 26
+     - With 12 x 33 bits packed over 7 rows, word 1's byte 3 spans rows 0
+       and 1 and its parity sits in row 1, so a byte write touches two
+       rows.
+     - low
+     - Rows 0 to 5 of an entry hold two words each and row 6 the twelve
+       parity bits. A byte write is a read-modify-write of its data row and
+       of the parity row. A reset between the two leaves a parity failure,
+       flagged on replay.
+     - top_pattern_parity (a flipped bit of the memory), the planted bug
+       parity_unchecked, tb_mt_pattern_gen (the read-modify-write)
+   * - 27
+     - A byte taken at c + 6 needs its row read earlier. The snapshot stops,
+       or the generator gives up the memory, between the read and c + 6.
+     - low
+     - A window access is served or refused by the state in the cycle in
+       which it uses the port: c + 5 for a read, the cycle in which a write
+       is applied for a write. The specification states both.
+     - top_pattern_refused (accesses in the cycle in which ownership
+       changes), top_snapshot_triggers (reads while armed), tb_mt_cfg_rad
+   * - 28
+     - With the report on and output frames captured, a corrected flip
+       changes report and CRC bits that a window read returns, which the
+       containment exceptions left out, while "the snapshot's status" was an
+       exception although a corrected flip must never reach it.
+     - low
+     - The exceptions are the region's report bit, the CRC over it, the
+       upset counters, and their copies in captured output frames read over
+       I2C. All snapshot status and sticky bits are voted registers in
+       region 3.
+     - ``make upsets`` with the generator running and a snapshot armed,
+       report_contain and the voter check with the new units in place
    * - n1
      - The dense product with the 4-bit scale needs ACC_W + 4 bits.
      - low
