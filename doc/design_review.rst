@@ -6,9 +6,10 @@ requirements and the plan, in three passes: ordinary operation, limits and
 errors, and the budgets. A second review of the plan added the cases R1 to R5.
 The later features were reviewed the same way before their design: rows 11
 and 12 come from the review of the second encoder topology, rows 13 to 16
-and note n2 from that of the automatic mode choice, and rows 17 to 21 from
-that of the frame CRC and the upset report with note n4. Note n3 was found while the automatic mode choice was
-designed.
+and note n2 from that of the automatic mode choice, rows 17 to 21 and note
+n4 from that of the frame CRC and the upset report, and rows 22 to 28 from
+that of the pattern generator and the snapshot buffer. Note n3 was found
+while the automatic mode choice was designed.
 Each row gives the failing case, its severity, the fix that the design carries
 and the test or run that covers it. Test names are those of ``make test``
 (``top_*`` are top-level tests, ``tb_*`` unit and block testbenches).
