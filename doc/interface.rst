@@ -1178,12 +1178,29 @@ This covers every register from the threshold compare to the buffer's rows: the
 record's address map and cell count in every copy that the pipeline keeps of
 them, the record's length, and the cut of the record to its free space. A flip
 there may spoil the contents of the record or shorten it, and the record's cell
-count is set to match the cells appended. Such a record must never look whole:
-when the cell count and the number of cells in the map disagree, the record is
-cut to the smaller of the two. It carries that many cells, its map keeps only
-that many of its set bits from the lowest address up, its count matches, and
-its own truncation flag and the truncation flag of its crossing's frame are
-set, as for a record cut to its free space. A flip in the record's bits after
+count is set to match the cells appended. Such a record must never look whole.
+The payload buffer judges every record it receives in the threshold-sum mode by
+three values:
+
+* the population count of the record's address map as the buffer receives it;
+* the record's cell count field (bits 12 to 17);
+* the number of cells that the record's length gives, where the length is the
+  one from the selector's separate count chain and k cells are given when the
+  length is at least 69 + 7 x k.
+
+The three agree when the map count equals the count field and the length is
+exactly 69 + 7 x count. When they do not all agree, the record is cut to the
+smallest of the three, or to fewer cells if its free space holds fewer. It then
+carries that many cells, the energy codes of its first that many slots, its map
+keeps only that many of its set bits from the lowest address up, and its count
+field equals that number. Its own truncation flag (record bit 18) and the
+truncation flag of frame n, the frame of its own crossing, are set, as for a
+record cut to its free space, even when no cell is lost. For example, a record
+of crossing n with cells 3 and 9 has count 2 and length 83. If its map bit 5 is
+flipped on its way to the buffer, the map count is 3, so the record is cut to 2
+cells, keeps map bits 3 and 5 with the codes of its first two slots, and it and
+frame n are flagged. If its map bit 9 is cleared instead, the record is cut to
+cell 3 alone, with count 1 and a length of 76. A flip in the record's bits after
 that, on their way into the buffer's rows, travels with the record as a flipped
 bit like any other, even where it is a bit of the count. An upset before the
 compare, such as a flipped energy that changes which cells pass, acts as a
