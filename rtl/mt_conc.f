@@ -21,6 +21,7 @@ rtl/mt_threshold_sel.v
 rtl/mt_record_bounds.v
 rtl/mt_record_cut.v
 rtl/mt_population_count.v
+rtl/mt_record_check.v
 rtl/mt_payload_buffer.v
 rtl/mt_field_place.v
 rtl/mt_field_cover.v

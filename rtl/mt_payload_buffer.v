@@ -1,11 +1,12 @@
 // Elastic payload buffer of the threshold-sum mode: the records form one bit stream held in 64-bit
 // RAM rows, with the partly filled tail row in a register. At position 58 we decide how many bits
-// frame n takes and how much room record n gets, at 59 the frame's payload, pointer and flag are
-// registered, and at 60 the pointers move. The frame's bits are fetched ahead, at positions 48 to
-// 57: the rows queued before record n-1 come from the RAM (or the tail row register) through a
-// funnel shifter, and record n-1 itself is shifted straight in beside them while its rows are
-// written, so a frame never waits for a write. In the automatic modes nothing is queued: record n
-// goes whole into frame n's payload at 59, or the frame takes the latents, by one registered choice.
+// frame n takes and how much room record n gets, while mt_record_check counts the map of record n,
+// at 59 the frame's payload, pointer and flag are registered, and at 60 the pointers move. The
+// frame's bits are fetched ahead, at positions 48 to 57: the rows queued before record n-1 come from
+// the RAM (or the tail row register) through a funnel shifter, and record n-1 itself is shifted
+// straight in beside them while its rows are written, so a frame never waits for a write. In the
+// automatic modes nothing is queued: record n goes whole into frame n's payload at 59, or the frame
+// takes the latents, by one registered choice.
 
 `include "mt_defs.vh"
 
@@ -40,7 +41,6 @@ module mt_payload_buffer #(
 
   localparam CELLS = `MT_CELLS;
   localparam ECODE_W = `MT_ECODE_W;
-  localparam CNUM_W = `MT_CNUM_W;
   localparam COUNT_W = `MT_REC_COUNT_W;
   localparam LENGTH_W = `MT_START_W;
   localparam CAP_W = `MT_CAP_W;
@@ -48,10 +48,6 @@ module mt_payload_buffer #(
   localparam POINTER_W = `MT_POINTER_W;
   localparam CODES_W = CELLS * ECODE_W;
   localparam RECORD_W = EMPTY_W + CODES_W;
-  localparam TRUNC_BIT = CNUM_W + COUNT_W;
-  localparam LINK_BIT = TRUNC_BIT + 1;
-  localparam STROBE_BIT = TRUNC_BIT + 2;
-  localparam MAP_LSB = TRUNC_BIT + 3;
   localparam STREAM_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
   localparam WHOLE_W = PAYLOAD_W < RECORD_W ? PAYLOAD_W : RECORD_W;
 
@@ -467,64 +463,15 @@ module mt_payload_buffer #(
   );
 
   // Drain at POS_DRAIN: how much of record n fits, frame outputs, read pointer
-  wire                     short_next;
-  wire    [   COUNT_W-1:0] cut_next;
-  wire    [OFF_W+ROWS_W:0] head_sum;
-  wire    [ROW_ADDR_W-1:0] head_row_next;
-  wire    [     OFF_W-1:0] head_off_next;
-  wire    [ POINTER_W-1:0] pointer_next;
-  wire                     cut_upset;
-  wire                     head_upset;
-  wire                     bounds_upset;
-
-  // Cells of record n
-  //
-  // The record's count is its map's own count and the length comes from the selector's count
-  // chain, so they disagree after an upset in either. We take the smaller of the two, never more
-  // than 48 cells, and no more than the free space holds. Each bound is a thermometer over the
-  // number of cells (bit k - 1 set when k cells pass), so the smallest bound is their AND and the
-  // cut is its top edge. A record whose count and length disagree is flagged like one cut to its
-  // room, even when nothing is lost, because its map and codes may no longer pair up.
-  wire    [   COUNT_W-1:0] record_count;
-  wire    [  LENGTH_W-1:0] count_length;
-  wire                     length_disagree;
-  wire    [     CELLS-1:0] count_passes;
-  wire    [     CELLS-1:0] length_passes;
-  wire    [     CELLS-1:0] fits;
-  wire    [     CELLS-1:0] wanted;
-  wire    [       CELLS:0] kept_top;
-  reg     [   COUNT_W-1:0] kept_count;
-  integer                  kept_index;
-
-  assign record_count = record[TRUNC_BIT-1:CNUM_W];
-  assign count_length = EMPTY_W[LENGTH_W-1:0] + {record_count, 3'b000} - {3'b000, record_count};
-  assign length_disagree = record_length != count_length;
-
-  genvar cells_kept;
-  generate
-    for (cells_kept = 1; cells_kept <= CELLS; cells_kept = cells_kept + 1) begin : g_fit
-      localparam [COUNT_W-1:0] FIT_COUNT = cells_kept;
-      localparam [LENGTH_W-1:0] FIT_LENGTH = EMPTY_W + ECODE_W * cells_kept;
-      assign count_passes[cells_kept-1]  = record_count >= FIT_COUNT;
-      assign length_passes[cells_kept-1] = record_length >= FIT_LENGTH;
-      assign fits[cells_kept-1]          = free >= {{(OCC_W - LENGTH_W) {1'b0}}, FIT_LENGTH};
-    end
-  endgenerate
-
-  assign wanted   = count_passes & length_passes;
-  assign kept_top = {1'b0, wanted & fits};
-
-  always @(*) begin
-    kept_count = {COUNT_W{1'b0}};
-    for (kept_index = 1; kept_index <= CELLS; kept_index = kept_index + 1) begin
-      if (kept_top[kept_index-1] && !kept_top[kept_index]) begin
-        kept_count = kept_count | kept_index[COUNT_W-1:0];
-      end
-    end
-  end
-
-  assign short_next = |(wanted & ~fits) | length_disagree;
-  assign cut_next = kept_count;
+  wire                  short_next;
+  wire [   COUNT_W-1:0] cut_next;
+  wire [OFF_W+ROWS_W:0] head_sum;
+  wire [ROW_ADDR_W-1:0] head_row_next;
+  wire [     OFF_W-1:0] head_off_next;
+  wire [ POINTER_W-1:0] pointer_next;
+  wire                  cut_upset;
+  wire                  head_upset;
+  wire                  bounds_upset;
 
   assign head_sum = {{(OFF_W + ROWS_W + 1 - TAKE_W) {1'b0}}, take} +
       {{(ROWS_W + 1) {1'b0}}, head_off};
@@ -571,72 +518,32 @@ module mt_payload_buffer #(
       .mismatch(head_upset)
   );
 
-  // Map count of record n
-  //
-  // The selector takes the record's count from the map one edge before we see it, so a map bit
-  // flipped in its record register after that edge leaves the count and the length agreeing. We
-  // therefore count the map again here. The count stays in carry-save form and is compared with
-  // the count field without resolving it: when count = save + carry, bit i of count ^ save ^ carry
-  // is the carry into bit i, which the three operands give directly. That keeps a carry chain out
-  // of the path into payload_reg, which must settle in this cycle.
-  wire [COUNT_W-1:0] map_save;
-  wire [COUNT_W-1:0] map_carry;
-  wire [COUNT_W-2:0] map_sum_carry;
-  wire               map_disagree;
-
-  mt_population_count #(
-      .BITS (CELLS),
-      .WIDTH(COUNT_W)
-  ) u_map_count (
-      .bits       (record[EMPTY_W-1:MAP_LSB]),
-      .count_save (map_save),
-      .count_carry(map_carry)
-  );
-
-  assign map_sum_carry = (map_save[COUNT_W-2:0] & map_carry[COUNT_W-2:0]) |
-      ((map_save[COUNT_W-2:0] | map_carry[COUNT_W-2:0]) & ~record_count[COUNT_W-2:0]);
-  assign map_disagree = (record_count ^ map_save ^ map_carry) != {map_sum_carry, 1'b0};
-
-  // Whole record of the automatic modes
-  //
-  // A record whose map count, count field and length do not all agree, or one longer than P, can
-  // only come from an upset. It leaves as its header alone, with no cells and its own truncation
-  // bit, so that a back end never reads energies that are not there. The choice is datapath like
-  // the record: a flip in it spoils this frame only.
-  wire                  auto_mode;
-  wire                  choose_record;
-  wire                  disagree;
-  wire                  record_long;
-  wire                  record_bad;
-  reg     [WHOLE_W-1:0] length_mask;
-  wire    [WHOLE_W-1:0] whole_record;
-  wire    [WHOLE_W-1:0] header_record;
-  wire    [WHOLE_W-1:0] auto_payload;
-  integer               length_index;
+  // Record n checked, its cells kept and the whole record of the automatic modes
+  wire               auto_mode;
+  wire               choose_record;
+  wire               record_bad;
+  wire [WHOLE_W-1:0] auto_payload;
 
   assign auto_mode = (cfg_buf_mode == `MT_MODE_AUTO) | (cfg_buf_mode == `MT_MODE_AUTO_B);
-  assign choose_record = record_cells <= cfg_buf_auto_max_cells;
-  assign disagree = length_disagree | map_disagree;
-  assign record_long = record_length > cfg_buf_payload_cap;
-  assign record_bad = disagree | record_long;
 
-  always @(*) begin
-    for (length_index = 0; length_index < WHOLE_W; length_index = length_index + 1) begin
-      length_mask[length_index] = length_index < record_length;
-    end
-  end
-
-  assign whole_record = record[WHOLE_W-1:0] & length_mask;
-  assign header_record = {
-    {(WHOLE_W - EMPTY_W) {1'b0}},
-    {CELLS{1'b0}},
-    record[STROBE_BIT],
-    record[LINK_BIT],
-    1'b1,
-    {COUNT_W{1'b0}},
-    record[CNUM_W-1:0]
-  };
-  assign auto_payload = record_bad ? header_record : whole_record;
+  mt_record_check #(
+      .OCC_W  (OCC_W),
+      .WHOLE_W(WHOLE_W)
+  ) u_check (
+      .clk                   (clk),
+      .count_en              (tok_valid[POS_DECIDE]),
+      .record                (record),
+      .record_length         (record_length),
+      .record_cells          (record_cells),
+      .free                  (free),
+      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
+      .cut_next              (cut_next),
+      .short_next            (short_next),
+      .choose_record         (choose_record),
+      .record_bad            (record_bad),
+      .auto_payload          (auto_payload)
+  );
 
   // Frame outputs, held from MT_TP_PAYLOAD for the slot
   reg     [PAYLOAD_W-1:0] payload_reg;

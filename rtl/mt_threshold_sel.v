@@ -2,9 +2,10 @@
 // threshold and its energy turned into a 7-bit code. We then count, for every index, the unselected
 // cells below it (a log-depth prefix count at positions 32 and 45) and slide each selected code down
 // by that count in six power-of-two steps (positions 46 and 47), which packs the codes without gaps.
-// At position 58 the crossing number, the error flags and the map's population count complete the
-// header, while the length and the cell count of the automatic mode choice come from a separate
-// count chain, so a flip in either chain leaves the count and the length in disagreement.
+// At position 57 the map's population count completes the record's body, while the length and the
+// cell count of the automatic mode choice come from a separate count chain, so a flip in either
+// chain leaves the count and the length in disagreement. The crossing number and error flags join
+// at 58.
 
 `include "mt_defs.vh"
 
@@ -46,9 +47,7 @@ module mt_threshold_sel (
 
   // Record header fields
   localparam TRUNC_BIT = CNUM_W + COUNT_W;
-  localparam LINK_BIT = TRUNC_BIT + 1;
-  localparam STROBE_BIT = TRUNC_BIT + 2;
-  localparam MAP_LSB = STROBE_BIT + 1;
+  localparam MAP_LSB = TRUNC_BIT + 3;
 
   localparam POS_COMPARE = `MT_TP_SELECT;
   localparam POS_PREFIX_LOW = POS_COMPARE + `MT_SLOT_CYCLES;
@@ -56,6 +55,7 @@ module mt_threshold_sel (
   localparam POS_SLIDE_LOW = POS_PREFIX_HIGH + 1;
   localparam POS_SLIDE_HIGH = POS_SLIDE_LOW + 1;
   localparam POS_RECORD = `MT_TP_RECORD - 1;
+  localparam POS_HEADER = `MT_TP_RECORD_HEADER - 1;
 
   // Energy code: E itself below 8, else exponent b - 2 and the three bits under the leading one
   function [ECODE_W-1:0] energy_code;
@@ -298,12 +298,21 @@ module mt_threshold_sel (
 
   assign map_count = tree_sum[STEPS][COUNT_W-1:0];
 
-  // Header and length
+  // Record and length
   //
   // The count is taken from the map on the same edge that writes the map, so the two always
   // match. The length is the count chain's own, and a flip in either chain leaves the count and
-  // the length in disagreement, which the buffer cuts to the smaller and flags.
+  // the length in disagreement, which the buffer cuts to the smaller and flags. The body goes out
+  // at POS_RECORD, a cycle ahead of the header, so that the buffer can count the map in a cycle of
+  // its own. The crossing number and error bits are only valid with the token at MT_TP_PACK, so
+  // they follow at POS_HEADER in a register of their own.
+  // The body keeps the record's layout, so its header bits are held at zero and not read
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [RECORD_W-1:0] record_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [  CNUM_W-1:0] crossing_reg;
+  reg                 link_err_reg;
+  reg                 strobe_err_reg;
   reg  [LENGTH_W-1:0] length_reg;
   reg  [ COUNT_W-1:0] cells_reg;
   wire [LENGTH_W-1:0] length_next;
@@ -313,11 +322,8 @@ module mt_threshold_sel (
 
   always @(posedge clk) begin
     if (tok_valid[POS_RECORD]) begin
-      record_reg[CNUM_W-1:0]         <= crossing_number;
+      record_reg[MAP_LSB-1:0]        <= {MAP_LSB{1'b0}};
       record_reg[TRUNC_BIT-1:CNUM_W] <= map_count;
-      record_reg[TRUNC_BIT]          <= 1'b0;
-      record_reg[LINK_BIT]           <= pack_link_err;
-      record_reg[STROBE_BIT]         <= pack_strobe_err;
       record_reg[EMPTY_W-1:MAP_LSB]  <= packed_map_reg;
       record_reg[RECORD_W-1:EMPTY_W] <= packed_code_reg;
       length_reg                     <= length_next;
@@ -325,8 +331,23 @@ module mt_threshold_sel (
     end
   end
 
-  assign record        = record_reg;
+  always @(posedge clk) begin
+    if (tok_valid[POS_HEADER]) begin
+      crossing_reg   <= crossing_number;
+      link_err_reg   <= pack_link_err;
+      strobe_err_reg <= pack_strobe_err;
+    end
+  end
+
+  assign record = {
+    record_reg[RECORD_W-1:MAP_LSB],
+    strobe_err_reg,
+    link_err_reg,
+    1'b0,
+    record_reg[TRUNC_BIT-1:CNUM_W],
+    crossing_reg
+  };
   assign record_length = length_reg;
-  assign record_cells  = cells_reg;
+  assign record_cells = cells_reg;
 
 endmodule

@@ -6,7 +6,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -I . mt_tmr_reg.v mt_ram_1r1w.v mt_record_bounds.v mt_record_cut.v mt_population_count.v mt_payload_buffer.v payload_buffer_order_harness.sv -G QUEUE_ONLY=1 --top payload_buffer_order_harness
+read_slang -I . mt_tmr_reg.v mt_ram_1r1w.v mt_record_bounds.v mt_record_cut.v mt_population_count.v mt_record_check.v mt_payload_buffer.v payload_buffer_order_harness.sv -G QUEUE_ONLY=1 --top payload_buffer_order_harness
 prep -top payload_buffer_order_harness
 
 [files]
@@ -16,5 +16,6 @@ mt_ram_1r1w.v rtl/mt_ram_1r1w.v
 mt_record_bounds.v rtl/mt_record_bounds.v
 mt_record_cut.v rtl/mt_record_cut.v
 mt_population_count.v rtl/mt_population_count.v
+mt_record_check.v rtl/mt_record_check.v
 mt_payload_buffer.v rtl/mt_payload_buffer.v
 payload_buffer_order_harness.sv dv/formal/payload_buffer_order_harness.sv

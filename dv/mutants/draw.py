@@ -32,7 +32,7 @@ UNITS = {
                                                        (r"", "top_stc_long")]),
     "payload_buffer": (
         ["rtl/mt_payload_buffer.v", "rtl/mt_record_bounds.v", "rtl/mt_record_cut.v",
-         "rtl/mt_population_count.v"], 2, 2, "tb_mt_payload_buffer"),
+         "rtl/mt_population_count.v", "rtl/mt_record_check.v"], 2, 2, "tb_mt_payload_buffer"),
     "packer": (
         ["rtl/mt_packer.v", "rtl/mt_field_place.v", "rtl/mt_field_cover.v", "rtl/mt_crc_tree.v"], 3, 1,
         "tb_mt_packer"),

@@ -99,7 +99,8 @@
 `define MT_TP_BC_SELECT 33
 `define MT_TP_STC_COMPRESS 30
 `define MT_TP_SEL_PAYLOAD 58
-`define MT_TP_RECORD 59
+`define MT_TP_RECORD 58
+`define MT_TP_RECORD_HEADER 59
 `define MT_TP_PAYLOAD 60
 `define MT_TP_FILL 62
 `define MT_TP_CRC 63
