@@ -18,10 +18,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # (TT, 0.7 V, 25 C), which serves at both corners.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-# With a 2 um halo the router left end-of-line and spacing faults at three
-# macro pins that sit 24 nm from the macro's own power straps, because cells
-# crowded their access. A 5 um halo routes them clean.
-export MACRO_PLACE_HALO = 5 5
+# The macro's pins sit on its M4 edge, a few of them 24 nm from its own power
+# straps. With 2 um and then 5 um of halo the router left end-of-line, spacing
+# and short faults on M4 and V5 along that edge (336 at 5 um), because the
+# cells placed up to the halo took the tracks that reach the pins. 8 um leaves
+# the router room to reach them, and the halo only acts on a unit with a macro.
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
