@@ -784,7 +784,7 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done
 # differs from the last run starts the unit's flow folder afresh; otherwise the
 # flow goes on from its last finished stage. The stamp keeps its date unless
 # the routed result changes, so the checks after it are not run again.
-PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl
+PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl syn/macro_place.tcl
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_INPUTS)
 	@used=$(@D)/inputs; \

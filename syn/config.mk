@@ -18,12 +18,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # (TT, 0.7 V, 25 C), which serves at both corners.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-# The macro's pins sit on its M4 edge, a few of them 24 nm from its own power
-# straps. With 2 um and then 5 um of halo the router left end-of-line, spacing
-# and short faults on M4 and V5 along that edge (336 at 5 um), because the
-# cells placed up to the halo took the tracks that reach the pins. 8 um leaves
-# the router room to reach them, and the halo only acts on a unit with a macro.
+# The macro's pins sit on one M4 edge, between the ends of its own power
+# straps. Left to the macro placer, that edge faced the die's edge, and every
+# pin net had to reach it through the 8 um channel beside the core boundary,
+# where the router left 336 (5 um halo) and 461 (8 um halo) spacing, end-of-line
+# and short faults on M4 and V5. The macro is therefore placed by our own
+# script at the core's right edge, pins facing the cells, with the halo as a
+# placement blockage on every side but the boundary. The halo only acts on a
+# unit with a macro.
 export MACRO_PLACE_HALO = 8 8
+export MACRO_PLACEMENT_TCL = $(settings_dir)macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
