@@ -16,11 +16,13 @@ foreach inst [$block getInsts] {
   set y [expr { ([ord::dbu_to_microns [$core yMin]] + [ord::dbu_to_microns [$core yMax]] - $height) / 2 }]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
 
-  # A fixed macro gets no halo from the macro placer, so we keep the cells off it here
+  # A fixed macro gets no halo from the macro placer, so we keep the cells off it here. The
+  # blockage is soft, because the row-end and tap cells placed before it must stay under it.
   set box [$inst getBBox]
-  odb::dbBlockage_create $block \
+  set halo [odb::dbBlockage_create $block \
     [expr { [$box xMin] - [ord::microns_to_dbu $halo_x] }] \
     [expr { [$box yMin] - [ord::microns_to_dbu $halo_y] }] \
     [$box xMax] \
-    [expr { [$box yMax] + [ord::microns_to_dbu $halo_y] }] $inst
+    [expr { [$box yMax] + [ord::microns_to_dbu $halo_y] }] $inst]
+  $halo setSoft
 }
