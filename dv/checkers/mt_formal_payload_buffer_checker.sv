@@ -60,11 +60,15 @@ module mt_formal_payload_buffer_checker #(
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", $sampled(occupancy));
 
-  // The record taken whole: the smaller of its count and the cells its length gives, at most 48
+  // The record taken whole: the smallest of its map count, its count and the cells its length
+  // gives, at most 48
   int whole;
 
   always_comb begin
     whole = int'(record[CNUM_W+:COUNT_W]);
+    if ($countones(record[MAP_LSB+:CELLS]) < whole) begin
+      whole = $countones(record[MAP_LSB+:CELLS]);
+    end
     if (int'(record_length) < EMPTY_W) begin
       whole = 0;
     end else if ((int'(record_length) - EMPTY_W) / ECODE_W < whole) begin
@@ -94,7 +98,7 @@ module mt_formal_payload_buffer_checker #(
   logic                 expect_flag;
   logic [PAYLOAD_W-1:0] expect_payload;
 
-  // A count that disagrees with the map or the length flags the record whatever the room
+  // A count that disagrees with the map count or the length flags the record whatever the room
   logic                 disagree;
 
   assign disagree = int'(record[CNUM_W+:COUNT_W]) != $countones(

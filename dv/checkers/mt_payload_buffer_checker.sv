@@ -143,12 +143,15 @@ module mt_payload_buffer_checker #(
       int'(occupancy) <= BUF_DEPTH * int'(cfg_buf_payload_cap))
   else $error("occupancy %0d above BUF_DEPTH x P", occupancy);
 
-  // The record taken whole: the smaller of its count and the cells its length gives, at most 48.
-  // Without an upset in the selector both agree and this is the count.
+  // The record taken whole: the smallest of its map count, its count and the cells its length
+  // gives, at most 48. Without an upset in the selector all three agree and this is the count.
   int whole;
 
   always_comb begin
     whole = int'(record[TRUNC_BIT-1:CNUM_W]);
+    if ($countones(record[MAP_LSB+:CELLS]) < whole) begin
+      whole = $countones(record[MAP_LSB+:CELLS]);
+    end
     if (int'(record_length) < EMPTY_W) begin
       whole = 0;
     end else if ((int'(record_length) - EMPTY_W) / ECODE_W < whole) begin
@@ -159,7 +162,7 @@ module mt_payload_buffer_checker #(
     end
   end
 
-  // A record is never appended longer than its count, its length or 48 cells allow
+  // A record is never appended longer than its map, its count, its length or 48 cells allow
   `MT_ANTECEDENT(mt_payload_buffer_checker, a_cut_within_record, clk, !rst_n || !reset_seen,
                  tok_valid[OUT_POS] && append)
   a_cut_within_record :
@@ -175,7 +178,8 @@ module mt_payload_buffer_checker #(
       tok_valid[OUT_POS] && append && int'(cut) != whole |-> cut_short && buf_trunc)
   else $error("record cut without the truncation flags");
 
-  // A record whose count disagrees with its map or its length is cut to the smaller and flagged
+  // A record whose count disagrees with its map count or its length is cut to the smallest and
+  // flagged
   logic disagree;
 
   assign disagree = int'(record[TRUNC_BIT-1:CNUM_W]) != $countones(

@@ -33,6 +33,7 @@ module tb_mt_payload_buffer;
       (P_AUTO_MAX - EMPTY_W) / ECODE_W : CELLS;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int RECORD_POS = `MT_TP_RECORD;
+  localparam int HEADER_POS = `MT_TP_RECORD_HEADER;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam logic [2:0] MODE_ENCODER = `MT_MODE_ENCODER;
   localparam logic [2:0] MODE_THRESHOLD = `MT_MODE_THRESHOLD;
@@ -238,6 +239,10 @@ module tb_mt_payload_buffer;
   int           seen_auto_choice_flip = 0;
   int           seen_auto_above_flip = 0;
   int           seen_auto_map_set = 0;
+  int           seen_queued_map_set = 0;
+  int           seen_queued_map_clear = 0;
+  int           seen_queued_map_full = 0;
+  int           seen_queued_map_cut = 0;
   int           seen_auto_map_clear = 0;
   int           seen_auto_b = 0;
 
@@ -505,13 +510,13 @@ module tb_mt_payload_buffer;
     return bits;
   endfunction
 
-  // Upsets in the selector's count or length register, as the buffer sees them at its port
+  // Upsets in the selector's count, length or map register, as the buffer sees them at its port
   //
-  // One of the two registers that must agree with the map is flipped in one bit. The specification
-  // cuts a record whose count and map disagree to the smaller of the two, keeps that many of its
-  // map bits from the lowest address up, and sets its own flag and the frame's. The length is the
-  // selector's second copy of the count, so a length that is not 69 + 7 x the map's cells is such
-  // a disagreement too. A flip that raises either one therefore leaves the cells as they were but
+  // One bit of the count field, the length or the map is flipped. The specification judges a
+  // queued record by its map count, its count field and the cells its length gives. When they do
+  // not all agree, the record is cut to the smallest of the three, keeps that many of its map bits
+  // from the lowest address up and the codes of its first that many slots, and sets its own flag
+  // and the frame's. A flip that raises one value therefore leaves the cells as they were but
   // flagged, and a flip that lowers one appends only the cells left, flagged.
   function automatic int flipped_count(input token_t token);
     int count;
@@ -567,8 +572,17 @@ module tb_mt_payload_buffer;
   endfunction
 
   function automatic bit count_disagrees(input token_t token);
-    return flipped_count(token) != map_cells(token) ||
-        flipped_length(token) != EMPTY_W + ECODE_W * map_cells(token);
+    return flipped_count(token) != $countones(flipped_map(token)) ||
+        flipped_length(token) != EMPTY_W + ECODE_W * flipped_count(token);
+  endfunction
+
+  // The record with its count field and map as the buffer receives them
+  function automatic record_t received_record(input token_t token);
+    record_t bits;
+    bits                     = token.record;
+    bits[TRUNC_BIT-1:CNUM_W] = COUNT_W'(flipped_count(token));
+    bits[MAP_LSB+:CELLS]     = flipped_map(token);
+    return bits;
   endfunction
 
   function automatic int cells_taken(input token_t token);
@@ -576,6 +590,9 @@ module tb_mt_payload_buffer;
     int length;
     cells  = flipped_count(token);
     length = flipped_length(token);
+    if ($countones(flipped_map(token)) < cells) begin
+      cells = $countones(flipped_map(token));
+    end
     if (length < EMPTY_W) begin
       cells = 0;
     end else if ((length - EMPTY_W) / ECODE_W < cells) begin
@@ -605,11 +622,31 @@ module tb_mt_payload_buffer;
     return bits;
   endfunction
 
-  // Flip one bit of the count or of the length, raising or lowering it as asked
-  task automatic draw_flip(inout token_t token, input bit raise, input int free);
+  // Flip one bit of the map, the count or the length, raising or lowering it as asked
+  task automatic draw_flip(inout token_t token, input bit raise, input bit map, input int room,
+                          input bit near_full);
     int value;
     int width;
     int candidates[$];
+    int set_cells;
+    if (map) begin
+      set_cells  = map_cells(token);
+      token.flip = raise ? FLIP_MAP_SET : FLIP_MAP_CLEAR;
+      if (raise && set_cells < CELLS) begin
+        token.flip_bit = $urandom_range(0, CELLS - set_cells - 1);
+        seen_queued_map_set++;
+      end else if (!raise && set_cells > 0) begin
+        token.flip_bit = $urandom_range(0, set_cells - 1);
+        seen_queued_map_clear++;
+      end else begin
+        token.flip = FLIP_NONE;
+        return;
+      end
+      if (near_full) begin
+        seen_queued_map_full++;
+      end
+      return;
+    end
     token.flip = $urandom_range(FLIP_COUNT, FLIP_LENGTH);
     width      = token.flip == FLIP_COUNT ? COUNT_W : LENGTH_W;
     value      = token.flip == FLIP_COUNT ? int'(token.record[TRUNC_BIT-1:CNUM_W]) : token.length;
@@ -628,11 +665,11 @@ module tb_mt_payload_buffer;
       if (flipped_count(token) > CELLS || flipped_length(token) > RECORD_W) begin
         seen_flip_over++;
       end
-      if (token.length <= free && EMPTY_W + ECODE_W * flipped_count(
+      if (token.length <= room && EMPTY_W + ECODE_W * flipped_count(
               token
-          ) > free || token.length <= free && flipped_length(
+          ) > room || token.length <= room && flipped_length(
               token
-          ) > free) begin
+          ) > room) begin
         seen_flip_room++;
       end
     end else begin
@@ -829,15 +866,21 @@ module tb_mt_payload_buffer;
             seen_exact_fit++;
           end
         end
-        // Now and then an upset in the selector's count or length register
-        if (!measuring && !token.directed && $urandom_range(0, 19) == 0) begin
-          draw_flip(token, $urandom_range(0, 3) != 0, free);
+        // Now and then an upset in the selector's map, count or length register, more often
+        // with the queue nearly full, where the cut to the room and the map check meet
+        if (!measuring && !token.directed &&
+            $urandom_range(0, near_full ? 7 : 19) == 0) begin
+          draw_flip(token, $urandom_range(0, 3) != 0, $urandom_range(0, 2) == 0, free, near_full);
           tokens[id] = token;
         end
-        bits = cut_record(first_cells(token.record, cells_taken(token)), free, length, cut);
+        bits = cut_record(first_cells(received_record(token), cells_taken(token)), free, length,
+                          cut);
         if (cut) begin
           frame.trunc = 1'b1;
           seen_cut++;
+        end
+        if (cut && (token.flip == FLIP_MAP_SET || token.flip == FLIP_MAP_CLEAR)) begin
+          seen_queued_map_cut++;
         end
         if (count_disagrees(token)) begin
           bits[TRUNC_BIT] = 1'b1;
@@ -870,13 +913,20 @@ module tb_mt_payload_buffer;
   endtask
 
   // The model may choose the record's length from the room it finds, so the record is presented
-  // from here, after the model has run
+  // from here, after the model has run. The selector hands over the record's body a cycle ahead of
+  // its header, so the header bits follow one edge later.
   always @(posedge clk) begin
-    if (rst_n && tok_valid[DECIDE_POS]) begin
-      model_token(tok_id[DECIDE_POS]);
+    if (rst_n && tok_valid[RECORD_POS-1]) begin
+      model_token(tok_id[RECORD_POS-1]);
+    end
+    if (tok_valid[HEADER_POS-1]) begin
+      record[CNUM_W-1:0] <= tokens[tok_id[HEADER_POS-1]].record[CNUM_W-1:0];
+      record[LINK_BIT]   <= tokens[tok_id[HEADER_POS-1]].record[LINK_BIT];
+      record[STROBE_BIT] <= tokens[tok_id[HEADER_POS-1]].record[STROBE_BIT];
     end
     if (tok_valid[RECORD_POS-1]) begin
-      record <= tokens[tok_id[RECORD_POS-1]].record;
+      record[RECORD_W-1:MAP_LSB] <= tokens[tok_id[RECORD_POS-1]].record[RECORD_W-1:MAP_LSB];
+      record[TRUNC_BIT] <= tokens[tok_id[RECORD_POS-1]].record[TRUNC_BIT];
       record[TRUNC_BIT-1:CNUM_W] <= COUNT_W'(flipped_count(tokens[tok_id[RECORD_POS-1]]));
       record[MAP_LSB+:CELLS] <= flipped_map(tokens[tok_id[RECORD_POS-1]]);
       record_length <= LENGTH_W'(flipped_length(tokens[tok_id[RECORD_POS-1]]));
@@ -1479,6 +1529,9 @@ module tb_mt_payload_buffer;
              seen_flip_raise[FLIP_LENGTH]);
     $display("    lowered %0d, past 48 cells %0d, past the room %0d, flagged %0d",
              seen_flip_lower[FLIP_LENGTH], seen_flip_over, seen_flip_room, seen_flip_flagged);
+    $display("    map bits set %0d, cleared %0d, near full %0d, also cut to the room %0d",
+             seen_queued_map_set, seen_queued_map_clear, seen_queued_map_full,
+             seen_queued_map_cut);
     $display("  directed cases: %0d frames checked against hand values", hand_checked);
     $display("  automatic modes: %0d record frames, %0d latents frames, %0d at AUTO_MAX_CELLS,",
              seen_auto_record, seen_auto_latents, seen_auto_limit);
@@ -1515,8 +1568,12 @@ module tb_mt_payload_buffer;
         seen_flip_lower[FLIP_COUNT] == 0 || seen_flip_lower[FLIP_LENGTH] == 0 ||
         seen_flip_over == 0 || seen_flip_room == 0 ||
         seen_flip_flagged != seen_flip_raise[FLIP_COUNT] + seen_flip_raise[FLIP_LENGTH] +
-        seen_flip_lower[FLIP_COUNT] + seen_flip_lower[FLIP_LENGTH])
+        seen_flip_lower[FLIP_COUNT] + seen_flip_lower[FLIP_LENGTH] + seen_queued_map_set +
+        seen_queued_map_clear)
       fail("a case of the selector upsets was not met");
+    if (seen_queued_map_set < 10 || seen_queued_map_clear < 10 || seen_queued_map_full < 4 ||
+        seen_queued_map_cut == 0)
+      fail("a case of the map upsets of queued records was not met");
     if (seen_auto_record < 100 || seen_auto_latents < 100 || seen_auto_limit == 0 ||
         seen_auto_above == 0 || seen_auto_disagree == 0 || seen_auto_long == 0 ||
         seen_auto_choice_flip == 0 || seen_auto_above_flip == 0 || seen_auto_map_set < 4 ||
