@@ -36,7 +36,8 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
-	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training
+	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training \
+	queued_map_unchecked
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as

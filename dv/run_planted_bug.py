@@ -46,6 +46,56 @@ def plant(bug, root):
     return None
 
 
+def run_unit(options, bug, folder):
+    """Run a unit testbench (a test named tb_*) on the copy. Its file list is read with rtl/ taken
+    from the copy and everything else from the repository."""
+    if not options.sim_cmd:
+        print(f"FAIL planted bug {options.bug}: a unit testbench needs --sim-cmd")
+        return 1
+    listing = REPO / "dv" / "tb" / "units" / f"{bug['test']}.f"
+    if not listing.exists():
+        print(f"FAIL planted bug {options.bug}: no file list {listing.relative_to(REPO)}")
+        return 1
+    run = folder / "run"
+    run.mkdir(parents=True, exist_ok=True)
+    lines = [f"+incdir+{folder / 'copy' / 'rtl' / 'include'}"]
+    for line in listing.read_text().splitlines():
+        word = line.strip()
+        if not word:
+            continue
+        prefix = "+incdir+" if word.startswith("+incdir+") else ""
+        path = word[len(prefix):]
+        root = folder / "copy" if path.startswith("rtl/") else REPO
+        lines.append(prefix + str(root / path))
+    args = run / f"{bug['test']}.f"
+    args.write_text("\n".join(lines) + "\n")
+    command = options.sim_cmd.format(args=args, top=bug["test"], seed=bug["seed"], plusargs="",
+                                     dut_opts="")
+    log = run / f"{bug['test']}_{bug['seed']}.log"
+    try:
+        done = subprocess.run(command, shell=True, cwd=run, capture_output=True, text=True,
+                              timeout=options.timeout)
+        text = done.stdout + done.stderr
+        code = done.returncode
+    except subprocess.TimeoutExpired:
+        text, code = "time-out\n", 1
+    log.write_text(text)
+    passed = code == 0 and any(line.startswith(f"PASS {bug['test']}") for line in text.splitlines())
+    if bug["assertion"].startswith("check "):
+        wanted = bug["assertion"][len("check "):]
+        fired = any(f"{bug['test']}: " in line and wanted in line for line in text.splitlines())
+    else:
+        fired = re.search(r"\b" + re.escape(bug["assertion"]) + r"\b", text)
+    if passed:
+        print(f"FAIL planted bug {options.bug}: {bug['test']} passed with the bug in place")
+        return 1
+    if not fired:
+        print(f"FAIL planted bug {options.bug}: {bug['test']} failed, but {bug['assertion']} is not in {log}")
+        return 1
+    print(f"PASS planted bug {options.bug}: {bug['test']} failed and {bug['assertion']} fired")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--bug", required=True, help=f"name of a row of {TABLE.relative_to(REPO)}")
@@ -68,6 +118,9 @@ def main():
     if problem:
         print(f"FAIL planted bug {options.bug}: {problem}")
         return 1
+
+    if bug["test"].startswith("tb_"):
+        return run_unit(options, bug, folder)
 
     command = [sys.executable, RUNNER, "--test", bug["test"], "--seed", str(bug["seed"]),
                "--build", folder / "run", "--rtl-root", folder / "copy", "--timeout", str(options.timeout)]
