@@ -20,7 +20,8 @@ module tb_mt_threshold_sel;
   localparam int ENERGY_MAX = 491_280;
   localparam int ENERGY_POS = `MT_TP_ENERGY;
   localparam int CNUM_POS = `MT_TP_BUFFER;
-  localparam int RECORD_POS = `MT_TP_RECORD;
+  // The whole record, header included, from this position on
+  localparam int RECORD_POS = `MT_TP_RECORD_HEADER;
 
   typedef logic [RECORD_W-1:0] record_t;
 
