@@ -38,8 +38,10 @@ threshold compare and energy codes   select             19        20
 prefix count of unselected cells     select             32, 45    46
 slide network                        select             46, 47    48
 population count of the map          select             48        49
-record header and length             select             58        59 (MT_TP_RECORD)
+record body, count and length        select             57        58 (MT_TP_RECORD)
+record header                        select             58        59
 frame fetch, record n-1 shifted in   buffer             47 to 57  58
+map count of record n                buffer             58        59
 rows of record n-1 written           buffer             49 to 58
 frame share, room, frame outputs     buffer             58, 59    60 (MT_TP_PAYLOAD)
 record choice, checks and mask       buffer             59        60
@@ -721,13 +723,19 @@ check each other. The compare result is registered twice, in map_reg and
 count_map_reg, which carry keep attributes so that synthesis does not merge
 them. The prefix count, and with it the slide distances and the count, comes
 from count_map_reg. The map, and the slide's valid bits, come from map_reg.
-At 58 the record's count is the population count of packed_map_reg, taken
+At 57 the record's count is the population count of packed_map_reg, taken
 on the same edge that writes the map into the record, and length_reg takes
 69 + 7 x packed_count_reg, the count chain's own count. cells_reg takes
 packed_count_reg itself, the occupancy on which the automatic modes choose
 between the record and the latents, so the choice needs no population count
 of its own. The population count has the cycle to itself, since nothing else
-follows it in that stage.
+follows it in that stage. The body of the record (count, map and codes),
+length_reg and cells_reg are loaded at 57, a cycle ahead of the header, so that
+the buffer can count the map in a cycle of its own. The crossing number and
+the two error bits are only valid with the token at 58, so they follow in
+crossing_reg, link_err_reg and strobe_err_reg, and the record port joins them
+with the body. The header bits of record_reg itself are held at zero, which
+keeps the record's layout in that register.
 
 Without an upset the two chains agree and the length is 69 + 7 x count. A
 flip in either chain, in the record's count or in length_reg leaves the count
@@ -756,10 +764,13 @@ half_count_reg   46        count
 half_map_reg     46        map
 packed_count_reg 47        count
 packed_map_reg   47        map
-record_reg       58        map   record, count the population count of
+record_reg       57        map   record body, count the population count of
                                  packed_map_reg
-length_reg       58        count 69 + 7 x packed_count_reg
-cells_reg        58        count packed_count_reg
+length_reg       57        count 69 + 7 x packed_count_reg
+cells_reg        57        count packed_count_reg
+crossing_reg     58              crossing number
+link_err_reg     58              link error bit
+strobe_err_reg   58              strobe error bit
 ================ ========= ===== ==============================================
 
 ======================= === ======== ===========================================
@@ -772,12 +783,13 @@ crossing_number         in  12       valid from position 58
 pack_link_err           in  1        seen with tok_valid[58]
 pack_strobe_err         in  1
 record                  out 405      the specification's record, bits above
-                                     its length zero, valid from position 59
+                                     its length zero, valid from position 58
+                                     but for bits 0 to 11, 19 and 20 (from 59)
 record_length           out 9        69 + 7 x the count chain's count, equal
                                      to 69 + 7 x count without an upset,
-                                     valid from position 59
+                                     valid from position 58
 record_cells            out 6        the count chain's count, valid from
-                                     position 59
+                                     position 58
 ======================= === ======== ===========================================
 
 Payload buffer (mt_payload_buffer)
@@ -827,37 +839,45 @@ the boundary list drops the record starts that the frame took. At 60 the
 occupancy and the write pointer move by the length of record n after the cut,
 and at 61 the record itself is cut to the cells that fit.
 
-The cells kept of record n (u_cut) are the smallest of four bounds: the
-record's count, the cells that record_length gives, 48, and the cells that fit
-the free space. The record's count is its map's population count and the
-length comes from the selector's count chain, so an upset in either chain, or
-in either register, raises or lowers only one of them, and taking the smallest
-never appends more than the crossing's record. The bound of 48 keeps the tail
-sum and the row count within the 405 bits they are sized for, whatever the
-selector hands over. Each bound is a thermometer of 48 bits, bit k - 1 set
-when k cells pass (count >= k, record_length >= 69 + 7k, free >= 69 + 7k), and
-the width of 48 is itself the fourth bound. The smallest bound is then the AND
-of the three thermometers and the cut is its top edge, with no adder in the
-way.
+The cells kept of record n (u_cut) are the smallest of five bounds: the
+population count of the record's map as the buffer receives it, the record's
+count field, the cells that record_length gives, 48, and the cells that fit
+the free space. The selector writes its own count of the map into the count
+field and takes the length from its separate count chain, and we count the
+map once more, so an upset in either chain, in the record register's count
+or in its map raises or lowers only one of the first three, and taking the
+smallest never appends more than the crossing's record. The bound of 48 keeps
+the tail sum and the row count within the 405 bits they are sized for,
+whatever the selector hands over. Each bound is a thermometer of 48 bits, bit
+k - 1 set when k cells pass (map count >= k, count >= k, record_length >=
+69 + 7k, free >= 69 + 7k), and the width of 48 is itself the fifth bound. The
+smallest bound is then the AND of the four thermometers and the cut is its
+top edge, with no adder in the way.
 
-The record's own flag (cut_short in u_cut) is set when the free space cut the
-record, and also when record_length differs from 69 + 7 x count, because
-then the count and the map disagree and the map and codes may no longer pair
-up. That compare is a 9-bit add and an equality beside the thermometers at 59,
-so it adds no cycle. The frame's flag takes the same bit, and the cut of
-mt_record_cut then keeps the map's lowest set bits up to the cut, as for a
-record cut to its room. For example, with 300 bits free, a record of 23 cells
-(230 bits) whose count an upset has raised to 55 gives thermometers of 48, 23,
-48 and 33 cells, so 23 cells are kept, and the record and its frame are
-flagged because 69 + 7 x 55 is not 230. With 200 bits free and no upset the
+The map is counted at 58 in mt_record_check, from the record that the
+selector now presents a cycle ahead of its header, and the count is
+registered (map_count_reg). At 59 only its thermometer and a 6-bit equality
+with the count field remain, beside the other thermometers. The record's own
+flag (cut_short in u_cut) is set when the free space cut the record, when
+record_length differs from 69 + 7 x count, or when the map count differs
+from the count, because then the map and codes may no longer pair up. The
+length compare is a 9-bit add and an equality, so neither compare adds a
+cycle. The frame's flag takes the same bit, and the cut of mt_record_cut then
+keeps the map's lowest set bits up to the cut, as for a record cut to its
+room. For example, with 300 bits free, a record of 23 cells (230 bits) whose
+count an upset has raised to 55 gives thermometers of 23, 48, 23, 48 and 33
+cells, so 23 cells are kept, and the record and its frame are flagged
+because 69 + 7 x 55 is not 230. If instead a map bit of the selector's record
+register is cleared after the selector counted it, the map count is 22, the
+record is cut to 22 cells and flagged. With 200 bits free and no upset the
 free space allows 18 cells, so the record is cut to 18 and flagged.
 
-In threshold-sum mode the check sees the map only through the count that the
-selector took from it at 58. A flip in the map bits of the selector's record
-register after that edge, while the buffer reads it at 59 to 61, is not seen:
-the record keeps its count, and it leaves unflagged with a map one cell off or
-with the map and the codes out of pair. Modes 6 and 7 count the map again
-(below).
+map_count_reg is a datapath register like the record. A flip in it only
+lowers a bound or flags a record whose three values agree, in its own
+crossing. The map is counted as it stands at 58. A flip of the selector's
+record register from 59 on is not seen by the count, and the record then
+leaves as that register holds it, unflagged if its count and length still
+agree (Mountaintop-CONC, "Known issues").
 
 The count that mt_record_cut writes into the record is the cut itself, and it
 clears the map past that many cells and the codes from that slot up, so the
@@ -883,14 +903,13 @@ record n-1, and its pointer is 30.
 In modes 6 and 7 the buffer queues nothing. The decision at 58 treats them
 like any mode other than threshold-sum, so a commit into them discards the
 queue and their frames take no stream bits. Instead, record n goes whole into
-the payload of frame n at 59, the cycle in which the selector presents it.
-Four things are formed at 59, all from the record's registers and the buffer
-group:
+the payload of frame n at 59, the cycle in which the selector's header joins
+the record. Four things are formed at 59, all from the record's registers,
+map_count_reg and the buffer group:
 
 * the choice, record_cells <= cfg_buf_auto_max_cells, a 6-bit compare;
-* the checks, the count and length compare of threshold-sum mode, a compare
-  of the count field with the map's own population count, and
-  record_length > cfg_buf_payload_cap;
+* the checks, the two compares of threshold-sum mode (count and length, count
+  and map count) and record_length > cfg_buf_payload_cap;
 * a mask of the bits below record_length, from the same kind of thermometer
   as the take mask;
 * the payload select between the masked record and its header alone (crossing
@@ -916,24 +935,22 @@ writes the population count of its map into the record on the same edge as
 the map, so a map bit flipped in its record register after that edge leaves
 the count field and the length in agreement. In the example above, a flip
 that sets a third map bit keeps count 2 and length 83, while the map now holds
-three cells. We therefore count the record's 48 map bits again at 59, in
-mt_population_count, and the frame again carries the header alone with
-buf_record_cut high.
+three cells. The map count of 3 then disagrees with the count field, and the
+frame again carries the header alone with buf_record_cut high.
 
-The count has to fit into the cycle beside the mask and the 407-bit select, so
-it is never resolved into a binary number. mt_population_count reduces the map
-by columns, each level of full adders turning three bits of a column into one
-there and one in the next column up, and delivers a save and a carry row after
-seven levels (a tree of whole rows would take nine). The count field c equals
-save + carry exactly when, for every bit i, c ^ save ^ carry has bit i equal to
-bit i - 1 of (save & carry) | ((save | carry) & ~c), with bit 0 compared
-against 0. That takes a few gate levels and a 6-bit OR, with no carry chain.
-Both rows wrap at 64, which is harmless because the map holds at most 48
-cells.
+mt_population_count reduces the map by columns, each level of full adders
+turning three bits of a column into one there and one in the next column up,
+and delivers a save and a carry row after seven levels (a tree of whole rows
+would take nine). Their 6-bit sum is map_count_reg. Both rows wrap at 64,
+which is harmless because the map holds at most 48 cells. In version 1.4 the
+count and its compare sat at 59 in front of the 407-bit select, and that path
+missed setup at WC in the layout by 20.5 ps, which is why the count now has
+its own cycle.
 
 The list of record starts lives in mt_record_bounds, the cut of a record in
-mt_record_cut and the map count of modes 6 and 7 in mt_population_count, all
-below the buffer. Control state is triplicated, each register an mt_tmr_reg.
+mt_record_cut, and the map count, the bounds of the cut and the whole record
+of modes 6 and 7 in mt_record_check (with mt_population_count), all below the
+buffer. Control state is triplicated, each register an mt_tmr_reg.
 Widths are at the defaults.
 
 =================== ===== =====================================================
@@ -981,7 +998,8 @@ buf_discard             in  1         from the radiation unit, with
                                       tok_commit[57]
 pack_train              in  1         token at 58 carries an output link reset
 frame_training          in  1         from the packer, with tok_valid[58]
-record                  in  405       from the selector, valid from position 59
+record                  in  405       from the selector, body from position
+                                      58, header from 59
 record_length           in  9         the length that the record's count must
                                       agree with
 record_cells            in  6         the count chain's count, read in modes
