@@ -355,12 +355,14 @@ class Control:
     # Upsets
 
     def _upsets(self, cycle, records):
+        # A synchronizer chain's mismatch in the first cycles after reset is ignored
         if cycle - self.segment.start < k.RESET_SETTLE:
-            raise ModelError(
-                records[0],
-                f"upset in the first {k.RESET_SETTLE} cycles after reset, where the specification "
-                "ignores the reset synchronizer's mismatch; keep upsets out of them",
-            )
+            ignored = [record for record in records if record.values[1]]
+            if ignored:
+                self.notes.append(f"synchronizer chain mismatch at cycle {cycle}, in the settle window, ignored")
+            records = [record for record in records if not record.values[1]]
+            if not records:
+                return
         regions = 0
         for record in records:
             regions |= 1 << record.values[0]
@@ -382,8 +384,11 @@ class Control:
         for cycle in range(self.end + 1):
             state = active[cycle]
             if not state and cycle in upsets:
-                where = "before the first reset" if state is None else "while the core is in reset"
-                raise ModelError(upsets[cycle][0], f"upset {where}; keep upsets out of reset")
+                kept = [record for record in upsets[cycle] if state is None or not record.values[1]]
+                if kept:
+                    where = "before the first reset" if state is None else "while the core is in reset"
+                    raise ModelError(kept[0], f"upset {where}; keep upsets out of reset")
+                self.notes.append(f"synchronizer chain mismatch at cycle {cycle}, in reset, ignored")
             if state is None:
                 if cycle in strobes:
                     self.notes.append(f"strobe at cycle {cycle} before the first reset ignored")

@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS
+from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS, REPORT_TIME
 
 
 class ModelError(Exception):
@@ -133,12 +133,16 @@ def parse(lines):
             record.values = (address, words[2])
             stimulus.reads.append(record)
         elif record.kind == "upset":
-            _arity(record, words, 3)
+            if len(words) != 4:
+                _arity(record, words, 3)
             record.cycle = _decimal(record, words[1], "cycle")
             region = _decimal(record, words[2], "R")
             if region >= REPORT_REGIONS:
                 raise ModelError(record, f"region {region} is outside 0 to {REPORT_REGIONS - 1}")
-            record.values = (region,)
+            chain = len(words) == 4
+            if chain and (words[3] != "chain" or region != REPORT_TIME):
+                raise ModelError(record, "only 'upset C 1 chain' takes a fourth word")
+            record.values = (region, chain)
             stimulus.upsets.setdefault(record.cycle, []).append(record)
         elif record.kind == "end":
             _arity(record, words, 2)

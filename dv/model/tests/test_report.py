@@ -200,7 +200,7 @@ def training_bring_up(bench, origin, last, upsets=()):
 
 def test_first_data_frame_after_reset():
     # Frame 10 leaves in 213 and takes every mismatch from 6, the first cycle after reset,
-    # to 206. 6 and 7 cannot hold an upset record, so 8 is the first.
+    # to 206.
     assert frame_cycle(10) == 213
     bench = Bench()
     training_bring_up(bench, 0, 13, [(8, 3), (100, 3), (206, 0), (207, 2)])
@@ -304,13 +304,13 @@ def test_counter_read_after_the_upset():
 @pytest.mark.parametrize("line, reason", [
     ("upset 3 1", "in reset"),
     ("upset 5 0", "in reset"),
-    ("upset 6 1", "first 2 cycles after reset"),
-    ("upset 7 3", "first 2 cycles after reset"),
     ("upset 1005 1", "in reset"),
-    ("upset 1006 1", "first 2 cycles after reset"),
-    ("upset 1007 2", "first 2 cycles after reset"),
+    ("upset 1005 3", "in reset"),
     ("upset 100 4", "outside 0 to 3"),
     ("upset 100", "takes 2 values"),
+    ("upset 100 1 chain 2", "takes 2 values"),
+    ("upset 100 3 chain", "only 'upset C 1 chain'"),
+    ("upset 100 1 flop", "only 'upset C 1 chain'"),
 ])
 def test_refused_upsets(line, reason):
     bench = Bench()
@@ -327,16 +327,65 @@ def test_upset_before_the_first_reset_is_refused():
         bench.run(100)
 
 
-def test_first_allowed_cycles():
+def test_chain_before_the_first_reset_is_refused():
+    bench = Bench(reset="reset 10 14")
+    bench.line("upset 5 1 chain")
+    with pytest.raises(ModelError, match="before the first reset"):
+        bench.run(100)
+
+
+def test_first_cycles_after_reset():
+    # Every region counts and reports from 6, the first cycle after reset, on
     bench = Bench()
-    bench.line("upset 8 1")
+    training_bring_up(bench, 0, 11, [(6, 1), (7, 0), (7, 3)])
     bench.line("reset 1000 1004")
-    bench.line("upset 1008 0")
+    bench.line("upset 1006 0")
+    bench.line("upset 1007 2")
+    bench.read(300, CONFIG_COUNT)
+    bench.read(320, CONTROL_COUNT)
     bench.read(1100, CONFIG_COUNT)
     bench.read(1120, CONTROL_COUNT)
     result = bench.run(1200)
-    assert result.reads[1100] == 1
-    assert result.reads[1120] == 0
+    assert report(result.frames[frame_cycle(10)]) == 0b1011
+    assert report(result.frames[frame_cycle(11)]) == 0
+    assert (result.reads[300], result.reads[320]) == (1, 2)
+    assert (result.reads[1100], result.reads[1120]) == (1, 1)
+
+
+def test_chain_in_the_settle_window():
+    # A chain mismatch in reset (4 and 5) or in 6 and 7 is neither reported nor counted,
+    # and one in 8 is both, as are the other regions' mismatches in 6 and 7.
+    bench = Bench()
+    training_bring_up(bench, 0, 11)
+    for line in ("upset 4 1 chain", "upset 5 1 chain", "upset 6 1 chain", "upset 7 1 chain"):
+        bench.line(line)
+    bench.read(300, CONTROL_COUNT)
+    bench.line("reset 1000 1004")
+    training_bring_up(bench, 1000, 11, [(7, 2)])
+    bench.line("upset 1006 1 chain")
+    bench.line("upset 1007 1 chain")
+    bench.line("upset 1008 1 chain")
+    bench.read(1200, CONTROL_COUNT)
+    result = bench.run(1000 + frame_cycle(11))
+    assert report(result.frames[frame_cycle(10)]) == 0
+    assert result.reads[300] == 0
+    assert report(result.frames[1000 + frame_cycle(10)]) == 0b0110
+    assert result.reads[1200] == 2
+    assert sum("settle window, ignored" in line for line in result.lines) == 4
+    assert sum("in reset, ignored" in line for line in result.lines) == 2
+
+
+def test_chain_after_the_window_is_a_time_base_upset():
+    runs = []
+    for kind in ("", " chain"):
+        bench = Bench()
+        training_bring_up(bench, 0, 11)
+        bench.line("upset 8 1" + kind)
+        bench.read(200, CONTROL_COUNT)
+        runs.append(bench.run(frame_cycle(11)))
+    assert runs[0].frames == runs[1].frames
+    assert runs[0].reads[200] == runs[1].reads[200] == 1
+    assert report(runs[1].frames[frame_cycle(10)]) == 0b0010
 
 
 # Table check and registers
