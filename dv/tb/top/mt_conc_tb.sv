@@ -109,17 +109,39 @@ module mt_conc_tb #(
   // REPORT_CELL_REGION. The plan keeps the regions by mismatch cycle, which
   // are the stimulus records, and the cells by the cycle whose closing edge
   // sees the flip. The first flop of a synchronizer chain is flipped a cycle
-  // before its mismatch, since the chain only shows it one edge later.
-  localparam int REPORT_CELLS = 21;
+  // before its mismatch, since the chain only shows it one edge later. The
+  // last two cells are taken only by name: a first chain flop and a first
+  // settle flop, whose flip is a mismatch in two cycles.
+  localparam int REPORT_CELLS = 23;
+  localparam int REPORT_DRAWN_CELLS = 21;
+  localparam int REPORT_CHAIN_SYNC = 7;
   localparam int REPORT_FIRST_FLOP = 8;
+  localparam int REPORT_OTHER_FIRST_FLOP = 21;
+  localparam int REPORT_SETTLE_FIRST = 22;
   localparam int REPORT_CELL_REGION[REPORT_CELLS] = '{
       0, 0, 0, 0,
       1, 1, 1, 1, 1, 1,
       2, 2, 2, 2,
-      3, 3, 3, 3, 3, 3, 3
+      3, 3, 3, 3, 3, 3, 3,
+      1, 1
   };
 
+  function automatic bit report_first_flop(int index);
+    return index == REPORT_FIRST_FLOP || index == REPORT_OTHER_FIRST_FLOP;
+  endfunction
+
+  function automatic bit report_chain_flop(int index);
+    return index == REPORT_CHAIN_SYNC || report_first_flop(index);
+  endfunction
+
+  // Regions that each data frame must report, by mismatch cycle, and the
+  // stimulus records: regions of other cells, and the chain mismatches,
+  // which the stimulus marks because the settle window drops them
   bit [`MT_REPORT_W-1:0] report_upset_plan[longint];
+  bit [`MT_REPORT_W-1:0] report_record_plan[longint];
+  bit                    report_chain_plan[longint];
+  // Cycle in which rst_n rises for the reset that the flips are planned around
+  longint                report_release_at = 0;
   int                    report_flip_plan[longint][$];
   int                    report_flips_done = 0;
 
@@ -301,9 +323,17 @@ module mt_conc_tb #(
               report_value[19] = u_dut.u_cfg_rad.u_report_upset.copy_c_reg ^ 1'b1;
               force u_dut.u_cfg_rad.u_report_upset.copy_c_reg = report_value[19];
             end
-            default: begin
+            20: begin
               report_value[20] = u_dut.u_cfg_rad.u_region_upset.copy_a_reg ^ 1'b1;
               force u_dut.u_cfg_rad.u_region_upset.copy_a_reg = report_value[20];
+            end
+            21: begin
+              report_value[21] = !u_dut.u_reset_sync.chain_a_meta_reg;
+              force u_dut.u_reset_sync.chain_a_meta_reg = report_value[21][0];
+            end
+            default: begin
+              report_value[22] = !u_dut.u_reset_sync.settle_b_first_reg;
+              force u_dut.u_reset_sync.settle_b_first_reg = report_value[22][0];
             end
           endcase
         end
@@ -330,7 +360,9 @@ module mt_conc_tb #(
             17: release u_dut.u_cfg_rad.u_commit.u_armed.copy_a_reg;
             18: release u_dut.u_cfg_rad.u_counters.g_counter[2].u_count.copy_b_reg;
             19: release u_dut.u_cfg_rad.u_report_upset.copy_c_reg;
-            default: release u_dut.u_cfg_rad.u_region_upset.copy_a_reg;
+            20: release u_dut.u_cfg_rad.u_region_upset.copy_a_reg;
+            21: release u_dut.u_reset_sync.chain_a_meta_reg;
+            default: release u_dut.u_reset_sync.settle_b_first_reg;
           endcase
         end
         report_flips_done += cells.size();
@@ -607,11 +639,12 @@ module mt_conc_tb #(
   always @(negedge clk) begin
     bit [`MT_REPORT_W-1:0] regions;
     if (tb_log != null) begin
-      regions = report_upset_plan.exists(cycle) ? report_upset_plan[cycle] : '0;
+      regions = report_record_plan.exists(cycle) ? report_record_plan[cycle] : '0;
       if (upset_plan.exists(cycle))
         regions[(upset_plan[cycle] == UPSET_CONTROL) ? `MT_REPORT_TIME : `MT_REPORT_CONFIG] = 1'b1;
       for (int region = 0; region < `MT_REPORT_W; region++)
         if (regions[region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
+      if (report_chain_plan.exists(cycle)) tb_log.stim($sformatf("upset %0d %0d chain", cycle, `MT_REPORT_TIME));
     end
   end
 

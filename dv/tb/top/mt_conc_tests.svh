@@ -93,7 +93,7 @@
     task read_back(int count);
       int first [5] = '{`MT_REG_MODE, `MT_REG_FIELD_BASE, `MT_REG_GAIN_BASE, `MT_REG_CONV_WEIGHT_BASE,
                         `MT_REG_DENSE_WEIGHT_BASE};
-      int size  [5] = '{20, 20, 96, 72, 160};
+      int size  [5] = '{20, 22, 96, 72, 160};
       int pick;
       repeat (count) begin
         pick = rng.range(0, 4);
@@ -1736,6 +1736,7 @@
       for (int k = 0; k < `MT_FIELD_PAYLOAD; k++) next.field_enable[k] = keep[k] || rng.chance(80);
       next.field_enable[`MT_FIELD_PAYLOAD] = 1'b1;
       next.field_enable[`MT_FIELD_CRC] = keep[`MT_FIELD_CRC] || rng.chance(50);
+      next.field_enable[`MT_FIELD_REPORT] = keep[`MT_FIELD_REPORT] || rng.chance(50);
       next.payload_cap = `MT_LATENTS * width + (rng.chance(50) ? 0 : rng.range(1, 24));
       if (links_for(next) > MAX_LINKS) next.payload_cap = `MT_LATENTS * width;
       for (int k = 0; k < `MT_FIELDS && links_for(next) > MAX_LINKS; k++)

@@ -5,7 +5,7 @@
     // A cell of the region, drawn
     function int report_cell(int region);
       int cells[$];
-      for (int index = 0; index < REPORT_CELLS; index++)
+      for (int index = 0; index < REPORT_DRAWN_CELLS; index++)
         if (REPORT_CELL_REGION[index] == region) cells.push_back(index);
       return cells[rng.range(0, cells.size() - 1)];
     endfunction
@@ -14,25 +14,42 @@
     // flip for a mismatch in cycle `at`
     function bit report_cell_near(int flipped, longint at);
       longint flip_at;
-      flip_at = (flipped == REPORT_FIRST_FLOP) ? at - 1 : at;
+      flip_at = report_first_flop(flipped) ? at - 1 : at;
       for (longint near = flip_at - 1; near <= flip_at + 1; near++)
         if (report_flip_plan.exists(near))
           foreach (report_flip_plan[near][i]) if (report_flip_plan[near][i] == flipped) return 1'b1;
       return 1'b0;
     endfunction
 
-    // A mismatch of the region in cycle `at`. A drawn cell is drawn again
-    // when it is already flipped in the cycle before or after, since the cell
-    // checkers expect every mismatch to be gone after the next edge.
-    function void plan_report_upset(longint at, int region, int flipped = -1);
+    // One mismatch cycle of the region, reported unless it is a chain's in
+    // the settle window, the first two cycles after reset
+    function void plan_report_cycle(longint at, int region, bit chain);
       bit [`MT_REPORT_W-1:0] regions;
-      if (flipped < 0)
-        do flipped = report_cell(region); while (report_cell_near(flipped, at));
+      if (chain) begin
+        if (report_chain_plan.exists(at)) $fatal(1, "two chain mismatches planned in cycle %0d", at);
+        report_chain_plan[at] = 1'b1;
+        if (at >= report_release_at && at < report_release_at + 2 + `MT_RESET_SETTLE) return;
+      end else begin
+        regions = report_record_plan.exists(at) ? report_record_plan[at] : '0;
+        regions[region] = 1'b1;
+        report_record_plan[at] = regions;
+      end
       regions = report_upset_plan.exists(at) ? report_upset_plan[at] : '0;
       if (regions[region]) $fatal(1, "two mismatches of region %0d planned in cycle %0d", region, at);
       regions[region] = 1'b1;
       report_upset_plan[at] = regions;
-      report_flip_plan[(flipped == REPORT_FIRST_FLOP) ? at - 1 : at].push_back(flipped);
+    endfunction
+
+    // A mismatch of the region in cycle `at`. A drawn cell is drawn again
+    // when it is already flipped in the cycle before or after, since the cell
+    // checkers expect every mismatch to be gone after the next edge. A first
+    // settle flop's mismatch lasts into the next cycle.
+    function void plan_report_upset(longint at, int region, int flipped = -1);
+      if (flipped < 0)
+        do flipped = report_cell(region); while (report_cell_near(flipped, at));
+      plan_report_cycle(at, region, report_chain_flop(flipped));
+      if (flipped == REPORT_SETTLE_FIRST) plan_report_cycle(at + 1, region, 1'b0);
+      report_flip_plan[report_first_flop(flipped) ? at - 1 : at].push_back(flipped);
       report_planned++;
     endfunction
 
@@ -95,12 +112,14 @@
     // entry, written to the reset table right after reset. The commit is
     // armed for crossing 0 before the first strobe, so the first data frame
     // after reset already carries the field.
-    task report_power_up_armed(int late_chain = -1);
+    task report_power_up_armed(int late_chain = -1, bit settle_flips = 1'b0);
       longint      release_at;
       mt_tb_config next;
       int          free_from;
       release_at = rng.range(6, 24);
       reset_to = release_at;
+      report_release_at = release_at;
+      if (settle_flips) plan_settle_flips(release_at);
       u_source.plan_reset(0, release_at);
       tb_log.stim($sformatf("reset 0 %0d", release_at));
       if (late_chain >= 0) late_chain_plan[release_at] = late_chain;
@@ -131,6 +150,17 @@
       wait_periods(3);
       u_source.cells.kind = CELLS_SHOWER;
     endtask
+
+    // Chain flips around the release of rst_n in cycle release_at, whose
+    // first cycle after reset is release_at + 2. A chain mismatch in that
+    // cycle falls in the settle window and is dropped. A first chain flop
+    // flipped in the window's second cycle shows just after it and counts.
+    // The chain checker allows no mismatch in two cycles running, so the
+    // window's second cycle is left to a later release.
+    function void plan_settle_flips(longint release_at);
+      plan_report_upset(release_at + 2, `MT_REPORT_TIME, REPORT_CHAIN_SYNC);
+      plan_report_upset(release_at + 4, `MT_REPORT_TIME, REPORT_OTHER_FIRST_FLOP);
+    endfunction
 
     function void report_require(string what, int count, int least);
       if (WITH_DUT == 0) return;
@@ -392,6 +422,47 @@
       report_finish(8);
     endtask
 
+    // A reset released in a random cycle of a later slot, with flips
+    // planned around the release
+    task settle_reset(int flipped, int offset, int other_flipped, int other_offset);
+      longint release_at;
+      release_at = u_source.phase0_of(u_source.period_next() + 10) + rng.range(0, SLOT - 1);
+      report_release_at = release_at;
+      plan_report_upset(release_at + 2 + offset, `MT_REPORT_TIME, flipped);
+      if (other_flipped >= 0)
+        plan_report_upset(release_at + 2 + other_offset, `MT_REPORT_TIME, other_flipped);
+      reset_block(release_at - rng.range(3, 40), release_at);
+      shadow.set_reset();
+      active.set_reset();
+      wait_periods(30);
+      report_read_counts(release_at, cycle, $sformatf("after the flips around the release at %0d", release_at));
+    endtask
+
+    // Synchronizer flips around three releases. At power-up a chain mismatch
+    // falls in the settle window and one just after it, and later a first
+    // settle flop straddles the end of a frame's window and a chain flop is
+    // flipped on its own. At the second release a first chain flop flipped in
+    // the window's first cycle shows in its second and is dropped, and a first
+    // settle flop after the window counts twice. At the third a first settle
+    // flop flipped in the window's first cycle counts twice.
+    task test_report_settle_window();
+      longint period;
+      report_power_up_armed(-1, 1'b1);
+      wait_periods(20);
+      report_read_counts(0, cycle, "after the flips around the power-up release");
+
+      period = u_source.period_next() + 4;
+      plan_report_upset(report_frame_at(period) - 7, `MT_REPORT_TIME, REPORT_SETTLE_FIRST);
+      plan_report_upset(report_frame_at(period + 3) - 7 - rng.range(0, SLOT - 1), `MT_REPORT_TIME, REPORT_CHAIN_SYNC);
+      wait_periods(12);
+      report_read_counts(0, cycle, "after a settle flop and a chain flop");
+
+      settle_reset(REPORT_FIRST_FLOP, 1, REPORT_SETTLE_FIRST, 4);
+      settle_reset(REPORT_SETTLE_FIRST, 0, -1, 0);
+      report_finish(3);
+      report_require("upset report: first data frames after a reset judged", report_first_frames_judged, 1);
+    endtask
+
     task run_report_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -402,6 +473,7 @@
         "report_sync_late":     test_report_sync_late();
         "report_reset_start":   test_report_reset_start();
         "report_counts":        test_report_counts();
+        "report_settle_window": test_report_settle_window();
         default:                found = 1'b0;
       endcase
     endtask
