@@ -29,14 +29,26 @@ def selected_cells(energies, thresholds):
     return np.flatnonzero(energies >= np.asarray(thresholds, dtype=np.int64)).tolist()
 
 
-def threshold_record(crossing, energies, thresholds, link_error, strobe_error, free_bits):
-    """The record of one crossing, cut at a cell boundary when longer than free_bits."""
+def threshold_record(crossing, energies, thresholds, link_error, strobe_error, free_bits, map_flips=()):
+    """The record of one crossing, cut at a cell boundary when longer than free_bits.
+
+    map_flips are map bits inverted after the count and the length were taken.
+    The buffer then finds the map's population count at odds with the count
+    field and the length, and cuts the record to the smallest of the three.
+    """
     cells = selected_cells(energies, thresholds)
-    room = (free_bits - k.RECORD_EMPTY_BITS) // CODE_BITS
-    truncated = len(cells) > room
-    if truncated:
-        cells = cells[:room]
     codes = energy_codes(np.asarray(energies, dtype=np.int64)[cells]).tolist() if cells else []
+    room = (free_bits - k.RECORD_EMPTY_BITS) // CODE_BITS
+    keep = min(len(cells), room)
+    truncated = len(cells) > room
+    if map_flips:
+        flipped = set(cells).symmetric_difference(map_flips)
+        if len(flipped) != len(cells):
+            keep = min(keep, len(flipped))
+            truncated = True
+        cells = sorted(flipped)
+    cells = cells[:keep]
+    codes = codes[:keep]
 
     bits = crossing & ((1 << CROSSING_BITS) - 1)
     bits |= len(cells) << COUNT_SHIFT
@@ -106,7 +118,7 @@ def _table_changed(before, after):
     return before.payload_cap != after.payload_cap or tuple(before.fields) != tuple(after.fields)
 
 
-def buffer_frames(tokens, energies, link_error, training, depth):
+def buffer_frames(tokens, energies, link_error, training, depth, map_flips=None, taken=None):
     """Per token: the buffer's payload, record pointer and truncation flag for its frame.
 
     tokens are those of one stretch out of reset, so the buffer starts empty and
@@ -147,7 +159,10 @@ def buffer_frames(tokens, energies, link_error, training, depth):
                     link_error[n],
                     token.strobe_error,
                     buffer.free(config.payload_cap),
+                    (map_flips or {}).get(token.cycle, ()),
                 )
+                if taken is not None and map_flips and token.cycle in map_flips:
+                    taken.add(token.cycle)
                 buffer.append(record, token.crossing)
                 frame.record = record
                 frame.truncation = frame.truncation or record.truncated

@@ -61,7 +61,9 @@ def _segment_frames(control, segment):
     gains = np.array([token.config.gains for token in tokens], dtype=np.int64)
     energies = calibrate(alignment.codes, gains)
     depth = control.stimulus.parameters["BUF_DEPTH"]
-    buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth)
+    stimulus = control.stimulus
+    buffered = buffer_frames(tokens, energies, alignment.link_error, training, depth, stimulus.map_flips,
+                             stimulus.map_flips_taken)
     occupancy = _occupancy(tokens, energies)
     reports, windows = upset_reports(tokens, training, segment.upsets, segment.start)
     frames = []
@@ -275,6 +277,9 @@ def run(stimulus):
     for segment in control.segments:
         records.extend(_segment_frames(control, segment))
     records.extend(_reads(control))
+    for cycle, record in stimulus.map_flip_records.items():
+        if cycle not in stimulus.map_flips_taken:
+            raise ModelError(record, "no threshold-sum record of a data frame starts its token in this cycle")
     records.sort(key=lambda record: record[0])
     parameters = " ".join(f"{name}={value}" for name, value in stimulus.parameters.items())
     header = [f"note mtmodel {parameters}"] + [f"note {note}" for note in control.notes]

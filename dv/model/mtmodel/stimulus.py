@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS, REPORT_TIME
+from .constants import CELLS, I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS, REPORT_TIME
 
 
 class ModelError(Exception):
@@ -33,6 +33,10 @@ class Stimulus:
     writes: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
     upsets: dict = field(default_factory=dict)
+    # Map bits flipped in a queued record, by the cycle of its token's start
+    map_flips: dict = field(default_factory=dict)
+    map_flip_records: dict = field(default_factory=dict)
+    map_flips_taken: set = field(default_factory=set)
     end: Record = None
 
     @property
@@ -144,6 +148,17 @@ def parse(lines):
                 raise ModelError(record, "only 'upset C 1 chain' takes a fourth word")
             record.values = (region, chain)
             stimulus.upsets.setdefault(record.cycle, []).append(record)
+        elif record.kind == "record_map":
+            _arity(record, words, 3)
+            record.cycle = _decimal(record, words[1], "cycle")
+            cell = _decimal(record, words[2], "BIT")
+            if cell >= CELLS:
+                raise ModelError(record, f"map bit {cell} is outside 0 to {CELLS - 1}")
+            flips = stimulus.map_flips.setdefault(record.cycle, [])
+            if cell in flips:
+                raise ModelError(record, f"map bit {cell} flipped twice")
+            flips.append(cell)
+            stimulus.map_flip_records.setdefault(record.cycle, record)
         elif record.kind == "end":
             _arity(record, words, 2)
             record.cycle = _decimal(record, words[1], "cycle")

@@ -4,6 +4,8 @@ from types import SimpleNamespace
 import numpy as np
 import pytest
 
+from bench import Bench, codes_with, field, frame_cycle, program, token_cycle, traffic
+from mtmodel import ModelError
 from mtmodel.buffer import PayloadBuffer, buffer_frames, threshold_record
 from mtmodel.constants import FCMD_IDLE, FCMD_OUT_LINK_RESET
 from mtmodel.registers import RESET_CONFIG
@@ -362,3 +364,88 @@ def test_record_waits_behind_a_long_queue():
     active = config(cap=75, thresholds=np.zeros(48))
     frames = buffer_frames(tokens([active] * 6), energies, [0] * 6, [False] * 6, 4)
     assert [frame.started for frame in frames] == [[], [100], [], [], [], [101, 102]]
+
+
+# Map bits flipped after the count was taken
+
+
+def map_flip_run(flips=(), cap=120, last=24):
+    """Threshold-sum from crossing 14 with cells 3 and 9 selected in every crossing (83-bit
+    records), P = cap over six links with the record pointer at 160, and the map bits of
+    record 20 flipped."""
+    bench = Bench()
+    traffic(bench, last, codes_with(c3=0x20, c9=0x30))
+    writes = [(0x0100, 1), (0x0103, 6), (0x012E, cap), (0x012F, 0), (0x0306, 0), (0x0307, 0), (0x0312, 0),
+              (0x0313, 0), (0x012A, 160), (0x012B, 0x80)]
+    program(bench, 1, writes, target=14)
+    for cell in flips:
+        bench.line(f"record_map {token_cycle(20)} {cell}")
+    return bench.run(frame_cycle(last))
+
+
+def record_fields(words, cap=120):
+    bits = field(words, 35, cap)
+    count = bits >> 12 & 0x3F
+    return {
+        "crossing": bits & 0xFFF,
+        "count": count,
+        "flag": bits >> 18 & 1,
+        "map": bits >> 21 & ((1 << 48) - 1),
+        "codes": [bits >> (69 + 7 * slot) & 0x7F for slot in range(count)],
+        "rest": bits >> (69 + 7 * count),
+        "frame_flag": field(words, 23, 4) >> 2 & 1,
+        "pointer": field(words, 160, 9),
+    }
+
+
+def test_map_flip_examples():
+    plain = map_flip_run()
+    whole = record_fields(plain.frames[frame_cycle(21)])
+    assert (whole["crossing"], whole["count"], whole["flag"], whole["map"]) == (20, 2, 0, 1 << 3 | 1 << 9)
+    assert whole["pointer"] == 0 and whole["rest"] == 0
+    codes = whole["codes"]
+    assert field_flag(plain, 20) == 0
+
+    # a bit set between the two cells: cut to 2 cells, map bits 3 and 5, the codes of the first two slots
+    added = map_flip_run([5])
+    record = record_fields(added.frames[frame_cycle(21)])
+    assert (record["count"], record["flag"], record["map"], record["codes"]) == (2, 1, 1 << 3 | 1 << 5, codes)
+    assert field_flag(added, 20) == 1
+
+    # cell 9 cleared: cell 3 alone, 76 bits
+    cleared = map_flip_run([9])
+    record = record_fields(cleared.frames[frame_cycle(21)])
+    assert (record["count"], record["flag"], record["map"], record["codes"]) == (1, 1, 1 << 3, codes[:1])
+    assert record["rest"] == 0
+    assert field_flag(cleared, 20) == 1
+
+    # a bit set above both cells: the map's lowest two set bits are 3 and 9, so only the flag changes
+    above = map_flip_run([30])
+    record = record_fields(above.frames[frame_cycle(21)])
+    assert (record["count"], record["flag"], record["map"], record["codes"]) == (2, 1, 1 << 3 | 1 << 9, codes)
+
+    # every other frame is as without the flip
+    for run in (added, cleared, above):
+        for cycle, words in plain.frames.items():
+            if cycle not in (frame_cycle(20), frame_cycle(21)):
+                assert run.frames[cycle] == words, cycle
+
+
+def field_flag(result, n):
+    return record_fields(result.frames[frame_cycle(n)])["frame_flag"]
+
+
+def test_map_flip_cut_for_room():
+    # P = 80 and BUF_DEPTH 12: 83-bit records fill the queue by 3 bits a crossing, so record 20
+    # is whole, and a set bit still cuts it to its two cells with both flags
+    plain = map_flip_run(cap=80)
+    flipped = map_flip_run([5], cap=80)
+    assert field_flag(plain, 20) == 0
+    assert field_flag(flipped, 20) == 1
+
+
+def test_map_flip_outside_a_record_is_refused():
+    bench = Bench()
+    bench.line("record_map 500 3")
+    with pytest.raises(ModelError, match="no threshold-sum record"):
+        bench.run(700)
