@@ -245,7 +245,8 @@ class Runner:
             if ended:
                 raise Failure(f"stimulus line {number}: record after 'end'")
             kind = words[0]
-            sizes = {"param": 3, "reset": 3, "strobe": 15, "i2c_write": 4, "i2c_read": 3, "upset": 3, "end": 2}
+            sizes = {"param": 3, "reset": 3, "strobe": 15, "i2c_write": 4, "i2c_read": 3, "upset": 3, "record_map": 3,
+                     "end": 2}
             chain = kind == "upset" and words[2:] == ["1", "chain"]
             if kind not in sizes or len(words) != sizes[kind] and not chain:
                 raise Failure(f"stimulus line {number} not understood: {line}")

@@ -80,6 +80,9 @@ REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_p
 REPORT_LEAD = 7
 # Cycles after reset in which the synchronizer's chains are not judged
 SYNC_SETTLE = 2
+# Shortest window whose counter pulses are judged on their own: a mismatch
+# reaches the counters through two registered stages
+COUNT_WINDOW = 8
 # Protected outcomes: the report exactly as specified and the flip counted
 # (or, in a frame with the report field off, every frame right and the flip
 # counted), anything else the flip changed, or no verdict
@@ -288,6 +291,43 @@ def check_reports(targets, cycles, finish_at, events, contents, stretches, table
         else:
             verdicts.append((PROTECTED_GOOD, f"{where} in frame {listed}"))
     return left, verdicts
+
+
+def counter_pulses(events, start, stop):
+    """Cycles with the configuration and the control upset pulse in [start, stop)."""
+    config = control = 0
+    for event in events:
+        if event[0] == "upset" and start <= event[1] < stop:
+            config += event[2] == "1"
+            control += event[3] == "1"
+    return config, control
+
+
+def expected_pulses(target):
+    """UPSET_CONFIG_COUNT counts region 0 and UPSET_CONTROL_COUNT the others, once per mismatch cycle."""
+    cycles = len(target["mismatch"])
+    return (cycles, 0) if region_of(target) == 0 else (0, cycles)
+
+
+def counter_problem(targets, cycles, finish_at, events, index, stop):
+    """Why the counts of one protected injection are wrong, or None.
+
+    Each flip must reach the counter of its region, once per mismatch cycle,
+    and never the other counter. A window shorter than the pulse delay leaves
+    its pulses to the next one, so there only the run's totals are compared.
+    """
+    got = counter_pulses(events, cycles[index], stop)
+    want = expected_pulses(targets[index])
+    if stop - cycles[index] >= COUNT_WINDOW:
+        if got != want:
+            return f"counted {got[0]} in UPSET_CONFIG_COUNT and {got[1]} in UPSET_CONTROL_COUNT, not {want[0]} and {want[1]}"
+        return None
+    got = counter_pulses(events, cycles[0], finish_at)
+    want = tuple(map(sum, zip(*(expected_pulses(target) for target in targets))))
+    if got != want:
+        return (f"run counted {got[0]} in UPSET_CONFIG_COUNT and {got[1]} in UPSET_CONTROL_COUNT, "
+                f"its flips give {want[0]} and {want[1]}")
+    return None
 
 
 def check_crc():
@@ -698,6 +738,9 @@ class Simulation:
             outcome, note = self.classifier(events, self.cycles[index], stop, self.targets[index])
             if reports is not None:
                 outcome, note = protected_outcome(reports[index], outcome, note)
+                problem = counter_problem(self.targets, self.cycles, self.finish_at, events, index, stop)
+                if problem is not None and outcome in (PROTECTED_GOOD, PROTECTED_QUIET):
+                    outcome, note = PROTECTED_BAD, f"{problem}; {note}"
             results.append((outcome, note))
             tainted = outcome in ESCAPED or any(e[1] >= stop - TAINT * SLOT for e in events
                                                 if self.cycles[index] <= e[1] < stop and e[0] in OUTPUT_EVENTS)

@@ -88,6 +88,8 @@ module mt_conc_tb #(
   } record_register_e;
   record_register_e record_flip_register[longint];
   int               record_flip_bit[longint];
+  // Map bits of threshold-sum records flipped, by the cycle of their token's start
+  int               record_map_plan[longint];
   longint           record_flip_before[longint];
   int               record_flips_done = 0;
 
@@ -645,6 +647,7 @@ module mt_conc_tb #(
       for (int region = 0; region < `MT_REPORT_W; region++)
         if (regions[region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
       if (report_chain_plan.exists(cycle)) tb_log.stim($sformatf("upset %0d %0d chain", cycle, `MT_REPORT_TIME));
+      if (record_map_plan.exists(cycle)) tb_log.stim($sformatf("record_map %0d %0d", cycle, record_map_plan[cycle]));
     end
   end
 

@@ -888,11 +888,81 @@
       check_planned();
     endtask
 
+    // Map bits of queued records
+    //
+    // A map bit of the selector's record register is flipped after the
+    // record's count and length were taken, so the payload buffer receives a
+    // map count one off the count field and the length. The stimulus carries
+    // each flip as a record_map record, the model applies the buffer's cut,
+    // and the scoreboard checks every frame.
+    int map_flips_planned = 0;
+
+    // Record of the next period with these cells, one map bit of it flipped.
+    // A set bit goes below the highest selected cell where there is room, so
+    // that the map kept from the lowest address up changes too.
+    function void plan_threshold_map_flip(bit [`MT_CELLS-1:0] cells, bit set);
+      int     flipped;
+      int     highest;
+      longint n;
+      highest = 0;
+      for (int i = 0; i < `MT_CELLS; i++) if (cells[i]) highest = i;
+      if (set && $countones(cells) < highest + 1) begin
+        do flipped = rng.range(0, highest); while (cells[flipped]);
+      end else if (set) begin
+        do flipped = rng.range(0, `MT_CELLS - 1); while (cells[flipped]);
+      end else begin
+        do flipped = rng.range(0, `MT_CELLS - 1); while (!cells[flipped]);
+      end
+      n = record_period;
+      plan_cells(cells);
+      record_flip_register[u_source.phase0_of(n) + `MT_TP_RECORD] = RECORD_FIELD_MAP;
+      record_flip_bit[u_source.phase0_of(n) + `MT_TP_RECORD] = flipped;
+      record_map_plan[u_source.phase0_of(n)] = flipped;
+      map_flips_planned++;
+      $display("threshold_map_flip: crossing period %0d, %0d cells, map bit %0d %s, queue %0d of %0d bits before it",
+               n, $countones(cells), flipped, set ? "set" : "cleared", queue_before[n], record_capacity);
+    endfunction
+
+    // Flips with the queue empty, then with the queue filled to within one
+    // cell of BUF_DEPTH x P, where the flipped record itself fills it
+    task test_threshold_map_flip();
+      longint target_period;
+      bit     set;
+      bring_up_records(target_period);
+      for (int k = 0; k < 4; k++) begin
+        while (record_queue > record_cap) plan_cells('0);
+        repeat (2) plan_cells('0);
+        set = k[0];
+        plan_threshold_map_flip(draw_cells(rng.range(set ? 1 : 2, cells_fitting(record_room()))), set);
+        repeat (LATER_RECORDS) plan_cells(draw_cells(rng.range(0, cells_fitting(record_room()))));
+      end
+
+      for (int k = 0; k < 2; k++) begin
+        repeat (record_capacity / (RECORD_FULL_W - record_cap) + BUF_DEPTH + 3)
+          plan_cells(draw_cells(cells_fitting(record_room())));
+        plan_threshold_map_flip(draw_cells(cells_fitting(record_room())), k == 0);
+        repeat (BUF_DEPTH + 2) plan_cells(draw_cells(cells_fitting(record_room())));
+        while (record_queue > record_cap) plan_cells('0);
+      end
+      repeat (4) plan_cells('0);
+      $display("threshold_map_flip: P %0d, BUF_DEPTH %0d, %0d flips over crossings from period %0d to %0d",
+               record_cap, BUF_DEPTH, map_flips_planned, target_period, record_period - 1);
+
+      wait_cycle(switch_at + SLOT);
+      activate(switch_at, shadow);
+      read_regs(`MT_REG_COMMIT_TARGET_LO, 4);
+      wait_cycle(frame_cycle(record_period - 1) + 1);
+      if (WITH_DUT != 0 && record_flips_done != map_flips_planned)
+        tb_log.error($sformatf("%0d flips made, %0d planned", record_flips_done, map_flips_planned));
+      check_planned();
+    endtask
+
     task run_upset_test(string name, output bit found);
       found = 1'b1;
       case (name)
         "record_length_upset":   test_record_length_upset();
         "record_count_map_flag": test_record_count_map_flag();
+        "threshold_map_flip":    test_threshold_map_flip();
         default:                 found = 1'b0;
       endcase
     endtask
