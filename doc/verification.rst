@@ -1226,7 +1226,17 @@ report_wrong_region     the time base's stage-1 report bit report_capture_edges 
 report_lost_in_training training frames clear the report   report_training       the test's own check
                         accumulator like data frames                             of each frame's
                                                                                  report
+queued_map_unchecked    the buffer still cuts a queued     tb_mt_payload_buffer  the testbench's own
+                        record to its map count, but                             check of the frame's
+                        leaves the map count out of the                          truncation flag
+                        record's and the frame's flag
 ======================= ================================== ===================== ====================
+
+A bug whose test is a unit testbench (a name starting with tb\_) runs that
+testbench on the copy of rtl/ in the team's simulator, with its file list's
+other files taken from the repository. ``queued_map_unchecked`` is the only
+one. Its top-level counterpart would be a case that flips a map bit of a
+queued record, which the top-level tests do not have yet.
 
 Five of them are caught by the test itself rather than by a bound assertion,
 because the checker of the flipped unit is off around each flip. The two

@@ -152,7 +152,7 @@ topology B at each, `crc_out_links` at the large set, and `auto_boundary`,
 `auto_limit_commits`, `crc_self_check` and `report_reset_start` at the small
 set) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs ten planted test bugs that must fail, the
+"Bring-up"). `make test` also runs eleven planted test bugs that must fail, the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
@@ -235,10 +235,10 @@ jobs kept busy.
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 23 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b). The reset synchronizer's three rows (unit reset_sync, M57 to M59, drawn on the lines version 1.4 changed, one in control logic) run alone with one job: 3 of 3 killed by tb_mt_reset_sync, in 1 s of wall time and 1 CPU-second | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 95dc6b7, with the map count of the payload buffer in its own cycle: worst setup slack +126.7 ps (normalizer, reciprocal, RTL unchanged), no failing endpoint of 48,644, 329,508 cells, 48,154 registers, 41,268.5 um². The buffer's bypass into payload_reg has +644.1 ps (+370.6 ps in version 1.4) and its map count register +716.5 ps. Version 1.4 (commit c2f5bf0): worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 11 of 12 units pass. The payload buffer fails: 336 router DRC violations at the RAM macro's pins with the 5 um halo, and with an 8 um halo (a trial outside the repository) a routed layout that misses setup at WC by 20.5 ps on the map count of version 1.3 (known issues). Packer (+246.9 ps WC setup, +19.0 ps BC hold) and configuration unit (+269.2 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.4 (commit c2f5bf0), the only units whose files changed; the reset synchronizer, which sits in the top level, laid out alone as a trial (+1,180.5 ps WC, +21.5 ps BC). The other units keep their layouts of earlier commits on unchanged RTL, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer's routed netlist with its DRC violations among them, the packer and the configuration unit on the RTL of version 1.4, the others on their unchanged RTL, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units pass. The payload buffer, laid out on commit 51bc2c3 with its map count in a cycle of its own and its RAM macro placed by script with the pins facing the cells, has no DRC violation, +133.7 ps WC setup and +17.1 ps BC hold (`make pnr-mt_payload_buffer`); version 1.3 had left 336 DRC violations at the macro's pins. The selector, whose record now leaves in two parts, was laid out again on commit 95dc6b7 (+817.4 ps WC setup, +16.8 ps BC hold, `make pnr-mt_threshold_sel`). Packer (+246.9 ps WC setup, +19.0 ps BC hold) and configuration unit (+269.2 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.4 (commit c2f5bf0), the only units whose files changed; the reset synchronizer, which sits in the top level, laid out alone as a trial (+1,180.5 ps WC, +21.5 ps BC). The other units keep their layouts of earlier commits on unchanged RTL, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer on commit 51bc2c3, the packer and the configuration unit on the RTL of version 1.4, the others on their unchanged RTL, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,909 mt_dice_bit and 142 mt_tmr_reg instances, 24,822 flops, three per RTL bit, in the synthesized netlist of commit c2f5bf0 and in the routed netlists of the packer and configuration unit, and the reset synchronizer's three chains with two voted settle flops each; version 1.4 adds the 20 bits of the report's table entry (shadow and pack group) and the two report stages (7 voted bits) | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | report_modes (seed 192), which commits every mode once with the frame CRC and the upset report on from the first commit after bring-up: 31,449 frames, 32,489 records and 69 I2C reads equal to the model and 21,576 data frames with their CRC checked, from random flop values, on the netlist of commit c2f5bf0 | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 408,937 cycles of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit c2f5bf0; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
@@ -262,17 +262,18 @@ syn/README.rst).
   iteration's values. The frame counter checkers therefore declare nothing
   inside their loops. Other checkers with such loops were searched only for
   `$past` of a loop-local signal, and none was found.
-- The payload buffer's layout does not pass `make pnr`. With the 5 um RAM
-  macro halo of syn/config.mk the router leaves 336 DRC violations on M4 and
-  V5 at the macro's pin edge, and the flow stops before its final report.
-  A second attempt, with an 8 um halo outside the repository, routed clean
-  but missed setup at WC by 20.5 ps on the new map count of the automatic
-  modes' bypass (input `record[46]` through the population count, the
-  compare and the select into `payload_reg[94]`), where 19 hold buffers that
-  the unit's input constraints add take about 0.57 ns. In synthesis the same
-  endpoints have +370.6 ps in the whole block and +287.0 ps in the unit
-  alone. The routed netlist was still proved equal to its RTL
-  (syn/README.rst, "Layout results").
+- The payload buffer's map count now has its own cycle at position 58, for
+  which the selector hands over the record's body (count, map, codes,
+  length and cell count) at 58 and its header at 59, a cycle apart. The
+  count therefore sees the selector's record register as it stands at 58,
+  and a map bit flipped in that register from 59 on is not seen, in any
+  mode. Such a record leaves with its count and length agreeing and its map
+  one cell off its codes, unflagged. The top-level upset cases flip the
+  register at `MT_TP_RECORD`, which moved from 59 to 58 with this change,
+  so `auto_upset_map` now flips the map in the cycle in which the buffer
+  counts it, and no test flips it a cycle later. In version 1.4 the count
+  of modes 6 and 7 saw the register at 59, in the same cycle as the select,
+  and that path missed setup at WC in the layout by 20.5 ps.
 - The proof that the frame CRC field equals the CRC of the rest of the frame
   did not close in its direct form (a serial CRC against the packer at
   MAX_LINKS 4, unfinished after 20 minutes). It is proved in two parts: the
@@ -316,11 +317,17 @@ syn/README.rst).
   `record_count_map_flag`). A shorter record leaves more room, so when the
   buffer is nearly full a later record that would have been cut without the
   upset can fit whole, and its frame then carries it whole and unflagged,
-  which the specification allows. A flip in the map bits of the selector's
-  record register, after the count has been taken from them, is still not
-  seen, and that record leaves unflagged with its map one cell off its
-  codes. Catching it would need the population count again in the buffer,
-  after position 59, where the frame's flag is already due.
+  which the specification allows. The buffer also counts the map of every
+  record it receives and cuts and flags a queued record whose map count,
+  count field and length do not all agree, so a map bit flipped in the
+  selector's record register after the selector counted it is caught as
+  well, up to the cycle in which the buffer counts it (above). This is
+  tested by the buffer's unit testbench at the three parameter sets, with
+  map bits set and cleared, also with the queue nearly full and with the
+  record also cut to its room, and by the planted bug
+  `queued_map_unchecked`. No top-level case flips a map bit of a queued
+  record yet, and the reference model has no rule of its own for it, since
+  such a record comes only from a flip that the testbench makes.
 - The payload buffer's queued bits (its tail row and its RAM rows) have no
   error correction. A flip there spoils one bit of one queued record, in the
   frame that takes it, up to BUF_DEPTH crossings later, which the
@@ -504,13 +511,14 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Ten of the twelve unit layouts of `make pnr` come from earlier RTL
+- Eight of the twelve unit layouts of `make pnr` come from earlier RTL
   commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
   mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8),
-  mt_conv_engine and mt_dense_quant (laid out on commit 254411c),
-  mt_threshold_sel (commit 05c27dc) and the payload buffer's failing layout
-  (version 1.3). Their files did not change in version 1.4, so they were not
-  laid out again. The packer and the configuration unit were laid out on
+  and mt_conv_engine and mt_dense_quant (laid out on commit 254411c). Their
+  files did not change in version 1.4, so they were not laid out again. The
+  payload buffer was laid out on commit 51bc2c3 and the selector on commit
+  95dc6b7, the RTL of the buffer's map count stage (syn/README.rst,
+  "Layout results"). The packer and the configuration unit were laid out on
   commit c2f5bf0, whose RTL differs from the final RTL in one comment
   (syn/README.rst, "Layout results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
@@ -518,9 +526,10 @@ syn/README.rst).
   build can swing by that much.
 - The payload buffer compares the record's length with P straight from the
   configuration port, where its other arithmetic on P uses the voted copy
-  of the cycle before (`u_cap`). This is the buffer's worst routed path at
-  WC (+275.8 ps, 14 cells and 26 hold buffers). It meets timing and was left
-  as it is.
+  of the cycle before (`u_cap`). It meets timing and was left as it is. The
+  buffer's worst routed path at WC on commit 51bc2c3 is the length compare
+  of the automatic modes, from the input `record_length[5]` into
+  `payload_reg[18]` (+133.7 ps).
 - No top-level case runs at 5, 7 or 12 links, where a whole record of modes
   6 and 7 can be two bits longer than the threshold-sum stream's payload
   (design review note n3), and `make lint` runs at 4, 13 and 14 links, so
