@@ -273,7 +273,16 @@ syn/README.rst).
   so `auto_upset_map` now flips the map in the cycle in which the buffer
   counts it, and no test flips it a cycle later. In version 1.4 the count
   of modes 6 and 7 saw the register at 59, in the same cycle as the select,
-  and that path missed setup at WC in the layout by 20.5 ps.
+  and that path missed setup at WC in the layout by 20.5 ps. On the RTL of
+  commit f296db6 these passed in the team's simulator: the buffer's three
+  unit testbenches, the selector's, the planted bug `queued_map_unchecked`,
+  and the top-level cases auto_upset_map, record_count_map_flag,
+  auto_upset_disagree, record_length_upset, auto_upset_long,
+  threshold_poisson, threshold_long and auto_long at their listed seeds.
+  `make lint` and `make elab` are clean. The rest of `make test`, `make
+  formal` (whose payload buffer harnesses present the record at the moved
+  position), `make mutants` and the upset campaigns were not run on this
+  RTL.
 - The proof that the frame CRC field equals the CRC of the rest of the frame
   did not close in its direct form (a serial CRC against the packer at
   MAX_LINKS 4, unfinished after 20 minutes). It is proved in two parts: the
@@ -518,7 +527,9 @@ syn/README.rst).
   files did not change in version 1.4, so they were not laid out again. The
   payload buffer was laid out on commit 51bc2c3 and the selector on commit
   95dc6b7, the RTL of the buffer's map count stage (syn/README.rst,
-  "Layout results"). The packer and the configuration unit were laid out on
+  "Layout results"). The macro's placement settings in syn/config.mk act
+  only on the buffer, but `make pnr` will lay out every unit afresh on its
+  next call, because its inputs changed, and that call has not been made. The packer and the configuration unit were laid out on
   commit c2f5bf0, whose RTL differs from the final RTL in one comment
   (syn/README.rst, "Layout results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
