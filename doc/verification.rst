@@ -1318,6 +1318,26 @@ of CPU, about 16 times as much per cycle as ``encoder_long`` at -O1. A build
 serves many runs, so -O1 is the cheaper choice. Mixes of the two were not
 measured.
 
+The coverage build of the top-level testbench goes one step further and
+compiles its fast code at -O2 (``VERILATOR_COVERAGE_OPT``), since it serves
+every case at the defaults. We built it both ways with two compile jobs and
+ran the same cases on each build, with the stimulus pass, the model and the
+checking pass, at a load of 10 to 16 on the shared machine:
+
+=========================================== ============= =============
+Run                                         -O1           -O2
+=========================================== ============= =============
+build with ``zero_sum`` (seed 3) after it   777 CPU-s     1,065 CPU-s
+``zero_sum`` (seed 3) on the finished build 71 CPU-s      50 CPU-s
+``threshold_long`` (seed 40)                191 CPU-s     161 CPU-s
+=========================================== ============= =============
+
+The build costs about 290 CPU-seconds more, and a short case saves about
+20 CPU-seconds and a 20,000-crossing case about 30, so the build pays for
+itself after some fifteen of the 117 cases at the defaults. The test
+builds of ``make regress`` (``VERILATOR_OPT``) stay at -O1, because each of
+them serves about a dozen cases.
+
 The unit, block and aligner testbenches are the exception. Each of their
 coverage builds serves one run of a few seconds, so ``make test`` compiles
 their fast code at -O0 as well (``VERILATOR_TB_COVERAGE_OPT``). The C++ is
@@ -4617,11 +4637,10 @@ measured through the top-level tests.
 
 A top-level case runs its first pass (the stimulus) in the team's simulator
 and its checking pass in Verilator, built with ``--coverage-line`` and
-``--coverage-user`` and compiled at -O1 (``VERILATOR_COVERAGE_OPT``). Every
-case runs at the defaults or at one of the lint sets, small (MAX_LINKS 4,
-ACC_W 14, BUF_DEPTH 4) or large (MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), so
-there are three builds, and every case of a set reuses its build. The first
-case of each set goes first, so the builds run side by side. The unit
+``--coverage-user`` and compiled at -O2 (``VERILATOR_COVERAGE_OPT``). All
+cases at the defaults share that one build. The cases at the small and large
+lint sets run both passes in the team's simulator and leave no coverage data
+(see "Where the tests run"). The unit
 testbenches are built with ``--coverage-line`` only, except
 ``tb_mt_conv_engine`` and ``tb_mt_dense_quant`` (``COVER_POINT_TESTBENCHES``
 of the Makefile), which add ``--coverage-user`` for the cover properties of
