@@ -1707,6 +1707,15 @@ ran on and the count to ``build/regress/summary.txt``, and fails if any run
 fails. It has not run on the RTL of version 1.3, because the sign-off runs
 of synthesis, layout, the netlist and the upset campaign took the time.
 
+No case left ``make test`` when the run was cut down for version 1.4 (see
+"Budget"). Every test at the defaults appears once in ``top_tests.txt``, so
+none of them repeats another at a second seed or length. The only repeats
+are the nine cases at the small and large sets, and the measured results
+cite them as the evidence of ``make test`` for the parameter range, the CRC
+at 14 links, the self-check and the upset report at 4 links, so they stay.
+The 20,000-crossing runs of every mode stay in CI as well, and got cheaper
+with the coverage build at -O2 ("Verilator builds").
+
 The stimulus pass stays in the team's simulator, where it costs 1 to 7
 CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
 would need a build of its own for each set, without the block, and that
@@ -1909,6 +1918,85 @@ The CPU time of each step is that of make and what it waited for, as
 The test step took less wall and CPU time than in the run of commit 0152c0b
 although it holds more cases. The two runs are one sample each and were
 not repeated, so the difference says little beyond the budget being met.
+
+On the RTL of version 1.4, with 117 top-level cases at the defaults, nine
+at the small and large sets and ten deliberate bugs, the clean-clone run on
+two cores (``taskset -c 0,1``, empty HOME, idle machine) passed 6 of 6 but
+took 93 min 6 s of wall time and 185 CPU-minutes: ``make test`` 5,252 s and
+142 CPU-minutes, ``make formal`` 1,988 s and 29 CPU-minutes beside it,
+``make mutants`` 321 s and ``make lint`` 435 s. The first two top-level
+cases waited about 19 minutes for the coverage build, and the
+20,000-crossing cases took 100 to 165 s each. The aim is now at most 150
+CPU-minutes, so that the next version, with about 25 more top-level cases
+(some 15 CPU-minutes), still fits 90 minutes on two cores.
+
+The parts were measured again one by one. These figures come from the shared
+8-core machine at a load of 10 to 30, where a process shares its core with
+others, so they are higher than on an idle machine and only their
+differences count. Wall times under that load are not given.
+
+========================================== ================================= ==============
+Part                                       Measured                          CPU
+========================================== ================================= ==============
+coverage build of the top-level testbench  at -O1, ``zero_sum`` (seed 3)     777 CPU-s
+with ``zero_sum`` after it                 after it
+\                                          at -O2, the same                  1,065 CPU-s
+``zero_sum`` (seed 3), whole case          -O1 build, -O2 build              71, 50 CPU-s
+``threshold_long`` (seed 40), whole case   -O1 build, -O2 build              191, 161 CPU-s
+stimulus pass, team's simulator            ``zero_sum``, ``threshold_long``  3.4, 5.0 CPU-s
+reference model                            ``zero_sum``, ``threshold_long``  4.2, 10.3 CPU-s
+the ten deliberate bugs                    ``make -j1 test-planted``,        28.9 CPU-min
+                                           ``SIM_THREADS=1``
+Verilator lint at the defaults             ``make lint-verilator-defaults``  102 CPU-s
+slang lint at the defaults                 ``make lint-slang-defaults``      1.8 CPU-s
+encoder checks                             ``make test-encoder``             17.8 CPU-s
+========================================== ================================= ==============
+
+The one change taken is the coverage build at -O2 (``VERILATOR_COVERAGE_OPT``,
+"Verilator builds"). It costs about 5 CPU-minutes more compile and saves
+about a third of the checking pass of a short case and a sixth of a
+20,000-crossing one, in every one of the 117 cases at the defaults.
+
+These were tried and not taken:
+
+- Ending a deliberate bug's run at its first error (the simulator's
+  first-error option and ``+stop_at_first_error``). The ten took 19.4
+  instead of 28.9 CPU-minutes, but only ``token_before_lock`` and
+  ``commit_stays_armed`` still passed. In the other eight the check that the
+  bug's row names is not the first error. A checker assertion or a frame
+  mismatch comes first, such as the frame word of ``report_training`` at
+  cycle 210,478 before its upset report check, so the run would no longer show
+  that the named check catches the bug.
+- Verilator lint with ``-fno-dfg`` (37 instead of 102 CPU-s) or with
+  ``-fno-dfg -fno-gate`` (45 CPU-s). Both gave 19 UNOPTFLAT warnings on
+  loops that those optimizations resolve, so lint keeps Verilator's
+  defaults. Most of the lint time is those two optimizations (58 s and 49 s
+  of 192 s in ``--stats``). If the other two sets cost as much as the
+  defaults, the six lint runs take about 5.2 CPU-minutes. Fewer at once would change their wall time, not their CPU time, so
+  ``make lint`` still runs all six together.
+- The simulator's compile cache for the stimulus pass. A second stimulus
+  pass from the same cache took 1.5 to 3.9 instead of 3.4 to 5.0 CPU-s,
+  about 3 CPU-minutes over the list. It was not added in this round.
+- Moving cases to ``make regress``. No case at the defaults repeats another
+  (see "Where the tests run").
+
+``make test`` with ``JOBS=2 TOP_JOBS=2 VERILATOR_JOBS=2 SIM_THREADS=1`` was
+started on the changed tree at a load of 10 to 30. It had not finished
+when this was written, at 64 CPU-minutes with the coverage build still
+compiling, so the whole
+figure of ``make test`` with the -O2 build is not measured. From the parts
+above, scaled to the idle run, the build adds about 4.5 CPU-minutes, and the
+checking passes save about 18 CPU-minutes over the 108 shorter cases and
+about 3 over the nine 20,000-crossing cases. That gives about 125
+CPU-minutes for ``make test`` and about 168 for the whole run, with
+``make formal`` at its 29 CPU-minutes. This is an estimate, and it still
+misses the aim of 150 CPU-minutes by about 18. The largest part left in
+``make test`` is the ten deliberate bugs (28.9 CPU-minutes above). A run
+that stopped once the named check had fired, rather than at the first error,
+would save at best about a third of that. The first errors of the ten come
+between cycle 9 of 143,860 (``token_before_lock``) and cycle 210,478 of
+222,881 (``report_lost_in_training``), and the named check never comes
+before the first error.
 
 Encoder checks
 --------------
