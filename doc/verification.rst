@@ -1972,8 +1972,9 @@ These were tried and not taken:
   loops that those optimizations resolve, so lint keeps Verilator's
   defaults. Most of the lint time is those two optimizations (58 s and 49 s
   of 192 s in ``--stats``). If the other two sets cost as much as the
-  defaults, the six lint runs take about 5.2 CPU-minutes. Fewer at once would change their wall time, not their CPU time, so
-  ``make lint`` still runs all six together.
+  defaults, the six lint runs take about 5.2 CPU-minutes. Fewer at once
+  would change their wall time, not their CPU time, so ``make lint`` still
+  runs all six together.
 - The simulator's compile cache for the stimulus pass. A second stimulus
   pass from the same cache took 1.5 to 3.9 instead of 3.4 to 5.0 CPU-s,
   about 3 CPU-minutes over the list. It was not added in this round.
@@ -1983,8 +1984,8 @@ These were tried and not taken:
 ``make test`` with ``JOBS=2 TOP_JOBS=2 VERILATOR_JOBS=2 SIM_THREADS=1`` was
 started on the changed tree at a load of 10 to 30. It had not finished
 when this was written, at 64 CPU-minutes with the coverage build still
-compiling, so the whole
-figure of ``make test`` with the -O2 build is not measured. From the parts
+compiling, so the whole figure of ``make test`` with the -O2 build is not
+measured. From the parts
 above, scaled to the idle run, the build adds about 4.5 CPU-minutes, and the
 checking passes save about 18 CPU-minutes over the 108 shorter cases and
 about 3 over the nine 20,000-crossing cases. That gives about 125
