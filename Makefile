@@ -51,9 +51,11 @@ KNOWN_COVERAGE_MISS :=
 # vectors from being folded into a few huge expressions (doc/verification.rst,
 # "Verilator builds"). Coverage builds have their own optimization
 # (VERILATOR_COVERAGE_OPT), because their long top-level cases ran for about
-# half an hour each at -O0. The unit, block and aligner testbenches run for
-# seconds after minutes of compile, so their coverage builds compile the fast
-# code at -O0 as well (VERILATOR_TB_COVERAGE_OPT).
+# half an hour each at -O0. The top-level build serves every case at the
+# defaults, so it compiles at -O2, which costs about 5 CPU-minutes more than
+# -O1 and runs each case a sixth to a third faster. The unit, block and aligner
+# testbenches run for seconds after minutes of compile, so their coverage
+# builds compile the fast code at -O0 (VERILATOR_TB_COVERAGE_OPT).
 VERILATOR_CXX := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c) 2>/dev/null)))
 VERILATOR_JOBS ?= 4
 VERILATOR_OPT ?= -O1
