@@ -2841,17 +2841,23 @@ machine and both counter banks), which the sby file cuts at their outputs.
 That every cell's mismatch reaches those outputs through OR gates alone is
 ``voter_readers``'s part. The unit's five voted registers, the two stages
 among them, are not cut, and their mismatch outputs count in region 3.
-``flip_report_stages`` runs the same harness on a copy whose five registers
-take fault inputs (``run_formal.py``), with one copy bit flipped once per run.
-The flip is a mismatch of its own register in the next cycle only, and the
-report property still holds, so it reaches bit 3 two cycles later and no
-other bit. Both are k-induction over 4 steps and took about 20 s each, mostly
-the elaboration of the unit. Asserting t + 1 or t + 3 instead failed at steps
-2 and 3, and so did copies whose stage 2 takes the region bits a stage early,
-that swap regions 1 and 2, or that leave one configuration flag out of bit 0.
-A copy that leaves the region stage's mismatch out of ``upset`` passed
-``report_stages`` and failed ``flip_report_stages``, which also failed with
-two flips in one cycle allowed.
+``flip_report_stages`` runs the same harness, with its one instance of
+``mt_cfg_rad``, on a copy of the unit that ``run_formal.py`` writes under the
+same name. In the copy the five registers are ``mt_tmr_reg_flip`` and take
+fault wires, which the sby file cuts to free values, and the harness allows
+one copy bit flipped once per run. The flip is a mismatch of its own register
+in the next cycle only, and the report property still holds, so it reaches
+bit 3 two cycles later and no other bit. Both are k-induction over 4 steps
+and took about 20 s each, mostly the elaboration of the unit. Asserting t + 1
+or t + 3 instead failed at steps 2 and 3, and so did copies whose stage 2
+takes the region bits a stage early, that swap regions 1 and 2, or that leave
+one configuration flag out of bit 0. A copy that leaves the region stage's
+mismatch out of ``upset`` passed ``report_stages`` and failed
+``flip_report_stages``, which also failed with two flips in one cycle
+allowed. We ran these three checks again after the harness went from two
+instances to one: the region stage left out of ``upset`` passed
+``report_stages`` and failed ``flip_report_stages`` at step 3, two flips in a
+cycle failed it at step 1, and t + 1 failed ``report_stages`` at step 2.
 
 Frame counters
 ~~~~~~~~~~~~~~

@@ -6,11 +6,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . mt_dice_bit.v mt_tmr_reg.v mt_sync.v mt_i2c_target.v mt_cfg_array.v mt_cfg_copy.v mt_cfg_regs.v mt_cfg_active.v mt_cfg_check.v mt_commit_ctrl.v mt_event_counters.v mt_tmr_reg_flip.v mt_cfg_rad_flip.v report_stages_harness.sv --top report_stages_harness -G FLIP=1
+read_slang -I . mt_dice_bit.v mt_tmr_reg.v mt_sync.v mt_i2c_target.v mt_cfg_array.v mt_cfg_copy.v mt_cfg_regs.v mt_cfg_active.v mt_cfg_check.v mt_commit_ctrl.v mt_event_counters.v mt_tmr_reg_flip.v mt_cfg_rad.v report_stages_harness.sv --top report_stages_harness -G FLIP=1
 # The sub-units' mismatch ORs become free inputs, and the sub-units, left driving nothing that is
-# checked, are dropped. The unit's own voted registers keep their copies apart.
-cutpoint w:g_unit.u_rad.shadow_mismatch w:g_unit.u_rad.active_mismatch w:g_unit.u_rad.i2c_upset w:g_unit.u_rad.regs_upset w:g_unit.u_rad.capture_upset w:g_unit.u_rad.check_upset w:g_unit.u_rad.commit_upset w:g_unit.u_rad.counters_upset w:g_unit.u_rad.frame_counters_upset
-setattr -unset keep w:g_unit.u_rad.u_i2c.* w:g_unit.u_rad.u_regs.* w:g_unit.u_rad.u_check.* w:g_unit.u_rad.u_commit.* w:g_unit.u_rad.u_active.* w:g_unit.u_rad.u_counters.* w:g_unit.u_rad.u_frame_counters.*
+# checked, are dropped. The unit's own voted registers keep their copies apart, and the fault wires
+# of the copy of mt_cfg_rad become free inputs as well.
+cutpoint w:u_rad.fault_*
+cutpoint w:u_rad.shadow_mismatch w:u_rad.active_mismatch w:u_rad.i2c_upset w:u_rad.regs_upset w:u_rad.capture_upset w:u_rad.check_upset w:u_rad.commit_upset w:u_rad.counters_upset w:u_rad.frame_counters_upset
+setattr -unset keep w:u_rad.u_i2c.* w:u_rad.u_regs.* w:u_rad.u_check.* w:u_rad.u_commit.* w:u_rad.u_active.* w:u_rad.u_counters.* w:u_rad.u_frame_counters.*
 opt_clean
 prep -top report_stages_harness
 
@@ -28,5 +30,5 @@ mt_cfg_check.v rtl/mt_cfg_check.v
 mt_commit_ctrl.v rtl/mt_commit_ctrl.v
 mt_event_counters.v rtl/mt_event_counters.v
 mt_tmr_reg_flip.v gen/mt_tmr_reg_flip.v
-mt_cfg_rad_flip.v gen/mt_cfg_rad_flip.v
+mt_cfg_rad.v gen/mt_cfg_rad_flip.v
 report_stages_harness.sv dv/formal/report_stages_harness.sv

@@ -9,49 +9,35 @@
 // voted registers (both stages, the configuration flag and the control flag) are not cut, and their
 // mismatch outputs count in region 3.
 //
-// With FLIP set, the unit is the copy of run_formal.py in which the five voted registers of
-// mt_cfg_rad itself take fault inputs, and one copy bit of one of them flips once per run. That flip
-// must show as the mismatch of its register in the next cycle and nothing else, so the report
-// property above then also says that it reaches region 3's bit two cycles later and no other bit.
+// With FLIP set, the sby file reads run_formal.py's copy of mt_cfg_rad in place of the product. Its
+// five voted registers take fault wires, which the sby file cuts to free values, and one copy bit of
+// one of them flips once per run. That flip must show as the mismatch of its register in the next
+// cycle and nothing else, so the report property above then also says that it reaches region 3's
+// bit two cycles later and no other bit.
 `include "mt_defs.vh"
 
 module report_stages_harness #(
     parameter bit FLIP = 1'b0
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   i2c_scl,
-    input logic                                   i2c_sda_in,
-    input logic [              `MT_I2C_LOW_W-1:0] i2c_addr,
-    input logic [                        `MT_L:0] tok_valid,
-    input logic [                        `MT_L:0] tok_commit,
-    input logic [                `MT_PHASE_W-1:0] phase,
-    input logic [                 `MT_CNUM_W-1:0] cnum_next,
-    input logic                                   tok_crossing_reset,
-    input logic                                   ev_strobe_err,
-    input logic                                   ev_fcmd_invalid,
-    input logic                                   ev_off_wrap,
-    input logic                                   ev_tag_mismatch,
-    input logic [         `MT_FRAME_COUNTERS-1:0] frame_event,
-    input logic [               `MT_IN_LINKS-1:0] link_locked,
-    input logic                                   phase_locked,
-    input logic [                `MT_ORBIT_W-1:0] orbit_count,
-    input logic [         `MT_CONTROL_UPSETS-1:0] upset_control,
-    input logic [`MT_SHADOW_BLOCKS+`MT_CONFIG_GROUPS-1:0] fault_config_block_a,
-    input logic [`MT_SHADOW_BLOCKS+`MT_CONFIG_GROUPS-1:0] fault_config_block_b,
-    input logic [`MT_SHADOW_BLOCKS+`MT_CONFIG_GROUPS-1:0] fault_config_block_c,
-    input logic                                   fault_config_upset_a,
-    input logic                                   fault_config_upset_b,
-    input logic                                   fault_config_upset_c,
-    input logic                                   fault_control_upset_a,
-    input logic                                   fault_control_upset_b,
-    input logic                                   fault_control_upset_c,
-    input logic [               `MT_REPORT_W-2:0] fault_region_upset_a,
-    input logic [               `MT_REPORT_W-2:0] fault_region_upset_b,
-    input logic [               `MT_REPORT_W-2:0] fault_region_upset_c,
-    input logic [               `MT_REPORT_W-1:0] fault_report_upset_a,
-    input logic [               `MT_REPORT_W-1:0] fault_report_upset_b,
-    input logic [               `MT_REPORT_W-1:0] fault_report_upset_c
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          i2c_scl,
+    input logic                          i2c_sda_in,
+    input logic [     `MT_I2C_LOW_W-1:0] i2c_addr,
+    input logic [               `MT_L:0] tok_valid,
+    input logic [               `MT_L:0] tok_commit,
+    input logic [       `MT_PHASE_W-1:0] phase,
+    input logic [        `MT_CNUM_W-1:0] cnum_next,
+    input logic                          tok_crossing_reset,
+    input logic                          ev_strobe_err,
+    input logic                          ev_fcmd_invalid,
+    input logic                          ev_off_wrap,
+    input logic                          ev_tag_mismatch,
+    input logic [`MT_FRAME_COUNTERS-1:0] frame_event,
+    input logic [      `MT_IN_LINKS-1:0] link_locked,
+    input logic                          phase_locked,
+    input logic [       `MT_ORBIT_W-1:0] orbit_count,
+    input logic [`MT_CONTROL_UPSETS-1:0] upset_control
 );
 
   localparam int REGIONS = `MT_REPORT_W;
@@ -63,70 +49,29 @@ module report_stages_harness #(
   logic [REGIONS-1:0] upset_report;
   logic               upset;
 
-  if (FLIP) begin : g_unit
-    mt_cfg_rad_flip u_rad (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .fault_config_block_a (fault_config_block_a),
-        .fault_config_block_b (fault_config_block_b),
-        .fault_config_block_c (fault_config_block_c),
-        .fault_config_upset_a (fault_config_upset_a),
-        .fault_config_upset_b (fault_config_upset_b),
-        .fault_config_upset_c (fault_config_upset_c),
-        .fault_control_upset_a(fault_control_upset_a),
-        .fault_control_upset_b(fault_control_upset_b),
-        .fault_control_upset_c(fault_control_upset_c),
-        .fault_region_upset_a (fault_region_upset_a),
-        .fault_region_upset_b (fault_region_upset_b),
-        .fault_region_upset_c (fault_region_upset_c),
-        .fault_report_upset_a (fault_report_upset_a),
-        .fault_report_upset_b (fault_report_upset_b),
-        .fault_report_upset_c (fault_report_upset_c),
-        .i2c_scl              (i2c_scl),
-        .i2c_sda_in           (i2c_sda_in),
-        .i2c_addr             (i2c_addr),
-        .tok_valid            (tok_valid),
-        .tok_commit           (tok_commit),
-        .phase                (phase),
-        .cnum_next            (cnum_next),
-        .tok_crossing_reset   (tok_crossing_reset),
-        .ev_strobe_err        (ev_strobe_err),
-        .ev_fcmd_invalid      (ev_fcmd_invalid),
-        .ev_off_wrap          (ev_off_wrap),
-        .ev_tag_mismatch      (ev_tag_mismatch),
-        .frame_event          (frame_event),
-        .link_locked          (link_locked),
-        .phase_locked         (phase_locked),
-        .orbit_count          (orbit_count),
-        .upset_control        (upset_control),
-        .upset                (upset),
-        .upset_report         (upset_report)
-    );
-  end else begin : g_unit
-    mt_cfg_rad u_rad (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .i2c_scl           (i2c_scl),
-        .i2c_sda_in        (i2c_sda_in),
-        .i2c_addr          (i2c_addr),
-        .tok_valid         (tok_valid),
-        .tok_commit        (tok_commit),
-        .phase             (phase),
-        .cnum_next         (cnum_next),
-        .tok_crossing_reset(tok_crossing_reset),
-        .ev_strobe_err     (ev_strobe_err),
-        .ev_fcmd_invalid   (ev_fcmd_invalid),
-        .ev_off_wrap       (ev_off_wrap),
-        .ev_tag_mismatch   (ev_tag_mismatch),
-        .frame_event       (frame_event),
-        .link_locked       (link_locked),
-        .phase_locked      (phase_locked),
-        .orbit_count       (orbit_count),
-        .upset_control     (upset_control),
-        .upset             (upset),
-        .upset_report      (upset_report)
-    );
-  end
+  mt_cfg_rad u_rad (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i2c_scl           (i2c_scl),
+      .i2c_sda_in        (i2c_sda_in),
+      .i2c_addr          (i2c_addr),
+      .tok_valid         (tok_valid),
+      .tok_commit        (tok_commit),
+      .phase             (phase),
+      .cnum_next         (cnum_next),
+      .tok_crossing_reset(tok_crossing_reset),
+      .ev_strobe_err     (ev_strobe_err),
+      .ev_fcmd_invalid   (ev_fcmd_invalid),
+      .ev_off_wrap       (ev_off_wrap),
+      .ev_tag_mismatch   (ev_tag_mismatch),
+      .frame_event       (frame_event),
+      .link_locked       (link_locked),
+      .phase_locked      (phase_locked),
+      .orbit_count       (orbit_count),
+      .upset_control     (upset_control),
+      .upset             (upset),
+      .upset_report      (upset_report)
+  );
 
   // First cycle in reset; after it rst_n is free. mt_cfg_rad runs on the synchronizer's voted
   // release, a synchronous reset, so a free rst_n covers every reset it can see.
@@ -149,21 +94,21 @@ module report_stages_harness #(
   logic [       11:0] control_mismatch;
 
   assign control_mismatch = {
-    g_unit.u_rad.i2c_upset,
-    g_unit.u_rad.regs_upset,
-    g_unit.u_rad.capture_upset,
-    g_unit.u_rad.check_upset,
-    g_unit.u_rad.commit_upset,
-    g_unit.u_rad.counters_upset,
-    g_unit.u_rad.frame_counters_upset,
-    g_unit.u_rad.u_config_block.mismatch,
-    g_unit.u_rad.u_config_upset.mismatch,
-    g_unit.u_rad.u_control_upset.mismatch,
-    g_unit.u_rad.u_region_upset.mismatch,
-    g_unit.u_rad.u_report_upset.mismatch
+    u_rad.i2c_upset,
+    u_rad.regs_upset,
+    u_rad.capture_upset,
+    u_rad.check_upset,
+    u_rad.commit_upset,
+    u_rad.counters_upset,
+    u_rad.frame_counters_upset,
+    u_rad.u_config_block.mismatch,
+    u_rad.u_config_upset.mismatch,
+    u_rad.u_control_upset.mismatch,
+    u_rad.u_region_upset.mismatch,
+    u_rad.u_report_upset.mismatch
   };
 
-  assign region[`MT_REPORT_CONFIG] = |{g_unit.u_rad.active_mismatch, g_unit.u_rad.shadow_mismatch};
+  assign region[`MT_REPORT_CONFIG] = |{u_rad.active_mismatch, u_rad.shadow_mismatch};
   assign region[`MT_REPORT_TIME] = upset_control[0] | upset_control[1];
   assign region[`MT_REPORT_ALIGN] = upset_control[2];
   assign region[`MT_REPORT_CONTROL] = upset_control[3] | (|control_mismatch);
@@ -192,25 +137,35 @@ module report_stages_harness #(
   if (FLIP) begin : g_flip
     // One flipped bit in one copy of one of the five registers, once per run
     logic [FLIP_BITS-1:0] flip_bits;
-    logic [            4:0] register_flip;
-    logic [            4:0] register_flip_1;
-    logic                   flip_now;
-    logic                   flip_done;
+    logic [          4:0] register_flip;
+    logic [          4:0] register_flip_1;
+    logic                 flip_now;
+    logic                 flip_done;
 
     assign flip_bits = {
-      fault_config_block_a, fault_config_block_b, fault_config_block_c,
-      fault_config_upset_a, fault_config_upset_b, fault_config_upset_c,
-      fault_control_upset_a, fault_control_upset_b, fault_control_upset_c,
-      fault_region_upset_a, fault_region_upset_b, fault_region_upset_c,
-      fault_report_upset_a, fault_report_upset_b, fault_report_upset_c
+      u_rad.fault_config_block_a,
+      u_rad.fault_config_block_b,
+      u_rad.fault_config_block_c,
+      u_rad.fault_config_upset_a,
+      u_rad.fault_config_upset_b,
+      u_rad.fault_config_upset_c,
+      u_rad.fault_control_upset_a,
+      u_rad.fault_control_upset_b,
+      u_rad.fault_control_upset_c,
+      u_rad.fault_region_upset_a,
+      u_rad.fault_region_upset_b,
+      u_rad.fault_region_upset_c,
+      u_rad.fault_report_upset_a,
+      u_rad.fault_report_upset_b,
+      u_rad.fault_report_upset_c
     };
     assign flip_now = |flip_bits;
     assign register_flip = {
-      |{fault_config_block_a, fault_config_block_b, fault_config_block_c},
-      |{fault_config_upset_a, fault_config_upset_b, fault_config_upset_c},
-      |{fault_control_upset_a, fault_control_upset_b, fault_control_upset_c},
-      |{fault_region_upset_a, fault_region_upset_b, fault_region_upset_c},
-      |{fault_report_upset_a, fault_report_upset_b, fault_report_upset_c}
+      |{u_rad.fault_config_block_a, u_rad.fault_config_block_b, u_rad.fault_config_block_c},
+      |{u_rad.fault_config_upset_a, u_rad.fault_config_upset_b, u_rad.fault_config_upset_c},
+      |{u_rad.fault_control_upset_a, u_rad.fault_control_upset_b, u_rad.fault_control_upset_c},
+      |{u_rad.fault_region_upset_a, u_rad.fault_region_upset_b, u_rad.fault_region_upset_c},
+      |{u_rad.fault_report_upset_a, u_rad.fault_report_upset_b, u_rad.fault_report_upset_c}
     };
 
     initial flip_done = 1'b0;
@@ -232,9 +187,9 @@ module report_stages_harness #(
     // unchanged, which the report property above shows for upset_report.
     always @(*) begin
       if (started) begin
-        assert ({g_unit.u_rad.u_config_block.mismatch, g_unit.u_rad.u_config_upset.mismatch,
-                 g_unit.u_rad.u_control_upset.mismatch, g_unit.u_rad.u_region_upset.mismatch,
-                 g_unit.u_rad.u_report_upset.mismatch} == register_flip_1);
+        assert ({u_rad.u_config_block.mismatch, u_rad.u_config_upset.mismatch,
+                 u_rad.u_control_upset.mismatch, u_rad.u_region_upset.mismatch,
+                 u_rad.u_report_upset.mismatch} == register_flip_1);
       end
     end
   end

@@ -66,38 +66,41 @@ FLIP_COPIES = {
 }
 
 
-def write_flip_copy(module, width, folder):
-    """Copy of a voted register with one fault input per copy XORed into that copy's next value.
+def write_copy(module, name, edits, folder):
+    """Edited copy of an RTL module, written to the build folder as name.v.
 
     The product file is not touched. Each edit must match exactly once, so a
     change of the RTL stops the proof instead of weakening it.
     """
     with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
         text = handle.read()
+    for pattern, replacement in edits:
+        text, count = re.subn(pattern, replacement, text, flags=re.M)
+        if count != 1:
+            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
+    with open(os.path.join(folder, name + ".v"), "w") as handle:
+        handle.write(text)
+
+
+def voted_flip_edits(module, width):
+    """A voted register with one fault input per copy XORed into that copy's next value."""
     edits = [(rf"^module {module} #\(", f"module {module}_flip #(")]
     edits.append((r"^(\s*)input  wire\s+clk,\n",
                   r"\g<0>" + "".join(f"\\1input  wire {width}fault_{c},\n" for c in "abc")))
     for copy in "abc":
         edits.append((rf"(copy_{copy}_reg <= )RESET_VALUE;", rf"\1RESET_VALUE ^ fault_{copy};"))
         edits.append((rf"(copy_{copy}_reg <= )copy_{copy}_next;", rf"\1copy_{copy}_next ^ fault_{copy};"))
-    for pattern, replacement in edits:
-        text, count = re.subn(pattern, replacement, text, flags=re.M)
-        if count != 1:
-            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
-    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
-        handle.write(text)
+    return edits
 
 
-def write_reset_sync_flip(folder):
-    """Copy of mt_reset_sync with one fault input per flop XORed into the value it loads.
+def reset_sync_flip_edits():
+    """mt_reset_sync with one fault input per flop XORed into the value it loads.
 
     Only the clocked loads are disturbed. While rst_n_async is low every flop is
     held clear, so a flip there does not last.
     """
     module = "mt_reset_sync"
     stages = ("meta", "sync", "first", "second")
-    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
-        text = handle.read()
     ports = "".join(f"\\1input  wire fault_{c}_{stage},\n" for c in "abc" for stage in stages)
     edits = [(rf"^module {module} \(", f"module {module}_flip (")]
     edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
@@ -108,48 +111,34 @@ def write_reset_sync_flip(folder):
         edits.append((rf"(settle_{copy}_first_reg\s*<= )vote;", rf"\1vote ^ fault_{copy}_first;"))
         edits.append((rf"(settle_{copy}_second_reg\s*<= )settle_{copy}_first_reg;",
                       rf"\1settle_{copy}_first_reg ^ fault_{copy}_second;"))
-    for pattern, replacement in edits:
-        text, count = re.subn(pattern, replacement, text, flags=re.M)
-        if count != 1:
-            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
-    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
-        handle.write(text)
+    return edits
 
 
-# Voted registers of the configuration unit whose copies flip_report_stages disturbs: instance, the
-# WIDTH it has in mt_cfg_rad, and the width of its fault ports in the port list of the copy
+# Voted registers of the configuration unit whose copies flip_report_stages disturbs, with the
+# WIDTH each has in mt_cfg_rad
 CFG_RAD_FLIP_STAGES = (
-    ("u_config_block", "CONFIG_BLOCKS", "`MT_SHADOW_BLOCKS+`MT_CONFIG_GROUPS-1:0"),
-    ("u_config_upset", "1", "0:0"),
-    ("u_control_upset", "1", "0:0"),
-    ("u_region_upset", "LATE_REGIONS", "`MT_REPORT_W-2:0"),
-    ("u_report_upset", "REGIONS", "`MT_REPORT_W-1:0"),
+    ("u_config_block", "CONFIG_BLOCKS"),
+    ("u_config_upset", "1"),
+    ("u_control_upset", "1"),
+    ("u_region_upset", "LATE_REGIONS"),
+    ("u_report_upset", "REGIONS"),
 )
 
 
-def write_cfg_rad_flip(folder):
-    """Copy of mt_cfg_rad whose own voted registers are mt_tmr_reg_flip, with their fault inputs as ports.
+def cfg_rad_flip_edits():
+    """mt_cfg_rad whose own voted registers are mt_tmr_reg_flip, each fed by three undriven fault wires.
 
-    The sub-units are not touched. Each edit must match exactly once, and each register must have the
-    width of the table, so a change of the RTL stops the proof instead of weakening it.
+    The copy keeps the module's name and ports, so the harness instantiates it like the product, and
+    the sby file cuts the fault wires to free values. The sub-units are not touched. Each register
+    must have the WIDTH of the table.
     """
-    module = "mt_cfg_rad"
-    with open(os.path.join(ROOT, "rtl", module + ".v")) as handle:
-        text = handle.read()
-    ports = "".join(f"\\1input  wire [{bits}] fault_{instance[2:]}_{c},\n"
-                    for instance, _, bits in CFG_RAD_FLIP_STAGES for c in "abc")
-    edits = [(rf"^module {module} #\(", f"module {module}_flip #(")]
-    edits.append((r"^(\s*)input  wire\s+clk,\n", r"\g<0>" + ports))
-    for instance, parameter, _ in CFG_RAD_FLIP_STAGES:
+    edits = []
+    for instance, parameter in CFG_RAD_FLIP_STAGES:
+        wires = "".join(f"\\1wire [{parameter}-1:0] fault_{instance[2:]}_{c};\n" for c in "abc")
         faults = "".join(f"\\3.fault_{c} (fault_{instance[2:]}_{c}),\n" for c in "abc")
         edits.append((rf"^( *)mt_tmr_reg( #\(\n *\.WIDTH\({parameter}\)\n *\) {instance} \(\n)( *)",
-                       rf"\1mt_tmr_reg_flip\2{faults}\3"))
-    for pattern, replacement in edits:
-        text, count = re.subn(pattern, replacement, text, flags=re.M)
-        if count != 1:
-            raise SystemExit(f"flip copy of {module}: '{pattern}' matched {count} times")
-    with open(os.path.join(folder, module + "_flip.v"), "w") as handle:
-        handle.write(text)
+                      rf"{wires}\1mt_tmr_reg_flip\2{faults}\3"))
+    return edits
 
 
 def descendants(root):
@@ -419,10 +408,11 @@ def main():
     shutil.copytree(HERE, os.path.join(work, "dv", "formal"),
                     ignore=shutil.ignore_patterns("__pycache__", "*.py"))
     shutil.copytree(os.path.join(ROOT, "dv", "checkers"), os.path.join(work, "dv", "checkers"))
+    gen = os.path.join(work, "gen")
     for module, width in FLIP_COPIES.items():
-        write_flip_copy(module, width, os.path.join(work, "gen"))
-    write_reset_sync_flip(os.path.join(work, "gen"))
-    write_cfg_rad_flip(os.path.join(work, "gen"))
+        write_copy(module, module + "_flip", voted_flip_edits(module, width), gen)
+    write_copy("mt_reset_sync", "mt_reset_sync_flip", reset_sync_flip_edits(), gen)
+    write_copy("mt_cfg_rad", "mt_cfg_rad_flip", cfg_rad_flip_edits(), gen)
 
     names = []
     for name in options.proofs:
