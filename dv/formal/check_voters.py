@@ -134,6 +134,15 @@ class Cell:
         return None
 
 
+def netlist_key(name, module):
+    """The parts of a cell's module that check_cell reads. Cell names only tell cells apart, and
+    elaboration numbers them across the whole block, so they are left out."""
+    cells = sorted(json.dumps([cell["type"], cell["connections"], cell.get("port_directions", {})],
+                              sort_keys=True) for cell in module["cells"].values())
+    netnames = {netname: net["bits"] for netname, net in module["netnames"].items()}
+    return json.dumps([base_name(name), module["ports"], cells, netnames], sort_keys=True)
+
+
 def check_cell(name, module, errors):
     kind = base_name(name)
     voted_port, copies = CELLS[kind]
@@ -428,11 +437,20 @@ def main():
         print(f"error: cannot read the netlist {options.elab}: {error}")
         return 1
 
+    # The elaboration gives every instance a module of its own, mostly the same netlist thousands of
+    # times, so a clean result is kept per netlist. A cell with errors is always checked by name.
     errors = []
     counts = defaultdict(lambda: [0, 0])
+    clean = {}
     for name, module in modules.items():
         if base_name(name) in CELLS:
-            result = check_cell(name, module, errors)
+            key = netlist_key(name, module)
+            result = clean.get(key)
+            if result is None:
+                found = len(errors)
+                result = check_cell(name, module, errors)
+                if result and len(errors) == found:
+                    clean[key] = result
             if result:
                 counts[result[0]][0] += 1
                 counts[result[0]][1] += result[1]
