@@ -518,7 +518,7 @@ formal: $(BUILD)
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
 	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
 
-# Proofs that close in a quarter of an hour or more, outside CI
+# Proofs outside CI: those that take a quarter of an hour or more, and those that a CI proof covers
 FORMAL_SLOW_TIMEOUT ?= 3600
 
 .PHONY: formal-slow

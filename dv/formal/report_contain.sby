@@ -3,7 +3,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . mt_tmr_reg.v mt_energy_code.v mt_field_place.v mt_field_cover.v mt_crc_tree.v mt_packer.v report_contain_harness.sv --top report_contain_harness

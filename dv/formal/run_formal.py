@@ -38,16 +38,17 @@ PROOFS = [
     "report_stages",
     "flip_report_stages",
     "report_commit",
-    "report_once",
     "report_window",
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
 ]
 
-# Proofs that close, but take too long for CI (make formal-slow)
+# Proofs outside CI (make formal-slow): one that takes too long, and report_once, whose traces and
+# assertions are a subset of report_commit's
 SLOW_PROOFS = [
     "field_crc_frame",
+    "report_once",
 ]
 
 # Runs of hours, outside CI (make formal-long). Each is an sby file with a cover task, which
