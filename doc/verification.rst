@@ -2784,7 +2784,20 @@ the field enabled failed at step 6, and assertions that nothing is dropped or
 that a dropped pulse is carried later failed in bounded runs.
 
 ``report_contain`` is a miter of two packers that share every input but
-``upset_report``. That of the second is the first's, which is free, with one
+``upset_report``. Like the other packer harnesses it takes the table and the
+mode settings that the packer reads (MODE, LATENT_WIDTH, BC_N, OUT_LINKS,
+TRAIN_COUNT, the header, idle and training words, every field's start and
+enable, and P) as free inputs, held from the first cycle, so the proof covers
+every table the check passes and not only the reset table. The assumptions
+are the rules of "Packing table check" that concern the frame: the ranges,
+the enabled payload field with W at most P, the overlap and link rules with
+the report's width of 4, and the CRC field on a multiple of 16. The rules on
+the pointer, mode and flags fields, the threshold-sum minimum of P and
+AUTO_MAX_CELLS are left out, so the proof covers a few tables that the check
+refuses as well. To see that the table is really free, we ran a bounded copy
+of the miter with one more assertion, which fails only when the frame has
+both the CRC and report fields, 3 links, mode 2 and BC_N 5 in the cycle of a
+flip. It failed at step 1. That of the second is the first's, which is free, with one
 region bit flipped in one cycle out of reset. In every cycle the two
 ``m_link_data`` may differ only in that region's report bit, with the CRC half
 word of a data frame left out. They differ exactly in the data frame that took
