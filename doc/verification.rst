@@ -2386,8 +2386,9 @@ them with SymbiYosys on the smallest design that carries each one. Every
 harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
 freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
-assertion. ``make formal`` runs all of them but ``field_crc_frame`` and
-``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+assertion. ``make formal`` runs all of them but ``field_crc_frame``,
+``report_once`` and ``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time,
+and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target.
 
 The last run was ``run_formal.py`` with one job on the RTL of the upset report
@@ -2454,7 +2455,9 @@ report_window              mt_packer (MAX_LINKS   the report bits of every data 
 report_once                mt_packer (MAX_LINKS   one pulse of one region in one cycle is  k-induction,  proved    15 s
                            4)                     carried by the first data frame that     8 steps
                                                   takes its report after it, and by no
-                                                  other data frame ever
+                                                  other data frame ever (``make
+                                                  formal-slow``, covered by
+                                                  ``report_commit`` in CI)
 report_contain             two mt_packer          with upset_report apart in one bit in    k-induction,  proved    45 s
                            (MAX_LINKS 4)          one cycle, the frames differ only in     8 steps
                                                   that region's report bit and a data
@@ -2520,6 +2523,70 @@ voter_readers              mt_conc (default,      every copy flop of a voted cel
 "k-induction" is the SMT engine's, with 20 steps unless stated. A bound
 checks every trace of that many cycles from reset (from its own start state
 for ``payload_buffer_order_wrap``) and says nothing beyond it.
+
+Processor time
+~~~~~~~~~~~~~~
+
+CI's budget is counted in processor time, so we measure ``make formal`` by
+the CPU time (user and system) of ``make formal FORMAL_JOBS=2``, which
+includes every solver that SymbiYosys starts. The wall times of these runs
+mean little, because the machine was shared with other work at a load
+average of 5 to 44 on 8 cores. Load also inflates CPU time, so the figures
+compare the two runs with each other and not with CI, where the step took 29
+CPU-minutes with one job on two idle cores.
+
+==================== ================= ============== =========== =================
+Run                  Proofs and checks CPU time       Wall time   Load average
+==================== ================= ============== =========== =================
+before, commit       29 of 29 passed   3,596 s        1,448 s     5 to 12
+6ef39eb
+after, commit        27 of 28 passed,  2,850 s, not   1,673 s     18 to 44
+723ff9b              one timeout       comparable
+==================== ================= ============== =========== =================
+
+The run after the changes is not a valid measurement. ``field_place_frame``,
+which did not change, ran into the 1,200 s limit at a load average of 30 to
+44, where it had passed in 905 s in the run before, and the target failed.
+``run_formal.py`` stops a proof that times out by killing its processes, so
+the CPU time of its two solvers is not in the 2,850 s. Without that proof
+(and without ``report_once``) the SymbiYosys proofs took 1,880 CPU-seconds
+after the changes against 1,797 before, so the higher load alone added more
+than the changes saved. The target must be measured again on a quiet
+machine, ideally the CI machine itself.
+
+The changes save where they apply: ``report_contain`` took 86 CPU-seconds in
+the run after against 187 before, ``report_once`` (46 CPU-seconds before)
+left CI, and the voter check took 79, 62 and 77 s of wall time for the three
+sets against 141, 136 and 111 s. Its Python part went from about 15 to 10
+CPU-seconds a set when run alone.
+
+Most of the time goes to a few proofs. In the run before, SymbiYosys counted
+1,484 CPU-seconds for ``field_place_frame`` (base case and induction step
+side by side), 432 for ``cfg_check_fields``, 284 for ``payload_buffer``, 187
+for ``report_contain``, 174 for ``payload_buffer_order`` and 164 for
+``link_lock``. The voter check took about 80 CPU-seconds a set, most of it
+Yosys's elaboration and JSON output.
+
+Three changes were kept. ``report_once`` moved to ``make formal-slow``
+because ``report_commit`` covers it (see "Upset report"), ``report_contain``
+runs on Bitwuzla, and the voter check evaluates each distinct cell netlist
+once. The voter check keeps all three parameter sets, because each set
+elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
+defaults, small and large sets), so none of them repeats another. The other
+proofs that share a unit check different properties or widths (the three
+``field_place`` proofs, for example, take the field shifter at the widths 12,
+3 and 128 that the packer builds), so they stay in CI as well.
+
+We also tried other engines on the largest proofs, each alone, and kept none
+of them. ``field_place_frame`` on Yices had finished neither its base case
+nor its induction step after 21 minutes, and on ABC's PDR was still at frame
+7 after 21 minutes, where Bitwuzla had taken 15. With the packer's CRC
+remainder cut to a free value, which takes the XOR trees out of the proof,
+its base case took 14 minutes where it took 10 before, under more load. ``cfg_check_fields`` on PDR was at frame 3
+after 15 minutes, and on Yices its base case and induction step had each
+waited 6 minutes on one step, where Bitwuzla took 5 minutes in all.
+``payload_buffer`` on ABC's bmc3 reached step 112 of 150 in 233 s, and on
+Bitwuzla step 78 in 150 s, where Yices checks all 150 in 284 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -2783,6 +2850,14 @@ It was proved in 18 s with one job. A copy of the packer that takes only with
 the field enabled failed at step 6, and assertions that nothing is dropped or
 that a dropped pulse is carried later failed in bounded runs.
 
+Every trace of ``report_once`` is also a trace of ``report_commit``, because a
+table held from reset with the report field enabled is one of the tables that
+``report_commit`` allows, and ``report_commit`` checks every assertion of
+``report_once`` and its own outcome count on top. ``report_once`` therefore
+tests nothing that ``report_commit`` does not, and it runs in
+``make formal-slow`` rather than in CI. It still passes there (53 s with one
+job on the loaded machine).
+
 ``report_contain`` is a miter of two packers that share every input but
 ``upset_report``. Like the other packer harnesses it takes the table and the
 mode settings that the packer reads (MODE, LATENT_WIDTH, BC_N, OUT_LINKS,
@@ -2815,7 +2890,10 @@ invariants. Copies of the packer that XOR accumulator bit 0 into the header,
 or place the report with the field disabled, failed at step 7. A copy that
 XORs the accumulator into the flag pulses ended undecided, because the pulses
 come four cycles after the strobe, past the base case, and its induction step
-failed. ``run_formal.py`` counts that as a failure.
+failed. ``run_formal.py`` counts that as a failure. The proof runs on
+Bitwuzla, which took 95 CPU-seconds where Yices, its earlier engine, took 187
+on the same loaded machine. The copy that
+XORs accumulator bit 0 into the header fails at step 7 on Bitwuzla too.
 
 Together with the voter check and the frame CRC proofs, these cover the rule of
 "Radiation hardening" that a flip changes only its region's report bit, the
@@ -3148,6 +3226,14 @@ mismatch gates. Its ``mismatch`` is checked over all 4,096 values of the three
 chain outputs and the six settle flops: the chains' disagreement counts only
 while at least two second stages are high, and any disagreement among the
 settle flops counts at once.
+
+Elaboration gives each of the 6,052 voted cells a module of its own, but at
+the defaults they have only 26 distinct netlists once the cell names, which
+Yosys numbers across the whole block, are left out. The script checks each
+distinct netlist once and counts every instance of it. A cell whose check
+finds an error is never taken from that store, so the error names its
+instance. With one gate of one ``mt_dice_bit`` changed in the netlist, the
+check named that cell.
 
 For condition 3 the script follows every ``mismatch`` output forward through
 the flattened block, bit by bit. A net on the way may be read only by an OR

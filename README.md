@@ -181,7 +181,8 @@ run").
 parameter set of dv/tests/cases/soak_tests.txt alone, and `make test` runs
 each soak test at one seed (doc/verification.rst, "Soak tests"). `make formal-slow` runs the proof that
 the packer's frame CRC field equals its XOR trees over the frame as it
-leaves (about 16 minutes), outside CI. `make formal-long` runs the bound of the payload buffer's record
+leaves (about 16 minutes), outside CI, and report_once, whose property
+report_commit proves in `make formal` on a wider set of traces. `make formal-long` runs the bound of the payload buffer's record
 order that fills the queue and wraps the RAM, which takes hours and is not in
 CI either (known issues). The sign-off targets run
 outside CI as well. `make synth` synthesizes
@@ -226,14 +227,14 @@ jobs kept busy.
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
-| Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_once, report_contain, voter_readers) |
+| Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.4 (commit 9af84ea, whose RTL is the present RTL), with the upset report and frame CRC fields on: 24,834 of 24,834 protected flops (every copy flop of the 5,909 mt_dice_bit and 142 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in each of encoder_long (seed 2), threshold_long (8), auto_long (1) and encoder_b_long (4), two of encoder_long's in two frames as a first settle flop's mismatch of two cycles allows; 24 of 24 single runs in commit_live (seed 8); 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event. Six jobs, on a loaded machine | `make upsets-campaign` |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 474 of 474 lines (100%) and 370 of 371 branches (99.7%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base), 182 of 182 cover points (the CRC field in each half word at every OUT_LINKS, the field disabled, each frame counter counting with a self-check hit among them) and 22 of 22 checker cover points, 3 branches excluded with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in the eight-core CI run of commit 2e2410b | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 23 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues) | `make formal` |
+| SymbiYosys proofs of the five properties | 23 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). With two jobs on the shared machine, `make formal` passed 29 of 29 in 3,596 CPU-seconds on commit 6ef39eb; after report_once moved to `make formal-slow` and report_contain to Bitwuzla, it passed 27 of 28 on commit 723ff9b, field_place_frame timing out at 1,200 s under a load average of 30 to 44, so the processor time after the change is not measured (known issues; doc/verification.rst, "Processor time") | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b). The reset synchronizer's three rows (unit reset_sync, M57 to M59, drawn on the lines version 1.4 changed, one in control logic) run alone with one job: 3 of 3 killed by tb_mt_reset_sync, in 1 s of wall time and 1 CPU-second | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
@@ -253,6 +254,16 @@ syn/README.rst).
 
 ## Known issues
 
+- The processor time of `make formal` was not brought down measurably. Of
+  3,596 CPU-seconds with two jobs, field_place_frame takes 1,484 and
+  cfg_check_fields 432, and other engines and a cut of the packer's CRC
+  trees were all slower on them. The changes that were kept (report_once to
+  `make formal-slow`, report_contain on Bitwuzla, the voter check's cell
+  netlists checked once each) save a few per cent. The run after them on
+  commit 723ff9b failed: field_place_frame, unchanged, ran into the 1,200 s
+  timeout at a load average of 30 to 44, where it had passed in 905 s at 5
+  to 12. Its CPU time is then not counted, so the target must be measured
+  again on a quiet machine (doc/verification.rst, "Processor time").
 - The CI time on two cores was not measured for versions 1.3 and 1.4. The
   eight-core run of commit c4e60df took 187 CPU-minutes, more than the 180
   CPU-minutes that two cores give in 90 minutes, so the two-core run may miss
@@ -531,9 +542,10 @@ syn/README.rst).
 - The register bank holds about 2.9 kbit per copy (728 two-bit weights among
   them), below the requirements' estimate of about 4 kbit, because the
   specification's fields add up to that.
-- The upset report's proofs (`make formal`, report_window, report_once and
-  report_contain) run on the packer at MAX_LINKS 4 with a valid table held
-  from reset. report_commit lets a valid table change at every commit and
+- The upset report's proofs (`make formal`, report_window and
+  report_contain, and report_once in `make formal-slow`) run on the packer
+  at MAX_LINKS 4 with any valid table, a free input held from the first
+  cycle. report_commit lets a valid table change at every commit and
   reset, and proves that each pulse is carried by its owner frame if that
   frame's table enables the field and dropped otherwise. The containment
   miter still holds its table, so a commit is covered there only by the
