@@ -763,8 +763,13 @@ cycle 993 is reported in the frame at 1000, and mismatches in cycles 994 to
 
 Training frames carry TRAIN_WORD as usual, and their window is added to the
 next data frame's, so a report is never lost across training. A data frame
-whose report field is disabled still takes its window and carries nothing, so
-the field's enable changes no other bit of any frame. The report bits are
+whose report field is disabled still takes its window and carries nothing.
+The field's enable changes only whether the report bits are placed in the
+frame. The windows, the upset counters and every other field are the same
+with the field on or off. The frame CRC, where enabled, covers the frame as
+sent, so it differs by the report bits alone. A commit that changes the
+field's entry in the threshold-sum mode discards the queue like any other
+table change (see Discarding the queue). The report bits are
 placed before the frame CRC is computed, which covers them like any other
 bit. A reset clears the report, and mismatches that no data frame has taken
 by then are not reported.
@@ -773,9 +778,15 @@ The three chains of the reset synchronizer can disagree for a cycle at a
 clean release of rst_n, when one of them samples the rising edge one clock
 later than the others. Their mismatch is therefore ignored during reset and
 in the first two cycles after reset, both in the report and in
-UPSET_CONTROL_COUNT. A flip of a chain flop in those two cycles is not
-reported or counted either. The settle flops that time this window are voted
-too, and a flip of one of them is reported and counted at any time.
+UPSET_CONTROL_COUNT. Take r as the first cycle after reset, the cycle that
+follows the clock edge of the voted release. A flip of a chain flop whose
+mismatch cycle falls in reset, in r or in r + 1 is neither reported nor
+counted, and one whose mismatch cycle is r + 2 or later is both. The
+mismatch cycle decides, not the cycle of the flip, so a first chain flop
+flipped in r + 1 shows in r + 2 and is reported and counted. The settle flops
+that time this window are voted too, and a flip of one of them is reported
+and counted at any time, in r and r + 1 as well. Mismatches of every other
+region are reported and counted from r on.
 
 As an example, take the frame of the Frame CRC example with OUT_LINKS 3 and
 the upset report enabled at 64. With no upset in its window the frame leaves
