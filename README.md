@@ -226,7 +226,7 @@ jobs kept busy.
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
-| Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_once, report_contain, voter_readers) |
+| Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_once, report_contain, voter_readers) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.4 (commit 9af84ea, whose RTL is the present RTL), with the upset report and frame CRC fields on: 24,834 of 24,834 protected flops (every copy flop of the 5,909 mt_dice_bit and 142 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in each of encoder_long (seed 2), threshold_long (8), auto_long (1) and encoder_b_long (4), two of encoder_long's in two frames as a first settle flop's mismatch of two cycles allows; 24 of 24 single runs in commit_live (seed 8); 36 of 36 random runs inside relocks, resets, link loss, training and commits; 2,028 of 2,028 runs of every flop of the event-handling registers inside its event. Six jobs, on a loaded machine | `make upsets-campaign` |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
@@ -316,11 +316,15 @@ syn/README.rst).
   `record_count_map_flag`). A shorter record leaves more room, so when the
   buffer is nearly full a later record that would have been cut without the
   upset can fit whole, and its frame then carries it whole and unflagged,
-  which the specification allows. A flip in the map bits of the selector's
-  record register, after the count has been taken from them, is still not
-  seen, and that record leaves unflagged with its map one cell off its
-  codes. Catching it would need the population count again in the buffer,
-  after position 59, where the frame's flag is already due.
+  which the specification allows. The buffer also counts the map of every
+  record it receives in the threshold-sum mode, so a flip in the map bits of
+  the selector's record register after the count was taken from them is now
+  caught: the record is cut to the smallest of its map count, count field and
+  length, and it and its frame are flagged. `threshold_map_flip` flips such a
+  bit six times, twice with the queue within one cell of full, and the
+  model cuts the record the same way, so every frame is checked by the
+  scoreboard. The flips are made only at the record register's hand-over
+  cycle (`MT_TP_RECORD`), and only single map bits.
 - The payload buffer's queued bits (its tail row and its RAM rows) have no
   error correction. A flip there spoils one bit of one queued record, in the
   frame that takes it, up to BUF_DEPTH crossings later, which the
@@ -568,28 +572,21 @@ syn/README.rst).
 - A flip of a first settle flop of the reset synchronizer is a mismatch in
   two cycles, and counts twice in UPSET_CONTROL_COUNT, as the specification
   says. Loading the second stage from the vote of the first would make it one.
-- `encoder_table` of the top-level tests (latent_widths, bc_n_out_links)
-  never draws the report field's enable. It keeps the shadow's enable from
-  bring-up, and once its drop loop turns the field off it stays off. The
-  random read-back of `read_back` stops at 0x0133, so it never reads the
-  report's entry (0x0134 and 0x0135). The entry is read by i2c_report_field
-  and i2c_map_edges.
-- The reference model refuses an `upset` record in the first two cycles after
-  a reset for every region, while the specification masks only the
-  synchronizer's chains there, so a flip of another region in those cycles is
-  never tested. No top-level case flips a first settle flop (the mismatch of
-  two cycles) or a chain flop inside the settle window. Those cases are met
-  only by the upset campaign and the synchronizer's block testbench.
-- The upset campaign judges a protected flip as counted when any upset
-  counter counts it. It does not check that a configuration flip went to
-  UPSET_CONFIG_COUNT and the others to UPSET_CONTROL_COUNT, nor the number of
-  counts, so a flip counted in the wrong counter would still pass.
-- The specification's sentence on the synchronizer's settle window speaks of
-  the cycle of a flip, while the model, the testbench and the campaign key on
-  the cycle of the mismatch, which for a first chain flop is one cycle later.
-  Its sentence that the field's enable "changes no other bit of any frame"
-  leaves out the frame CRC over the field's bits and the discard of the queue
-  by a commit that changes the entry in the threshold-sum mode.
+- The upset campaign checks which counter counted a protected flip by the
+  configuration unit's two counting pulses (`config_upset_reg` and
+  `control_upset_reg`) in each injection's window, one per mismatch cycle,
+  not by reading UPSET_CONFIG_COUNT and UPSET_CONTROL_COUNT over I2C. Where a
+  window is shorter than 8 cycles (the batches of `make
+  upsets-event-flops`), only the run's totals are compared. The check ran on a
+  sample of 12 protected flops only, not on the whole campaign.
+- `report_settle_window` flips chain flops in the first cycle after reset and
+  just after the window, and a first chain flop in the window's first cycle,
+  but no chain flop with its mismatch in the window's second cycle beside
+  another chain mismatch in the first, because the synchronizer's bound
+  checker allows no chain mismatch in two cycles running. Chain flips inside
+  reset are met only by the synchronizer's block testbench.
+- `read_back` reaches REPORT_FIELD (0x0134 and 0x0135) only when its random
+  draw falls there, so a given case may not read it.
 - A top-level case whose bound checker assertion fires still prints its own
   last line as a pass. The runner fails the case on the assertion's message,
   so the verdict is right, but the log's last line misleads.
