@@ -47,6 +47,14 @@ Record                                           Meaning
                                                  the edge that ends C - 1 for the
                                                  first flop of a reset synchronizer
                                                  chain)
+``upset C 1 chain``                              the same for a flop of a reset
+                                                 synchronizer chain, which the model
+                                                 drops in reset and in the first two
+                                                 cycles after reset
+``record_map C BIT``                             map bit BIT of the threshold-sum
+                                                 record of the token that starts in
+                                                 cycle C is flipped after its count
+                                                 and length were taken
 ``end C``                                        last cycle of the run
 ================================================ ===================================
 
@@ -1090,6 +1098,15 @@ No test flips two cells of one region in one cycle. Two flips of the reset
 synchronizer's chains in one cycle would move its vote, which a single
 upset cannot do.
 
+Two more synchronizer flops are flipped only where a test names them: the
+first flop of chain a and the first settle flop of copy b,
+``settle_b_first_reg``, whose flip is a mismatch in its own cycle and the
+next. A chain flop's mismatch is written as ``upset C 1 chain``, so that the
+model can drop it in the settle window. The testbench leaves it out of its own
+check there too, from the first cycle after reset for two cycles. The
+synchronizer's bound checker allows no chain mismatch in two cycles running,
+so no test puts chain mismatches in both cycles of one window.
+
 Beside the scoreboard, the testbench checks the report of every data frame
 against the plan, from the specification's windows alone. A data frame with
 strobe S takes the regions planned from cycle S' - 6 to S - 7, where S' is
@@ -1142,6 +1159,15 @@ report_reset_start   the first 40 data frames after power-up, from random start 
 report_counts        24 cycles with one to four regions each, read in UPSET_CONFIG_COUNT
                      and UPSET_CONTROL_COUNT, then each counter cleared on its own, and a
                      flip of each region counted again
+report_settle_window synchronizer flips around three releases, with the field on from
+                     the first data frame after power-up. At power-up a chain mismatch in
+                     the first cycle after reset r is dropped, and a first chain flop
+                     flipped in r + 1 shows in r + 2 and is reported and counted. Later
+                     a first settle flop straddles the end of a frame's window (two
+                     frames, two counts) and a chain flop is flipped alone. At a second
+                     release a first chain flop flipped in r shows in r + 1 and is
+                     dropped, and a first settle flop in r + 3 counts twice. At a third
+                     a first settle flop flipped in r counts twice.
 ==================== ====================================================================
 
 The report field and the frame CRC are enabled in the tables of these tests,
@@ -3542,14 +3568,27 @@ field_off         the report field off in that frame, every frame right,
                   and an upset pulse in the window
 finding           anything else: a missing, late or extra report bit, a
                   wrong region, a CRC not made again, another wrong bit or
-                  word, a missing or unexpected frame, a wrong I2C read, or
-                  no upset pulse
+                  word, a missing or unexpected frame, a wrong I2C read,
+                  no upset pulse, or the flip counted in the wrong counter
+                  or the wrong number of times
 error             no verdict (the simulation stopped early, an event came
                   before the first injection, the testbench's scoreboard
                   saw a mismatch that the monitor did not, the flop has no
                   region, its report frame lies past the end of the run, or
                   a reset clears its report)
 ================= ==========================================================
+
+The counter check reads the configuration unit's two counting pulses
+(``config_upset_reg`` for UPSET_CONFIG_COUNT and ``control_upset_reg`` for
+UPSET_CONTROL_COUNT). A flip of region 0 must give one configuration pulse
+per mismatch cycle and no control pulse, and a flip of regions 1 to 3 the
+reverse, so a first settle flop gives two control pulses. A window shorter
+than 8 cycles, as in the batches of ``make upsets-event-flops``, may hand its
+pulses to the next one, so there the run's totals are compared with the sum
+over its flips instead. A sample of 12 protected flops (``make
+upsets-protected UPSET_SAMPLE=12 UPSET_JOBS=2``) passed this check, 12 of 12
+reported and counted in their own counter. The whole campaign has not run with
+it.
 
 A run meets the target when it is reported or field_off. ``write_table.py``
 fails below 99.5% of the runs, or on any run without a verdict, and lists
@@ -4513,6 +4552,38 @@ Verilator. On the later RTL every record n carries the same cells as on the
 earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
+
+Map flips checked by the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The payload buffer counts the map of every record it receives in the
+threshold-sum mode and cuts a record whose map count, count field and length
+do not all agree to the smallest of the three, with both flags (Interface
+specification, "Radiation hardening"). Unlike the two cases above, the model
+knows of these flips. The testbench writes a ``record_map C BIT`` record for
+each, where C is the cycle of the token's start, and the model cuts the
+record as the buffer must. The scoreboard then checks every frame, with no
+mask.
+
+``threshold_map_flip`` brings the block up as ``record_count_map_flag`` does
+and flips one map bit of ``u_threshold_sel.record_reg`` at ``MT_TP_RECORD``,
+after the count and the length were taken from the map. There are six flips:
+
+* four with the queue empty ahead of the record, two setting a bit and two
+  clearing one;
+* two with the queue filled to within one cell of BUF_DEPTH x P, where the
+  flipped record itself fills it, one setting a bit and one clearing one.
+
+A set bit is drawn below the highest selected cell where there is room, so
+that the map kept from the lowest address up changes as well as the flags. A
+cleared bit drops a cell, so the record comes out 7 bits shorter and every
+later record moves.
+
+Seed 211 passed in the team's simulator on the RTL of the merge of the payload
+buffer's record check, with 2,312 frames checked and six records and frames
+flagged. ``record_count_map_flag`` seed 81, ``record_length_upset`` seed 78
+and ``auto_upset_map`` seed 134 passed on the same RTL with their own checks
+unchanged. The case was not run on the RTL from before the check.
 
 Record upsets of the automatic modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
