@@ -129,61 +129,6 @@
 // Bit m set: mode m is built and passes the commit check
 `ifndef MT_MODES_PROVIDED
 `define MT_MODES_PROVIDED 8'b1111_1111
-// Pattern generator: 16 entries of 12 words, eight rows of the one-port RAM each (six rows of two
-// words, one row of parity bits, one spare); the length is a code c for 2^c entries
-`define MT_PATTERN_DEPTH 16
-`define MT_PATTERN_ENTRY_W 4
-`define MT_PATTERN_LENGTH_W 3
-`define MT_PATTERN_LENGTH_MAX 3'd4
-`define MT_PATTERN_SLIP_W 5
-`define MT_PATTERN_ROW_W 64
-`define MT_PATTERN_ROWS 128
-`define MT_PATTERN_ROW_ADDR_W 7
-`define MT_PATTERN_DATA_ROWS 6
-`define MT_PATTERN_PARITY_ROW 6
-`define MT_PATTERN_ENTRY_ROWS 8
-`define MT_PATTERN_BYTES_PER_ENTRY 64
-`define MT_PATTERN_READ_AHEAD 2
-// Cycle of a token in which GEN_ERROR_COUNT counts its crossing
-`define MT_TP_GEN_COUNT 4
-`define MT_PATTERN_STATUS_OWNED 0
-`define MT_PATTERN_STATUS_REFUSED 1
-
-// Snapshot buffer: 16 entries of eight rows in a one-port RAM
-`define MT_SNAPSHOT_DEPTH 16
-`define MT_SNAPSHOT_ENTRY_W 4
-`define MT_SNAPSHOT_ROWS 128
-`define MT_SNAPSHOT_ROW_ADDR_W 7
-`define MT_SNAPSHOT_ENTRY_ROWS 8
-`define MT_SNAPSHOT_BYTES_PER_ENTRY 128
-`define MT_SNAPSHOT_POST_W 4
-`define MT_SNAPSHOT_VALID_W 5
-`define MT_SNAPSHOT_SOURCE_INPUT 1'b0
-`define MT_SNAPSHOT_SOURCE_OUTPUT 1'b1
-// Input entries: rows 0 to 5 in cycles 1 to 6 of the token, row 7 in cycle 7; output entries:
-// rows 0 to 7 from S + 4, S being the cycle of m_link_strobe (position 64)
-`define MT_TP_SNAP_INPUT_FIRST 1
-`define MT_TP_SNAP_INPUT_END 7
-`define MT_SNAP_OUTPUT_FIRST 4
-`define MT_SNAP_OUTPUT_END 11
-`define MT_SNAPSHOT_META_ROW 7
-// SNAPSHOT_CTRL bits
-`define MT_SNAPSHOT_ARM 0
-`define MT_SNAPSHOT_TRIGGER 1
-`define MT_SNAPSHOT_STOP 2
-// SNAPSHOT_TRIGGER bits
-`define MT_SNAPSHOT_TRIGGER_W 7
-`define MT_TRIGGER_CROSSING 0
-`define MT_TRIGGER_LINK 1
-`define MT_TRIGGER_FLAG_FIRST 2
-`define MT_TRIGGER_SELF_CHECK 6
-// SNAPSHOT_STATUS bits
-`define MT_SNAPSHOT_STATUS_ARMED 0
-`define MT_SNAPSHOT_STATUS_TRIGGERED 1
-`define MT_SNAPSHOT_STATUS_DONE 2
-`define MT_SNAPSHOT_STATUS_READ_REFUSED 3
-`define MT_SNAPSHOT_STATUS_ARM_REFUSED 4
-
 `endif
 // Mode field of a frame that carries its own crossing's whole record
 `define MT_FRAME_MODE_RECORD 3'd6
