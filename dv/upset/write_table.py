@@ -103,7 +103,7 @@ def main():
         print(table("cell", rows, "kind"))
     print()
     two = sum(row["outcome"] == "reported" and " and " in row["note"] for row in rows)
-    print(f"{good} of {len(rows)} runs ({share:.2f}%) were counted and reported in their own region and "
+    print(f"{good} of {len(rows)} runs ({share:.2f}%) were counted in their own counter and reported in their own region and "
           f"frame, with every other bit right ({two} of them in two frames)")
     quiet = sum(row["outcome"] == "field_off" for row in rows)
     if quiet:
