@@ -341,14 +341,20 @@ syn/README.rst).
   record it receives in the threshold-sum mode, so a flip in the map bits of
   the selector's record register after the count was taken from them is now
   caught: the record is cut to the smallest of its map count, count field and
-  length, and it and its frame are flagged. The buffer's unit testbench
-  checks it at the three parameter sets, with map bits set and cleared, also
-  with the queue nearly full, and the planted bug `queued_map_unchecked`
-  fails it. `threshold_map_flip` flips such a bit six times, twice with the
-  queue within one cell of full, and the model cuts the record the same way,
-  so every frame is checked by the scoreboard. The flips are made only at the
-  record register's hand-over cycle (`MT_TP_RECORD`), and only single map
-  bits.
+  length, and it and its frame are flagged. `threshold_map_flip` flips such a
+  bit six times, twice with the queue within one cell of full, and the
+  model cuts the record the same way, so every frame is checked by the
+  scoreboard. The flips are made only at the record register's hand-over
+  cycle (`MT_TP_RECORD`), and only single map bits. The buffer's unit testbench
+  also sets and clears map bits at the three parameter sets, with the queue
+  nearly full and with the record cut to its room, and the planted bug
+  `queued_map_unchecked` must fail it.
+  The map is counted from the selector's record register at position 58,
+  so a map bit flipped there in cycle 59 or later, after the count, goes
+  unflagged in every mode. Version 1.4 counted it one cycle later for the
+  automatic modes and caught such a flip there; the count's own cycle, which
+  the layout needed, costs that cycle. No test flips the map after position
+  58.
 - The payload buffer's queued bits (its tail row and its RAM rows) have no
   error correction. A flip there spoils one bit of one queued record, in the
   frame that takes it, up to BUF_DEPTH crossings later, which the
