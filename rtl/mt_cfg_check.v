@@ -19,6 +19,7 @@ module mt_cfg_check #(
     input  wire [            `MT_FIELDS-1:0] field_enable,
     input  wire [             `MT_CAP_W-1:0] payload_cap,
     input  wire [        `MT_AUTO_MAX_W-1:0] auto_max_cells,
+    input  wire [  `MT_PATTERN_LENGTH_W-1:0] pattern_length,
     output wire [    `MT_CHECK_STATUS_W-1:0] check_status,
     output wire                              check_ok,
     output wire                              upset
@@ -65,6 +66,7 @@ module mt_cfg_check #(
   localparam [`MT_OUT_LINKS_W-1:0] OUT_LINKS_MAX = MAX_LINKS[`MT_OUT_LINKS_W-1:0];
   localparam [`MT_RUN_W-1:0] LOCK_N_MIN = `MT_LOCK_N_MIN;
   localparam [`MT_LOSS_W-1:0] LOSS_N_MIN = `MT_LOSS_N_MIN;
+  localparam [`MT_PATTERN_LENGTH_W-1:0] PATTERN_LENGTH_MAX = `MT_PATTERN_LENGTH_MAX;
 
   // Field extents
   wire [FIELDS*END_W-1:0] field_width;
@@ -134,7 +136,7 @@ module mt_cfg_check #(
       (bc_n < BC_N_MIN) | (bc_n > BC_N_MAX) |
       (out_links < OUT_LINKS_MIN) | (out_links > OUT_LINKS_MAX) |
       (lock_n < LOCK_N_MIN) | (loss_n < LOSS_N_MIN) |
-      (auto_mode & (auto_max_cells > AUTO_MAX_LIMIT));
+      (auto_mode & (auto_max_cells > AUTO_MAX_LIMIT)) | (pattern_length > PATTERN_LENGTH_MAX);
 
   // Payload width of the mode
   reg  [END_W-1:0] payload_width;

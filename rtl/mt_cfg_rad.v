@@ -65,7 +65,35 @@ module mt_cfg_rad #(
     output wire [                    `MT_MODE_W-1:0] cfg_buf_mode,
     output wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap,
     output wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells,
-    output wire                                      buf_discard
+    output wire                                      buf_discard,
+    output wire [                  `MT_IN_LINKS-1:0] cfg_pattern_source,
+    output wire [          `MT_PATTERN_LENGTH_W-1:0] cfg_pattern_length,
+    output wire [            `MT_PATTERN_SLIP_W-1:0] cfg_pattern_slip,
+    output wire                                      cfg_pattern_header,
+    output wire [              `MT_TAG_OFFSET_W-1:0] cfg_pattern_tag_offset,
+    output wire                                      pattern_copy,
+    output wire [                  `MT_IN_LINKS-1:0] pattern_restart,
+    output wire                                      pattern_win_read,
+    output wire                                      pattern_win_write,
+    output wire [        `MT_PATTERN_WIN_ADDR_W-1:0] pattern_win_addr,
+    output wire [                `MT_REGISTER_W-1:0] pattern_win_wdata,
+    input  wire [                `MT_REGISTER_W-1:0] pattern_win_rdata,
+    input  wire                                      gen_error_event,
+    output wire                                      cfg_snapshot_source,
+    output wire [        `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger,
+    output wire [           `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post,
+    output wire [                    `MT_CNUM_W-1:0] cfg_snapshot_crossing,
+    output wire                                      snapshot_arm,
+    output wire                                      snapshot_trigger,
+    output wire                                      snapshot_stop,
+    output wire                                      snapshot_win_read,
+    output wire [       `MT_SNAPSHOT_WIN_ADDR_W-1:0] snapshot_win_addr,
+    input  wire [                `MT_REGISTER_W-1:0] snapshot_win_rdata,
+    input  wire [          `MT_SNAPSHOT_STATUS_W-1:0] snapshot_status,
+    input  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry,
+    input  wire [          `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid,
+    input  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next,
+    input  wire [                    `MT_CNUM_W-1:0] snapshot_trigger_crossing
 );
 
   localparam COUNTERS = `MT_COUNTERS;
@@ -73,7 +101,8 @@ module mt_cfg_rad #(
   localparam FRAME_COUNT_W = `MT_FRAME_COUNTER_W;
   localparam SHADOW_BLOCKS = `MT_SHADOW_BLOCKS;
   localparam ACTIVE_GROUPS = `MT_CONFIG_GROUPS;
-  localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS;
+  // The pattern group and the snapshot settings join the active groups in the first OR stage
+  localparam CONFIG_BLOCKS = SHADOW_BLOCKS + ACTIVE_GROUPS + 2;
   localparam REGIONS = `MT_REPORT_W;
   localparam LATE_REGIONS = REGIONS - 1;
 
@@ -89,6 +118,7 @@ module mt_cfg_rad #(
   wire [     `MT_REGISTER_W-1:0] write_data;
   wire [     `MT_REGISTER_W-1:0] read_data;
   wire                           read_take;
+  wire                           read_ahead;
   wire                           i2c_upset;
 
   mt_i2c_target u_i2c (
@@ -103,6 +133,7 @@ module mt_cfg_rad #(
       .write_data (write_data),
       .read_data  (read_data),
       .read_take  (read_take),
+      .read_ahead (read_ahead),
       .upset      (i2c_upset)
   );
 
@@ -118,7 +149,11 @@ module mt_cfg_rad #(
   wire                                      target_hi_write;
   wire                                      clear_write;
   wire                                      frame_clear_write;
+  wire                                      apply_valid;
+  wire [           `MT_REGISTER_ADDR_W-1:0] apply_addr;
   wire [                `MT_REGISTER_W-1:0] apply_data;
+  wire [                `MT_REGISTER_W-1:0] bank_read_data;
+  wire [                `MT_REGISTER_W-1:0] test_read_data;
   wire [           `MT_COMMIT_STATUS_W-1:0] commit_status;
   wire [                    `MT_CNUM_W-1:0] commit_target;
   wire [            `MT_CHECK_STATUS_W-1:0] check_status;
@@ -151,6 +186,10 @@ module mt_cfg_rad #(
   wire [`MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight;
   wire [       `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale;
   wire [       `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift;
+  wire [                  `MT_IN_LINKS-1:0] shadow_pattern_source;
+  wire [          `MT_PATTERN_LENGTH_W-1:0] shadow_pattern_length;
+  wire [            `MT_PATTERN_SLIP_W-1:0] shadow_pattern_slip;
+  wire                                      shadow_pattern_header;
 
   mt_cfg_regs #(
       .MAX_LINKS(MAX_LINKS),
@@ -162,7 +201,7 @@ module mt_cfg_rad #(
       .write_valid          (write_valid),
       .reg_addr             (reg_addr),
       .write_data           (write_data),
-      .read_data            (read_data),
+      .read_data            (bank_read_data),
       .phase                (phase),
       .window_hold          (window_hold),
       .ctrl_write           (ctrl_write),
@@ -170,6 +209,8 @@ module mt_cfg_rad #(
       .target_hi_write      (target_hi_write),
       .clear_write          (clear_write),
       .frame_clear_write    (frame_clear_write),
+      .apply_valid          (apply_valid),
+      .apply_addr           (apply_addr),
       .apply_data           (apply_data),
       .commit_status        (commit_status),
       .commit_target        (commit_target),
@@ -203,6 +244,10 @@ module mt_cfg_rad #(
       .shadow_dense_weight  (shadow_dense_weight),
       .shadow_dense_scale   (shadow_dense_scale),
       .shadow_dense_shift   (shadow_dense_shift),
+      .shadow_pattern_source(shadow_pattern_source),
+      .shadow_pattern_length(shadow_pattern_length),
+      .shadow_pattern_slip  (shadow_pattern_slip),
+      .shadow_pattern_header(shadow_pattern_header),
       .shadow_mismatch      (shadow_mismatch),
       .upset                (regs_upset),
       .capture_upset        (capture_upset)
@@ -227,6 +272,7 @@ module mt_cfg_rad #(
       .field_enable  (shadow_field_enable),
       .payload_cap   (shadow_payload_cap),
       .auto_max_cells(shadow_auto_max_cells),
+      .pattern_length(shadow_pattern_length),
       .check_status  (check_status),
       .check_ok      (check_ok),
       .upset         (check_upset)
@@ -317,6 +363,92 @@ module mt_cfg_rad #(
       .active_mismatch       (active_mismatch)
   );
 
+  // Pattern group
+  wire pattern_mismatch;
+  wire pattern_copy_upset;
+
+  mt_cfg_pattern u_pattern (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .load                  (tok_commit[`MT_TP_PATTERN_CFG-1]),
+      .shadow_pattern_source (shadow_pattern_source),
+      .shadow_pattern_length (shadow_pattern_length),
+      .shadow_pattern_slip   (shadow_pattern_slip),
+      .shadow_pattern_header (shadow_pattern_header),
+      .shadow_tag_offset     (shadow_tag_offset),
+      .cfg_pattern_source    (cfg_pattern_source),
+      .cfg_pattern_length    (cfg_pattern_length),
+      .cfg_pattern_slip      (cfg_pattern_slip),
+      .cfg_pattern_header    (cfg_pattern_header),
+      .cfg_pattern_tag_offset(cfg_pattern_tag_offset),
+      .pattern_copy          (pattern_copy),
+      .pattern_restart       (pattern_restart),
+      .mismatch              (pattern_mismatch),
+      .upset                 (pattern_copy_upset)
+  );
+
+  // Windows
+  wire pattern_owned;
+  wire pattern_refused;
+  wire windows_upset;
+
+  assign pattern_owned = |cfg_pattern_source;
+
+  mt_cfg_windows u_windows (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_addr          (reg_addr),
+      .read_ahead        (read_ahead),
+      .register_read_data(bank_read_data | test_read_data),
+      .read_data         (read_data),
+      .apply_valid       (apply_valid),
+      .apply_addr        (apply_addr),
+      .apply_data        (apply_data),
+      .pattern_owned     (pattern_owned),
+      .pattern_refused   (pattern_refused),
+      .pattern_win_read  (pattern_win_read),
+      .pattern_win_write (pattern_win_write),
+      .pattern_win_addr  (pattern_win_addr),
+      .pattern_win_wdata (pattern_win_wdata),
+      .pattern_win_rdata (pattern_win_rdata),
+      .snapshot_win_read (snapshot_win_read),
+      .snapshot_win_addr (snapshot_win_addr),
+      .snapshot_win_rdata(snapshot_win_rdata),
+      .upset             (windows_upset)
+  );
+
+  // Pattern and snapshot registers
+  wire snapshot_settings_mismatch;
+  wire test_regs_upset;
+
+  mt_cfg_test_regs u_test_regs (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .apply_valid              (apply_valid),
+      .apply_addr               (apply_addr),
+      .apply_data               (apply_data),
+      .clear_write              (clear_write),
+      .reg_addr                 (reg_addr),
+      .read_data                (test_read_data),
+      .gen_error_event          (gen_error_event),
+      .pattern_owned            (pattern_owned),
+      .pattern_refused          (pattern_refused),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .settings_mismatch        (snapshot_settings_mismatch),
+      .upset                    (test_regs_upset)
+  );
+
   // Configuration upsets, two OR stages
   wire [CONFIG_BLOCKS-1:0] config_block_reg;
   wire                     config_upset_reg;
@@ -329,7 +461,7 @@ module mt_cfg_rad #(
       .clk     (clk),
       .rst_n   (rst_n),
       .en      (1'b1),
-      .d       ({active_mismatch, shadow_mismatch}),
+      .d       ({snapshot_settings_mismatch, pattern_mismatch, active_mismatch, shadow_mismatch}),
       .q       (config_block_reg),
       .mismatch(config_block_mismatch)
   );
@@ -356,7 +488,8 @@ module mt_cfg_rad #(
 
   assign upset = i2c_upset | regs_upset | capture_upset | check_upset | commit_upset |
       counters_upset | frame_counters_upset | config_block_mismatch | config_upset_mismatch |
-      control_upset_mismatch | region_upset_mismatch | report_upset_mismatch;
+      control_upset_mismatch | region_upset_mismatch | report_upset_mismatch |
+      pattern_copy_upset | windows_upset | test_regs_upset;
 
   mt_tmr_reg #(
       .WIDTH(1)

@@ -23,6 +23,8 @@ module mt_cfg_regs #(
     output wire                                              target_hi_write,
     output wire                                              clear_write,
     output wire                                              frame_clear_write,
+    output wire                                              apply_valid,
+    output wire [                   `MT_REGISTER_ADDR_W-1:0] apply_addr,
     output wire [                        `MT_REGISTER_W-1:0] apply_data,
     input  wire [                   `MT_COMMIT_STATUS_W-1:0] commit_status,
     input  wire [                            `MT_CNUM_W-1:0] commit_target,
@@ -56,6 +58,10 @@ module mt_cfg_regs #(
     output wire [        `MT_DENSE_WEIGHTS*`MT_WEIGHT_W-1:0] shadow_dense_weight,
     output wire [               `MT_LATENTS*`MT_SCALE_W-1:0] shadow_dense_scale,
     output wire [               `MT_LATENTS*`MT_SHIFT_W-1:0] shadow_dense_shift,
+    output wire [                          `MT_IN_LINKS-1:0] shadow_pattern_source,
+    output wire [                  `MT_PATTERN_LENGTH_W-1:0] shadow_pattern_length,
+    output wire [                    `MT_PATTERN_SLIP_W-1:0] shadow_pattern_slip,
+    output wire                                              shadow_pattern_header,
     output wire [                     `MT_SHADOW_BLOCKS-1:0] shadow_mismatch,
     output wire                                              upset,
     output wire                                              capture_upset
@@ -104,7 +110,11 @@ module mt_cfg_regs #(
   localparam AUTO_MAX_CELLS_BYTE = `MT_REG_AUTO_MAX_CELLS - `MT_REG_MODE;
   localparam CRC_FIELD_BYTE = `MT_REG_CRC_FIELD - `MT_REG_MODE;
   localparam REPORT_FIELD_BYTE = `MT_REG_REPORT_FIELD - `MT_REG_MODE;
-  localparam SETTINGS_BYTES = REPORT_FIELD_BYTE + ENTRY_BYTES;
+  localparam PATTERN_SOURCE_BYTE = `MT_REG_PATTERN_SOURCE_LO - `MT_REG_MODE;
+  localparam PATTERN_LENGTH_BYTE = `MT_REG_PATTERN_LENGTH - `MT_REG_MODE;
+  localparam PATTERN_SLIP_BYTE = `MT_REG_PATTERN_SLIP - `MT_REG_MODE;
+  localparam PATTERN_HEADER_BYTE = `MT_REG_PATTERN_HEADER - `MT_REG_MODE;
+  localparam SETTINGS_BYTES = PATTERN_HEADER_BYTE + 1;
 
   // A field table entry holds the start in its low bits and the enable in the top bit
   localparam FIELD_ENABLE_BIT = ENTRY_W - 1;
@@ -229,6 +239,10 @@ module mt_cfg_regs #(
         page = page | field_table(1'b1);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, `MT_RST_PAYLOAD_CAP);
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, `MT_RST_AUTO_MAX_CELLS);
+        page = page | place(PATTERN_SOURCE_BYTE, 1, 1, `MT_RST_PATTERN_SOURCE);
+        page = page | place(PATTERN_LENGTH_BYTE, 1, 1, `MT_RST_PATTERN_LENGTH);
+        page = page | place(PATTERN_SLIP_BYTE, 1, 1, `MT_RST_PATTERN_SLIP);
+        page = page | place(PATTERN_HEADER_BYTE, 1, 1, `MT_RST_PATTERN_HEADER);
       end else begin
         page = place(MODE_BYTE, 1, 1, low_ones(`MT_MODE_W));
         page = page | place(LATENT_WIDTH_BYTE, 1, 1, low_ones(`MT_LW_W));
@@ -245,6 +259,10 @@ module mt_cfg_regs #(
         page = page | field_table(1'b0);
         page = page | place(PAYLOAD_CAP_BYTE, 1, 1, low_ones(`MT_CAP_W));
         page = page | place(AUTO_MAX_CELLS_BYTE, 1, 1, low_ones(`MT_AUTO_MAX_W));
+        page = page | place(PATTERN_SOURCE_BYTE, 1, 1, low_ones(`MT_IN_LINKS));
+        page = page | place(PATTERN_LENGTH_BYTE, 1, 1, low_ones(`MT_PATTERN_LENGTH_W));
+        page = page | place(PATTERN_SLIP_BYTE, 1, 1, low_ones(`MT_PATTERN_SLIP_W));
+        page = page | place(PATTERN_HEADER_BYTE, 1, 1, low_ones(1));
       end
       settings_page = page;
     end
@@ -312,8 +330,6 @@ module mt_cfg_regs #(
   wire [ DATA_W-1:0] held_data;
   wire               held_mismatch;
 
-  wire               apply_valid;
-  wire [ ADDR_W-1:0] apply_addr;
   wire [ PAGE_W-1:0] apply_page;
   wire [INDEX_W-1:0] apply_index;
 
@@ -470,6 +486,10 @@ module mt_cfg_regs #(
   assign shadow_train_word = settings_q[DATA_W*TRAIN_WORD_BYTE+:`MT_LINK_W];
   assign shadow_payload_cap = settings_q[DATA_W*PAYLOAD_CAP_BYTE+:`MT_CAP_W];
   assign shadow_auto_max_cells = settings_q[DATA_W*AUTO_MAX_CELLS_BYTE+:`MT_AUTO_MAX_W];
+  assign shadow_pattern_source = settings_q[DATA_W*PATTERN_SOURCE_BYTE+:`MT_IN_LINKS];
+  assign shadow_pattern_length = settings_q[DATA_W*PATTERN_LENGTH_BYTE+:`MT_PATTERN_LENGTH_W];
+  assign shadow_pattern_slip = settings_q[DATA_W*PATTERN_SLIP_BYTE+:`MT_PATTERN_SLIP_W];
+  assign shadow_pattern_header = settings_q[DATA_W*PATTERN_HEADER_BYTE];
 
   genvar item_i;
   generate

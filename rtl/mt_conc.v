@@ -93,6 +93,40 @@ module mt_conc #(
   wire                                      output_upset;
   wire [                  `MT_REPORT_W-1:0] upset_report;
 
+  // Pattern generator settings and window
+  wire [                  `MT_IN_LINKS-1:0] cfg_pattern_source;
+  wire [          `MT_PATTERN_LENGTH_W-1:0] cfg_pattern_length;
+  wire [            `MT_PATTERN_SLIP_W-1:0] cfg_pattern_slip;
+  wire                                      cfg_pattern_header;
+  wire [              `MT_TAG_OFFSET_W-1:0] cfg_pattern_tag_offset;
+  wire                                      pattern_copy;
+  wire [                  `MT_IN_LINKS-1:0] pattern_restart;
+  wire                                      pattern_win_read;
+  wire                                      pattern_win_write;
+  wire [        `MT_PATTERN_WIN_ADDR_W-1:0] pattern_win_addr;
+  wire [                `MT_REGISTER_W-1:0] pattern_win_wdata;
+  wire [                `MT_REGISTER_W-1:0] pattern_win_rdata;
+  wire                                      gen_error_event;
+  wire                                      pattern_upset;
+
+  // Snapshot settings, control and window
+  wire                                      cfg_snapshot_source;
+  wire [        `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger;
+  wire [           `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post;
+  wire [                    `MT_CNUM_W-1:0] cfg_snapshot_crossing;
+  wire                                      snapshot_arm;
+  wire                                      snapshot_trigger;
+  wire                                      snapshot_stop;
+  wire                                      snapshot_win_read;
+  wire [       `MT_SNAPSHOT_WIN_ADDR_W-1:0] snapshot_win_addr;
+  wire [                `MT_REGISTER_W-1:0] snapshot_win_rdata;
+  wire [          `MT_SNAPSHOT_STATUS_W-1:0] snapshot_status;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
+  wire [          `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
+  wire [                    `MT_CNUM_W-1:0] snapshot_trigger_crossing;
+  wire                                      snapshot_upset;
+
   // Active configuration
   wire [                  `MT_IN_LINKS-1:0] cfg_link_enable;
   wire [                               2:0] cfg_lock_n;
@@ -329,7 +363,7 @@ module mt_conc #(
 
   // The buffer shares the packer's control upset input, because the unit
   // counts any of them as one event.
-  assign output_upset = packer_upset | buffer_upset;
+  assign output_upset = packer_upset | buffer_upset | snapshot_upset;
 
   // The sorter takes N from the pack group in the packer, and the unit counts
   // its own upsets, so those outputs stay open.
@@ -358,7 +392,7 @@ module mt_conc #(
       .link_locked           (link_locked),
       .phase_locked          (phase_locked),
       .orbit_count           (orbit_count),
-      .upset_control         ({output_upset, aligner_upset, time_base_upset, reset_upset}),
+      .upset_control         ({output_upset, aligner_upset | pattern_upset, time_base_upset, reset_upset}),
       .frame_event           (frame_event),
       .cfg_link_enable       (cfg_link_enable),
       .cfg_lock_n            (cfg_lock_n),
@@ -391,7 +425,35 @@ module mt_conc #(
       .cfg_buf_mode          (cfg_buf_mode),
       .cfg_buf_payload_cap   (cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
-      .buf_discard           (buf_discard)
+      .buf_discard           (buf_discard),
+      .cfg_pattern_source       (cfg_pattern_source),
+      .cfg_pattern_length       (cfg_pattern_length),
+      .cfg_pattern_slip         (cfg_pattern_slip),
+      .cfg_pattern_header       (cfg_pattern_header),
+      .cfg_pattern_tag_offset   (cfg_pattern_tag_offset),
+      .pattern_copy             (pattern_copy),
+      .pattern_restart          (pattern_restart),
+      .pattern_win_read         (pattern_win_read),
+      .pattern_win_write        (pattern_win_write),
+      .pattern_win_addr         (pattern_win_addr),
+      .pattern_win_wdata        (pattern_win_wdata),
+      .pattern_win_rdata        (pattern_win_rdata),
+      .gen_error_event          (gen_error_event),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -2,7 +2,8 @@
 // SCL and SDA pass a two-flop synchronizer and a filter that takes a new level only after three
 // equal samples, so an edge at the pin in cycle c is acted on in cycle c + 5. A written byte is
 // handed to the bank in the next cycle, and a byte to send is taken from it (read_take) one cycle
-// after the falling edge that ends the preceding acknowledge. All state is triplicated.
+// after the falling edge that ends the preceding acknowledge. read_ahead announces that take one
+// cycle early, so a window can read its RAM row in time. All state is triplicated.
 `include "mt_defs.vh"
 
 module mt_i2c_target (
@@ -17,6 +18,7 @@ module mt_i2c_target (
     output wire [     `MT_REGISTER_W-1:0] write_data,
     input  wire [     `MT_REGISTER_W-1:0] read_data,
     output wire                           read_take,
+    output wire                           read_ahead,
     output wire                           upset
 );
 
@@ -328,6 +330,7 @@ module mt_i2c_target (
   assign write_valid = write_valid_reg;
   assign write_data = shift_reg;
   assign read_take = read_take_reg;
+  assign read_ahead = read_take_next;
 
   assign upset = filter_mismatch | seed_mismatch | state_mismatch | count_mismatch | shift_mismatch |
       flag_mismatch | addr_hi_mismatch | pointer_mismatch;

@@ -80,6 +80,7 @@
 // Token positions: cycles after the strobe cycle (position 0)
 `define MT_TP_CAPTURE 0
 `define MT_TP_ALIGN 1
+`define MT_TP_PATTERN_CFG 1
 `define MT_TP_ALIGN_CFG 2
 `define MT_TP_CELLS 4
 `define MT_TP_TAG_CFG 4
@@ -322,6 +323,10 @@
 `define MT_PATTERN_WINDOW_END 16'h0BFF
 `define MT_SNAPSHOT_WINDOW_BASE 16'h1000
 `define MT_SNAPSHOT_WINDOW_END 16'h17FF
+// Window offsets: {entry, word, byte} in the pattern window, {entry, byte} in the snapshot window
+`define MT_PATTERN_WIN_ADDR_W 10
+`define MT_SNAPSHOT_WIN_ADDR_W 11
+`define MT_SNAPSHOT_STATUS_W 5
 
 // Register map: configuration
 `define MT_REG_MODE 16'h0100
@@ -357,7 +362,7 @@
 
 // Fixed register values
 `define MT_ID_VALUE 8'h4D
-`define MT_REVISION_VALUE 8'h05
+`define MT_REVISION_VALUE 8'h06
 
 // Commit control and status bits
 `define MT_COMMIT_ARM 0
