@@ -33,6 +33,7 @@ module mt_cfg_rad_checker #(
     input logic [    8:0] shadow_field_enable,
     input logic [    8:0] shadow_payload_cap,
     input logic [    5:0] shadow_auto_max_cells,
+    input logic [    2:0] shadow_pattern_length,
     input logic [    5:0] check_status,
     input logic [    4:0] frame_event,
     input logic [    4:0] frame_clear,
@@ -186,7 +187,8 @@ module mt_cfg_rad_checker #(
     setting_bad = shadow_latent_width < `MT_LW_MIN || shadow_latent_width > `MT_LW_MAX ||
         shadow_bc_n < `MT_BC_N_MIN || shadow_bc_n > `MT_BC_N_MAX || shadow_out_links < 1 ||
         int'(shadow_out_links) > MAX_LINKS || shadow_lock_n < 1 || shadow_loss_n < 2 ||
-        auto_mode && shadow_auto_max_cells > `MT_CELLS;
+        auto_mode && shadow_auto_max_cells > `MT_CELLS ||
+        shadow_pattern_length > `MT_PATTERN_LENGTH_MAX;
     case (shadow_mode)
       `MT_MODE_THRESHOLD: payload_width = int'(shadow_payload_cap);
       `MT_MODE_BEST_CHOICE: payload_width = `MT_BC_PAIR_W * int'(shadow_bc_n);
@@ -401,6 +403,7 @@ bind mt_cfg_rad mt_cfg_rad_checker #(
     .shadow_field_enable(shadow_field_enable),
     .shadow_payload_cap(shadow_payload_cap),
     .shadow_auto_max_cells(shadow_auto_max_cells),
+    .shadow_pattern_length(shadow_pattern_length),
     .check_status(check_status),
     .frame_event(frame_event),
     .frame_clear(frame_clear),

@@ -19,6 +19,7 @@ module mt_formal_cfg_check_checker #(
     input logic [            `MT_FIELDS-1:0] field_enable,
     input logic [             `MT_CAP_W-1:0] payload_cap,
     input logic [         `MT_AUTO_MAX_W-1:0] auto_max_cells,
+    input logic [   `MT_PATTERN_LENGTH_W-1:0] pattern_length,
     input logic [    `MT_CHECK_STATUS_W-1:0] check_status,
     input logic                              check_ok
 );
@@ -36,7 +37,8 @@ module mt_formal_cfg_check_checker #(
   localparam int START_W = `MT_START_W;
   localparam int MAP_W = 1024;
   localparam int TABLE_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W + `MT_RUN_W +
-      `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W + `MT_AUTO_MAX_W;
+      `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W + `MT_AUTO_MAX_W +
+      `MT_PATTERN_LENGTH_W;
   // A testbench may build with fewer modes, and codes from MT_MODES up are never provided
   localparam logic [7:0] MODES_PROVIDED = 8'(`MT_MODES_PROVIDED) & ~(8'hFF << `MT_MODES);
 
@@ -89,7 +91,8 @@ module mt_formal_cfg_check_checker #(
     field_start,
     field_enable,
     payload_cap,
-    auto_max_cells
+    auto_max_cells,
+    pattern_length
   };
   assign steady = settled == 2'd3 && table_now == table_before;
 
@@ -137,7 +140,7 @@ module mt_formal_cfg_check_checker #(
     latent_mode = mode == 3'd0 || mode == 3'd5 || auto_mode;
     setting_broken = latent_width < 3 || latent_width > 9 || bc_n < 1 || bc_n > 16 ||
         out_links < 1 || int'(out_links) > MAX_LINKS || lock_n < 1 || loss_n < 2 ||
-        (auto_mode && auto_max_cells > 48);
+        (auto_mode && auto_max_cells > 48) || pattern_length > 4;
     payload_broken = !field_enable[`MT_FIELD_PAYLOAD] || payload_width > int'(payload_cap) ||
         (mode == 3'd1 && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 69)) ||
         (latent_mode && !field_enable[`MT_FIELD_MODE]) ||
@@ -223,6 +226,7 @@ bind mt_cfg_check mt_formal_cfg_check_checker #(
     .field_enable  (field_enable),
     .payload_cap   (payload_cap),
     .auto_max_cells(auto_max_cells),
+    .pattern_length(pattern_length),
     .check_status  (check_status),
     .check_ok      (check_ok)
 );

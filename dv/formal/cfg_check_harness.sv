@@ -16,7 +16,8 @@ module cfg_check_harness #(
     input logic [`MT_FIELDS*`MT_START_W-1:0]     field_start,
     input logic [            `MT_FIELDS-1:0]     field_enable,
     input logic [             `MT_CAP_W-1:0]     payload_cap,
-    input logic [         `MT_AUTO_MAX_W-1:0]     auto_max_cells
+    input logic [         `MT_AUTO_MAX_W-1:0]     auto_max_cells,
+    input logic [   `MT_PATTERN_LENGTH_W-1:0]     pattern_length
 );
 
   localparam int FIELDS = `MT_FIELDS;
@@ -24,7 +25,8 @@ module cfg_check_harness #(
   // Room for a field starting at the last start position with the widest width
   localparam int MAP_W = 1024;
   localparam int SETTINGS_W = `MT_MODE_W + `MT_LW_W + `MT_BC_N_W + `MT_OUT_LINKS_W +
-      `MT_RUN_W + `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W + `MT_AUTO_MAX_W;
+      `MT_RUN_W + `MT_LOSS_W + FIELDS * START_W + FIELDS + `MT_CAP_W + `MT_AUTO_MAX_W +
+      `MT_PATTERN_LENGTH_W;
 
   logic [`MT_CHECK_STATUS_W-1:0] check_status;
   logic                          check_ok;
@@ -45,6 +47,7 @@ module cfg_check_harness #(
       .field_enable(field_enable),
       .payload_cap (payload_cap),
       .auto_max_cells(auto_max_cells),
+      .pattern_length(pattern_length),
       .check_status(check_status),
       .check_ok    (check_ok),
       .upset       (upset)
@@ -93,7 +96,8 @@ module cfg_check_harness #(
     field_start,
     field_enable,
     payload_cap,
-    auto_max_cells
+    auto_max_cells,
+    pattern_length
   };
 
   initial started = 1'b0;
@@ -142,7 +146,8 @@ module cfg_check_harness #(
 
   assign setting_rule_broken = latent_width < 4'd3 || latent_width > 4'd9 ||
       bc_n < 5'd1 || bc_n > 5'd16 || out_links < 4'd1 || out_links > 4'(MAX_LINKS) ||
-      lock_n < 3'd1 || loss_n < 3'd2 || (auto_mode && auto_max_cells > 6'd48);
+      lock_n < 3'd1 || loss_n < 3'd2 || (auto_mode && auto_max_cells > 6'd48) ||
+      pattern_length > 3'd4;
   assign payload_rule_broken = !field_enable[`MT_FIELD_PAYLOAD] ||
       (payload_width > 11'(payload_cap)) ||
       ((mode == 3'd1) && (!field_enable[`MT_FIELD_POINTER] || payload_cap < 9'd69)) ||

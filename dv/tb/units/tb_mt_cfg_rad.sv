@@ -16,6 +16,7 @@ module tb_mt_cfg_rad;
   localparam logic [6:0] DEVICE = {4'b1100, I2C_LOW};
 
   // Copy positions of the groups
+  localparam int POS_PATTERN = 1;
   localparam int POS_ALIGN = 2;
   localparam int POS_TAG = 4;
   localparam int POS_CALIB = 4;
@@ -43,6 +44,16 @@ module tb_mt_cfg_rad;
   localparam logic [15:0] A_REPORT_FIELD = 16'h0134;
   localparam logic [15:0] A_FRAME_CLEAR = 16'h0027;
   localparam logic [15:0] A_FRAMES = 16'h0028;
+  localparam logic [15:0] A_GEN_ERROR = 16'h001F;
+  localparam logic [15:0] A_PATTERN_STATUS = 16'h0024;
+  localparam logic [15:0] A_SNAPSHOT_CTRL = 16'h0040;
+  localparam logic [15:0] A_SNAPSHOT_STATUS = 16'h0041;
+  localparam logic [15:0] A_SNAPSHOT_SOURCE = 16'h0048;
+  localparam logic [15:0] A_PATTERN_SOURCE = 16'h0138;
+  localparam logic [15:0] A_PATTERN_LENGTH = 16'h013A;
+  localparam logic [15:0] A_PATTERN_WINDOW = 16'h0800;
+  localparam logic [15:0] A_SNAPSHOT_WINDOW = 16'h1000;
+  localparam int COUNTERS = 7;
   localparam int FRAME_COUNTERS = 5;
   localparam int FRAME_COUNT_MAX = 65535;
   localparam int CRC = 7;
@@ -152,6 +163,55 @@ module tb_mt_cfg_rad;
   wire [5:0] cfg_buf_auto_max_cells;
   wire buf_discard;
 
+  // Pattern generator and snapshot buffer as the unit sees them: the generator keeps the bytes
+  // that the window writes, and both answer a window read with the byte of its address in the
+  // cycle after the request and hold it.
+  logic gen_error_event = 1'b0;
+  logic [4:0] snapshot_status = 5'h15;
+  logic [3:0] snapshot_trigger_entry = 4'hA;
+  logic [4:0] snapshot_valid = 5'h10;
+  logic [3:0] snapshot_next = 4'h7;
+  logic [11:0] snapshot_trigger_crossing = 12'hABC;
+  logic [7:0] pattern_win_rdata = 8'hEE;
+  logic [7:0] snapshot_win_rdata = 8'hEE;
+  logic [7:0] gen_mem[1024];
+  wire [11:0] cfg_pattern_source;
+  wire [2:0] cfg_pattern_length;
+  wire [4:0] cfg_pattern_slip;
+  wire cfg_pattern_header;
+  wire [3:0] cfg_pattern_tag_offset;
+  wire pattern_copy;
+  wire [11:0] pattern_restart;
+  wire pattern_win_read;
+  wire pattern_win_write;
+  wire [9:0] pattern_win_addr;
+  wire [7:0] pattern_win_wdata;
+  wire cfg_snapshot_source;
+  wire [6:0] cfg_snapshot_trigger;
+  wire [3:0] cfg_snapshot_post;
+  wire [11:0] cfg_snapshot_crossing;
+  wire snapshot_arm;
+  wire snapshot_trigger;
+  wire snapshot_stop;
+  wire snapshot_win_read;
+  wire [10:0] snapshot_win_addr;
+
+  function automatic logic [7:0] pattern_initial(input int offset);
+    return 8'(offset * 37 + 11);
+  endfunction
+
+  function automatic logic [7:0] snapshot_byte(input int offset);
+    return 8'(offset ^ (offset >> 3)) ^ 8'h5A;
+  endfunction
+
+  initial for (int i = 0; i < 1024; i++) gen_mem[i] = pattern_initial(i);
+
+  always @(posedge clk) begin
+    if (pattern_win_write) gen_mem[pattern_win_addr] <= pattern_win_wdata;
+    if (pattern_win_read) pattern_win_rdata <= gen_mem[pattern_win_addr];
+    if (snapshot_win_read) snapshot_win_rdata <= snapshot_byte(int'(snapshot_win_addr));
+  end
+
   mt_cfg_rad #(
       .MAX_LINKS(MAX_LINKS),
       .BUF_DEPTH(BUF_DEPTH),
@@ -209,7 +269,35 @@ module tb_mt_cfg_rad;
       .cfg_buf_mode          (cfg_buf_mode),
       .cfg_buf_payload_cap   (cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
-      .buf_discard           (buf_discard)
+      .buf_discard           (buf_discard),
+      .cfg_pattern_source       (cfg_pattern_source),
+      .cfg_pattern_length       (cfg_pattern_length),
+      .cfg_pattern_slip         (cfg_pattern_slip),
+      .cfg_pattern_header       (cfg_pattern_header),
+      .cfg_pattern_tag_offset   (cfg_pattern_tag_offset),
+      .pattern_copy             (pattern_copy),
+      .pattern_restart          (pattern_restart),
+      .pattern_win_read         (pattern_win_read),
+      .pattern_win_write        (pattern_win_write),
+      .pattern_win_addr         (pattern_win_addr),
+      .pattern_win_wdata        (pattern_win_wdata),
+      .pattern_win_rdata        (pattern_win_rdata),
+      .gen_error_event          (gen_error_event),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing)
   );
 
   // Reference model of the register map, written from the register tables
@@ -249,6 +337,11 @@ module tb_mt_cfg_rad;
       16'h0133: return 8'h81;
       16'h0134: return 8'hFF;
       16'h0135: return 8'h81;
+      16'h0138: return 8'hFF;
+      16'h0139: return 8'h0F;
+      16'h013A: return 8'h07;
+      16'h013B: return 8'h1F;
+      16'h013C: return 8'h01;
       default:  return 8'h00;
     endcase
   endfunction
@@ -276,6 +369,32 @@ module tb_mt_cfg_rad;
       16'h0109: return 8'd4;
       16'h010A: return 8'hA5;
       16'h012E: return 8'd80;
+      16'h013A: return 8'd4;
+      16'h013C: return 8'd1;
+      default:  return 8'h00;
+    endcase
+  endfunction
+
+  // Windows and the snapshot settings
+  function automatic logic in_pattern_window(input logic [15:0] a);
+    return a >= A_PATTERN_WINDOW && a < A_PATTERN_WINDOW + 16'h0400;
+  endfunction
+
+  function automatic logic pattern_mapped(input logic [15:0] a);
+    return in_pattern_window(a) && a[5:0] < 6'd48;
+  endfunction
+
+  function automatic logic in_snapshot_window(input logic [15:0] a);
+    return a >= A_SNAPSHOT_WINDOW && a < A_SNAPSHOT_WINDOW + 16'h0800;
+  endfunction
+
+  function automatic logic [7:0] snapshot_setting_mask(input logic [15:0] a);
+    case (a)
+      16'h0048: return 8'h01;
+      16'h0049: return 8'h7F;
+      16'h004A: return 8'h0F;
+      16'h004B: return 8'hFF;
+      16'h004C: return 8'h0F;
       default:  return 8'h00;
     endcase
   endfunction
@@ -332,7 +451,8 @@ module tb_mt_cfg_rad;
     status[0] = !mode_provided(m_mode());
     status[1] = m_lw() < 3 || m_lw() > 9 || m_bc_n() < 1 || m_bc_n() > 16 ||
         m_out_links() < 1 || m_out_links() > MAX_LINKS || ref_mem[16'h0106][2:0] == 0 ||
-        ref_mem[16'h0107][2:0] < 2 || (m_auto() && m_auto_max() > 48);
+        ref_mem[16'h0107][2:0] < 2 || (m_auto() && m_auto_max() > 48) ||
+        ref_mem[A_PATTERN_LENGTH][2:0] > 4;
     for (int k = 0; k < FIELDS; k++) begin
       if (m_enable(k)) begin
         for (int b = int'(m_start(k)); b < int'(m_start(k)) + widths[k]; b++) begin
@@ -355,6 +475,25 @@ module tb_mt_cfg_rad;
         (m_auto() && (!m_enable(3) || 69 + 7 * int'(m_auto_max()) > int'(m_cap())));
     status[5] = m_enable(CRC) && m_start(CRC) % 16 != 0;
     return status;
+  endfunction
+
+  // Pattern group: source, length, slip, header and the group's own TAG_OFFSET
+  function automatic logic [24:0] exp_pattern();
+    return {
+      ref_mem[16'h0139][3:0],
+      ref_mem[16'h0138],
+      ref_mem[16'h013A][2:0],
+      ref_mem[16'h013B][4:0],
+      ref_mem[16'h013C][0],
+      ref_mem[16'h0108][3:0]
+    };
+  endfunction
+
+  // Links that restart: a changed source, or a changed slip on a link that selects the generator
+  function automatic logic [11:0] exp_restart(input logic [24:0] previous);
+    logic [11:0] source = {ref_mem[16'h0139][3:0], ref_mem[16'h0138]};
+    logic slip_changed = ref_mem[16'h013B][4:0] != previous[9:5];
+    return (source ^ previous[24:13]) | (slip_changed ? source : 12'd0);
   endfunction
 
   // Expected contents of each active group, from the shadow model
@@ -478,7 +617,22 @@ module tb_mt_cfg_rad;
   logic [L:1] m_line;
   logic m_window;
   logic m_fire;
-  int m_counter[6];
+  int m_counter[COUNTERS];
+  logic [24:0] m_pattern;
+  logic m_copy_due;
+  logic [11:0] m_restart_due;
+  logic m_refused;
+  logic m_read_owned;
+  logic m_win_write;
+  logic [15:0] m_win_addr;
+  logic [7:0] m_win_data;
+  logic [2:0] m_snapshot_pulse;
+  logic m_memory_loaded = 1'b0;
+  int n_pattern_copies = 0;
+  int n_window_reads = 0;
+  int n_window_writes = 0;
+  int n_refused = 0;
+  int n_snapshot_pulses = 0;
   int m_frames[FRAME_COUNTERS];
   logic [7:0] m_kept[FRAME_COUNTERS];
 
@@ -519,13 +673,26 @@ module tb_mt_cfg_rad;
   int fire_cycle = -1;
 
   function automatic void model_reset();
-    for (int a = 0; a < 65536; a++) ref_mem[a] = is_config(16'(a)) ? cfg_reset(16'(a)) : 8'h00;
+    // The pattern memory is not reset, so the model keeps what it last wrote there
+    for (int a = 0; a < 65536; a++) begin
+      if (in_pattern_window(16'(a))) begin
+        if (!m_memory_loaded) ref_mem[a] = pattern_initial(a - int'(A_PATTERN_WINDOW));
+      end else begin
+        ref_mem[a] = is_config(16'(a)) ? cfg_reset(16'(a)) : 8'h00;
+      end
+    end
+    m_memory_loaded = 1'b1;
+    m_pattern = exp_pattern();
+    m_copy_due = 1'b0;
+    m_restart_due = '0;
+    m_refused = 1'b0;
+    m_read_owned = 1'b0;
     m_target = '0;
     m_armed = 1'b0;
     m_armed_target = '0;
     {m_done, m_cancelled, m_rej_target, m_rej_check} = '0;
     m_line = '0;
-    for (int i = 0; i < 6; i++) m_counter[i] = 0;
+    for (int i = 0; i < COUNTERS; i++) m_counter[i] = 0;
     for (int i = 0; i < FRAME_COUNTERS; i++) begin
       m_frames[i] = 0;
       m_kept[i]   = 8'h00;
@@ -546,8 +713,15 @@ module tb_mt_cfg_rad;
     report_due.delete();
   endfunction
 
+  function automatic logic m_owned();
+    return m_pattern[24:13] != 12'd0;
+  endfunction
+
   function automatic logic [7:0] model_read(input logic [15:0] a);
     if (is_config(a)) return ref_mem[a];
+    if (in_pattern_window(a)) return pattern_mapped(a) && !m_read_owned ? ref_mem[a] : 8'h00;
+    if (in_snapshot_window(a)) return snapshot_byte(int'(a - A_SNAPSHOT_WINDOW));
+    if (snapshot_setting_mask(a) != 8'h00) return ref_mem[a];
     case (a)
       16'h0000: return 8'h4D;
       16'h0001: return `MT_REVISION_VALUE;
@@ -558,11 +732,19 @@ module tb_mt_cfg_rad;
       16'h0012: return {4'd0, m_target[11:8]};
       16'h0013: return {2'd0, m_window, m_rej_check, m_rej_target, m_cancelled, m_done, m_armed};
       16'h0014: return {2'd0, model_check()};
-      16'h0019, 16'h001A, 16'h001B, 16'h001C, 16'h001D, 16'h001E: return 8'(m_counter[a-16'h0019]);
+      16'h0019, 16'h001A, 16'h001B, 16'h001C, 16'h001D, 16'h001E, 16'h001F:
+      return 8'(m_counter[a-16'h0019]);
       16'h0020: return link_locked[7:0];
       16'h0021: return {4'd0, link_locked[11:8]};
       16'h0022: return orbit_count;
       16'h0023: return {7'd0, phase_locked};
+      16'h0024: return {6'd0, m_refused, m_owned()};
+      16'h0041: return {3'd0, snapshot_status};
+      16'h0042: return {4'd0, snapshot_trigger_entry};
+      16'h0043: return {3'd0, snapshot_valid};
+      16'h0044: return {4'd0, snapshot_next};
+      16'h0045: return snapshot_trigger_crossing[7:0];
+      16'h0046: return {4'd0, snapshot_trigger_crossing[11:8]};
       16'h0028, 16'h002A, 16'h002C, 16'h002E, 16'h0030: return 8'(m_frames[(a-A_FRAMES)/2]);
       16'h0029, 16'h002B, 16'h002D, 16'h002F, 16'h0031: return m_kept[(a-A_FRAMES)/2];
       default: return 8'h00;
@@ -596,6 +778,20 @@ module tb_mt_cfg_rad;
     n_applied++;
     if (is_config(a)) begin
       ref_mem[a] = d & cfg_mask(a);
+    end else if (snapshot_setting_mask(a) != 8'h00) begin
+      ref_mem[a] = d & snapshot_setting_mask(a);
+    end else if (a == A_SNAPSHOT_CTRL) begin
+      m_snapshot_pulse = d[2:0];
+    end else if (pattern_mapped(a)) begin
+      if (m_owned()) begin
+        m_refused = 1'b1;
+        n_refused++;
+      end else begin
+        ref_mem[a] = d;
+        m_win_write = 1'b1;
+        m_win_addr = a;
+        m_win_data = d;
+      end
     end else if (a == 16'h0011) begin
       m_target[7:0] = d;
     end else if (a == 16'h0012) begin
@@ -612,7 +808,8 @@ module tb_mt_cfg_rad;
         m_armed_target = m_target;
       end
     end else if (a == A_COUNTER_CLEAR) begin
-      for (int i = 0; i < 6; i++) if (d[i]) m_counter[i] = 0;
+      for (int i = 0; i < COUNTERS; i++) if (d[i]) m_counter[i] = 0;
+      if (d[7]) m_refused = 1'b0;
     end else if (a == A_FRAME_CLEAR) begin
       for (int i = 0; i < FRAME_COUNTERS; i++) if (d[i]) m_frames[i] = 0;
     end
@@ -638,7 +835,7 @@ module tb_mt_cfg_rad;
     logic check_ok;
     logic [11:0] number;
     logic allowed;
-    int events[6];
+    int events[COUNTERS];
     if (!rst_n) begin
       if (!in_reset) model_reset();
       in_reset = 1'b1;
@@ -669,6 +866,41 @@ module tb_mt_cfg_rad;
       if (dut_pack !== m_pack) fail("pack group");
       if ({cfg_buf_mode, cfg_buf_payload_cap, cfg_buf_auto_max_cells} !== m_buffer)
         fail("buffer group");
+      if ({cfg_pattern_source, cfg_pattern_length, cfg_pattern_slip, cfg_pattern_header,
+           cfg_pattern_tag_offset} !== m_pattern)
+        fail("pattern group");
+      if (pattern_copy !== m_copy_due || pattern_restart !== m_restart_due)
+        fail($sformatf("pattern_copy %b restart %03h, expected %b %03h", pattern_copy,
+                       pattern_restart, m_copy_due, m_restart_due));
+      if (m_copy_due) n_pattern_copies++;
+      if ({cfg_snapshot_crossing, cfg_snapshot_post, cfg_snapshot_trigger, cfg_snapshot_source} !==
+          {ref_mem[16'h004C][3:0], ref_mem[16'h004B], ref_mem[16'h004A][3:0], ref_mem[16'h0049][6:0],
+           ref_mem[16'h0048][0]})
+        fail("snapshot settings");
+
+      // Window row requests, one cycle ahead of the take (c + 5)
+      if ((dut.read_ahead === 1'b1) !== (cycle == capture_cycle - 1))
+        fail("read-ahead pulse not exactly one cycle before the take");
+      if (cycle == capture_cycle - 1) begin
+        m_read_owned = m_owned();
+        if (pattern_mapped(capture_addr) && m_owned()) begin
+          m_refused = 1'b1;
+          n_refused++;
+        end
+      end
+      if (pattern_win_read !== (cycle == capture_cycle - 1 && pattern_mapped(capture_addr) &&
+                                !m_owned()))
+        fail($sformatf("pattern_win_read %b for %04h", pattern_win_read, capture_addr));
+      if (pattern_win_read === 1'b1) begin
+        n_window_reads++;
+        if (pattern_win_addr !== capture_addr[9:0]) fail("pattern_win_addr of a read");
+      end
+      if (snapshot_win_read !== (cycle == capture_cycle - 1 && in_snapshot_window(capture_addr)))
+        fail($sformatf("snapshot_win_read %b for %04h", snapshot_win_read, capture_addr));
+      if (snapshot_win_read === 1'b1) begin
+        n_window_reads++;
+        if (snapshot_win_addr !== capture_addr[10:0]) fail("snapshot_win_addr");
+      end
 
       // Queue discard, judged against the copies before this cycle's loads
       m_discard = m_line[POS_BUFFER-1] && m_buffer[17:15] == 3'd1 &&
@@ -705,6 +937,9 @@ module tb_mt_cfg_rad;
       end
 
       // Copies loaded at the end of this cycle
+      m_copy_due = m_fire;
+      m_restart_due = m_fire ? exp_restart(m_pattern) : '0;
+      if (m_fire) m_pattern = exp_pattern();
       if (m_line[POS_ALIGN-1]) m_align = exp_align();
       if (m_line[POS_TAG-1]) m_tag = exp_tag();
       if (m_line[POS_CALIB-1]) m_calib = exp_calib();
@@ -737,12 +972,22 @@ module tb_mt_cfg_rad;
       if (upset_control[3]) note_upset(`MT_REPORT_CONTROL, cycle);
 
       // Events, then the write of this cycle
-      events = '{ev_strobe_err, ev_fcmd_invalid, ev_off_wrap, ev_tag_mismatch, 0, |upset_control};
-      for (int i = 0; i < 6; i++) if (events[i] != 0) count_event(i);
+      events = '{
+          ev_strobe_err,
+          ev_fcmd_invalid,
+          ev_off_wrap,
+          ev_tag_mismatch,
+          0,
+          |upset_control,
+          gen_error_event
+      };
+      for (int i = 0; i < COUNTERS; i++) if (events[i] != 0) count_event(i);
       for (int i = 0; i < FRAME_COUNTERS; i++)
         if (frame_event[i] && m_frames[i] < FRAME_COUNT_MAX) m_frames[i]++;
 
       allowed = phase >= 3 && phase <= 9 && !m_window;
+      m_win_write = 1'b0;
+      m_snapshot_pulse = '0;
       if (pend_cycle.size() != 0 && pend_cycle[0] <= cycle) begin
         if (allowed) begin
           if (pend_cycle[0] < cycle) n_held++;
@@ -754,6 +999,18 @@ module tb_mt_cfg_rad;
           n_window_held++;
         end
       end
+
+      if (pattern_win_write !== m_win_write)
+        fail($sformatf("pattern_win_write %b, expected %b", pattern_win_write, m_win_write));
+      if (m_win_write) begin
+        n_window_writes++;
+        if (pattern_win_addr !== m_win_addr[9:0] || pattern_win_wdata !== m_win_data)
+          fail("pattern window write address or data");
+      end
+      if ({snapshot_stop, snapshot_trigger, snapshot_arm} !== m_snapshot_pulse)
+        fail($sformatf("snapshot control pulses %b%b%b, expected %03b", snapshot_stop,
+                       snapshot_trigger, snapshot_arm, m_snapshot_pulse));
+      if (m_snapshot_pulse != '0) n_snapshot_pulses++;
 
       m_line = {m_line[L-1:1], m_fire};
     end
@@ -831,6 +1088,11 @@ module tb_mt_cfg_rad;
     wait_cycles(16);
   endtask
 
+  // A held SCL high phase places the fall that ends the next acknowledge sent, when set
+  int ack_fall_at = 0;
+  // The same for the acknowledge before the first byte of the next register read
+  int read_ack_fall_at = 0;
+
   // Sends a byte; for a written data byte the model is told of the write at c + 6
   task automatic send_byte(input logic [7:0] data, input logic is_data, input int rise_at,
                            output logic acked);
@@ -860,6 +1122,11 @@ module tb_mt_cfg_rad;
     wait_cycles(8);
     acked = !sda_pin;
     wait_cycles(8);
+    if (ack_fall_at > 0) begin
+      if (cycle > ack_fall_at) fail("requested acknowledge fall already passed");
+      wait_until(ack_fall_at);
+      ack_fall_at = 0;
+    end
     scl_drive = 1'b0;
     last_ack_fall = cycle;
     ->ack_fall_event;
@@ -946,6 +1213,8 @@ module tb_mt_cfg_rad;
     i2c_start();
     send_address(addr);
     i2c_start();
+    ack_fall_at = read_ack_fall_at;
+    read_ack_fall_at = 0;
     send_byte({DEVICE, 1'b1}, 1'b0, 0, acked);
     if (!acked) fail("device address for the read not acknowledged");
     for (int i = 0; i < n; i++) recv_byte(i == n - 1, rbuf[i]);
@@ -1060,8 +1329,8 @@ module tb_mt_cfg_rad;
     expect_byte(0, 8'h00, "unmapped 0x010B");
     reg_read(16'h0436, 1);
     expect_byte(0, 8'h00, "unmapped 0x0436");
-    reg_read(16'h1234, 1);
-    expect_byte(0, 8'h00, "unmapped 0x1234");
+    reg_read(16'h1834, 1);
+    expect_byte(0, 8'h00, "unmapped 0x1834");
 
     reg_read(16'h0020, 4);
     expect_byte(0, link_locked[7:0], "LINK_LOCKED_LO");
@@ -1086,7 +1355,8 @@ module tb_mt_cfg_rad;
     expect_byte(3, 8'h00, "report field disabled after reset");
     expect_byte(4, 8'h00, "unmapped 0x0136");
 
-    // Frame counters and their kept high bytes start at zero, and 0x0024 to 0x0026 are unmapped
+    // PATTERN_STATUS, the frame counters and their kept high bytes start at zero, and 0x0025 and
+    // 0x0026 are unmapped
     foreach (rbuf[i]) rbuf[i] = 8'hEE;
     reg_read(16'h0024, 14);
     for (int i = 0; i < 14; i++) expect_byte(i, 8'h00, "frame counter page after reset");
@@ -2609,9 +2879,381 @@ module tb_mt_cfg_rad;
     if (pick < 45) return 16'h0400 + 16'($urandom_range(0, 71));
     if (pick < 65) return 16'h0500 + 16'($urandom_range(0, 159));
     if (pick < 80) return 16'h0100 + 16'($urandom_range(0, 53));
-    if (pick < 90) return 16'($urandom_range(0, 16'h0031));
+    if (pick < 88) return 16'($urandom_range(0, 16'h004C));
+    if (pick < 92) return A_PATTERN_WINDOW + 16'($urandom_range(0, 16'h03FF));
+    if (pick < 94) return A_SNAPSHOT_WINDOW + 16'($urandom_range(0, 16'h07FF));
     return 16'($urandom_range(0, 16'hFFFF));
   endfunction
+
+  // Pattern generator and snapshot buffer registers
+
+  task automatic test_test_registers();
+    int pulses;
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(A_PATTERN_SOURCE, 6);
+    expect_byte(0, 8'h00, "PATTERN_SOURCE_LO after reset");
+    expect_byte(1, 8'h00, "PATTERN_SOURCE_HI after reset");
+    expect_byte(2, 8'h04, "PATTERN_LENGTH after reset");
+    expect_byte(3, 8'h00, "PATTERN_SLIP after reset");
+    expect_byte(4, 8'h01, "PATTERN_HEADER after reset");
+    expect_byte(5, 8'h00, "unmapped 0x013D");
+    if (cfg_pattern_length !== 3'd4 || cfg_pattern_header !== 1'b1 || cfg_pattern_source !== '0)
+      fail("pattern group after reset");
+
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(A_SNAPSHOT_CTRL, 14);
+    expect_byte(0, 8'h00, "SNAPSHOT_CTRL reads 0");
+    expect_byte(1, 8'h15, "SNAPSHOT_STATUS");
+    expect_byte(2, 8'h0A, "SNAPSHOT_TRIGGER_ENTRY");
+    expect_byte(3, 8'h10, "SNAPSHOT_VALID");
+    expect_byte(4, 8'h07, "SNAPSHOT_NEXT");
+    expect_byte(5, 8'hBC, "SNAPSHOT_TRIG_CROSSING_LO");
+    expect_byte(6, 8'h0A, "SNAPSHOT_TRIG_CROSSING_HI");
+    expect_byte(7, 8'h00, "unmapped 0x0047");
+    for (int i = 8; i < 13; i++) expect_byte(i, 8'h00, "snapshot setting after reset");
+    expect_byte(13, 8'h00, "unmapped 0x004D");
+
+    // Settings keep only their own bits, and act as soon as the write is applied
+    for (int i = 0; i < 5; i++) wbuf[i] = 8'hFF;
+    reg_write(A_SNAPSHOT_SOURCE, 5);
+    reg_read(A_SNAPSHOT_SOURCE, 5);
+    expect_byte(0, 8'h01, "SNAPSHOT_SOURCE");
+    expect_byte(1, 8'h7F, "SNAPSHOT_TRIGGER");
+    expect_byte(2, 8'h0F, "SNAPSHOT_POST");
+    expect_byte(3, 8'hFF, "SNAPSHOT_CROSSING_LO");
+    expect_byte(4, 8'h0F, "SNAPSHOT_CROSSING_HI");
+    wbuf[0] = 8'h00;
+    wbuf[1] = 8'h44;
+    wbuf[2] = 8'h09;
+    wbuf[3] = 8'hA3;
+    wbuf[4] = 8'h0D;
+    reg_write(A_SNAPSHOT_SOURCE, 5);
+    if (cfg_snapshot_source !== 1'b0 || cfg_snapshot_trigger !== 7'h44 ||
+        cfg_snapshot_post !== 4'd9 || cfg_snapshot_crossing !== 12'hDA3)
+      fail("snapshot settings at the outputs");
+
+    // Status bytes follow the snapshot's outputs
+    snapshot_status = 5'h0A;
+    snapshot_trigger_entry = 4'h3;
+    snapshot_valid = 5'h05;
+    snapshot_next = 4'hE;
+    snapshot_trigger_crossing = 12'h5C1;
+    reg_read(A_SNAPSHOT_STATUS, 6);
+    expect_byte(0, 8'h0A, "SNAPSHOT_STATUS moved");
+    expect_byte(1, 8'h03, "SNAPSHOT_TRIGGER_ENTRY moved");
+    expect_byte(2, 8'h05, "SNAPSHOT_VALID moved");
+    expect_byte(3, 8'h0E, "SNAPSHOT_NEXT moved");
+    expect_byte(4, 8'hC1, "SNAPSHOT_TRIG_CROSSING_LO moved");
+    expect_byte(5, 8'h05, "SNAPSHOT_TRIG_CROSSING_HI moved");
+
+    // SNAPSHOT_CTRL: one cycle of each written bit in the apply cycle, checked by the model
+    pulses = n_snapshot_pulses;
+    reg_write1(A_SNAPSHOT_CTRL, 8'h01);
+    reg_write1(A_SNAPSHOT_CTRL, 8'h02);
+    reg_write1(A_SNAPSHOT_CTRL, 8'h04);
+    reg_write1(A_SNAPSHOT_CTRL, 8'h07);
+    reg_write1(A_SNAPSHOT_CTRL, 8'hF8);
+    if (n_snapshot_pulses != pulses + 4) fail("SNAPSHOT_CTRL pulses not seen");
+
+    // GEN_ERROR_COUNT counts, saturates and clears on bit 6 alone
+    for (int i = 0; i < 3; i++) begin
+      gen_error_event = 1'b1;
+      @(negedge clk);
+      gen_error_event = 1'b0;
+      @(negedge clk);
+    end
+    reg_read(A_GEN_ERROR, 1);
+    expect_byte(0, 8'd3, "GEN_ERROR_COUNT");
+    gen_error_event = 1'b1;
+    wait_cycles(300);
+    gen_error_event = 1'b0;
+    reg_write1(A_COUNTER_CLEAR, 8'h01);
+    pulse(0, 2);
+    reg_read(A_STROBE_ERR, 7);
+    expect_byte(6, 8'd255, "GEN_ERROR_COUNT saturated");
+    reg_write1(A_COUNTER_CLEAR, 8'h40);
+    reg_read(A_STROBE_ERR, 7);
+    expect_byte(0, 8'd2, "STROBE_ERR_COUNT kept by the GEN_ERROR_COUNT clear");
+    expect_byte(6, 8'd0, "GEN_ERROR_COUNT cleared");
+    reg_write1(A_COUNTER_CLEAR, 8'h01);
+  endtask
+
+  // PATTERN_LENGTH codes 5 to 7 fail the check, and the whole commit is rejected
+  task automatic test_pattern_check();
+    int target;
+    int f;
+    int copies;
+    logic [7:0] status;
+    for (int code = 0; code < 8; code++) begin
+      reg_write1(A_PATTERN_LENGTH, 8'(code));
+      reg_read(A_CHECK_STATUS, 1);
+      expect_byte(0, code > 4 ? 8'h02 : 8'h00, $sformatf("CHECK_STATUS with PATTERN_LENGTH %0d", code));
+    end
+    reg_write1(A_PATTERN_LENGTH, 8'hFD);
+    reg_read(A_PATTERN_LENGTH, 1);
+    expect_byte(0, 8'h05, "PATTERN_LENGTH keeps bits 2:0");
+    reg_write1(A_PATTERN_SOURCE, 8'h01);
+    reg_write1(A_HEADER, 8'h5E);
+    copies = n_pattern_copies;
+    target = number_at(cycle + 4000);
+    write_target(target);
+    arm();
+    f = token_cycle_of(target, cycle);
+    wait_until(f + L + 2);
+    read_status(status);
+    if (status !== 8'h10) fail($sformatf("COMMIT_STATUS %02h with PATTERN_LENGTH 5", status));
+    if (cfg_pattern_source !== '0 || cfg_pattern_length !== 3'd4 || cfg_header === 8'h5E ||
+        n_pattern_copies != copies)
+      fail("a commit rejected for PATTERN_LENGTH changed an active copy");
+    reg_write1(A_PATTERN_LENGTH, 8'h04);
+    reg_write1(A_PATTERN_SOURCE, 8'h00);
+    reg_write1(A_HEADER, 8'hA5);
+    reg_read(A_CHECK_STATUS, 1);
+    expect_byte(0, 8'h00, "CHECK_STATUS with PATTERN_LENGTH restored");
+  endtask
+
+  // Arms a commit of the shadow about lead cycles ahead; f is cycle 0 of its target token
+  task automatic commit_ahead(input int lead, output int f);
+    int target;
+    target = number_at(cycle + lead);
+    write_target(target);
+    arm();
+    f = token_cycle_of(target, cycle);
+  endtask
+
+  // The pattern group copies in cycle 1 of the target token, with its restart mask
+  task automatic pattern_commit_case(input logic [11:0] restart, input string what);
+    int f;
+    logic [24:0] shadow;
+    logic [24:0] previous;
+    shadow = exp_pattern();
+    previous = m_pattern;
+    commit_ahead(4000, f);
+    wait_until(f);
+    if (m_pattern !== previous || pattern_copy !== 1'b0) fail({what, ": copied before cycle 1"});
+    @(negedge clk);
+    if ({cfg_pattern_source, cfg_pattern_length, cfg_pattern_slip, cfg_pattern_header,
+         cfg_pattern_tag_offset} !== shadow)
+      fail({what, ": pattern group not copied for cycle 1"});
+    if (pattern_copy !== 1'b1 || pattern_restart !== restart)
+      fail($sformatf("%s: pattern_copy %b restart %03h, expected 1 %03h", what, pattern_copy,
+                     pattern_restart, restart));
+    @(negedge clk);
+    if (pattern_copy !== 1'b0 || pattern_restart !== '0) fail({what, ": copy pulse too long"});
+    wait_commit_quiet();
+  endtask
+
+  task automatic test_pattern_commit();
+    // Link 3 to the generator with four entries, slip 8 and the stored headers
+    wbuf[0] = 8'h08;
+    wbuf[1] = 8'h00;
+    wbuf[2] = 8'h02;
+    wbuf[3] = 8'h08;
+    wbuf[4] = 8'h00;
+    reg_write(A_PATTERN_SOURCE, 5);
+    reg_write1(16'h0108, 8'h06);
+    pattern_commit_case(12'h008, "link 3 to the generator");
+    if (cfg_pattern_tag_offset !== 4'd6 || cfg_tag_offset !== 4'd6) fail("TAG_OFFSET copies");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h01, "PATTERN_STATUS while the generator owns the memory");
+
+    // Link 10 joins and the slip changes, so link 3 restarts too
+    wbuf[0] = 8'h08;
+    wbuf[1] = 8'h04;
+    reg_write(A_PATTERN_SOURCE, 2);
+    reg_write1(16'h013B, 8'h09);
+    pattern_commit_case(12'h408, "slip change with link 10 joining");
+
+    // Length and header alone restart no link
+    reg_write1(A_PATTERN_LENGTH, 8'h00);
+    reg_write1(16'h013C, 8'h01);
+    pattern_commit_case(12'h000, "length and header only");
+
+    // The same slip written again restarts nothing either
+    reg_write1(16'h013B, 8'h09);
+    pattern_commit_case(12'h000, "slip rewritten unchanged");
+
+    // Back to the deserializer, slip 0: both links restart
+    wbuf[0] = 8'h00;
+    wbuf[1] = 8'h00;
+    wbuf[2] = 8'h04;
+    wbuf[3] = 8'h00;
+    wbuf[4] = 8'h01;
+    reg_write(A_PATTERN_SOURCE, 5);
+    reg_write1(16'h0108, 8'h00);
+    pattern_commit_case(12'h408, "back to the deserializer");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h00, "PATTERN_STATUS with the memory free");
+  endtask
+
+  // Window routing with the memory free
+  task automatic test_windows();
+    int writes;
+    int reads;
+    wbuf[0] = 8'h11;
+    wbuf[1] = 8'h22;
+    wbuf[2] = 8'h33;
+    wbuf[3] = 8'h44;
+    writes = n_window_writes;
+    reg_write(A_PATTERN_WINDOW, 4);
+    reg_write1(16'h0BEF, 8'hA7);
+    if (n_window_writes != writes + 5) fail("pattern window writes not sent");
+    if (gen_mem[0] !== 8'h11 || gen_mem[3] !== 8'h44 || gen_mem[10'h3EF] !== 8'hA7)
+      fail("pattern window bytes not at their offsets");
+
+    // Offsets 48 to 63 of an entry are never sent
+    reg_write1(16'h0830, 8'h99);
+    reg_write1(16'h0BFF, 8'h99);
+    if (n_window_writes != writes + 5) fail("unmapped pattern window write sent");
+    if (gen_mem[10'h030] !== pattern_initial('h30) || gen_mem[10'h3FF] !== pattern_initial('h3FF))
+      fail("unmapped pattern window write reached the memory");
+
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reads = n_window_reads;
+    reg_read(16'h07FE, 8);
+    expect_byte(0, 8'h00, "0x07FE below the window");
+    expect_byte(1, 8'h00, "0x07FF below the window");
+    expect_byte(2, 8'h11, "pattern byte 0x0800");
+    expect_byte(5, 8'h44, "pattern byte 0x0803");
+    expect_byte(6, pattern_initial(4), "pattern byte 0x0804");
+    expect_byte(7, pattern_initial(5), "pattern byte 0x0805");
+    reg_read(16'h0BEE, 2);
+    expect_byte(0, pattern_initial('h3EE), "pattern byte 0x0BEE");
+    expect_byte(1, 8'hA7, "pattern byte 0x0BEF");
+    reg_read(16'h082E, 4);
+    expect_byte(0, pattern_initial('h2E), "pattern byte 0x082E");
+    expect_byte(1, pattern_initial('h2F), "pattern byte 0x082F");
+    expect_byte(2, 8'h00, "unmapped 0x0830");
+    expect_byte(3, 8'h00, "unmapped 0x0831");
+    if (n_window_reads != reads + 10) fail("pattern window row requests");
+
+    // Snapshot window, read only
+    reg_read(16'h0FFF, 3);
+    expect_byte(0, 8'h00, "0x0FFF below the snapshot window");
+    expect_byte(1, snapshot_byte(0), "snapshot byte 0x1000");
+    expect_byte(2, snapshot_byte(1), "snapshot byte 0x1001");
+    reg_read(16'h17FE, 3);
+    expect_byte(0, snapshot_byte('h7FE), "snapshot byte 0x17FE");
+    expect_byte(1, snapshot_byte('h7FF), "snapshot byte 0x17FF");
+    expect_byte(2, 8'h00, "0x1800 above the snapshot window");
+    for (int i = 0; i < 4; i++) wbuf[i] = 8'h3C;
+    writes = n_window_writes;
+    reg_write(16'h1000, 4);
+    if (n_window_writes != writes) fail("snapshot window write sent on");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h00, "PATTERN_STATUS after free window accesses");
+  endtask
+
+  // Ownership is judged in the port cycle: c + 5 for a read, the apply cycle for a write
+  task automatic test_window_refusals();
+    int f;
+    logic [7:0] kept;
+
+    // A write presented before the commit that hands the memory to the generator, held through
+    // the window and applied in the first cycle after it, is refused
+    kept = gen_mem[10'h101];
+    reg_write1(A_PATTERN_SOURCE, 8'h20);
+    commit_ahead(5000, f);
+    data_rise_at = f - 8;
+    reg_write1(16'h0901, 8'h5B);
+    wait_until(f + POS_PACK + 2);
+    if (gen_mem[10'h101] !== kept) fail("held window write applied while owned");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h03, "PATTERN_STATUS after a refused write");
+    wait_commit_quiet();
+    reg_write1(A_COUNTER_CLEAR, 8'h80);
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h01, "PATTERN_STATUS bit 1 cleared by COUNTER_CLEAR bit 7");
+
+    // Read with c + 5 in the last owned cycle: refused, though the byte is taken when free
+    reg_write1(A_PATTERN_SOURCE, 8'h00);
+    commit_ahead(5000, f);
+    read_ack_fall_at = f - 5;
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(16'h0905, 1);
+    expect_byte(0, 8'h00, "read whose row request is in the last owned cycle");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h02, "PATTERN_STATUS after a refused read");
+    wait_commit_quiet();
+    reg_write1(A_COUNTER_CLEAR, 8'h80);
+
+    // Read with c + 5 in the first owned cycle: refused
+    reg_write1(A_PATTERN_SOURCE, 8'h20);
+    commit_ahead(5000, f);
+    read_ack_fall_at = f - 4;
+    foreach (rbuf[i]) rbuf[i] = 8'hEE;
+    reg_read(16'h0906, 1);
+    expect_byte(0, 8'h00, "read whose row request is in the first owned cycle");
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h03, "PATTERN_STATUS after a read refused in the first owned cycle");
+    wait_commit_quiet();
+    reg_write1(A_COUNTER_CLEAR, 8'h80);
+
+    // A write held through the window of the commit that frees the memory is applied
+    reg_write1(A_PATTERN_SOURCE, 8'h00);
+    commit_ahead(5000, f);
+    data_rise_at = f - 8;
+    reg_write1(16'h0901, 8'h5B);
+    wait_until(f + POS_PACK + 2);
+    if (gen_mem[10'h101] !== 8'h5B) fail("held window write not applied once free");
+    wait_commit_quiet();
+
+    // Read with c + 5 in the last free cycle: served
+    reg_write1(A_PATTERN_SOURCE, 8'h20);
+    commit_ahead(5000, f);
+    read_ack_fall_at = f - 5;
+    reg_read(16'h0901, 1);
+    expect_byte(0, 8'h5B, "read whose row request is in the last free cycle");
+    wait_commit_quiet();
+
+    // Read with c + 5 in the first free cycle: served
+    reg_write1(A_PATTERN_SOURCE, 8'h00);
+    commit_ahead(5000, f);
+    read_ack_fall_at = f - 4;
+    reg_read(16'h0901, 1);
+    expect_byte(0, 8'h5B, "read whose row request is in the first free cycle");
+    wait_commit_quiet();
+    reg_read(A_PATTERN_STATUS, 1);
+    expect_byte(0, 8'h00, "PATTERN_STATUS after the served reads");
+  endtask
+
+  // The new cells report in their regions and count as before
+  task automatic test_test_upsets();
+    @(negedge clk);
+    dut.u_pattern.u_group.g_bit[3].u_bit.copy_b_reg = ~dut.u_pattern.u_group.g_bit[3].u_bit.copy_b_reg;
+    count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
+    expect_report_pulse(`MT_REPORT_CONFIG, "pattern group flip");
+    @(negedge clk);
+    dut.u_test_regs.u_trigger.g_bit[2].u_bit.copy_a_reg =
+        ~dut.u_test_regs.u_trigger.g_bit[2].u_bit.copy_a_reg;
+    count_event(4);
+    note_upset(`MT_REPORT_CONFIG, cycle);
+    expect_report_pulse(`MT_REPORT_CONFIG, "snapshot setting flip");
+    @(negedge clk);
+    dut.u_test_regs.u_refused.copy_c_reg[0] = ~dut.u_test_regs.u_refused.copy_c_reg[0];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "refused bit flip");
+    @(negedge clk);
+    dut.u_windows.u_served.copy_a_reg[1] = ~dut.u_windows.u_served.copy_a_reg[1];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "window read flag flip");
+    @(negedge clk);
+    dut.u_test_regs.u_gen_error.g_counter[0].u_count.copy_b_reg[2] =
+        ~dut.u_test_regs.u_gen_error.g_counter[0].u_count.copy_b_reg[2];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "GEN_ERROR_COUNT flip");
+    @(negedge clk);
+    dut.u_pattern.u_copy.copy_a_reg[12] = ~dut.u_pattern.u_copy.copy_a_reg[12];
+    count_event(5);
+    note_upset(`MT_REPORT_CONTROL, cycle);
+    expect_report_pulse(`MT_REPORT_CONTROL, "pattern copy pulse flip");
+    if (pattern_copy !== 1'b0) fail("pattern_copy moved by a flip");
+    reg_read(A_UPSET_CONFIG, 2);
+  endtask
 
   task automatic restore_table();
     wbuf[0] = 8'h00;
@@ -2751,6 +3393,18 @@ module tb_mt_cfg_rad;
     test_refused_modes();
     $display("cycle %0d: topology_upsets", cycle);
     test_topology_upsets();
+    $display("cycle %0d: test_registers", cycle);
+    test_test_registers();
+    $display("cycle %0d: pattern_check", cycle);
+    test_pattern_check();
+    $display("cycle %0d: pattern_commit", cycle);
+    test_pattern_commit();
+    $display("cycle %0d: windows", cycle);
+    test_windows();
+    $display("cycle %0d: window_refusals", cycle);
+    test_window_refusals();
+    $display("cycle %0d: test_upsets", cycle);
+    test_test_upsets();
     $display("cycle %0d: random run", cycle);
     random_run();
     wait_commit_quiet();
@@ -2759,9 +3413,13 @@ module tb_mt_cfg_rad;
     if (n_fire < 2 || n_reject_check < 7) fail("commit cases not reached");
     if (mode_provided(1) && n_discard < 4) fail("discard cases not reached");
     if (n_report_bits < 20) fail("upset report cases not reached");
+    if (n_pattern_copies < 8 || n_refused < 4 || n_window_reads < 12 || n_window_writes < 7)
+      fail("pattern group and window cases not reached");
     $display(
         "tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected, %0d discards",
         n_applied, n_held, n_reads, n_fire, n_reject_check, n_discard);
+    $display("tb_mt_cfg_rad: %0d pattern copies, %0d window reads, %0d window writes, %0d refused",
+             n_pattern_copies, n_window_reads, n_window_writes, n_refused);
     if (n_errors != 0) $fatal(1, "tb_mt_cfg_rad: %0d errors", n_errors);
     $display("PASS tb_mt_cfg_rad");
     $finish;

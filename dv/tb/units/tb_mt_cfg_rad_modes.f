@@ -9,6 +9,9 @@ rtl/mt_cfg_active.v
 rtl/mt_cfg_check.v
 rtl/mt_commit_ctrl.v
 rtl/mt_event_counters.v
+rtl/mt_cfg_pattern.v
+rtl/mt_cfg_windows.v
+rtl/mt_cfg_test_regs.v
 rtl/mt_i2c_target.v
 rtl/mt_cfg_rad.v
 +incdir+dv/checkers
