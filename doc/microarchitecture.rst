@@ -1193,3 +1193,92 @@ condition, while one that falls in r + 2 steps away from it and is acted on in
 r + 7, as any later START. We load the filter instead of only resetting it
 because a filter reset to an idle bus sees SDA already low at reset exit as a
 falling edge and takes a START that came during reset.
+
+Pattern group, test registers and windows
+"""""""""""""""""""""""""""""""""""""""""
+
+Version 1.5 adds three modules below mt_cfg_rad, so that mt_cfg_regs keeps
+only the shadow bank and its write path. The pattern settings (0x0138 to
+0x013C) are five more bytes of the settings page in mt_cfg_regs, and
+PATTERN_LENGTH joins the range test of the shadow check, where a code above 4
+sets CHECK_STATUS bit 1 and so rejects the whole commit. mt_cfg_regs now
+hands apply_valid and apply_addr out with apply_data, so the new modules
+decode their writes from the same applied write as every other register.
+
+================================ === ======== =================================
+Port                             Dir Width    Use
+================================ === ======== =================================
+cfg_pattern_source               out 12       pattern group, also the capture
+                                              select of the aligner
+cfg_pattern_length               out 3        code c for 2^c entries
+cfg_pattern_slip                 out 5
+cfg_pattern_header               out 1
+cfg_pattern_tag_offset           out 4        the pattern group's TAG_OFFSET
+pattern_copy                     out 1        cycle 1 of the target token
+pattern_restart                  out 12       with pattern_copy, links to
+                                              restart
+pattern_win_read                 out 1        row request in cycle c + 5
+pattern_win_write                out 1        byte write in the apply cycle
+pattern_win_addr                 out 10       {entry, word, byte}
+pattern_win_wdata                out 8
+pattern_win_rdata                in  8        from the cycle after the read
+gen_error_event                  in  1        GEN_ERROR_COUNT event
+cfg_snapshot_source              out 1        snapshot settings, live
+cfg_snapshot_trigger             out 7
+cfg_snapshot_post                out 4
+cfg_snapshot_crossing            out 12
+snapshot_arm, snapshot_trigger,  out 1 each   SNAPSHOT_CTRL bits 0 to 2 in
+snapshot_stop                                 the apply cycle
+snapshot_win_read                out 1        row request in cycle c + 5
+snapshot_win_addr                out 11       {entry, byte}
+snapshot_win_rdata               in  8        from the cycle after the read
+snapshot_status,                 in           read back as SNAPSHOT_STATUS to
+snapshot_trigger_entry,                       SNAPSHOT_TRIG_CROSSING_HI
+snapshot_valid, snapshot_next,
+snapshot_trigger_crossing
+================================ === ======== =================================
+
+mt_cfg_pattern holds the pattern group, a row of 25 mt_dice_bit cells
+(PATTERN_SOURCE, PATTERN_LENGTH, PATTERN_SLIP, PATTERN_HEADER and the group's
+own copy of TAG_OFFSET). It loads with the commit token at position 0, that is
+at the edge that ends cycle 0 of the target token T, so the generator and the
+capture select see the new values from cycle 1. The restart mask has to
+compare the shadow with the old copy, which only exists in that load cycle, so
+we form it there and register it together with the load into pattern_copy and
+pattern_restart (mt_tmr_reg, region 3). Both are therefore high in cycle 1 of
+T, the first cycle that sees the new copy. A link restarts when its source bit
+changes, or when it selects the generator after the commit and PATTERN_SLIP
+changes. For example, a commit that adds link 10 to link 3 on the generator
+and changes the slip gives pattern_restart 0x408, and one that changes only
+PATTERN_LENGTH or PATTERN_HEADER gives a copy pulse with pattern_restart 0.
+
+mt_cfg_test_regs holds the registers of the two test units. The snapshot
+settings (0x0048 to 0x004C) are mt_dice_bit rows written directly by the
+applied write, with no shadow or commit, because the snapshot reads them at
+its arm. Their mismatch joins the first configuration OR stage next to the
+pattern group's, so both report in region 0 and count in UPSET_CONFIG_COUNT.
+A write of SNAPSHOT_CTRL gives one pulse per written bit in the apply cycle
+and reads back 0. GEN_ERROR_COUNT is an mt_event_counters instance of its own
+(cleared by COUNTER_CLEAR bit 6), and PATTERN_STATUS bit 1 is an mt_tmr_reg
+that a refusal sets and COUNTER_CLEAR bit 7 clears, the clear winning in a
+cycle that has both. PATTERN_STATUS bit 0 is the OR of the pattern group's
+PATTERN_SOURCE. The snapshot status bytes are the snapshot's outputs as they
+are.
+
+mt_cfg_windows routes the two windows. A byte to be read is taken by the I2C
+target in cycle c + 6, and the RAMs answer one cycle after the request, so the
+target exports read_ahead, its read_take_next, in cycle c + 5. The register
+pointer already holds the byte's address then, because it moves only after a
+take or a written byte. In that cycle a mapped pattern address (offset 0 to 47
+within its 64 bytes) sends pattern_win_read when the generator does not own
+the memory, and is refused otherwise. A snapshot address always sends
+snapshot_win_read, since the snapshot judges its own refusal. A two-bit
+mt_tmr_reg (region 3) remembers which window was served, and in c + 6 the
+returned byte replaces the register bank's byte on read_data. An unmapped or
+refused pattern byte reads 0, because the bank reads 0 on those pages. Window
+writes take the ordinary write path and are therefore held outside phase 3 to
+9 and commit windows. A pattern write is judged in its apply cycle, which is
+also when pattern_win_write is sent, and a snapshot window write is dropped.
+The read request and a write share pattern_win_addr. They never meet, because
+the I2C timing keeps any applied write at least a byte time away from a
+read-ahead.
