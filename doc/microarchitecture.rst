@@ -1195,7 +1195,7 @@ because a filter reset to an idle bus sees SDA already low at reset exit as a
 falling edge and takes a START that came during reset.
 
 Pattern group, test registers and windows
-"""""""""""""""""""""""""""""""""""""""""
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Version 1.5 adds three modules below mt_cfg_rad, so that mt_cfg_regs keeps
 only the shadow bank and its write path. The pattern settings (0x0138 to
