@@ -38,7 +38,7 @@ module mt_cfg_rad_checker #(
     input logic [    4:0] frame_event,
     input logic [    4:0] frame_clear,
     input logic [   79:0] frame_count,
-    input logic [   12:0] config_mismatch,
+    input logic [   14:0] config_mismatch,
     input logic [    3:0] upset_control,
     input logic           unit_upset,
     input logic [    3:0] upset_report
@@ -408,7 +408,7 @@ bind mt_cfg_rad mt_cfg_rad_checker #(
     .frame_event(frame_event),
     .frame_clear(frame_clear),
     .frame_count(frame_count),
-    .config_mismatch({active_mismatch, shadow_mismatch}),
+    .config_mismatch({snapshot_settings_mismatch, pattern_mismatch, active_mismatch, shadow_mismatch}),
     .upset_control(upset_control),
     .unit_upset(upset),
     .upset_report(upset_report)

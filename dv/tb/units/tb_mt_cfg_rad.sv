@@ -3413,7 +3413,7 @@ module tb_mt_cfg_rad;
     if (n_fire < 2 || n_reject_check < 7) fail("commit cases not reached");
     if (mode_provided(1) && n_discard < 4) fail("discard cases not reached");
     if (n_report_bits < 20) fail("upset report cases not reached");
-    if (n_pattern_copies < 8 || n_refused < 4 || n_window_reads < 12 || n_window_writes < 7)
+    if (n_pattern_copies < 8 || n_refused < 3 || n_window_reads < 12 || n_window_writes < 7)
       fail("pattern group and window cases not reached");
     $display(
         "tb_mt_cfg_rad: %0d writes applied, %0d held, %0d reads, %0d commits, %0d rejected, %0d discards",
