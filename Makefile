@@ -19,7 +19,7 @@ LINT_PARAMS_large := MAX_LINKS=14 ACC_W=24 BUF_DEPTH=16
 LINT_TOOLS := verilator slang
 LINT_TARGETS := $(foreach tool,$(LINT_TOOLS),$(addprefix lint-$(tool)-,$(LINT_SETS)))
 
-BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_prereset tb_mt_event_counters
+BLOCK_TESTS := tb_mt_dice_bit tb_mt_tmr_reg tb_mt_sync tb_mt_reset_sync tb_mt_ram_1r1w tb_mt_ram_1rw tb_mt_prereset tb_mt_event_counters
 UNIT_TESTS := tb_mt_time_base tb_mt_link_aligner tb_mt_unpack_calib tb_mt_normalizer tb_mt_conv_engine tb_mt_dense_quant tb_mt_packer tb_mt_best_choice tb_mt_cfg_rad tb_mt_cfg_rad_modes \
 	tb_mt_threshold_sel tb_mt_payload_buffer tb_mt_payload_buffer_min tb_mt_payload_buffer_max
 # Top-level cases, each once, at its own seed and parameter set. The case at
@@ -95,9 +95,9 @@ $(BUILD):
 # Synthesis of the whole block at the slow ASAP7 corner, timing by unit, the
 # count of hardened copies and of RAM macros against the elaborated RTL
 SYN_DIR := $(BUILD)/synth
-# Arrays over 4,096 bits go to the platform's register-file macro
+# Arrays over 4,096 bits go to the platform's register-file and SRAM macros
 SYN_DEFINES := MT_RAM_MACRO
-SYN_SOURCES := rtl/mt_ram_macro.v
+SYN_SOURCES := rtl/mt_ram_macro.v rtl/mt_ram_1rw_macro.v
 SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
 # Stages reported on their own: the frame CRC ends in the packer's output register
 SYN_STAGES := CRC=^u_packer[./]link_data_reg

@@ -14,10 +14,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Register-file macro of the payload buffer. Its Liberty has one view only
-# (TT, 0.7 V, 25 C), which serves at both corners.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# Register-file macro of the payload buffer and SRAM macro of the pattern
+# memory. Their Liberty files have one view only (TT, 0.7 V, 25 C), which
+# serves at both corners.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 # With a 2 um halo the router left end-of-line and spacing faults at three
 # macro pins that sit 24 nm from the macro's own power straps, because cells
 # crowded their access. A 5 um halo routes them clean.

@@ -3,10 +3,11 @@
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 CORNER := WC
 
-# Register-file macro behind mt_ram_1r1w (payload buffer). Its Liberty has one
-# view only (TT, 0.7 V, 25 C), which we also use at the WC corner.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# Register-file macro behind mt_ram_1r1w (payload buffer) and SRAM macro behind
+# mt_ram_1rw (pattern memory). Their Liberty files have one view only (TT,
+# 0.7 V, 25 C), which we also use at the WC corner.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 MACRO_CELLS = $(basename $(notdir $(ADDITIONAL_LIBS)))
 
 include $(PLATFORM_DIR)/config.mk

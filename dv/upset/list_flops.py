@@ -11,7 +11,7 @@ HARDENED = ("mt_dice_bit", "mt_tmr_reg")
 RESET_SYNC = "mt_reset_sync"
 COPIES = ("copy_a_reg", "copy_b_reg", "copy_c_reg")
 # Wrappers whose flops are a RAM macro or a synchronizer after synthesis, not datapath
-WRAPPERS = ("mt_ram_1r1w", "mt_ram_macro", "mt_sync", "mt_reset_sync")
+WRAPPERS = ("mt_ram_1r1w", "mt_ram_macro", "mt_ram_1rw", "mt_ram_1rw_macro", "mt_sync", "mt_reset_sync")
 FLOP_CELLS = ("$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe")
 
 
