@@ -4,9 +4,11 @@ rtl/mt_tmr_reg.v
 rtl/mt_sync.v
 rtl/mt_reset_sync.v
 rtl/mt_ram_1r1w.v
+rtl/mt_ram_1rw.v
 rtl/mt_time_base.v
 rtl/mt_link_lock.v
 rtl/mt_link_aligner.v
+rtl/mt_pattern_gen.v
 rtl/mt_unpack_calib.v
 rtl/mt_reciprocal.v
 rtl/mt_normalizer.v

@@ -4,7 +4,8 @@
 // each, qualify all 32 offsets at token position 1, step the lock machine once
 // per crossing at position 2, and register the four codes at the lock offset at
 // the end of position 3. The valid bits, the lock state and the run counters
-// are triplicated.
+// are triplicated. A link that selects the pattern generator captures the
+// generated word, and a word cut from a flagged generated word is not delivered.
 module mt_link_lock (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -14,6 +15,13 @@ module mt_link_lock (
     input  wire                                     select_step,
     input  wire                                     strobe,
     input  wire [                   `MT_LINK_W-1:0] link_data,
+    input  wire                                     gen_select,
+    input  wire [                   `MT_LINK_W-1:0] gen_word,
+    input  wire                                     gen_fail_high,
+    input  wire                                     gen_fail_low,
+    input  wire                                     gen_parity_fail,
+    input  wire                                     gen_predict_fail,
+    input  wire [           `MT_PATTERN_SLIP_W-1:0] slip,
     input  wire                                     restart,
     input  wire                                     enable,
     input  wire [                    `MT_RUN_W-1:0] lock_n,
@@ -23,6 +31,10 @@ module mt_link_lock (
     output wire                                     error,
     output wire [                    `MT_TAG_W-1:0] tag,
     output wire                                     locked,
+    output wire [                   `MT_LINK_W-1:0] captured_word,
+    output wire                                     captured_valid_now,
+    output wire                                     captured_parity_fail,
+    output wire                                     captured_predict_fail,
     output wire                                     upset
 );
 
@@ -52,6 +64,7 @@ module mt_link_lock (
   localparam CUR_WORD = 0;
   localparam PREV_WORD = 1;
   localparam PREV2_WORD = 2;
+  localparam SLIP_W = `MT_PATTERN_SLIP_W;
 
   // Word capture
   reg  [ WORD_W-1:0] cur_reg;
@@ -61,20 +74,58 @@ module mt_link_lock (
   wire [ PAIR_W-1:0] pair;
   wire [PRIOR_W-1:0] prior_tags;
 
+  wire [ WORD_W-1:0] source_word;
+
+  assign source_word = gen_select ? gen_word : link_data;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_reg   <= {WORD_W{1'b0}};
       prev_reg  <= {WORD_W{1'b0}};
       prev2_reg <= {PREV2_W{1'b0}};
     end else if (capture_step) begin
-      cur_reg   <= strobe ? link_data : {WORD_W{1'b0}};
+      cur_reg   <= strobe ? source_word : {WORD_W{1'b0}};
       prev_reg  <= cur_reg;
       prev2_reg <= prev_reg[PREV2_W-1:0];
     end
   end
 
-  assign pair       = {prev_reg, cur_reg};
-  assign prior_tags = {prev2_reg, prev_reg[WORD_W-1:TAG_LO]};
+  // Generator failure bits of the captured words
+  // Only a generated word captured with a strobe carries them.
+  wire gen_taken;
+  reg  fail_high_reg;
+  reg  fail_low_reg;
+  reg  fail_high_prev_reg;
+  reg  fail_low_prev_reg;
+  reg  parity_fail_reg;
+  reg  predict_fail_reg;
+
+  assign gen_taken = strobe & gen_select;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_high_reg      <= 1'b0;
+      fail_low_reg       <= 1'b0;
+      fail_high_prev_reg <= 1'b0;
+      fail_low_prev_reg  <= 1'b0;
+      parity_fail_reg    <= 1'b0;
+      predict_fail_reg   <= 1'b0;
+    end else if (capture_step) begin
+      fail_high_reg      <= gen_taken & gen_fail_high;
+      fail_low_reg       <= gen_taken & gen_fail_low;
+      fail_high_prev_reg <= fail_high_reg;
+      fail_low_prev_reg  <= fail_low_reg;
+      parity_fail_reg    <= gen_taken & gen_parity_fail;
+      predict_fail_reg   <= gen_taken & gen_predict_fail;
+    end
+  end
+
+  assign captured_word         = cur_reg;
+  assign captured_parity_fail  = parity_fail_reg;
+  assign captured_predict_fail = predict_fail_reg;
+
+  assign pair                  = {prev_reg, cur_reg};
+  assign prior_tags            = {prev2_reg, prev_reg[WORD_W-1:TAG_LO]};
 
   // Valid bits of the captured words
   wire [CAPTURED_N-1:0] captured_valid;
@@ -304,7 +355,19 @@ module mt_link_lock (
     end
   endgenerate
 
-  assign deliver_next = enable & lock_flag & header_ok;
+  // Bits of flagged words in the aligned word
+  // With lock offset o and slip k, the aligned word takes the high part of this capture always,
+  // its low part when o < k, the low part of the capture before when o > 0 and k > 0, and the
+  // high part of the capture before when o > k.
+  wire [SLIP_W-1:0] lock_offset_cut;
+  wire              takes_flagged;
+
+  assign lock_offset_cut = lock_offset;
+  assign takes_flagged = fail_high_reg | ((lock_offset_cut < slip) & fail_low_reg) |
+      ((lock_offset_cut != {SLIP_W{1'b0}}) & (slip != {SLIP_W{1'b0}}) & fail_low_prev_reg) |
+      ((lock_offset_cut > slip) & fail_high_prev_reg);
+
+  assign deliver_next = enable & lock_flag & header_ok & ~takes_flagged;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -320,10 +383,11 @@ module mt_link_lock (
     end
   end
 
-  assign cells   = cells_reg;
-  assign deliver = deliver_reg;
-  assign error   = error_reg;
-  assign tag     = tag_reg;
-  assign locked  = lock_flag;
+  assign cells              = cells_reg;
+  assign deliver            = deliver_reg;
+  assign error              = error_reg;
+  assign tag                = tag_reg;
+  assign locked             = lock_flag;
+  assign captured_valid_now = captured_valid[CUR_WORD];
 
 endmodule

@@ -4,16 +4,16 @@
 module link_lock_harness #(
     parameter int STEADY = 0
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  strobe,
-    input logic [`MT_LINK_W-1:0] link_data,
-    input logic                  restart,
-    input logic                  enable,
-    input logic [ `MT_RUN_W-1:0] lock_n,
-    input logic [`MT_LOSS_W-1:0] loss_n,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    strobe,
+    input logic [  `MT_LINK_W-1:0] link_data,
+    input logic                    restart,
+    input logic                    enable,
+    input logic [   `MT_RUN_W-1:0] lock_n,
+    input logic [  `MT_LOSS_W-1:0] loss_n,
     input logic [`MT_OFFSET_W-1:0] target,
-    input logic [`MT_LINK_W-1:0] steady_word
+    input logic [  `MT_LINK_W-1:0] steady_word
 );
 
   localparam int WORD_W = `MT_LINK_W;
@@ -25,17 +25,17 @@ module link_lock_harness #(
   localparam int MARKER_BIT = 31;
   localparam int PHASES = 4;
 
-  logic [                      1:0] phase;
-  logic                             capture_step;
-  logic                             qualify_step;
-  logic                             decide_step;
-  logic                             select_step;
+  logic [                              1:0] phase;
+  logic                                     capture_step;
+  logic                                     qualify_step;
+  logic                                     decide_step;
+  logic                                     select_step;
   logic [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells;
-  logic                             deliver;
-  logic                             error;
-  logic [TAG_W-1:0]                 tag;
-  logic                             locked;
-  logic                             upset;
+  logic                                     deliver;
+  logic                                     error;
+  logic [                        TAG_W-1:0] tag;
+  logic                                     locked;
+  logic                                     upset;
 
   // One crossing every four cycles, steps at positions 0 to 3
   always @(posedge clk) begin
@@ -52,24 +52,35 @@ module link_lock_harness #(
   assign select_step  = rst_n && phase == 2'd3;
 
   mt_link_lock u_lock (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .capture_step(capture_step),
-      .qualify_step(qualify_step),
-      .decide_step (decide_step),
-      .select_step (select_step),
-      .strobe      (strobe),
-      .link_data   (link_data),
-      .restart     (restart),
-      .enable      (enable),
-      .lock_n      (lock_n),
-      .loss_n      (loss_n),
-      .cells       (cells),
-      .deliver     (deliver),
-      .error       (error),
-      .tag         (tag),
-      .locked      (locked),
-      .upset       (upset)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .capture_step         (capture_step),
+      .qualify_step         (qualify_step),
+      .decide_step          (decide_step),
+      .select_step          (select_step),
+      .strobe               (strobe),
+      .link_data            (link_data),
+      .gen_select           (1'b0),
+      .gen_word             ('0),
+      .gen_fail_high        (1'b0),
+      .gen_fail_low         (1'b0),
+      .gen_parity_fail      (1'b0),
+      .gen_predict_fail     (1'b0),
+      .slip                 ('0),
+      .restart              (restart),
+      .enable               (enable),
+      .lock_n               (lock_n),
+      .loss_n               (loss_n),
+      .cells                (cells),
+      .deliver              (deliver),
+      .error                (error),
+      .tag                  (tag),
+      .locked               (locked),
+      .captured_word        (),
+      .captured_valid_now   (),
+      .captured_parity_fail (),
+      .captured_predict_fail(),
+      .upset                (upset)
   );
 
   // Captured words and their valid bits as the specification defines them
@@ -122,7 +133,7 @@ module link_lock_harness #(
   always @(posedge clk) begin
     if (!rst_n) begin
       clean_run <= '0;
-      decided <= 1'b0;
+      decided   <= 1'b0;
     end else begin
       decided <= decide_step;
       if (decide_step) begin

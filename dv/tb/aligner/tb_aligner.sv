@@ -38,6 +38,14 @@ module tb_aligner;
       .s_link_strobe(s_link_strobe),
       .tok_valid(tok_valid),
       .align_restart(align_restart),
+      .cfg_pattern_source('0),
+      .cfg_pattern_slip('0),
+      .gen_word('0),
+      .gen_fail_high('0),
+      .gen_fail_low('0),
+      .gen_parity_fail('0),
+      .gen_predict_fail('0),
+      .pattern_restart_link('0),
       .cfg_link_enable(cfg_link_enable),
       .cfg_lock_n(cfg_lock_n),
       .cfg_loss_n(cfg_loss_n),
@@ -46,6 +54,10 @@ module tb_aligner;
       .link_error(link_error),
       .link_tag(link_tag),
       .link_locked(link_locked),
+      .captured_word(),
+      .captured_valid(),
+      .captured_parity_fail(),
+      .captured_predict_fail(),
       .upset(upset)
   );
 
