@@ -165,6 +165,9 @@ module mt_pattern_gen (
   wire [    ROW_W-1:0] rd_data;
   wire [          5:0] win_byte_at;
   wire [          5:0] read_byte_at;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the low byte is read
+  wire [    ROW_W-1:0] read_row_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   WORD_W-1:0] merged_word;
   reg  [    ROW_W-1:0] parity_row_new;
   wire [  ENTRY_W-1:0] pattern_win_entry;
