@@ -7,6 +7,7 @@ dv/checkers/mt_formal_strobe_checker.sv
 dv/checkers/mt_formal_strobe_port_checker.sv
 dv/checkers/mt_time_base_checker.sv
 dv/checkers/mt_link_aligner_checker.sv
+dv/checkers/mt_pattern_gen_checker.sv
 dv/checkers/mt_unpack_calib_checker.sv
 dv/checkers/mt_normalizer_checker.sv
 dv/checkers/mt_conv_engine_checker.sv

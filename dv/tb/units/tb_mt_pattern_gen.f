@@ -6,4 +6,5 @@ rtl/mt_link_aligner.v
 +incdir+dv/checkers
 dv/checkers/mt_ram_1rw_checker.sv
 dv/checkers/mt_link_aligner_checker.sv
+dv/checkers/mt_pattern_gen_checker.sv
 dv/tb/units/tb_mt_pattern_gen.sv

@@ -524,3 +524,16 @@ module tb_mt_pattern_gen;
   end
 
 endmodule
+
+bind mt_ram_1rw mt_ram_1rw_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_mt_ram_1rw_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_en     (s_en),
+    .s_we     (s_we),
+    .s_addr   (s_addr),
+    .s_wr_data(s_wr_data),
+    .m_rd_data(m_rd_data)
+);
