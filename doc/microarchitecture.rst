@@ -188,8 +188,149 @@ link_deliver            out 12       valid from position 4
 link_error              out 12       enabled and not delivering
 link_tag                out 36       tag at the lock offset
 link_locked             out 12       live lock flags
+cfg_pattern_source      in  12       pattern group, selects the capture per link
+cfg_pattern_slip        in  5        pattern group, for the delivery rule
+gen_word                in  384      generated words for this cycle's capture
+gen_fail_high           in  12       captured bits 31:k come from a flagged word
+gen_fail_low            in  12       captured bits k-1:0 come from a flagged word
+gen_parity_fail         in  12       for the snapshot
+gen_predict_fail        in  12       for the snapshot
+pattern_restart_link    in  12       restart these links at this lock decision
+captured_word           out 384      words as captured, held for the slot
+captured_valid          out 1        captured with a strobe
+captured_parity_fail    out 12       held with the captured words
+captured_predict_fail   out 12       held with the captured words
 upset                   out 1
 ======================= === ======== ===========================================
+
+A link that selects the generator captures gen_word in place of its
+deserializer word, and keeps the generator's failure bits of this capture and
+the previous one next to the words. With lock offset o and slip k, the aligned
+word of crossing n takes bits of the high part of c(n) always, of the low part
+of c(n) when o < k, of the low part of c(n - 1) when o > 0 and k > 0, and of
+the high part of c(n - 1) when o > k. If any of those parts is flagged, the
+link does not deliver, and the error flag follows from the usual rule. The
+failure bits are zero for deserializer words and for words captured without a
+strobe, so a link on the deserializer behaves exactly as before.
+pattern_restart_link is ORed into the link's restart input, which the lock
+decision at position 2 reads like align_restart.
+
+Pattern generator (mt_pattern_gen)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator keeps two staged entries. A holds the entry of the crossing
+being captured and B the entry of the next crossing. At each capture A takes
+B, and the slot that follows reads the entry two crossings ahead into B. The
+generated word of link j is cut from the two at the slip in the cycle before
+the capture, so the aligner's capture mux is its only logic in the capture
+path.
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+cnum_next               in  12       this token's number at position 0
+tok_crossing_reset      in  1        with tok_valid[0]: this token is number 0
+s_link_strobe           in  1        the count needs a strobed capture
+cfg_pattern_source      in  12       pattern group
+cfg_pattern_length      in  3
+cfg_pattern_slip        in  5
+cfg_pattern_header      in  1
+cfg_pattern_tag_offset  in  4        the pattern group's own TAG_OFFSET
+pattern_copy            in  1        pulse in cycle 1 of the target token
+pattern_restart         in  12       valid with pattern_copy
+pattern_win_read        in  1        read the row of pattern_win_addr now
+pattern_win_write       in  1        start the read-modify-write now
+pattern_win_addr        in  10       {entry, word, byte}
+pattern_win_wdata       in  8
+pattern_win_rdata       out 8        from the cycle after the read, held
+gen_error_event         out 1        position 4 of a counted token
+pattern_upset           out 1        voted state mismatch
+gen_word                out 384      valid at the capture (position 0)
+gen_fail_high           out 12       valid at the capture
+gen_fail_low            out 12       valid at the capture
+gen_parity_fail         out 12       valid at the capture
+gen_predict_fail        out 12       valid at the capture
+pattern_restart_link    out 12       position 2 of the token after the copy
+======================= === ======== ===========================================
+
+Every slot of a token m runs the same steps while the generator owns the
+memory:
+
+======== ======================================================================
+Position Step
+======== ======================================================================
+0        capture: A takes B, the token's number is registered
+1        (m + 2) mod 3564 and (m + 1) mod 3564, one compare and one add each
+2        entry, header tag and ownership taken with the settings after a copy;
+         B's staged-for numbers and valid bit are loaded
+3        read the parity row 8e + 6
+4 to 9   read data rows 8e to 8e + 5
+5 to 10  each data row arrives: parity checked, header replaced, two words
+         written into B
+12       generated words cut from A and B at the slip
+======== ======================================================================
+
+The header tag is ((n - TAG_OFFSET) mod 3564) mod 8, taken the same way as
+the time base does it. The parity is checked on the word as read, before the
+header is replaced. A slot that does not own the memory reads nothing and
+clears B, so its entry never holds an undefined word and is flagged as staged
+for a wrong number.
+
+The prediction check sits at the capture. A is on time when its staged-for
+number equals the token's number, and B when the number of the crossing before
+its own does. B keeps that second number, so the check is two 12-bit compares
+against cnum_next and two against zero, selected by tok_crossing_reset. An
+entry read while the generator did not own the memory carries a cleared valid
+bit and is never on time. A flagged word is a parity failure or a late entry.
+gen_fail_high takes A's flags, and gen_fail_low takes B's flags when the slip
+is not zero. A capture with a strobe that has either flag on a link that
+selects the generator raises gen_error_event at position 4.
+
+A window byte write uses the port in the four cycles from the cycle a in which
+it is applied:
+
+===== ============================================================
+Cycle Port
+===== ============================================================
+a     read the data row
+a + 1 read the parity row, merge the byte into the data row
+a + 2 write the data row, compute the word's new parity
+a + 3 write the parity row with the word's bit replaced
+===== ============================================================
+
+A window read uses the port in its own cycle, and the byte is taken straight
+from the RAM output in the next cycle and held in a register from then on.
+The configuration unit refuses every window access while the generator owns
+the memory, and the writes are applied only at slot phases 3 to 9 outside a
+commit window. A read-modify-write therefore never overlaps a slot's reads,
+and the port needs no arbiter beyond a fixed priority (read-modify-write,
+window read, slot read). The bound checker asserts both.
+
+A copy that changes a link's source, or its slip while it selects the
+generator, stores pattern_restart in a voted mask. The mask waits for the next
+capture (T + 1) and is driven on pattern_restart_link at that token's position
+2, where the lock decision reads it, as the input link reset does for every
+link.
+
+The voted state is everything kept from one crossing to the next: the
+staged-for numbers of A and B, the number before B's, both valid bits, the
+restart mask and its two sequencing bits. Their mismatches form
+pattern_upset. The staged words, the parity failure bits and the
+window's registers are not voted, and the staged words are not reset.
+
+One-port RAM (mt_ram_1rw)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mt_ram_1rw has one port (s_en, s_we, s_addr, s_wr_data) and m_rd_data one
+cycle after a read. The output holds in every cycle that does not read,
+including writes. Reset and out-of-range rules are those of mt_ram_1r1w. With
+MT_RAM_MACRO defined and more than 4,096 bits, mt_ram_1rw_macro puts the array
+on fakeram7_128x64. The Liberty of that macro defines rd_out only after a read,
+so the wrapper selects the macro output for one cycle after each read and
+holds it in a side register otherwise. The testbench model of the macro
+returns X after a write or an idle cycle, so a reliance on those cases fails
+tb_mt_ram_1rw.
 
 Unpacker and calibration (mt_unpack_calib)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
