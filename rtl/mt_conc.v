@@ -33,36 +33,56 @@ module mt_conc #(
   localparam BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
 
   // Reset
-  wire                                      core_rst_n;
-  wire                                      reset_upset;
+  wire                               core_rst_n;
+  wire                               reset_upset;
 
   // Token line and time base
-  wire [                           `MT_L:0] tok_valid;
-  wire [                           `MT_L:0] tok_commit;
-  wire                                      tok_crossing_reset;
-  wire [                    `MT_CNUM_W-1:0] cnum_next;
-  wire                                      align_restart;
-  wire                                      pack_strobe_err;
-  wire                                      pack_link_err;
-  wire                                      pack_train;
-  wire [                    `MT_CNUM_W-1:0] crossing_number;
-  wire [                               3:0] phase;
-  wire                                      phase_locked;
-  wire [                   `MT_ORBIT_W-1:0] orbit_count;
-  wire                                      ev_strobe_err;
-  wire                                      ev_fcmd_invalid;
-  wire                                      ev_off_wrap;
-  wire                                      ev_tag_mismatch;
-  wire                                      time_base_upset;
-  wire                                      commit_fire;
+  wire [                    `MT_L:0] tok_valid;
+  wire [                    `MT_L:0] tok_commit;
+  wire                               tok_crossing_reset;
+  wire [             `MT_CNUM_W-1:0] cnum_next;
+  wire                               align_restart;
+  wire                               pack_strobe_err;
+  wire                               pack_link_err;
+  wire                               pack_train;
+  wire [             `MT_CNUM_W-1:0] crossing_number;
+  wire [                        3:0] phase;
+  wire                               phase_locked;
+  wire [            `MT_ORBIT_W-1:0] orbit_count;
+  wire                               ev_strobe_err;
+  wire                               ev_fcmd_invalid;
+  wire                               ev_off_wrap;
+  wire                               ev_tag_mismatch;
+  wire                               time_base_upset;
+  wire                               commit_fire;
 
   // Aligner
-  wire [                     CELL_BITS-1:0] cell_code;
-  wire [                  `MT_IN_LINKS-1:0] link_deliver;
-  wire [                  `MT_IN_LINKS-1:0] link_error;
-  wire [                      TAG_BITS-1:0] link_tag;
-  wire [                  `MT_IN_LINKS-1:0] link_locked;
-  wire                                      aligner_upset;
+  wire [              CELL_BITS-1:0] cell_code;
+  wire [           `MT_IN_LINKS-1:0] link_deliver;
+  wire [           `MT_IN_LINKS-1:0] link_error;
+  wire [               TAG_BITS-1:0] link_tag;
+  wire [           `MT_IN_LINKS-1:0] link_locked;
+  wire                               aligner_upset;
+
+  // Pattern generator to the aligner and the snapshot
+  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] gen_word;
+  wire [           `MT_IN_LINKS-1:0] gen_fail_high;
+  wire [           `MT_IN_LINKS-1:0] gen_fail_low;
+  wire [           `MT_IN_LINKS-1:0] gen_parity_fail;
+  wire [           `MT_IN_LINKS-1:0] gen_predict_fail;
+  wire [           `MT_IN_LINKS-1:0] pattern_restart_link;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
+  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
+  wire                               captured_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
+  wire [           `MT_IN_LINKS-1:0] captured_parity_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
+  wire [           `MT_IN_LINKS-1:0] captured_predict_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Datapath
   wire [                   ENERGY_BITS-1:0] energy;
@@ -195,21 +215,62 @@ module mt_conc #(
   );
 
   mt_link_aligner u_link_aligner (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .s_link_data    (s_link_data),
-      .s_link_strobe  (s_link_strobe),
-      .tok_valid      (tok_valid),
-      .align_restart  (align_restart),
-      .cfg_link_enable(cfg_link_enable),
-      .cfg_lock_n     (cfg_lock_n),
-      .cfg_loss_n     (cfg_loss_n),
-      .cell_code      (cell_code),
-      .link_deliver   (link_deliver),
-      .link_error     (link_error),
-      .link_tag       (link_tag),
-      .link_locked    (link_locked),
-      .upset          (aligner_upset)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .s_link_data          (s_link_data),
+      .s_link_strobe        (s_link_strobe),
+      .tok_valid            (tok_valid),
+      .align_restart        (align_restart),
+      .cfg_pattern_source   (cfg_pattern_source),
+      .cfg_pattern_slip     (cfg_pattern_slip),
+      .gen_word             (gen_word),
+      .gen_fail_high        (gen_fail_high),
+      .gen_fail_low         (gen_fail_low),
+      .gen_parity_fail      (gen_parity_fail),
+      .gen_predict_fail     (gen_predict_fail),
+      .pattern_restart_link (pattern_restart_link),
+      .cfg_link_enable      (cfg_link_enable),
+      .cfg_lock_n           (cfg_lock_n),
+      .cfg_loss_n           (cfg_loss_n),
+      .cell_code            (cell_code),
+      .link_deliver         (link_deliver),
+      .link_error           (link_error),
+      .link_tag             (link_tag),
+      .link_locked          (link_locked),
+      .captured_word        (captured_word),
+      .captured_valid       (captured_valid),
+      .captured_parity_fail (captured_parity_fail),
+      .captured_predict_fail(captured_predict_fail),
+      .upset                (aligner_upset)
+  );
+
+  mt_pattern_gen u_pattern_gen (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tok_valid(tok_valid),
+      .cnum_next(cnum_next),
+      .tok_crossing_reset(tok_crossing_reset),
+      .s_link_strobe(s_link_strobe),
+      .cfg_pattern_source(cfg_pattern_source),
+      .cfg_pattern_length(cfg_pattern_length),
+      .cfg_pattern_slip(cfg_pattern_slip),
+      .cfg_pattern_header(cfg_pattern_header),
+      .cfg_pattern_tag_offset(cfg_pattern_tag_offset),
+      .pattern_copy(pattern_copy),
+      .pattern_restart(pattern_restart),
+      .pattern_win_read(pattern_win_read),
+      .pattern_win_write(pattern_win_write),
+      .pattern_win_addr(pattern_win_addr),
+      .pattern_win_wdata(pattern_win_wdata),
+      .pattern_win_rdata(pattern_win_rdata),
+      .gen_error_event(gen_error_event),
+      .pattern_upset(pattern_upset),
+      .gen_word(gen_word),
+      .gen_fail_high(gen_fail_high),
+      .gen_fail_low(gen_fail_low),
+      .gen_parity_fail(gen_parity_fail),
+      .gen_predict_fail(gen_predict_fail),
+      .pattern_restart_link(pattern_restart_link)
   );
 
   mt_unpack_calib u_unpack_calib (
