@@ -49,6 +49,7 @@ module mt_packer #(
     output wire                                    m_link_strobe,
     output wire                                    frame_training,
     output wire [          `MT_FRAME_COUNTERS-1:0] frame_event,
+    output wire [                  `MT_CNUM_W-1:0] frame_crossing,
     output wire                                    upset
 );
 
@@ -509,6 +510,7 @@ module mt_packer #(
   reg [FRAME_W-1:0] link_data_reg;
   reg               checked_reg;
   reg [FLAGS_W-1:0] event_flags_reg;
+  reg [  TAG_W-1:0] frame_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -522,10 +524,12 @@ module mt_packer #(
     if (tok_valid[CRC_POS]) begin
       checked_reg     <= crc_enable & !train_frame_reg;
       event_flags_reg <= train_frame_reg ? {FLAGS_W{1'b0}} : flags;
+      frame_tag_reg   <= tag_reg;
     end
   end
 
   assign m_link_data = link_data_reg;
+  assign frame_crossing = frame_tag_reg;
 
   // Frame age after the strobe, bit k high in cycle S + k
   reg  [EVENT_DELAY-2:0] event_line_reg;

@@ -112,6 +112,7 @@ module tb_mt_packer;
   logic                           m_link_strobe;
   logic                           frame_training;
   logic      [        EVENTS-1:0] frame_event;
+  logic      [              11:0] frame_crossing;
   logic                           upset;
   logic      [      REPORT_W-1:0] upset_report = '0;
 
@@ -206,6 +207,7 @@ module tb_mt_packer;
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
       .frame_event     (frame_event),
+      .frame_crossing  (frame_crossing),
       .upset           (upset)
   );
 
@@ -1371,6 +1373,11 @@ module tb_mt_packer;
             end
           end
         end
+      end
+      if (framed && frame_crossing !== current_stimulus.crossing) begin
+        errors++;
+        $error("frame %0d: frame_crossing %0d, expected %0d", frames_checked, frame_crossing,
+               current_stimulus.crossing);
       end
       if (upset !== 1'b0) begin
         errors++;
