@@ -8,39 +8,39 @@
 module mt_snapshot #(
     parameter MAX_LINKS = 13
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input  wire                               clk,
+    input  wire                               rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only positions 0 to 7 are used here
-    input  wire [                      `MT_L:0] tok_valid,
+    input  wire [                    `MT_L:0] tok_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                 tok_crossing_reset,
-    input  wire [               `MT_CNUM_W-1:0] cnum_next,
-    input  wire [             `MT_IN_LINKS-1:0] link_error,
-    input  wire [`MT_IN_LINKS*`MT_LINK_W-1:0]   captured_word,
-    input  wire                                 captured_valid,
-    input  wire [             `MT_IN_LINKS-1:0] captured_parity_fail,
-    input  wire [             `MT_IN_LINKS-1:0] captured_predict_fail,
-    input  wire [     MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
-    input  wire                                 m_link_strobe,
-    input  wire                                 frame_training,
-    input  wire [       `MT_FRAME_COUNTERS-1:0] frame_event,
-    input  wire [               `MT_CNUM_W-1:0] frame_crossing,
-    input  wire                                 cfg_snapshot_source,
-    input  wire [    `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger,
-    input  wire [       `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post,
-    input  wire [               `MT_CNUM_W-1:0] cfg_snapshot_crossing,
-    input  wire                                 snapshot_arm,
-    input  wire                                 snapshot_trigger,
-    input  wire                                 snapshot_stop,
-    input  wire                                 snapshot_win_read,
-    input  wire [                         10:0] snapshot_win_addr,
-    output wire [                          7:0] snapshot_win_rdata,
-    output wire [                          4:0] snapshot_status,
-    output wire [      `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry,
-    output wire [      `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid,
-    output wire [      `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next,
-    output wire [               `MT_CNUM_W-1:0] snapshot_trigger_crossing,
-    output wire                                 snapshot_upset
+    input  wire                               tok_crossing_reset,
+    input  wire [             `MT_CNUM_W-1:0] cnum_next,
+    input  wire [           `MT_IN_LINKS-1:0] link_error,
+    input  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word,
+    input  wire                               captured_valid,
+    input  wire [           `MT_IN_LINKS-1:0] captured_parity_fail,
+    input  wire [           `MT_IN_LINKS-1:0] captured_predict_fail,
+    input  wire [   MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
+    input  wire                               m_link_strobe,
+    input  wire                               frame_training,
+    input  wire [     `MT_FRAME_COUNTERS-1:0] frame_event,
+    input  wire [             `MT_CNUM_W-1:0] frame_crossing,
+    input  wire                               cfg_snapshot_source,
+    input  wire [ `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger,
+    input  wire [    `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post,
+    input  wire [             `MT_CNUM_W-1:0] cfg_snapshot_crossing,
+    input  wire                               snapshot_arm,
+    input  wire                               snapshot_trigger,
+    input  wire                               snapshot_stop,
+    input  wire                               snapshot_win_read,
+    input  wire [                       10:0] snapshot_win_addr,
+    output wire [                        7:0] snapshot_win_rdata,
+    output wire [                        4:0] snapshot_status,
+    output wire [   `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry,
+    output wire [   `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid,
+    output wire [   `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next,
+    output wire [             `MT_CNUM_W-1:0] snapshot_trigger_crossing,
+    output wire                               snapshot_upset
 );
 
   localparam LINKS = `MT_IN_LINKS;
@@ -85,41 +85,41 @@ module mt_snapshot #(
   localparam CNUM_BYTES_W = 2 * BYTE_W;
 
   // Voted state
-  wire                  armed;
-  wire                  triggered;
-  wire                  done;
-  wire                  read_refused;
-  wire                  arm_refused;
-  wire                  pending;
-  wire                  capturing;
-  wire [   ENTRY_W-1:0] pointer;
-  wire [   VALID_W-1:0] valid_count;
-  wire [   ENTRY_W-1:0] trigger_entry;
-  wire [    POST_W-1:0] post_left;
-  wire [    CNUM_W-1:0] trigger_crossing;
-  wire                  run_source;
-  wire [ TRIGGER_W-1:0] run_trigger;
-  wire [    POST_W-1:0] run_post;
-  wire [    CNUM_W-1:0] run_crossing;
-  wire [OUTPUT_END:1]   frame_age;
+  wire                 armed;
+  wire                 triggered;
+  wire                 done;
+  wire                 read_refused;
+  wire                 arm_refused;
+  wire                 pending;
+  wire                 capturing;
+  wire [  ENTRY_W-1:0] pointer;
+  wire [  VALID_W-1:0] valid_count;
+  wire [  ENTRY_W-1:0] trigger_entry;
+  wire [   POST_W-1:0] post_left;
+  wire [   CNUM_W-1:0] trigger_crossing;
+  wire                 run_source;
+  wire [TRIGGER_W-1:0] run_trigger;
+  wire [   POST_W-1:0] run_post;
+  wire [   CNUM_W-1:0] run_crossing;
+  wire [ OUTPUT_END:1] frame_age;
 
-  reg                   armed_next;
-  reg                   triggered_next;
-  reg                   done_next;
-  reg                   read_refused_next;
-  reg                   arm_refused_next;
-  reg                   pending_next;
-  reg                   capturing_next;
-  reg  [   ENTRY_W-1:0] pointer_next;
-  reg  [   VALID_W-1:0] valid_count_next;
-  reg  [   ENTRY_W-1:0] trigger_entry_next;
-  reg  [    POST_W-1:0] post_left_next;
-  reg  [    CNUM_W-1:0] trigger_crossing_next;
-  reg                   run_source_next;
-  reg  [ TRIGGER_W-1:0] run_trigger_next;
-  reg  [    POST_W-1:0] run_post_next;
-  reg  [    CNUM_W-1:0] run_crossing_next;
-  wire [OUTPUT_END:1]   frame_age_next;
+  reg                  armed_next;
+  reg                  triggered_next;
+  reg                  done_next;
+  reg                  read_refused_next;
+  reg                  arm_refused_next;
+  reg                  pending_next;
+  reg                  capturing_next;
+  reg  [  ENTRY_W-1:0] pointer_next;
+  reg  [  VALID_W-1:0] valid_count_next;
+  reg  [  ENTRY_W-1:0] trigger_entry_next;
+  reg  [   POST_W-1:0] post_left_next;
+  reg  [   CNUM_W-1:0] trigger_crossing_next;
+  reg                  run_source_next;
+  reg  [TRIGGER_W-1:0] run_trigger_next;
+  reg  [   POST_W-1:0] run_post_next;
+  reg  [   CNUM_W-1:0] run_crossing_next;
+  wire [ OUTPUT_END:1] frame_age_next;
 
   // Frame age after the strobe, bit k high in cycle S + k
   assign frame_age_next = {frame_age[OUTPUT_END-1:1], m_link_strobe};
@@ -155,7 +155,7 @@ module mt_snapshot #(
   wire write_en;
   wire entry_end;
 
-  assign write_en = (entry_first & armed) | (row_any & !entry_first & capturing);
+  assign write_en  = (entry_first & armed) | (row_any & !entry_first & capturing);
   assign entry_end = entry_last & capturing;
 
   // Input crossing number, taken as the token starts
@@ -209,15 +209,15 @@ module mt_snapshot #(
   end
 
   // Row data
-  wire [    PADDED_FRAME_W-1:0] padded_frame;
-  wire [ENTRY_ROWS*ROW_W-1:0]   input_data;
-  wire [ENTRY_ROWS*ROW_W-1:0]   output_data;
-  wire [   CNUM_BYTES_W-1:0]    input_cnum_bytes;
-  wire [   CNUM_BYTES_W-1:0]    output_cnum_bytes;
-  wire [          BYTE_W-1:0]   output_flags_byte;
-  reg  [           ROW_W-1:0]   write_data;
-  reg  [     ROW_INDEX_W-1:0]   write_row;
-  integer                       pick;
+  wire    [  PADDED_FRAME_W-1:0] padded_frame;
+  wire    [ENTRY_ROWS*ROW_W-1:0] input_data;
+  wire    [ENTRY_ROWS*ROW_W-1:0] output_data;
+  wire    [    CNUM_BYTES_W-1:0] input_cnum_bytes;
+  wire    [    CNUM_BYTES_W-1:0] output_cnum_bytes;
+  wire    [          BYTE_W-1:0] output_flags_byte;
+  reg     [           ROW_W-1:0] write_data;
+  reg     [     ROW_INDEX_W-1:0] write_row;
+  integer                        pick;
 
   assign padded_frame = {{(PADDED_FRAME_W - FRAME_W) {1'b0}}, m_link_data};
   assign input_cnum_bytes = {{(CNUM_BYTES_W - CNUM_W) {1'b0}}, input_crossing_reg};
@@ -270,18 +270,18 @@ module mt_snapshot #(
   // The read takes the port only while not armed, and rows are written only while armed, so the
   // two never meet. The byte lane and its mask are kept for the cycle after, where the byte is
   // picked from the RAM's output, which holds until the next read.
-  wire [     ENTRY_W-1:0] read_entry;
-  wire [BYTE_INDEX_W-1:0] read_byte;
-  wire                    read_take;
-  wire [     ENTRY_W-1:0] read_distance;
-  wire                    read_entry_valid;
-  reg  [      BYTE_W-1:0] named_bits;
-  wire [      BYTE_W-1:0] read_mask;
-  reg  [      BYTE_W-1:0] read_mask_reg;
-  reg  [      LANE_W-1:0] read_lane_reg;
-  wire [       ROW_W-1:0] read_row_data;
-  reg  [      BYTE_W-1:0] read_lane_byte;
-  integer                 lane;
+  wire    [     ENTRY_W-1:0] read_entry;
+  wire    [BYTE_INDEX_W-1:0] read_byte;
+  wire                       read_take;
+  wire    [     ENTRY_W-1:0] read_distance;
+  wire                       read_entry_valid;
+  reg     [      BYTE_W-1:0] named_bits;
+  wire    [      BYTE_W-1:0] read_mask;
+  reg     [      BYTE_W-1:0] read_mask_reg;
+  reg     [      LANE_W-1:0] read_lane_reg;
+  wire    [       ROW_W-1:0] read_row_data;
+  reg     [      BYTE_W-1:0] read_lane_byte;
+  integer                    lane;
 
   assign read_entry = snapshot_win_addr[BYTE_INDEX_W+:ENTRY_W];
   assign read_byte = snapshot_win_addr[BYTE_INDEX_W-1:0];
@@ -352,8 +352,8 @@ module mt_snapshot #(
   wire [ROW_ADDR_W-1:0] port_addr;
 
   assign write_addr = {pointer, write_row};
-  assign read_addr = {read_entry, read_byte[LANE_W+ROW_INDEX_W-1:LANE_W]};
-  assign port_addr = write_en ? write_addr : read_addr;
+  assign read_addr  = {read_entry, read_byte[LANE_W+ROW_INDEX_W-1:LANE_W]};
+  assign port_addr  = write_en ? write_addr : read_addr;
 
   mt_ram_1rw #(
       .WIDTH(ROW_W),
@@ -372,9 +372,9 @@ module mt_snapshot #(
   //
   // In a cycle where an entry ends we first settle the entry, then apply arm, trigger and stop in
   // that order, so a control write sees the run as the entry left it.
-  wire                arm_blocked;
-  wire [ CNUM_W-1:0] entry_crossing;
-  wire                entry_hit;
+  wire              arm_blocked;
+  wire [CNUM_W-1:0] entry_crossing;
+  wire              entry_hit;
 
   assign arm_blocked = cfg_snapshot_source ? cfg_snapshot_trigger[`MT_TRIGGER_LINK] :
       |cfg_snapshot_trigger[TRIGGER_W-1:`MT_TRIGGER_FLAG_FIRST];
@@ -406,7 +406,7 @@ module mt_snapshot #(
 
     if (entry_end) begin
       capturing_next = 1'b0;
-      pointer_next = pointer + 1'b1;
+      pointer_next   = pointer + 1'b1;
       if (valid_count != VALID_FULL) begin
         valid_count_next = valid_count + 1'b1;
       end

@@ -75,16 +75,19 @@ module mt_snapshot_checker (
         entry_end && !snapshot_arm && (triggered ? post_seen + 1'b1 == {1'b0, run_post} :
         entry_hit && run_post == 4'd0) |=> done && !armed;
   endproperty
-  `MT_ANTECEDENT(mt_snapshot_checker, a_post_done, clk, !rst_n || !reset_seen,
-                 entry_end && !snapshot_arm && (triggered ? post_seen + 1'b1 == {1'b0, run_post} :
-                 entry_hit && run_post == 4'd0))
+  `MT_ANTECEDENT(
+      mt_snapshot_checker, a_post_done, clk, !rst_n || !reset_seen,
+      entry_end && !snapshot_arm && (triggered ? post_seen + 1'b1 == {1'b0, run_post} : entry_hit && run_post == 4'd0))
   a_post_done :
   assert property (p_post_done)
   else $error("run not done after the post entries");
 
   property p_done_only_by_post_or_stop;
-    @(posedge clk) disable iff (!rst_n || !reset_seen)
-        !done ##1 done |-> $past(snapshot_stop) || $past(entry_end);
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !done ##1 done |-> $past(
+        snapshot_stop
+    ) || $past(
+        entry_end
+    );
   endproperty
   a_done_only_by_post_or_stop :
   assert property (p_done_only_by_post_or_stop)

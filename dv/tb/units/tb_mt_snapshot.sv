@@ -38,49 +38,49 @@ module tb_mt_snapshot;
 
   // One token: its input words and its output frame
   typedef struct {
-    int                     crossing;
-    bit                     crossing_reset;
+    int                      crossing;
+    bit                      crossing_reset;
     logic [LINKS*LINK_W-1:0] words;
-    bit                     words_valid;
-    logic [LINKS-1:0]       parity_fail;
-    logic [LINKS-1:0]       predict_fail;
-    logic [LINKS-1:0]       link_error;
-    logic [FRAME_W-1:0]     frame;
-    bit                     training;
-    logic [EVENTS-1:0]      flags;
+    bit                      words_valid;
+    logic [LINKS-1:0]        parity_fail;
+    logic [LINKS-1:0]        predict_fail;
+    logic [LINKS-1:0]        link_error;
+    logic [FRAME_W-1:0]      frame;
+    bit                      training;
+    logic [EVENTS-1:0]       flags;
   } token_t;
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  logic [               L:0] tok_valid = '0;
-  logic                      tok_crossing_reset = 1'b0;
-  logic [              11:0] cnum_next = '0;
-  logic [         LINKS-1:0] link_error = '0;
-  logic [  LINKS*LINK_W-1:0] captured_word = '0;
-  logic                      captured_valid = 1'b0;
-  logic [         LINKS-1:0] captured_parity_fail = '0;
-  logic [         LINKS-1:0] captured_predict_fail = '0;
-  logic [       FRAME_W-1:0] m_link_data = '0;
-  logic                      m_link_strobe = 1'b0;
-  logic                      frame_training = 1'b0;
-  logic [        EVENTS-1:0] frame_event = '0;
-  logic [              11:0] frame_crossing = '0;
-  logic                      cfg_snapshot_source = 1'b0;
-  logic [               6:0] cfg_snapshot_trigger = '0;
-  logic [               3:0] cfg_snapshot_post = '0;
-  logic [              11:0] cfg_snapshot_crossing = '0;
-  logic                      snapshot_arm = 1'b0;
-  logic                      snapshot_trigger = 1'b0;
-  logic                      snapshot_stop = 1'b0;
-  logic                      snapshot_win_read = 1'b0;
-  logic [              10:0] snapshot_win_addr = '0;
-  logic [               7:0] snapshot_win_rdata;
-  logic [               4:0] snapshot_status;
-  logic [               3:0] snapshot_trigger_entry;
-  logic [               4:0] snapshot_valid;
-  logic [               3:0] snapshot_next;
-  logic [              11:0] snapshot_trigger_crossing;
-  logic                      snapshot_upset;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic [             L:0] tok_valid = '0;
+  logic                    tok_crossing_reset = 1'b0;
+  logic [            11:0] cnum_next = '0;
+  logic [       LINKS-1:0] link_error = '0;
+  logic [LINKS*LINK_W-1:0] captured_word = '0;
+  logic                    captured_valid = 1'b0;
+  logic [       LINKS-1:0] captured_parity_fail = '0;
+  logic [       LINKS-1:0] captured_predict_fail = '0;
+  logic [     FRAME_W-1:0] m_link_data = '0;
+  logic                    m_link_strobe = 1'b0;
+  logic                    frame_training = 1'b0;
+  logic [      EVENTS-1:0] frame_event = '0;
+  logic [            11:0] frame_crossing = '0;
+  logic                    cfg_snapshot_source = 1'b0;
+  logic [             6:0] cfg_snapshot_trigger = '0;
+  logic [             3:0] cfg_snapshot_post = '0;
+  logic [            11:0] cfg_snapshot_crossing = '0;
+  logic                    snapshot_arm = 1'b0;
+  logic                    snapshot_trigger = 1'b0;
+  logic                    snapshot_stop = 1'b0;
+  logic                    snapshot_win_read = 1'b0;
+  logic [            10:0] snapshot_win_addr = '0;
+  logic [             7:0] snapshot_win_rdata;
+  logic [             4:0] snapshot_status;
+  logic [             3:0] snapshot_trigger_entry;
+  logic [             4:0] snapshot_valid;
+  logic [             3:0] snapshot_next;
+  logic [            11:0] snapshot_trigger_crossing;
+  logic                    snapshot_upset;
 
   always #1 clk = ~clk;
 
@@ -121,10 +121,10 @@ module tb_mt_snapshot;
   );
 
   // Stimulus state
-  token_t tokens[TOKENS];
+  token_t tokens                     [TOKENS];
   int     token_count = 0;
-  int     line_token[LINE+1];
-  bit     line_valid[LINE+1];
+  int     line_token                 [LINE+1];
+  bit     line_valid                 [LINE+1];
   int     phase = SLOT - 1;
   bit     tokens_on = 1'b0;
   int     next_crossing = 0;
@@ -142,32 +142,32 @@ module tb_mt_snapshot;
   int     crossing_reset_percent = 5;
 
   // Reference model, from the specification
-  bit     m_armed, m_triggered, m_done, m_read_refused, m_arm_refused;
-  bit     m_pending, m_capturing;
-  int     m_pointer, m_valid, m_trigger_entry, m_post_left, m_trigger_crossing;
-  bit     m_source;
-  int     m_trigger, m_post, m_crossing;
-  int     m_token;
-  entry_t m_entries[DEPTH];
-  logic [7:0] m_rdata;
-  bit     m_rdata_known = 1'b0;
+  bit m_armed, m_triggered, m_done, m_read_refused, m_arm_refused;
+  bit m_pending, m_capturing;
+  int m_pointer, m_valid, m_trigger_entry, m_post_left, m_trigger_crossing;
+  bit m_source;
+  int m_trigger, m_post, m_crossing;
+  int           m_token;
+  entry_t       m_entries                    [DEPTH];
+  logic   [7:0] m_rdata;
+  bit           m_rdata_known = 1'b0;
 
   // What the checks saw
-  int     seen_trigger_kind[2][7];
-  int     seen_manual[2];
-  int     seen_refused[2];
-  int     seen_reads_served = 0;
-  int     seen_reads_nonzero = 0;
-  int     seen_reads_empty = 0;
-  int     seen_reads_armed = 0;
-  int     seen_done_by_post[16];
-  int     seen_stops_mid = 0;
-  int     seen_stops_at_end = 0;
-  int     seen_stops_full = 0;
-  int     seen_first_entry_trigger = 0;
-  int     seen_rearm = 0;
-  int     seen_resets_armed = 0;
-  int     seen_entries[2];
+  int           seen_trigger_kind            [    2] [7];
+  int           seen_manual                  [    2];
+  int           seen_refused                 [    2];
+  int           seen_reads_served = 0;
+  int           seen_reads_nonzero = 0;
+  int           seen_reads_empty = 0;
+  int           seen_reads_armed = 0;
+  int           seen_done_by_post            [   16];
+  int           seen_stops_mid = 0;
+  int           seen_stops_at_end = 0;
+  int           seen_stops_full = 0;
+  int           seen_first_entry_trigger = 0;
+  int           seen_rearm = 0;
+  int           seen_resets_armed = 0;
+  int           seen_entries                 [    2];
 
   function automatic int crossing_after(int crossing, int step);
     return (crossing + step) % CROSSINGS;
@@ -254,7 +254,7 @@ module tb_mt_snapshot;
       m_token = line_token[start_age];
     end
     if (line_valid[end_age] && m_capturing) begin
-      token_t t = tokens[m_token % TOKENS];
+      token_t t = tokens[m_token%TOKENS];
       int kinds = kinds_of(t, m_source, m_crossing) & m_trigger;
       m_entries[m_pointer] = m_source ? output_entry(t) : input_entry(t);
       seen_entries[m_source]++;
@@ -270,14 +270,14 @@ module tb_mt_snapshot;
         m_post_left = m_post;
         if (m_post == 0) begin
           m_armed = 0;
-          m_done = 1;
+          m_done  = 1;
           seen_done_by_post[0]++;
         end
       end else if (m_triggered) begin
         m_post_left--;
         if (m_post_left == 0) begin
           m_armed = 0;
-          m_done = 1;
+          m_done  = 1;
           seen_done_by_post[m_post]++;
         end
       end
@@ -377,10 +377,10 @@ module tb_mt_snapshot;
     t.crossing = crossing;
     t.crossing_reset = crossing_reset;
     for (int j = 0; j < LINKS; j++) t.words[32*j+:32] = $urandom;
-    t.words_valid = ($urandom_range(0, 9) != 0);
-    t.parity_fail = ($urandom_range(0, 3) == 0) ? LINKS'($urandom) : '0;
+    t.words_valid  = ($urandom_range(0, 9) != 0);
+    t.parity_fail  = ($urandom_range(0, 3) == 0) ? LINKS'($urandom) : '0;
     t.predict_fail = ($urandom_range(0, 3) == 0) ? LINKS'($urandom) : '0;
-    t.link_error = ($urandom_range(0, 7) == 0) ? LINKS'(1 << $urandom_range(0, LINKS - 1)) : '0;
+    t.link_error   = ($urandom_range(0, 7) == 0) ? LINKS'(1 << $urandom_range(0, LINKS - 1)) : '0;
     for (int k = 0; k < MAX_LINKS; k++) t.frame[32*k+:32] = $urandom;
     t.training = ($urandom_range(0, 9) == 0);
     t.flags = '0;
@@ -414,26 +414,26 @@ module tb_mt_snapshot;
 
     // input words from cycle 1, link errors from cycle 4
     if (line_valid[INPUT_START]) begin
-      token_t t = tokens[line_token[INPUT_START] % TOKENS];
+      token_t t = tokens[line_token[INPUT_START]%TOKENS];
       captured_word = t.words;
       captured_valid = t.words_valid;
       captured_parity_fail = t.parity_fail;
       captured_predict_fail = t.predict_fail;
     end
     if (line_valid[LINK_ERROR_AGE]) begin
-      link_error = tokens[line_token[LINK_ERROR_AGE] % TOKENS].link_error;
+      link_error = tokens[line_token[LINK_ERROR_AGE]%TOKENS].link_error;
     end
 
     // output frame: training flag at 58, frame and crossing from the strobe, flags at S + 4
-    frame_training = line_valid[PACK_POS] && tokens[line_token[PACK_POS] % TOKENS].training;
-    m_link_strobe = line_valid[L];
+    frame_training = line_valid[PACK_POS] && tokens[line_token[PACK_POS]%TOKENS].training;
+    m_link_strobe  = line_valid[L];
     if (line_valid[L]) begin
-      token_t t = tokens[line_token[L] % TOKENS];
+      token_t t = tokens[line_token[L]%TOKENS];
       m_link_data = t.frame;
       frame_crossing = 12'(t.crossing);
     end
     if (line_valid[EVENT_AGE]) begin
-      token_t t = tokens[line_token[EVENT_AGE] % TOKENS];
+      token_t t = tokens[line_token[EVENT_AGE]%TOKENS];
       frame_event = t.training ? '0 : t.flags;
     end else begin
       frame_event = '0;
@@ -502,9 +502,9 @@ module tb_mt_snapshot;
   endtask
 
   task automatic read(int entry, int byte_index, int gap = 0);
-    request_read = 1;
+    request_read  = 1;
     request_entry = entry;
-    request_byte = byte_index;
+    request_byte  = byte_index;
     tick();
     ticks(gap);
   endtask
@@ -675,11 +675,12 @@ module tb_mt_snapshot;
       trigger = $urandom_range(0, 127);
       if ($urandom_range(0, 3) != 0) trigger &= source ? 7'h7D : 7'h03;
       if ((trigger & 1) && $urandom_range(0, 1)) trigger &= 7'h7E;
-      arm(source, trigger, $urandom_range(0, 15), crossing_after(next_crossing,
-                                                                 $urandom_range(0, 40)),
-          $urandom_range(3, 9), $urandom_range(0, 7) == 0);
+      arm(source, trigger, $urandom_range(0, 15), crossing_after(
+          next_crossing, $urandom_range(0, 40)), $urandom_range(3, 9), $urandom_range(0, 7) == 0);
       for (int step = 0; step < 60 && m_armed; step++) begin
-        case ($urandom_range(0, 19))
+        case ($urandom_range(
+            0, 19
+        ))
           0: control(0, 1, 0, $urandom_range(3, 9));
           1: if ($urandom_range(0, 3) == 0) control(0, 0, 1, $urandom_range(3, 9));
           2: read_some(1);
@@ -707,7 +708,8 @@ module tb_mt_snapshot;
     if (seen_trigger_kind[0][0] == 0 || seen_trigger_kind[0][1] == 0)
       $fatal(1, "an input trigger kind never fired");
     for (int k = 0; k < 7; k++) begin
-      if (k != 1 && seen_trigger_kind[1][k] == 0) $fatal(1, "output trigger kind %0d never fired", k);
+      if (k != 1 && seen_trigger_kind[1][k] == 0)
+        $fatal(1, "output trigger kind %0d never fired", k);
     end
     if (seen_manual[0] == 0 || seen_manual[1] == 0) $fatal(1, "a manual trigger was not taken");
     if (seen_refused[0] == 0 || seen_refused[1] == 0) $fatal(1, "no refused arm on a source");
