@@ -4,6 +4,7 @@ rtl/mt_tmr_reg.v
 rtl/mt_sync.v
 rtl/mt_reset_sync.v
 rtl/mt_ram_1r1w.v
+rtl/mt_ram_1rw.v
 rtl/mt_time_base.v
 rtl/mt_link_lock.v
 rtl/mt_link_aligner.v
@@ -26,6 +27,7 @@ rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_crc_tree.v
 rtl/mt_packer.v
+rtl/mt_snapshot.v
 rtl/mt_i2c_target.v
 rtl/mt_cfg_array.v
 rtl/mt_cfg_copy.v

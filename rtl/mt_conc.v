@@ -78,6 +78,7 @@ module mt_conc #(
   wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
   wire                                      frame_training;
   wire [            `MT_FRAME_COUNTERS-1:0] frame_event;
+  wire [                    `MT_CNUM_W-1:0] frame_crossing;
   wire                                      packer_upset;
 
   // Threshold-sum records and the payload buffer
@@ -123,6 +124,30 @@ module mt_conc #(
   wire [                     `MT_CAP_W-1:0] cfg_buf_payload_cap;
   wire [                `MT_AUTO_MAX_W-1:0] cfg_buf_auto_max_cells;
   wire                                      buf_discard;
+
+  // Snapshot buffer
+  wire [       `MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
+  wire                                      captured_valid;
+  wire [                  `MT_IN_LINKS-1:0] captured_parity_fail;
+  wire [                  `MT_IN_LINKS-1:0] captured_predict_fail;
+  wire                                      cfg_snapshot_source;
+  wire [        `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger;
+  wire [           `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post;
+  wire [                    `MT_CNUM_W-1:0] cfg_snapshot_crossing;
+  wire                                      snapshot_arm;
+  wire                                      snapshot_trigger;
+  wire                                      snapshot_stop;
+  wire                                      snapshot_win_read;
+  wire [                              10:0] snapshot_win_addr;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit
+  wire [                               7:0] snapshot_win_rdata;
+  wire [                               4:0] snapshot_status;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
+  wire [          `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
+  wire [                    `MT_CNUM_W-1:0] snapshot_trigger_crossing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                      snapshot_upset;
 
   mt_reset_sync u_reset_sync (
       .clk        (clk),
@@ -324,12 +349,65 @@ module mt_conc #(
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
       .frame_event     (frame_event),
+      .frame_crossing  (frame_crossing),
       .upset           (packer_upset)
   );
 
-  // The buffer shares the packer's control upset input, because the unit
-  // counts any of them as one event.
-  assign output_upset = packer_upset | buffer_upset;
+  // The aligner's captured words and the configuration unit's snapshot
+  // controls are held at zero here until those units drive them.
+  assign captured_word = {(`MT_IN_LINKS * `MT_LINK_W) {1'b0}};
+  assign captured_valid = 1'b0;
+  assign captured_parity_fail = {`MT_IN_LINKS{1'b0}};
+  assign captured_predict_fail = {`MT_IN_LINKS{1'b0}};
+  assign cfg_snapshot_source = 1'b0;
+  assign cfg_snapshot_trigger = {`MT_SNAPSHOT_TRIGGER_W{1'b0}};
+  assign cfg_snapshot_post = {`MT_SNAPSHOT_POST_W{1'b0}};
+  assign cfg_snapshot_crossing = {`MT_CNUM_W{1'b0}};
+  assign snapshot_arm = 1'b0;
+  assign snapshot_trigger = 1'b0;
+  assign snapshot_stop = 1'b0;
+  assign snapshot_win_read = 1'b0;
+  assign snapshot_win_addr = 11'd0;
+
+  mt_snapshot #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_snapshot (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .tok_valid                (tok_valid),
+      .tok_crossing_reset       (tok_crossing_reset),
+      .cnum_next                (cnum_next),
+      .link_error               (link_error),
+      .captured_word            (captured_word),
+      .captured_valid           (captured_valid),
+      .captured_parity_fail     (captured_parity_fail),
+      .captured_predict_fail    (captured_predict_fail),
+      .m_link_data              (m_link_data),
+      .m_link_strobe            (m_link_strobe),
+      .frame_training           (frame_training),
+      .frame_event              (frame_event),
+      .frame_crossing           (frame_crossing),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing),
+      .snapshot_upset           (snapshot_upset)
+  );
+
+  // The buffer and the snapshot share the packer's control upset input,
+  // because the unit counts any of them as one event.
+  assign output_upset = packer_upset | buffer_upset | snapshot_upset;
 
   // The sorter takes N from the pack group in the packer, and the unit counts
   // its own upsets, so those outputs stay open.
