@@ -1396,8 +1396,9 @@ is applied:
   the next entry to end takes. Otherwise it has no effect.
 * A stop while armed ends the run: the buffer is no longer armed, sets done,
   and writes no row after this cycle. The entry being written is not
-  completed and stays empty, and a pending manual trigger is dropped. A stop
-  while not armed has no effect.
+  completed and stays empty, and a pending manual trigger is dropped. When
+  the ring held 16 valid entries, that entry was the oldest of them, so
+  SNAPSHOT_VALID drops to 15. A stop while not armed has no effect.
 
 Capture
 ~~~~~~~
@@ -1419,13 +1420,14 @@ output frames  rows 0 to 7 in cycles S + 4    cycle S + 11
 S is the cycle of the frame's m_link_strobe. Input entries are written for
 every token and output entries for every frame, training frames included. In
 the cycle in which an entry ends, the buffer counts it as written, decides its
-trigger, and, when triggered, counts it toward the post entries, all before a
-stop applied in the same cycle. An entry triggers when the buffer is not yet
-triggered and a manual trigger is pending or one of the enabled kinds of
-SNAPSHOT_TRIGGER holds for its crossing. The first trigger fixes the trigger
-entry and its crossing number. SNAPSHOT_POST entries after the trigger entry
-the buffer is done: it is no longer armed and writes nothing more. With
-SNAPSHOT_POST 0 the trigger entry is the last one written. The ring then holds
+trigger, and, when triggered, counts it toward the post entries, all before an
+arm, trigger or stop applied in the same cycle. An entry triggers when the
+buffer is not yet triggered and a manual trigger is pending or one of the
+enabled kinds of SNAPSHOT_TRIGGER holds for its crossing. The first trigger
+fixes the trigger entry and its crossing number. Once SNAPSHOT_POST entries
+after the trigger entry are written, the buffer is done: it is no longer
+armed and writes nothing more. With SNAPSHOT_POST 0 the trigger entry is the
+last one written. The ring then holds
 up to 15 - SNAPSHOT_POST entries before the trigger entry, fewer when the
 trigger came early, the trigger entry, and SNAPSHOT_POST entries after it.
 
