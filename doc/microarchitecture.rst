@@ -538,6 +538,8 @@ frame_training          out 1            high at position 58 when the frame is
                                          a training frame
 frame_event             out 5            one-cycle pulses at position 68, see
                                          Frame events
+frame_crossing          out 12           crossing number of the frame, valid
+                                         from position 64 to 76
 upset                   out 1
 ======================= === ============ =======================================
 
@@ -1005,6 +1007,102 @@ the take mask are sized for the stream's width only. The packer reads the five
 outputs at position 60. In mt_conc the buffer's upset output is ORed with the
 packer's into one bit of upset_control, because the configuration unit counts
 a cycle with any of those bits high as one event.
+
+Snapshot buffer (mt_snapshot)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The snapshot buffer writes one crossing of its source per entry into a
+one-port RAM of 128 rows of 64 bits (mt_ram_1rw), entry e in rows 8e to
+8e + 7, one row a cycle. Its row schedule runs straight off the token line:
+an input entry takes rows 0 to 5 from ``tok_valid[1]`` to ``tok_valid[6]``
+and row 7 with ``tok_valid[7]``, and an output entry takes rows 0 to 7 from
+four to eleven cycles after m_link_strobe, through a voted 11-bit age line of
+its own, since the token line ends at position 64. The source of the run picks
+one of the two one-hot schedules, and an AND-OR over the eight rows gives the
+write data and the row index, with the ring pointer above it as the entry.
+
+================================ === ============ =============================
+Port                             Dir Width        Use
+================================ === ============ =============================
+tok_valid                        in  L+1          positions 0 to 7 and 58
+tok_crossing_reset, cnum_next    in  1, 12        taken at position 0 as the
+                                                  token's crossing number
+link_error                       in  12           from the aligner, valid from
+                                                  position 4
+captured_word                    in  384          from the aligner, valid from
+                                                  position 1
+captured_valid                   in  1            as captured_word
+captured_parity_fail             in  12           as captured_word
+captured_predict_fail            in  12           as captured_word
+m_link_data, m_link_strobe       in  MAX_LINKS*32 the packer's output
+frame_training                   in  1            with tok_valid[58]
+frame_event                      in  5            pulses at S + 4
+frame_crossing                   in  12           valid from S to S + 12
+cfg_snapshot_source, _trigger,   in  1, 7, 4, 12  live settings, read at the
+_post, _crossing                                  arm
+snapshot_arm, _trigger, _stop    in  1 each       pulses in the cycle the
+                                                  SNAPSHOT_CTRL write is
+                                                  applied
+snapshot_win_read                in  1            read the row of
+                                                  snapshot_win_addr now
+snapshot_win_addr                in  11           entry in 10:7, byte in 6:0
+snapshot_win_rdata               out 8            the byte, from the cycle
+                                                  after the read, held
+snapshot_status                  out 5            SNAPSHOT_STATUS
+snapshot_trigger_entry           out 4
+snapshot_valid                   out 5
+snapshot_next                    out 4            ring pointer
+snapshot_trigger_crossing        out 12
+snapshot_upset                   out 1            mismatch of the voted state,
+                                                  region 3
+================================ === ============ =============================
+
+The run state is held in four mt_tmr_reg, reset to 0:
+
+====================== ===== ==================================================
+Register               Width Content
+====================== ===== ==================================================
+``u_run_state``        25    armed, triggered, done, the two refused bits, the
+                             pending manual trigger, the entry in progress,
+                             ring pointer, valid count, trigger entry and the
+                             post entries still owed
+``u_trigger_crossing`` 12    crossing number of the trigger entry
+``u_settings``         24    source, trigger kinds, post count and crossing,
+                             copied at the arm
+``u_frame_age``        11    bit k high in cycle S + k
+====================== ===== ==================================================
+
+The first row of an entry opens it when the buffer is armed in that cycle, so
+an arm in the same cycle as row 0 does not catch that entry. The later rows
+are written only while the entry stays open. The entry closes with its last
+row, and in that cycle we advance the pointer, count the entry and settle the
+trigger, and only then apply arm, trigger and stop, so a stop in the last row's
+cycle keeps the entry and a stop in any earlier row leaves it empty.
+
+The trigger kinds are decided one cycle or more before the entry ends and kept
+in ``hit_reg``, a datapath flop like the other per-crossing values
+(``input_crossing_reg``, the training flag and the frame flags). For input
+words that is cycle 6, when the token's link errors are out, and for output
+frames S + 4, with frame_event. The entry end then only ORs ``hit_reg`` with
+the pending manual trigger. The training flag of the next frame leaves the
+packer four cycles before row 7 of this frame is written, so we hold the flag
+twice, once at position 58 and again at the strobe.
+
+A window read takes the port only while the buffer is not armed, and rows are
+written only while it is armed, so the two never meet and the read needs no
+arbitration. In the read cycle we register the byte lane and an 8-bit mask,
+which is zero for a refused read, for an entry outside the valid ones and for
+bits that the entry's layout does not name. The byte leaves as the lane of
+the RAM output ANDed with the mask, and the RAM holds its output until the
+next read. Row 6 of an input entry is never written, so the mask rather than
+the RAM gives its zeros. An entry is valid when (SNAPSHOT_NEXT - 1 - e) mod
+16 is below SNAPSHOT_VALID. For example, with the pointer at 7 and 16 valid
+entries every entry reads back, while with the pointer at 3 and 3 valid
+entries only entries 0 to 2 do.
+
+The RAM words are neither reset nor protected. In mt_conc the snapshot's
+upset output joins the packer's and the payload buffer's in one bit of
+upset_control.
 
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
