@@ -71,18 +71,10 @@ module mt_conc #(
   wire [           `MT_IN_LINKS-1:0] gen_parity_fail;
   wire [           `MT_IN_LINKS-1:0] gen_predict_fail;
   wire [           `MT_IN_LINKS-1:0] pattern_restart_link;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
   wire [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
   wire                               captured_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
   wire [           `MT_IN_LINKS-1:0] captured_parity_fail;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the configuration unit and the snapshot
   wire [           `MT_IN_LINKS-1:0] captured_predict_fail;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Datapath
   wire [                   ENERGY_BITS-1:0] energy;
@@ -98,6 +90,7 @@ module mt_conc #(
   wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
   wire                                      frame_training;
   wire [            `MT_FRAME_COUNTERS-1:0] frame_event;
+  wire [                    `MT_CNUM_W-1:0] frame_crossing;
   wire                                      packer_upset;
 
   // Threshold-sum records and the payload buffer
@@ -419,11 +412,48 @@ module mt_conc #(
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
       .frame_event     (frame_event),
+      .frame_crossing  (frame_crossing),
       .upset           (packer_upset)
   );
 
-  // The buffer shares the packer's control upset input, because the unit
-  // counts any of them as one event.
+  mt_snapshot #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_snapshot (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .tok_valid                (tok_valid),
+      .tok_crossing_reset       (tok_crossing_reset),
+      .cnum_next                (cnum_next),
+      .link_error               (link_error),
+      .captured_word            (captured_word),
+      .captured_valid           (captured_valid),
+      .captured_parity_fail     (captured_parity_fail),
+      .captured_predict_fail    (captured_predict_fail),
+      .m_link_data              (m_link_data),
+      .m_link_strobe            (m_link_strobe),
+      .frame_training           (frame_training),
+      .frame_event              (frame_event),
+      .frame_crossing           (frame_crossing),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing),
+      .snapshot_upset           (snapshot_upset)
+  );
+
+  // The buffer and the snapshot share the packer's control upset input,
+  // because the unit counts any of them as one event.
   assign output_upset = packer_upset | buffer_upset | snapshot_upset;
 
   // The sorter takes N from the pack group in the packer, and the unit counts
