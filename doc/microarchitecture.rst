@@ -190,8 +190,149 @@ link_deliver            out 12       valid from position 4
 link_error              out 12       enabled and not delivering
 link_tag                out 36       tag at the lock offset
 link_locked             out 12       live lock flags
+cfg_pattern_source      in  12       pattern group, selects the capture per link
+cfg_pattern_slip        in  5        pattern group, for the delivery rule
+gen_word                in  384      generated words for this cycle's capture
+gen_fail_high           in  12       captured bits 31:k come from a flagged word
+gen_fail_low            in  12       captured bits k-1:0 come from a flagged word
+gen_parity_fail         in  12       for the snapshot
+gen_predict_fail        in  12       for the snapshot
+pattern_restart_link    in  12       restart these links at this lock decision
+captured_word           out 384      words as captured, held for the slot
+captured_valid          out 1        captured with a strobe
+captured_parity_fail    out 12       held with the captured words
+captured_predict_fail   out 12       held with the captured words
 upset                   out 1
 ======================= === ======== ===========================================
+
+A link that selects the generator captures gen_word in place of its
+deserializer word, and keeps the generator's failure bits of this capture and
+the previous one next to the words. With lock offset o and slip k, the aligned
+word of crossing n takes bits of the high part of c(n) always, of the low part
+of c(n) when o < k, of the low part of c(n - 1) when o > 0 and k > 0, and of
+the high part of c(n - 1) when o > k. If any of those parts is flagged, the
+link does not deliver, and the error flag follows from the usual rule. The
+failure bits are zero for deserializer words and for words captured without a
+strobe, so a link on the deserializer behaves exactly as before.
+pattern_restart_link is ORed into the link's restart input, which the lock
+decision at position 2 reads like align_restart.
+
+Pattern generator (mt_pattern_gen)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator keeps two staged entries. A holds the entry of the crossing
+being captured and B the entry of the next crossing. At each capture A takes
+B, and the slot that follows reads the entry two crossings ahead into B. The
+generated word of link j is cut from the two at the slip in the cycle before
+the capture, so the aligner's capture mux is its only logic in the capture
+path.
+
+======================= === ======== ===========================================
+Port                    Dir Width    Use
+======================= === ======== ===========================================
+tok_valid               in  L+1
+cnum_next               in  12       this token's number at position 0
+tok_crossing_reset      in  1        with tok_valid[0]: this token is number 0
+s_link_strobe           in  1        the count needs a strobed capture
+cfg_pattern_source      in  12       pattern group
+cfg_pattern_length      in  3
+cfg_pattern_slip        in  5
+cfg_pattern_header      in  1
+cfg_pattern_tag_offset  in  4        the pattern group's own TAG_OFFSET
+pattern_copy            in  1        pulse in cycle 1 of the target token
+pattern_restart         in  12       valid with pattern_copy
+pattern_win_read        in  1        read the row of pattern_win_addr now
+pattern_win_write       in  1        start the read-modify-write now
+pattern_win_addr        in  10       {entry, word, byte}
+pattern_win_wdata       in  8
+pattern_win_rdata       out 8        from the cycle after the read, held
+gen_error_event         out 1        position 4 of a counted token
+pattern_upset           out 1        voted state mismatch
+gen_word                out 384      valid at the capture (position 0)
+gen_fail_high           out 12       valid at the capture
+gen_fail_low            out 12       valid at the capture
+gen_parity_fail         out 12       valid at the capture
+gen_predict_fail        out 12       valid at the capture
+pattern_restart_link    out 12       position 2 of the token after the copy
+======================= === ======== ===========================================
+
+Every slot of a token m runs the same steps while the generator owns the
+memory:
+
+======== ======================================================================
+Position Step
+======== ======================================================================
+0        capture: A takes B, the token's number is registered
+1        (m + 2) mod 3564 and (m + 1) mod 3564, one compare and one add each
+2        entry, header tag and ownership taken with the settings after a copy;
+         B's staged-for numbers and valid bit are loaded
+3        read the parity row 8e + 6
+4 to 9   read data rows 8e to 8e + 5
+5 to 10  each data row arrives: parity checked, header replaced, two words
+         written into B
+12       generated words cut from A and B at the slip
+======== ======================================================================
+
+The header tag is ((n - TAG_OFFSET) mod 3564) mod 8, taken the same way as
+the time base does it. The parity is checked on the word as read, before the
+header is replaced. A slot that does not own the memory reads nothing and
+clears B, so its entry never holds an undefined word and is flagged as staged
+for a wrong number.
+
+The prediction check sits at the capture. A is on time when its staged-for
+number equals the token's number, and B when the number of the crossing before
+its own does. B keeps that second number, so the check is two 12-bit compares
+against cnum_next and two against zero, selected by tok_crossing_reset. An
+entry read while the generator did not own the memory carries a cleared valid
+bit and is never on time. A flagged word is a parity failure or a late entry.
+gen_fail_high takes A's flags, and gen_fail_low takes B's flags when the slip
+is not zero. A capture with a strobe that has either flag on a link that
+selects the generator raises gen_error_event at position 4.
+
+A window byte write uses the port in the four cycles from the cycle a in which
+it is applied:
+
+===== ============================================================
+Cycle Port
+===== ============================================================
+a     read the data row
+a + 1 read the parity row, merge the byte into the data row
+a + 2 write the data row, compute the word's new parity
+a + 3 write the parity row with the word's bit replaced
+===== ============================================================
+
+A window read uses the port in its own cycle, and the byte is taken straight
+from the RAM output in the next cycle and held in a register from then on.
+The configuration unit refuses every window access while the generator owns
+the memory, and the writes are applied only at slot phases 3 to 9 outside a
+commit window. A read-modify-write therefore never overlaps a slot's reads,
+and the port needs no arbiter beyond a fixed priority (read-modify-write,
+window read, slot read). The bound checker asserts both.
+
+A copy that changes a link's source, or its slip while it selects the
+generator, stores pattern_restart in a voted mask. The mask waits for the next
+capture (T + 1) and is driven on pattern_restart_link at that token's position
+2, where the lock decision reads it, as the input link reset does for every
+link.
+
+The voted state is everything kept from one crossing to the next: the
+staged-for numbers of A and B, the number before B's, both valid bits, the
+restart mask and its two sequencing bits. Their mismatches form
+pattern_upset. The staged words, the parity failure bits and the
+window's registers are not voted, and the staged words are not reset.
+
+One-port RAM (mt_ram_1rw)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+mt_ram_1rw has one port (s_en, s_we, s_addr, s_wr_data) and m_rd_data one
+cycle after a read. The output holds in every cycle that does not read,
+including writes. Reset and out-of-range rules are those of mt_ram_1r1w. With
+MT_RAM_MACRO defined and more than 4,096 bits, mt_ram_1rw_macro puts the array
+on fakeram7_128x64. The Liberty of that macro defines rd_out only after a read,
+so the wrapper selects the macro output for one cycle after each read and
+holds it in a side register otherwise. The testbench model of the macro
+returns X after a write or an idle cycle, so a reliance on those cases fails
+tb_mt_ram_1rw.
 
 Unpacker and calibration (mt_unpack_calib)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,6 +681,8 @@ frame_training          out 1            high at position 58 when the frame is
                                          a training frame
 frame_event             out 5            one-cycle pulses at position 68, see
                                          Frame events
+frame_crossing          out 12           crossing number of the frame, valid
+                                         from position 64 to 76
 upset                   out 1
 ======================= === ============ =======================================
 
@@ -1024,6 +1167,102 @@ outputs at position 60. In mt_conc the buffer's upset output is ORed with the
 packer's into one bit of upset_control, because the configuration unit counts
 a cycle with any of those bits high as one event.
 
+Snapshot buffer (mt_snapshot)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The snapshot buffer writes one crossing of its source per entry into a
+one-port RAM of 128 rows of 64 bits (mt_ram_1rw), entry e in rows 8e to
+8e + 7, one row a cycle. Its row schedule runs straight off the token line:
+an input entry takes rows 0 to 5 from ``tok_valid[1]`` to ``tok_valid[6]``
+and row 7 with ``tok_valid[7]``, and an output entry takes rows 0 to 7 from
+four to eleven cycles after m_link_strobe, through a voted 11-bit age line of
+its own, since the token line ends at position 64. The source of the run picks
+one of the two one-hot schedules, and an AND-OR over the eight rows gives the
+write data and the row index, with the ring pointer above it as the entry.
+
+================================ === ============ =============================
+Port                             Dir Width        Use
+================================ === ============ =============================
+tok_valid                        in  L+1          positions 0 to 7 and 58
+tok_crossing_reset, cnum_next    in  1, 12        taken at position 0 as the
+                                                  token's crossing number
+link_error                       in  12           from the aligner, valid from
+                                                  position 4
+captured_word                    in  384          from the aligner, valid from
+                                                  position 1
+captured_valid                   in  1            as captured_word
+captured_parity_fail             in  12           as captured_word
+captured_predict_fail            in  12           as captured_word
+m_link_data, m_link_strobe       in  MAX_LINKS*32 the packer's output
+frame_training                   in  1            with tok_valid[58]
+frame_event                      in  5            pulses at S + 4
+frame_crossing                   in  12           valid from S to S + 12
+cfg_snapshot_source, _trigger,   in  1, 7, 4, 12  live settings, read at the
+_post, _crossing                                  arm
+snapshot_arm, _trigger, _stop    in  1 each       pulses in the cycle the
+                                                  SNAPSHOT_CTRL write is
+                                                  applied
+snapshot_win_read                in  1            read the row of
+                                                  snapshot_win_addr now
+snapshot_win_addr                in  11           entry in 10:7, byte in 6:0
+snapshot_win_rdata               out 8            the byte, from the cycle
+                                                  after the read, held
+snapshot_status                  out 5            SNAPSHOT_STATUS
+snapshot_trigger_entry           out 4
+snapshot_valid                   out 5
+snapshot_next                    out 4            ring pointer
+snapshot_trigger_crossing        out 12
+snapshot_upset                   out 1            mismatch of the voted state,
+                                                  region 3
+================================ === ============ =============================
+
+The run state is held in four mt_tmr_reg, reset to 0:
+
+====================== ===== ==================================================
+Register               Width Content
+====================== ===== ==================================================
+``u_run_state``        25    armed, triggered, done, the two refused bits, the
+                             pending manual trigger, the entry in progress,
+                             ring pointer, valid count, trigger entry and the
+                             post entries still owed
+``u_trigger_crossing`` 12    crossing number of the trigger entry
+``u_settings``         24    source, trigger kinds, post count and crossing,
+                             copied at the arm
+``u_frame_age``        11    bit k high in cycle S + k
+====================== ===== ==================================================
+
+The first row of an entry opens it when the buffer is armed in that cycle, so
+an arm in the same cycle as row 0 does not catch that entry. The later rows
+are written only while the entry stays open. The entry closes with its last
+row, and in that cycle we advance the pointer, count the entry and settle the
+trigger, and only then apply arm, trigger and stop, so a stop in the last row's
+cycle keeps the entry and a stop in any earlier row leaves it empty.
+
+The trigger kinds are decided one cycle or more before the entry ends and kept
+in ``hit_reg``, a datapath flop like the other per-crossing values
+(``input_crossing_reg``, the training flag and the frame flags). For input
+words that is cycle 6, when the token's link errors are out, and for output
+frames S + 4, with frame_event. The entry end then only ORs ``hit_reg`` with
+the pending manual trigger. The training flag of the next frame leaves the
+packer four cycles before row 7 of this frame is written, so we hold the flag
+twice, once at position 58 and again at the strobe.
+
+A window read takes the port only while the buffer is not armed, and rows are
+written only while it is armed, so the two never meet and the read needs no
+arbitration. In the read cycle we register the byte lane and an 8-bit mask,
+which is zero for a refused read, for an entry outside the valid ones and for
+bits that the entry's layout does not name. The byte leaves as the lane of
+the RAM output ANDed with the mask, and the RAM holds its output until the
+next read. Row 6 of an input entry is never written, so the mask rather than
+the RAM gives its zeros. An entry is valid when (SNAPSHOT_NEXT - 1 - e) mod
+16 is below SNAPSHOT_VALID. For example, with the pointer at 7 and 16 valid
+entries every entry reads back, while with the pointer at 3 and 3 valid
+entries only entries 0 to 2 do.
+
+The RAM words are neither reset nor protected. In mt_conc the snapshot's
+upset output joins the packer's and the payload buffer's in one bit of
+upset_control.
+
 Configuration and radiation unit (mt_cfg_rad)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1211,3 +1450,92 @@ condition, while one that falls in r + 2 steps away from it and is acted on in
 r + 7, as any later START. We load the filter instead of only resetting it
 because a filter reset to an idle bus sees SDA already low at reset exit as a
 falling edge and takes a START that came during reset.
+
+Pattern group, test registers and windows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Version 1.5 adds three modules below mt_cfg_rad, so that mt_cfg_regs keeps
+only the shadow bank and its write path. The pattern settings (0x0138 to
+0x013C) are five more bytes of the settings page in mt_cfg_regs, and
+PATTERN_LENGTH joins the range test of the shadow check, where a code above 4
+sets CHECK_STATUS bit 1 and so rejects the whole commit. mt_cfg_regs now
+hands apply_valid and apply_addr out with apply_data, so the new modules
+decode their writes from the same applied write as every other register.
+
+================================ === ======== =================================
+Port                             Dir Width    Use
+================================ === ======== =================================
+cfg_pattern_source               out 12       pattern group, also the capture
+                                              select of the aligner
+cfg_pattern_length               out 3        code c for 2^c entries
+cfg_pattern_slip                 out 5
+cfg_pattern_header               out 1
+cfg_pattern_tag_offset           out 4        the pattern group's TAG_OFFSET
+pattern_copy                     out 1        cycle 1 of the target token
+pattern_restart                  out 12       with pattern_copy, links to
+                                              restart
+pattern_win_read                 out 1        row request in cycle c + 5
+pattern_win_write                out 1        byte write in the apply cycle
+pattern_win_addr                 out 10       {entry, word, byte}
+pattern_win_wdata                out 8
+pattern_win_rdata                in  8        from the cycle after the read
+gen_error_event                  in  1        GEN_ERROR_COUNT event
+cfg_snapshot_source              out 1        snapshot settings, live
+cfg_snapshot_trigger             out 7
+cfg_snapshot_post                out 4
+cfg_snapshot_crossing            out 12
+snapshot_arm, snapshot_trigger,  out 1 each   SNAPSHOT_CTRL bits 0 to 2 in
+snapshot_stop                                 the apply cycle
+snapshot_win_read                out 1        row request in cycle c + 5
+snapshot_win_addr                out 11       {entry, byte}
+snapshot_win_rdata               in  8        from the cycle after the read
+snapshot_status,                 in           read back as SNAPSHOT_STATUS to
+snapshot_trigger_entry,                       SNAPSHOT_TRIG_CROSSING_HI
+snapshot_valid, snapshot_next,
+snapshot_trigger_crossing
+================================ === ======== =================================
+
+mt_cfg_pattern holds the pattern group, a row of 25 mt_dice_bit cells
+(PATTERN_SOURCE, PATTERN_LENGTH, PATTERN_SLIP, PATTERN_HEADER and the group's
+own copy of TAG_OFFSET). It loads with the commit token at position 0, that is
+at the edge that ends cycle 0 of the target token T, so the generator and the
+capture select see the new values from cycle 1. The restart mask has to
+compare the shadow with the old copy, which only exists in that load cycle, so
+we form it there and register it together with the load into pattern_copy and
+pattern_restart (mt_tmr_reg, region 3). Both are therefore high in cycle 1 of
+T, the first cycle that sees the new copy. A link restarts when its source bit
+changes, or when it selects the generator after the commit and PATTERN_SLIP
+changes. For example, a commit that adds link 10 to link 3 on the generator
+and changes the slip gives pattern_restart 0x408, and one that changes only
+PATTERN_LENGTH or PATTERN_HEADER gives a copy pulse with pattern_restart 0.
+
+mt_cfg_test_regs holds the registers of the two test units. The snapshot
+settings (0x0048 to 0x004C) are mt_dice_bit rows written directly by the
+applied write, with no shadow or commit, because the snapshot reads them at
+its arm. Their mismatch joins the first configuration OR stage next to the
+pattern group's, so both report in region 0 and count in UPSET_CONFIG_COUNT.
+A write of SNAPSHOT_CTRL gives one pulse per written bit in the apply cycle
+and reads back 0. GEN_ERROR_COUNT is an mt_event_counters instance of its own
+(cleared by COUNTER_CLEAR bit 6), and PATTERN_STATUS bit 1 is an mt_tmr_reg
+that a refusal sets and COUNTER_CLEAR bit 7 clears, the clear winning in a
+cycle that has both. PATTERN_STATUS bit 0 is the OR of the pattern group's
+PATTERN_SOURCE. The snapshot status bytes are the snapshot's outputs as they
+are.
+
+mt_cfg_windows routes the two windows. A byte to be read is taken by the I2C
+target in cycle c + 6, and the RAMs answer one cycle after the request, so the
+target exports read_ahead, its read_take_next, in cycle c + 5. The register
+pointer already holds the byte's address then, because it moves only after a
+take or a written byte. In that cycle a mapped pattern address (offset 0 to 47
+within its 64 bytes) sends pattern_win_read when the generator does not own
+the memory, and is refused otherwise. A snapshot address always sends
+snapshot_win_read, since the snapshot judges its own refusal. A two-bit
+mt_tmr_reg (region 3) remembers which window was served, and in c + 6 the
+returned byte replaces the register bank's byte on read_data. An unmapped or
+refused pattern byte reads 0, because the bank reads 0 on those pages. Window
+writes take the ordinary write path and are therefore held outside phase 3 to
+9 and commit windows. A pattern write is judged in its apply cycle, which is
+also when pattern_win_write is sent, and a snapshot window write is dropped.
+The read request and a write share pattern_win_addr. They never meet, because
+the I2C timing keeps any applied write at least a byte time away from a
+read-ahead.

@@ -4,9 +4,11 @@ rtl/mt_tmr_reg.v
 rtl/mt_sync.v
 rtl/mt_reset_sync.v
 rtl/mt_ram_1r1w.v
+rtl/mt_ram_1rw.v
 rtl/mt_time_base.v
 rtl/mt_link_lock.v
 rtl/mt_link_aligner.v
+rtl/mt_pattern_gen.v
 rtl/mt_unpack_calib.v
 rtl/mt_reciprocal.v
 rtl/mt_normalizer.v
@@ -27,6 +29,7 @@ rtl/mt_field_place.v
 rtl/mt_field_cover.v
 rtl/mt_crc_tree.v
 rtl/mt_packer.v
+rtl/mt_snapshot.v
 rtl/mt_i2c_target.v
 rtl/mt_cfg_array.v
 rtl/mt_cfg_copy.v
@@ -35,6 +38,9 @@ rtl/mt_cfg_active.v
 rtl/mt_cfg_check.v
 rtl/mt_commit_ctrl.v
 rtl/mt_event_counters.v
+rtl/mt_cfg_pattern.v
+rtl/mt_cfg_windows.v
+rtl/mt_cfg_test_regs.v
 rtl/mt_csa_tree.v
 rtl/mt_cfg_rad.v
 rtl/mt_conc.v

@@ -33,36 +33,48 @@ module mt_conc #(
   localparam BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
 
   // Reset
-  wire                                      core_rst_n;
-  wire                                      reset_upset;
+  wire                               core_rst_n;
+  wire                               reset_upset;
 
   // Token line and time base
-  wire [                           `MT_L:0] tok_valid;
-  wire [                           `MT_L:0] tok_commit;
-  wire                                      tok_crossing_reset;
-  wire [                    `MT_CNUM_W-1:0] cnum_next;
-  wire                                      align_restart;
-  wire                                      pack_strobe_err;
-  wire                                      pack_link_err;
-  wire                                      pack_train;
-  wire [                    `MT_CNUM_W-1:0] crossing_number;
-  wire [                               3:0] phase;
-  wire                                      phase_locked;
-  wire [                   `MT_ORBIT_W-1:0] orbit_count;
-  wire                                      ev_strobe_err;
-  wire                                      ev_fcmd_invalid;
-  wire                                      ev_off_wrap;
-  wire                                      ev_tag_mismatch;
-  wire                                      time_base_upset;
-  wire                                      commit_fire;
+  wire [                    `MT_L:0] tok_valid;
+  wire [                    `MT_L:0] tok_commit;
+  wire                               tok_crossing_reset;
+  wire [             `MT_CNUM_W-1:0] cnum_next;
+  wire                               align_restart;
+  wire                               pack_strobe_err;
+  wire                               pack_link_err;
+  wire                               pack_train;
+  wire [             `MT_CNUM_W-1:0] crossing_number;
+  wire [                        3:0] phase;
+  wire                               phase_locked;
+  wire [            `MT_ORBIT_W-1:0] orbit_count;
+  wire                               ev_strobe_err;
+  wire                               ev_fcmd_invalid;
+  wire                               ev_off_wrap;
+  wire                               ev_tag_mismatch;
+  wire                               time_base_upset;
+  wire                               commit_fire;
 
   // Aligner
-  wire [                     CELL_BITS-1:0] cell_code;
-  wire [                  `MT_IN_LINKS-1:0] link_deliver;
-  wire [                  `MT_IN_LINKS-1:0] link_error;
-  wire [                      TAG_BITS-1:0] link_tag;
-  wire [                  `MT_IN_LINKS-1:0] link_locked;
-  wire                                      aligner_upset;
+  wire [              CELL_BITS-1:0] cell_code;
+  wire [           `MT_IN_LINKS-1:0] link_deliver;
+  wire [           `MT_IN_LINKS-1:0] link_error;
+  wire [               TAG_BITS-1:0] link_tag;
+  wire [           `MT_IN_LINKS-1:0] link_locked;
+  wire                               aligner_upset;
+
+  // Pattern generator to the aligner and the snapshot
+  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] gen_word;
+  wire [           `MT_IN_LINKS-1:0] gen_fail_high;
+  wire [           `MT_IN_LINKS-1:0] gen_fail_low;
+  wire [           `MT_IN_LINKS-1:0] gen_parity_fail;
+  wire [           `MT_IN_LINKS-1:0] gen_predict_fail;
+  wire [           `MT_IN_LINKS-1:0] pattern_restart_link;
+  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
+  wire                               captured_valid;
+  wire [           `MT_IN_LINKS-1:0] captured_parity_fail;
+  wire [           `MT_IN_LINKS-1:0] captured_predict_fail;
 
   // Datapath
   wire [                   ENERGY_BITS-1:0] energy;
@@ -78,6 +90,7 @@ module mt_conc #(
   wire [             `MT_RAW_PAYLOAD_W-1:0] raw_payload;
   wire                                      frame_training;
   wire [            `MT_FRAME_COUNTERS-1:0] frame_event;
+  wire [                    `MT_CNUM_W-1:0] frame_crossing;
   wire                                      packer_upset;
 
   // Threshold-sum records and the payload buffer
@@ -92,6 +105,40 @@ module mt_conc #(
   wire                                      buffer_upset;
   wire                                      output_upset;
   wire [                  `MT_REPORT_W-1:0] upset_report;
+
+  // Pattern generator settings and window
+  wire [                  `MT_IN_LINKS-1:0] cfg_pattern_source;
+  wire [          `MT_PATTERN_LENGTH_W-1:0] cfg_pattern_length;
+  wire [            `MT_PATTERN_SLIP_W-1:0] cfg_pattern_slip;
+  wire                                      cfg_pattern_header;
+  wire [              `MT_TAG_OFFSET_W-1:0] cfg_pattern_tag_offset;
+  wire                                      pattern_copy;
+  wire [                  `MT_IN_LINKS-1:0] pattern_restart;
+  wire                                      pattern_win_read;
+  wire                                      pattern_win_write;
+  wire [        `MT_PATTERN_WIN_ADDR_W-1:0] pattern_win_addr;
+  wire [                `MT_REGISTER_W-1:0] pattern_win_wdata;
+  wire [                `MT_REGISTER_W-1:0] pattern_win_rdata;
+  wire                                      gen_error_event;
+  wire                                      pattern_upset;
+
+  // Snapshot settings, control and window
+  wire                                      cfg_snapshot_source;
+  wire [        `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger;
+  wire [           `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post;
+  wire [                    `MT_CNUM_W-1:0] cfg_snapshot_crossing;
+  wire                                      snapshot_arm;
+  wire                                      snapshot_trigger;
+  wire                                      snapshot_stop;
+  wire                                      snapshot_win_read;
+  wire [       `MT_SNAPSHOT_WIN_ADDR_W-1:0] snapshot_win_addr;
+  wire [                `MT_REGISTER_W-1:0] snapshot_win_rdata;
+  wire [          `MT_SNAPSHOT_STATUS_W-1:0] snapshot_status;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
+  wire [          `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
+  wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
+  wire [                    `MT_CNUM_W-1:0] snapshot_trigger_crossing;
+  wire                                      snapshot_upset;
 
   // Active configuration
   wire [                  `MT_IN_LINKS-1:0] cfg_link_enable;
@@ -161,21 +208,62 @@ module mt_conc #(
   );
 
   mt_link_aligner u_link_aligner (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .s_link_data    (s_link_data),
-      .s_link_strobe  (s_link_strobe),
-      .tok_valid      (tok_valid),
-      .align_restart  (align_restart),
-      .cfg_link_enable(cfg_link_enable),
-      .cfg_lock_n     (cfg_lock_n),
-      .cfg_loss_n     (cfg_loss_n),
-      .cell_code      (cell_code),
-      .link_deliver   (link_deliver),
-      .link_error     (link_error),
-      .link_tag       (link_tag),
-      .link_locked    (link_locked),
-      .upset          (aligner_upset)
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .s_link_data          (s_link_data),
+      .s_link_strobe        (s_link_strobe),
+      .tok_valid            (tok_valid),
+      .align_restart        (align_restart),
+      .cfg_pattern_source   (cfg_pattern_source),
+      .cfg_pattern_slip     (cfg_pattern_slip),
+      .gen_word             (gen_word),
+      .gen_fail_high        (gen_fail_high),
+      .gen_fail_low         (gen_fail_low),
+      .gen_parity_fail      (gen_parity_fail),
+      .gen_predict_fail     (gen_predict_fail),
+      .pattern_restart_link (pattern_restart_link),
+      .cfg_link_enable      (cfg_link_enable),
+      .cfg_lock_n           (cfg_lock_n),
+      .cfg_loss_n           (cfg_loss_n),
+      .cell_code            (cell_code),
+      .link_deliver         (link_deliver),
+      .link_error           (link_error),
+      .link_tag             (link_tag),
+      .link_locked          (link_locked),
+      .captured_word        (captured_word),
+      .captured_valid       (captured_valid),
+      .captured_parity_fail (captured_parity_fail),
+      .captured_predict_fail(captured_predict_fail),
+      .upset                (aligner_upset)
+  );
+
+  mt_pattern_gen u_pattern_gen (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tok_valid(tok_valid),
+      .cnum_next(cnum_next),
+      .tok_crossing_reset(tok_crossing_reset),
+      .s_link_strobe(s_link_strobe),
+      .cfg_pattern_source(cfg_pattern_source),
+      .cfg_pattern_length(cfg_pattern_length),
+      .cfg_pattern_slip(cfg_pattern_slip),
+      .cfg_pattern_header(cfg_pattern_header),
+      .cfg_pattern_tag_offset(cfg_pattern_tag_offset),
+      .pattern_copy(pattern_copy),
+      .pattern_restart(pattern_restart),
+      .pattern_win_read(pattern_win_read),
+      .pattern_win_write(pattern_win_write),
+      .pattern_win_addr(pattern_win_addr),
+      .pattern_win_wdata(pattern_win_wdata),
+      .pattern_win_rdata(pattern_win_rdata),
+      .gen_error_event(gen_error_event),
+      .pattern_upset(pattern_upset),
+      .gen_word(gen_word),
+      .gen_fail_high(gen_fail_high),
+      .gen_fail_low(gen_fail_low),
+      .gen_parity_fail(gen_parity_fail),
+      .gen_predict_fail(gen_predict_fail),
+      .pattern_restart_link(pattern_restart_link)
   );
 
   mt_unpack_calib u_unpack_calib (
@@ -324,12 +412,49 @@ module mt_conc #(
       .m_link_strobe   (m_link_strobe),
       .frame_training  (frame_training),
       .frame_event     (frame_event),
+      .frame_crossing  (frame_crossing),
       .upset           (packer_upset)
   );
 
-  // The buffer shares the packer's control upset input, because the unit
-  // counts any of them as one event.
-  assign output_upset = packer_upset | buffer_upset;
+  mt_snapshot #(
+      .MAX_LINKS(MAX_LINKS)
+  ) u_snapshot (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .tok_valid                (tok_valid),
+      .tok_crossing_reset       (tok_crossing_reset),
+      .cnum_next                (cnum_next),
+      .link_error               (link_error),
+      .captured_word            (captured_word),
+      .captured_valid           (captured_valid),
+      .captured_parity_fail     (captured_parity_fail),
+      .captured_predict_fail    (captured_predict_fail),
+      .m_link_data              (m_link_data),
+      .m_link_strobe            (m_link_strobe),
+      .frame_training           (frame_training),
+      .frame_event              (frame_event),
+      .frame_crossing           (frame_crossing),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing),
+      .snapshot_upset           (snapshot_upset)
+  );
+
+  // The buffer and the snapshot share the packer's control upset input,
+  // because the unit counts any of them as one event.
+  assign output_upset = packer_upset | buffer_upset | snapshot_upset;
 
   // The sorter takes N from the pack group in the packer, and the unit counts
   // its own upsets, so those outputs stay open.
@@ -358,7 +483,7 @@ module mt_conc #(
       .link_locked           (link_locked),
       .phase_locked          (phase_locked),
       .orbit_count           (orbit_count),
-      .upset_control         ({output_upset, aligner_upset, time_base_upset, reset_upset}),
+      .upset_control         ({output_upset, aligner_upset | pattern_upset, time_base_upset, reset_upset}),
       .frame_event           (frame_event),
       .cfg_link_enable       (cfg_link_enable),
       .cfg_lock_n            (cfg_lock_n),
@@ -391,7 +516,35 @@ module mt_conc #(
       .cfg_buf_mode          (cfg_buf_mode),
       .cfg_buf_payload_cap   (cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
-      .buf_discard           (buf_discard)
+      .buf_discard           (buf_discard),
+      .cfg_pattern_source       (cfg_pattern_source),
+      .cfg_pattern_length       (cfg_pattern_length),
+      .cfg_pattern_slip         (cfg_pattern_slip),
+      .cfg_pattern_header       (cfg_pattern_header),
+      .cfg_pattern_tag_offset   (cfg_pattern_tag_offset),
+      .pattern_copy             (pattern_copy),
+      .pattern_restart          (pattern_restart),
+      .pattern_win_read         (pattern_win_read),
+      .pattern_win_write        (pattern_win_write),
+      .pattern_win_addr         (pattern_win_addr),
+      .pattern_win_wdata        (pattern_win_wdata),
+      .pattern_win_rdata        (pattern_win_rdata),
+      .gen_error_event          (gen_error_event),
+      .cfg_snapshot_source      (cfg_snapshot_source),
+      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
+      .cfg_snapshot_post        (cfg_snapshot_post),
+      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
+      .snapshot_arm             (snapshot_arm),
+      .snapshot_trigger         (snapshot_trigger),
+      .snapshot_stop            (snapshot_stop),
+      .snapshot_win_read        (snapshot_win_read),
+      .snapshot_win_addr        (snapshot_win_addr),
+      .snapshot_win_rdata       (snapshot_win_rdata),
+      .snapshot_status          (snapshot_status),
+      .snapshot_trigger_entry   (snapshot_trigger_entry),
+      .snapshot_valid           (snapshot_valid),
+      .snapshot_next            (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -14,10 +14,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Register-file macro of the payload buffer. Its Liberty has one view only
+# Register-file macro of the payload buffer and SRAM macro of the pattern
+# memory and the snapshot buffer. Their Liberty files have one view only
 # (TT, 0.7 V, 25 C), which serves at both corners.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 # The macro's pins sit on one M4 edge, between the ends of its own power
 # straps. Left to the macro placer, that edge faced the die's edge, and every
 # pin net had to reach it through the 8 um channel beside the core boundary,
