@@ -245,7 +245,8 @@ class Runner:
             if ended:
                 raise Failure(f"stimulus line {number}: record after 'end'")
             kind = words[0]
-            sizes = {"param": 3, "reset": 3, "strobe": 15, "i2c_write": 4, "i2c_read": 3, "upset": 3, "end": 2}
+            sizes = {"param": 3, "reset": 3, "strobe": 15, "i2c_write": 4, "i2c_read": 3, "upset": 3,
+                     "pattern_flip": 4, "end": 2}
             if kind not in sizes or len(words) != sizes[kind]:
                 raise Failure(f"stimulus line {number} not understood: {line}")
             if kind == "param":

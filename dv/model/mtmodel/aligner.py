@@ -5,6 +5,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import constants as k
+from .pattern import takes_flagged
 
 WORD_MASK = np.uint64(0xFFFFFFFF)
 ALL_OFFSETS = np.uint64((1 << k.OFFSETS) - 1)
@@ -73,11 +74,40 @@ def lowest_runs(masks):
     return lowest
 
 
-def align(tokens):
+def _words(tokens, words, unknown, fill):
+    known = np.array([getattr(token, words) for token in tokens], dtype=np.uint64).reshape(len(tokens), k.IN_LINKS)
+    if fill is None:
+        return known
+    hidden = np.array([getattr(token, unknown) for token in tokens], dtype=np.uint64).reshape(len(tokens), k.IN_LINKS)
+    return known | (hidden & np.uint64(fill))
+
+
+def has_unknown(tokens):
+    return any(any(getattr(token, "unknown", ())) for token in tokens)
+
+
+def _flagged(token, j, offset):
+    """The link's aligned word takes bits of a generated word that failed its parity or its prediction."""
+    current = getattr(token, "generated", None)
+    previous = getattr(token, "previous_generated", None)
+    high = low = previous_high = previous_low = 0
+    slip = previous_slip = 0
+    if current is not None:
+        high, low, slip = current.fail_high >> j & 1, current.fail_low >> j & 1, current.slip
+    if previous is not None:
+        previous_high, previous_low = previous.fail_high >> j & 1, previous.fail_low >> j & 1
+        previous_slip = previous.slip
+    if not (high or low or previous_high or previous_low):
+        return False
+    return takes_flagged(offset, slip, high, low, previous_slip, previous_high, previous_low)
+
+
+def align(tokens, fill=None):
+    """fill, where given, stands in for the bits of generated words that the specification leaves open."""
     count = len(tokens)
-    current = np.array([token.words for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
-    previous = np.array([token.previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
-    before = np.array([token.before_previous for token in tokens], dtype=np.uint64).reshape(count, k.IN_LINKS)
+    current = _words(tokens, "words", "unknown", fill)
+    previous = _words(tokens, "previous", "previous_unknown", fill)
+    before = _words(tokens, "before_previous", "before_previous_unknown", fill)
     masks = qualify(before, previous, current)
     masks &= valid_offsets(tokens)[:, None]
     lowest = lowest_runs(masks).tolist()
@@ -97,6 +127,10 @@ def align(tokens):
         if token.command == k.FCMD_IN_LINK_RESET:
             locked = [False] * k.IN_LINKS
             search_start = [n] * k.IN_LINKS
+        for j in range(k.IN_LINKS):
+            if getattr(token, "restart", 0) >> j & 1:
+                locked[j] = False
+                search_start[j] = n
         flags = 0
         deliver = 0
         for j in range(k.IN_LINKS):
@@ -118,7 +152,7 @@ def align(tokens):
             enabled = config.link_enable >> j & 1
             if locked[j]:
                 flags |= 1 << j
-                if enabled and mask >> offset[j] & 1:
+                if enabled and mask >> offset[j] & 1 and not _flagged(token, j, offset[j]):
                     deliver |= 1 << j
             if enabled and not deliver >> j & 1:
                 link_error[n] = True

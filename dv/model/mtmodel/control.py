@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import constants as k
+from .pattern import PatternMemory, capture, stage, window_place
 from .registers import CONFIG_LAYOUT, CONFIG_RESET, CONTROL_LAYOUT, RESET_CONFIG, check_table, decode_config
 from .stimulus import ModelError
 from .timeline import Counter, FrameCounter, Timeline
@@ -35,6 +36,14 @@ class Token:
     # Captured at the start of a token with its strobe; never for the words after reset
     previous_valid: bool = False
     before_previous_valid: bool = False
+    # Pattern generator: open bits of the captured words, the capture's flags and the links
+    # that restart their search on this crossing
+    unknown: tuple = (0,) * k.IN_LINKS
+    previous_unknown: tuple = (0,) * k.IN_LINKS
+    before_previous_unknown: tuple = (0,) * k.IN_LINKS
+    generated: object = None
+    previous_generated: object = None
+    restart: int = 0
 
     @property
     def frame_cycle(self):
@@ -48,6 +57,10 @@ class Segment:
     tokens: list = field(default_factory=list)
     history: list = field(default_factory=lambda: [ZERO_WORDS, ZERO_WORDS])
     valid: list = field(default_factory=lambda: [False, False])
+    unknown: list = field(default_factory=lambda: [ZERO_WORDS, ZERO_WORDS])
+    generated: list = field(default_factory=lambda: [None])
+    # Entry staged in the slot of each token, for the token after next
+    staged: list = field(default_factory=list)
     # (cycle, region bits) of every cycle with a mismatch, in cycle order
     upsets: list = field(default_factory=list)
 
@@ -82,6 +95,19 @@ class Control:
         self.frame_counters = [FrameCounter(name, k.FRAME_COUNTER_MAX) for name in k.FRAME_COUNTER_NAMES]
         self.active = self._active_cycles()
         self.segment = None
+        self.memory = PatternMemory()
+        self.control_values = {address: 0 for address in CONTROL_LAYOUT}
+        self.timelines[k.REG_PATTERN_STATUS] = Timeline("PATTERN_STATUS")
+        # SNAPSHOT_CTRL writes as applied: (cycle, data, settings, record)
+        self.snapshot_writes = []
+        # Pattern window reads by the cycle in which they use the memory port, and their bytes
+        self.window_reads = {}
+        for record in stimulus.reads:
+            if k.PATTERN_WINDOW <= record.values[0] <= k.PATTERN_WINDOW_END:
+                row_cycle = record.cycle + k.I2C_DELAY - k.WINDOW_ROW_LEAD
+                self.window_reads.setdefault(row_cycle, []).append(record)
+        self.window_values = {}
+        self.busy = []
 
     # Reset
 
@@ -104,6 +130,12 @@ class Control:
         return active
 
     def _enter_reset(self, cycle):
+        # A reset inside a byte write's read-modify-write leaves the byte and its parity open
+        for first, place in self.busy:
+            if first <= cycle < first + k.PATTERN_WRITE_CYCLES:
+                self.memory.spoil(*place)
+                self.notes.append(f"reset in cycle {cycle} cuts the pattern write of cycle {first}")
+        self.busy = []
         if self.segment is not None:
             self.segment.end = cycle
             self.segment = None
@@ -145,6 +177,11 @@ class Control:
         self.sticky = 0
         self.pending = []
         self.last_apply = None
+        self.pattern_config = RESET_CONFIG
+        self.pattern_switch = None
+        self.restart_next = 0
+        self.pattern_refused = 0
+        self.control_values = {address: 0 for address in CONTROL_LAYOUT}
 
     # Time base
 
@@ -231,10 +268,25 @@ class Control:
             self.timelines[k.REG_ORBIT_COUNT].set(cycle, cycle + STATUS_SLACK, orbit)
         self.orbit = orbit
 
+        restart = self.restart_next
+        self.restart_next = 0
         if self.armed:
             latched = crossing == self.armed_target
             if latched:
                 self._fire(cycle)
+
+        # The capture takes the pattern group in force before this token's copy
+        source = self.pattern_config.pattern_source
+        generated = None
+        unknown = ZERO_WORDS
+        if record is not None and source:
+            staged = segment.staged
+            generated = capture(source, self.pattern_config.pattern_slip, crossing,
+                                staged[-2] if len(staged) > 1 else None, staged[-1] if staged else None)
+            words = tuple(generated.words[j] if source >> j & 1 else words[j] for j in range(k.IN_LINKS))
+            unknown = generated.unknown
+            if (generated.fail_high | generated.fail_low) & source:
+                self._count(k.COUNTER_GEN_ERROR, cycle + k.GEN_COUNT_CYCLE, 0)
 
         token = Token(
             cycle=cycle,
@@ -248,9 +300,18 @@ class Control:
             missing_strobe=record is None,
             previous_valid=segment.valid[-1],
             before_previous_valid=segment.valid[-2],
+            unknown=unknown,
+            previous_unknown=segment.unknown[-1],
+            before_previous_unknown=segment.unknown[-2],
+            generated=generated,
+            previous_generated=segment.generated[-1],
+            restart=restart,
         )
         segment.history.append(words)
         segment.valid.append(record is not None)
+        segment.unknown.append(unknown)
+        segment.generated.append(generated)
+        segment.staged.append(stage(self.memory, self.configuration, crossing, record))
         segment.tokens.append(token)
         self.slot = Slot(token, record is not None)
 
@@ -278,7 +339,14 @@ class Control:
             self.sticky |= 1 << k.STATUS_REJECTED_CHECK
         else:
             self.generation += 1
+            old = self.configuration
             self.configuration = decode_config(self.shadow, self.generation)
+            new = self.configuration
+            changed = old.pattern_source ^ new.pattern_source
+            if old.pattern_slip != new.pattern_slip:
+                changed |= new.pattern_source
+            self.restart_next = changed
+            self.pattern_switch = (cycle + k.PATTERN_COPY_CYCLE, new)
             self.window_start = cycle
             self.notes.append(f"commit {self.generation} on crossing {self.armed_target} at cycle {cycle}")
         self._log_status(cycle)
@@ -319,6 +387,7 @@ class Control:
                 self.timelines[k.REG_CHECK_STATUS].set(cycle, cycle + STATUS_SLACK, check)
         elif address in CONTROL_LAYOUT:
             value = data & CONTROL_LAYOUT[address]
+            self.control_values[address] = value
             self.timelines[address].set(cycle, cycle, value)
             low = self.timelines[k.REG_COMMIT_TARGET_LO].changes[-1][2]
             high = self.timelines[k.REG_COMMIT_TARGET_HI].changes[-1][2]
@@ -329,6 +398,13 @@ class Control:
             for bit, counter in enumerate(self.counters):
                 if data >> bit & 1:
                     counter.clear(cycle, False)
+            if data >> k.CLEAR_PATTERN_REFUSED & 1 and self.pattern_refused:
+                self.pattern_refused = 0
+                self._pattern_status(cycle)
+        elif address == k.REG_SNAPSHOT_CTRL:
+            self.snapshot_writes.append((cycle, data, dict(self.control_values), record))
+        elif k.PATTERN_WINDOW <= address <= k.PATTERN_WINDOW_END:
+            self._window_write(cycle, address, data, record)
         elif address == k.REG_FRAME_COUNTER_CLEAR:
             for bit, counter in enumerate(self.frame_counters):
                 if data >> bit & 1:
@@ -351,6 +427,73 @@ class Control:
             for record in self.pending:
                 self._apply(cycle, record)
             self.pending = []
+
+    # Pattern memory window
+
+    def _owned(self):
+        return self.pattern_config.pattern_source != 0
+
+    def _pattern_status(self, cycle):
+        value = (int(self._owned()) << k.PATTERN_STATUS_OWNED) | (self.pattern_refused << k.PATTERN_STATUS_REFUSED)
+        self.timelines[k.REG_PATTERN_STATUS].set(cycle, cycle + STATUS_SLACK, value)
+
+    def _refuse_window(self, cycle):
+        if not self.pattern_refused:
+            self.pattern_refused = 1
+            self._pattern_status(cycle)
+
+    def _window_write(self, cycle, address, data, record):
+        place = window_place(address)
+        if self._owned():
+            if place is None:
+                raise ModelError(record, "write to an unmapped address of the pattern window while the generator "
+                                         "owns the memory (the specification does not say whether it is refused)")
+            self._refuse_window(cycle)
+            self.notes.append(f"pattern window write of cycle {record.cycle} refused")
+            return
+        if place is None:
+            return
+        entry, word, byte = place
+        self.memory.write(entry, word, byte, data)
+        self.busy = [(first, where) for first, where in self.busy if first + k.PATTERN_WRITE_CYCLES > cycle]
+        self.busy.append((cycle, place))
+
+    def _window_read(self, cycle, record):
+        address = record.values[0]
+        for first, _ in self.busy:
+            if first <= cycle < first + k.PATTERN_WRITE_CYCLES:
+                raise ModelError(record, f"pattern window read meets the write of cycle {first} on the memory "
+                                         "port (the specification gives no order)")
+        place = window_place(address)
+        if self._owned():
+            if place is None:
+                raise ModelError(record, "read of an unmapped address of the pattern window while the generator "
+                                         "owns the memory (the specification does not say whether it is refused)")
+            self._refuse_window(cycle)
+            self.window_values[id(record)] = 0
+            self.notes.append(f"pattern window read of cycle {record.cycle} refused")
+            return
+        if place is None:
+            self.window_values[id(record)] = 0
+            return
+        entry, word, byte = place
+        value = self.memory.bytes[entry][word][byte]
+        if value is None:
+            raise ModelError(record, f"reads byte {byte} of word {word} of pattern entry {entry}, which was never "
+                                     "written since power-up (or a reset cut its write)")
+        self.window_values[id(record)] = value
+
+    def _flip(self, cycle, record):
+        row, bit = record.values
+        staged = self.segment.staged[-1] if self.segment is not None and self.segment.staged else None
+        slot = self.segment.tokens[-1] if self.segment is not None and self.segment.tokens else None
+        if staged is not None and staged.owned and slot.cycle < cycle:
+            entry = staged.number % slot.config.pattern_entries
+            if row in self.memory.entry_rows(entry):
+                raise ModelError(record, f"flip of a row of entry {entry} inside the slot that reads it "
+                                         "(the specification does not fix the cycle of the read)")
+        self.memory.flip(row, bit)
+        self.notes.append(f"pattern memory row {row} bit {bit} flipped in cycle {cycle}")
 
     # Upsets
 
@@ -377,6 +520,7 @@ class Control:
         strobes = self.stimulus.strobes
         writes = self.stimulus.writes
         upsets = self.stimulus.upsets
+        flips = self.stimulus.flips
         active = self.active
         was_active = False
         for cycle in range(self.end + 1):
@@ -384,6 +528,9 @@ class Control:
             if not state and cycle in upsets:
                 where = "before the first reset" if state is None else "while the core is in reset"
                 raise ModelError(upsets[cycle][0], f"upset {where}; keep upsets out of reset")
+            if not state:
+                for record in flips.get(cycle, ()):
+                    self.memory.flip(*record.values)
             if state is None:
                 if cycle in strobes:
                     self.notes.append(f"strobe at cycle {cycle} before the first reset ignored")
@@ -400,6 +547,8 @@ class Control:
             if not was_active:
                 self._leave_reset(cycle)
                 was_active = True
+            for record in flips.get(cycle, ()):
+                self._flip(cycle, record)
             self._cycle(cycle, strobes.get(cycle), writes.get(cycle))
             if cycle in upsets:
                 self._upsets(cycle, upsets[cycle])
@@ -411,6 +560,15 @@ class Control:
         self.notes.append(f"I2C byte of cycle {record.cycle} reaches the core in reset, ignored")
 
     def _cycle(self, cycle, strobe, write):
+        if self.pattern_switch is not None and cycle == self.pattern_switch[0]:
+            owned = self._owned()
+            self.pattern_config = self.pattern_switch[1]
+            self.pattern_switch = None
+            if owned != self._owned():
+                self._pattern_status(cycle)
+        for record in self.window_reads.get(cycle, ()):
+            self._window_read(cycle, record)
+
         phase = self.phase
         if self.locked:
             if phase == 0:

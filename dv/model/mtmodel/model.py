@@ -5,12 +5,13 @@ import bisect
 import numpy as np
 
 from . import constants as k
-from .aligner import align
+from .aligner import align, has_unknown
 from .buffer import buffer_frames, threshold_record
 from .control import READ_MARGIN, STATUS_SLACK, Control
 from .datapath import calibrate, encode, energy_codes
 from .packer import encoder_payload, frame_flags, pack_frame, training_frames
 from .selection import best_choice_payload, repeater_payload, super_cell_payload
+from .snapshot import Snapshot, input_entry, output_entry
 from .stimulus import ModelError, parse
 
 
@@ -39,16 +40,50 @@ def _encode_segment(tokens, alignment, acc_w):
     return latents, totals, zero
 
 
-def _segment_frames(control, segment):
+# Stand-ins for generated bits that the specification leaves open; every one must give the same frames
+OPEN_FILLS = (0xFFFFFFFF, 0x5A3C96E1, 0x80000000 | 0x12345678)
+
+
+def _check_open_bits(tokens, alignment):
+    """Crossings whose lock flags depend on open generated bits; frames that do are refused."""
+    open_locks = set()
+    for fill in OPEN_FILLS:
+        other = align(tokens, fill)
+        open_locks |= {n for n in range(len(tokens)) if other.locked[n] != alignment.locked[n]}
+        same = (np.array_equal(other.codes, alignment.codes) and np.array_equal(other.link_error, alignment.link_error)
+                and other.delivering == alignment.delivering
+                and np.array_equal(other.tag_mismatch, alignment.tag_mismatch))
+        if not same:
+            first = next(n for n in range(len(tokens))
+                         if other.delivering[n] != alignment.delivering[n]
+                         or other.link_error[n] != alignment.link_error[n]
+                         or other.tag_mismatch[n] != alignment.tag_mismatch[n]
+                         or not np.array_equal(other.codes[n], alignment.codes[n]))
+            raise ModelError(None, f"the frame of crossing {tokens[first].crossing} (token at cycle "
+                                   f"{tokens[first].cycle}) depends on a generated word staged while the generator "
+                                   "did not own the memory, which the specification leaves open")
+    return open_locks
+
+
+def _segment_frames(control, segment, inputs, outputs):
     tokens = segment.tokens
     if not tokens:
         return []
     alignment = align(tokens)
+    open_locks = _check_open_bits(tokens, alignment) if has_unknown(tokens) else set()
+    for token, delivering in zip(tokens, alignment.delivering):
+        inputs.append(input_entry(token, delivering))
+    _generator_notes(control, tokens, alignment)
 
     locked_before = None
-    for token, flags, mismatch in zip(tokens, alignment.locked, alignment.tag_mismatch):
+    for n, (token, flags, mismatch) in enumerate(zip(tokens, alignment.locked, alignment.tag_mismatch)):
         last = min(token.cycle + STATUS_SLACK, segment.end - 1)
-        if flags != locked_before:
+        if n in open_locks:
+            # LINK_LOCKED depends on generated bits the specification leaves open
+            control.timelines[k.REG_LINK_LOCKED_LO].set(token.cycle, last, None)
+            control.timelines[k.REG_LINK_LOCKED_HI].set(token.cycle, last, None)
+            locked_before = None
+        elif flags != locked_before:
             control.timelines[k.REG_LINK_LOCKED_LO].set(token.cycle, last, flags & 0xFF)
             control.timelines[k.REG_LINK_LOCKED_HI].set(token.cycle, last, flags >> 8)
             locked_before = flags
@@ -108,8 +143,9 @@ def _segment_frames(control, segment):
             reported += windows[n][2]
         text = " ".join(f"{word:08x}" for word in words)
         frames.append((token.frame_cycle, f"frame {token.frame_cycle} {text}"))
+        flags = frame_flags(token, alignment.link_error[n], zero[n], buffered[n].truncation)
+        outputs.append(output_entry(token, words, training[n], flags))
         if not training[n]:
-            flags = frame_flags(token, alignment.link_error[n], zero[n], buffered[n].truncation)
             _count_frame(control, segment, token.frame_cycle, flags)
     if reported < len(segment.upsets):
         first = segment.upsets[reported][0]
@@ -119,6 +155,26 @@ def _segment_frames(control, segment):
     for stretch in choices.values():
         control.notes.append(choice_note(stretch))
     return frames
+
+
+def _generator_notes(control, tokens, alignment):
+    """One line per stretch of crossings with links on the generator."""
+    stretch = []
+    for n, token in enumerate(tokens + [None]):
+        generated = token.generated if token is not None else None
+        if generated is not None:
+            stretch.append((token, alignment.delivering[n], generated))
+            continue
+        if stretch:
+            first, last = stretch[0][0], stretch[-1][0]
+            source = first.config.pattern_source
+            flagged = sum(1 for _, _, capture in stretch if capture.fail_high | capture.fail_low)
+            parity = sum(1 for _, _, capture in stretch if capture.parity_fail)
+            control.notes.append(
+                f"pattern generator crossings {first.crossing} to {last.crossing} (cycles {first.cycle} to "
+                f"{last.cycle}): {len(stretch)} captures, {flagged} with a flagged word ({parity} parity), "
+                f"{sum(1 for _, deliver, _ in stretch if deliver)} with a delivering link")
+            stretch = []
 
 
 def upset_reports(tokens, training, upsets, start):
@@ -239,8 +295,15 @@ def read_register(control, address, cycle, record, before=None):
         if index % 2:
             return counter.read_high(cycle, record)
         return counter.read_low(cycle, record)
+    if k.PATTERN_WINDOW <= address <= k.PATTERN_WINDOW_END:
+        return control.window_values[id(record)]
+    if k.SNAPSHOT_WINDOW <= address <= k.SNAPSHOT_WINDOW_END:
+        return control.snapshot.values[id(record)]
     if address in control.timelines:
-        return control.timelines[address].value_at(cycle, READ_MARGIN, record, before)
+        value = control.timelines[address].value_at(cycle, READ_MARGIN, record, before)
+        if value is None:
+            raise ModelError(record, f"register 0x{address:04X} is left open by the specification here")
+        return value
     return 0
 
 
@@ -272,8 +335,17 @@ def _reads(control):
 def run(stimulus):
     control = Control(stimulus).run()
     records = []
+    inputs = []
+    outputs = []
     for segment in control.segments:
-        records.extend(_segment_frames(control, segment))
+        inputs.append([])
+        outputs.append([])
+        records.extend(_segment_frames(control, segment, inputs[-1], outputs[-1]))
+    reads = [record for record in stimulus.reads
+             if k.SNAPSHOT_WINDOW <= record.values[0] <= k.SNAPSHOT_WINDOW_END]
+    control.snapshot = Snapshot(control).run(control.segments, inputs, outputs, reads)
+    control.timelines.update(control.snapshot.timelines)
+    control.notes.extend(control.snapshot.notes)
     records.extend(_reads(control))
     records.sort(key=lambda record: record[0])
     parameters = " ".join(f"{name}={value}" for name, value in stimulus.parameters.items())

@@ -57,6 +57,11 @@ def _config_layout():
     put(k.REG_PAYLOAD_CAP, 0xFF, 80)
     put(k.REG_PAYLOAD_CAP + 1, 0x01, 0)
     put(k.REG_AUTO_MAX_CELLS, 0x3F, 0)
+    put(k.REG_PATTERN_SOURCE_LO, 0xFF, 0)
+    put(k.REG_PATTERN_SOURCE_HI, 0x0F, 0)
+    put(k.REG_PATTERN_LENGTH, 0x07, k.PATTERN_LENGTH_MAX)
+    put(k.REG_PATTERN_SLIP, 0x1F, 0)
+    put(k.REG_PATTERN_HEADER, 0x01, 1)
     for cell in range(k.CELLS):
         put(k.REG_GAIN_BASE + 2 * cell, 0xFF, 1024)
         put(k.REG_GAIN_BASE + 2 * cell + 1, 0x07, 1024 >> 8)
@@ -81,6 +86,11 @@ CONFIG_RESET = {address: reset for address, (_, reset) in CONFIG_LAYOUT.items()}
 CONTROL_LAYOUT = {
     k.REG_COMMIT_TARGET_LO: 0xFF,
     k.REG_COMMIT_TARGET_HI: 0x0F,
+    k.REG_SNAPSHOT_SOURCE: 0x01,
+    k.REG_SNAPSHOT_TRIGGER: 0x7F,
+    k.REG_SNAPSHOT_POST: 0x0F,
+    k.REG_SNAPSHOT_CROSSING_LO: 0xFF,
+    k.REG_SNAPSHOT_CROSSING_HI: 0x0F,
 }
 
 
@@ -160,6 +170,7 @@ def check_table(shadow, max_links):
         and 1 <= lock_n <= 7
         and 2 <= loss_n <= 7
         and not (auto and auto_max_cells > k.AUTO_MAX_CELLS_LIMIT)
+        and shadow[k.REG_PATTERN_LENGTH] <= k.PATTERN_LENGTH_MAX
     )
     if not in_range:
         status |= 1 << k.CHECK_SETTING
@@ -225,6 +236,14 @@ class Config:
     dense_weights: np.ndarray
     dense_scales: np.ndarray
     dense_shifts: np.ndarray
+    pattern_source: int = 0
+    pattern_length: int = k.PATTERN_LENGTH_MAX
+    pattern_slip: int = 0
+    pattern_header: int = 1
+
+    @property
+    def pattern_entries(self):
+        return 1 << self.pattern_length
 
 
 def decode_config(shadow, generation):
@@ -262,6 +281,10 @@ def decode_config(shadow, generation):
         dense_weights=dense_weights,
         dense_scales=np.array([shadow[k.REG_DENSE_SCALE_BASE + j] for j in range(16)], dtype=np.int64),
         dense_shifts=np.array([shadow[k.REG_DENSE_SHIFT_BASE + j] for j in range(16)], dtype=np.int64),
+        pattern_source=shadow[k.REG_PATTERN_SOURCE_LO] | (shadow[k.REG_PATTERN_SOURCE_HI] << 8),
+        pattern_length=shadow[k.REG_PATTERN_LENGTH],
+        pattern_slip=shadow[k.REG_PATTERN_SLIP],
+        pattern_header=shadow[k.REG_PATTERN_HEADER],
     )
 
 

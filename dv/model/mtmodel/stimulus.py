@@ -3,7 +3,9 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS
+from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, PATTERN_ROWS, REPORT_REGIONS
+
+PATTERN_ROW_BITS = 64
 
 
 class ModelError(Exception):
@@ -33,6 +35,7 @@ class Stimulus:
     writes: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
     upsets: dict = field(default_factory=dict)
+    flips: dict = field(default_factory=dict)
     end: Record = None
 
     @property
@@ -140,6 +143,15 @@ def parse(lines):
                 raise ModelError(record, f"region {region} is outside 0 to {REPORT_REGIONS - 1}")
             record.values = (region,)
             stimulus.upsets.setdefault(record.cycle, []).append(record)
+        elif record.kind == "pattern_flip":
+            _arity(record, words, 4)
+            record.cycle = _decimal(record, words[1], "cycle")
+            row = _decimal(record, words[2], "ROW")
+            bit = _decimal(record, words[3], "BIT")
+            if row >= PATTERN_ROWS or bit >= PATTERN_ROW_BITS:
+                raise ModelError(record, f"pattern memory has rows 0 to {PATTERN_ROWS - 1} of {PATTERN_ROW_BITS} bits")
+            record.values = (row, bit)
+            stimulus.flips.setdefault(record.cycle, []).append(record)
         elif record.kind == "end":
             _arity(record, words, 2)
             record.cycle = _decimal(record, words[1], "cycle")

@@ -380,7 +380,7 @@ def test_registers():
     bench.write(194, 0x0134, 0x00)
     bench.read(215, CHECK_STATUS)
     result = bench.run(300)
-    assert result.reads[60] == 0x05
+    assert result.reads[60] == 0x06
     assert result.reads[80] == 0x00
     assert result.reads[100] == 0x00
     assert result.reads[150] == 0x7D

@@ -1,0 +1,290 @@
+"""Pattern generator: memory window, replay, slip, header, prediction and parity."""
+
+import pytest
+
+import mtmodel
+from mtmodel import constants as k
+from mtmodel.control import Control
+from mtmodel.pattern import capture, parity, stage, takes_flagged, PatternMemory, Staged
+from mtmodel.registers import CONFIG_RESET, RESET_CONFIG, check_table, decode_config
+from mtmodel.stimulus import parse
+
+from bench import Bench, front_words, program, slot, steady, token_cycle
+
+PATTERN_STATUS = 0x0024
+GEN_ERROR_COUNT = 0x001F
+COUNTER_CLEAR = 0x0018
+LINK = 3
+VALUES = (0x12345670, 0x0F0F0F0F, 0x8000A001, 0x7FFFFFFE)
+
+
+def window(entry, word, byte=0):
+    return 0x0800 + 64 * entry + 4 * word + byte
+
+
+def load(values, link=LINK):
+    """Byte writes of word `link` of entries 0 up."""
+    return [(window(entry, link, byte), value >> (8 * byte) & 0xFF)
+            for entry, value in enumerate(values) for byte in range(4)]
+
+
+def expected_word(value, crossing, header=1, tag_offset=0):
+    if not header:
+        return value
+    tag = ((crossing - tag_offset) % 3564) % 8
+    return (value & 0x0FFFFFFF) | (1 << 31) | (tag << 28)
+
+
+def switched(last=60, length=2, slip=0, header=1, enable_link=False, target=30, extra=()):
+    """Words of link 3 loaded, then the link switched to the generator on crossing 30."""
+    bench = Bench()
+    steady(bench, -1, last)
+    writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, length), (0x013B, slip), (0x013C, header)]
+    if not enable_link:
+        writes.append((0x0104, 0xFF & ~(1 << LINK)))
+    writes += list(extra)
+    program(bench, 0, writes, target)
+    return bench
+
+
+def cycle_of(line):
+    return -1 if line.startswith("param") else int(line.split()[1])
+
+
+def run(bench, end):
+    """The bench's run, without the records past its end."""
+    bench.lines = [line for line in bench.lines if cycle_of(line) <= end]
+    return bench.run(end)
+
+
+def tokens_of(bench, end):
+    lines = sorted([line for line in bench.lines if cycle_of(line) <= end] + [f"end {end}"], key=cycle_of)
+    return Control(parse(lines)).run().segments[0].tokens
+
+
+def test_parity_and_window_places():
+    assert parity(0) == 0 and parity(1) == 1 and parity(0xFFFFFFFF) == 0
+    memory = PatternMemory()
+    for byte in range(4):
+        memory.write(2, 5, byte, 0x11 * (byte + 1))
+    assert memory.word(2, 5) == 0x44332211
+    assert memory.parity[2][5] == 0
+    # row 8e + r holds word 2r in bits 31:0 and word 2r + 1 in bits 63:32; row 8e + 6 the parity bits
+    memory.flip(8 * 2 + 2, 32 + 8)
+    assert memory.word(2, 5) == 0x44332311
+    memory.flip(8 * 2 + 6, 5)
+    assert memory.parity[2][5] == 1
+    memory.flip(8 * 2 + 7, 3)
+    assert memory.word(2, 5) == 0x44332311
+
+
+def test_length_code_check():
+    shadow = dict(CONFIG_RESET)
+    assert check_table(shadow, 13) == 0
+    shadow[0x013A] = 5
+    assert check_table(shadow, 13) == 1 << 1
+    shadow[0x013A] = 7
+    assert check_table(shadow, 13) == 1 << 1
+    assert RESET_CONFIG.pattern_entries == 16 and RESET_CONFIG.pattern_header == 1
+
+
+def test_window_read_back_and_refusal():
+    bench = switched()
+    bench.read(slot(25), window(0, LINK, 0))
+    bench.read(slot(26), window(0, LINK, 3))
+    bench.read(slot(27), window(1, LINK, 50 - 4 * LINK))  # offset 50: not mapped
+    bench.read(slot(27) + 20, PATTERN_STATUS)
+    bench.read(slot(45), window(1, LINK, 1))  # owned: refused
+    bench.read(slot(48), PATTERN_STATUS)
+    bench.write(slot(50), COUNTER_CLEAR, 0x80)
+    bench.read(slot(53), PATTERN_STATUS)
+    bench.read(slot(54), 0x013A)
+    result = run(bench, token_cycle(60))
+    assert result.reads[slot(25)] == 0x70
+    assert result.reads[slot(26)] == 0x12
+    assert result.reads[slot(27)] == 0x00
+    assert result.reads[slot(27) + 20] == 0x00
+    assert result.reads[slot(45)] == 0x00
+    assert result.reads[slot(48)] == 0x03
+    assert result.reads[slot(53)] == 0x01
+    assert result.reads[slot(54)] == 0x02
+
+
+def test_write_refused_while_owned():
+    bench = switched()
+    bench.write(slot(40), window(0, LINK, 0), 0x55)
+    bench.read(slot(44), PATTERN_STATUS)
+    result = run(bench, token_cycle(60))
+    assert result.reads[slot(44)] == 0x03
+    tokens = tokens_of(switched(), token_cycle(50))
+    assert tokens[40].words[LINK] == expected_word(VALUES[0], 40)
+
+
+def test_replay_and_commit_timing():
+    tokens = tokens_of(switched(), token_cycle(50))
+    # token 30 still captures the deserializer, token 31 the word staged without the memory
+    assert tokens[30].words[LINK] == front_words(30)[LINK]
+    assert tokens[30].generated is None
+    assert tokens[31].unknown[LINK] == 0xFFFFFFFF
+    assert tokens[31].generated.fail_high == 1 << LINK
+    assert tokens[31].generated.predict_fail == 1 << LINK
+    assert tokens[31].restart == 1 << LINK
+    assert tokens[32].restart == 0
+    for n in range(32, 50):
+        assert tokens[n].words[LINK] == expected_word(VALUES[n % 4], n), n
+        assert tokens[n].generated.fail_high == 0
+        assert tokens[n].unknown == (0,) * 12
+    # other links stay on the deserializer
+    assert tokens[40].words[0] == front_words(40)[0]
+
+
+def test_gen_error_count_once():
+    bench = switched()
+    bench.read(slot(45), GEN_ERROR_COUNT)
+    result = run(bench, token_cycle(50))
+    assert result.reads[slot(45)] == 1
+
+
+def test_header_as_stored_and_tag_offset():
+    tokens = tokens_of(switched(header=0), token_cycle(45))
+    for n in range(32, 45):
+        assert tokens[n].words[LINK] == VALUES[n % 4]
+    tokens = tokens_of(switched(extra=[(0x0108, 3)]), token_cycle(45))
+    for n in range(32, 45):
+        assert tokens[n].words[LINK] == expected_word(VALUES[n % 4], n, tag_offset=3)
+
+
+@pytest.mark.parametrize("code", range(5))
+def test_every_length(code):
+    values = [(0x01010101 * (e + 1)) ^ 0x00C0FFEE for e in range(16)]
+    bench = Bench()
+    steady(bench, -1, 110)
+    writes = load(values[:1 << code]) + [(0x0138, 1 << LINK), (0x013A, code), (0x0104, 0xF7)]
+    program(bench, 0, writes, 80)
+    tokens = tokens_of(bench, token_cycle(110))
+    for n in range(82, 110):
+        assert tokens[n].words[LINK] == expected_word(values[n % (1 << code)], n), (code, n)
+
+
+@pytest.mark.parametrize("slip", [1, 8, 31])
+def test_slip_splice(slip):
+    tokens = tokens_of(switched(slip=slip), token_cycle(50))
+    for n in range(32, 49):
+        now = expected_word(VALUES[n % 4], n)
+        following = expected_word(VALUES[(n + 1) % 4], n + 1)
+        assert tokens[n].words[LINK] == ((now << slip) | (following >> (32 - slip))) & 0xFFFFFFFF
+    # the capture of 31 holds open bits of W(31) and the good W(32) in its low bits
+    assert tokens[31].unknown[LINK] == (0xFFFFFFFF << slip) & 0xFFFFFFFF
+    assert tokens[31].words[LINK] == expected_word(VALUES[0], 32) >> (32 - slip)
+    assert tokens[31].generated.fail_low == 0
+
+
+def test_slip_aligned_word_and_delivery():
+    # slip 8, LOCK_N 4: the link finds W(n) at offset 8 and delivers the stored codes
+    bench = switched(slip=8, enable_link=True, extra=[(0x0106, 4)])
+    result = run(bench, token_cycle(60))
+    frames = result.frames
+    delivered = []
+    for n in range(31, 56):
+        words = frames[token_cycle(n) + 64]
+        delivered.append(words[0] >> 23 & 1 == 0)
+    # restart on 31, qualification from 33 (both words generated), LOCK_N 4 locks on 36
+    assert delivered.index(True) == 36 - 31
+    assert all(delivered[36 - 31:])
+
+
+def test_open_outcome_refused():
+    # slip 0 on an enabled link at LOCK_N 3: whether 32 qualifies depends on the open word of 31
+    bench = switched(slip=0, enable_link=True)
+    with pytest.raises(mtmodel.ModelError, match="leaves open"):
+        run(bench, token_cycle(50))
+
+
+def test_crossing_reset_off_wrap_flags_two():
+    # The specification's example at length 16: a crossing reset on the token after crossing 109
+    values = [0x00112233 + 0x01000000 * e for e in range(16)]
+    bench = Bench()
+    bench.strobe(6, front_words(3563))
+    reset_at = 110
+    for n in range(130):
+        crossing = n if n < reset_at else n - reset_at
+        bench.strobe(token_cycle(n), front_words(crossing), 0x0F if n == reset_at else 0)
+    program(bench, 0, load(values) + [(0x0138, 1 << LINK), (0x0104, 0xF7)], 90)
+    bench.read(slot(120), GEN_ERROR_COUNT)
+    tokens = tokens_of(bench, token_cycle(125))
+    assert tokens[reset_at].crossing == 0
+    flagged = [n for n in range(92, 125) if tokens[n].generated.fail_high]
+    assert flagged == [reset_at, reset_at + 1]
+    # entry 14 staged for crossing 110 lands on crossing 0, and crossing 2 on takes entry 2
+    assert tokens[reset_at].words[LINK] == expected_word(values[110 % 16], 110)
+    assert tokens[reset_at + 2].words[LINK] == expected_word(values[2], 2)
+    result = run(bench, token_cycle(125))
+    # crossing 91, staged before the generator owned the memory, and crossings 0 and 1
+    assert result.reads[slot(120)] == 3
+
+
+def test_parity_flip_flags_every_replay():
+    bench = switched(last=80)
+    # row 8e + 1 holds word 3 of entry e in bits 63:32; flip bit 5 of word 3 of entry 2
+    bench.line(f"pattern_flip {token_cycle(20)} {8 * 2 + 1} {32 + 5}")
+    bench.read(slot(75), GEN_ERROR_COUNT)
+    tokens = tokens_of(bench, token_cycle(78))
+    flagged = [n for n in range(32, 78) if tokens[n].generated.fail_high]
+    assert flagged == [n for n in range(32, 78) if n % 4 == 2]
+    assert all(tokens[n].generated.parity_fail for n in flagged)
+    assert tokens[34].words[LINK] == expected_word(VALUES[2] ^ 1 << 5, 34)
+    result = run(bench, token_cycle(78))
+    # crossing 31 (predicted wrong) and the eleven replays of entry 2 up to crossing 74
+    assert result.reads[slot(75)] == 1 + len([n for n in flagged if n <= 74])
+
+
+def test_rewrite_after_flip_clears_parity():
+    bench = switched(last=60, target=40)
+    bench.line(f"pattern_flip {token_cycle(24)} {8 * 2 + 1} {32 + 5}")
+    bench.write(slot(25), window(2, LINK, 1), (VALUES[2] >> 8) & 0xFF)
+    tokens = tokens_of(bench, token_cycle(58))
+    assert not any(tokens[n].generated.fail_high for n in range(42, 58))
+    assert tokens[42].words[LINK] == expected_word(VALUES[2] ^ 1 << 5, 42)
+
+
+def test_unwritten_word_refused():
+    bench = Bench()
+    steady(bench, -1, 40)
+    program(bench, 0, [(0x0138, 1 << LINK), (0x0104, 0xF7)], 20)
+    with pytest.raises(mtmodel.ModelError, match="never"):
+        run(bench, token_cycle(40))
+
+
+def test_takes_flagged_rule():
+    # offset 0 reads cur whole
+    assert takes_flagged(0, 0, 1, 0, 0, 0, 0)
+    assert not takes_flagged(0, 0, 0, 0, 0, 1, 1)
+    assert takes_flagged(0, 8, 0, 1, 0, 0, 0)
+    # at the slip's own offset the aligned word is cur's high part and prev's low part
+    assert takes_flagged(8, 8, 1, 0, 8, 0, 0)
+    assert not takes_flagged(8, 8, 0, 1, 8, 0, 0)
+    assert takes_flagged(8, 8, 0, 0, 8, 0, 1)
+    assert not takes_flagged(8, 8, 0, 0, 8, 1, 0)
+    # a lower offset reaches cur's low part, a higher one prev's high part
+    assert takes_flagged(4, 8, 0, 1, 8, 0, 0)
+    assert takes_flagged(12, 8, 0, 0, 8, 1, 0)
+
+
+def test_capture_checks_both_numbers():
+    config = decode_config({**CONFIG_RESET, 0x0138: 1}, 1)
+    memory = PatternMemory()
+    for entry in range(16):
+        for byte in range(4):
+            memory.write(entry, 0, byte, entry)
+    first = stage(memory, config, 5, None)
+    second = stage(memory, config, 6, None)
+    assert (first.number, second.number) == (7, 8)
+    good = capture(1, 4, 7, first, second)
+    assert good.fail_high == good.fail_low == 0
+    late = capture(1, 4, 8, first, second)
+    assert late.fail_high == 1 and late.fail_low == 1
+    alone = capture(1, 0, 8, first, second)
+    assert alone.fail_high == 1 and alone.fail_low == 0
+    # the wrap from 3563 to 0 is predicted
+    wrap = stage(memory, config, 3562, None), stage(memory, config, 3563, None)
+    assert wrap[1].number == 1 and capture(1, 4, 0, *wrap).fail_high == 0
