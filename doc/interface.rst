@@ -1231,7 +1231,9 @@ numbers run on without a break. At the capture of each token the generator
 compares the token's crossing number with the number its staged entries were
 read for. An entry staged for another number, or staged in a slot in which the
 generator did not own the pattern memory (see Pattern memory), is staged for
-a wrong number. The wrap from 3563 to 0 is predicted and costs nothing.
+a wrong number. The wrap from 3563 to 0 is predicted and costs nothing. The
+words of an entry staged without the memory are not defined. They are flagged
+like any word staged for a wrong number, but the search sees them as captured.
 
 For example, take PATTERN_LENGTH 16 and a crossing reset on the token after
 crossing 7 (so that token is crossing 0, off the wrap). Entries 8 and 9 were
@@ -1332,10 +1334,15 @@ generated stream, and link 3 restarts its search on it. The entry staged for
 1001 was read in the slot of 999, when the generator did not own the memory,
 so it is staged for a wrong number: crossing 1001 is counted in
 GEN_ERROR_COUNT. Entry 2 is read for crossing 1002 in the slot of 1000 and
-entry 3 for 1003 in the slot of 1001. The words of 1001 are not valid for a
-lock at offset 8 (the word one crossing earlier came from the deserializer),
-so the header of 1002 qualifies first and, with LOCK_N 3, link 3 delivers again
-from crossing 1004, within the bound of LOCK_N + 2 crossings from 1002.
+entry 3 for 1003 in the slot of 1001. At offset 8 the word one crossing
+earlier of 1002 takes its marker and tag from bits 7:4 of the deserializer's
+word of 1000, so the header of 1002 qualifies only when those bits happen to
+hold a marker and the tag before 1002's. Otherwise the header of 1003 qualifies
+first and, with LOCK_N 3, link 3 delivers again from crossing 1005, within the
+bound of LOCK_N + 2 crossings from 1001, the first crossing captured from the
+generator. The words of 1001 are not defined, so the search may see a header
+in them at other offsets on crossings 1001 to 1003, and at a low LOCK_N the
+link can then lock at such an offset first.
 
 A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
 Crossing T + 1 is generated under the old settings and T + 2 under the new,
