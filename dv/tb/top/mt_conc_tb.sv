@@ -123,6 +123,11 @@ module mt_conc_tb #(
   int                    report_flip_plan[longint][$];
   int                    report_flips_done = 0;
 
+  // Pattern memory flips, by the cycle whose closing edge first sees them:
+  // row in the high half, bit in the low half
+  bit [15:0] pattern_flip_plan[longint];
+  int        pattern_flips_done = 0;
+
   // Releases at which one synchronizer chain (0 to 2) samples rst_n an edge
   // late, by the cycle in which rst_n rises
   int                    late_chain_plan[longint];
@@ -362,6 +367,18 @@ module mt_conc_tb #(
     end
 
 `include "mt_conc_record_flips.svh"
+
+    // Pattern memory flips: the bit of the memory's array is inverted in
+    // the middle of the planned cycle, so the edge that ends it sees the flip.
+    // The path names the one-port memory of the pattern generator.
+`define MT_PATTERN_RAM_ARRAY u_dut.u_pattern_gen.u_ram.g_flops.mem_reg
+    always @(negedge clk) begin
+      if (pattern_flip_plan.exists(cycle)) begin
+        `MT_PATTERN_RAM_ARRAY[pattern_flip_plan[cycle][15:8]][pattern_flip_plan[cycle][7:0]] =
+            !`MT_PATTERN_RAM_ARRAY[pattern_flip_plan[cycle][15:8]][pattern_flip_plan[cycle][7:0]];
+        pattern_flips_done++;
+      end
+    end
 
     // Output register flips. The register takes the inverted bits just after
     // the rising edge that starts the planned cycle. The force ends a cycle
@@ -613,6 +630,13 @@ module mt_conc_tb #(
       for (int region = 0; region < `MT_REPORT_W; region++)
         if (regions[region]) tb_log.stim($sformatf("upset %0d %0d", cycle, region));
     end
+  end
+
+  // Pattern memory flips as stimulus records, in both passes
+  always @(negedge clk) begin
+    if (tb_log != null && pattern_flip_plan.exists(cycle))
+      tb_log.stim($sformatf("pattern_flip %0d %0d %0d", cycle, pattern_flip_plan[cycle][15:8],
+                            pattern_flip_plan[cycle][7:0]));
   end
 
   // Upset report check. Every data frame gets the regions that the plan puts

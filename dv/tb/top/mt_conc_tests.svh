@@ -2170,6 +2170,7 @@
     `include "mt_conc_tests_crc.svh"
     `include "mt_conc_tests_counters.svh"
     `include "mt_conc_tests_report.svh"
+    `include "mt_conc_tests_pattern.svh"
 
     task run_test(string name);
       bit found;
@@ -2227,6 +2228,7 @@
           if (!found) run_crc_test(name, found);
           if (!found) run_counters_test(name, found);
           if (!found) run_report_test(name, found);
+          if (!found) run_pattern_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

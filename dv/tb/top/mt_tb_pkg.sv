@@ -1400,7 +1400,7 @@ package mt_tb_pkg;
     endfunction
 
     function void flush();
-      string kinds [6] = '{"param", "reset", "strobe", "i2c_write", "i2c_read", "upset"};
+      string kinds [7] = '{"param", "reset", "strobe", "i2c_write", "i2c_read", "upset", "pattern_flip"};
       string words [$];
       foreach (kinds[k]) begin
         foreach (pending[i]) begin
