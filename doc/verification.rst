@@ -47,6 +47,10 @@ Record                                           Meaning
                                                  the edge that ends C - 1 for the
                                                  first flop of a reset synchronizer
                                                  chain)
+``pattern_flip C ROW BIT``                       bit BIT (0 to 63) of row ROW (0 to
+                                                 127) of the pattern memory inverted
+                                                 in cycle C, seen by every access of
+                                                 the port from C on
 ``end C``                                        last cycle of the run
 ================================================ ===================================
 
@@ -1181,6 +1185,67 @@ still shows the random start state that the synchronous reset clears at that
 edge. The check now takes the first reset edge as sampled in its antecedent,
 and ``report_modes`` seed 192, which failed the same way, passed in the team's
 simulator with the corrected check.
+
+Pattern generator and snapshot tests
+------------------------------------
+
+The pattern generator replaces the words of chosen links at the aligner's
+capture, and the snapshot buffer records input words or output frames. Both
+are predicted by the model from the specification (``mtmodel/pattern.py`` and
+``mtmodel/snapshot.py``), so the scoreboard checks every frame and every byte
+read from the two windows like any other. The tests load the patterns and
+read them back over I2C, commit the pattern group, and read GEN_ERROR_COUNT,
+PATTERN_STATUS, the snapshot status registers and the entries.
+
+The words of an entry staged while the generator did not own the memory are
+not defined, and the search still sees them on the first crossings after a
+commit that hands the memory to the generator. The model runs the aligner
+with three fills of those bits and refuses a stimulus whose frames depend on
+them. The tests therefore switch links to the generator in two commits: the
+first with the links disabled in LINK_ENABLE and LOCK_N at 5, the second
+enabling them. Later commits of sources, slips, lengths and headers run with
+the links enabled, since the generator then owns the memory throughout.
+
+A flip of the pattern memory is made by pass B on the memory's array through
+one path define (``MT_PATTERN_RAM_ARRAY`` in ``mt_conc_tb.sv``), in a cycle at
+slot phase 0, and pass A writes a ``pattern_flip`` record for it. No slot's
+read of an entry straddles a phase 0 cycle, so the model needs no margin.
+
+====================== ==================================================================
+Test                   What it checks
+====================== ==================================================================
+pattern_lengths        every PATTERN_LENGTH code in a random order on two or three links,
+                       each with slips 0, 1, 8 and 31 in turn, the header replaced and as
+                       stored (80% of the stored words carry a marker and a tag)
+pattern_mix            four to eight links on the generator beside links on the
+                       deserializer, one of which is lost and found again
+pattern_switch         links added and removed by commits under showers, slips changed
+                       with the relock, then a length change and a header change alone
+pattern_crossing_reset two crossing resets off the wrap, a missing strobe, and the wrap
+                       with a crossing reset on it, with GEN_ERROR_COUNT read after each
+pattern_parity         a flipped bit of a stored word and of a parity bit, flagged on
+                       every replay, then the words written again with the sources off
+pattern_refused        window reads whose row is read in cycle 0 and 1 of a target token
+                       that hands the memory to the generator and back, refused writes,
+                       PATTERN_STATUS bit 1 and its clear, a read that starts in the first
+                       cycle after reset, and a reset in the middle of a snapshot capture
+snapshot_triggers      refused pairs of source and kind, each kind of each source with
+                       POST 0 and 15, a training frame found by its crossing number, a
+                       manual trigger with the arm, arming again while armed, a window
+                       read while armed, and a trigger in the cycle of a stop
+pattern_self_test      all 16 entries of all links loaded and read back, every link on
+                       the generator, the output frames captured and read back
+pattern_long_encoder   20,000 crossings with every link on the generator, mode 0, CRC on
+pattern_long_threshold the same in the threshold-sum mode
+====================== ==================================================================
+
+The stimulus pass and the model ran for the first eight cases at their seeds
+of ``dv/tests/cases/top_tests.txt`` in the simulator (see the results below).
+The checking pass needs the block's generator and snapshot buffer, and the
+flip path is checked against the memory's instance names once they are in
+the design. The planted bugs ``prediction_unchecked``, ``snapshot_post_overrun``
+and ``parity_unchecked`` and the cover points of the new features wait for
+the same design, since their rows and bins name its lines and signals.
 
 Deliberate test bugs
 --------------------

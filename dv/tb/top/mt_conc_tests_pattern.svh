@@ -92,15 +92,24 @@
       pattern_commit(source, length, slip, header, -1, enable);
     endtask
 
+    // GEN_ERROR_COUNT counts in cycle 4 of a token, so its byte is taken at
+    // slot phase 10, away from any count
     task pattern_read_status();
-      read_regs(`MT_REG_GEN_ERROR_COUNT, 1);
+      longint start;
+      int     ahead;
+      ahead = 1;
+      do begin
+        start = u_source.phase0_of(u_source.period_next() + ahead) + 10 - 6 - u_i2c.read_ack_delay();
+        ahead++;
+      end while (start < cycle + 4 || start < u_i2c.idle_since + `MT_I2C_MIN_PHASE);
+      read_regs(`MT_REG_GEN_ERROR_COUNT, 1, start);
       read_regs(`MT_REG_PATTERN_STATUS, 1);
     endtask
 
     // A bit of the pattern memory inverted in a phase 0 cycle, which no
     // slot's read of an entry can straddle
     function void plan_pattern_flip(longint period, int row, int bit_index);
-      pattern_flip_plan[u_source.phase0_of(period)] = {row, bit_index};
+      pattern_flip_plan[u_source.phase0_of(period)] = {8'(row), 8'(bit_index)};
     endfunction
 
     function bit [11:0] pattern_links(int least, int most);
@@ -136,10 +145,16 @@
       end
     endtask
 
-    // Crossing of the token `ahead` periods after the next one
+    // Crossing of the token `ahead` periods after the next one. The arm
+    // that follows takes about 150 periods of I2C, so triggers by crossing
+    // number are planned further ahead than that.
     function int crossing_ahead(int ahead);
       return (u_source.crossing_next() + ahead) % CROSSINGS;
     endfunction
+
+    task wait_crossing(int crossing, int extra);
+      wait_cycle(u_source.phase0_of(u_source.period_of_crossing(crossing)) + SLOT * extra);
+    endtask
 
     // Tests
 
@@ -365,13 +380,15 @@
 
       // the crossing and the link kinds of the input words
       foreach (kinds_input[i]) begin
-        crossing = crossing_ahead(30);
+        crossing = crossing_ahead(250);
         snapshot_arm(1'b0, 7'h01 << kinds_input[i], i ? 15 : 0, crossing);
         if (kinds_input[i] == `MT_TRIGGER_LINK) begin
           wait_periods(10);
           u_source.link_state[rng.range(0, 11)] = LINK_DEAD_ZERO;
+          wait_periods(60);
+        end else begin
+          wait_crossing(crossing, 30);
         end
-        wait_periods(60);
         foreach (u_source.link_state[j]) u_source.link_state[j] = LINK_ALIVE;
         snapshot_status();
         snapshot_entries(rng.range(0, 15), 2, 1'b1);
@@ -380,8 +397,9 @@
 
       // the kinds of the output frames
       foreach (kinds_output[i]) begin
-        crossing = crossing_ahead(30);
+        crossing = crossing_ahead(250);
         snapshot_arm(1'b1, 7'h01 << kinds_output[i], rng.chance(50) ? 0 : 15, crossing);
+        if (kinds_output[i] == 0) wait_crossing(crossing, 10);
         case (kinds_output[i])
           `MT_TRIGGER_FLAG_FIRST:     u_source.link_state[rng.range(0, 11)] = LINK_DEAD_ZERO;
           `MT_TRIGGER_FLAG_FIRST + 1: u_source.cells.kind = CELLS_ZERO;
@@ -392,19 +410,19 @@
         foreach (u_source.link_state[j]) u_source.link_state[j] = LINK_ALIVE;
         u_source.cells.kind = CELLS_SHOWER;
         wait_periods(40);
+        // a run that nothing triggered ends with the stop
+        write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h04);
+        wait_periods(2);
         snapshot_status();
         snapshot_entries(rng.range(0, 15), 1, 1'b1, MAX_LINKS);
-        // a run that nothing triggers ends with a stop
-        write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h04);
-        wait_periods(20);
       end
 
       // a trigger on a training frame by its crossing number
-      period = 40;
+      period = 250;
       crossing = crossing_ahead(period);
       u_source.fcmd_plan[u_source.period_next() + period] = `MT_FCMD_OUT_LINK_RESET;
       snapshot_arm(1'b1, 7'h01, 2, crossing);
-      wait_periods(period + 20);
+      wait_crossing(crossing, 20);
       snapshot_status();
       snapshot_entries(0, 16, 1'b0);
 
@@ -425,9 +443,9 @@
 
       // a trigger in the cycle of a stop: the stop lands in cycle 7 of the
       // token whose input entry ends there and whose crossing triggers
-      crossing = crossing_ahead(60);
+      crossing = crossing_ahead(400);
       snapshot_arm(1'b0, 7'h01, 15, crossing);
-      at = u_source.phase0_of(u_source.period_next() + 60) + `MT_TP_SNAP_INPUT_END;
+      at = u_source.phase0_of(u_source.period_of_crossing(crossing)) + `MT_TP_SNAP_INPUT_END;
       write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h04, at - 6);
       wait_periods(10);
       snapshot_status();
