@@ -3,7 +3,9 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import CELLS, I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS, REPORT_TIME
+from .constants import CELLS, I2C_DELAY, IN_LINKS, PARAMETERS, PATTERN_ROWS, REPORT_REGIONS, REPORT_TIME
+
+PATTERN_ROW_BITS = 64
 
 
 class ModelError(Exception):
@@ -37,6 +39,7 @@ class Stimulus:
     map_flips: dict = field(default_factory=dict)
     map_flip_records: dict = field(default_factory=dict)
     map_flips_taken: set = field(default_factory=set)
+    flips: dict = field(default_factory=dict)
     end: Record = None
 
     @property
@@ -159,6 +162,15 @@ def parse(lines):
                 raise ModelError(record, f"map bit {cell} flipped twice")
             flips.append(cell)
             stimulus.map_flip_records.setdefault(record.cycle, record)
+        elif record.kind == "pattern_flip":
+            _arity(record, words, 4)
+            record.cycle = _decimal(record, words[1], "cycle")
+            row = _decimal(record, words[2], "ROW")
+            bit = _decimal(record, words[3], "BIT")
+            if row >= PATTERN_ROWS or bit >= PATTERN_ROW_BITS:
+                raise ModelError(record, f"pattern memory has rows 0 to {PATTERN_ROWS - 1} of {PATTERN_ROW_BITS} bits")
+            record.values = (row, bit)
+            stimulus.flips.setdefault(record.cycle, []).append(record)
         elif record.kind == "end":
             _arity(record, words, 2)
             record.cycle = _decimal(record, words[1], "cycle")
