@@ -405,7 +405,7 @@ module mt_conc_tb #(
     // Pattern memory flips: the bit of the memory's array is inverted in
     // the middle of the planned cycle, so the edge that ends it sees the flip.
     // The path names the one-port memory of the pattern generator.
-`define MT_PATTERN_RAM_ARRAY u_dut.u_pattern_gen.u_ram.g_flops.mem_reg
+`define MT_PATTERN_RAM_ARRAY u_dut.u_pattern_gen.u_memory.g_array.mem_reg
     always @(negedge clk) begin
       if (pattern_flip_plan.exists(cycle)) begin
         `MT_PATTERN_RAM_ARRAY[pattern_flip_plan[cycle][15:8]][pattern_flip_plan[cycle][7:0]] =
