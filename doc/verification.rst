@@ -1988,9 +1988,10 @@ the testbenches, the deliberate bugs, the coverage build and 23 of the 126
 top-level cases, all of which passed but for the listed known failure
 ``encoder_accuracy_b`` and the two encoder checks that need onnx, which
 this machine lacked (``make test-encoder`` passed them on its own after the
-install). At that load a case takes about twice the CPU time of an idle
-machine, so the partial figure cannot be set against the idle run, and the
-whole figure of ``make test`` with the -O2 build is not measured. From the parts
+install). At that load a case took more CPU time than in the earlier
+measurements (``zero_sum``, seed 3, 71 CPU-s at -O1 against 31 in the table
+of parts above), so the partial figure cannot be set against the idle run,
+and the whole figure of ``make test`` with the -O2 build is not measured. From the parts
 above, scaled to the idle run, the build adds about 4.5 CPU-minutes, and the
 checking passes save about 18 CPU-minutes over the 108 shorter cases and
 about 3 over the nine 20,000-crossing cases. That gives about 125
