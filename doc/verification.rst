@@ -47,6 +47,14 @@ Record                                           Meaning
                                                  the edge that ends C - 1 for the
                                                  first flop of a reset synchronizer
                                                  chain)
+``upset C 1 chain``                              the same for a flop of a reset
+                                                 synchronizer chain, which the model
+                                                 drops in reset and in the first two
+                                                 cycles after reset
+``record_map C BIT``                             map bit BIT of the threshold-sum
+                                                 record of the token that starts in
+                                                 cycle C is flipped after its count
+                                                 and length were taken
 ``end C``                                        last cycle of the run
 ================================================ ===================================
 
@@ -1090,6 +1098,15 @@ No test flips two cells of one region in one cycle. Two flips of the reset
 synchronizer's chains in one cycle would move its vote, which a single
 upset cannot do.
 
+Two more synchronizer flops are flipped only where a test names them: the
+first flop of chain a and the first settle flop of copy b,
+``settle_b_first_reg``, whose flip is a mismatch in its own cycle and the
+next. A chain flop's mismatch is written as ``upset C 1 chain``, so that the
+model can drop it in the settle window. The testbench leaves it out of its own
+check there too, from the first cycle after reset for two cycles. The
+synchronizer's bound checker allows no chain mismatch in two cycles running,
+so no test puts chain mismatches in both cycles of one window.
+
 Beside the scoreboard, the testbench checks the report of every data frame
 against the plan, from the specification's windows alone. A data frame with
 strobe S takes the regions planned from cycle S' - 6 to S - 7, where S' is
@@ -1142,6 +1159,15 @@ report_reset_start   the first 40 data frames after power-up, from random start 
 report_counts        24 cycles with one to four regions each, read in UPSET_CONFIG_COUNT
                      and UPSET_CONTROL_COUNT, then each counter cleared on its own, and a
                      flip of each region counted again
+report_settle_window synchronizer flips around three releases, with the field on from
+                     the first data frame after power-up. At power-up a chain mismatch in
+                     the first cycle after reset r is dropped, and a first chain flop
+                     flipped in r + 1 shows in r + 2 and is reported and counted. Later
+                     a first settle flop straddles the end of a frame's window (two
+                     frames, two counts) and a chain flop is flipped alone. At a second
+                     release a first chain flop flipped in r shows in r + 1 and is
+                     dropped, and a first settle flop in r + 3 counts twice. At a third
+                     a first settle flop flipped in r counts twice.
 ==================== ====================================================================
 
 The report field and the frame CRC are enabled in the tables of these tests,
@@ -1226,7 +1252,17 @@ report_wrong_region     the time base's stage-1 report bit report_capture_edges 
 report_lost_in_training training frames clear the report   report_training       the test's own check
                         accumulator like data frames                             of each frame's
                                                                                  report
+queued_map_unchecked    the buffer still cuts a queued     tb_mt_payload_buffer  the testbench's own
+                        record to its map count, but                             check of the frame's
+                        leaves the map count out of the                          truncation flag
+                        record's and the frame's flag
 ======================= ================================== ===================== ====================
+
+A bug whose test is a unit testbench (a name starting with tb\_) runs that
+testbench on the copy of rtl/ in the team's simulator, with its file list's
+other files taken from the repository. ``queued_map_unchecked`` is the only
+one. Its top-level counterpart would be a case that flips a map bit of a
+queued record, which the top-level tests do not have yet.
 
 Five of them are caught by the test itself rather than by a bound assertion,
 because the checker of the flipped unit is off around each flip. The two
@@ -2501,8 +2537,9 @@ them with SymbiYosys on the smallest design that carries each one. Every
 harness in ``dv/formal`` instantiates the unchanged RTL, drives its inputs
 freely (fast commands, strobes, link words, tables and records are
 unconstrained unless listed below) and checks the property as an immediate
-assertion. ``make formal`` runs all of them but ``field_crc_frame`` and
-``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time, and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
+assertion. ``make formal`` runs all of them but ``field_crc_frame``,
+``report_once`` and ``payload_buffer_order_wrap``, ``FORMAL_JOBS`` at a time,
+and prints one line per proof. A proof that fails, times out (``FORMAL_TIMEOUT``,
 1,200 s a proof, raised from 420 s when the payload buffer's bounded proof took 520 s on the loaded machine after the record length check went in) or ends undecided fails the target.
 
 The last run was ``run_formal.py`` with one job on the RTL of the upset report
@@ -2569,7 +2606,9 @@ report_window              mt_packer (MAX_LINKS   the report bits of every data 
 report_once                mt_packer (MAX_LINKS   one pulse of one region in one cycle is  k-induction,  proved    15 s
                            4)                     carried by the first data frame that     8 steps
                                                   takes its report after it, and by no
-                                                  other data frame ever
+                                                  other data frame ever (``make
+                                                  formal-slow``, covered by
+                                                  ``report_commit`` in CI)
 report_contain             two mt_packer          with upset_report apart in one bit in    k-induction,  proved    45 s
                            (MAX_LINKS 4)          one cycle, the frames differ only in     8 steps
                                                   that region's report bit and a data
@@ -2635,6 +2674,70 @@ voter_readers              mt_conc (default,      every copy flop of a voted cel
 "k-induction" is the SMT engine's, with 20 steps unless stated. A bound
 checks every trace of that many cycles from reset (from its own start state
 for ``payload_buffer_order_wrap``) and says nothing beyond it.
+
+Processor time
+~~~~~~~~~~~~~~
+
+CI's budget is counted in processor time, so we measure ``make formal`` by
+the CPU time (user and system) of ``make formal FORMAL_JOBS=2``, which
+includes every solver that SymbiYosys starts. The wall times of these runs
+mean little, because the machine was shared with other work at a load
+average of 5 to 44 on 8 cores. Load also inflates CPU time, so the figures
+compare the two runs with each other and not with CI, where the step took 29
+CPU-minutes with one job on two idle cores.
+
+==================== ================= ============== =========== =================
+Run                  Proofs and checks CPU time       Wall time   Load average
+==================== ================= ============== =========== =================
+before, commit       29 of 29 passed   3,596 s        1,448 s     5 to 12
+6ef39eb
+after, commit        27 of 28 passed,  2,850 s, not   1,673 s     18 to 44
+723ff9b              one timeout       comparable
+==================== ================= ============== =========== =================
+
+The run after the changes is not a valid measurement. ``field_place_frame``,
+which did not change, ran into the 1,200 s limit at a load average of 30 to
+44, where it had passed in 905 s in the run before, and the target failed.
+``run_formal.py`` stops a proof that times out by killing its processes, so
+the CPU time of its two solvers is not in the 2,850 s. Without that proof
+(and without ``report_once``) the SymbiYosys proofs took 1,880 CPU-seconds
+after the changes against 1,797 before, so the higher load alone added more
+than the changes saved. The target must be measured again on a quiet
+machine, ideally the CI machine itself.
+
+The changes save where they apply: ``report_contain`` took 86 CPU-seconds in
+the run after against 187 before, ``report_once`` (46 CPU-seconds before)
+left CI, and the voter check took 79, 62 and 77 s of wall time for the three
+sets against 141, 136 and 111 s. Its Python part went from about 15 to 10
+CPU-seconds a set when run alone.
+
+Most of the time goes to a few proofs. In the run before, SymbiYosys counted
+1,484 CPU-seconds for ``field_place_frame`` (base case and induction step
+side by side), 432 for ``cfg_check_fields``, 284 for ``payload_buffer``, 187
+for ``report_contain``, 174 for ``payload_buffer_order`` and 164 for
+``link_lock``. The voter check took about 80 CPU-seconds a set, most of it
+Yosys's elaboration and JSON output.
+
+Three changes were kept. ``report_once`` moved to ``make formal-slow``
+because ``report_commit`` covers it (see "Upset report"), ``report_contain``
+runs on Bitwuzla, and the voter check evaluates each distinct cell netlist
+once. The voter check keeps all three parameter sets, because each set
+elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
+defaults, small and large sets), so none of them repeats another. The other
+proofs that share a unit check different properties or widths (the three
+``field_place`` proofs, for example, take the field shifter at the widths 12,
+3 and 128 that the packer builds), so they stay in CI as well.
+
+We also tried other engines on the largest proofs, each alone, and kept none
+of them. ``field_place_frame`` on Yices had finished neither its base case
+nor its induction step after 21 minutes, and on ABC's PDR was still at frame
+7 after 21 minutes, where Bitwuzla had taken 15. With the packer's CRC
+remainder cut to a free value, which takes the XOR trees out of the proof,
+its base case took 14 minutes where it took 10 before, under more load. ``cfg_check_fields`` on PDR was at frame 3
+after 15 minutes, and on Yices its base case and induction step had each
+waited 6 minutes on one step, where Bitwuzla took 5 minutes in all.
+``payload_buffer`` on ABC's bmc3 reached step 112 of 150 in 233 s, and on
+Bitwuzla step 78 in 150 s, where Yices checks all 150 in 284 s.
 
 Assumptions
 ~~~~~~~~~~~
@@ -2898,8 +3001,29 @@ It was proved in 18 s with one job. A copy of the packer that takes only with
 the field enabled failed at step 6, and assertions that nothing is dropped or
 that a dropped pulse is carried later failed in bounded runs.
 
+Every trace of ``report_once`` is also a trace of ``report_commit``, because a
+table held from reset with the report field enabled is one of the tables that
+``report_commit`` allows, and ``report_commit`` checks every assertion of
+``report_once`` and its own outcome count on top. ``report_once`` therefore
+tests nothing that ``report_commit`` does not, and it runs in
+``make formal-slow`` rather than in CI. It still passes there (53 s with one
+job on the loaded machine).
+
 ``report_contain`` is a miter of two packers that share every input but
-``upset_report``. That of the second is the first's, which is free, with one
+``upset_report``. Like the other packer harnesses it takes the table and the
+mode settings that the packer reads (MODE, LATENT_WIDTH, BC_N, OUT_LINKS,
+TRAIN_COUNT, the header, idle and training words, every field's start and
+enable, and P) as free inputs, held from the first cycle, so the proof covers
+every table the check passes and not only the reset table. The assumptions
+are the rules of "Packing table check" that concern the frame: the ranges,
+the enabled payload field with W at most P, the overlap and link rules with
+the report's width of 4, and the CRC field on a multiple of 16. The rules on
+the pointer, mode and flags fields, the threshold-sum minimum of P and
+AUTO_MAX_CELLS are left out, so the proof covers a few tables that the check
+refuses as well. To see that the table is really free, we ran a bounded copy
+of the miter with one more assertion, which fails only when the frame has
+both the CRC and report fields, 3 links, mode 2 and BC_N 5 in the cycle of a
+flip. It failed at step 1. That of the second is the first's, which is free, with one
 region bit flipped in one cycle out of reset. In every cycle the two
 ``m_link_data`` may differ only in that region's report bit, with the CRC half
 word of a data frame left out. They differ exactly in the data frame that took
@@ -2917,7 +3041,10 @@ invariants. Copies of the packer that XOR accumulator bit 0 into the header,
 or place the report with the field disabled, failed at step 7. A copy that
 XORs the accumulator into the flag pulses ended undecided, because the pulses
 come four cycles after the strobe, past the base case, and its induction step
-failed. ``run_formal.py`` counts that as a failure.
+failed. ``run_formal.py`` counts that as a failure. The proof runs on
+Bitwuzla, which took 95 CPU-seconds where Yices, its earlier engine, took 187
+on the same loaded machine. The copy that
+XORs accumulator bit 0 into the header fails at step 7 on Bitwuzla too.
 
 Together with the voter check and the frame CRC proofs, these cover the rule of
 "Radiation hardening" that a flip changes only its region's report bit, the
@@ -2956,17 +3083,23 @@ machine and both counter banks), which the sby file cuts at their outputs.
 That every cell's mismatch reaches those outputs through OR gates alone is
 ``voter_readers``'s part. The unit's five voted registers, the two stages
 among them, are not cut, and their mismatch outputs count in region 3.
-``flip_report_stages`` runs the same harness on a copy whose five registers
-take fault inputs (``run_formal.py``), with one copy bit flipped once per run.
-The flip is a mismatch of its own register in the next cycle only, and the
-report property still holds, so it reaches bit 3 two cycles later and no
-other bit. Both are k-induction over 4 steps and took about 20 s each, mostly
-the elaboration of the unit. Asserting t + 1 or t + 3 instead failed at steps
-2 and 3, and so did copies whose stage 2 takes the region bits a stage early,
-that swap regions 1 and 2, or that leave one configuration flag out of bit 0.
-A copy that leaves the region stage's mismatch out of ``upset`` passed
-``report_stages`` and failed ``flip_report_stages``, which also failed with
-two flips in one cycle allowed.
+``flip_report_stages`` runs the same harness, with its one instance of
+``mt_cfg_rad``, on a copy of the unit that ``run_formal.py`` writes under the
+same name. In the copy the five registers are ``mt_tmr_reg_flip`` and take
+fault wires, which the sby file cuts to free values, and the harness allows
+one copy bit flipped once per run. The flip is a mismatch of its own register
+in the next cycle only, and the report property still holds, so it reaches
+bit 3 two cycles later and no other bit. Both are k-induction over 4 steps
+and took about 20 s each, mostly the elaboration of the unit. Asserting t + 1
+or t + 3 instead failed at steps 2 and 3, and so did copies whose stage 2
+takes the region bits a stage early, that swap regions 1 and 2, or that leave
+one configuration flag out of bit 0. A copy that leaves the region stage's
+mismatch out of ``upset`` passed ``report_stages`` and failed
+``flip_report_stages``, which also failed with two flips in one cycle
+allowed. We ran these three checks again after the harness went from two
+instances to one: the region stage left out of ``upset`` passed
+``report_stages`` and failed ``flip_report_stages`` at step 3, two flips in a
+cycle failed it at step 1, and t + 1 failed ``report_stages`` at step 2.
 
 Frame counters
 ~~~~~~~~~~~~~~
@@ -3244,6 +3377,14 @@ mismatch gates. Its ``mismatch`` is checked over all 4,096 values of the three
 chain outputs and the six settle flops: the chains' disagreement counts only
 while at least two second stages are high, and any disagreement among the
 settle flops counts at once.
+
+Elaboration gives each of the 6,052 voted cells a module of its own, but at
+the defaults they have only 26 distinct netlists once the cell names, which
+Yosys numbers across the whole block, are left out. The script checks each
+distinct netlist once and counts every instance of it. A cell whose check
+finds an error is never taken from that store, so the error names its
+instance. With one gate of one ``mt_dice_bit`` changed in the netlist, the
+check named that cell.
 
 For condition 3 the script follows every ``mismatch`` output forward through
 the flattened block, bit by bit. A net on the way may be read only by an OR
@@ -3657,14 +3798,27 @@ field_off         the report field off in that frame, every frame right,
                   and an upset pulse in the window
 finding           anything else: a missing, late or extra report bit, a
                   wrong region, a CRC not made again, another wrong bit or
-                  word, a missing or unexpected frame, a wrong I2C read, or
-                  no upset pulse
+                  word, a missing or unexpected frame, a wrong I2C read,
+                  no upset pulse, or the flip counted in the wrong counter
+                  or the wrong number of times
 error             no verdict (the simulation stopped early, an event came
                   before the first injection, the testbench's scoreboard
                   saw a mismatch that the monitor did not, the flop has no
                   region, its report frame lies past the end of the run, or
                   a reset clears its report)
 ================= ==========================================================
+
+The counter check reads the configuration unit's two counting pulses
+(``config_upset_reg`` for UPSET_CONFIG_COUNT and ``control_upset_reg`` for
+UPSET_CONTROL_COUNT). A flip of region 0 must give one configuration pulse
+per mismatch cycle and no control pulse, and a flip of regions 1 to 3 the
+reverse, so a first settle flop gives two control pulses. A window shorter
+than 8 cycles, as in the batches of ``make upsets-event-flops``, may hand its
+pulses to the next one, so there the run's totals are compared with the sum
+over its flips instead. A sample of 12 protected flops (``make
+upsets-protected UPSET_SAMPLE=12 UPSET_JOBS=2``) passed this check, 12 of 12
+reported and counted in their own counter. The whole campaign has not run with
+it.
 
 A run meets the target when it is reported or field_off. ``write_table.py``
 fails below 99.5% of the runs, or on any run without a verdict, and lists
@@ -4628,6 +4782,38 @@ Verilator. On the later RTL every record n carries the same cells as on the
 earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
+
+Map flips checked by the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The payload buffer counts the map of every record it receives in the
+threshold-sum mode and cuts a record whose map count, count field and length
+do not all agree to the smallest of the three, with both flags (Interface
+specification, "Radiation hardening"). Unlike the two cases above, the model
+knows of these flips. The testbench writes a ``record_map C BIT`` record for
+each, where C is the cycle of the token's start, and the model cuts the
+record as the buffer must. The scoreboard then checks every frame, with no
+mask.
+
+``threshold_map_flip`` brings the block up as ``record_count_map_flag`` does
+and flips one map bit of ``u_threshold_sel.record_reg`` at ``MT_TP_RECORD``,
+after the count and the length were taken from the map. There are six flips:
+
+* four with the queue empty ahead of the record, two setting a bit and two
+  clearing one;
+* two with the queue filled to within one cell of BUF_DEPTH x P, where the
+  flipped record itself fills it, one setting a bit and one clearing one.
+
+A set bit is drawn below the highest selected cell where there is room, so
+that the map kept from the lowest address up changes as well as the flags. A
+cleared bit drops a cell, so the record comes out 7 bits shorter and every
+later record moves.
+
+Seed 211 passed in the team's simulator on the RTL of the merge of the payload
+buffer's record check, with 2,312 frames checked and six records and frames
+flagged. ``record_count_map_flag`` seed 81, ``record_length_upset`` seed 78
+and ``auto_upset_map`` seed 134 passed on the same RTL with their own checks
+unchanged. The case was not run on the RTL from before the check.
 
 Record upsets of the automatic modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

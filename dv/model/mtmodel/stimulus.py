@@ -3,7 +3,7 @@
 import re
 from dataclasses import dataclass, field
 
-from .constants import I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS
+from .constants import CELLS, I2C_DELAY, IN_LINKS, PARAMETERS, REPORT_REGIONS, REPORT_TIME
 
 
 class ModelError(Exception):
@@ -33,6 +33,10 @@ class Stimulus:
     writes: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
     upsets: dict = field(default_factory=dict)
+    # Map bits flipped in a queued record, by the cycle of its token's start
+    map_flips: dict = field(default_factory=dict)
+    map_flip_records: dict = field(default_factory=dict)
+    map_flips_taken: set = field(default_factory=set)
     end: Record = None
 
     @property
@@ -133,13 +137,28 @@ def parse(lines):
             record.values = (address, words[2])
             stimulus.reads.append(record)
         elif record.kind == "upset":
-            _arity(record, words, 3)
+            if len(words) != 4:
+                _arity(record, words, 3)
             record.cycle = _decimal(record, words[1], "cycle")
             region = _decimal(record, words[2], "R")
             if region >= REPORT_REGIONS:
                 raise ModelError(record, f"region {region} is outside 0 to {REPORT_REGIONS - 1}")
-            record.values = (region,)
+            chain = len(words) == 4
+            if chain and (words[3] != "chain" or region != REPORT_TIME):
+                raise ModelError(record, "only 'upset C 1 chain' takes a fourth word")
+            record.values = (region, chain)
             stimulus.upsets.setdefault(record.cycle, []).append(record)
+        elif record.kind == "record_map":
+            _arity(record, words, 3)
+            record.cycle = _decimal(record, words[1], "cycle")
+            cell = _decimal(record, words[2], "BIT")
+            if cell >= CELLS:
+                raise ModelError(record, f"map bit {cell} is outside 0 to {CELLS - 1}")
+            flips = stimulus.map_flips.setdefault(record.cycle, [])
+            if cell in flips:
+                raise ModelError(record, f"map bit {cell} flipped twice")
+            flips.append(cell)
+            stimulus.map_flip_records.setdefault(record.cycle, record)
         elif record.kind == "end":
             _arity(record, words, 2)
             record.cycle = _decimal(record, words[1], "cycle")
