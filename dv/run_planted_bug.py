@@ -122,7 +122,12 @@ def main():
     if bug["test"].startswith("tb_"):
         return run_unit(options, bug, folder)
 
-    command = [sys.executable, RUNNER, "--test", bug["test"], "--seed", str(bug["seed"]),
+    # Pass B ends at the first line that the verdict below counts as the named check
+    if bug["assertion"].startswith("check "):
+        stop = "^MISMATCH test " + re.escape(bug["test"]) + ": .*" + re.escape(bug["assertion"][len("check "):])
+    else:
+        stop = r"\." + re.escape(bug["assertion"]) + r"\b"
+    command = [sys.executable, RUNNER, "--test", bug["test"], "--seed", str(bug["seed"]), "--stop-when", stop,
                "--build", folder / "run", "--rtl-root", folder / "copy", "--timeout", str(options.timeout)]
     for flag in ("sim", "sim_cmd", "sim_dut_opts", "stim_sim_cmd", "verilator_opt", "build_jobs"):
         if getattr(options, flag) is not None:

@@ -9,8 +9,10 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -121,6 +123,55 @@ def run(command, log, cwd, timeout, env=None):
     return done.returncode
 
 
+def run_until(command, log, cwd, timeout, stop):
+    """Like run, but end the process as soon as a line of its output matches the pattern stop.
+    Returns the exit status and the matching line, or None where no line matched."""
+    with open(log, "w") as out:
+        out.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
+        out.flush()
+        try:
+            process = subprocess.Popen([str(c) for c in command], cwd=cwd, stdout=subprocess.PIPE,
+                                       stderr=subprocess.STDOUT, text=True, errors="replace",
+                                       start_new_session=True)
+        except FileNotFoundError as missing:
+            raise Failure(f"cannot run {command[0]}: {missing}")
+
+        # The simulator runs in a process group of its own, so ending it ends its helpers too
+        def end():
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timed_out = threading.Event()
+
+        def expire():
+            timed_out.set()
+            end()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        matched = None
+        try:
+            for line in process.stdout:
+                out.write(line)
+                if stop.search(line):
+                    matched = line.strip()
+                    out.flush()
+                    end()
+                    break
+            process.stdout.close()
+            code = process.wait()
+        finally:
+            timer.cancel()
+            end()
+        if matched is None and timed_out.is_set():
+            raise Failure(f"{log.name}: timed out after {timeout} s")
+        if matched is not None:
+            out.write(f"-- run ended here by the test runner: the line above matched {stop.pattern}\n")
+    return code, matched
+
+
 def first_error(log):
     lines = log.read_text(errors="replace").splitlines()
     for line in lines:
@@ -225,7 +276,13 @@ class Runner:
         else:
             raise Failure(f"no command for the simulator '{self.options.sim}': "
                           "give --sim-cmd or set MT_SIM_CMD")
-        code = run(command, log, self.folder, self.options.timeout)
+        if with_dut and self.options.stop_when:
+            code, matched = run_until(command, log, self.folder, self.options.timeout,
+                                      re.compile(self.options.stop_when))
+            if matched is not None:
+                raise Failure(f"{label}: ended at {matched}")
+        else:
+            code = run(command, log, self.folder, self.options.timeout)
         text = log.read_text(errors="replace")
         if code != 0 or "TB RESULT PASS" not in text:
             raise Failure(f"{label}: {first_error(log)}")
@@ -417,6 +474,9 @@ def main():
                         help="cases that never run the encoder leave its weights at reset (+lean_bring_up)")
     parser.add_argument("--stop-at-first-error", action="store_true",
                         help="end the run at the scoreboard's first mismatch (+stop_at_first_error)")
+    parser.add_argument("--stop-when", metavar="REGEX",
+                        help="end pass B at the first line of its output that matches REGEX; the case "
+                             "then fails (planted bugs)")
     options = parser.parse_args()
     options.sets = read_sets(options.set) if options.set else None
     options.simulator_sets = [name for name in options.simulator_sets.split(",") if name]
