@@ -1219,6 +1219,18 @@ must fail, with the named assertion among its errors. The bugs are listed in
 ``make test``, and ``dv/run_planted_bug.py --bug NAME --sim verilator`` runs
 one in Verilator, which stops at the tenth failed assertion.
 
+The stimulus pass and the reference model of a planted bug run as in any
+top-level case, but the checking pass ends as soon as the row's named check
+has fired. The runner reads the simulator's output as it comes and ends the
+simulator's process group at the first line that the verdict counts. For an
+assertion that is a line naming its scope (``.fire_disarms``), and for a
+``check`` row a ``MISMATCH test`` line of the row's test that holds the row's
+text. The log then closes with a line from the runner saying where it ended
+the run. A row passes only on such a line. A run that ends without one, a
+failed build and a time-out still fail. We do not end the run at its first
+error of any kind, because in eight of the rows the named check comes after
+another error (see "Budget"). A unit testbench row still runs to its end.
+
 ======================= ================================== ===================== ====================
 Bug                     Change                             Test                  Assertion
 ======================= ================================== ===================== ====================
@@ -2040,6 +2052,20 @@ would save at best about a third of that. The first errors of the ten come
 between cycle 9 of 143,860 (``token_before_lock``) and cycle 210,478 of
 222,881 (``report_lost_in_training``), and the named check never comes
 before the first error.
+
+The runner now ends a deliberate bug's checking pass once its named check
+has fired ("Deliberate test bugs"). On the eleven rows,
+``make -j2 test-planted JOBS=2 SIM_THREADS=1`` took 24.2 CPU-minutes
+(1,375 s user and 75 s system) on the shared machine at a load of 1 to 10,
+and caught 10 of the 11 bugs. The 28.9 CPU-minutes above were taken on ten
+rows at a load of 10 to 30, so the two figures are not strictly comparable.
+The stimulus pass and the model still run for every row. Leaving out the
+model where the named check is a bound assertion was not tried.
+
+``record_count_unchecked`` is not caught. ``record_length_upset`` (seed 78)
+passes with the bug in place, so its checking pass runs to the end. With
+the earlier runner, on the same RTL, the row fails in the same way, so the
+change of runner is not the cause.
 
 Encoder checks
 --------------
