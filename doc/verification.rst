@@ -2057,8 +2057,12 @@ The runner now ends a deliberate bug's checking pass once its named check
 has fired ("Deliberate test bugs"). On the eleven rows,
 ``make -j2 test-planted JOBS=2 SIM_THREADS=1`` took 24.2 CPU-minutes
 (1,375 s user and 75 s system) on the shared machine at a load of 1 to 10,
-and caught 10 of the 11 bugs. The 28.9 CPU-minutes above were taken on ten
-rows at a load of 10 to 30, so the two figures are not strictly comparable.
+and caught 10 of the 11 bugs. The earlier runner, from the same commit and
+with the same commands two at a time, took 30.1 CPU-minutes (1,719 s user
+and 88 s system) on the eleven rows and caught the same 10, but the load
+rose from 8 to 61 during that run. Because a loaded machine inflates CPU
+time, the saving of about 6 CPU-minutes is only a rough figure. The 28.9
+CPU-minutes above were taken on ten rows at a load of 10 to 30.
 The stimulus pass and the model still run for every row. Leaving out the
 model where the named check is a bound assertion was not tried.
 
