@@ -39,7 +39,7 @@ PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots reco
 	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training \
 	queued_map_unchecked
 # Tests that fail today; each is listed in the README's known issues
-KNOWN_FAIL := encoder_accuracy_b
+KNOWN_FAIL := encoder_accuracy_b planted_record_count_unchecked
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues

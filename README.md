@@ -254,6 +254,15 @@ syn/README.rst).
 
 ## Known issues
 
+- The deliberate test bug `record_count_unchecked` (the selector writes the
+  count chain's count into the record's count field in place of the map's
+  population count) is no longer caught, and `make test` lists it as a known
+  failure. Its case, `record_length_upset` (seed 78), passes with the bug in
+  place, because the payload buffer now counts every record's map itself and
+  cuts a record whose map count, count field and length disagree, so the
+  count field is one of three values and the fault changes no frame that
+  this case makes. The row was not replaced by one that the present design
+  can show.
 - The processor time of `make formal` was not brought down measurably. Of
   3,596 CPU-seconds with two jobs, field_place_frame takes 1,484 and
   cfg_check_fields 432, and other engines and a cut of the packer's CRC
