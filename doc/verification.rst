@@ -2551,8 +2551,10 @@ which did not change, ran into the 1,200 s limit at a load average of 30 to
 the CPU time of its two solvers is not in the 2,850 s. Without that proof
 (and without ``report_once``) the SymbiYosys proofs took 1,880 CPU-seconds
 after the changes against 1,797 before, so the higher load alone added more
-than the changes saved. The target must be measured again on a quiet
-machine, ideally the CI machine itself.
+than the changes saved. Run alone on the same commit right after, at a load
+average of 8 to 44, ``field_place_frame`` was proved in 1,196 s of wall time
+and 1,782 CPU-seconds, 4 s inside the limit. The target must be measured
+again on a quiet machine, ideally the CI machine itself.
 
 The changes save where they apply: ``report_contain`` took 86 CPU-seconds in
 the run after against 187 before, ``report_once`` (46 CPU-seconds before)

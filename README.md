@@ -262,7 +262,8 @@ syn/README.rst).
   netlists checked once each) save a few per cent. The run after them on
   commit 723ff9b failed: field_place_frame, unchanged, ran into the 1,200 s
   timeout at a load average of 30 to 44, where it had passed in 905 s at 5
-  to 12. Its CPU time is then not counted, so the target must be measured
+  to 12, and alone right after it took 1,196 s, 4 s inside the limit. Its
+  CPU time is not counted when it is stopped, so the target must be measured
   again on a quiet machine (doc/verification.rst, "Processor time").
 - The CI time on two cores was not measured for versions 1.3 and 1.4. The
   eight-core run of commit c4e60df took 187 CPU-minutes, more than the 180
