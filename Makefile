@@ -36,7 +36,8 @@ SIM_TESTBENCHES := tb_mt_cfg_rad tb_mt_cfg_rad_modes
 SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
-	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training
+	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training \
+	queued_map_unchecked
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL := encoder_accuracy_b
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
@@ -51,13 +52,15 @@ KNOWN_COVERAGE_MISS :=
 # vectors from being folded into a few huge expressions (doc/verification.rst,
 # "Verilator builds"). Coverage builds have their own optimization
 # (VERILATOR_COVERAGE_OPT), because their long top-level cases ran for about
-# half an hour each at -O0. The unit, block and aligner testbenches run for
-# seconds after minutes of compile, so their coverage builds compile the fast
-# code at -O0 as well (VERILATOR_TB_COVERAGE_OPT).
+# half an hour each at -O0. The top-level build serves every case at the
+# defaults, so it compiles at -O2, which costs about 5 CPU-minutes more than
+# -O1 and runs each case a sixth to a third faster. The unit, block and aligner
+# testbenches run for seconds after minutes of compile, so their coverage
+# builds compile the fast code at -O0 (VERILATOR_TB_COVERAGE_OPT).
 VERILATOR_CXX := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c) 2>/dev/null)))
 VERILATOR_JOBS ?= 4
 VERILATOR_OPT ?= -O1
-VERILATOR_COVERAGE_OPT ?= -O1
+VERILATOR_COVERAGE_OPT ?= -O2
 VERILATOR_TB_COVERAGE_OPT ?= -O0
 VERILATOR_CONFIG := dv/verilator.vlt
 verilator_sim = verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH --x-assign unique --x-initial unique \
@@ -784,7 +787,7 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done
 # differs from the last run starts the unit's flow folder afresh; otherwise the
 # flow goes on from its last finished stage. The stamp keeps its date unless
 # the routed result changes, so the checks after it are not run again.
-PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl
+PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl syn/macro_place.tcl
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_INPUTS)
 	@used=$(@D)/inputs; \
