@@ -33,6 +33,7 @@ module payload_buffer_harness #(
   localparam int LENGTH_W = `MT_START_W;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int RECORD_POS = `MT_TP_RECORD;
+  localparam int HEADER_POS = `MT_TP_RECORD_HEADER;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam int STREAM_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
   localparam int WHOLE_W = `MT_WHOLE_PAYLOAD_W(MAX_LINKS);
@@ -74,8 +75,12 @@ module payload_buffer_harness #(
   // Record presented from position RECORD_POS, its length from its cell count, with at most one
   // bit of the length flipped as an upset in the selector would. The row proof keeps the length
   // whole, and the whole record proof lets it take any value. The cell count of the automatic
-  // choice is free.
+  // choice is free. As from the selector, the crossing number and error bits follow a cycle later
+  // at HEADER_POS.
   logic [RECORD_W-1:0] record;
+  logic [RECORD_W-1:0] record_body;
+  logic [  CNUM_W-1:0] record_crossing;
+  logic [1:0] record_errors;
   logic [COUNT_W-1:0] record_count;
   logic [LENGTH_W-1:0] record_length;
   logic [LENGTH_W-1:0] length_flip;
@@ -83,15 +88,30 @@ module payload_buffer_harness #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      record <= '0;
+      record_body <= '0;
+      record_crossing <= '0;
+      record_errors <= '0;
       length_flip <= '0;
       record_cells <= '0;
-    end else if (tok_valid[RECORD_POS-1]) begin
-      record <= next_record;
-      length_flip <= ROWS_ONLY ? '0 : next_length_flip;
-      record_cells <= next_cells;
+    end else begin
+      if (tok_valid[RECORD_POS-1]) begin
+        record_body <= next_record;
+        length_flip <= ROWS_ONLY ? '0 : next_length_flip;
+        record_cells <= next_cells;
+      end
+      if (tok_valid[HEADER_POS-1]) begin
+        record_crossing <= next_record[CNUM_W-1:0];
+        record_errors <= next_record[TRUNC_BIT+1+:2];
+      end
     end
   end
+
+  assign record = {
+    record_body[RECORD_W-1:MAP_LSB],
+    record_errors,
+    record_body[TRUNC_BIT:CNUM_W],
+    record_crossing
+  };
 
   assign record_count = record[CNUM_W+:COUNT_W];
   assign record_length = LENGTH_W'(`MT_REC_EMPTY_W + `MT_ECODE_W * record_count) ^ length_flip;

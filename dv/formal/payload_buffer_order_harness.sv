@@ -41,6 +41,7 @@ module payload_buffer_order_harness #(
   localparam int MAP_LSB = TRUNC_BIT + 3;
   localparam int DECIDE_POS = `MT_TP_BUFFER;
   localparam int RECORD_POS = `MT_TP_RECORD;
+  localparam int HEADER_POS = `MT_TP_RECORD_HEADER;
   localparam int OUT_POS = `MT_TP_PAYLOAD;
   localparam int PAYLOAD_W = `MT_STREAM_PAYLOAD_W(MAX_LINKS);
   localparam int BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
@@ -73,21 +74,48 @@ module payload_buffer_order_harness #(
     end
   end
 
-  // Record presented from position RECORD_POS, its length from its cell count
+  // Record presented as the selector hands it over: the body (codes, map, count field and its
+  // own flag) from RECORD_POS and the crossing number and error bits from HEADER_POS, so that at
+  // RECORD_POS the header is still the last record's. The length comes from the cell count.
   logic [RECORD_W-1:0] record;
+  logic [RECORD_W-1:0] record_body;
+  logic [  CNUM_W-1:0] record_crossing;
+  logic [         1:0] record_errors;
   logic [ COUNT_W-1:0] record_count;
   logic [LENGTH_W-1:0] record_length;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      record <= '0;
-    end else if (tok_valid[RECORD_POS-1]) begin
-      record <= next_record;
+      record_body <= '0;
+      record_crossing <= '0;
+      record_errors <= '0;
+    end else begin
+      if (tok_valid[RECORD_POS-1]) begin
+        record_body <= next_record;
+      end
+      if (tok_valid[HEADER_POS-1]) begin
+        record_crossing <= next_record[CNUM_W-1:0];
+        record_errors <= next_record[TRUNC_BIT+1+:2];
+      end
     end
   end
 
-  assign record_count  = record[CNUM_W+:COUNT_W];
+  assign record = {
+    record_body[RECORD_W-1:MAP_LSB],
+    record_errors,
+    record_body[TRUNC_BIT:CNUM_W],
+    record_crossing
+  };
+  assign record_count = record[CNUM_W+:COUNT_W];
   assign record_length = LENGTH_W'(EMPTY_W + ECODE_W * record_count);
+
+  // Map count from the buffer's own register, loaded at MT_TP_BUFFER while the body holds. We
+  // take it rather than count the map again, because matching $countones against the carry-save
+  // tree kept the solver at the first cut for minutes. payload_buffer_whole checks the count
+  // against the map.
+  logic [COUNT_W-1:0] map_count;
+
+  assign map_count = u_buffer.u_check.map_count_reg;
 
   // Events of the token, lined up with the buffer's decision
   logic discard_line;
@@ -156,6 +184,9 @@ module payload_buffer_order_harness #(
   logic                 append;
   logic                 under;
   logic                 cut;
+  logic                 over_room;
+  logic                 disagree;
+  logic [  COUNT_W-1:0] wanted_count;
   logic [  COUNT_W-1:0] fit_count;
   logic [    OCC_W-1:0] appended;
 
@@ -170,7 +201,14 @@ module payload_buffer_order_harness #(
   // BUF_DEPTH x P - O', written as the buffer forms it so that the two share their products
   assign room = (normal && !under) ? cap_wide * OCC_W'(BUF_DEPTH + 1) - queued :
       cap_wide * OCC_W'(BUF_DEPTH);
-  assign cut = OCC_W'(record_length) > room;
+
+  // The record keeps the smaller of its map count and its count field (the length here always
+  // agrees with the count), and is cut to its room beyond that. A map count that disagrees with
+  // the count field cuts and flags the record even when it fits.
+  assign disagree = map_count != record_count;
+  assign wanted_count = map_count < record_count ? map_count : record_count;
+  assign over_room = OCC_W'(EMPTY_W) + OCC_W'(ECODE_W) * OCC_W'(wanted_count) > room;
+  assign cut = over_room || disagree;
 
   // The cell count of a cut record is the buffer's own, and is checked below to be the largest
   // that fits
@@ -295,6 +333,7 @@ module payload_buffer_order_harness #(
       assume (u_buffer.occupancy == '0);
       assume ({u_buffer.head_row, u_buffer.head_off} == head);
       assume ({u_buffer.tail_row, u_buffer.tail_off} == tail);
+      assume (u_buffer.u_check.map_count_reg == COUNT_W'($countones(record[MAP_LSB+:CELLS])));
       assume (u_buffer.take == '0);
       assume (u_buffer.keep == '0);
       assume (u_buffer.free == room);
@@ -348,8 +387,12 @@ module payload_buffer_order_harness #(
           assert (buf_trunc);
           assert (u_buffer.cut_short);
           assert (OCC_W'(EMPTY_W) + OCC_W'(ECODE_W) * OCC_W'(fit_count) <= room);
-          assert (OCC_W'(EMPTY_W) + OCC_W'(ECODE_W) * OCC_W'(fit_count + 1'b1) > room);
-          assert (fit_count < record_count);
+          if (over_room) begin
+            assert (OCC_W'(EMPTY_W) + OCC_W'(ECODE_W) * OCC_W'(fit_count + 1'b1) > room);
+            assert (fit_count < wanted_count);
+          end else begin
+            assert (fit_count == wanted_count);
+          end
         end
         if (append && !cut) begin
           assert (!u_buffer.cut_short && u_buffer.cut == record_count);
