@@ -2626,13 +2626,13 @@ payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame ta
 payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    101 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    243 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    19 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    51 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -2744,9 +2744,12 @@ P) are held from reset on, as a commit would hold them. The link lock harness
 steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
-at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count, and keep P between 69 and the widest payload of the mode (119 bits for the
-stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
+at least 13 cycles apart and hand each record over as the selector does, its
+body (codes, map, count field and its own flag) and length from position 58
+and its crossing number and error bits from 59, so that in the cycle the
+buffer counts the map the header is still the last record's. They give each
+record a length that matches its cell count and keep P between 69 and the
+widest payload of the mode (119 bits for the stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
 order harness also keeps each record's own truncation flag clear, because the
 selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
 free but for the hold.
@@ -3130,6 +3133,21 @@ share, occupancy and read and write positions against this queue, that a cut
 record keeps exactly the cells that fit, and that every cut and every discarded
 bit raises the frame's truncation flag.
 
+The map is free, so the map count can disagree with the count field, as after
+an upset in the selector. The harness expects the record to keep the smaller
+of the map count and the count field, or fewer cells where its room holds
+fewer, and a record whose map count disagrees to be flagged even when it fits.
+For example, a record with count 2 and three map bits set keeps 2 cells and
+raises both flags. The map count is the one the buffer registers at position
+58, while the record's body holds. With the map counted again in the harness
+by ``$countones``, both proofs stayed on step 15, the first cut, for about five
+minutes and were stopped (the whole bound of ``payload_buffer_order`` had taken
+101 s on the RTL before the map count moved). The count itself is therefore
+left to ``payload_buffer_whole``, where a map count that disagrees with any
+count field must give a header-only record. With the register's count taken,
+``payload_buffer_order`` passed its 30 cycles in 243 s and
+``payload_buffer_order_queue`` was proved in 51 s.
+
 The solver also picks one record and one bit of it. When the record goes in,
 the harness notes where the bit lands in the stream and what it must hold: the
 record's own bit, or for a cut record the cut count and the set truncation
@@ -3217,7 +3235,8 @@ starts from an empty queue at a free stream position instead of from reset. In
 the first cycle one token sits at position 59 with its frame decided on the
 empty queue, and assumptions set the buffer's occupancy, read and write
 positions and decision registers (take, keep, free space, normal, append and
-the owed flag) to match the harness's queue, as the invariants of
+the owed flag) to match the harness's queue, and its registered map count to
+match the first record's map, as the invariants of
 ``payload_buffer_order_queue`` tie them. The RAM rows, the tail row and the
 fetch and append registers start with any value, and reset is free in every
 cycle. Tokens then come exactly one slot apart. In 29 cycles the first record

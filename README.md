@@ -407,7 +407,10 @@ syn/README.rst).
   under "Order in the payload buffer"). Full and wrapped queues are checked
   in order only by the buffer's
   concurrent twin in the unit tests. The proof also leaves out the address map bits, whose cut the solver could not
-  close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
+  close. Its cut and flag checks take the map count from the buffer's own
+  register, because a second count in the harness did not close step 15 in
+  about five minutes. The count is checked against the map only by
+  payload_buffer_whole, in modes 6 and 7. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
 - The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
   the RTL at the three lint parameter sets, not the synthesized netlist.
 - The block is laid out unit by unit and the units are not assembled. The
