@@ -2616,14 +2616,14 @@ frame_counters             mt_event_counters (5   every count follows reset, cle
 payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    159 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    19 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    376 s
                            (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
                            BUF_DEPTH 4)           header alone when the record is bad,
                                                   nothing is queued and no frame is
                                                   flagged, and the record is chosen only
                                                   there and exactly when its cell count
                                                   is at most AUTO_MAX_CELLS
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    8 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
 payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    243 s
@@ -2894,6 +2894,13 @@ position 0, so the base case runs 64 steps to hold a first frame. With the test
 of the length against P removed, the length mask one bit longer, the choice
 taken in every mode, or the choice's reset value set to 1, the proof failed at
 step 62 (step 2 for the last).
+
+On the RTL that registers the map count at position 58, with the record's
+header a cycle behind its body, the proof took 376 s where it had taken 19 s.
+The base case passed in 58 s and the induction took the rest. It was not run
+with the old record timing on the new RTL, so the share of each change is not
+known. This proof is also the one that checks the registered map count
+against the map, because the order harness takes that count from the buffer.
 
 Frame CRC
 ~~~~~~~~~
