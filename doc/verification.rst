@@ -2613,7 +2613,7 @@ report_contain             two mt_packer          with upset_report apart in one
 frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    4 s
                            counters of 16 bits)   saturation at 65,535 and its event cycle
                                                   by cycle, and a clear wins over an event
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    159 s
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    468 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
 payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    376 s
@@ -2899,7 +2899,8 @@ On the RTL that registers the map count at position 58, with the record's
 header a cycle behind its body, the proof took 376 s where it had taken 19 s.
 The base case passed in 58 s and the induction took the rest. It was not run
 with the old record timing on the new RTL, so the share of each change is not
-known. This proof is also the one that checks the registered map count
+known. The occupancy bound ``payload_buffer`` took 468 s (159 s before) on the
+same RTL. This proof is also the one that checks the registered map count
 against the map, because the order harness takes that count from the buffer.
 
 Frame CRC
