@@ -2714,26 +2714,26 @@ report_contain             two mt_packer          with upset_report apart in one
 frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    4 s
                            counters of 16 bits)   saturation at 65,535 and its event cycle
                                                   by cycle, and a clear wins over an event
-payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    159 s
+payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    468 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
-payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    19 s
+payload_buffer_whole       mt_payload_buffer      in modes 6 and 7 each frame takes its    k-induction,  proved    376 s
                            (MAX_LINKS 4,          own crossing's record whole, or its      64 steps
                            BUF_DEPTH 4)           header alone when the record is bad,
                                                   nothing is queued and no frame is
                                                   flagged, and the record is chosen only
                                                   there and exactly when its cell count
                                                   is at most AUTO_MAX_CELLS
-payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    3 s
+payload_buffer_rows        mt_payload_buffer      head, tail, append, read and write rows  induction     proved    8 s
                            (MAX_LINKS 5,          stay below the 10 RAM rows in every
                            BUF_DEPTH 4)           cycle after the first, reset included
-payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    101 s
+payload_buffer_order       mt_payload_buffer      a chosen bit of a chosen record leaves   bound, 30     passed    243 s
                            (MAX_LINKS 4,          at its place in the stream, payload bits cycles
                            BUF_DEPTH 4)           above the frame's share are zero, the
                                                   share, occupancy and pointers follow the
                                                   queue, and every cut or discard is
                                                   flagged
-payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    19 s
+payload_buffer_order_queue mt_payload_buffer      the same without the two payload-bit     k-induction,  proved    51 s
                            (MAX_LINKS 4,          checks: share, occupancy, pointers, cut  16 steps
                            BUF_DEPTH 4)           counts and flags follow the queue
 payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buffer_order, bound, 29     undecided see
@@ -2797,8 +2797,10 @@ which did not change, ran into the 1,200 s limit at a load average of 30 to
 the CPU time of its two solvers is not in the 2,850 s. Without that proof
 (and without ``report_once``) the SymbiYosys proofs took 1,880 CPU-seconds
 after the changes against 1,797 before, so the higher load alone added more
-than the changes saved. The target must be measured again on a quiet
-machine, ideally the CI machine itself.
+than the changes saved. Run alone on the same commit right after, at a load
+average of 8 to 44, ``field_place_frame`` was proved in 1,196 s of wall time
+and 1,782 CPU-seconds, 4 s inside the limit. The target must be measured
+again on a quiet machine, ideally the CI machine itself.
 
 The changes save where they apply: ``report_contain`` took 86 CPU-seconds in
 the run after against 187 before, ``report_once`` (46 CPU-seconds before)
@@ -2843,9 +2845,12 @@ P) are held from reset on, as a commit would hold them. The link lock harness
 steps one crossing every four cycles (capture, qualify, decide, select),
 because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
 2 to 7, as the configuration check allows. The buffer harnesses space tokens
-at least 13 cycles apart, present each record from position 59 with a length
-that matches its cell count, and keep P between 69 and the widest payload of the mode (119 bits for the
-stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
+at least 13 cycles apart and hand each record over as the selector does, its
+body (codes, map, count field and its own flag) and length from position 58
+and its crossing number and error bits from 59, so that in the cycle the
+buffer counts the map the header is still the last record's. They give each
+record a length that matches its cell count and keep P between 69 and the
+widest payload of the mode (119 bits for the stream, 121 for a whole record in modes 6 and 7, at MAX_LINKS 4). The
 order harness also keeps each record's own truncation flag clear, because the
 selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
 free but for the hold.
@@ -2990,6 +2995,14 @@ position 0, so the base case runs 64 steps to hold a first frame. With the test
 of the length against P removed, the length mask one bit longer, the choice
 taken in every mode, or the choice's reset value set to 1, the proof failed at
 step 62 (step 2 for the last).
+
+On the RTL that registers the map count at position 58, with the record's
+header a cycle behind its body, the proof took 376 s where it had taken 19 s.
+The base case passed in 58 s and the induction took the rest. It was not run
+with the old record timing on the new RTL, so the share of each change is not
+known. The occupancy bound ``payload_buffer`` took 468 s (159 s before) on the
+same RTL. This proof is also the one that checks the registered map count
+against the map, because the order harness takes that count from the buffer.
 
 Frame CRC
 ~~~~~~~~~
@@ -3229,6 +3242,21 @@ share, occupancy and read and write positions against this queue, that a cut
 record keeps exactly the cells that fit, and that every cut and every discarded
 bit raises the frame's truncation flag.
 
+The map is free, so the map count can disagree with the count field, as after
+an upset in the selector. The harness expects the record to keep the smaller
+of the map count and the count field, or fewer cells where its room holds
+fewer, and a record whose map count disagrees to be flagged even when it fits.
+For example, a record with count 2 and three map bits set keeps 2 cells and
+raises both flags. The map count is the one the buffer registers at position
+58, while the record's body holds. With the map counted again in the harness
+by ``$countones``, both proofs stayed on step 15, the first cut, for about five
+minutes and were stopped (the whole bound of ``payload_buffer_order`` had taken
+101 s on the RTL before the map count moved). The count itself is therefore
+left to ``payload_buffer_whole``, where a map count that disagrees with any
+count field must give a header-only record. With the register's count taken,
+``payload_buffer_order`` passed its 30 cycles in 243 s and
+``payload_buffer_order_queue`` was proved in 51 s.
+
 The solver also picks one record and one bit of it. When the record goes in,
 the harness notes where the bit lands in the stream and what it must hold: the
 record's own bit, or for a cut record the cut count and the set truncation
@@ -3316,7 +3344,8 @@ starts from an empty queue at a free stream position instead of from reset. In
 the first cycle one token sits at position 59 with its frame decided on the
 empty queue, and assumptions set the buffer's occupancy, read and write
 positions and decision registers (take, keep, free space, normal, append and
-the owed flag) to match the harness's queue, as the invariants of
+the owed flag) to match the harness's queue, and its registered map count to
+match the first record's map, as the invariants of
 ``payload_buffer_order_queue`` tie them. The RAM rows, the tail row and the
 fetch and append registers start with any value, and reset is free in every
 cycle. Tokens then come exactly one slot apart. In 29 cycles the first record

@@ -271,7 +271,8 @@ syn/README.rst).
   netlists checked once each) save a few per cent. The run after them on
   commit 723ff9b failed: field_place_frame, unchanged, ran into the 1,200 s
   timeout at a load average of 30 to 44, where it had passed in 905 s at 5
-  to 12. Its CPU time is then not counted, so the target must be measured
+  to 12, and alone right after it took 1,196 s, 4 s inside the limit. Its
+  CPU time is not counted when it is stopped, so the target must be measured
   again on a quiet machine (doc/verification.rst, "Processor time").
 - The CI time on two cores was not measured for versions 1.3 and 1.4. The
   eight-core run of commit c4e60df took 187 CPU-minutes, more than the 180
@@ -415,7 +416,10 @@ syn/README.rst).
   under "Order in the payload buffer"). Full and wrapped queues are checked
   in order only by the buffer's
   concurrent twin in the unit tests. The proof also leaves out the address map bits, whose cut the solver could not
-  close. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
+  close. Its cut and flag checks take the map count from the buffer's own
+  register, because a second count in the harness did not close step 15 in
+  about five minutes. The count is checked against the map only by
+  payload_buffer_whole, in modes 6 and 7. The occupancy proof (payload_buffer) stays bounded at 150 cycles.
 - The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
   the RTL at the three lint parameter sets, not the synthesized netlist.
 - The block is laid out unit by unit and the units are not assembled. The
