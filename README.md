@@ -22,15 +22,15 @@ crossing, and every frame leaves exactly 64 cycles after its strobe.
                  upset-hardened bits, commit at a programmed crossing, event, frame and upset counters
 ```
 
-This is version 1.4 of the block: every feature of the first release, and
-the first four items of the requirements' later work, encoder topology B
-(mode 5), the automatic mode choice by occupancy (modes 6 and 7), the
-output frame CRC with error counters and the per-crossing upset report in
-the frame, with their tests, proofs, mutants, upset runs, layout and
-gate-level runs. The
-known issues at the end list each target that the block misses, with its
-best figure and the reason, and each run that was not repeated on the
-present RTL.
+This is version 1.5 of the block: every feature of the first release and
+all five items of the requirements' later work, encoder topology B (mode 5),
+the automatic mode choice by occupancy (modes 6 and 7), the output frame CRC
+with error counters, the per-crossing upset report in the frame, and the
+pattern generator and snapshot buffer for in-situ test. Version 1.5 did not
+get every sign-off run that earlier versions had: the known issues at the
+end list each run that was not made on the present RTL, each target that the
+block misses with its best figure and the reason, and each weakness that is
+known.
 
 ## Features
 
@@ -102,6 +102,20 @@ present RTL.
   frame CRC covers the report. The reset synchronizer's chains are not
   reported or counted in the two cycles after a release, where they may
   disagree without an upset.
+- Pattern generator for in-situ test: 16 stored crossings of twelve link
+  words with a parity bit per word, replayed on any chosen input links as
+  entry n mod PATTERN_LENGTH of crossing n, at a programmable bit slip and
+  with the header written or as stored. Entries are read two crossings ahead
+  and checked against the crossing number at every capture, so a crossing
+  reset off the wrap or a word that fails its parity reaches the back end as
+  a flagged link, counted in GEN_ERROR_COUNT. The pattern group takes effect
+  at a commit with the timing of doc/interface.rst ("Commit of the pattern
+  group"), and a link whose source or slip changes relocks on the new stream.
+- Snapshot buffer: 16 consecutive crossings of the captured input words or of
+  the output frames as sent, around a trigger written over I2C, a crossing
+  number, a link that does not deliver, or a frame flag or self-check
+  failure, with up to 15 entries after the trigger, read back through a
+  window of the register map once the run has stopped.
 - Build parameters MAX_LINKS (4 to 14), ACC_W (14 to 24) and BUF_DEPTH (4 to
   16).
 
@@ -111,6 +125,41 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 [syn/README.rst](syn/README.rst) and the review of the plan in
 [doc/design_review.rst](doc/design_review.rst). Software uses
 [sw/include/mt_conc_regs.h](sw/include/mt_conc_regs.h).
+
+## Changes in version 1.5
+
+- The pattern generator (mt_pattern_gen) beside the link aligner and the
+  snapshot buffer (mt_snapshot) beside the packer, each with its memory
+  behind the new one-port RAM wrapper mt_ram_1rw (the platform's one-port
+  128 x 64 macro when mapped), the pattern group (PATTERN_SOURCE,
+  PATTERN_LENGTH, PATTERN_SLIP, PATTERN_HEADER) and the snapshot settings in
+  hardened cells, the pattern window at 0x0800 and the snapshot window at
+  0x1000 with refusals judged in the cycle of the memory port,
+  GEN_ERROR_COUNT, PATTERN_STATUS, the snapshot's control and status
+  registers, REVISION 6 and the register header. The aligner gains a select
+  per link at its capture, the generator's failure bits and a restart per
+  link. Specified in doc/interface.rst ("Pattern generator", "Snapshot
+  buffer", and the register tables), reviewed in design review rows 22 to 28.
+- The payload buffer counts each record's map in a cycle of its own at
+  position 58 (mt_record_check), ahead of the automatic modes' select, and
+  uses that count for the queued records of the threshold-sum mode too: a
+  record whose map count, count field and length disagree is cut to the
+  smallest and flagged ("Radiation hardening"). The selector's record now
+  leaves in two parts (body at 57, header at 58).
+- The payload buffer's RAM macro is placed by syn/macro_place.tcl at the
+  core's right edge with its pins facing the cells, with an 8 um halo, so
+  the buffer lays out clean (syn/README.rst).
+- The reset synchronizer's settle window is specified by the mismatch cycle,
+  and the report enable's effect exactly. The model accepts upsets in the
+  first cycles after reset as specified, and the upset campaign checks which
+  counter counted each protected flip.
+- The top-level coverage build compiles at -O2, the voter check reads each
+  distinct cell netlist once, report_once moved to `make formal-slow`, and a
+  deliberate test bug's run stops once its named check has fired.
+- New top-level cases report_settle_window, threshold_map_flip and the ten
+  cases of the pattern generator and snapshot buffer (seeds 301 to 310), the
+  unit testbenches tb_mt_pattern_gen and tb_mt_snapshot, the block testbench
+  tb_mt_ram_1rw, and the deliberate test bug queued_map_unchecked.
 
 ## Changes in version 1.4
 
