@@ -508,7 +508,7 @@ clean:
 # Mutant runs: every row of dv/mutants/table.tsv for these units, each on its own
 # copy of the tree under $(BUILD)/mutants
 MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense_quant threshold_sel best_choice stc_repeater payload_buffer packer cfg_rad \
-	reset_sync
+	reset_sync pattern_gen snapshot
 MUTANT_TIMEOUT ?= 900
 
 # Formal proofs at small sizes and the check of the voted cells' readers at every lint parameter

@@ -39,8 +39,10 @@ UNITS = {
     "cfg_rad": ([
         "rtl/mt_cfg_rad.v", "rtl/mt_cfg_regs.v", "rtl/mt_cfg_array.v", "rtl/mt_cfg_copy.v",
         "rtl/mt_cfg_active.v", "rtl/mt_cfg_check.v", "rtl/mt_commit_ctrl.v", "rtl/mt_i2c_target.v",
-        "rtl/mt_event_counters.v"
+        "rtl/mt_event_counters.v", "rtl/mt_cfg_pattern.v", "rtl/mt_cfg_windows.v", "rtl/mt_cfg_test_regs.v"
     ], 3, 2, "tb_mt_cfg_rad"),
+    "pattern_gen": (["rtl/mt_pattern_gen.v"], 0, 0, "tb_mt_pattern_gen"),
+    "snapshot": (["rtl/mt_snapshot.v"], 0, 0, "tb_mt_snapshot"),
     # The reset synchronizer of the top level, caught by its block testbench
     "reset_sync": (["rtl/mt_reset_sync.v"], 3, 1, "tb_mt_reset_sync"),
 }
