@@ -37,7 +37,7 @@ SIM_ALSO_TESTBENCHES := tb_mt_link_aligner
 # Deliberate bugs in a copy of rtl/ that a bound assertion must catch
 PLANTED_BUGS := token_before_lock commit_stays_armed relock_after_two_slots record_count_unchecked count_map_unflagged \
 	auto_disagree_uncut auto_cut_unflagged self_check_unqualified report_wrong_region report_lost_in_training \
-	queued_map_unchecked
+	queued_map_unchecked parity_unchecked prediction_unchecked snapshot_post_overrun
 # Tests that fail today; each is listed in the README's known issues
 KNOWN_FAIL := encoder_accuracy_b planted_record_count_unchecked
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as

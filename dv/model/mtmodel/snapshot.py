@@ -131,17 +131,16 @@ class Snapshot:
                                          "specification does not say whether that entry takes it)")
             self.pending = True
         if data >> k.SNAPSHOT_STOP & 1 and self.armed:
+            writing = [entry for entry in self.in_run() if entry.start <= cycle < entry.end]
             self.armed = False
             self.done = True
             self.pending = False
             self.transitions.append(cycle)
-            writing = [entry for entry in self.in_run() if entry.start <= cycle < entry.end]
             if writing and self.written >= k.SNAPSHOT_DEPTH:
-                # The stop leaves the entry at the pointer empty although the count says the ring is full
+                # The cut entry was the oldest of a full ring, so one valid entry fewer is left
                 self.entries.pop(self.next, None)
-                self.open_valid = True
-                self.notes.append(f"snapshot stop in cycle {cycle} cuts an entry of a full ring; "
-                                  "SNAPSHOT_VALID is left open")
+                self.written = k.SNAPSHOT_DEPTH - 1
+                self.notes.append(f"snapshot stop in cycle {cycle} cuts the oldest entry of a full ring")
             self.notes.append(f"snapshot stopped in cycle {cycle}, {min(self.written, 16)} entries")
         self._log(cycle)
 
