@@ -303,6 +303,47 @@ syn/README.rst).
 
 ## Known issues
 
+- Version 1.5 has not been laid out. `make pnr` was not run for the two new
+  units (mt_pattern_gen and mt_snapshot, each with its RAM macro) nor for
+  the units whose RTL changed (link aligner, packer, configuration unit), and
+  `make synth`, `make eqcheck`, `make gate-test` and `make gate-xstart` were
+  not run on its RTL. The figures of those targets below are of the RTL they
+  name. The layout settings assume that a macro's pins face the cells when
+  it is placed at the core's right edge in R0 (syn/macro_place.tcl), which
+  was seen for the payload buffer's register file only.
+- The upset campaign (`make upsets-campaign`) and `make regress` were not run
+  on the RTL of version 1.5, so the new hardened cells (the pattern group,
+  the snapshot settings and run state, the generator's voted state, the
+  windows' state) have no injection results, and no campaign test runs the
+  generator or arms the snapshot yet.
+- The unit proofs of version 1.5 were not written: that the snapshot stops
+  exactly SNAPSHOT_POST entries after its trigger entry and writes nothing
+  once stopped, and that the prediction check flags every crossing staged
+  for a wrong number. Both rules are checked by concurrent assertions of the
+  units' bound checkers and by the top-level cases and deliberate test bugs
+  named in the results, not by a proof.
+- The cover points of the test plan for the generator and the snapshot (each
+  length, slip, header choice, trigger kind with each source, POST 0 and 15,
+  each refusal, parity and prediction failures) are not in
+  dv/tb/top/mt_conc_cover.sv, and the random walks and soak tests do not draw
+  generator sources or snapshot runs.
+- The words of an entry staged while the generator did not own the pattern
+  memory are not defined (doc/interface.rst, "Generated words"). They are
+  flagged, but the aligner's search sees them on the first crossings after a
+  link is switched to the generator, so the reference model refuses any
+  stimulus whose frames depend on them, and the top-level cases switch a
+  link to the generator while it is disabled in LINK_ENABLE and enable it in
+  a later commit. The relock right after a switch is therefore not checked
+  on an enabled link. Staging zeros in that case would make the words
+  defined; the RTL does not do it.
+- The reference model refuses, rather than predicts, a manual snapshot
+  trigger written in the cycle in which an entry ends, a pattern-window
+  access that meets the four-cycle write on the memory port, a pattern
+  memory flip inside the slot that reads its entry, and unmapped
+  pattern-window addresses while the generator owns the memory, which the
+  specification leaves open or rules out by the I2C timing. It lets the
+  snapshot status registers change up to four cycles after their cause,
+  because the specification gives no cycle for them.
 - The deliberate test bug `record_count_unchecked` (the selector writes the
   count chain's count into the record's count field in place of the map's
   population count) is no longer caught, and `make test` lists it as a known
