@@ -735,7 +735,7 @@ upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 # the stock flow at the WC and BC corners, its routed netlist proved equal to
 # its RTL and its hardened copies counted again.
 PNR_UNITS := mt_time_base mt_unpack_calib mt_normalizer mt_conv_engine mt_dense_quant mt_best_choice \
-	mt_stc_repeater mt_threshold_sel mt_link_aligner mt_payload_buffer mt_packer mt_cfg_rad
+	mt_stc_repeater mt_threshold_sel mt_link_aligner mt_payload_buffer mt_packer mt_cfg_rad mt_pattern_gen mt_snapshot
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG := syn/config.mk
 PNR_SDC := syn/unit.sdc
