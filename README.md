@@ -201,7 +201,7 @@ topology B at each, `crc_out_links` at the large set, and `auto_boundary`,
 `auto_limit_commits`, `crc_self_check` and `report_reset_start` at the small
 set) run in the team's simulator. Cases that never
 run the encoder leave its weights at reset in bring-up (doc/verification.rst,
-"Bring-up"). `make test` also runs eleven planted test bugs that must fail, the
+"Bring-up"). `make test` also runs fourteen planted test bugs that must fail (one a listed known failure), the
 reference model's own tests, the encoder's checks against an integer ONNX
 graph and a floating-point network, and the register header check. The
 testbenches run in Verilator with coverage, except the configuration unit's
@@ -213,7 +213,7 @@ runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
 "Formal proofs", and checks at the three lint parameter sets that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
-output reaches only the upset counters and the report stages. `make mutants` applies each of the 56
+output reaches only the upset counters and the report stages. `make mutants` applies each of the 62
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
 that must catch it. Continuous integration runs `.ci/run`, which installs the
 packages, runs these six targets and prints its wall time and CPU time. It
