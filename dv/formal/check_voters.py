@@ -47,8 +47,10 @@ REGION_PLACES = (
     ("u_reset_sync", 1),
     ("u_time_base.", 1),
     ("u_link_aligner.", 2),
+    ("u_pattern_gen.", 2),
     ("u_payload_buffer.", 3),
     ("u_packer.", 3),
+    ("u_snapshot.", 3),
     ("u_cfg_rad.", 3),
 )
 
