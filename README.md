@@ -303,9 +303,13 @@ syn/README.rst).
 
 ## Known issues
 
-- Version 1.5 has not been laid out. `make pnr` was not run for the two new
-  units (mt_pattern_gen and mt_snapshot, each with its RAM macro) nor for
-  the units whose RTL changed (link aligner, packer, configuration unit), and
+- Version 1.5 is not wholly laid out. The snapshot buffer passes `make
+  pnr-mt_snapshot`. The pattern generator routes clean and meets setup and
+  hold at WC and BC, but its routed netlist is not proved equal to its RTL,
+  because the equivalence check finds an unknown constant in the reference
+  it builds from mt_pattern_gen.v and stops (syn/README.rst, "Layout
+  results"). The units whose RTL changed (link aligner, packer,
+  configuration unit) were not laid out again, and
   `make synth`, `make eqcheck`, `make gate-test` and `make gate-xstart` were
   not run on its RTL. The figures of those targets below are of the RTL they
   name. The layout settings assume that a macro's pins face the cells when
