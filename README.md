@@ -293,7 +293,7 @@ jobs kept busy.
 | Every configuration bit and control register in three copies (review case R1) | 5,909 mt_dice_bit and 142 mt_tmr_reg instances, 24,822 flops, three per RTL bit, in the synthesized netlist of commit c2f5bf0 and in the routed netlists of the packer and configuration unit, and the reset synchronizer's three chains with two voted settle flops each; version 1.4 adds the 20 bits of the report's table entry (shadow and pack group) and the two report stages (7 voted bits) | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | report_modes (seed 192), which commits every mode once with the frame CRC and the upset report on from the first commit after bring-up: 31,449 frames, 32,489 records and 69 I2C reads equal to the model and 21,576 data frames with their CRC checked, from random flop values, on the netlist of commit c2f5bf0 | `make gate-test` |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 408,937 cycles of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit c2f5bf0; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
-| CI within 90 minutes on two cores | `.ci/run` on a clean clone of commit c4e60df with an empty HOME, on eight cores: 6 of 6 passed in 28 min 39 s of wall time and 187 CPU-minutes, `make test` 164 passed and the listed known failure encoder_accuracy_b, `make formal` 29 of 29 in 433 s, `make mutants` passed in 104 s, `make lint` in 193 s. On two cores not measured for versions 1.3 and 1.4 (known issues). Release 1.2 took 55 min 44 s | `.ci/run` |
+| CI within 90 minutes on two cores | not measured for version 1.5. A `.ci/run` of commit fab0e25 (the RTL and tests of version 1.5 but for the deliberate test bugs and fixes that followed) on a clean clone with an empty HOME under `taskset -c 0,1` was stopped unfinished after 50 minutes, beside a second run on the other six cores and a machine loaded to about 45: its lint step took 395 CPU-seconds. Version 1.4's measured run took 93 min 6 s and 185 CPU-minutes. The changes since (coverage build at -O2, about 17 CPU-minutes less by the measured parts; a deliberate test bug's run stopped at its named check, 30.1 to 24.2 CPU-minutes for eleven; the voter check reading each distinct cell once; report_once moved to `make formal-slow`) were measured one by one on a loaded machine, and the tests of version 1.5 add to it (known issues) | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 44 of 44 passed on commit 9af84ea (the present RTL): the cases of dv/tests/cases/regress_tests.txt at the small and large sets and repeater at MAX_LINKS 11 in Verilator, and the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, in 1,923 s with two jobs on a loaded machine | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -369,10 +369,16 @@ syn/README.rst).
   to 12, and alone right after it took 1,196 s, 4 s inside the limit. Its
   CPU time is not counted when it is stopped, so the target must be measured
   again on a quiet machine (doc/verification.rst, "Processor time").
-- The CI time on two cores was not measured for versions 1.3 and 1.4. The
-  eight-core run of commit c4e60df took 187 CPU-minutes, more than the 180
-  CPU-minutes that two cores give in 90 minutes, so the two-core run may miss
-  the 90-minute budget.
+- CI is not shown to fit 90 minutes on two cores. Version 1.4's run took
+  93 min 6 s and 185 CPU-minutes on two idle cores. The aim of at most 150
+  CPU-minutes was not reached: the coverage build at -O2, the deliberate
+  test bugs' early stop and the voter check's reuse of cell netlists save
+  about 25 CPU-minutes by figures taken one by one on a loaded machine,
+  while version 1.5 adds twelve top-level cases (two of 20,000 crossings),
+  three unit and block testbenches, four deliberate test bugs and six
+  mutants. No case was moved to `make regress`, because no case at the
+  defaults repeats another. The two-core run of version 1.5 was started and
+  stopped unfinished (above).
 - Verilator 5.052 mixed up signals declared inside a generate loop of a bound
   checker: `$past`, flops and localparams of one iteration showed another
   iteration's values. The frame counter checkers therefore declare nothing
