@@ -33,48 +33,48 @@ module mt_conc #(
   localparam BUF_PAYLOAD_W = `MT_BUF_PAYLOAD_W(MAX_LINKS);
 
   // Reset
-  wire                               core_rst_n;
-  wire                               reset_upset;
+  wire                                      core_rst_n;
+  wire                                      reset_upset;
 
   // Token line and time base
-  wire [                    `MT_L:0] tok_valid;
-  wire [                    `MT_L:0] tok_commit;
-  wire                               tok_crossing_reset;
-  wire [             `MT_CNUM_W-1:0] cnum_next;
-  wire                               align_restart;
-  wire                               pack_strobe_err;
-  wire                               pack_link_err;
-  wire                               pack_train;
-  wire [             `MT_CNUM_W-1:0] crossing_number;
-  wire [                        3:0] phase;
-  wire                               phase_locked;
-  wire [            `MT_ORBIT_W-1:0] orbit_count;
-  wire                               ev_strobe_err;
-  wire                               ev_fcmd_invalid;
-  wire                               ev_off_wrap;
-  wire                               ev_tag_mismatch;
-  wire                               time_base_upset;
-  wire                               commit_fire;
+  wire [                           `MT_L:0] tok_valid;
+  wire [                           `MT_L:0] tok_commit;
+  wire                                      tok_crossing_reset;
+  wire [                    `MT_CNUM_W-1:0] cnum_next;
+  wire                                      align_restart;
+  wire                                      pack_strobe_err;
+  wire                                      pack_link_err;
+  wire                                      pack_train;
+  wire [                    `MT_CNUM_W-1:0] crossing_number;
+  wire [                               3:0] phase;
+  wire                                      phase_locked;
+  wire [                   `MT_ORBIT_W-1:0] orbit_count;
+  wire                                      ev_strobe_err;
+  wire                                      ev_fcmd_invalid;
+  wire                                      ev_off_wrap;
+  wire                                      ev_tag_mismatch;
+  wire                                      time_base_upset;
+  wire                                      commit_fire;
 
   // Aligner
-  wire [              CELL_BITS-1:0] cell_code;
-  wire [           `MT_IN_LINKS-1:0] link_deliver;
-  wire [           `MT_IN_LINKS-1:0] link_error;
-  wire [               TAG_BITS-1:0] link_tag;
-  wire [           `MT_IN_LINKS-1:0] link_locked;
-  wire                               aligner_upset;
+  wire [                     CELL_BITS-1:0] cell_code;
+  wire [                  `MT_IN_LINKS-1:0] link_deliver;
+  wire [                  `MT_IN_LINKS-1:0] link_error;
+  wire [                      TAG_BITS-1:0] link_tag;
+  wire [                  `MT_IN_LINKS-1:0] link_locked;
+  wire                                      aligner_upset;
 
   // Pattern generator to the aligner and the snapshot
-  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] gen_word;
-  wire [           `MT_IN_LINKS-1:0] gen_fail_high;
-  wire [           `MT_IN_LINKS-1:0] gen_fail_low;
-  wire [           `MT_IN_LINKS-1:0] gen_parity_fail;
-  wire [           `MT_IN_LINKS-1:0] gen_predict_fail;
-  wire [           `MT_IN_LINKS-1:0] pattern_restart_link;
-  wire [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
-  wire                               captured_valid;
-  wire [           `MT_IN_LINKS-1:0] captured_parity_fail;
-  wire [           `MT_IN_LINKS-1:0] captured_predict_fail;
+  wire [       `MT_IN_LINKS*`MT_LINK_W-1:0] gen_word;
+  wire [                  `MT_IN_LINKS-1:0] gen_fail_high;
+  wire [                  `MT_IN_LINKS-1:0] gen_fail_low;
+  wire [                  `MT_IN_LINKS-1:0] gen_parity_fail;
+  wire [                  `MT_IN_LINKS-1:0] gen_predict_fail;
+  wire [                  `MT_IN_LINKS-1:0] pattern_restart_link;
+  wire [       `MT_IN_LINKS*`MT_LINK_W-1:0] captured_word;
+  wire                                      captured_valid;
+  wire [                  `MT_IN_LINKS-1:0] captured_parity_fail;
+  wire [                  `MT_IN_LINKS-1:0] captured_predict_fail;
 
   // Datapath
   wire [                   ENERGY_BITS-1:0] energy;
@@ -133,7 +133,7 @@ module mt_conc #(
   wire                                      snapshot_win_read;
   wire [       `MT_SNAPSHOT_WIN_ADDR_W-1:0] snapshot_win_addr;
   wire [                `MT_REGISTER_W-1:0] snapshot_win_rdata;
-  wire [          `MT_SNAPSHOT_STATUS_W-1:0] snapshot_status;
+  wire [         `MT_SNAPSHOT_STATUS_W-1:0] snapshot_status;
   wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
   wire [          `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
   wire [          `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
@@ -464,86 +464,86 @@ module mt_conc #(
       .BUF_DEPTH(BUF_DEPTH),
       .ACC_W    (ACC_W)
   ) u_cfg_rad (
-      .clk                   (clk),
-      .rst_n                 (core_rst_n),
-      .i2c_scl               (i2c_scl),
-      .i2c_sda_in            (i2c_sda_in),
-      .i2c_addr              (i2c_addr),
-      .i2c_sda_oe            (i2c_sda_oe),
-      .tok_valid             (tok_valid),
-      .tok_commit            (tok_commit),
-      .phase                 (phase),
-      .cnum_next             (cnum_next),
-      .tok_crossing_reset    (tok_crossing_reset),
-      .commit_fire           (commit_fire),
-      .ev_strobe_err         (ev_strobe_err),
-      .ev_fcmd_invalid       (ev_fcmd_invalid),
-      .ev_off_wrap           (ev_off_wrap),
-      .ev_tag_mismatch       (ev_tag_mismatch),
-      .link_locked           (link_locked),
-      .phase_locked          (phase_locked),
-      .orbit_count           (orbit_count),
-      .upset_control         ({output_upset, aligner_upset | pattern_upset, time_base_upset, reset_upset}),
-      .frame_event           (frame_event),
-      .cfg_link_enable       (cfg_link_enable),
-      .cfg_lock_n            (cfg_lock_n),
-      .cfg_loss_n            (cfg_loss_n),
-      .cfg_tag_offset        (cfg_tag_offset),
-      .cfg_gain              (cfg_gain),
-      .cfg_threshold         (cfg_threshold),
-      .cfg_select_bc_n       (),
-      .cfg_conv_weight       (cfg_conv_weight),
-      .cfg_conv_shift        (cfg_conv_shift),
-      .cfg_conv_topology     (cfg_conv_topology),
-      .cfg_dense_weight      (cfg_dense_weight),
-      .cfg_dense_scale       (cfg_dense_scale),
-      .cfg_dense_shift       (cfg_dense_shift),
-      .cfg_latent_width      (cfg_latent_width),
-      .cfg_dense_topology    (cfg_dense_topology),
-      .cfg_mode              (cfg_mode),
-      .cfg_pack_latent_width (cfg_pack_latent_width),
-      .cfg_pack_bc_n         (cfg_pack_bc_n),
-      .cfg_out_links         (cfg_out_links),
-      .cfg_train_count       (cfg_train_count),
-      .cfg_header            (cfg_header),
-      .cfg_idle_word         (cfg_idle_word),
-      .cfg_train_word        (cfg_train_word),
-      .cfg_field_start       (cfg_field_start),
-      .cfg_field_enable      (cfg_field_enable),
-      .cfg_payload_cap       (cfg_payload_cap),
-      .upset                 (),
-      .upset_report          (upset_report),
-      .cfg_buf_mode          (cfg_buf_mode),
-      .cfg_buf_payload_cap   (cfg_buf_payload_cap),
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .i2c_scl(i2c_scl),
+      .i2c_sda_in(i2c_sda_in),
+      .i2c_addr(i2c_addr),
+      .i2c_sda_oe(i2c_sda_oe),
+      .tok_valid(tok_valid),
+      .tok_commit(tok_commit),
+      .phase(phase),
+      .cnum_next(cnum_next),
+      .tok_crossing_reset(tok_crossing_reset),
+      .commit_fire(commit_fire),
+      .ev_strobe_err(ev_strobe_err),
+      .ev_fcmd_invalid(ev_fcmd_invalid),
+      .ev_off_wrap(ev_off_wrap),
+      .ev_tag_mismatch(ev_tag_mismatch),
+      .link_locked(link_locked),
+      .phase_locked(phase_locked),
+      .orbit_count(orbit_count),
+      .upset_control({output_upset, aligner_upset | pattern_upset, time_base_upset, reset_upset}),
+      .frame_event(frame_event),
+      .cfg_link_enable(cfg_link_enable),
+      .cfg_lock_n(cfg_lock_n),
+      .cfg_loss_n(cfg_loss_n),
+      .cfg_tag_offset(cfg_tag_offset),
+      .cfg_gain(cfg_gain),
+      .cfg_threshold(cfg_threshold),
+      .cfg_select_bc_n(),
+      .cfg_conv_weight(cfg_conv_weight),
+      .cfg_conv_shift(cfg_conv_shift),
+      .cfg_conv_topology(cfg_conv_topology),
+      .cfg_dense_weight(cfg_dense_weight),
+      .cfg_dense_scale(cfg_dense_scale),
+      .cfg_dense_shift(cfg_dense_shift),
+      .cfg_latent_width(cfg_latent_width),
+      .cfg_dense_topology(cfg_dense_topology),
+      .cfg_mode(cfg_mode),
+      .cfg_pack_latent_width(cfg_pack_latent_width),
+      .cfg_pack_bc_n(cfg_pack_bc_n),
+      .cfg_out_links(cfg_out_links),
+      .cfg_train_count(cfg_train_count),
+      .cfg_header(cfg_header),
+      .cfg_idle_word(cfg_idle_word),
+      .cfg_train_word(cfg_train_word),
+      .cfg_field_start(cfg_field_start),
+      .cfg_field_enable(cfg_field_enable),
+      .cfg_payload_cap(cfg_payload_cap),
+      .upset(),
+      .upset_report(upset_report),
+      .cfg_buf_mode(cfg_buf_mode),
+      .cfg_buf_payload_cap(cfg_buf_payload_cap),
       .cfg_buf_auto_max_cells(cfg_buf_auto_max_cells),
-      .buf_discard           (buf_discard),
-      .cfg_pattern_source       (cfg_pattern_source),
-      .cfg_pattern_length       (cfg_pattern_length),
-      .cfg_pattern_slip         (cfg_pattern_slip),
-      .cfg_pattern_header       (cfg_pattern_header),
-      .cfg_pattern_tag_offset   (cfg_pattern_tag_offset),
-      .pattern_copy             (pattern_copy),
-      .pattern_restart          (pattern_restart),
-      .pattern_win_read         (pattern_win_read),
-      .pattern_win_write        (pattern_win_write),
-      .pattern_win_addr         (pattern_win_addr),
-      .pattern_win_wdata        (pattern_win_wdata),
-      .pattern_win_rdata        (pattern_win_rdata),
-      .gen_error_event          (gen_error_event),
-      .cfg_snapshot_source      (cfg_snapshot_source),
-      .cfg_snapshot_trigger     (cfg_snapshot_trigger),
-      .cfg_snapshot_post        (cfg_snapshot_post),
-      .cfg_snapshot_crossing    (cfg_snapshot_crossing),
-      .snapshot_arm             (snapshot_arm),
-      .snapshot_trigger         (snapshot_trigger),
-      .snapshot_stop            (snapshot_stop),
-      .snapshot_win_read        (snapshot_win_read),
-      .snapshot_win_addr        (snapshot_win_addr),
-      .snapshot_win_rdata       (snapshot_win_rdata),
-      .snapshot_status          (snapshot_status),
-      .snapshot_trigger_entry   (snapshot_trigger_entry),
-      .snapshot_valid           (snapshot_valid),
-      .snapshot_next            (snapshot_next),
+      .buf_discard(buf_discard),
+      .cfg_pattern_source(cfg_pattern_source),
+      .cfg_pattern_length(cfg_pattern_length),
+      .cfg_pattern_slip(cfg_pattern_slip),
+      .cfg_pattern_header(cfg_pattern_header),
+      .cfg_pattern_tag_offset(cfg_pattern_tag_offset),
+      .pattern_copy(pattern_copy),
+      .pattern_restart(pattern_restart),
+      .pattern_win_read(pattern_win_read),
+      .pattern_win_write(pattern_win_write),
+      .pattern_win_addr(pattern_win_addr),
+      .pattern_win_wdata(pattern_win_wdata),
+      .pattern_win_rdata(pattern_win_rdata),
+      .gen_error_event(gen_error_event),
+      .cfg_snapshot_source(cfg_snapshot_source),
+      .cfg_snapshot_trigger(cfg_snapshot_trigger),
+      .cfg_snapshot_post(cfg_snapshot_post),
+      .cfg_snapshot_crossing(cfg_snapshot_crossing),
+      .snapshot_arm(snapshot_arm),
+      .snapshot_trigger(snapshot_trigger),
+      .snapshot_stop(snapshot_stop),
+      .snapshot_win_read(snapshot_win_read),
+      .snapshot_win_addr(snapshot_win_addr),
+      .snapshot_win_rdata(snapshot_win_rdata),
+      .snapshot_status(snapshot_status),
+      .snapshot_trigger_entry(snapshot_trigger_entry),
+      .snapshot_valid(snapshot_valid),
+      .snapshot_next(snapshot_next),
       .snapshot_trigger_crossing(snapshot_trigger_crossing)
   );
   /* verilator lint_on PINCONNECTEMPTY */
