@@ -82,8 +82,7 @@ class Snapshot:
         self.notes = []
         self.runs = 0
 
-    def _idle(self, cycle):
-        self.armed = False
+    def _clear_run(self):
         self.triggered = False
         self.done = False
         self.read_refused = False
@@ -95,9 +94,12 @@ class Snapshot:
         self.trigger_crossing = 0
         self.post_count = 0
         self.pending = False
+
+    def _idle(self, cycle):
+        self.armed = False
+        self._clear_run()
         self.settings = None
         self.armed_at = None
-        self.open_valid = False
         self._log(cycle, exact=True)
 
     def _status(self):
@@ -110,7 +112,7 @@ class Snapshot:
         values = {
             k.REG_SNAPSHOT_STATUS: self._status(),
             k.REG_SNAPSHOT_TRIGGER_ENTRY: self.trigger_entry,
-            k.REG_SNAPSHOT_VALID: None if self.open_valid else min(self.written, k.SNAPSHOT_DEPTH),
+            k.REG_SNAPSHOT_VALID: min(self.written, k.SNAPSHOT_DEPTH),
             k.REG_SNAPSHOT_NEXT: self.next,
             k.REG_SNAPSHOT_TRIG_CROSSING_LO: self.trigger_crossing & 0xFF,
             k.REG_SNAPSHOT_TRIG_CROSSING_HI: self.trigger_crossing >> 8,
@@ -156,18 +158,7 @@ class Snapshot:
         if self.armed:
             self.transitions.append(cycle)
         self.armed = True
-        self.triggered = False
-        self.done = False
-        self.read_refused = False
-        self.arm_refused = False
-        self.entries = {}
-        self.next = 0
-        self.written = 0
-        self.trigger_entry = 0
-        self.trigger_crossing = 0
-        self.post_count = 0
-        self.pending = False
-        self.open_valid = False
+        self._clear_run()
         self.armed_at = cycle
         self.settings = {
             "source": source,
