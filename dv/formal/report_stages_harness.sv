@@ -2,7 +2,8 @@
 // is the OR of region r's mismatch signals in cycle t, outside reset, and 0 after a reset in t or t + 1.
 //
 // Regions 1 to 3 take upset_control from the other units, free here. The sub-units of mt_cfg_rad
-// (register bank, active copies, I2C target, table check, commit machine, both counter banks) are cut
+// (register bank, active copies, pattern group, snapshot settings, I2C target, table check, commit
+// machine, both counter banks, register windows, pattern and snapshot registers) are cut
 // in the sby file at the output of their mismatch OR, so those outputs are free too: the proof covers
 // the way from there through the unit's two voted stages to upset_report, and check_voters.py covers,
 // structurally, that every cell's mismatch reaches those outputs through OR gates only. The unit's own
@@ -37,11 +38,20 @@ module report_stages_harness #(
     input logic [      `MT_IN_LINKS-1:0] link_locked,
     input logic                          phase_locked,
     input logic [       `MT_ORBIT_W-1:0] orbit_count,
-    input logic [`MT_CONTROL_UPSETS-1:0] upset_control
+    input logic [`MT_CONTROL_UPSETS-1:0] upset_control,
+    input logic [    `MT_REGISTER_W-1:0] pattern_win_rdata,
+    input logic                          gen_error_event,
+    input logic [    `MT_REGISTER_W-1:0] snapshot_win_rdata,
+    input logic [`MT_SNAPSHOT_STATUS_W-1:0] snapshot_status,
+    input logic [`MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry,
+    input logic [`MT_SNAPSHOT_VALID_W-1:0] snapshot_valid,
+    input logic [`MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next,
+    input logic [        `MT_CNUM_W-1:0] snapshot_trigger_crossing
 );
 
   localparam int REGIONS = `MT_REPORT_W;
-  localparam int CONFIG_BLOCKS = `MT_SHADOW_BLOCKS + `MT_CONFIG_GROUPS;
+  // Shadow blocks, active groups, the pattern group and the snapshot settings, as in mt_cfg_rad
+  localparam int CONFIG_BLOCKS = `MT_SHADOW_BLOCKS + `MT_CONFIG_GROUPS + 2;
   // Copy bits of the five voted registers, three copies each
   localparam int STAGE_BITS = CONFIG_BLOCKS + 1 + 1 + (REGIONS - 1) + REGIONS;
   localparam int FLIP_BITS = 3 * STAGE_BITS;
@@ -69,6 +79,14 @@ module report_stages_harness #(
       .phase_locked      (phase_locked),
       .orbit_count       (orbit_count),
       .upset_control     (upset_control),
+      .pattern_win_rdata (pattern_win_rdata),
+      .gen_error_event   (gen_error_event),
+      .snapshot_win_rdata(snapshot_win_rdata),
+      .snapshot_status   (snapshot_status),
+      .snapshot_trigger_entry(snapshot_trigger_entry),
+      .snapshot_valid    (snapshot_valid),
+      .snapshot_next     (snapshot_next),
+      .snapshot_trigger_crossing(snapshot_trigger_crossing),
       .upset             (upset),
       .upset_report      (upset_report)
   );
@@ -91,7 +109,7 @@ module report_stages_harness #(
   // mismatch ORs (cut). Region 3 takes the output side's upsets, the sub-units' ORs (cut) and the
   // mismatch outputs of the unit's own five voted registers.
   logic [REGIONS-1:0] region;
-  logic [       11:0] control_mismatch;
+  logic [       14:0] control_mismatch;
 
   assign control_mismatch = {
     u_rad.i2c_upset,
@@ -101,6 +119,9 @@ module report_stages_harness #(
     u_rad.commit_upset,
     u_rad.counters_upset,
     u_rad.frame_counters_upset,
+    u_rad.pattern_copy_upset,
+    u_rad.windows_upset,
+    u_rad.test_regs_upset,
     u_rad.u_config_block.mismatch,
     u_rad.u_config_upset.mismatch,
     u_rad.u_control_upset.mismatch,
@@ -108,7 +129,8 @@ module report_stages_harness #(
     u_rad.u_report_upset.mismatch
   };
 
-  assign region[`MT_REPORT_CONFIG] = |{u_rad.active_mismatch, u_rad.shadow_mismatch};
+  assign region[`MT_REPORT_CONFIG] = |{u_rad.snapshot_settings_mismatch, u_rad.pattern_mismatch,
+                                        u_rad.active_mismatch, u_rad.shadow_mismatch};
   assign region[`MT_REPORT_TIME] = upset_control[0] | upset_control[1];
   assign region[`MT_REPORT_ALIGN] = upset_control[2];
   assign region[`MT_REPORT_CONTROL] = upset_control[3] | (|control_mismatch);
