@@ -1242,9 +1242,11 @@ numbers run on without a break. At the capture of each token the generator
 compares the token's crossing number with the number its staged entries were
 read for. An entry staged for another number, or staged in a slot in which the
 generator did not own the pattern memory (see Pattern memory), is staged for
-a wrong number. The wrap from 3563 to 0 is predicted and costs nothing. The
-words of an entry staged without the memory are not defined. They are flagged
-like any word staged for a wrong number, but the search sees them as captured.
+a wrong number. The wrap from 3563 to 0 is predicted and costs nothing. A
+slot that does not own the memory stages an entry of zero words, with no header
+put in and no parity failure. An entry that no slot has staged since reset is
+not defined. The words of both are flagged like any word staged for a wrong
+number, but the search sees them as captured.
 
 For example, take PATTERN_LENGTH 16 and a crossing reset on the token after
 crossing 7 (so that token is crossing 0, off the wrap). Entries 8 and 9 were
