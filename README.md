@@ -332,15 +332,13 @@ syn/README.rst).
   each refusal, parity and prediction failures) are not in
   dv/tb/top/mt_conc_cover.sv, and the random walks and soak tests do not draw
   generator sources or snapshot runs.
-- The words of an entry staged while the generator did not own the pattern
-  memory are not defined (doc/interface.rst, "Generated words"). They are
-  flagged, but the aligner's search sees them on the first crossings after a
-  link is switched to the generator, so the reference model refuses any
-  stimulus whose frames depend on them, and the top-level cases switch a
-  link to the generator while it is disabled in LINK_ENABLE and enable it in
-  a later commit. The relock right after a switch is therefore not checked
-  on an enabled link. Staging zeros in that case would make the words
-  defined; the RTL does not do it.
+- A slot in which the generator does not own the pattern memory stages zero
+  words (doc/interface.rst, "Generated words"), but the reference model
+  still treats those words as open and refuses any stimulus whose frames
+  depend on them. The top-level cases therefore switch a link to the
+  generator while it is disabled in LINK_ENABLE and enable it in a later
+  commit, and the relock right after a switch is not checked on an enabled
+  link.
 - The reference model refuses, rather than predicts, a manual snapshot
   trigger written in the cycle in which an entry ends, a pattern-window
   access that meets the four-cycle write on the memory port, a pattern
