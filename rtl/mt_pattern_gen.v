@@ -334,9 +334,11 @@ module mt_pattern_gen (
   end
 
   always @(posedge clk) begin
-    if (tok_valid[POS_PARITY_READ] && !owned_slot_reg) begin
-      staged_b_reg <= {ENTRY_BITS{1'b0}};
-    end else if (owned_slot_reg) begin
+    if (!owned_slot_reg) begin
+      if (tok_valid[POS_PARITY_READ]) begin
+        staged_b_reg <= {ENTRY_BITS{1'b0}};
+      end
+    end else begin
       for (take_step = 0; take_step < DATA_ROWS; take_step = take_step + 1) begin
         if (tok_valid[POS_ROW_TAKE+take_step]) begin
           staged_b_reg[2*take_step*WORD_W+:WORD_W]     <= row_low_out;
@@ -355,9 +357,11 @@ module mt_pattern_gen (
       if (tok_valid[POS_CAPTURE]) begin
         parity_fail_a_reg <= parity_fail_b_reg;
       end
-      if (tok_valid[POS_PARITY_READ] && !owned_slot_reg) begin
-        parity_fail_b_reg <= {LINKS{1'b0}};
-      end else if (owned_slot_reg) begin
+      if (!owned_slot_reg) begin
+        if (tok_valid[POS_PARITY_READ]) begin
+          parity_fail_b_reg <= {LINKS{1'b0}};
+        end
+      end else begin
         for (take_step = 0; take_step < DATA_ROWS; take_step = take_step + 1) begin
           if (tok_valid[POS_ROW_TAKE+take_step]) begin
             parity_fail_b_reg[2*take_step]   <= (^row_low) ^ parity_bits_reg[2*take_step];
