@@ -42,6 +42,8 @@ PROOFS = [
     "flip_tmr",
     "flip_dice",
     "flip_reset_sync",
+    "snapshot_stop",
+    "prediction_check",
 ]
 
 # Proofs outside CI (make formal-slow): one that takes too long, and report_once, whose traces and
