@@ -2714,6 +2714,19 @@ report_contain             two mt_packer          with upset_report apart in one
 frame_counters             mt_event_counters (5   every count follows reset, clear,        induction     proved    4 s
                            counters of 16 bits)   saturation at 65,535 and its event cycle
                                                   by cycle, and a clear wins over an event
+snapshot_stop              mt_snapshot            an armed run writes every row of its     k-induction,  proved    2 s
+                                                  entries at the ring pointer, stops       4 steps
+                                                  exactly SNAPSHOT_POST entries after its
+                                                  trigger entry and writes no row once
+                                                  done or stopped until the next arm, and
+                                                  the status registers follow, for every
+                                                  POST, source and trigger kind and with
+                                                  resets anywhere
+prediction_check           mt_pattern_gen         at every capture the prediction flag and k-induction,  proved    2 s
+                                                  the high and low failure bits are set    4 steps
+                                                  exactly for words of entries staged for
+                                                  a wrong number or in a slot that did not
+                                                  own the memory, with free memory rows
 payload_buffer             mt_payload_buffer      occupancy never exceeds BUF_DEPTH x P,   bound, 150    passed    468 s
                            (MAX_LINKS 4,          and a record is cut only with its own    cycles
                            BUF_DEPTH 4)           flag and the frame flag
@@ -3447,6 +3460,73 @@ defaults, 8 at MAX_LINKS 4 and BUF_DEPTH 4, 112 at MAX_LINKS 14 and
 BUF_DEPTH 16). With the same planted copy, ``tb_mt_payload_buffer`` failed on
 ``a_read_row_in_rows``, ``a_write_row_in_rows`` and both address assertions
 of the wrapper, from the first read of row 78 on.
+
+Pattern generator and snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``snapshot_stop`` keeps its own copy of the run as the interface
+specification's "Snapshot buffer" section describes it. The copy holds the
+armed, triggered and done flags, a pending manual trigger, the entry being
+written, the ring pointer, SNAPSHOT_VALID, the trigger entry and the number of
+entries written after it. In each cycle the harness first settles the entry
+whose last row is due and then applies arm, trigger and stop in that order,
+with a refused arm changing nothing. It expects a row at the ring pointer in
+every row cycle of an entry that began while armed, and asserts that the
+memory's write port takes exactly those rows at those addresses, so it takes
+none once the run is done or stopped. SNAPSHOT_STATUS bits 0 to 2, the trigger
+entry, SNAPSHOT_NEXT and SNAPSHOT_VALID (with the cut of a full ring) must
+match the copy in every cycle. The verdict of the trigger kinds on each entry
+is read from the unit's own register (``hit_reg``), because the kinds
+themselves are checked by the unit's checker and the top-level cases. Every
+setting, kind and input the kinds read is free, and so are arm, trigger, stop
+and reset in every cycle. Tokens start at least 13 cycles apart, and the frame
+strobe keeps the same spacing but is free of the tokens, which only adds
+behaviour. The window's read data is left open, so the memory array drops out
+of the netlist and only its write port is checked.
+
+Without help, ABC's PDR proved the first version of the harness in 478 s. We
+added helper invariants, proved with the rest, and k-induction now closes at 4
+steps in 2 s. They say that the voted copies agree, that the unit's pending
+flag, entry flag, source, POST and count of entries still to write are the
+harness's, that its frame age is the harness's count since the strobe, and
+that an open entry lies between its first and last row. A copy whose count
+ends the run one entry after POST (``post_left`` compared with 0 instead of 1)
+failed the induction step at once, and a bounded run of 40 steps found the
+trace from reset at step 22. In that trace the arm has POST 1, and the unit is
+still armed after the entry that follows the trigger entry.
+
+``prediction_check`` keeps its own record of the last two slots. For each slot
+it holds the number the entry was staged for ((m + 2) mod 3564, from the
+number the token took at its capture, 0 on a crossing reset) and whether
+PATTERN_SOURCE was nonzero at the slot's entry position. That is position 2,
+the first cycle after the pattern group is copied in cycle 1. The record also
+holds whether any slot has staged since reset. At the capture of crossing n,
+the word takes W(n) from the slot two tokens back and W(n + 1) from the last
+slot, the latter only when PATTERN_SLIP is not 0. The harness asserts that
+gen_predict_fail is set exactly when one of those entries was staged for
+another number, in a slot that did not own the memory, or not at all. It
+also asserts that gen_fail_high is set for a wrong W(n), gen_fail_low for a
+wrong W(n + 1) and never at slip 0, and that the two together are the parity
+and prediction flags. The memory's read data is cut to a free value, so every
+word and parity bit is possible and only the prediction logic is proved.
+Crossing numbers are 0 to 3563 and otherwise free, so crossing resets, early
+relocks and the wrap all occur. The settings, copy and window ports are free.
+
+The helper invariants say that the voted copies agree and that the unit's
+token number, target numbers, staged-for numbers and valid bits follow the
+record, with entry A holding entry B's number from the capture to the entry
+position. k-induction closes at 4 steps in 2 s. A copy whose check ignores
+entries staged in a slot that did not own the memory (``valid_a & ~a_on_time``
+instead of ``~valid_a | ~a_on_time``, and the same for B) failed at step 1,
+the first capture after reset, whose entries no slot has staged.
+
+Cover runs of both harnesses, made by hand and not kept in the tree, show that
+the assumptions leave the interesting traces open. An output run ended after
+POST 2 entries at step 39, and an on-time capture at a nonzero slip with no
+flag came at step 27. Neither proof has a concurrent twin. In simulation the
+snapshot checker's ``a_post_bound`` and ``a_post_done`` state the stop rule,
+and the model checks the flagged crossings through the frames and
+GEN_ERROR_COUNT.
 
 Single flips in every instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
