@@ -3,24 +3,24 @@
 `include "mt_defs.vh"
 
 module prediction_check_harness (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           token_start,
-    input logic [    `MT_L:`MT_SLOT_CYCLES] tok_valid_late,
-    input logic [         `MT_CNUM_W-1:0] cnum_next,
-    input logic                           tok_crossing_reset,
-    input logic                           s_link_strobe,
-    input logic [       `MT_IN_LINKS-1:0] cfg_pattern_source,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            token_start,
+    input logic [   `MT_L:`MT_SLOT_CYCLES] tok_valid_late,
+    input logic [          `MT_CNUM_W-1:0] cnum_next,
+    input logic                            tok_crossing_reset,
+    input logic                            s_link_strobe,
+    input logic [        `MT_IN_LINKS-1:0] cfg_pattern_source,
     input logic [`MT_PATTERN_LENGTH_W-1:0] cfg_pattern_length,
     input logic [  `MT_PATTERN_SLIP_W-1:0] cfg_pattern_slip,
-    input logic                           cfg_pattern_header,
-    input logic [                    3:0] cfg_pattern_tag_offset,
-    input logic                           pattern_copy,
-    input logic [       `MT_IN_LINKS-1:0] pattern_restart,
-    input logic                           pattern_win_read,
-    input logic                           pattern_win_write,
-    input logic [                    9:0] pattern_win_addr,
-    input logic [                    7:0] pattern_win_wdata
+    input logic                            cfg_pattern_header,
+    input logic [                     3:0] cfg_pattern_tag_offset,
+    input logic                            pattern_copy,
+    input logic [        `MT_IN_LINKS-1:0] pattern_restart,
+    input logic                            pattern_win_read,
+    input logic                            pattern_win_write,
+    input logic [                     9:0] pattern_win_addr,
+    input logic [                     7:0] pattern_win_wdata
 );
 
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -47,7 +47,7 @@ module prediction_check_harness (
 
   // Token line
   //
-  // Tokens start at least 13 cycles apart (Interface specification, "Timing at the ports": one
+  // Tokens start at least 13 cycles apart (interface specification, "Timing at the ports": one
   // strobe in every 13 cycles, a token at each phase 0), and the core reset clears the token line
   // ("Reset"). The counter since the last start gives positions 1 to 12 exactly. The unit reads no
   // position past 12, so the rest stay free. A token's crossing number is 0 to 3563 ("Crossing and
@@ -83,15 +83,15 @@ module prediction_check_harness (
     tok_valid[`MT_L:SLOT] = tok_valid_late;
   end
 
-  logic [                      7:0] pattern_win_rdata;
-  logic                             gen_error_event;
-  logic                             pattern_upset;
-  logic [     LINKS*`MT_LINK_W-1:0] gen_word;
-  logic [                LINKS-1:0] gen_fail_high;
-  logic [                LINKS-1:0] gen_fail_low;
-  logic [                LINKS-1:0] gen_parity_fail;
-  logic [                LINKS-1:0] gen_predict_fail;
-  logic [                LINKS-1:0] pattern_restart_link;
+  logic [                 7:0] pattern_win_rdata;
+  logic                        gen_error_event;
+  logic                        pattern_upset;
+  logic [LINKS*`MT_LINK_W-1:0] gen_word;
+  logic [           LINKS-1:0] gen_fail_high;
+  logic [           LINKS-1:0] gen_fail_low;
+  logic [           LINKS-1:0] gen_parity_fail;
+  logic [           LINKS-1:0] gen_predict_fail;
+  logic [           LINKS-1:0] pattern_restart_link;
 
   mt_pattern_gen u_gen (
       .clk                   (clk),

@@ -4,31 +4,31 @@
 module snapshot_stop_harness #(
     parameter int MAX_LINKS = 13
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         token_start,
-    input logic [                 `MT_L:`MT_SLOT_CYCLES] tok_valid_late,
-    input logic                                         frame_start,
-    input logic                                         tok_crossing_reset,
-    input logic [                       `MT_CNUM_W-1:0] cnum_next,
-    input logic [                     `MT_IN_LINKS-1:0] link_error,
-    input logic [          `MT_IN_LINKS*`MT_LINK_W-1:0] captured_word,
-    input logic                                         captured_valid,
-    input logic [                     `MT_IN_LINKS-1:0] captured_parity_fail,
-    input logic [                     `MT_IN_LINKS-1:0] captured_predict_fail,
-    input logic [             MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
-    input logic                                         frame_training,
-    input logic [               `MT_FRAME_COUNTERS-1:0] frame_event,
-    input logic [                       `MT_CNUM_W-1:0] frame_crossing,
-    input logic                                         cfg_snapshot_source,
-    input logic [           `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger,
-    input logic [              `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post,
-    input logic [                       `MT_CNUM_W-1:0] cfg_snapshot_crossing,
-    input logic                                         snapshot_arm,
-    input logic                                         snapshot_trigger,
-    input logic                                         snapshot_stop,
-    input logic                                         snapshot_win_read,
-    input logic [                                 10:0] snapshot_win_addr
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               token_start,
+    input logic [      `MT_L:`MT_SLOT_CYCLES] tok_valid_late,
+    input logic                               frame_start,
+    input logic                               tok_crossing_reset,
+    input logic [             `MT_CNUM_W-1:0] cnum_next,
+    input logic [           `MT_IN_LINKS-1:0] link_error,
+    input logic [`MT_IN_LINKS*`MT_LINK_W-1:0] captured_word,
+    input logic                               captured_valid,
+    input logic [           `MT_IN_LINKS-1:0] captured_parity_fail,
+    input logic [           `MT_IN_LINKS-1:0] captured_predict_fail,
+    input logic [   MAX_LINKS*`MT_LINK_W-1:0] m_link_data,
+    input logic                               frame_training,
+    input logic [     `MT_FRAME_COUNTERS-1:0] frame_event,
+    input logic [             `MT_CNUM_W-1:0] frame_crossing,
+    input logic                               cfg_snapshot_source,
+    input logic [ `MT_SNAPSHOT_TRIGGER_W-1:0] cfg_snapshot_trigger,
+    input logic [    `MT_SNAPSHOT_POST_W-1:0] cfg_snapshot_post,
+    input logic [             `MT_CNUM_W-1:0] cfg_snapshot_crossing,
+    input logic                               snapshot_arm,
+    input logic                               snapshot_trigger,
+    input logic                               snapshot_stop,
+    input logic                               snapshot_win_read,
+    input logic [                       10:0] snapshot_win_addr
 );
 
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -58,16 +58,16 @@ module snapshot_stop_harness #(
 
   // Token line and frame strobes
   //
-  // Tokens start at least 13 cycles apart (Interface specification, "Timing at the ports": one
+  // Tokens start at least 13 cycles apart (interface specification, "Timing at the ports": one
   // strobe in every 13 cycles, a token at each phase 0), and the core reset clears the token line
   // ("Reset"). The counter since the last start gives positions 1 to 12 exactly. Positions from 13
   // on only carry the training flag into the unit, so they stay free. The frame strobe is position
   // L of the token line, so frames obey the same spacing. It is kept apart from the input tokens,
   // which only adds behaviour.
-  logic [            3:0] since_token;
-  logic [            3:0] since_frame;
-  logic [         `MT_L:0] tok_valid;
-  logic                   m_link_strobe;
+  logic [    3:0] since_token;
+  logic [    3:0] since_frame;
+  logic [`MT_L:0] tok_valid;
+  logic           m_link_strobe;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,13 +107,13 @@ module snapshot_stop_harness #(
 
   assign m_link_strobe = frame_start;
 
-  logic [                      7:0] snapshot_win_rdata;
-  logic [                      4:0] snapshot_status;
-  logic [       `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
-  logic [       `MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
-  logic [       `MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
-  logic [                 `MT_CNUM_W-1:0] snapshot_trigger_crossing;
-  logic                                   snapshot_upset;
+  logic [                     7:0] snapshot_win_rdata;
+  logic [                     4:0] snapshot_status;
+  logic [`MT_SNAPSHOT_ENTRY_W-1:0] snapshot_trigger_entry;
+  logic [`MT_SNAPSHOT_VALID_W-1:0] snapshot_valid;
+  logic [`MT_SNAPSHOT_ENTRY_W-1:0] snapshot_next;
+  logic [          `MT_CNUM_W-1:0] snapshot_trigger_crossing;
+  logic                            snapshot_upset;
 
   mt_snapshot #(
       .MAX_LINKS(MAX_LINKS)
@@ -183,7 +183,7 @@ module snapshot_stop_harness #(
     end else begin
       for (int row = 0; row <= INPUT_END - INPUT_FIRST; row++) begin
         if (tok_valid[INPUT_FIRST+row]) begin
-          row_now   = 1'b1;
+          row_now = 1'b1;
           row_index = (row == INPUT_END - INPUT_FIRST) ? ROW_INDEX_W'(META_ROW) : ROW_INDEX_W'(row);
         end
       end
@@ -207,18 +207,18 @@ module snapshot_stop_harness #(
       |cfg_snapshot_trigger[TRIGGER_W-1:`MT_TRIGGER_FLAG_FIRST];
 
   // Next run state: the entry that ends settles first, then arm, trigger and stop in that order
-  logic                   armed_next;
-  logic                   triggered_next;
-  logic                   done_next;
-  logic                   pending_next;
-  logic                   open_next;
-  logic                   source_next;
-  logic [     POST_W-1:0] post_next;
-  logic [     POST_W-1:0] after_next;
-  logic [    ENTRY_W-1:0] pointer_next;
-  logic [    ENTRY_W-1:0] trigger_entry_next;
-  logic [    VALID_W-1:0] valid_next;
-  logic                   post_complete;
+  logic               armed_next;
+  logic               triggered_next;
+  logic               done_next;
+  logic               pending_next;
+  logic               open_next;
+  logic               source_next;
+  logic [ POST_W-1:0] post_next;
+  logic [ POST_W-1:0] after_next;
+  logic [ENTRY_W-1:0] pointer_next;
+  logic [ENTRY_W-1:0] trigger_entry_next;
+  logic [VALID_W-1:0] valid_next;
+  logic               post_complete;
 
   always @(*) begin
     armed_next         = run_armed;
