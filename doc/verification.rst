@@ -3511,6 +3511,9 @@ and prediction flags. The memory's read data is cut to a free value, so every
 word and parity bit is possible and only the prediction logic is proved.
 Crossing numbers are 0 to 3563 and otherwise free, so crossing resets, early
 relocks and the wrap all occur. The settings, copy and window ports are free.
+The flags are checked at the generator's ports. The aligner keeps them only
+for a link that selects the generator and a capture with a strobe, and that
+step is not part of this proof.
 
 The helper invariants say that the voted copies agree and that the unit's
 token number, target numbers, staged-for numbers and valid bits follow the
