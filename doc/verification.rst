@@ -3531,6 +3531,13 @@ snapshot checker's ``a_post_bound`` and ``a_post_done`` state the stop rule,
 and the model checks the flagged crossings through the frames and
 GEN_ERROR_COUNT.
 
+With both proofs in the list, ``make formal FORMAL_JOBS=2`` on commit ecccbb4
+passed 29 of 30 proofs and checks in 1,988 s of wall time and 2,132
+CPU-seconds, on the 8-core machine at a load average of 36 to 54 from other
+work. The two new proofs took 3 s and 2 s of it. ``field_place_frame``, which
+did not change, ran into its 1,200 s limit, as in the run described under
+"Processor time", and the target failed.
+
 Single flips in every instance
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
