@@ -1353,9 +1353,10 @@ word of 1000, so the header of 1002 qualifies only when those bits happen to
 hold a marker and the tag before 1002's. Otherwise the header of 1003 qualifies
 first and, with LOCK_N 3, link 3 delivers again from crossing 1005, within the
 bound of LOCK_N + 2 crossings from 1001, the first crossing captured from the
-generator. The words of 1001 are not defined, so the search may see a header
-in them at other offsets on crossings 1001 to 1003, and at a low LOCK_N the
-link can then lock at such an offset first.
+generator. The words of 1001 are zero and hold no marker, but at an offset
+whose header bits fall in a neighbouring word the search may still see a
+header on crossings 1001 to 1003, and at a low LOCK_N the link can then lock
+at such an offset first.
 
 A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
 Crossing T + 1 is generated under the old settings and T + 2 under the new,
