@@ -60,8 +60,8 @@ def _check_open_bits(tokens, alignment):
                          or other.tag_mismatch[n] != alignment.tag_mismatch[n]
                          or not np.array_equal(other.codes[n], alignment.codes[n]))
             raise ModelError(None, f"the frame of crossing {tokens[first].crossing} (token at cycle "
-                                   f"{tokens[first].cycle}) depends on a generated word staged while the generator "
-                                   "did not own the memory, which the specification leaves open")
+                                   f"{tokens[first].cycle}) depends on a generated word that no slot has staged since "
+                                   "reset, or on a memory word never written, which the specification leaves open")
     return open_locks
 
 

@@ -69,11 +69,11 @@ class PatternMemory:
 @dataclass
 class Staged:
     """An entry read in one slot for crossing `number`; owned is False when the generator did not
-    own the memory in that slot, and the words are then open (None)."""
+    own the memory in that slot, and the words are then zero."""
 
     number: int
     owned: bool
-    words: tuple      # per link: value with its header replaced, or None
+    words: tuple      # per link: value with its header replaced, or None where the memory word is open
     parity_fail: int  # bit j: word j fails its parity
 
 
@@ -84,8 +84,11 @@ def tag_of(crossing, tag_offset):
 def stage(memory, config, crossing, record):
     """The entry the slot of a token with this crossing number reads, for crossing + 2."""
     number = (crossing + k.PATTERN_READ_AHEAD) % k.CROSSINGS
+
+    # Without the memory the slot stages zeros: no header, no parity failure, predicted wrong
     if not config.pattern_source:
-        return Staged(number, False, (None,) * k.IN_LINKS, 0)
+        return Staged(number, False, (0,) * k.IN_LINKS, 0)
+
     entry = number % config.pattern_entries
     words = []
     failing = 0
@@ -119,7 +122,8 @@ class Capture:
 
 def capture(source, slip, crossing, current, following):
     """Generated words for the links of source; current and following are the entries staged
-    for this crossing and the next one (None when no slot staged them since reset)."""
+    for this crossing and the next one (None when no slot staged them since reset, whose words
+    are open)."""
     words = []
     unknown = []
     fail_high = fail_low = parity_fail = predict_fail = 0
@@ -136,7 +140,7 @@ def capture(source, slip, crossing, current, following):
         values = []
         opens = []
         for staged, _ in parts:
-            value = None if staged is None or not staged.owned else staged.words[j]
+            value = None if staged is None else staged.words[j]
             values.append(0 if value is None else value)
             opens.append(WORD_MASK if value is None else 0)
         if slip:

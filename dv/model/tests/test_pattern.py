@@ -4,16 +4,18 @@ import pytest
 
 import mtmodel
 from mtmodel import constants as k
+from mtmodel.aligner import align
 from mtmodel.control import Control
 from mtmodel.pattern import capture, parity, stage, takes_flagged, PatternMemory, Staged
 from mtmodel.registers import CONFIG_RESET, RESET_CONFIG, check_table, decode_config
 from mtmodel.stimulus import parse
 
-from bench import Bench, front_words, program, slot, steady, token_cycle
+from bench import LINK_ERROR, Bench, flags, frame_cycle, front_words, program, slot, steady, token_cycle
 
 PATTERN_STATUS = 0x0024
 GEN_ERROR_COUNT = 0x001F
 COUNTER_CLEAR = 0x0018
+LINK_LOCKED_LO = 0x0020
 LINK = 3
 VALUES = (0x12345670, 0x0F0F0F0F, 0x8000A001, 0x7FFFFFFE)
 
@@ -122,12 +124,14 @@ def test_write_refused_while_owned():
 
 def test_replay_and_commit_timing():
     tokens = tokens_of(switched(), token_cycle(50))
-    # token 30 still captures the deserializer, token 31 the word staged without the memory
+    # token 30 still captures the deserializer, token 31 the zero word staged without the memory
     assert tokens[30].words[LINK] == front_words(30)[LINK]
     assert tokens[30].generated is None
-    assert tokens[31].unknown[LINK] == 0xFFFFFFFF
+    assert tokens[31].words[LINK] == 0
+    assert tokens[31].unknown[LINK] == 0
     assert tokens[31].generated.fail_high == 1 << LINK
     assert tokens[31].generated.predict_fail == 1 << LINK
+    assert tokens[31].generated.parity_fail == 0
     assert tokens[31].restart == 1 << LINK
     assert tokens[32].restart == 0
     for n in range(32, 50):
@@ -173,8 +177,8 @@ def test_slip_splice(slip):
         now = expected_word(VALUES[n % 4], n)
         following = expected_word(VALUES[(n + 1) % 4], n + 1)
         assert tokens[n].words[LINK] == ((now << slip) | (following >> (32 - slip))) & 0xFFFFFFFF
-    # the capture of 31 holds open bits of W(31) and the good W(32) in its low bits
-    assert tokens[31].unknown[LINK] == (0xFFFFFFFF << slip) & 0xFFFFFFFF
+    # the capture of 31 holds the zeros of W(31) and the good W(32) in its low bits
+    assert tokens[31].unknown[LINK] == 0
     assert tokens[31].words[LINK] == expected_word(VALUES[0], 32) >> (32 - slip)
     assert tokens[31].generated.fail_low == 0
 
@@ -193,11 +197,72 @@ def test_slip_aligned_word_and_delivery():
     assert all(delivered[36 - 31:])
 
 
-def test_open_outcome_refused():
-    # slip 0 on an enabled link at LOCK_N 3: whether 32 qualifies depends on the open word of 31
-    bench = switched(slip=0, enable_link=True)
-    with pytest.raises(mtmodel.ModelError, match="leaves open"):
-        run(bench, token_cycle(50))
+def link_errors(result, first, last):
+    return [n for n in range(first, last) if flags(result.frames[frame_cycle(n)]) & LINK_ERROR]
+
+
+@pytest.mark.parametrize("slip", [0, 1, 8, 31])
+def test_switch_on_enabled_link(slip):
+    # Restart on 31, whose entry holds the zeros staged without the memory. At offset k the
+    # zero high part of 31 spoils the earlier word of 32, so the first header to qualify is that
+    # of 33, and LOCK_N 3 locks on 35.
+    bench = switched(slip=slip, enable_link=True)
+    bench.read(slot(55), GEN_ERROR_COUNT)
+    bench.read(slot(56), LINK_LOCKED_LO)
+    result = run(bench, token_cycle(60))
+    assert link_errors(result, 26, 56) == [31, 32, 33, 34]
+    assert result.reads[slot(55)] == 1
+    assert result.reads[slot(56)] == 0xFF
+
+    # the stored codes from 35 on, and the link unlocked from its restart to its lock
+    alignment = align(tokens_of(switched(slip=slip, enable_link=True), token_cycle(56)))
+    for n in range(35, 56):
+        word = expected_word(VALUES[n % 4], n)
+        codes = [int(code) for code in alignment.codes[n][4 * LINK:4 * LINK + 4]]
+        assert codes == [word >> shift & 0x7F for shift in (21, 14, 7, 0)], n
+    assert [n for n in range(26, 56) if not alignment.locked[n] >> LINK & 1] == [31, 32, 33, 34]
+
+
+def test_switch_header_in_deserializer_bits():
+    # Slip 8: the earlier word of 32 takes its marker and tag from bits 7:4 of the deserializer's
+    # word of 30. Holding a marker and tag 7 there lets 32 qualify, and LOCK_N 3 locks on 34.
+    bench = Bench()
+    for n in range(-1, 61):
+        words = list(front_words(3563 if n < 0 else n))
+        if n == 30:
+            words[LINK] = (words[LINK] & ~0xF0) | 0xF0
+        bench.strobe(token_cycle(n), words)
+    writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, 2), (0x013B, 8), (0x013C, 1)]
+    program(bench, 0, writes, 30)
+    result = run(bench, token_cycle(60))
+    assert link_errors(result, 26, 56) == [31, 32, 33]
+
+
+def test_switch_header_zero_enabled():
+    # The stored words carry no consistent tags, so the link never locks on them; the zeros of
+    # 31 get no header either
+    tokens = tokens_of(switched(header=0, enable_link=True), token_cycle(50))
+    assert tokens[31].words[LINK] == 0
+    result = run(switched(header=0, enable_link=True), token_cycle(60))
+    assert link_errors(result, 26, 56) == list(range(31, 56))
+
+
+def test_switch_back_enabled():
+    # Back to the deserializer on 45: the link restarts on 46 and locks at offset 0 on 48,
+    # because the tag of 46 follows that of the generated word captured for 45
+    def back():
+        bench = switched(last=70, enable_link=True)
+        program(bench, 36, [(0x0138, 0)], 45)
+        bench.read(slot(66), GEN_ERROR_COUNT)
+        return bench
+
+    result = run(back(), token_cycle(70))
+    tokens = tokens_of(back(), token_cycle(70))
+    assert tokens[45].generated is not None and tokens[46].generated is None
+    assert tokens[46].restart == 1 << LINK
+    assert tokens[46].words[LINK] == front_words(46)[LINK]
+    assert link_errors(result, 26, 66) == [31, 32, 33, 34, 46, 47]
+    assert result.reads[slot(66)] == 1
 
 
 def test_crossing_reset_off_wrap_flags_two():
@@ -288,3 +353,60 @@ def test_capture_checks_both_numbers():
     # the wrap from 3563 to 0 is predicted
     wrap = stage(memory, config, 3562, None), stage(memory, config, 3563, None)
     assert wrap[1].number == 1 and capture(1, 4, 0, *wrap).fail_high == 0
+
+
+def test_slot_without_memory_stages_zeros():
+    memory = PatternMemory()
+    for entry in range(16):
+        for byte in range(4):
+            memory.write(entry, LINK, byte, 0x5A)
+    memory.flip(8 * 7 + k.PATTERN_PARITY_ROW, LINK)
+    off = decode_config(dict(CONFIG_RESET), 1)
+    on = decode_config({**CONFIG_RESET, 0x0138: 1 << LINK}, 2)
+    assert off.pattern_header == 1
+
+    # zero words with no header put in and no parity failure, though entry 7 fails its parity
+    without = stage(memory, off, 5, None)
+    assert without == Staged(7, False, (0,) * 12, 0)
+    following = stage(memory, on, 6, None)
+    assert following.number == 8 and following.owned
+
+    # flagged as staged for a wrong number, but seen by the search as captured
+    alone = capture(1 << LINK, 0, 7, without, following)
+    assert alone.words[LINK] == 0 and alone.unknown == (0,) * 12
+    assert alone.fail_high == 1 << LINK and alone.predict_fail == 1 << LINK
+    assert alone.parity_fail == 0 and alone.fail_low == 0
+    spliced = capture(1 << LINK, 8, 7, without, following)
+    assert spliced.words[LINK] == following.words[LINK] >> 24
+    assert spliced.unknown == (0,) * 12
+    assert spliced.fail_high == 1 << LINK and spliced.fail_low == 0
+
+    # the zeros also stand in the low part when the following slot had no memory
+    late = capture(1 << LINK, 8, 6, stage(memory, on, 4, None), without)
+    assert late.fail_high == 0 and late.fail_low == 1 << LINK
+
+
+def test_unstaged_entry_refused():
+    # A commit on the first token after reset: the capture of the second token takes an entry
+    # that no slot staged, which is open
+    lock = token_cycle(29)
+
+    def first_commit(enable_link):
+        bench = Bench()
+        bench.strobe(lock, front_words(3563))
+        for n in range(38):
+            bench.strobe(lock + 13 * (n + 1), front_words(n))
+        writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, 2), (0x0011, 0), (0x0012, 0), (0x0010, 1)]
+        if not enable_link:
+            writes.insert(0, (0x0104, 0xFF & ~(1 << LINK)))
+        for number, (address, value) in enumerate(writes):
+            bench.write(slot(number), address, value)
+        return bench
+
+    tokens = tokens_of(first_commit(False), lock + 13 * 38)
+    assert tokens[1].unknown[LINK] == 0xFFFFFFFF
+    assert tokens[1].generated.predict_fail == 1 << LINK
+    assert tokens[2].unknown[LINK] == 0
+    run(first_commit(False), lock + 13 * 38)
+    with pytest.raises(mtmodel.ModelError, match="no slot has staged"):
+        run(first_commit(True), lock + 13 * 38)
