@@ -127,10 +127,8 @@ class Snapshot:
     def _control(self, cycle, data, settings, record):
         if data >> k.SNAPSHOT_ARM & 1:
             self._arm(cycle, settings)
+        # An entry that ends in this cycle was decided before the write, so the next one takes it
         if data >> k.SNAPSHOT_TRIGGER_BIT & 1 and self.armed and not self.triggered:
-            if cycle in self.entry_ends:
-                raise ModelError(record, f"manual trigger in cycle {cycle}, in which an entry ends (the "
-                                         "specification does not say whether that entry takes it)")
             self.pending = True
         if data >> k.SNAPSHOT_STOP & 1 and self.armed:
             writing = [entry for entry in self.in_run() if entry.start <= cycle < entry.end]
@@ -225,7 +223,7 @@ class Snapshot:
         value = 0 if entry is None else entry.data[byte]
         if value is None:
             raise ModelError(record, f"snapshot byte {byte} of entry {index} holds generated bits that the "
-                                     "specification leaves open (staged without the memory)")
+                                     "specification leaves open (staged by no slot since reset, or never written)")
         self.values[id(record)] = value
 
     def run(self, segments, inputs, outputs, reads):
@@ -236,7 +234,6 @@ class Snapshot:
             if index:
                 self._idle(segment.start)
             self.segment_entries = {k.SNAPSHOT_SOURCE_INPUT: inputs[index], k.SNAPSHOT_SOURCE_OUTPUT: outputs[index]}
-            self.entry_ends = {entry.end for entry in inputs[index] + outputs[index]}
             events = []
             for entry in inputs[index] + outputs[index]:
                 if entry.end < segment.end:

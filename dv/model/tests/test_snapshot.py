@@ -1,9 +1,5 @@
 """Snapshot buffer: arm, triggers, post entries, stop, entry layouts, status and the window."""
 
-import pytest
-
-import mtmodel
-
 from bench import Bench, LOCK_CYCLE, front_words, link_words, program, slot, token_cycle
 
 STATUS = 0x0041
@@ -149,13 +145,25 @@ def test_stop_at_entry_end_counts_entry_first():
     assert [result.reads[c] for c in cycles] == [0x06, 0, 2, 2, 22, 0]
 
 
-def test_manual_trigger_at_entry_end_refused():
+def test_manual_trigger_at_entry_end_takes_next_entry():
+    # The entry of 24 ends in the cycle of the trigger and is decided first, so the entry of 25,
+    # the next to end, is the trigger entry
     bench = Bench()
     traffic(bench, 40)
     program(bench, 20, [(CTRL, 0x01)])
     bench.write(token_cycle(24) + 7, CTRL, 0x02)
-    with pytest.raises(mtmodel.ModelError, match="entry ends"):
-        settle(bench, token_cycle(40))
+    cycles = status_reads(bench, slot(30))
+    result = settle(bench, token_cycle(40))
+    assert [result.reads[c] for c in cycles] == [0x06, 4, 5, 5, 25, 0]
+
+    # one cycle earlier the entry of 24 takes it
+    bench = Bench()
+    traffic(bench, 40)
+    program(bench, 20, [(CTRL, 0x01)])
+    bench.write(token_cycle(24) + 6, CTRL, 0x02)
+    cycles = status_reads(bench, slot(30))
+    result = settle(bench, token_cycle(40))
+    assert [result.reads[c] for c in cycles] == [0x06, 3, 4, 4, 24, 0]
 
 
 def test_reset_clears_the_buffer():
