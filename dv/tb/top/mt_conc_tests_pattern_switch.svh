@@ -1,0 +1,219 @@
+// Links switched between the deserializer and the generator while enabled, included inside mt_conc_tests
+
+    // Frames whose link error flag the tests know, by frame cycle
+    bit     switch_flag_want [longint];
+    int     switch_flags_checked = 0;
+    bit     switch_watched = 1'b0;
+    localparam int SWITCH_PERIODS = 120;
+    int     switch_errors = 0;
+
+    task watch_switch_flags();
+      bit [FRAME_BITS-1:0] frame;
+      int                  flags;
+      forever begin
+        @(negedge clk);
+        if (m_link_strobe !== 1'b1 || !switch_flag_want.exists(cycle)) continue;
+        frame = '0;
+        frame[MAX_LINKS*32-1:0] = m_link_data;
+        flags = active.field_value(frame, `MT_FIELD_FLAGS);
+        if (flags[`MT_FLAG_LINK] != switch_flag_want[cycle])
+          tb_log.error($sformatf("frame at cycle %0d (crossing %0d): link error flag %0d, expected %0d", cycle,
+                                 u_source.crossing_at(cycle - L), flags[`MT_FLAG_LINK], switch_flag_want[cycle]));
+        switch_flag_want.delete(cycle);
+        switch_flags_checked++;
+      end
+    endtask
+
+    task start_switch_watch();
+      if (WITH_DUT == 0 || switch_watched) return;
+      switch_watched = 1'b1;
+      fork
+        watch_switch_flags();
+      join_none
+    endtask
+
+    // GEN_ERROR_COUNT away from its count cycle, as pattern_read_status
+    // takes it, with its value for the test (0 in pass A)
+    task switch_gen_errors(output int count);
+      mt_i2c_request request;
+      longint        start;
+      int            ahead;
+      ahead = 1;
+      do begin
+        start = u_source.phase0_of(u_source.period_next() + ahead) + 10 - 6 - u_i2c.read_ack_delay();
+        ahead++;
+      end while (start < cycle + 4 || start < u_i2c.idle_since + `MT_I2C_MIN_PHASE);
+      request = new(I2C_READ, `MT_REG_GEN_ERROR_COUNT, 1);
+      request.start_at = start;
+      i2c(request);
+      count = (WITH_DUT != 0) ? request.data[0] : 0;
+    endtask
+
+    task switch_locked(bit [11:0] links, string what);
+      bit [7:0] low;
+      bit [7:0] high;
+      read_value(`MT_REG_LINK_LOCKED_LO, low);
+      read_value(`MT_REG_LINK_LOCKED_HI, high);
+      if (WITH_DUT != 0 && ({high[3:0], low} & links) != links)
+        tb_log.error($sformatf("%s: LINK_LOCKED %03h, links %03h not all locked", what, {high[3:0], low}, links));
+    endtask
+
+    function int tag_of(int crossing);
+      return ((crossing - active.tag_offset) % CROSSINGS + CROSSINGS) % CROSSINGS % 8;
+    endfunction
+
+    // A commit of the pattern group with every link of `links` enabled. Its
+    // target T keeps the crossing numbers from T - 2 to T + `clear` off the
+    // wrap, where the tags stored for header 0 do not follow, and gives
+    // T + 2 the tag `tag_two` when that is 0 to 7.
+    task switch_commit(bit [11:0] source, bit [11:0] links, int length, int slip, int header, int lock_n,
+                       int clear, int tag_two, output int target, output longint target_period);
+      bit [7:0]  data [$];
+      bit [11:0] enable;
+      data = '{8'(source), 8'(source >> 8), 8'(length), 8'(slip), 8'(header)};
+      write_bytes(`MT_REG_PATTERN_SOURCE_LO, data);
+      if (lock_n != shadow.lock_n) begin
+        write_reg(`MT_REG_LOCK_N, 8'(lock_n));
+        shadow.lock_n = lock_n;
+      end
+      enable = active.link_enable | links;
+      if (enable != shadow.link_enable) begin
+        data = '{8'(enable), 8'(enable >> 8)};
+        write_bytes(`MT_REG_LINK_ENABLE_LO, data);
+        shadow.link_enable = enable;
+      end
+
+      target = (u_source.crossing_next() + 300) % CROSSINGS;
+      if (target < 2) target = 2;
+      if (target + clear + 8 >= CROSSINGS) target = target + clear + 10 - CROSSINGS;
+      if (tag_two >= 0) while (tag_of(target + 2) != tag_two) target++;
+      target_period = u_source.period_of_crossing(target);
+      arm(target);
+      if (cycle + 4 * SLOT > u_source.phase0_of(target_period))
+        $fatal(1, "commit to crossing %0d armed too late", target);
+
+      pattern_source_now = source;
+      pattern_length_now = length;
+      pattern_slip_now = slip;
+      pattern_header_now = header;
+      pattern_commits++;
+      $display("switch commit %0d on crossing %0d: source %03h, length code %0d, slip %0d, header %0d, LOCK_N %0d",
+               pattern_commits, target, source, length, slip, header, lock_n);
+    endtask
+
+    // One switch of `links` under showers. The restarted links deliver nothing
+    // on T + 1, and from T + 40 on every enabled link has locked again on the
+    // new stream, so the flag is clear up to the next commit. A switch that
+    // hands the memory to the generator costs exactly one count, for T + 1,
+    // whose entry was staged without it.
+    //
+    // At slip 0 the zero word of T + 1 decides the first lock. Offset 0 first
+    // qualifies on T + 2 when the tag of T + 2 is 1, which follows the zero
+    // word's tag 0, and otherwise on T + 3. No other offset can qualify on
+    // T + 2, because its marker is a bit of that zero word, so offset 0 locks
+    // first, LOCK_N - 1 crossings later, and the flag is clear from there on.
+    task switch_once(bit [11:0] source, bit [11:0] links, int length, int slip, int header, int lock_n,
+                     int tag_two, string what);
+      longint target_period;
+      int     target;
+      int     errors_before;
+      int     expected;
+      longint last_set;
+      longint first_clear;
+      expected = (pattern_source_now == '0 && source != '0) ? 1 : 0;
+      errors_before = switch_errors;
+      switch_commit(source, links, length, slip, header, lock_n, SWITCH_PERIODS + 10, tag_two, target,
+                    target_period);
+
+      last_set = target_period + 1;
+      first_clear = target_period + 40;
+      if (source != '0 && slip == 0) begin
+        first_clear = target_period + lock_n + (tag_of(target + 2) == 1 ? 1 : 2);
+        last_set = first_clear - 1;
+      end
+      for (longint n = target_period + 1; n < target_period + SWITCH_PERIODS; n++)
+        if (n <= last_set || n >= first_clear) switch_flag_want[u_source.phase0_of(n) + L] = (n <= last_set);
+
+      wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
+      activate(u_source.phase0_of(target_period) + L, shadow);
+      mixed_cells(SWITCH_PERIODS - 20);
+      switch_gen_errors(switch_errors);
+      if (WITH_DUT != 0 && switch_errors - errors_before != expected)
+        tb_log.error($sformatf("%s: GEN_ERROR_COUNT went from %0d to %0d, expected %0d more", what, errors_before,
+                               switch_errors, expected));
+      switch_locked(links, what);
+    endtask
+
+    // Links on and off the generator with the header replaced and as stored.
+    // Every entry carries a marker and the tag of its crossings at length 8,
+    // so the stored stream locks as well.
+    task pattern_switch_live(bit slipped, bit [11:0] links);
+      int slip;
+      bring_up(FIELD_FLAGS | FIELD_TAG);
+      start_switch_watch();
+      pattern_load(0, 7, links, 100);
+      switch_gen_errors(switch_errors);
+
+      slip = slipped ? rng.range(1, 31) : 0;
+      switch_once(links, links, rng.range(1, 3), slip, 1, rng.range(2, 5), 1, "to the generator, header replaced");
+      switch_once('0, links, pattern_length_now, slip, 1, shadow.lock_n, -1, "back to the deserializer");
+      slip = slipped ? rng.range(1, 31) : 0;
+      switch_once(links, links, 3, slip, 0, rng.range(2, 5), -1, "to the generator, header as stored");
+      switch_once('0, links, pattern_length_now, slip, 0, shadow.lock_n, -1, "back to the deserializer");
+      pattern_read_status();
+      wait_periods(30);
+      if (WITH_DUT != 0) begin
+        $display("switch tests: %0d link error flags checked", switch_flags_checked);
+        if (switch_flag_want.size() != 0)
+          tb_log.error($sformatf("%0d planned link error flags not seen", switch_flag_want.size()));
+      end
+    endtask
+
+    task test_pattern_live_switch();
+      pattern_switch_live(1'b0, pattern_links(2, 4));
+    endtask
+
+    task test_pattern_live_slip();
+      pattern_switch_live(1'b1, pattern_links(2, 4));
+    endtask
+
+    task test_pattern_live_all();
+      pattern_switch_live(1'b1, 12'hFFF);
+    endtask
+
+    // A manual trigger applied in cycle 7 of a token, in which that token's
+    // input entry ends, goes to the next entry; one cycle earlier that entry
+    // takes it. Output entries end at slot phase 10, where no write lands.
+    task test_snapshot_trigger_end();
+      longint period;
+      int     crossing;
+      bit [7:0] low;
+      bit [7:0] high;
+      bring_up();
+      for (int early = 0; early < 2; early++) begin
+        snapshot_arm(1'b0, 7'h00, rng.range(0, 3), 0);
+        period = u_source.period_next() + 200;
+        crossing = (u_source.crossing_next() + 200) % CROSSINGS;
+        write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h02, u_source.phase0_of(period) + `MT_TP_SNAP_INPUT_END - early - 6);
+        wait_periods(10);
+        snapshot_status();
+        read_value(`MT_REG_SNAPSHOT_TRIG_CROSSING_LO, low);
+        read_value(`MT_REG_SNAPSHOT_TRIG_CROSSING_HI, high);
+        if (WITH_DUT != 0 && {high[3:0], low} != (crossing + 1 - early) % CROSSINGS)
+          tb_log.error($sformatf("manual trigger in cycle %0d of crossing %0d: trigger crossing %0d, expected %0d",
+                                 `MT_TP_SNAP_INPUT_END - early, crossing, {high[3:0], low},
+                                 (crossing + 1 - early) % CROSSINGS));
+        snapshot_entries(0, 4, 1'b0);
+      end
+    endtask
+
+    task run_pattern_switch_test(string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "pattern_live_switch":  test_pattern_live_switch();
+        "pattern_live_slip":    test_pattern_live_slip();
+        "pattern_live_all":     test_pattern_live_all();
+        "snapshot_trigger_end": test_snapshot_trigger_end();
+        default:                found = 1'b0;
+      endcase
+    endtask
