@@ -1223,14 +1223,27 @@ read from the two windows like any other. The tests load the patterns and
 read them back over I2C, commit the pattern group, and read GEN_ERROR_COUNT,
 PATTERN_STATUS, the snapshot status registers and the entries.
 
-The words of an entry staged while the generator did not own the memory are
-not defined, and the search still sees them on the first crossings after a
-commit that hands the memory to the generator. The model runs the aligner
-with three fills of those bits and refuses a stimulus whose frames depend on
-them. The tests therefore switch links to the generator in two commits: the
-first with the links disabled in LINK_ENABLE and LOCK_N at 5, the second
-enabling them. Later commits of sources, slips, lengths and headers run with
-the links enabled, since the generator then owns the memory throughout.
+A slot in which the generator does not own the memory stages zero words,
+flagged as staged for a wrong number, and the search sees them on the first
+crossings after a commit that hands the memory to the generator. The model
+predicts them, so the cases of ``mt_conc_tests_pattern_switch.svh`` switch
+enabled links under showers and the scoreboard checks the relock frame by
+frame. The older cases still switch links in two commits, first disabled in
+LINK_ENABLE at LOCK_N 5 and then enabled. The words of an entry that no slot
+has staged since reset, and those of a memory word never written, stay open,
+and the model runs the aligner with three fills of their bits and refuses a
+stimulus whose frames depend on them.
+
+The switch cases also check three rules of the specification themselves. A
+restarted link delivers nothing on T + 1, so its frame has the link error
+flag, and from T + 40 on every enabled link delivers again. A switch that
+hands the memory to the generator adds exactly one to GEN_ERROR_COUNT, for
+T + 1. At slip 0 the zero word of T + 1 fixes the first lock. Offset 0
+qualifies from T + 2 when the tag of T + 2 is 1 (which follows the zero
+word's tag 0) and from T + 3 otherwise, and no other offset can qualify on
+T + 2, so the flag is set up to the lock at T + LOCK_N + 1 or T + LOCK_N + 2
+and clear after it. The first switch of each case is placed so that the tag
+of T + 2 is 1.
 
 A flip of the pattern memory is made by pass B on the memory's array through
 one path define (``MT_PATTERN_RAM_ARRAY`` in ``mt_conc_tb.sv``), in a cycle at
@@ -1263,6 +1276,14 @@ pattern_self_test      all 16 entries of all links loaded and read back, every l
                        the generator, the output frames captured and read back
 pattern_long_encoder   20,000 crossings with every link on the generator, mode 0, CRC on
 pattern_long_threshold the same in the threshold-sum mode
+pattern_live_switch    two to four enabled links switched to the generator at slip 0 with
+                       the header replaced, back to the deserializer, to the generator
+                       with the header as stored, and back, each under showers
+pattern_live_slip      the same at random slips from 1 to 31
+pattern_live_all       the same with all twelve links
+snapshot_trigger_end   a manual trigger applied in cycle 7 of a token, in which its input
+                       entry ends, taken by the next entry, and one cycle earlier, taken
+                       by that entry
 ====================== ==================================================================
 
 The stimulus pass and the model ran for the first eight cases at their seeds
