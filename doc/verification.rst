@@ -1234,16 +1234,17 @@ has staged since reset, and those of a memory word never written, stay open,
 and the model runs the aligner with three fills of their bits and refuses a
 stimulus whose frames depend on them.
 
-The switch cases also check three rules of the specification themselves. A
+The switch cases also check four rules of the specification themselves. A
 restarted link delivers nothing on T + 1, so its frame has the link error
-flag, and from T + 40 on every enabled link delivers again. A switch that
-hands the memory to the generator adds exactly one to GEN_ERROR_COUNT, for
-T + 1. At slip 0 the zero word of T + 1 fixes the first lock. Offset 0
-qualifies from T + 2 when the tag of T + 2 is 1 (which follows the zero
-word's tag 0) and from T + 3 otherwise, and no other offset can qualify on
-T + 2, so the flag is set up to the lock at T + LOCK_N + 1 or T + LOCK_N + 2
-and clear after it. The first switch of each case is placed so that the tag
-of T + 2 is 1.
+flag, and from T + 40 on every enabled link delivers again. Its lock flag is
+cleared on T + 1, and with LOCK_N 3 or more LINK_LOCKED read on T + 2 still
+shows it clear. A switch that hands the memory to the generator adds exactly
+one to GEN_ERROR_COUNT, for T + 1. At slip 0 the zero word of T + 1 fixes
+the first lock. Offset 0 qualifies from T + 2 when the tag of T + 2 is 1
+(which follows the zero word's tag 0) and from T + 3 otherwise, and no other
+offset can qualify on T + 2, so the flag is set up to the lock at
+T + LOCK_N + 1 or T + LOCK_N + 2 and clear from the lock on. The first
+switch of each case is placed so that the tag of T + 2 is 1.
 
 A flip of the pattern memory is made by pass B on the memory's array through
 one path define (``MT_PATTERN_RAM_ARRAY`` in ``mt_conc_tb.sv``), in a cycle at

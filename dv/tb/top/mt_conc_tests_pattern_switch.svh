@@ -49,6 +49,21 @@
       count = (WITH_DUT != 0) ? request.data[0] : 0;
     endtask
 
+    // LINK_LOCKED_LO taken at slot phase 10 of `period`, when a START that
+    // early can still be made; returns whether it was read
+    task switch_locked_at(longint period, output bit [7:0] value, output bit done);
+      mt_i2c_request request;
+      longint        start;
+      start = u_source.phase0_of(period) + 10 - 6 - u_i2c.read_ack_delay();
+      done = start >= cycle + 4 && start >= u_i2c.idle_since + `MT_I2C_MIN_PHASE;
+      value = '0;
+      if (!done) return;
+      request = new(I2C_READ, `MT_REG_LINK_LOCKED_LO, 1);
+      request.start_at = start;
+      i2c(request);
+      value = (WITH_DUT != 0) ? request.data[0] : 8'h00;
+    endtask
+
     task switch_locked(bit [11:0] links, string what);
       bit [7:0] low;
       bit [7:0] high;
@@ -83,7 +98,7 @@
         shadow.link_enable = enable;
       end
 
-      target = (u_source.crossing_next() + 300) % CROSSINGS;
+      target = (u_source.crossing_next() + 400) % CROSSINGS;
       if (target < 2) target = 2;
       if (target + clear + 8 >= CROSSINGS) target = target + clear + 10 - CROSSINGS;
       if (tag_two >= 0) while (tag_of(target + 2) != tag_two) target++;
@@ -107,6 +122,9 @@
     // hands the memory to the generator costs exactly one count, for T + 1,
     // whose entry was staged without it.
     //
+    // The restart clears the lock flags of the links on T + 1. With LOCK_N 3
+    // or more none can lock again by T + 2, whose LINK_LOCKED_LO is read.
+    //
     // At slip 0 the zero word of T + 1 decides the first lock. Offset 0 first
     // qualifies on T + 2 when the tag of T + 2 is 1, which follows the zero
     // word's tag 0, and otherwise on T + 3. No other offset can qualify on
@@ -120,6 +138,8 @@
       int     expected;
       longint last_set;
       longint first_clear;
+      bit [7:0] locked;
+      bit     read_done;
       expected = (pattern_source_now == '0 && source != '0) ? 1 : 0;
       errors_before = switch_errors;
       switch_commit(source, links, length, slip, header, lock_n, SWITCH_PERIODS + 10, tag_two, target,
@@ -133,6 +153,14 @@
       end
       for (longint n = target_period + 1; n < target_period + SWITCH_PERIODS; n++)
         if (n <= last_set || n >= first_clear) switch_flag_want[u_source.phase0_of(n) + L] = (n <= last_set);
+
+      if (lock_n >= 3) begin
+        switch_locked_at(target_period + 2, locked, read_done);
+        if (!read_done) $display("%s: LINK_LOCKED_LO of T + 2 not read, the bus was busy", what);
+        else if (WITH_DUT != 0 && (locked & links[7:0]) != 0)
+          tb_log.error($sformatf("%s: LINK_LOCKED_LO %02h on the crossing after the restart, links %02h", what,
+                                 locked, links[7:0]));
+      end
 
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
       activate(u_source.phase0_of(target_period) + L, shadow);
