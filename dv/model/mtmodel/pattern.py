@@ -85,7 +85,7 @@ def stage(memory, config, crossing, record):
     """The entry the slot of a token with this crossing number reads, for crossing + 2."""
     number = (crossing + k.PATTERN_READ_AHEAD) % k.CROSSINGS
 
-    # Without the memory the slot stages zeros: no header, no parity failure, predicted wrong
+    # A slot without the memory stages zero words, with no parity failure, flagged as predicted wrong
     if not config.pattern_source:
         return Staged(number, False, (0,) * k.IN_LINKS, 0)
 
