@@ -1302,9 +1302,11 @@ Address            Content
 
 Addresses of the window from 0x0800 to 0x0BFF whose offset within its 64
 bytes is 48 or more are not mapped. The generator owns the memory while any
-bit of the pattern group's PATTERN_SOURCE is 1. A window access while the
-generator owns the memory is refused: a write has no effect, a read returns
-0, and PATTERN_STATUS bit 1 is set. It stays set until reset or a write of 1
+bit of the pattern group's PATTERN_SOURCE is 1. An access to a mapped byte
+while the generator owns the memory is refused: a write has no effect, a read
+returns 0, and PATTERN_STATUS bit 1 is set. An unmapped byte reads 0 and
+ignores writes whether the generator owns the memory or not, and it never
+sets PATTERN_STATUS bit 1. It stays set until reset or a write of 1
 to COUNTER_CLEAR bit 7. PATTERN_STATUS bit 0 shows whether the generator owns
 the memory.
 
