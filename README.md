@@ -321,24 +321,19 @@ syn/README.rst).
   the snapshot settings and run state, the generator's voted state, the
   windows' state) have no injection results, and no campaign test runs the
   generator or arms the snapshot yet.
-- The unit proofs of version 1.5 were not written: that the snapshot stops
-  exactly SNAPSHOT_POST entries after its trigger entry and writes nothing
-  once stopped, and that the prediction check flags every crossing staged
-  for a wrong number. Both rules are checked by concurrent assertions of the
-  units' bound checkers and by the top-level cases and deliberate test bugs
-  named in the results, not by a proof.
+- The unit proofs of version 1.5 (`make formal`, snapshot_stop and
+  prediction_check) take the trigger kinds' verdict from the snapshot
+  buffer's own register and cut the pattern memory's read data, so whether a
+  trigger kind fires on the right crossing and the parity check are left to
+  the units' checkers and the top-level cases. The prediction rule has no
+  concurrent assertion at the generator's ports, and the cut of a full
+  snapshot ring is reached only through the induction, not by a cover
+  trace.
 - The cover points of the test plan for the generator and the snapshot (each
   length, slip, header choice, trigger kind with each source, POST 0 and 15,
   each refusal, parity and prediction failures) are not in
   dv/tb/top/mt_conc_cover.sv, and the random walks and soak tests do not draw
   generator sources or snapshot runs.
-- A slot in which the generator does not own the pattern memory stages zero
-  words (doc/interface.rst, "Generated words"), but the reference model
-  still treats those words as open and refuses any stimulus whose frames
-  depend on them. The top-level cases therefore switch a link to the
-  generator while it is disabled in LINK_ENABLE and enable it in a later
-  commit, and the relock right after a switch is not checked on an enabled
-  link.
 - The reference model refuses, rather than predicts, a manual snapshot
   trigger written in the cycle in which an entry ends, a pattern-window
   access that meets the four-cycle write on the memory port, a pattern
