@@ -1590,6 +1590,19 @@ monitor checks the CRC of every data frame. An encoder test would leave the
 payload buffer empty. Up to version 1.2 the gate-level runs took
 ``mode_changes`` (seed 33), which draws the CRC field only half the time.
 
+Since version 1.4 the default is ``report_modes`` (seed 192), which commits
+every mode once with the frame CRC and the upset report on. Neither test
+touches the pattern generator or the snapshot buffer, so for version 1.5 we
+also run ``pattern_self_test`` (seed 308), with ``GATE_TEST`` and
+``GATE_SEED`` on the command line. It writes all 16 entries of every link
+into the pattern memory and reads them back, hands every link to the
+generator through two commits, arms the snapshot on the output frames with a
+manual trigger, reads the 16 captured entries back, and hands the links back
+with a third commit. The one-port RAMs of both units therefore run on their
+macro models, and every word they return reaches the scoreboard through a
+frame or an I2C read. The test is long for its content (941,327 cycles),
+because most of it is I2C traffic.
+
 ``make gate-test`` starts every flop of the netlist at a seeded random value,
 as the RTL runs start the block. The RTL runs use the simulator's two-state
 mode for this, which ran the netlist far too slowly, so the netlist run draws
