@@ -1640,6 +1640,34 @@ next value, so it never leaves X. The target passes only if ``zero_sum``
 Results
 ~~~~~~~
 
+Measured with ``pattern_self_test`` seed 308 on the netlist of ``make
+synth`` on commit 874b852 (version 1.5 with the pattern generator as changed
+in commit a297184, 340,629 cells), one run at a time, on a machine at a load
+average of 18 to 45. The times include pass A, the model and the simulator's
+build of the netlist.
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 72,402 frames, 75,229 records and      13 min 50 s
+                                 1,634 I2C reads equal to the model (the
+                                 pattern entries of all 12 links, the 16
+                                 snapshot entries and the status registers
+                                 among them), and 62,463 data frames with the
+                                 CRC field on checked by the back-end monitor
+``make gate-xstart``             pass: the same frames, records and reads,    12 min 24 s
+                                 and every output known in all 941,326
+                                 cycles from the second edge after rst_n fell
+``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 48 s
+                                 of link 0 unknown in all 143,577 cycles from
+                                 cycle 2 on
+================================ ============================================ ==========
+
+The same ``make gate-test`` also passed, with the
+same counts, on the netlist of commit 55efdcb, whose RTL differs only in the
+pattern generator's loads of staged entry B, in 35 min 29 s at a load
+average of 35 to 49.
+
 Measured on the netlist of ``make synth`` on commit 3d6ad68 (version 1.3,
 325,806 cells) with ``crc_modes`` seed 184, on a machine at a load average of
 15 to 18. The times include pass A, the model and the simulator's build of
