@@ -1668,6 +1668,24 @@ same counts, on the netlist of commit 55efdcb, whose RTL differs only in the
 pattern generator's loads of staged entry B, in 35 min 29 s at a load
 average of 35 to 49.
 
+The default test ran on the same netlist of commit 874b852 as well, at a load
+average of about 19 to 35:
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 31,449 frames, 32,489 records and 69   4 min 7 s
+                                 I2C reads equal to the model, every mode
+                                 committed once (1,101 record frames in
+                                 mode 6, 857 in mode 7), and 21,576 data
+                                 frames with the CRC field on checked by the
+                                 back-end monitor (13,335 in a low and 8,241
+                                 in a high half word)
+``make gate-xstart``             pass: the same frames, records and reads,    4 min 22 s
+                                 and every output known in all 408,937
+                                 cycles from the second edge after rst_n fell
+================================ ============================================ ==========
+
 Measured on the netlist of ``make synth`` on commit 3d6ad68 (version 1.3,
 325,806 cells) with ``crc_modes`` seed 184, on a machine at a load average of
 15 to 18. The times include pass A, the model and the simulator's build of
