@@ -1612,6 +1612,19 @@ monitor checks the CRC of every data frame. An encoder test would leave the
 payload buffer empty. Up to version 1.2 the gate-level runs took
 ``mode_changes`` (seed 33), which draws the CRC field only half the time.
 
+Since version 1.4 the default is ``report_modes`` (seed 192), which commits
+every mode once with the frame CRC and the upset report on. Neither test
+touches the pattern generator or the snapshot buffer, so for version 1.5 we
+also run ``pattern_self_test`` (seed 308), with ``GATE_TEST`` and
+``GATE_SEED`` on the command line. It writes all 16 entries of every link
+into the pattern memory and reads them back, hands every link to the
+generator through two commits, arms the snapshot on the output frames with a
+manual trigger, reads the 16 captured entries back, and hands the links back
+with a third commit. The one-port RAMs of both units therefore run on their
+macro models, and every word they return reaches the scoreboard through a
+frame or an I2C read. The test is long for its content (941,327 cycles),
+because most of it is I2C traffic.
+
 ``make gate-test`` starts every flop of the netlist at a seeded random value,
 as the RTL runs start the block. The RTL runs use the simulator's two-state
 mode for this, which ran the netlist far too slowly, so the netlist run draws
@@ -1648,6 +1661,52 @@ next value, so it never leaves X. The target passes only if ``zero_sum``
 
 Results
 ~~~~~~~
+
+Measured with ``pattern_self_test`` seed 308 on the netlist of ``make
+synth`` on commit 874b852 (version 1.5 with the pattern generator as changed
+in commit a297184, 340,629 cells), one run at a time, on a machine at a load
+average of 18 to 45. The times include pass A, the model and the simulator's
+build of the netlist.
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 72,402 frames, 75,229 records and      13 min 50 s
+                                 1,634 I2C reads equal to the model (the
+                                 pattern entries of all 12 links, the 16
+                                 snapshot entries and the status registers
+                                 among them), and 62,463 data frames with the
+                                 CRC field on checked by the back-end monitor
+``make gate-xstart``             pass: the same frames, records and reads,    12 min 24 s
+                                 and every output known in all 941,326
+                                 cycles from the second edge after rst_n fell
+``make gate-xstart-planted``     pass: ``zero_sum`` (seed 3) fails with bit 0  1 min 48 s
+                                 of link 0 unknown in all 143,577 cycles from
+                                 cycle 2 on
+================================ ============================================ ==========
+
+The same ``make gate-test`` also passed, with the
+same counts, on the netlist of commit 55efdcb, whose RTL differs only in the
+pattern generator's loads of staged entry B, in 35 min 29 s at a load
+average of 35 to 49.
+
+The default test ran on the same netlist of commit 874b852 as well, at a load
+average of about 19 to 35:
+
+================================ ============================================ ==========
+Target                           Result                                       Time
+================================ ============================================ ==========
+``make gate-test``               pass: 31,449 frames, 32,489 records and 69   4 min 7 s
+                                 I2C reads equal to the model, every mode
+                                 committed once (1,101 record frames in
+                                 mode 6, 857 in mode 7), and 21,576 data
+                                 frames with the CRC field on checked by the
+                                 back-end monitor (13,335 in a low and 8,241
+                                 in a high half word)
+``make gate-xstart``             pass: the same frames, records and reads,    4 min 22 s
+                                 and every output known in all 408,937
+                                 cycles from the second edge after rst_n fell
+================================ ============================================ ==========
 
 Measured on the netlist of ``make synth`` on commit 3d6ad68 (version 1.3,
 325,806 cells) with ``crc_modes`` seed 184, on a machine at a load average of
