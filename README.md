@@ -286,13 +286,13 @@ jobs kept busy.
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 23 proved (among them one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes with the record frames of modes 6 and 7 and the frame CRC field in the table, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits against their rules, the CRC trees against a serial CRC on every single-bit message at 14 links, and the frame counters' reset, clear, event and saturation), 2 bounded without a failure (payload buffer at 150 cycles, its record order at 30, a miss, known issues), and at the default, small and large parameter sets every copy flop of the voted cells (5,889 mt_dice_bit and 140 mt_tmr_reg at the defaults) read only by its own voter and every mismatch output read only by the upset flags; 23 of 23 proofs and checks passed in 392 s with three jobs, in the eight-core CI run of commit 2e2410b. The packer's CRC field against its trees over the leaving frame is proved outside CI (`make formal-slow`, 939 s), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). With two jobs on the shared machine, `make formal` passed 29 of 29 in 3,596 CPU-seconds on commit 6ef39eb; after report_once moved to `make formal-slow` and report_contain to Bitwuzla, it passed 27 of 28 on commit 723ff9b, field_place_frame timing out at 1,200 s under a load average of 30 to 44, so the processor time after the change is not measured (known issues; doc/verification.rst, "Processor time") | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 46 of 47 killed, 1 (M01) proved equivalent, none waived: the 41 earlier rows and six rows drawn once on the lines that version 1.3 changed (M45 to M50, three in control logic), each killed by its testbench; M38 left the table because its line is gone (87 s in the eight-core CI run of commit 2e2410b). The reset synchronizer's three rows (unit reset_sync, M57 to M59, drawn on the lines version 1.4 changed, one in control logic) run alone with one job: 3 of 3 killed by tb_mt_reset_sync, in 1 s of wall time and 1 CPU-second | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 95dc6b7, with the map count of the payload buffer in its own cycle: worst setup slack +126.7 ps (normalizer, reciprocal, RTL unchanged), no failing endpoint of 48,644, 329,508 cells, 48,154 registers, 41,268.5 um². The buffer's bypass into payload_reg has +644.1 ps (+370.6 ps in version 1.4) and its map count register +716.5 ps. Version 1.4 (commit c2f5bf0): worst setup slack +147.5 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 48,638, 328,558 cells, 48,148 registers, 41,234 um², on the RTL of version 1.4 (commit c2f5bf0, whose RTL differs from the present commit's in one comment). The packer's fill stage at 62 has +306.4 ps and the frame CRC stage +470.3 ps, the report accumulator +1,347.7 ps and the configuration unit's two report stages +1,092.2 ps and +1,362.3 ps. Version 1.4 adds 2,752 cells, 196 registers and 349 um² to version 1.3 (syn/README.rst) | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on the RTL of commit c2f5bf0 | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 12 of 12 units pass. The payload buffer, laid out on commit 51bc2c3 with its map count in a cycle of its own and its RAM macro placed by script with the pins facing the cells, has no DRC violation, +133.7 ps WC setup and +17.1 ps BC hold (`make pnr-mt_payload_buffer`); version 1.3 had left 336 DRC violations at the macro's pins. The selector, whose record now leaves in two parts, was laid out again on commit 95dc6b7 (+817.4 ps WC setup, +16.8 ps BC hold, `make pnr-mt_threshold_sel`). Packer (+246.9 ps WC setup, +19.0 ps BC hold) and configuration unit (+269.2 ps WC, +15.8 ps BC hold) laid out on the RTL of version 1.4 (commit c2f5bf0), the only units whose files changed; the reset synchronizer, which sits in the top level, laid out alone as a trial (+1,180.5 ps WC, +21.5 ps BC). The other units keep their layouts of earlier commits on unchanged RTL, the worst of them +82.6 ps at WC (normalizer) (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 12 of 12 units proved, the payload buffer on commit 51bc2c3, the packer and the configuration unit on the RTL of version 1.4, the others on their unchanged RTL, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,909 mt_dice_bit and 142 mt_tmr_reg instances, 24,822 flops, three per RTL bit, in the synthesized netlist of commit c2f5bf0 and in the routed netlists of the packer and configuration unit, and the reset synchronizer's three chains with two voted settle flops each; version 1.4 adds the 20 bits of the report's table entry (shadow and pack group) and the two report stages (7 voted bits) | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | report_modes (seed 192), which commits every mode once with the frame CRC and the upset report on from the first commit after bring-up: 31,449 frames, 32,489 records and 69 I2C reads equal to the model and 21,576 data frames with their CRC checked, from random flop values, on the netlist of commit c2f5bf0 | `make gate-test` |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 408,937 cycles of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit c2f5bf0; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 874b852 (version 1.5, the RTL of commit a297184): worst setup slack +132.6 ps (normalizer, token line into a fraction multiplier, RTL unchanged since release 1.0), no failing endpoint of 51,071, 340,629 cells, 50,435 registers, 43,637.8 um² and three RAM macros. The pattern generator has +450.5 ps, the snapshot buffer +442.2 ps, the configuration unit +453.7 ps, the aligner +230.8 ps and the packer +181.5 ps, the frame CRC stage +470.5 ps and the worst macro pin +495.9 ps. Version 1.5 adds 11,121 cells, 2,281 registers and 2,369 um² to commit 95dc6b7 (+126.7 ps, 329,508 cells), on which the payload buffer's bypass into payload_reg had +644.1 ps. Between two builds of the same packer RTL its slack moved by over 100 ps (syn/README.rst) | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on commit 874b852 (the RTL of commit a297184) | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of all units is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit, aligner and packer were laid out on commit 55efdcb (+217.0, +282.8 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps) and the snapshot buffer on 4c6a598 (+844.2 ps). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 14 of 14 units proved: the nine unchanged units on commit b790f70, the configuration unit, aligner and packer on 55efdcb, the pattern generator on a297184 and the snapshot buffer on 4c6a598, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 158 mt_tmr_reg instances, 25,479 flops, three per RTL bit, in the synthesized netlist of commit 874b852, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,888, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit 874b852 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit 874b852; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | not measured for version 1.5. A `.ci/run` of commit ea19352 (the RTL and tests of version 1.5 but for the deliberate test bugs and fixes that followed) on a clean clone with an empty HOME under `taskset -c 0,1` was stopped unfinished after 50 minutes, beside a second run on the other six cores and a machine loaded to about 45: its lint step took 395 CPU-seconds. Version 1.4's measured run took 93 min 6 s and 185 CPU-minutes. The changes since (coverage build at -O2, about 17 CPU-minutes less by the measured parts; a deliberate test bug's run stopped at its named check, 30.1 to 24.2 CPU-minutes for eleven; the voter check reading each distinct cell once; report_once moved to `make formal-slow`) were measured one by one on a loaded machine, and the tests of version 1.5 add to it (known issues) | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 44 of 44 passed on commit 9af84ea (the present RTL): the cases of dv/tests/cases/regress_tests.txt at the small and large sets and repeater at MAX_LINKS 11 in Verilator, and the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, in 1,923 s with two jobs on a loaded machine | `make regress` |
 
@@ -304,18 +304,9 @@ syn/README.rst).
 
 ## Known issues
 
-- Version 1.5 is not wholly laid out. The snapshot buffer passes `make
-  pnr-mt_snapshot`. The pattern generator routes clean and meets setup and
-  hold at WC and BC, but its routed netlist is not proved equal to its RTL,
-  because the equivalence check finds an unknown constant in the reference
-  it builds from mt_pattern_gen.v and stops (syn/README.rst, "Layout
-  results"). The units whose RTL changed (link aligner, packer,
-  configuration unit) were not laid out again, and
-  `make synth`, `make eqcheck`, `make gate-test` and `make gate-xstart` were
-  not run on its RTL. The figures of those targets below are of the RTL they
-  name. The layout settings assume that a macro's pins face the cells when
-  it is placed at the core's right edge in R0 (syn/macro_place.tcl), which
-  was seen for the payload buffer's register file only.
+- The layout settings assume that a macro's pins face the cells when it is
+  placed at the core's right edge in R0 (syn/macro_place.tcl), which was seen
+  for the register file and the one-port RAM of this block only.
 - The upset campaign (`make upsets-campaign`) and `make regress` were not run
   on the RTL of version 1.5, so the new hardened cells (the pattern group,
   the snapshot settings and run state, the generator's voted state, the
@@ -535,8 +526,8 @@ syn/README.rst).
   machine). Only a unit whose netlist changes is laid out again. A unit laid
   out afresh can stop in the flow's own make on a missing rule for a later
   stage's SDC (5_1_grt.sdc); calling `make pnr` again goes on from the last
-  finished stage. The aligner needed three calls, and the three layouts on
-  the present RTL two or three each.
+  finished stage. The fourteen layouts of version 1.5 each finished in one
+  call.
 - The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
   the default parameters, with zero-delay cell models and without the unit
   checkers, which cannot bind to the flattened netlist. The port checker and
@@ -645,18 +636,11 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- Eight of the twelve unit layouts of `make pnr` come from earlier RTL
-  commits: mt_time_base, mt_unpack_calib, mt_normalizer, mt_best_choice,
-  mt_stc_repeater and mt_link_aligner (unchanged since commit 3e321c8),
-  and mt_conv_engine and mt_dense_quant (laid out on commit 254411c). Their
-  files did not change in version 1.4, so they were not laid out again. The
-  payload buffer was laid out on commit 51bc2c3 and the selector on commit
-  95dc6b7, the RTL of the buffer's map count stage (syn/README.rst,
-  "Layout results"). The macro's placement settings in syn/config.mk act
-  only on the buffer, but `make pnr` will lay out every unit afresh on its
-  next call, because its inputs changed, and that call has not been made. The packer and the configuration unit were laid out on
-  commit c2f5bf0, whose RTL differs from the final RTL in one comment
-  (syn/README.rst, "Layout results"). The block's
+- The fourteen unit layouts come from four commits of version 1.5 (b790f70,
+  55efdcb, a297184 and 4c6a598). The only unit file changed since the oldest
+  of them is the pattern generator's, whose layout on a297184 holds that
+  change, so the layouts stand for the final RTL but were not all made from
+  one commit (syn/README.rst, "Layout results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
   normalizer's unchanged RTL (+12.8 to +122.9 ps), so the margin of one
   build can swing by that much.
