@@ -109,18 +109,50 @@ def sources_of(entries):
     return files
 
 
-def run(command, log, cwd, timeout, env=None):
+# CPU seconds (user and system) of the processes that this thread ran and
+# waited for, by step: build, stimulus, model and check
+spent = threading.local()
+
+
+def count_cpu(step, usage):
+    totals = getattr(spent, "totals", None)
+    if totals is not None:
+        totals[step] = totals.get(step, 0.0) + usage.ru_utime + usage.ru_stime
+
+
+def wait_counted(process, step):
+    """Reap the process with os.wait4, so that its CPU time and that of everything it waited for is
+    counted, and return its exit status."""
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    count_cpu(step, usage)
+    return process.returncode
+
+
+def run(command, log, cwd, timeout, env=None, step="other"):
     with open(log, "w") as out:
         out.write("$ " + " ".join(shlex.quote(str(c)) for c in command) + "\n")
         out.flush()
         try:
-            done = subprocess.run([str(c) for c in command], cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=env)
-        except subprocess.TimeoutExpired:
-            raise Failure(f"{log.name}: timed out after {timeout} s")
+            process = subprocess.Popen([str(c) for c in command], cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                       env=env)
         except FileNotFoundError as missing:
             raise Failure(f"cannot run {command[0]}: {missing}")
-    return done.returncode
+        timed_out = threading.Event()
+
+        def expire():
+            timed_out.set()
+            process.kill()
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            code = wait_counted(process, step)
+        finally:
+            timer.cancel()
+        if timed_out.is_set():
+            raise Failure(f"{log.name}: timed out after {timeout} s")
+    return code
 
 
 def run_until(command, log, cwd, timeout, stop):
@@ -161,7 +193,7 @@ def run_until(command, log, cwd, timeout, stop):
                     end()
                     break
             process.stdout.close()
-            code = process.wait()
+            code = wait_counted(process, "check")
         finally:
             timer.cancel()
             end()
@@ -246,7 +278,7 @@ class Runner:
             if not binary.exists() or binary.stat().st_mtime < newest:
                 code = run(build + ["--top-module", TOP, "-f", args, "-Mdir", objects, "-j", str(self.options.build_jobs)],
                            self.folder / f"build_{'b' if with_dut else 'a'}.log", self.folder,
-                           self.options.timeout)
+                           self.options.timeout, step="build")
                 if code != 0 or not binary.exists():
                     raise Failure("Verilator build failed: " +
                                   first_error(self.folder / f"build_{'b' if with_dut else 'a'}.log"))
@@ -282,7 +314,7 @@ class Runner:
             if matched is not None:
                 raise Failure(f"{label}: ended at {matched}")
         else:
-            code = run(command, log, self.folder, self.options.timeout)
+            code = run(command, log, self.folder, self.options.timeout, step="check" if with_dut else "stimulus")
         text = log.read_text(errors="replace")
         if code != 0 or "TB RESULT PASS" not in text:
             raise Failure(f"{label}: {first_error(log)}")
@@ -327,7 +359,7 @@ class Runner:
             raise Failure("no reference model in dv/model")
         env = dict(os.environ, PYTHONPATH=str(MODEL_DIR))
         code = run([sys.executable, "-m", "mtmodel", self.stim, self.expected], self.folder / "model.log",
-                   self.folder, self.options.timeout, env)
+                   self.folder, self.options.timeout, env, step="model")
         if code != 0 or not self.expected.exists():
             raise Failure(f"reference model: {first_error(self.folder / 'model.log')}")
 
@@ -361,22 +393,30 @@ def record(options, verdict, name, folder):
         results.write(line + "\n")
 
 
+def cpu_note():
+    """CPU seconds of the case by step, such as 'CPU 3 s stimulus, 5 s model, 41 s check'."""
+    totals = spent.totals
+    steps = [step for step in ("build", "stimulus", "model", "check", "other") if step in totals]
+    return "CPU " + ", ".join(f"{totals[step]:.0f} s {step}" for step in steps) if steps else "CPU 0 s"
+
+
 def run_case(options, test, seed, params):
     runner = Runner(options, test, seed, params)
     started = time.time()
+    spent.totals = {}
     data = runner.folder / "coverage.dat"
     data.unlink(missing_ok=True)
     (runner.folder / "coverage.dat.failed").unlink(missing_ok=True)
     try:
         note = runner.go()
         record(options, True, runner.name, runner.folder)
-        return True, f"PASS {runner.name}", note, time.time() - started
+        return True, f"PASS {runner.name}", f"{cpu_note()}; {note}", time.time() - started
     except Failure as failure:
         # A failed case keeps its coverage data under another name, out of the merge
         if data.exists():
             data.replace(runner.folder / "coverage.dat.failed")
         record(options, False, runner.name, runner.folder)
-        return False, f"FAIL {runner.name}: {failure}", "", time.time() - started
+        return False, f"FAIL {runner.name}: {failure}", cpu_note(), time.time() - started
 
 
 def parse_params(words, where):
