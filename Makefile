@@ -204,13 +204,18 @@ gate-xstart-planted: $(GATE_DIR)/rtl/mt_conc.f
 	  || { echo "the run failed, but not on link 0"; exit 1; }
 	@echo "PASS planted X caught"
 
-# One line per test in $(RESULTS): PASS or FAIL and the name
+# One line per test in $(RESULTS): PASS or FAIL and the name. The CPU time of
+# the test goes to $(CPU_TIMES), as bash's times gives it for the recipe's
+# children (user, then system). times must not run in a pipe, whose subshell
+# would report its own zero times.
+CPU_TIMES := $(BUILD)/cpu_times.txt
 define record
 	@if ( $(2) ) > $(BUILD)/$(1).log 2>&1 && grep -q "^PASS" $(BUILD)/$(1).log; then \
 	  echo "PASS $(1)" | tee -a $(RESULTS); \
 	else \
 	  echo "FAIL $(1) (log: $(BUILD)/$(1).log)" | tee -a $(RESULTS); tail -n 20 $(BUILD)/$(1).log; \
-	fi
+	fi; \
+	times > $(BUILD)/$(1).times; echo "$(1) $$(tail -n 1 $(BUILD)/$(1).times)" >> $(CPU_TIMES)
 endef
 
 # The fingerprint of the files that make test ran on, and the record, test and
@@ -226,7 +231,7 @@ SIM_UNIT_RUNS = $(filter $(SIM_TESTBENCHES),$(UNIT_TESTS))
 # top-level list goes first, because it takes longest, and it runs TOP_JOBS
 # cases at once in one of make's jobs.
 test: $(BUILD)
-	@rm -f $(RESULTS) $(COVERAGE_DIR)/collected $(TEST_SOURCES) $(TEST_SOURCES).part
+	@rm -f $(RESULTS) $(CPU_TIMES) $(COVERAGE_DIR)/collected $(TEST_SOURCES) $(TEST_SOURCES).part
 	@rm -rf $(COVERAGE_DIR)/data $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_DIR)/data
 	@{ printf 'sources\t%s\n' "$$($(SOURCES_FINGERPRINT))"; \
 	  $(foreach tb,$(SIM_UNIT_RUNS),printf '%s\t%s\t%s\n' $(tb) $(tb) '$(call unit_command,$(tb))';) \
