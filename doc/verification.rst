@@ -1804,6 +1804,9 @@ that CI runs at the defaults
 ``repeater`` (seed 32) at MAX_LINKS 11, the       Verilator without coverage, a build of its own
 smallest build whose links hold a repeater
 frame, so with no spare link
+nine 20,000-crossing runs at the defaults, whose  Verilator without coverage, a build of its own
+modes ``make test`` runs in shorter cases (see
+below)
 the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
 seed beyond seed 1
 ================================================ =============================================
@@ -1826,8 +1829,45 @@ none of them repeats another at a second seed or length. The only repeats
 are the nine cases at the small and large sets, and the measured results
 cite them as the evidence of ``make test`` for the parameter range, the CRC
 at 14 links, the self-check and the upset report at 4 links, so they stay.
-The 20,000-crossing runs of every mode stay in CI as well, and got cheaper
-with the coverage build at -O2 ("Verilator builds").
+The 20,000-crossing runs of every mode stayed in CI as well for version 1.4.
+
+For version 1.5 the eleven 20,000-crossing runs moved to ``make regress``,
+at their own seeds and at the defaults, because each repeats at length a mode
+that shorter cases of ``make test`` already check frame by frame (see
+"Budget" for what they cost):
+
+=========================== ==== ==================================================
+Run                         Seed Shorter cases of the same mode in ``make test``
+=========================== ==== ==================================================
+``encoder_long``            1    ``max_code``, ``zero_sum``, ``link_loss`` and the
+                                 other mode 0 cases
+``best_choice_long``        27   ``bc_n_out_links``, ``max_code_modes`` and the mode
+                                 walks
+``stc_long``                28   ``max_code_modes`` and the mode walks
+``threshold_long``          40   ``threshold_poisson``, ``threshold_full`` and the
+                                 other threshold-sum cases
+``repeater_long``           29   ``repeater`` (seed 32)
+``encoder_b_long``          81   the other ``encoder_b_`` cases
+``auto_long``               161  ``auto_boundary``, ``auto_commits`` and the other
+                                 mode 6 cases
+``auto_b_long``             162  ``auto_link_loss``, ``auto_out_link_reset`` and
+                                 the other mode 7 cases
+``crc_long``                189  the other ``crc_`` cases
+``pattern_long_encoder``    309  ``pattern_lengths`` to ``pattern_self_test``
+``pattern_long_threshold``  310  the same
+=========================== ==== ==================================================
+
+``best_choice_long`` and ``stc_long`` also run a quarter of their crossings
+with every gain equal, which puts ties into the best-choice and
+super-trigger-cell orders in every crossing. In ``make test`` those ties are
+checked by ``tb_mt_best_choice``, which holds the super-trigger-cell repeater
+as well: all cells equal, 18 equal cells across the rank 16 boundary, and two
+cells of one group tied. At the top level they are now checked before every
+sign-off only.
+
+Every top-level case still checks the latency of every frame, so moving the
+long runs takes away length, not a rule. ``make coverage`` reports on the
+cases that stay, and it must meet its targets with them alone.
 
 The stimulus pass stays in the team's simulator, where it costs 1 to 7
 CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
@@ -5340,8 +5380,8 @@ are left to the I2C tests and are not listed.
 Rule                                Tests
 =================================== ===============================================================
 Latency of 64 cycles, one frame per every top-level test (scoreboard, cycle of each frame);
-crossing, zero outputs before the   ``encoder_long``, ``threshold_long`` and the three other long
-first frame (Timing at the ports)   runs over 20,000 crossings
+crossing, zero outputs before the   the eleven runs over 20,000 crossings in ``make regress``
+first frame (Timing at the ports)
 Reset release, reset values,        ``reset_mid_traffic``, ``counters_saturate`` (every counter 0
 counters and armed commit cleared,  after a reset, a crossing reset on the first token not counted,
 strobe in the first cycle (Reset)   orbit 0); ``test_timebase.py``, ``test_registers.py``
@@ -5382,10 +5422,10 @@ frames, the field disabled          ``crc_disabled``, ``crc_commits``, ``crc_lon
 Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
 255, count fixed at the reset       during training), ``train_count_edges`` (255 with a commit of a
                                     new count inside it, then 1); ``test_frame.py``
-Best-choice order and ties, BC_N 1  ``best_choice_long`` (equal gains), ``bc_n_out_links``;
-to 16                               ``test_selection.py``
-Super-trigger-cell groups and       ``stc_long`` (equal gains), ``max_code_modes``;
-positions, ties                     ``test_selection.py``
+Best-choice order and ties, BC_N 1  ``best_choice_long`` (equal gains, ``make regress``),
+to 16                               ``bc_n_out_links``; ``tb_mt_best_choice``; ``test_selection.py``
+Super-trigger-cell groups and       ``stc_long`` (equal gains, ``make regress``), ``max_code_modes``;
+positions, ties                     ``tb_mt_best_choice``; ``test_selection.py``
 Repeater codes, dead link zero      ``repeater_long``, ``repeater``; ``test_modes.py``
 Record format, stream, pointer,     ``threshold_long``, ``threshold_poisson``, ``threshold_full``
 cut, BUF_DEPTH 4 to 16              (also at BUF_DEPTH 4 and 16); ``test_buffer.py``
