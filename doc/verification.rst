@@ -1804,9 +1804,9 @@ that CI runs at the defaults
 ``repeater`` (seed 32) at MAX_LINKS 11, the       Verilator without coverage, a build of its own
 smallest build whose links hold a repeater
 frame, so with no spare link
-nine 20,000-crossing runs at the defaults, whose  Verilator without coverage, a build of its own
-modes ``make test`` runs in shorter cases (see
-below)
+eleven 20,000-crossing runs at the defaults,     Verilator without coverage, a build of its own
+whose modes ``make test`` runs in shorter cases
+(see below)
 the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
 seed beyond seed 1
 ================================================ =============================================
@@ -1867,7 +1867,10 @@ sign-off only.
 
 Every top-level case still checks the latency of every frame, so moving the
 long runs takes away length, not a rule. ``make coverage`` reports on the
-cases that stay, and it must meet its targets with them alone.
+cases that stay, and it must meet its targets with them alone. That has not
+been shown yet: neither ``make test`` nor ``make regress`` ran to the end on
+the shorter lists, because the shared machine was loaded to 35 to 55 at the
+time (see "Budget").
 
 The stimulus pass stays in the team's simulator, where it costs 1 to 7
 CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
@@ -2175,6 +2178,90 @@ model where the named check is a bound assertion was not tried.
 passes with the bug in place, so its checking pass runs to the end. With
 the earlier runner, on the same RTL, the row fails in the same way, so the
 change of runner is not the cause.
+
+For version 1.5 the runner prints the CPU time of every top-level case by
+step in ``build/top.log`` (build, stimulus pass, model and checking pass, for
+example ``CPU 2 s stimulus, 3 s model, 35 s check``), and ``make test``
+writes that of every other test it records to ``build/cpu_times.txt`` (user,
+then system). We measured the parts of version 1.5 with these, on the shared
+machine at a load average of 35 to 55, with ``JOBS=2 TOP_JOBS=2
+VERILATOR_JOBS=2 SIM_THREADS=1``. At that load a part can take 20 to 40% more
+CPU time than on an idle machine (``make lint`` took 5.2 CPU-minutes here and
+4 in the idle run of commit 266b9d0), so the figures are best read against
+each other:
+
+=============================================== ================================== ===========
+Part                                            Measured                           CPU-s
+=============================================== ================================== ===========
+coverage build of the top-level testbench       -O2, two compile jobs              1,019
+``encoder_long`` (seed 1), 20,000 crossings     stimulus, model, checking pass     5, 9, 102
+short cases at the defaults                     ``zero_sum``, ``max_code``,        40, 42, 56,
+                                                ``link_loss``,                     53
+                                                ``crossing_reset_off_wrap``
+``repeater`` at the large and small sets        both passes in the team's          149, 163
+                                                simulator
+``tb_mt_cfg_rad``, ``tb_mt_cfg_rad_modes``      team's simulator                   176, 158
+``tb_mt_pattern_gen``, ``tb_mt_snapshot``,      coverage build and run             114, 366, 4
+``tb_mt_ram_1rw``
+deliberate test bugs                            nine earlier rows, one at a time   1,111 (12 to
+                                                beside the top-level list          204 each)
+\                                               ``parity_unchecked``,              191, 199
+                                                ``snapshot_post_overrun``
+model tests, encoder checks, register header                                       20, 16, 0.2
+``make lint``                                   six runs at once                   309
+``make elab``                                                                      1.3
+``make formal``                                 ``FORMAL_JOBS=2``, 27 of 28 passed 2,174
+voter check at the small set                    alone                              59
+=============================================== ================================== ===========
+
+``field_place_frame`` ran into its limit of 1,200 s of wall time in that
+``make formal``, as it did before at such loads, so the solvers' time of that
+proof is not in the 2,174 CPU-seconds. ``make test`` itself was stopped
+before the end of its list, because at that load it would have taken several
+hours.
+
+A 20,000-crossing run costs about 1.9 CPU-minutes, so the eleven runs that
+moved to ``make regress`` ("Where the tests run") take about 21 CPU-minutes
+out of ``make test``. We estimate a two-core run on an idle machine from the
+run of version 1.4 (185 CPU-minutes), the changes measured since and the
+parts above:
+
+================= ============ ===================================================
+Step              CPU-minutes  From
+================= ============ ===================================================
+``make test``     128          142 in the run of version 1.4, less about 16 for
+                               the -O2 build and 5 for the early stop of the
+                               deliberate bugs, plus about 28 since (eight short
+                               cases at 0.7 each, two 20,000-crossing runs, three
+                               testbenches with 8 in all and four deliberate
+                               bugs with about 11), less 21 for the eleven runs
+                               moved
+``make formal``   28           29 in the run of version 1.4, less
+                               ``report_once``
+``make mutants``  10           about 9 in the run of version 1.4, and six rows
+``make lint``     5            the measurement above
+the rest          1            coverage report, elab, package checks
+whole run         about 170    about 85 minutes with both cores busy
+================= ============ ===================================================
+
+This is an estimate, not a measurement. The additions of version 1.5 are
+counted at their loaded figures, which may put them a fifth too high, so the
+run may come to about 165. That should fit the 90 minutes, but it misses the
+aim of 150 CPU-minutes by 15 to 20. No other part of ``make test`` repeats a
+test at the defaults. What else could go, and what it would cost:
+
+- ``soak`` and ``soak_threshold`` at seed 1, about 4 CPU-minutes. They are the
+  only runs in CI that mix every kind of event at random, and ``make
+  regress`` already runs the soak list at ten other seeds.
+- The voter check at the small and large sets, about 2 CPU-minutes. Each set
+  elaborates a different netlist, so neither repeats the defaults.
+- The nine cases at the small and large sets, about 20 CPU-minutes. CI would
+  then run no top-level case away from the defaults.
+
+A compile cache for the stimulus pass in the team's simulator does not help
+either. Its key holds the seed and the plus-arguments, so a stimulus pass
+used the cache only when the same case ran again (1.3 instead of 2.9
+CPU-seconds), never for another case.
 
 Encoder checks
 --------------
