@@ -1844,9 +1844,9 @@ Run                         Seed Shorter cases of the same mode in ``make test``
 ``best_choice_long``        27   ``bc_n_out_links``, ``max_code_modes`` and the mode
                                  walks
 ``stc_long``                28   ``max_code_modes`` and the mode walks
+``repeater_long``           29   ``repeater`` (seed 32)
 ``threshold_long``          40   ``threshold_poisson``, ``threshold_full`` and the
                                  other threshold-sum cases
-``repeater_long``           29   ``repeater`` (seed 32)
 ``encoder_b_long``          81   the other ``encoder_b_`` cases
 ``auto_long``               161  ``auto_boundary``, ``auto_commits`` and the other
                                  mode 6 cases
@@ -2195,18 +2195,16 @@ Part                                            Measured                        
 =============================================== ================================== ===========
 coverage build of the top-level testbench       -O2, two compile jobs              1,019
 ``encoder_long`` (seed 1), 20,000 crossings     stimulus, model, checking pass     5, 9, 102
-short cases at the defaults                     ``zero_sum``, ``max_code``,        40, 42, 56,
-                                                ``link_loss``,                     53
-                                                ``crossing_reset_off_wrap``
+the next eight cases of the list, at the         ``max_code`` to ``cancel``,        40 to 87,
+defaults                                        whole case                         57 on average
 ``repeater`` at the large and small sets        both passes in the team's          149, 163
                                                 simulator
 ``tb_mt_cfg_rad``, ``tb_mt_cfg_rad_modes``      team's simulator                   176, 158
 ``tb_mt_pattern_gen``, ``tb_mt_snapshot``,      coverage build and run             114, 366, 4
 ``tb_mt_ram_1rw``
-deliberate test bugs                            nine earlier rows, one at a time   1,111 (12 to
+deliberate test bugs                            12 of the 14 rows, one at a time   1,437 (12 to
                                                 beside the top-level list          204 each)
-\                                               ``parity_unchecked``,              191, 199
-                                                ``snapshot_post_overrun``
+\                                               ``snapshot_post_overrun`` alone    199
 model tests, encoder checks, register header                                       20, 16, 0.2
 ``make lint``                                   six runs at once                   309
 ``make elab``                                                                      1.3
@@ -2229,25 +2227,25 @@ parts above:
 ================= ============ ===================================================
 Step              CPU-minutes  From
 ================= ============ ===================================================
-``make test``     128          142 in the run of version 1.4, less about 16 for
+``make test``     130          142 in the run of version 1.4, less about 16 for
                                the -O2 build and 5 for the early stop of the
-                               deliberate bugs, plus about 28 since (eight short
-                               cases at 0.7 each, two 20,000-crossing runs, three
-                               testbenches with 8 in all and four deliberate
-                               bugs with about 11), less 21 for the eleven runs
-                               moved
+                               deliberate bugs, plus about 30 since (eight short
+                               cases at 0.95 each, two 20,000-crossing runs,
+                               three testbenches with 8 in all and four
+                               deliberate bugs with about 11), less 21 for the
+                               eleven runs moved
 ``make formal``   28           29 in the run of version 1.4, less
                                ``report_once``
 ``make mutants``  10           about 9 in the run of version 1.4, and six rows
 ``make lint``     5            the measurement above
 the rest          1            coverage report, elab, package checks
-whole run         about 170    about 85 minutes with both cores busy
+whole run         about 174    about 87 minutes with both cores busy
 ================= ============ ===================================================
 
 This is an estimate, not a measurement. The additions of version 1.5 are
 counted at their loaded figures, which may put them a fifth too high, so the
-run may come to about 165. That should fit the 90 minutes, but it misses the
-aim of 150 CPU-minutes by 15 to 20. No other part of ``make test`` repeats a
+run may come to about 168. That should just fit the 90 minutes, but it misses
+the aim of 150 CPU-minutes by about 20. No other part of ``make test`` repeats a
 test at the defaults. What else could go, and what it would cost:
 
 - ``soak`` and ``soak_threshold`` at seed 1, about 4 CPU-minutes. They are the
