@@ -466,13 +466,13 @@ verdicts = names=$$($(1) --names) || { echo "FAIL case_list (log: $(2))" | tee -
 	  grep -qE "^(PASS|FAIL) top_$$name( |$$)" $(RESULTS) || echo "FAIL top_$$name (no verdict, log: $(2))" | tee -a $(RESULTS); \
 	done
 
-.PHONY: regress regress-top regress-soak
+.PHONY: regress regress-top regress-soak regress-voters
 regress: $(BUILD)
 	@rm -rf $(REGRESS_RESULTS) && mkdir -p $(REGRESS_DIR)
 	@commit=$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl dv || echo ' with local changes'); \
 	echo "make regress on commit $$commit" | tee $(REGRESS_DIR)/commit.txt; \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k RESULTS=$(REGRESS_RESULTS) regress-top regress-soak; \
+	$(MAKE) --no-print-directory -k RESULTS=$(REGRESS_RESULTS) regress-top regress-soak regress-voters; \
 	echo "make regress took $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory RESULTS=$(REGRESS_RESULTS) summary | tee $(REGRESS_DIR)/summary.txt; \
 	status=$${PIPESTATUS[0]}; echo "make regress on commit $$commit" >> $(REGRESS_DIR)/summary.txt; exit $$status
@@ -490,6 +490,13 @@ regress-soak: $(BUILD)
 	@$(SOAK_RUN) --jobs $(REGRESS_JOBS) --results $(RESULTS) > $(REGRESS_DIR)/soak.log 2>&1; \
 	grep -E '^(PASS|FAIL) ' $(REGRESS_DIR)/soak.log; \
 	$(call verdicts,$(PYTHON) dv/run_top_test.py --all --cases $(SOAK_CASES),$(REGRESS_DIR)/soak.log)
+
+# The voter check at the lint sets that make formal leaves out, one verdict for all of them
+regress-voters: $(BUILD)
+	@mkdir -p $(REGRESS_DIR)
+	$(call record,voter_readers_$(subst $(eval) ,_,$(REGRESS_VOTER_SETS)),$(PYTHON) dv/formal/run_formal.py \
+	  --build $(REGRESS_DIR)/formal --jobs $(REGRESS_JOBS) --timeout $(FORMAL_TIMEOUT) voter_readers \
+	  $(foreach set,$(REGRESS_VOTER_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))") && echo PASS)
 
 test-planted: $(addprefix planted-,$(PLANTED_BUGS))
 
@@ -516,15 +523,18 @@ MUTANT_UNITS := time_base link_aligner unpack_calib normalizer conv_engine dense
 	reset_sync pattern_gen snapshot
 MUTANT_TIMEOUT ?= 900
 
-# Formal proofs at small sizes and the check of the voted cells' readers at every lint parameter
-# set: one line each, and any that fails, times out or is undecided fails the target
+# Formal proofs at small sizes and the check of the voted cells' readers at the defaults: one
+# line each, and any that fails, times out or is undecided fails the target. make regress runs the
+# voter check at the other lint sets.
 FORMAL_JOBS ?= 3
 FORMAL_TIMEOUT ?= 1200
+VOTER_SETS := defaults
+REGRESS_VOTER_SETS := $(filter-out $(VOTER_SETS),$(LINT_SETS))
 
 .PHONY: formal
 formal: $(BUILD)
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) \
-	  $(foreach set,$(LINT_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
+	  $(foreach set,$(VOTER_SETS),--voter-set "$(set):$(LINT_PARAMS_$(set))")
 
 # Proofs outside CI: those that take a quarter of an hour or more, and those that a CI proof covers
 FORMAL_SLOW_TIMEOUT ?= 3600

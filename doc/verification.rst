@@ -1809,6 +1809,8 @@ whose modes ``make test`` runs in shorter cases
 (see below)
 the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
 seed beyond seed 1
+the voter check (``voter_readers``) at the small  Yosys and the check's script, as in ``make
+and large sets                                    formal``
 ================================================ =============================================
 
 Each end of every parameter range is still run by every test that ran it,
@@ -2234,8 +2236,9 @@ Step              CPU-minutes  From
                                three testbenches with 8 in all and four
                                deliberate bugs with about 11), less 21 for the
                                eleven runs moved
-``make formal``   28           29 in the run of version 1.4, less
-                               ``report_once``
+``make formal``   26           29 in the run of version 1.4, less
+                               ``report_once`` and the voter check at the
+                               small and large sets
 ``make mutants``  10           about 9 in the run of version 1.4, and six rows
 ``make lint``     5            the measurement above
 the rest          1            coverage report, elab, package checks
@@ -2251,8 +2254,6 @@ test at the defaults. What else could go, and what it would cost:
 - ``soak`` and ``soak_threshold`` at seed 1, about 4 CPU-minutes. They are the
   only runs in CI that mix every kind of event at random, and ``make
   regress`` already runs the soak list at ten other seeds.
-- The voter check at the small and large sets, about 2 CPU-minutes. Each set
-  elaborates a different netlist, so neither repeats the defaults.
 - The nine cases at the small and large sets, about 20 CPU-minutes. CI would
   then run no top-level case away from the defaults.
 
@@ -2943,9 +2944,14 @@ Yosys's elaboration and JSON output.
 Three changes were kept. ``report_once`` moved to ``make formal-slow``
 because ``report_commit`` covers it (see "Upset report"), ``report_contain``
 runs on Bitwuzla, and the voter check evaluates each distinct cell netlist
-once. The voter check keeps all three parameter sets, because each set
-elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
-defaults, small and large sets), so none of them repeats another. The other
+once. The voter check kept all three parameter sets at first, because each
+set elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
+defaults, small and large sets), so none of them repeats another. For
+version 1.5 the small and large sets moved to ``make regress`` to save about
+2 CPU-minutes of CI (59 CPU-seconds for the small set alone at a load of
+about 40), since the same check of the same code at the defaults stays in
+``make formal``. A fault that only the other sets elaborate is then found
+before sign-off rather than in CI. The other
 proofs that share a unit check different properties or widths (the three
 ``field_place`` proofs, for example, take the field shifter at the widths 12,
 3 and 128 that the packer builds), so they stay in CI as well.
@@ -3615,7 +3621,8 @@ the subject of "Upset report" above.
 
 ``voter_readers`` checks conditions 2 and 3 at the three parameter sets of
 ``make lint`` (defaults, MAX_LINKS 4 with ACC_W 14 and BUF_DEPTH 4, and
-MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16). For each set Yosys elaborates
+MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16), ``make formal`` at the
+defaults and ``make regress`` at the other two. For each set Yosys elaborates
 the block and flattens everything but the voted cells, which keep their
 hierarchy. Condition 2 is checked inside each cell. There the script also
 evaluates the cell's gates: ``mismatch`` must be high exactly when the three
