@@ -1809,8 +1809,8 @@ whose modes ``make test`` runs in shorter cases
 (see below)
 the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
 seed beyond seed 1
-the voter check (``voter_readers``) at the small  Yosys and the check's script, as in ``make
-and large sets                                    formal``
+the voter check (``voter_readers``) at the small  the same script as ``make formal``
+and large sets
 ================================================ =============================================
 
 Each end of every parameter range is still run by every test that ran it,
@@ -2185,20 +2185,21 @@ For version 1.5 the runner prints the CPU time of every top-level case by
 step in ``build/top.log`` (build, stimulus pass, model and checking pass, for
 example ``CPU 2 s stimulus, 3 s model, 35 s check``), and ``make test``
 writes that of every other test it records to ``build/cpu_times.txt`` (user,
-then system). We measured the parts of version 1.5 with these, on the shared
-machine at a load average of 35 to 55, with ``JOBS=2 TOP_JOBS=2
-VERILATOR_JOBS=2 SIM_THREADS=1``. At that load a part can take 20 to 40% more
-CPU time than on an idle machine (``make lint`` took 5.2 CPU-minutes here and
-4 in the idle run of commit 266b9d0), so the figures are best read against
-each other:
+then system). We measured the parts of version 1.5 with these on the shared
+machine, at a load average of 25 to 55, with ``JOBS=2 TOP_JOBS=2
+VERILATOR_JOBS=2 SIM_THREADS=1``. The top-level cases ran on the coverage
+build at -O2, as ``make test`` runs them:
 
-=============================================== ================================== ===========
+=============================================== ================================== ============
 Part                                            Measured                           CPU-s
-=============================================== ================================== ===========
+=============================================== ================================== ============
 coverage build of the top-level testbench       -O2, two compile jobs              1,019
-``encoder_long`` (seed 1), 20,000 crossings     stimulus, model, checking pass     5, 9, 102
-the next eight cases of the list, at the         ``max_code`` to ``cancel``,        40 to 87,
-defaults                                        whole case                         57 on average
+the eleven 20,000-crossing runs                 whole case (stimulus, model,       1,547 (95 to
+                                                checking pass)                     245 each)
+the first eight short cases of the list         ``max_code`` to ``cancel``, whole  40 to 87,
+                                                case                               57 on average
+the generator and snapshot cases                seeds 301 to 307, whole case       108 to 273,
+                                                                                   1,192 in all
 ``repeater`` at the large and small sets        both passes in the team's          149, 163
                                                 simulator
 ``tb_mt_cfg_rad``, ``tb_mt_cfg_rad_modes``      team's simulator                   176, 158
@@ -2211,50 +2212,58 @@ model tests, encoder checks, register header                                    
 ``make lint``                                   six runs at once                   309
 ``make elab``                                                                      1.3
 ``make formal``                                 ``FORMAL_JOBS=2``, 27 of 28 passed 2,174
-voter check at the small set                    alone                              59
-=============================================== ================================== ===========
+voter check at the small and large sets         ``make regress-voters``            139
+=============================================== ================================== ============
 
 ``field_place_frame`` ran into its limit of 1,200 s of wall time in that
 ``make formal``, as it did before at such loads, so the solvers' time of that
 proof is not in the 2,174 CPU-seconds. ``make test`` itself was stopped
-before the end of its list, because at that load it would have taken several
-hours.
+after its first 13 top-level cases and 12 deliberate bugs, because at that
+load the whole list would have taken several hours. The other cases above
+ran with the same runner options on the same build.
 
-A 20,000-crossing run costs about 1.9 CPU-minutes, so the eleven runs that
-moved to ``make regress`` ("Where the tests run") take about 21 CPU-minutes
-out of ``make test``. We estimate a two-core run on an idle machine from the
-run of version 1.4 (185 CPU-minutes), the changes measured since and the
-parts above:
+Loaded figures run high. Added up part by part, version 1.4's ``make test``
+comes to about 1.7 times the 142 CPU-minutes of its idle run, so we scale
+the figures above by about 0.6 for an idle machine. On that scale the
+eleven runs that moved to ``make regress`` ("Where the tests run") take
+about 15 CPU-minutes out of ``make test``, and the voter check at two sets
+about 1.5 out of ``make formal``. A two-core run on an idle machine should
+then take:
 
 ================= ============ ===================================================
 Step              CPU-minutes  From
 ================= ============ ===================================================
-``make test``     130          142 in the run of version 1.4, less about 16 for
+``make test``     135          142 in the run of version 1.4, less about 16 for
                                the -O2 build and 5 for the early stop of the
-                               deliberate bugs, plus about 30 since (eight short
-                               cases at 0.95 each, two 20,000-crossing runs,
-                               three testbenches with 8 in all and four
-                               deliberate bugs with about 11), less 21 for the
-                               eleven runs moved
-``make formal``   26           29 in the run of version 1.4, less
+                               deliberate bugs, plus about 29 for what came
+                               since (ten short cases, two 20,000-crossing runs,
+                               three testbenches, four deliberate bugs), less 15
+                               for the eleven runs moved
+``make formal``   27           29 in the run of version 1.4, less
                                ``report_once`` and the voter check at the
                                small and large sets
 ``make mutants``  10           about 9 in the run of version 1.4, and six rows
-``make lint``     5            the measurement above
+``make lint``     4            the measurement above, scaled
 the rest          1            coverage report, elab, package checks
-whole run         about 174    about 87 minutes with both cores busy
+whole run         about 177    about 89 minutes with both cores busy
 ================= ============ ===================================================
 
-This is an estimate, not a measurement. The additions of version 1.5 are
-counted at their loaded figures, which may put them a fifth too high, so the
-run may come to about 168. That should just fit the 90 minutes, but it misses
-the aim of 150 CPU-minutes by about 20. No other part of ``make test`` repeats a
-test at the defaults. What else could go, and what it would cost:
+This is an estimate, not a measurement, and the scale factor alone makes it
+uncertain by about 10%. The version 1.4 run used 185 CPU-minutes in 93
+minutes, so both cores were busy nearly all the time, and the wall time
+follows the CPU time closely. Without the
+moves the run would take about 194 CPU-minutes (some 97 minutes), so the
+moves bring it back to about the 90 minutes, but not near the aim of 150
+CPU-minutes. What version 1.5 added costs more than the 15 CPU-minutes
+allowed for it when that aim was set: its short generator and snapshot cases
+take about 2 to 4.5 loaded CPU-minutes each, where the earlier short cases
+take about one, and ``tb_mt_snapshot`` takes 6. No other part of ``make test``
+repeats a test at the defaults. What else could go, and what it would cost:
 
 - ``soak`` and ``soak_threshold`` at seed 1, about 4 CPU-minutes. They are the
   only runs in CI that mix every kind of event at random, and ``make
   regress`` already runs the soak list at ten other seeds.
-- The nine cases at the small and large sets, about 20 CPU-minutes. CI would
+- The nine cases at the small and large sets, about 14 CPU-minutes. CI would
   then run no top-level case away from the defaults.
 
 A compile cache for the stimulus pass in the team's simulator does not help
