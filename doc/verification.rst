@@ -2221,8 +2221,8 @@ proof is not in the 2,174 CPU-seconds. ``make test`` itself was stopped
 after its first 13 top-level cases and 12 deliberate bugs, because at that
 load the whole list would have taken several hours. The other cases above
 ran with the same runner options on the same build, and every case and
-deliberate bug above passed or was caught, but for the listed known failure
-``record_count_unchecked``.
+deliberate bug above passed or was caught, but for the listed known failures
+``encoder_accuracy_b`` and ``record_count_unchecked``.
 
 Loaded figures run high. Added up part by part, version 1.4's ``make test``
 comes to about 1.7 times the 142 CPU-minutes of its idle run, so we scale
