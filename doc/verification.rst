@@ -2198,8 +2198,8 @@ the eleven 20,000-crossing runs                 whole case (stimulus, model,    
                                                 checking pass)                     245 each)
 the first eight short cases of the list         ``max_code`` to ``cancel``, whole  40 to 87,
                                                 case                               57 on average
-the generator and snapshot cases                seeds 301 to 307, whole case       108 to 273,
-                                                                                   1,192 in all
+the generator and snapshot cases                seeds 301 to 308, whole case       108 to 359,
+                                                                                   1,551 in all
 ``repeater`` at the large and small sets        both passes in the team's          149, 163
                                                 simulator
 ``tb_mt_cfg_rad``, ``tb_mt_cfg_rad_modes``      team's simulator                   176, 158
@@ -2235,9 +2235,9 @@ then take:
 ================= ============ ===================================================
 Step              CPU-minutes  From
 ================= ============ ===================================================
-``make test``     135          142 in the run of version 1.4, less about 16 for
+``make test``     137          142 in the run of version 1.4, less about 16 for
                                the -O2 build and 5 for the early stop of the
-                               deliberate bugs, plus about 29 for what came
+                               deliberate bugs, plus about 31 for what came
                                since (ten short cases, two 20,000-crossing runs,
                                three testbenches, four deliberate bugs), less 15
                                for the eleven runs moved
@@ -2247,18 +2247,18 @@ Step              CPU-minutes  From
 ``make mutants``  10           about 9 in the run of version 1.4, and six rows
 ``make lint``     4            the measurement above, scaled
 the rest          1            coverage report, elab, package checks
-whole run         about 177    about 89 minutes with both cores busy
+whole run         about 179    about 90 minutes with both cores busy
 ================= ============ ===================================================
 
 This is an estimate, not a measurement, and the scale factor alone makes it
 uncertain by about 10%. The version 1.4 run used 185 CPU-minutes in 93
 minutes, so both cores were busy nearly all the time, and the wall time
 follows the CPU time closely. Without the
-moves the run would take about 194 CPU-minutes (some 97 minutes), so the
+moves the run would take about 196 CPU-minutes (some 99 minutes), so the
 moves bring it back to about the 90 minutes, but not near the aim of 150
 CPU-minutes. What version 1.5 added costs more than the 15 CPU-minutes
 allowed for it when that aim was set: its short generator and snapshot cases
-take about 2 to 4.5 loaded CPU-minutes each, where the earlier short cases
+take about 2 to 6 loaded CPU-minutes each, where the earlier short cases
 take about one, and ``tb_mt_snapshot`` takes 6. No other part of ``make test``
 repeats a test at the defaults. What else could go, and what it would cost:
 
