@@ -1885,8 +1885,13 @@ that CI runs at the defaults
 ``repeater`` (seed 32) at MAX_LINKS 11, the       Verilator without coverage, a build of its own
 smallest build whose links hold a repeater
 frame, so with no spare link
+eleven 20,000-crossing runs at the defaults,     Verilator without coverage, a build of its own
+whose modes ``make test`` runs in shorter cases
+(see below)
 the soak cases of ``soak_tests.txt``, every       both passes in the team's simulator
 seed beyond seed 1
+the voter check (``voter_readers``) at the small  the same script as ``make formal``
+and large sets
 ================================================ =============================================
 
 Each end of every parameter range is still run by every test that ran it,
@@ -1907,8 +1912,48 @@ none of them repeats another at a second seed or length. The only repeats
 are the nine cases at the small and large sets, and the measured results
 cite them as the evidence of ``make test`` for the parameter range, the CRC
 at 14 links, the self-check and the upset report at 4 links, so they stay.
-The 20,000-crossing runs of every mode stay in CI as well, and got cheaper
-with the coverage build at -O2 ("Verilator builds").
+The 20,000-crossing runs of every mode stayed in CI as well for version 1.4.
+
+For version 1.5 the eleven 20,000-crossing runs moved to ``make regress``,
+at their own seeds and at the defaults, because each repeats at length a mode
+that shorter cases of ``make test`` already check frame by frame (see
+"Budget" for what they cost):
+
+=========================== ==== ==================================================
+Run                         Seed Shorter cases of the same mode in ``make test``
+=========================== ==== ==================================================
+``encoder_long``            1    ``max_code``, ``zero_sum``, ``link_loss`` and the
+                                 other mode 0 cases
+``best_choice_long``        27   ``bc_n_out_links``, ``max_code_modes`` and the mode
+                                 walks
+``stc_long``                28   ``max_code_modes`` and the mode walks
+``repeater_long``           29   ``repeater`` (seed 32)
+``threshold_long``          40   ``threshold_poisson``, ``threshold_full`` and the
+                                 other threshold-sum cases
+``encoder_b_long``          81   the other ``encoder_b_`` cases
+``auto_long``               161  ``auto_boundary``, ``auto_commits`` and the other
+                                 mode 6 cases
+``auto_b_long``             162  ``auto_link_loss``, ``auto_out_link_reset`` and
+                                 the other mode 7 cases
+``crc_long``                189  the other ``crc_`` cases
+``pattern_long_encoder``    309  ``pattern_lengths`` to ``pattern_self_test``
+``pattern_long_threshold``  310  the same
+=========================== ==== ==================================================
+
+``best_choice_long`` and ``stc_long`` also run a quarter of their crossings
+with every gain equal, which puts ties into the best-choice and
+super-trigger-cell orders in every crossing. In ``make test`` those ties are
+checked by ``tb_mt_best_choice``, which holds the super-trigger-cell repeater
+as well: all cells equal, 18 equal cells across the rank 16 boundary, and two
+cells of one group tied. At the top level they are now checked before every
+sign-off only.
+
+Every top-level case still checks the latency of every frame, so moving the
+long runs takes away length, not a rule. ``make coverage`` reports on the
+cases that stay, and it must meet its targets with them alone. That has not
+been shown yet: neither ``make test`` nor ``make regress`` ran to the end on
+the shorter lists, because the shared machine was loaded to 35 to 55 at the
+time (see "Budget").
 
 The stimulus pass stays in the team's simulator, where it costs 1 to 7
 CPU-seconds a case, about 5 CPU-minutes for the list. In Verilator it
@@ -2216,6 +2261,98 @@ model where the named check is a bound assertion was not tried.
 passes with the bug in place, so its checking pass runs to the end. With
 the earlier runner, on the same RTL, the row fails in the same way, so the
 change of runner is not the cause.
+
+For version 1.5 the runner prints the CPU time of every top-level case by
+step in ``build/top.log`` (build, stimulus pass, model and checking pass, for
+example ``CPU 2 s stimulus, 3 s model, 35 s check``), and ``make test``
+writes that of every other test it records to ``build/cpu_times.txt`` (user,
+then system). We measured the parts of version 1.5 with these on the shared
+machine, at a load average of 25 to 55, with ``JOBS=2 TOP_JOBS=2
+VERILATOR_JOBS=2 SIM_THREADS=1``. The top-level cases ran on the coverage
+build at -O2, as ``make test`` runs them:
+
+=============================================== ================================== ============
+Part                                            Measured                           CPU-s
+=============================================== ================================== ============
+coverage build of the top-level testbench       -O2, two compile jobs              1,019
+the eleven 20,000-crossing runs                 whole case (stimulus, model,       1,547 (95 to
+                                                checking pass)                     245 each)
+the first eight short cases of the list         ``max_code`` to ``cancel``, whole  40 to 87,
+                                                case                               57 on average
+the generator and snapshot cases                seeds 301 to 308, whole case       108 to 359,
+                                                                                   1,551 in all
+``repeater`` at the large and small sets        both passes in the team's          149, 163
+                                                simulator
+``tb_mt_cfg_rad``, ``tb_mt_cfg_rad_modes``      team's simulator                   176, 158
+``tb_mt_pattern_gen``, ``tb_mt_snapshot``,      coverage build and run             114, 366, 4
+``tb_mt_ram_1rw``
+deliberate test bugs                            12 of the 14 rows, one at a time   1,437 (12 to
+                                                beside the top-level list          204 each)
+\                                               ``snapshot_post_overrun`` alone    199
+model tests, encoder checks, register header                                       20, 16, 0.2
+``make lint``                                   six runs at once                   309
+``make elab``                                                                      1.3
+``make formal``                                 ``FORMAL_JOBS=2``, 27 of 28 passed 2,174
+voter check at the small and large sets         ``make regress-voters``            139
+=============================================== ================================== ============
+
+``field_place_frame`` ran into its limit of 1,200 s of wall time in that
+``make formal``, as it did before at such loads, so the solvers' time of that
+proof is not in the 2,174 CPU-seconds. ``make test`` itself was stopped
+after its first 13 top-level cases and 12 deliberate bugs, because at that
+load the whole list would have taken several hours. The other cases above
+ran with the same runner options on the same build, and every case and
+deliberate bug above passed or was caught, but for the listed known failures
+``encoder_accuracy_b`` and ``record_count_unchecked``.
+
+Loaded figures run high. Added up part by part, version 1.4's ``make test``
+comes to about 1.7 times the 142 CPU-minutes of its idle run, so we scale
+the figures above by about 0.6 for an idle machine. On that scale the
+eleven runs that moved to ``make regress`` ("Where the tests run") take
+about 15 CPU-minutes out of ``make test``, and the voter check at two sets
+about 1.5 out of ``make formal``. A two-core run on an idle machine should
+then take:
+
+================= ============ ===================================================
+Step              CPU-minutes  From
+================= ============ ===================================================
+``make test``     137          142 in the run of version 1.4, less about 16 for
+                               the -O2 build and 5 for the early stop of the
+                               deliberate bugs, plus about 31 for what came
+                               since (ten short cases, two 20,000-crossing runs,
+                               three testbenches, four deliberate bugs), less 15
+                               for the eleven runs moved
+``make formal``   27           29 in the run of version 1.4, less
+                               ``report_once`` and the voter check at the
+                               small and large sets
+``make mutants``  10           about 9 in the run of version 1.4, and six rows
+``make lint``     4            the measurement above, scaled
+the rest          1            coverage report, elab, package checks
+whole run         about 179    about 90 minutes with both cores busy
+================= ============ ===================================================
+
+This is an estimate, not a measurement, and the scale factor alone makes it
+uncertain by about 10%. The version 1.4 run used 185 CPU-minutes in 93
+minutes, so both cores were busy nearly all the time, and the wall time
+follows the CPU time closely. Without the
+moves the run would take about 196 CPU-minutes (some 99 minutes), so the
+moves bring it back to about the 90 minutes, but not near the aim of 150
+CPU-minutes. What version 1.5 added costs more than the 15 CPU-minutes
+allowed for it when that aim was set: its short generator and snapshot cases
+take about 2 to 6 loaded CPU-minutes each, where the earlier short cases
+take about one, and ``tb_mt_snapshot`` takes 6. No other part of ``make test``
+repeats a test at the defaults. What else could go, and what it would cost:
+
+- ``soak`` and ``soak_threshold`` at seed 1, about 4 CPU-minutes. They are the
+  only runs in CI that mix every kind of event at random, and ``make
+  regress`` already runs the soak list at ten other seeds.
+- The nine cases at the small and large sets, about 14 CPU-minutes. CI would
+  then run no top-level case away from the defaults.
+
+A compile cache for the stimulus pass in the team's simulator does not help
+either. Its key holds the seed and the plus-arguments, so a stimulus pass
+used the cache only when the same case ran again (1.3 instead of 2.9
+CPU-seconds), never for another case.
 
 Encoder checks
 --------------
@@ -2912,9 +3049,14 @@ Yosys's elaboration and JSON output.
 Three changes were kept. ``report_once`` moved to ``make formal-slow``
 because ``report_commit`` covers it (see "Upset report"), ``report_contain``
 runs on Bitwuzla, and the voter check evaluates each distinct cell netlist
-once. The voter check keeps all three parameter sets, because each set
-elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
-defaults, small and large sets), so none of them repeats another. The other
+once. The voter check kept all three parameter sets at first, because each
+set elaborates a different netlist (142, 134 and 146 ``mt_tmr_reg`` at the
+defaults, small and large sets), so none of them repeats another. For
+version 1.5 the small and large sets moved to ``make regress`` to save about
+2 CPU-minutes of CI (59 CPU-seconds for the small set alone at a load of
+about 40), since the same check of the same code at the defaults stays in
+``make formal``. A fault that only the other sets elaborate is then found
+before sign-off rather than in CI. The other
 proofs that share a unit check different properties or widths (the three
 ``field_place`` proofs, for example, take the field shifter at the widths 12,
 3 and 128 that the packer builds), so they stay in CI as well.
@@ -3661,7 +3803,8 @@ the subject of "Upset report" above.
 
 ``voter_readers`` checks conditions 2 and 3 at the three parameter sets of
 ``make lint`` (defaults, MAX_LINKS 4 with ACC_W 14 and BUF_DEPTH 4, and
-MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16). For each set Yosys elaborates
+MAX_LINKS 14 with ACC_W 24 and BUF_DEPTH 16), ``make formal`` at the
+defaults and ``make regress`` at the other two. For each set Yosys elaborates
 the block and flattens everything but the voted cells, which keep their
 hierarchy. Condition 2 is checked inside each cell. There the script also
 evaluates the cell's gates: ``mismatch`` must be high exactly when the three
@@ -5511,8 +5654,8 @@ are left to the I2C tests and are not listed.
 Rule                                Tests
 =================================== ===============================================================
 Latency of 64 cycles, one frame per every top-level test (scoreboard, cycle of each frame);
-crossing, zero outputs before the   ``encoder_long``, ``threshold_long`` and the three other long
-first frame (Timing at the ports)   runs over 20,000 crossings
+crossing, zero outputs before the   the eleven runs over 20,000 crossings in ``make regress``
+first frame (Timing at the ports)
 Reset release, reset values,        ``reset_mid_traffic``, ``counters_saturate`` (every counter 0
 counters and armed commit cleared,  after a reset, a crossing reset on the first token not counted,
 strobe in the first cycle (Reset)   orbit 0); ``test_timebase.py``, ``test_registers.py``
@@ -5553,10 +5696,10 @@ frames, the field disabled          ``crc_disabled``, ``crc_commits``, ``crc_lon
 Training frames, TRAIN_COUNT 0 to   ``out_link_reset`` (0 and 2 to 12, a second output link reset
 255, count fixed at the reset       during training), ``train_count_edges`` (255 with a commit of a
                                     new count inside it, then 1); ``test_frame.py``
-Best-choice order and ties, BC_N 1  ``best_choice_long`` (equal gains), ``bc_n_out_links``;
-to 16                               ``test_selection.py``
-Super-trigger-cell groups and       ``stc_long`` (equal gains), ``max_code_modes``;
-positions, ties                     ``test_selection.py``
+Best-choice order and ties, BC_N 1  ``best_choice_long`` (equal gains, ``make regress``),
+to 16                               ``bc_n_out_links``; ``tb_mt_best_choice``; ``test_selection.py``
+Super-trigger-cell groups and       ``stc_long`` (equal gains, ``make regress``), ``max_code_modes``;
+positions, ties                     ``tb_mt_best_choice``; ``test_selection.py``
 Repeater codes, dead link zero      ``repeater_long``, ``repeater``; ``test_modes.py``
 Record format, stream, pointer,     ``threshold_long``, ``threshold_poisson``, ``threshold_full``
 cut, BUF_DEPTH 4 to 16              (also at BUF_DEPTH 4 and 16); ``test_buffer.py``
