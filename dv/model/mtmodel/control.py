@@ -444,14 +444,11 @@ class Control:
 
     def _window_write(self, cycle, address, data, record):
         place = window_place(address)
+        if place is None:
+            return
         if self._owned():
-            if place is None:
-                raise ModelError(record, "write to an unmapped address of the pattern window while the generator "
-                                         "owns the memory (the specification does not say whether it is refused)")
             self._refuse_window(cycle)
             self.notes.append(f"pattern window write of cycle {record.cycle} refused")
-            return
-        if place is None:
             return
         entry, word, byte = place
         self.memory.write(entry, word, byte, data)
@@ -459,22 +456,21 @@ class Control:
         self.busy.append((cycle, place))
 
     def _window_read(self, cycle, record):
-        address = record.values[0]
+        place = window_place(record.values[0])
+
+        # An unmapped byte reads 0 whoever owns the memory and whatever the port is doing
+        if place is None:
+            self.window_values[id(record)] = 0
+            return
+
         for first, _ in self.busy:
             if first <= cycle < first + k.PATTERN_WRITE_CYCLES:
                 raise ModelError(record, f"pattern window read meets the write of cycle {first} on the memory "
                                          "port (the specification gives no order)")
-        place = window_place(address)
         if self._owned():
-            if place is None:
-                raise ModelError(record, "read of an unmapped address of the pattern window while the generator "
-                                         "owns the memory (the specification does not say whether it is refused)")
             self._refuse_window(cycle)
             self.window_values[id(record)] = 0
             self.notes.append(f"pattern window read of cycle {record.cycle} refused")
-            return
-        if place is None:
-            self.window_values[id(record)] = 0
             return
         entry, word, byte = place
         value = self.memory.bytes[entry][word][byte]

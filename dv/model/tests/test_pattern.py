@@ -122,6 +122,61 @@ def test_write_refused_while_owned():
     assert tokens[40].words[LINK] == expected_word(VALUES[0], 40)
 
 
+def test_unmapped_bytes_while_owned():
+    # offsets 48 to 63 of an entry read 0, ignore writes and never set PATTERN_STATUS bit 1
+    bench = switched()
+    bench.write(slot(40), window(0, 12, 0), 0xA5)
+    bench.write(slot(41), window(15, 15, 3), 0x5A)
+    bench.read(slot(42), window(0, 12, 0))
+    bench.read(slot(43), window(3, 15, 3))
+    bench.read(slot(44), 0x0BFF)
+    bench.read(slot(46), PATTERN_STATUS)
+    bench.read(slot(48), window(0, LINK, 0))  # mapped: refused
+    bench.read(slot(51), PATTERN_STATUS)
+    result = run(bench, token_cycle(60))
+    assert result.reads[slot(42)] == 0x00
+    assert result.reads[slot(43)] == 0x00
+    assert result.reads[slot(44)] == 0x00
+    assert result.reads[slot(46)] == 0x01
+    assert result.reads[slot(48)] == 0x00
+    assert result.reads[slot(51)] == 0x03
+    tokens = tokens_of(bench, token_cycle(50))
+    for n in range(32, 50):
+        assert tokens[n].words[LINK] == expected_word(VALUES[n % 4], n), n
+        assert tokens[n].generated.fail_high == 0
+
+
+def test_unmapped_bytes_without_generator():
+    # the mapped neighbours of the unmapped bytes keep their values
+    extra = [(window(0, 11, 3), 0x3C), (window(1, 0, 0), 0xC3),
+             (window(0, 12, 0), 0xA5), (window(0, 13, 2), 0xFF), (window(0, 15, 3), 0x81)]
+    bench = switched(last=70, target=40, extra=extra)
+    bench.read(slot(29), window(0, 12, 0))
+    bench.read(slot(30), window(0, 13, 2))
+    bench.read(slot(31), window(0, 15, 3))
+    bench.read(slot(32), PATTERN_STATUS)
+    bench.read(slot(33), window(0, 11, 3))
+    bench.read(slot(34), window(1, 0, 0))
+    bench.read(slot(35), window(0, LINK, 0))
+    bench.read(slot(36), PATTERN_STATUS)
+    result = run(bench, token_cycle(70))
+    assert [result.reads[slot(n)] for n in range(29, 37)] == [0x00, 0x00, 0x00, 0x00, 0x3C, 0xC3, 0x70, 0x00]
+
+
+def test_unmapped_read_during_write():
+    # row read one cycle after the write is applied, inside its read-modify-write
+    def bench_with(address):
+        bench = switched()
+        bench.write(slot(26), window(1, 0, 0), 0x11)
+        bench.read(slot(26) + 2, address)
+        return bench
+
+    result = run(bench_with(window(1, 12, 1)), token_cycle(40))
+    assert result.reads[slot(26) + 2] == 0x00
+    with pytest.raises(mtmodel.ModelError, match="meets the write"):
+        run(bench_with(window(1, LINK, 1)), token_cycle(40))
+
+
 def test_replay_and_commit_timing():
     tokens = tokens_of(switched(), token_cycle(50))
     # token 30 still captures the deserializer, token 31 the zero word staged without the memory
