@@ -279,6 +279,51 @@
       pattern_read_status();
     endtask
 
+    // Unmapped bytes of the window (offsets 48 to 63 of an entry) read 0 and
+    // ignore writes whoever owns the memory, and never set PATTERN_STATUS
+    // bit 1. Each access is followed by the status and a mapped byte, which
+    // the generator refuses while it owns the memory.
+    task pattern_unmapped(bit [11:0] links);
+      bit [7:0] data [$];
+      int entry;
+      int unmapped;
+      int mapped;
+      int low;
+      low = 0;
+      while (!links[low]) low++;
+
+      entry = rng.range(0, `MT_PATTERN_DEPTH - 1);
+      unmapped = pattern_address(entry, `MT_IN_LINKS);
+      mapped = pattern_address(entry, low) + rng.range(0, 3);
+      write_reg(unmapped + rng.range(0, 15), 8'(rng.next()));
+      pattern_unmapped_check(mapped);
+      read_regs(unmapped + rng.range(0, 15), 1);
+      pattern_unmapped_check(mapped);
+
+      // every unmapped byte of the entry in one write and one read
+      data.delete();
+      repeat (16) data.push_back(8'(rng.next()));
+      write_bytes(unmapped, data);
+      pattern_unmapped_check(mapped);
+      read_regs(unmapped, 16);
+      pattern_unmapped_check(mapped);
+
+      // the last byte of the window
+      write_reg(`MT_PATTERN_WINDOW_END, 8'hFF);
+      read_regs(`MT_PATTERN_WINDOW_END, 1);
+      pattern_unmapped_check(pattern_address(`MT_PATTERN_DEPTH - 1, low));
+    endtask
+
+    task pattern_unmapped_check(int mapped);
+      pattern_read_status();
+      read_regs(mapped, 1);
+      pattern_read_status();
+      if (pattern_source_now != 0) begin
+        write_reg(`MT_REG_COUNTER_CLEAR, 8'h80);
+        pattern_read_status();
+      end
+    endtask
+
     // Refused accesses in the cycle in which the generator takes and gives
     // up the memory, an access in the first cycle after reset, and a reset
     // in the middle of a snapshot capture
@@ -322,6 +367,14 @@
         write_reg(`MT_REG_COUNTER_CLEAR, 8'h80);
         pattern_read_status();
       end
+
+      // Unmapped bytes without the generator, with it, and without it again
+      for (int step = 0; step < 3; step++) begin
+        if (step > 0) pattern_commit(step == 1 ? links : 12'h000, pattern_length_now, pattern_slip_now,
+                                     pattern_header_now);
+        pattern_unmapped(links);
+      end
+      pattern_read_back(0, 15, links);
 
       // a read of the memory that starts in the first cycle after reset;
       // no reset clears the memory
