@@ -1267,8 +1267,11 @@ pattern_parity         a flipped bit of a stored word and of a parity bit, flagg
                        every replay, then the words written again with the sources off
 pattern_refused        window reads whose row is read in cycle 0 and 1 of a target token
                        that hands the memory to the generator and back, refused writes,
-                       PATTERN_STATUS bit 1 and its clear, a read that starts in the first
-                       cycle after reset, and a reset in the middle of a snapshot capture
+                       PATTERN_STATUS bit 1 and its clear, single and burst reads and
+                       writes of unmapped bytes (and of 0x0BFF) with and without the
+                       generator, each followed by PATTERN_STATUS and a mapped byte, a
+                       read that starts in the first cycle after reset, and a reset in
+                       the middle of a snapshot capture
 snapshot_triggers      refused pairs of source and kind, each kind of each source with
                        POST 0 and 15, a training frame found by its crossing number, a
                        manual trigger with the arm, arming again while armed, a window
