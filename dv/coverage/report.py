@@ -62,6 +62,18 @@ TOP_POINTS = (
        ("link_error", "zero_sum", "truncation", "strobe_error", "self_check_hit")]
     + [f"cg_report.report.{bin}" for bin in
        ("configuration", "time_base", "link_aligner", "control", "two_regions", "across_training")]
+    + [f"cg_pattern.length.code[{code}]" for code in range(5)]
+    + [f"cg_pattern.slip.{bin}" for bin in ("zero", "one", "middle", "top")]
+    + ["cg_pattern.header.as_stored", "cg_pattern.header.replaced"]
+    + ["cg_pattern.links.mixed", "cg_pattern.links.all_twelve"]
+    + [f"cg_snapshot_trigger.input_words.{kind}" for kind in ("crossing", "link", "manual")]
+    + [f"cg_snapshot_trigger.output_frames.{kind}" for kind in
+       ("crossing", "link_error", "zero_sum", "truncation", "strobe_error", "self_check", "manual")]
+    + [f"cg_snapshot.snapshot.{bin}" for bin in
+       ("post_zero", "post_fifteen", "software_stop", "full_ring_cut", "arm_refused", "window_read_refused")]
+    + [f"cg_generator.generator.{bin}" for bin in
+       ("window_read_refused", "window_write_refused", "parity_failure", "crossing_reset_off_wrap",
+        "missing_strobe")]
 )
 
 

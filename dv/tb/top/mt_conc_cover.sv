@@ -52,8 +52,12 @@ module mt_conc_cover #(
     input logic                                   i2c_scl_rise,
     input logic [         `MT_COUNTERS-1:0]       counter_event,
     input logic [   `MT_FRAME_COUNTERS-1:0]       frame_event,
-    input logic [        `MT_REPORT_W-1:0]        report_acc
+    input logic [        `MT_REPORT_W-1:0]        report_acc,
+    input logic                                   i2c_scl,
+    input logic                                   i2c_sda,
+    input logic [                    2:0]         i2c_addr
 );
+  import mt_tb_pkg::*;
 
   localparam int LINK_W = `MT_LINK_W;
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -562,6 +566,377 @@ module mt_conc_cover #(
     end
   end
 
+  // Pattern generator and snapshot buffer. These points take nothing from
+  // inside the block: the commits and stimulus come from the testbench, and
+  // the register traffic is decoded from the I2C pins, so a read value is
+  // the one that the scoreboard compares with the model.
+  localparam int CROSSINGS = `MT_CROSSINGS;
+  localparam int I2C_FILTER = 3;
+  localparam int I2C_BYTE_BITS = 9;
+  localparam int RING_FULL_SLOTS = `MT_SNAPSHOT_DEPTH + 2;
+  localparam logic [6:0] KINDS_INPUT = 7'h03;
+  localparam logic [6:0] KINDS_OUTPUT = 7'h7D;
+  localparam int KIND_MANUAL = 7;
+
+  typedef enum int {
+    LINKS_OTHER,
+    LINKS_MIXED,
+    LINKS_ALL
+  } pattern_links_e;
+
+  covergroup cg_pattern with function sample (int length_code, int slip, bit header, pattern_links_e links);
+    length: coverpoint length_code {bins code[] = {[0 : `MT_PATTERN_LENGTH_MAX]};}
+    slip: coverpoint slip {
+      bins zero = {0};
+      bins one = {1};
+      bins middle = {[2 : 30]};
+      bins top = {31};
+    }
+    header: coverpoint header {
+      bins as_stored = {1'b0};
+      bins replaced = {1'b1};
+    }
+    links: coverpoint links {
+      bins mixed = {LINKS_MIXED};
+      bins all_twelve = {LINKS_ALL};
+    }
+  endgroup
+
+  // Kind 7 stands for a manual trigger
+  covergroup cg_snapshot_trigger with function sample (bit source, int kind);
+    input_words: coverpoint kind iff (source == `MT_SNAPSHOT_SOURCE_INPUT) {
+      bins crossing = {`MT_TRIGGER_CROSSING};
+      bins link = {`MT_TRIGGER_LINK};
+      bins manual = {KIND_MANUAL};
+    }
+    output_frames: coverpoint kind iff (source == `MT_SNAPSHOT_SOURCE_OUTPUT) {
+      bins crossing = {`MT_TRIGGER_CROSSING};
+      bins link_error = {`MT_TRIGGER_FLAG_FIRST};
+      bins zero_sum = {`MT_TRIGGER_FLAG_FIRST + 1};
+      bins truncation = {`MT_TRIGGER_FLAG_FIRST + 2};
+      bins strobe_error = {`MT_TRIGGER_FLAG_FIRST + 3};
+      bins self_check = {`MT_TRIGGER_SELF_CHECK};
+      bins manual = {KIND_MANUAL};
+    }
+  endgroup
+
+  typedef enum int {
+    SNAPSHOT_POST_ZERO,
+    SNAPSHOT_POST_FIFTEEN,
+    SNAPSHOT_STOPPED,
+    SNAPSHOT_RING_CUT,
+    SNAPSHOT_ARM_REFUSED,
+    SNAPSHOT_READ_REFUSED
+  } snapshot_event_e;
+
+  covergroup cg_snapshot with function sample (snapshot_event_e event_kind);
+    snapshot: coverpoint event_kind {
+      bins post_zero = {SNAPSHOT_POST_ZERO};
+      bins post_fifteen = {SNAPSHOT_POST_FIFTEEN};
+      bins software_stop = {SNAPSHOT_STOPPED};
+      bins full_ring_cut = {SNAPSHOT_RING_CUT};
+      bins arm_refused = {SNAPSHOT_ARM_REFUSED};
+      bins window_read_refused = {SNAPSHOT_READ_REFUSED};
+    }
+  endgroup
+
+  typedef enum int {
+    WINDOW_READ_REFUSED,
+    WINDOW_WRITE_REFUSED,
+    FLAG_PARITY,
+    FLAG_CROSSING_RESET,
+    FLAG_MISSING_STROBE
+  } generator_event_e;
+
+  covergroup cg_generator with function sample (generator_event_e event_kind);
+    generator: coverpoint event_kind {
+      bins window_read_refused = {WINDOW_READ_REFUSED};
+      bins window_write_refused = {WINDOW_WRITE_REFUSED};
+      bins parity_failure = {FLAG_PARITY};
+      bins crossing_reset_off_wrap = {FLAG_CROSSING_RESET};
+      bins missing_strobe = {FLAG_MISSING_STROBE};
+    }
+  endgroup
+
+  cg_pattern          pattern_cover = new();
+  cg_snapshot_trigger snapshot_trigger_cover = new();
+  cg_snapshot         snapshot_cover = new();
+  cg_generator        generator_cover = new();
+
+  // I2C bus, with the target's own glitch filter length
+  logic [I2C_FILTER-1:0] scl_samples;
+  logic [I2C_FILTER-1:0] sda_samples;
+  logic                  scl_level;
+  logic                  sda_level;
+  logic                  bus_open;
+  logic                  bus_addressed;
+  logic                  bus_reading;
+  int                    bus_bits;
+  int                    bus_bytes;
+  logic [8:0]            bus_shift;
+  logic [7:0]            pointer_high;
+  int                    pointer;
+
+  // Snapshot settings as written, and the run of the last arm that was not refused
+  longint    now;
+  bit        snapshot_source;
+  bit [6:0]  snapshot_kinds;
+  bit [3:0]  snapshot_post;
+  bit        run_known;
+  bit        run_source;
+  bit [6:0]  run_kinds;
+  bit [3:0]  run_post;
+  bit        run_manual;
+  bit        run_stopped;
+  longint    run_armed_at;
+  longint    run_stopped_at;
+  bit [7:0]  status_read;
+
+  // Pattern window accesses since PATTERN_STATUS bit 1 last read clear, and
+  // the causes of flagged crossings since GEN_ERROR_COUNT was last read.
+  // A flipped memory bit fails on every replay until its word is written again.
+  int        window_reads;
+  int        window_writes;
+  bit        refusal_seen;
+  int        gen_count;
+  bit        cause_parity;
+  bit        cause_crossing_reset;
+  bit        cause_missing_strobe;
+  bit        cause_commit;
+  bit        parity_pending;
+  int        flips_seen;
+  int        commits_seen;
+  longint    period_seen;
+  int        crossing_before;
+
+  function automatic bit [6:0] visible_kinds(bit source);
+    return (source == `MT_SNAPSHOT_SOURCE_OUTPUT) ? KINDS_OUTPUT : KINDS_INPUT;
+  endfunction
+
+  function automatic bit in_pattern_window(int address);
+    return address >= `MT_PATTERN_WINDOW_BASE && address <= `MT_PATTERN_WINDOW_END;
+  endfunction
+
+  function automatic void clear_causes();
+    cause_parity         = parity_pending;
+    cause_crossing_reset = 1'b0;
+    cause_missing_strobe = 1'b0;
+    cause_commit         = 1'b0;
+  endfunction
+
+  function automatic void register_written(int address, bit [7:0] value);
+    if (in_pattern_window(address)) begin
+      window_writes++;
+      if (mt_conc_tb.tests != null && mt_conc_tb.tests.pattern_source_now == '0) parity_pending = 1'b0;
+    end
+    case (address)
+      `MT_REG_SNAPSHOT_SOURCE:  snapshot_source = value[0];
+      `MT_REG_SNAPSHOT_TRIGGER: snapshot_kinds = value[6:0];
+      `MT_REG_SNAPSHOT_POST:    snapshot_post = value[3:0];
+      `MT_REG_COMMIT_CTRL:      cause_commit = 1'b1;
+      `MT_REG_COUNTER_CLEAR: begin
+        if (value[`MT_CLEAR_PATTERN_REFUSED]) begin
+          window_reads  = 0;
+          window_writes = 0;
+          refusal_seen  = 1'b0;
+        end
+        if (value[`MT_CLEAR_GEN_ERROR]) gen_count = 0;
+      end
+      `MT_REG_SNAPSHOT_CTRL: begin
+        if (value[`MT_SNAPSHOT_ARM] && (snapshot_kinds & ~visible_kinds(snapshot_source)) == '0) begin
+          run_known    = 1'b1;
+          run_source   = snapshot_source;
+          run_kinds    = snapshot_kinds;
+          run_post     = snapshot_post;
+          run_manual   = 1'b0;
+          run_stopped  = 1'b0;
+          run_armed_at = now;
+        end
+        if (value[`MT_SNAPSHOT_TRIGGER] && run_known) run_manual = 1'b1;
+        if (value[`MT_SNAPSHOT_STOP] && run_known && !run_stopped) begin
+          run_stopped    = 1'b1;
+          run_stopped_at = now;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A run whose trigger has one possible cause names that kind
+  function automatic void snapshot_status_read(bit [7:0] status);
+    status_read = status;
+    if (status[`MT_SNAPSHOT_STATUS_ARM_REFUSED]) snapshot_cover.sample(SNAPSHOT_ARM_REFUSED);
+    if (status[`MT_SNAPSHOT_STATUS_READ_REFUSED]) snapshot_cover.sample(SNAPSHOT_READ_REFUSED);
+    if (!run_known) return;
+    if (status[`MT_SNAPSHOT_STATUS_TRIGGERED]) begin
+      if (run_kinds == '0 && run_manual) snapshot_trigger_cover.sample(run_source, KIND_MANUAL);
+      else if (!run_manual && $onehot(run_kinds))
+        for (int kind = 0; kind < `MT_SNAPSHOT_TRIGGER_W; kind++)
+          if (run_kinds[kind]) snapshot_trigger_cover.sample(run_source, kind);
+    end
+    if (status[`MT_SNAPSHOT_STATUS_DONE] && status[`MT_SNAPSHOT_STATUS_TRIGGERED] && !run_stopped) begin
+      if (run_post == 0) snapshot_cover.sample(SNAPSHOT_POST_ZERO);
+      if (run_post == 15) snapshot_cover.sample(SNAPSHOT_POST_FIFTEEN);
+    end
+    if (status[`MT_SNAPSHOT_STATUS_DONE] && !status[`MT_SNAPSHOT_STATUS_TRIGGERED] && run_stopped)
+      snapshot_cover.sample(SNAPSHOT_STOPPED);
+  endfunction
+
+  // An untriggered run stopped after the ring filled keeps 15 entries only
+  // when the stop cut one
+  function automatic void snapshot_valid_read(bit [7:0] valid);
+    if (run_known && run_stopped && status_read[`MT_SNAPSHOT_STATUS_DONE] &&
+        !status_read[`MT_SNAPSHOT_STATUS_TRIGGERED] && valid == `MT_SNAPSHOT_DEPTH - 1 &&
+        run_stopped_at - run_armed_at > RING_FULL_SLOTS * SLOT)
+      snapshot_cover.sample(SNAPSHOT_RING_CUT);
+  endfunction
+
+  // A refusal is put down to the window reads or writes since the bit was
+  // last seen clear, when only one of the two happened
+  function automatic void pattern_status_read(bit [7:0] status);
+    if (!status[`MT_PATTERN_STATUS_REFUSED]) begin
+      window_reads  = 0;
+      window_writes = 0;
+      refusal_seen  = 1'b0;
+    end else if (!refusal_seen) begin
+      if (window_writes == 0 && window_reads > 0) generator_cover.sample(WINDOW_READ_REFUSED);
+      if (window_reads == 0 && window_writes > 0) generator_cover.sample(WINDOW_WRITE_REFUSED);
+      refusal_seen = 1'b1;
+    end
+  endfunction
+
+  // A rise of GEN_ERROR_COUNT with a single cause since the last read
+  function automatic void gen_count_read(bit [7:0] count);
+    if (int'(count) > gen_count) begin
+      if (cause_parity && !cause_crossing_reset && !cause_missing_strobe && !cause_commit)
+        generator_cover.sample(FLAG_PARITY);
+      if (!cause_parity && cause_crossing_reset && !cause_missing_strobe && !cause_commit)
+        generator_cover.sample(FLAG_CROSSING_RESET);
+      if (!cause_parity && !cause_crossing_reset && cause_missing_strobe && !cause_commit)
+        generator_cover.sample(FLAG_MISSING_STROBE);
+    end
+    gen_count = int'(count);
+    clear_causes();
+  endfunction
+
+  function automatic void register_read(int address, bit [7:0] value);
+    if (in_pattern_window(address)) window_reads++;
+    case (address)
+      `MT_REG_SNAPSHOT_STATUS: snapshot_status_read(value);
+      `MT_REG_SNAPSHOT_VALID:  snapshot_valid_read(value);
+      `MT_REG_PATTERN_STATUS:  pattern_status_read(value);
+      `MT_REG_GEN_ERROR_COUNT: gen_count_read(value);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void pattern_commit_seen();
+    bit [11:0] source;
+    bit [11:0] enable;
+    pattern_links_e links;
+    cause_commit = 1'b1;
+    if (mt_conc_tb.active == null) return;
+    source = mt_conc_tb.tests.pattern_source_now;
+    enable = mt_conc_tb.active.link_enable;
+    if (source == '0) return;
+    if (source == 12'hFFF) links = LINKS_ALL;
+    else if ((source & enable) != '0 && (~source & enable) != '0) links = LINKS_MIXED;
+    else links = LINKS_OTHER;
+    pattern_cover.sample(mt_conc_tb.tests.pattern_length_now, mt_conc_tb.tests.pattern_slip_now,
+                         mt_conc_tb.tests.pattern_header_now != 0, links);
+  endfunction
+
+  // Stimulus: each period the link source puts out, and each pattern memory flip
+  function automatic void stimulus_seen();
+    if (mt_conc_tb.u_source.last_out.number != period_seen) begin
+      period_seen = mt_conc_tb.u_source.last_out.number;
+      if (mt_conc_tb.u_source.last_out.fcmd == `MT_FCMD_CROSSING_RESET && crossing_before >= 0 &&
+          crossing_before != CROSSINGS - 1)
+        cause_crossing_reset = 1'b1;
+      if (mt_conc_tb.u_source.last_out.kind == SLOT_MISSING) cause_missing_strobe = 1'b1;
+      crossing_before = mt_conc_tb.u_source.last_out.crossing;
+    end
+    if (mt_conc_tb.pattern_flips_done != flips_seen) begin
+      flips_seen     = mt_conc_tb.pattern_flips_done;
+      parity_pending = 1'b1;
+      cause_parity   = 1'b1;
+    end
+    if (mt_conc_tb.tests != null && mt_conc_tb.tests.pattern_commits != commits_seen) begin
+      commits_seen = mt_conc_tb.tests.pattern_commits;
+      pattern_commit_seen();
+    end
+  endfunction
+
+  // One byte on the bus: the device address, the register address, then
+  // data bytes written or read at consecutive addresses
+  function automatic void bus_byte(bit [7:0] value, bit acknowledged);
+    if (bus_bytes == 0) begin
+      bus_addressed = value[7:1] == {`MT_I2C_BASE, i2c_addr} && acknowledged;
+      bus_reading   = value[0];
+    end else if (bus_addressed && bus_reading) begin
+      register_read(pointer, value);
+      pointer = (pointer + 1) % 65536;
+    end else if (bus_addressed && bus_bytes == 1) begin
+      pointer_high = value;
+    end else if (bus_addressed && bus_bytes == 2) begin
+      pointer = {pointer_high, value};
+    end else if (bus_addressed) begin
+      register_written(pointer, value);
+      pointer = (pointer + 1) % 65536;
+    end
+    bus_bytes++;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [I2C_FILTER-1:0] scl_next;
+    logic [I2C_FILTER-1:0] sda_next;
+    logic                  scl_new;
+    logic                  sda_new;
+    if (!rst_n) begin
+      scl_samples <= '1;
+      sda_samples <= '1;
+      scl_level   <= 1'b1;
+      sda_level   <= 1'b1;
+      bus_open        = 1'b0;
+      bus_addressed   = 1'b0;
+      run_known       = 1'b0;
+      status_read     = '0;
+      window_reads    = 0;
+      window_writes   = 0;
+      refusal_seen    = 1'b0;
+      gen_count       = 0;
+      crossing_before = -1;
+      clear_causes();
+    end else begin
+      now++;
+      stimulus_seen();
+
+      // Bus levels after the filter, then START, STOP and each SCL rise
+      scl_next = {scl_samples[I2C_FILTER-2:0], i2c_scl};
+      sda_next = {sda_samples[I2C_FILTER-2:0], i2c_sda};
+      scl_new  = (&scl_next) ? 1'b1 : ((|scl_next) ? scl_level : 1'b0);
+      sda_new  = (&sda_next) ? 1'b1 : ((|sda_next) ? sda_level : 1'b0);
+      if (scl_level && scl_new && sda_level && !sda_new) begin
+        bus_open  = 1'b1;
+        bus_bits  = 0;
+        bus_bytes = 0;
+      end else if (scl_level && scl_new && !sda_level && sda_new) begin
+        bus_open = 1'b0;
+      end else if (bus_open && !scl_level && scl_new) begin
+        bus_shift = {bus_shift[7:0], sda_new};
+        bus_bits++;
+        if (bus_bits == I2C_BYTE_BITS) begin
+          bus_byte(bus_shift[8:1], !bus_shift[0]);
+          bus_bits = 0;
+        end
+      end
+      scl_samples <= scl_next;
+      sda_samples <= sda_next;
+      scl_level   <= scl_new;
+      sda_level   <= sda_new;
+    end
+  end
+
 endmodule
 
 bind mt_conc mt_conc_cover #(
@@ -615,5 +990,8 @@ bind mt_conc mt_conc_cover #(
     .i2c_scl_rise       (u_cfg_rad.u_i2c.scl_rise),
     .counter_event      (u_cfg_rad.u_counters.event_pulse),
     .frame_event        (u_packer.frame_event),
-    .report_acc         (u_packer.report_acc_reg)
+    .report_acc         (u_packer.report_acc_reg),
+    .i2c_scl            (i2c_scl),
+    .i2c_sda            (i2c_sda_in),
+    .i2c_addr           (i2c_addr)
 );
