@@ -13,6 +13,8 @@
     int          soak_commits;
     int          soak_outcomes [$];
     int          soak_counts [string];
+    // Links whose word of each pattern entry was written whole since power-up
+    bit [11:0]   soak_pattern_loaded [`MT_PATTERN_DEPTH];
 
     typedef enum int {
       SOAK_APPLY,
@@ -59,8 +61,10 @@
     // and then fail now and then or mismatch its tag. Any event that makes a
     // link search again leaves the lock flags and the tag mismatch count
     // unsure until every link has locked afresh (soak_reacquire).
+    // A generated stream repeats its payload every 1 to 16 crossings, so a
+    // link on the generator may keep a lock at a payload offset at any LOCK_N.
     function bit soak_locks_still();
-      return soak_links_clean && !soak_random_link();
+      return soak_links_clean && !soak_random_link() && pattern_source_now == '0;
     endfunction
 
     // TAG_MISMATCH_COUNT is still when the locks are, and the active offset
@@ -621,6 +625,10 @@
       active.set_reset();
       soak_good.set_reset();
       soak_active_tag = 0;
+      pattern_source_now = '0;
+      pattern_length_now = `MT_RST_PATTERN_LENGTH;
+      pattern_slip_now = `MT_RST_PATTERN_SLIP;
+      pattern_header_now = `MT_RST_PATTERN_HEADER;
       u_source.fcmd_plan[u_source.period_next()+4] = `MT_FCMD_CROSSING_RESET;
       soak_take_periods(u_source.period_next() + 4, u_source.period_next() + 4);
       wait_periods(8);
@@ -691,6 +699,170 @@
       soak_count("configuration reads");
     endtask
 
+    // Pattern generator
+
+    function int soak_pattern_entries(int code);
+      return 1 << code;
+    endfunction
+
+    // Crossings from the arm to the target of a pattern commit, enough for
+    // the arm's own writes
+    localparam int SOAK_PATTERN_AHEAD = 300;
+
+    // Links that have entries 0 to count - 1 in the memory
+    function bit [11:0] soak_pattern_ready(int count);
+      bit [11:0] links;
+      links = 12'hFFF;
+      for (int e = 0; e < count; e++) links &= soak_pattern_loaded[e];
+      return links;
+    endfunction
+
+    // Whole words of the entries that the links lack, while the generator
+    // does not own the memory. pattern_load writes every link between the
+    // lowest and the highest of a set.
+    task soak_pattern_fill(bit [11:0] links, int count);
+      bit [11:0] span;
+      int low;
+      int high;
+      low = 0;
+      while (!links[low]) low++;
+      high = 11;
+      while (!links[high]) high--;
+      span = '0;
+      for (int j = low; j <= high; j++) span[j] = 1'b1;
+      for (int e = 0; e < count; e++) begin
+        if ((soak_pattern_loaded[e] & links) == links) continue;
+        pattern_load(e, e, links);
+        soak_pattern_loaded[e] |= span;
+      end
+      if (rng.chance(30)) pattern_read_back(0, 0, links);
+    endtask
+
+    // The pattern commits apply the whole shadow, as soak_applied does
+    function void soak_pattern_settled();
+      soak_good.lock_n = shadow.lock_n;
+      soak_good.link_enable = shadow.link_enable;
+      if (shadow.tag_offset != 0 && soak_active_tag == 0) soak_tag_wrong_since = cycle;
+      soak_active_tag = shadow.tag_offset;
+      soak_link_changed_at = cycle;
+      soak_links_clean = 1'b0;
+    endfunction
+
+    task soak_pattern_off();
+      soak_write_changes(soak_good);
+      pattern_commit('0, pattern_length_now, pattern_slip_now, pattern_header_now, -1, -1, SOAK_PATTERN_AHEAD);
+      soak_pattern_settled();
+      soak_count("generator commits with every link on the deserializer");
+    endtask
+
+    // A few neighbouring links and short patterns mostly, since every word
+    // is written over I2C. Links join the generator while it does not own the
+    // memory as in pattern_switch_on, disabled over the crossing whose words
+    // no slot staged from the memory, because the model leaves those words
+    // open. Links that join while it owns the memory need every entry of the
+    // old and the new length, since the old settings stage the crossing after
+    // the commit.
+    task soak_pattern();
+      bit [11:0] links;
+      bit [11:0] ready;
+      int        code;
+      int        slip;
+      int        header;
+      int        count;
+      int        width;
+      int        low;
+      bit [11:0] enable;
+      soak_wait_planned();
+      if (pattern_source_now != '0 && rng.chance(35)) begin
+        soak_pattern_off();
+        return;
+      end
+      width = rng.chance(10) ? `MT_IN_LINKS : rng.range(1, 3);
+      if (width == `MT_IN_LINKS) code = rng.range(0, 1);
+      else code = rng.chance(75) ? rng.range(0, 2) : rng.range(3, `MT_PATTERN_LENGTH_MAX);
+      slip = rng.chance(20) ? 0 : (rng.chance(20) ? 31 : rng.range(1, 30));
+      header = rng.chance(75) ? 1 : 0;
+      count = soak_pattern_entries(code);
+      if (pattern_source_now == '0) begin
+        low = rng.range(0, `MT_IN_LINKS - width);
+        links = '0;
+        for (int j = low; j < low + width; j++) links[j] = 1'b1;
+        soak_pattern_fill(links, count);
+        soak_write_changes(soak_good);
+        enable = shadow.link_enable;
+        pattern_commit(links, code, slip, header, 5, enable & ~links, SOAK_PATTERN_AHEAD);
+        pattern_commit(links, code, slip, header, -1, enable, SOAK_PATTERN_AHEAD);
+        soak_count("generator commits that switch links on");
+      end else begin
+        if (soak_pattern_entries(pattern_length_now) > count) count = soak_pattern_entries(pattern_length_now);
+        ready = soak_pattern_ready(count);
+        links = pattern_source_now;
+        if (rng.chance(50)) links |= pattern_links(1, 3) & ready;
+        if (rng.chance(30) && $countones(links) > 1) links[rng.range(0, 11)] = 1'b0;
+        if (links == '0 || (links & ~ready) != '0) links = pattern_source_now;
+        if ((pattern_source_now & ~ready) != '0) code = pattern_length_now;
+        soak_write_changes(soak_good);
+        pattern_commit(links, code, slip, header, -1, -1, SOAK_PATTERN_AHEAD);
+        soak_count("generator commits under replay");
+      end
+      soak_pattern_settled();
+      soak_count($sformatf("generator commits at length code %0d", code));
+      wait_periods(rng.range(5, 30));
+      pattern_read_status();
+    endtask
+
+    // Snapshot runs
+
+    // A control write placed at phase 4 of a token, away from the ends of
+    // the entries of both sources (phases 7 and 10), where the model does not
+    // decide whether a manual trigger is taken
+    task soak_snapshot_control(bit [7:0] control);
+      longint at;
+      at = u_source.phase0_of(u_source.period_next() + 130) + 4;
+      write_reg(`MT_REG_SNAPSHOT_CTRL, control, at - 6);
+    endtask
+
+    // Arm, a few events, a stop, then the status and entries read back. The
+    // status is read only after the stop and the window only after the run
+    // has ended, because the model does not fix a status register read close
+    // to an entry's end, nor a window read whose row meets the end of a run.
+    task soak_snapshot();
+      bit        source;
+      bit [6:0]  kinds;
+      bit [6:0]  visible;
+      int        post;
+      int        crossing;
+      bit [7:0]  control;
+      bit [7:0]  settings [$];
+      int        first;
+      soak_wait_planned();
+      source = rng.chance(50);
+      visible = source ? 7'h7D : 7'h03;
+      kinds = '0;
+      for (int kind = 0; kind < `MT_SNAPSHOT_TRIGGER_W; kind++) if (visible[kind] && rng.chance(30)) kinds[kind] = 1'b1;
+      if (rng.chance(10)) kinds |= 7'h01 << (source ? `MT_TRIGGER_LINK : rng.range(`MT_TRIGGER_FLAG_FIRST, 6));
+      post = rng.chance(25) ? 0 : (rng.chance(25) ? 15 : rng.range(1, 14));
+      crossing = crossing_ahead(rng.range(130, 200));
+      control = 8'h01 << `MT_SNAPSHOT_ARM;
+      if (rng.chance(25)) control[`MT_SNAPSHOT_TRIGGER] = 1'b1;
+      settings = '{8'(source), 8'(kinds), 8'(post), 8'(crossing), 8'(crossing >> 8)};
+      write_bytes(`MT_REG_SNAPSHOT_SOURCE, settings);
+      soak_snapshot_control(control);
+      snapshot_runs++;
+      if (rng.chance(60)) soak_disturb();
+      if (rng.chance(30)) soak_cells();
+      wait_periods(rng.range(5, 60));
+      if (rng.chance(30)) soak_snapshot_control(8'h01 << `MT_SNAPSHOT_TRIGGER);
+      if (rng.chance(40)) wait_periods(rng.range(10, 40));
+      write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h01 << `MT_SNAPSHOT_STOP);
+      wait_periods(2);
+      snapshot_status();
+      first = rng.range(0, 15);
+      snapshot_entries(first, rng.range(1, 3), 1'b0);
+      if (rng.chance(40)) snapshot_entries(first, 1, 1'b1, source ? MAX_LINKS : `MT_IN_LINKS);
+      soak_count($sformatf("snapshot runs of source %0d", source));
+    endtask
+
     function void soak_cells();
       cell_kind_e kinds [6] = '{CELLS_SHOWER, CELLS_RANDOM, CELLS_SHOWER, CELLS_PEDESTAL, CELLS_MAX, CELLS_ZERO};
       u_source.cells.kind = kinds[rng.range(0, 5)];
@@ -731,6 +903,7 @@
         u_source.link_state[j] = LINK_ALIVE;
       end
       soak_link_changed_at = cycle;
+      if (pattern_source_now != '0) soak_pattern_off();
       if (soak_good.tag_offset != 0 || soak_active_tag != 0 || active.lock_n < 5) soak_commit(1'b1);
       // the commit's own events may have lost a link again
       foreach (u_source.link_state[j]) begin
@@ -757,6 +930,7 @@
       soak_links_clean = 1'b1;
       soak_tag_wrong_since = 0;
       soak_commits = 0;
+      foreach (soak_pattern_loaded[e]) soak_pattern_loaded[e] = '0;
       usable_modes(soak_modes, '0);
       soak_outcomes = '{SOAK_APPLY, SOAK_CANCEL, SOAK_BAD_CHECK, SOAK_REARM, SOAK_BAD_TARGET, SOAK_JUMPED};
       soak_shuffle(soak_outcomes);
@@ -768,6 +942,8 @@
       while (u_source.period_next() - start < crossings) begin
         actions = '{0, 0, 0, 1, 1, 2, 3, 4};
         if (rng.chance(40)) actions.push_back(5);
+        if (rng.chance(30)) actions.push_back(6);
+        if (rng.chance(40)) actions.push_back(7);
         soak_shuffle(actions);
         foreach (actions[i]) begin
           if (rng.chance(30)) soak_cells();
@@ -781,7 +957,9 @@
             2: if (rng.chance(50)) soak_relock(); else soak_crossing_reset();
             3: soak_status();
             4: soak_config_reads();
-            default: soak_block_reset();
+            5: soak_block_reset();
+            6: soak_pattern();
+            default: soak_snapshot();
           endcase
         end
         round++;
