@@ -494,6 +494,30 @@
       pattern_long(1'b1);
     endtask
 
+    // Output frames triggered by the truncation flag: threshold-sum records
+    // of about twice P, so that the queue fills and records are cut
+    task test_snapshot_truncation();
+      int post;
+      bring_up_threshold(FIELD_TAG | FIELD_FLAGS);
+      set_load(0.5);
+      wait_periods(20);
+      post = rng.range(0, 15);
+      snapshot_arm(1'b1, 7'h01 << (`MT_TRIGGER_FLAG_FIRST + 2), post, 0);
+      wait_periods(30);
+      snapshot_status();
+      set_load(2.0);
+      wait_periods(60);
+      snapshot_status();
+      write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h04);
+      wait_periods(2);
+      snapshot_status();
+      snapshot_entries(0, 16, 1'b0);
+      snapshot_entries(rng.range(0, 15), 1, 1'b1, active.out_links);
+      set_load(0.5);
+      wait_periods(40);
+      report_stream("snapshot_truncation");
+    endtask
+
     task run_pattern_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -507,6 +531,7 @@
         "pattern_self_test":      test_pattern_self_test();
         "pattern_long_encoder":   test_pattern_long_encoder();
         "pattern_long_threshold": test_pattern_long_threshold();
+        "snapshot_truncation":    test_snapshot_truncation();
         default:                  found = 1'b0;
       endcase
     endtask
