@@ -495,7 +495,9 @@
     endtask
 
     // Output frames triggered by the truncation flag: threshold-sum records
-    // of about twice P, so that the queue fills and records are cut
+    // of about twice P, so that the queue fills and records are cut. The
+    // status is read after the stop only, since the model does not fix a
+    // read of it close to an entry's end while the run is armed.
     task test_snapshot_truncation();
       int post;
       bring_up_threshold(FIELD_TAG | FIELD_FLAGS);
@@ -504,10 +506,8 @@
       post = rng.range(0, 15);
       snapshot_arm(1'b1, 7'h01 << (`MT_TRIGGER_FLAG_FIRST + 2), post, 0);
       wait_periods(30);
-      snapshot_status();
       set_load(2.0);
       wait_periods(60);
-      snapshot_status();
       write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h04);
       wait_periods(2);
       snapshot_status();
