@@ -805,16 +805,19 @@ module mt_conc_cover #(
     end
   endfunction
 
-  // A rise of GEN_ERROR_COUNT with a single cause since the last read
+  // A rise of GEN_ERROR_COUNT with a single cause since the last read. A
+  // missing strobe is no prediction failure, since the crossing number runs
+  // on and a word captured without a strobe is never flagged, so its point is
+  // a read after one, whose value the scoreboard holds to the model's.
   function automatic void gen_count_read(bit [7:0] count);
     if (int'(count) > gen_count) begin
       if (cause_parity && !cause_crossing_reset && !cause_missing_strobe && !cause_commit)
         generator_cover.sample(FLAG_PARITY);
       if (!cause_parity && cause_crossing_reset && !cause_missing_strobe && !cause_commit)
         generator_cover.sample(FLAG_CROSSING_RESET);
-      if (!cause_parity && !cause_crossing_reset && cause_missing_strobe && !cause_commit)
-        generator_cover.sample(FLAG_MISSING_STROBE);
     end
+    if (!cause_parity && !cause_crossing_reset && cause_missing_strobe && !cause_commit)
+      generator_cover.sample(FLAG_MISSING_STROBE);
     gen_count = int'(count);
     clear_causes();
   endfunction
@@ -853,7 +856,9 @@ module mt_conc_cover #(
       if (mt_conc_tb.u_source.last_out.fcmd == `MT_FCMD_CROSSING_RESET && crossing_before >= 0 &&
           crossing_before != CROSSINGS - 1)
         cause_crossing_reset = 1'b1;
-      if (mt_conc_tb.u_source.last_out.kind == SLOT_MISSING) cause_missing_strobe = 1'b1;
+      if (mt_conc_tb.u_source.last_out.kind == SLOT_MISSING && mt_conc_tb.tests != null &&
+          mt_conc_tb.tests.pattern_source_now != '0)
+        cause_missing_strobe = 1'b1;
       crossing_before = mt_conc_tb.u_source.last_out.crossing;
     end
     if (mt_conc_tb.pattern_flips_done != flips_seen) begin
