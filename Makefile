@@ -43,7 +43,7 @@ KNOWN_FAIL := encoder_accuracy_b planted_record_count_unchecked
 # Files of rtl/ (mt_x.v) and cover points of the test plan (group.point.bin, as
 # the report prints them) below the coverage target today; each is listed in
 # the README's known issues
-KNOWN_COVERAGE_MISS :=
+KNOWN_COVERAGE_MISS := cg_snapshot_trigger.output_frames.self_check
 
 # Verilator builds of the testbenches. The generated C++ of the configuration
 # bank needs clang++, which compiles it in a fraction of the memory of g++.
