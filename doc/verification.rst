@@ -126,6 +126,21 @@ shadow             reads parts of the shadow, with a current-address read, an
                    unmapped register, or a read across the address wrap
 block reset        in about two rounds of five, half the time with a commit armed
                    that the reset drops
+generator          in about one round of three: while no link is on the
+                   generator, writes the entries that a draw of one to three
+                   neighbouring links (all twelve one time in ten) and a
+                   PATTERN_LENGTH code needs, then switches the links on with a
+                   random slip and header in two commits, disabled in the
+                   first. While links are on it, it changes the links, length,
+                   slip and header in one commit, or switches every link back
+                   to the deserializer. GEN_ERROR_COUNT and PATTERN_STATUS are
+                   read after each.
+snapshot           in about two rounds of five: arms a run with a random
+                   source, POST, crossing and trigger kinds the source can
+                   see (one arm in ten adds a kind it cannot, and is refused),
+                   a quarter of the time with a manual trigger, plans a few
+                   events, now and then writes a manual trigger, stops the run
+                   and reads the status and some entries back
 ================== ============================================================
 
 Cell data changes between showers, random codes, pedestals, all codes at
@@ -153,6 +168,15 @@ as the model asks:
   crossing reset delays.
 * Planned strobe errors and fast commands keep a free crossing between them,
   so two runs of off-phase strobes never join into the four slots of a relock.
+* A generated stream repeats every 1 to 16 crossings, so LINK_LOCKED and
+  TAG_MISMATCH_COUNT are not read while a link is on the generator, and a run
+  switches every link back to the deserializer before its last reads. Links
+  join the generator while it does not own the memory disabled, as in the
+  pattern tests, and a link joins one that owns it only when every entry of
+  the old and the new length is in the memory.
+* Snapshot control writes that may carry a manual trigger are placed at
+  phase 4 of a token, away from the ends of entries. The snapshot status is
+  read only after the stop that ends every run, and the window only after it.
 
 ``make soak`` runs every soak case of the list, two at a time, outside CI,
 and so does ``make regress``. ``make test`` runs both tests at seed 1.
@@ -218,6 +242,38 @@ each with every frame and read equal to the model: ``soak`` seed 67 (27,952
 frames, 111 reads), and ``soak_threshold`` seeds 71 (22,704 frames, 83
 reads), 72 (25,395 and 128) and 74 at the large set (26,884 and 124). Their
 commits of mode 5 were not counted.
+
+With the generator and snapshot actions in the rounds, every soak case of the
+list and both cases at seed 1 passed in the team's simulator on the tree of
+commit 58f22ed (the cases at seed 1 on 1dd4024, whose changes since touch the
+cover points only), each with every frame and read equal to the model. The
+last two columns count the commits that switched links onto the generator
+and the snapshot runs.
+
+============== ==== ====================================== ========= ====== ===== ========= ========
+Test           Seed Parameters                             Crossings Frames Reads Generator Snapshot
+============== ==== ====================================== ========= ====== ===== ========= ========
+soak           1    defaults                               21,594    30,449 266   1         2
+soak           65   defaults                               21,097    30,171 172   1         1
+soak           66   defaults                               16,032    25,011 73    1         0
+soak           67   defaults                               19,614    28,444 175   1         1
+soak           68   MAX_LINKS 4                            15,340    24,073 94    0         0
+soak           69   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   17,729    26,444 126   1         1
+soak_threshold 1    defaults                               19,763    28,637 108   1         0
+soak_threshold 70   defaults                               15,241    24,224 149   0         1
+soak_threshold 71   defaults                               14,780    23,726 119   0         2
+soak_threshold 72   defaults                               15,933    24,675 166   0         1
+soak_threshold 73   MAX_LINKS 4, BUF_DEPTH 4               15,341    24,026 132   0         1
+soak_threshold 74   MAX_LINKS 14, BUF_DEPTH 16, ACC_W 24   16,356    25,008 100   1         0
+============== ==== ====================================== ========= ====== ===== ========= ========
+
+A run holds only one or two rounds, so the twelve runs made 7 commits that
+switched links on (length codes 0 to 4, slips 0 to 30, both headers, one of
+them with all twelve links), 3 that switched them back, none that changed
+the settings under replay, and 10 snapshot runs. Two runs drew neither
+action. The last round finishes
+after the 12,000 crossings, so the runs now take up to 21,600 crossings,
+about a sixth more than before.
 
 Encoder topology B tests
 ------------------------
@@ -5151,7 +5207,47 @@ cg_auto_upset        a record frame of mode 6 or 7 whose record's count and
 cg_frame_count       a frame counted in each of the five frame counters, by
                      the packer's frame_event pulse in S + 4. The pulse of
                      CRC_MISMATCH is a self-check hit.
+cg_pattern           at a commit that leaves links on the generator: each
+                     PATTERN_LENGTH code 0 to 4, PATTERN_SLIP 0, 1, 2 to 30
+                     and 31, PATTERN_HEADER 0 and 1, links on the generator
+                     beside enabled links on the deserializer, and all
+                     twelve links on the generator
+cg_snapshot_trigger  a triggered run of each source with each trigger kind
+                     that source can see, and with a manual trigger
+cg_snapshot          a finished run with POST 0 and with POST 15, a run
+                     ended by a stop, a full ring cut by the stop, an arm
+                     refused and a snapshot window read refused
+cg_generator         a pattern window read and a write refused, a rise of
+                     GEN_ERROR_COUNT after a parity failure and after a
+                     crossing reset off the wrap, and a read of it after a
+                     missing strobe while links are on the generator
 ==================== ========================================================
+
+The points of the generator and the snapshot take nothing from inside the
+block. A small monitor in ``mt_conc_cover.sv`` decodes every register write
+and read at the I2C pins, so a value read is the one the scoreboard compares
+with the model, and the pattern commits, the link source's periods and the
+pattern memory flips come from the testbench. A triggered run counts for its
+kind only when the arm left one cause possible: a single enabled kind and no
+manual trigger, or a manual trigger and no kind. A finished run counts for its
+POST only when no stop was written, and a stopped run only when
+SNAPSHOT_STATUS shows it done without a trigger. A run stopped more than 18
+crossings after its arm has filled its ring, so SNAPSHOT_VALID 15 after that
+stop shows the cut. A refusal of the pattern window is put down to the window
+reads or the writes since PATTERN_STATUS bit 1 last read clear, when only one
+of the two happened, and a rise of GEN_ERROR_COUNT to the one cause since the
+last read of it. A commit is a cause too, and a flipped memory bit stays one
+until a word is written again while the generator is off. A missing strobe
+is no prediction failure, because the crossing number runs on and a word
+captured without a strobe is never flagged, so its point is a read of
+GEN_ERROR_COUNT after one, which the scoreboard then holds to the model's
+unchanged count.
+
+Kind 6 of the output frames (a frame that fails the output self-check) is
+never hit. Only a flip of the output register fails the self-check, and the
+model does not see those flips, so no case can arm that kind and check the
+run's status and entries against it. The point stays in the list as a known
+miss.
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
@@ -5173,7 +5269,7 @@ starts a new configuration and the frames of the 128 cycles after it are
 left out, and a set of choices that reads as no single limit gives none.
 
 ``dv/coverage/report.py`` lists every point of the test plan in
-``mt_conc_cover.sv`` as group, point and bin (177 of them), the way it lists
+``mt_conc_cover.sv`` as group, point and bin (224 of them), the way it lists
 the checkers' points. A listed point missing from the data fails like one
 that was never hit, and so does a point in the data that the list lacks.
 
@@ -5220,7 +5316,7 @@ data is written.
 Tests added for coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three top-level tests fill points that the other tests reach only by chance:
+Four top-level tests fill points that the other tests reach only by chance:
 
 ================ ===========================================================
 Test             What it does
@@ -5233,6 +5329,9 @@ mode_crosses     walks through all 56 changes among the eight mode codes
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)
+snapshot_        arms the output frames with the truncation kind in the
+truncation       threshold-sum mode, raises the records to about twice P,
+                 then stops the run and reads the status and entries back
 ================ ===========================================================
 
 Each flip of ``upset_counters`` goes to the stimulus file as an upset record
