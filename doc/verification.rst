@@ -5249,6 +5249,16 @@ model does not see those flips, so no case can arm that kind and check the
 run's status and entries against it. The point stays in the list as a known
 miss.
 
+No whole ``make coverage`` has run with these points. A Verilator build of the
+top-level testbench with ``--coverage-user`` on commit 3946077, running cases
+301 to 308 alone (all passed), hit 31 of the 34 points in the report's reading
+of the merged data. The three left were the truncation kind of the output
+frames, whose case ``snapshot_truncation`` came later, the missing strobe,
+then still counted only on a rise of GEN_ERROR_COUNT, and the self-check kind.
+In the team's simulator, with a copy of ``mt_conc_cover.sv`` that prints every
+sample, ``snapshot_truncation`` (seed 311) hit the truncation kind and
+``pattern_crossing_reset`` (seed 304) the missing strobe as it now reads.
+
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
 fills with P below 76 bits (an empty record plus one cell).
