@@ -279,10 +279,8 @@
       pattern_read_status();
     endtask
 
-    // Unmapped bytes of the window (offsets 48 to 63 of an entry) read 0 and
-    // ignore writes whoever owns the memory, and never set PATTERN_STATUS
-    // bit 1. Each access is followed by the status and a mapped byte, which
-    // the generator refuses while it owns the memory.
+    // Offsets 48 to 63 of an entry, each access followed by PATTERN_STATUS
+    // and a mapped byte, which is refused while the generator owns the memory
     task pattern_unmapped(bit [11:0] links);
       bit [7:0] data [$];
       int entry;
