@@ -156,10 +156,23 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
 - The top-level coverage build compiles at -O2, the voter check reads each
   distinct cell netlist once, report_once moved to `make formal-slow`, and a
   deliberate test bug's run stops once its named check has fired.
-- New top-level cases report_settle_window, threshold_map_flip and the ten
-  cases of the pattern generator and snapshot buffer (seeds 301 to 310), the
-  unit testbenches tb_mt_pattern_gen and tb_mt_snapshot, the block testbench
-  tb_mt_ram_1rw, and the deliberate test bug queued_map_unchecked.
+- New top-level cases report_settle_window, threshold_map_flip, the cases of
+  the pattern generator and snapshot buffer (seeds 301 to 314, with
+  snapshot_truncation and upset_pattern at 311), the unit testbenches
+  tb_mt_pattern_gen and tb_mt_snapshot, the block testbench tb_mt_ram_1rw,
+  the deliberate test bugs queued_map_unchecked, parity_unchecked,
+  prediction_unchecked and snapshot_post_overrun, the proofs snapshot_stop
+  and prediction_check, cover points of the generator and the snapshot, and
+  generator commits and snapshot runs drawn in the soak tests.
+- A slot in which the generator does not own the pattern memory stages zero
+  words, and the reference model predicts them, so links are switched to the
+  generator and back while enabled (pattern_live_switch, pattern_live_slip,
+  pattern_live_all). An unmapped byte of the pattern window is never
+  refused.
+- The eleven 20,000-crossing runs left `make test` for `make regress`, at the
+  defaults, and so did the voter check at the small and large sets. The
+  runner prints each top-level case's processor time by step, and `make
+  test` writes that of the other tests to build/cpu_times.txt.
 
 ## Changes in version 1.4
 
@@ -320,19 +333,21 @@ syn/README.rst).
   concurrent assertion at the generator's ports, and the cut of a full
   snapshot ring is reached only through the induction, not by a cover
   trace.
-- The cover points of the test plan for the generator and the snapshot (each
-  length, slip, header choice, trigger kind with each source, POST 0 and 15,
-  each refusal, parity and prediction failures) are not in
-  dv/tb/top/mt_conc_cover.sv, and the random walks and soak tests do not draw
-  generator sources or snapshot runs.
-- The reference model refuses, rather than predicts, a manual snapshot
-  trigger written in the cycle in which an entry ends, a pattern-window
-  access that meets the four-cycle write on the memory port, a pattern
-  memory flip inside the slot that reads its entry, and unmapped
-  pattern-window addresses while the generator owns the memory, which the
-  specification leaves open or rules out by the I2C timing. It lets the
-  snapshot status registers change up to four cycles after their cause,
-  because the specification gives no cycle for them.
+- The cover point of a snapshot triggered by the output frames' self-check
+  (cg_snapshot_trigger.output_frames.self_check) is a known coverage miss:
+  the self-check fires only on a flip of the output register, which no
+  top-level case makes, because the model does not see such a flip.
+- The reference model refuses, rather than predicts, a pattern-window
+  access that meets the four-cycle write on the memory port, which the I2C
+  timing rules out, and a pattern memory flip inside the slot that reads its
+  entry, whose cycle the specification does not give. It also refuses a
+  stimulus whose frames depend on an entry that no slot has staged since
+  reset or on a pattern word never written, and it lets the snapshot status
+  registers change up to four cycles after their cause, because the
+  specification gives no cycle for them. Its check of a window read that
+  meets a write misses the write's first cycle: a mapped read whose row is
+  read in the cycle in which a write is applied gets the word from before
+  the write instead of a refusal (no top-level case reaches it).
 - The deliberate test bug `record_count_unchecked` (the selector writes the
   count chain's count into the record's count field in place of the map's
   population count) is no longer caught, and `make test` lists it as a known
