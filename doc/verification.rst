@@ -5250,14 +5250,14 @@ run's status and entries against it. The point stays in the list as a known
 miss.
 
 No whole ``make coverage`` has run with these points. A Verilator build of the
-top-level testbench with ``--coverage-user`` on commit 3946077, running cases
-301 to 308 alone (all passed), hit 31 of the 34 points in the report's reading
-of the merged data. The three left were the truncation kind of the output
-frames, whose case ``snapshot_truncation`` came later, the missing strobe,
-then still counted only on a rise of GEN_ERROR_COUNT, and the self-check kind.
-In the team's simulator, with a copy of ``mt_conc_cover.sv`` that prints every
-sample, ``snapshot_truncation`` (seed 311) hit the truncation kind and
-``pattern_crossing_reset`` (seed 304) the missing strobe as it now reads.
+top-level testbench with ``--coverage-user`` on commit ae5cf1b ran the cases
+that reach them (301 to 308, ``snapshot_truncation`` and both soak tests at
+seed 1, all passed), and the report's reading of the merged data hit 32 of the
+34 points. The two left were the self-check kind and the missing strobe,
+which that commit still counted only on a rise of GEN_ERROR_COUNT. In the
+team's simulator, with a copy of ``mt_conc_cover.sv`` that prints every
+sample, ``pattern_crossing_reset`` (seed 304) hit the missing strobe as it
+now reads.
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
