@@ -271,9 +271,12 @@ A run holds only one or two rounds, so the twelve runs made 7 commits that
 switched links on (length codes 0 to 4, slips 0 to 30, both headers, one of
 them with all twelve links), 3 that switched them back, none that changed
 the settings under replay, and 10 snapshot runs. Two runs drew neither
-action. The last round finishes
-after the 12,000 crossings, so the runs now take up to 21,600 crossings,
-about a sixth more than before.
+action. Settings changed under replay only in three runs of a copy of the
+tests with the rounds weighted toward the two new actions (``soak`` seeds 2
+and 3 and ``soak_threshold`` seed 4, 10 such commits and 10 snapshot runs),
+which passed but are not cases of the list. The last round finishes after the
+12,000 crossings, so the runs now take up to 21,600 crossings, about a sixth
+more than before.
 
 Encoder topology B tests
 ------------------------
