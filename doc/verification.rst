@@ -271,9 +271,12 @@ A run holds only one or two rounds, so the twelve runs made 7 commits that
 switched links on (length codes 0 to 4, slips 0 to 30, both headers, one of
 them with all twelve links), 3 that switched them back, none that changed
 the settings under replay, and 10 snapshot runs. Two runs drew neither
-action. The last round finishes
-after the 12,000 crossings, so the runs now take up to 21,600 crossings,
-about a sixth more than before.
+action. Settings changed under replay only in three runs of a copy of the
+tests with the rounds weighted toward the two new actions (``soak`` seeds 2
+and 3 and ``soak_threshold`` seed 4, 10 such commits and 10 snapshot runs),
+which passed but are not cases of the list. The last round finishes after the
+12,000 crossings, so the runs now take up to 21,600 crossings, about a sixth
+more than before.
 
 Encoder topology B tests
 ------------------------
@@ -5567,14 +5570,14 @@ run's status and entries against it. The point stays in the list as a known
 miss.
 
 No whole ``make coverage`` has run with these points. A Verilator build of the
-top-level testbench with ``--coverage-user`` on commit 3946077, running cases
-301 to 308 alone (all passed), hit 31 of the 34 points in the report's reading
-of the merged data. The three left were the truncation kind of the output
-frames, whose case ``snapshot_truncation`` came later, the missing strobe,
-then still counted only on a rise of GEN_ERROR_COUNT, and the self-check kind.
-In the team's simulator, with a copy of ``mt_conc_cover.sv`` that prints every
-sample, ``snapshot_truncation`` (seed 311) hit the truncation kind and
-``pattern_crossing_reset`` (seed 304) the missing strobe as it now reads.
+top-level testbench with ``--coverage-user`` on commit ae5cf1b ran the cases
+that reach them (301 to 308, ``snapshot_truncation`` and both soak tests at
+seed 1, all passed), and the report's reading of the merged data hit 32 of the
+34 points. The two left were the self-check kind and the missing strobe,
+which that commit still counted only on a rise of GEN_ERROR_COUNT. In the
+team's simulator, with a copy of ``mt_conc_cover.sv`` that prints every
+sample, ``pattern_crossing_reset`` (seed 304) hit the missing strobe as it
+now reads.
 
 We count a buffer as full when a record is cut down to no cells, because the
 queue then leaves no room beyond an empty record. That happens once the queue
