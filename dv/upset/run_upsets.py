@@ -74,8 +74,8 @@ LINKS_LISTED = 3
 # Report regions of the hardened cells, by cell kind and top-level instance
 PROTECTED_KINDS = ("mt_dice_bit", "mt_tmr_reg", "mt_reset_sync")
 REGION_NAMES = ("configuration", "time base", "link aligner", "control")
-REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_payload_buffer": 3,
-                  "u_packer": 3, "u_cfg_rad": 3}
+REGION_OF_UNIT = {"u_time_base": 1, "u_reset_sync": 1, "u_link_aligner": 2, "u_pattern_gen": 2,
+                  "u_payload_buffer": 3, "u_packer": 3, "u_snapshot": 3, "u_cfg_rad": 3}
 # A data frame with strobe S takes the mismatches of cycles up to S - 7
 REPORT_LEAD = 7
 # Cycles after reset in which the synchronizer's chains are not judged
@@ -121,6 +121,14 @@ def region_of(target):
     if unit == "u_cfg_rad" and target["kind"] != "mt_tmr_reg":
         return None
     return REGION_OF_UNIT.get(unit)
+
+
+def check_regions(targets):
+    """Stop before any simulation when a hardened cell's unit has no report region."""
+    units = sorted({t["instance"].split(".")[0] for t in targets
+                    if t["kind"] in PROTECTED_KINDS and region_of(t) is None})
+    if units:
+        raise Failure("hardened cells in units without a report region: " + ", ".join(units))
 
 
 _references = {}
@@ -914,10 +922,11 @@ def main():
                         help="with --datapath, crossings within which one frame of a queued record may be wrong")
     options = parser.parse_args()
     check_crc()
+    everything = read_targets(options.list)
+    check_regions(everything)
     if options.event_tests:
         return run_events(options)
 
-    everything = read_targets(options.list)
     targets = everything
     if options.flop:
         targets = [t for name in options.flop for t in pick_flop(everything, name)]

@@ -73,6 +73,23 @@ def test_regions_by_hierarchy():
     assert run_upsets.region_of({"kind": "datapath", "instance": "u_packer", "mismatch": [0]}) is None
 
 
+def test_regions_of_the_generator_and_snapshot():
+    def tmr(instance):
+        return {"kind": "mt_tmr_reg", "instance": instance, "mismatch": [0]}
+    assert run_upsets.region_of(tmr("u_pattern_gen.u_valid_a")) == 2
+    assert run_upsets.region_of(tmr("u_snapshot.u_run_state")) == 3
+    assert run_upsets.region_of(tmr("u_cfg_rad.u_windows.u_served")) == 3
+    assert run_upsets.region_of({"kind": "mt_dice_bit", "instance": "u_cfg_rad.u_test_regs.u_crossing_lo.g_bit[0].u_bit",
+                                 "mismatch": [0]}) == 0
+    run_upsets.check_regions([tmr("u_pattern_gen.u_valid_a"), tmr("u_snapshot.u_frame_age")])
+    try:
+        run_upsets.check_regions([tmr("u_other.u_state")])
+    except run_upsets.Failure as error:
+        assert "u_other" in str(error)
+    else:
+        raise AssertionError("a unit without a region passed")
+
+
 def test_window_edges():
     assert run_upsets.report_frame(993, STRETCHES) == 1000
     assert run_upsets.report_frame(994, STRETCHES) == 1013
