@@ -19,6 +19,10 @@ CROSSING_BITS = 12
 COUNT_BITS = 6
 EMPTY_BITS = 69
 CODE_BITS = 7
+TRUNCATED_BIT = 18
+MAP_FIRST = 21
+CELLS = 48
+FLAG_TRUNCATION = 2
 
 
 class Layout:
@@ -92,6 +96,39 @@ def bits_value(bits, first, width):
     return sum(bit << k for k, bit in enumerate(bits[first:first + width]))
 
 
+def grown(wanted, seen):
+    """The seen record is the wanted one, which was cut for room, with more of its cells.
+
+    A flip that shortens an earlier record leaves more room in the queue, so a
+    later record that the expected stream cuts may keep more cells, or all of
+    them without its truncation flag. It keeps its crossing and error flags,
+    the wanted cells are the lowest of its map with their codes in their
+    slots, and its count, map and length agree. Either record may be cut off
+    by the end of the window, so only the bits that both show are compared.
+    """
+    header = MAP_FIRST + CELLS
+    if len(wanted) < header or len(seen) < header or not wanted[TRUNCATED_BIT]:
+        return False
+    if wanted[:CROSSING_BITS] != seen[:CROSSING_BITS] or wanted[19:MAP_FIRST] != seen[19:MAP_FIRST]:
+        return False
+    kept = bits_value(wanted, CROSSING_BITS, COUNT_BITS)
+    count = bits_value(seen, CROSSING_BITS, COUNT_BITS)
+    wanted_map = bits_value(wanted, MAP_FIRST, CELLS)
+    seen_map = bits_value(seen, MAP_FIRST, CELLS)
+    if count <= kept or bin(seen_map).count("1") != count or bin(wanted_map).count("1") != kept:
+        return False
+    lowest = 0
+    for cell in range(CELLS):
+        if (seen_map >> cell) & 1 and bin(lowest).count("1") < kept:
+            lowest |= 1 << cell
+    if lowest != wanted_map:
+        return False
+    codes = min(len(wanted), len(seen), header + CODE_BITS * kept)
+    if wanted[header:codes] != seen[header:codes]:
+        return False
+    return len(seen) <= header + CODE_BITS * count
+
+
 class Stream:
     """Records read from consecutive frames, from the first frame's record pointer on.
 
@@ -161,9 +198,11 @@ class Spoil:
 
     expected and block hold the frames from a sync frame, ahead of the
     injection, on. A record counts as changed when its bits differ from the
-    expected record of the same crossing, at whatever position it leaves. A
-    frame is listed with every change outside its payload, and with a record
-    pointer or fill that does not match the block's own stream.
+    expected record of the same crossing, at whatever position it leaves,
+    unless it only kept more of the cells that the expected stream cut for
+    room (grown), in which case its frame may also lose its truncation flag.
+    A frame is listed with every other change outside its payload, and with a
+    record pointer or fill that does not match the block's own stream.
     """
 
     def __init__(self, expected, block, layout, cycles):
@@ -182,10 +221,18 @@ class Spoil:
             self.error = f"sync frame at {cycles[0]} already wrong"
             return
 
-        # Non-payload fields and idle bits
+        # Non-payload fields and idle bits. A frame that only loses its
+        # truncation flag is judged with the records below.
         idle = layout.outside()
+        unflagged = {}
         for index, (want, got) in enumerate(zip(expected, block)):
             for kind in (HEADER, TAG, MODE, FLAGS, SUM, REPORT):
+                if kind == FLAGS and layout.enable[kind] and \
+                        layout.value(want, kind) ^ layout.value(got, kind) == 1 << FLAG_TRUNCATION and \
+                        layout.value(want, kind) >> FLAG_TRUNCATION & 1:
+                    unflagged[index] = (f"truncation flag of frame {cycles[index]} cleared, "
+                                        f"but its crossing's record did not grow")
+                    continue
                 if layout.enable[kind] and layout.value(want, kind) != layout.value(got, kind):
                     self.note(index, f"{FIELD_NAMES[kind]} of frame {cycles[index]} is "
                                      f"{layout.value(got, kind):x}, expected {layout.value(want, kind):x}")
@@ -221,6 +268,7 @@ class Spoil:
                 return
 
         # Records, where the window ends inside one only its common part is seen
+        self.grown = set()
         for ordinal in range(min(len(want.records), len(got.records))):
             wanted, seen = want.records[ordinal], got.records[ordinal]
             if want.finished(ordinal) and got.finished(ordinal):
@@ -230,11 +278,18 @@ class Spoil:
                 common = min(len(wanted), len(seen))
                 if wanted[:common] == seen[:common]:
                     continue
+            if grown(wanted, seen):
+                self.grown.add((first_crossing + ordinal) % CROSSINGS)
+                continue
             changed = [k for k in range(min(len(wanted), len(seen))) if wanted[k] != seen[k]]
             where = f"bit {changed[0]}" if changed else f"length {len(seen)}, expected {len(wanted)}"
             if changed and changed[0] < CROSSING_BITS and len(seen) >= CROSSING_BITS:
                 where += f", the block has the record of crossing {bits_value(seen, 0, CROSSING_BITS)} there"
             self.records[(first_crossing + ordinal) % CROSSINGS] = where
+
+        for index, text in unflagged.items():
+            if self.crossings[index] not in self.grown:
+                self.note(index, text)
 
         # Fill and record pointers, from the block's own stream
         for index, frame in enumerate(block):
@@ -266,8 +321,9 @@ def differences(expected, block, layout, allowed, cycles):
     The frames whose indices are in allowed belong to the two crossings that
     the flip may spoil. Their records may change anywhere in the stream, and
     every field of their own frames may change. Every other record must arrive
-    bit for bit, with record pointers that match the block's own stream, and
-    every other frame must keep its non-payload fields.
+    bit for bit or grown, with record pointers that match the block's own
+    stream, and every other frame must keep its non-payload fields, but for a
+    truncation flag that its grown record no longer needs.
     """
     found = Spoil(expected, block, layout, cycles).beyond(allowed)
     return found[0] if found else None

@@ -180,3 +180,35 @@ def test_table_timeline_decides_the_frame():
     tables = run_upsets.timeline([(0, LAYOUT), (1026, off)])
     _, verdicts = run_upsets.check_reports([TARGETS[2]], [994], 2000, events, CONTENTS, STRETCHES, tables)
     assert verdicts[0][0] == "finding"
+
+
+def record(crossing, cells, truncated, codes=None):
+    """Record bits, least significant first, with one code per cell (the cell's address unless given)."""
+    count = len(cells)
+    value = crossing | count << stream.CROSSING_BITS | truncated << stream.TRUNCATED_BIT
+    value |= sum(1 << (stream.MAP_FIRST + cell) for cell in cells)
+    for slot, cell in enumerate(sorted(cells)):
+        value |= (codes[slot] if codes else cell) << (stream.EMPTY_BITS + stream.CODE_BITS * slot)
+    return [(value >> bit) & 1 for bit in range(stream.EMPTY_BITS + stream.CODE_BITS * count)]
+
+
+def test_a_record_cut_for_room_may_grow():
+    cut = record(77, [3, 9], 1)
+    assert stream.grown(cut, record(77, [3, 9, 20, 41], 0))
+    assert stream.grown(cut, record(77, [3, 9, 20], 1))
+    # the window ends inside the grown record
+    assert stream.grown(cut, record(77, [3, 9, 20, 41], 0)[:stream.EMPTY_BITS + 10])
+
+
+def test_other_changes_of_a_later_record_are_not_growth():
+    cut = record(77, [3, 9], 1)
+    assert not stream.grown(record(77, [3, 9], 0), record(77, [3, 9, 20], 0))
+    assert not stream.grown(cut, record(78, [3, 9, 20], 0))
+    assert not stream.grown(cut, record(77, [3], 1))
+    assert not stream.grown(cut, record(77, [2, 9, 20], 0))
+    assert not stream.grown(cut, record(77, [3, 9, 20], 0, codes=[3, 8, 20]))
+    assert not stream.grown(cut, record(77, [3, 9], 0))
+    # count and map that disagree
+    seen = record(77, [3, 9, 20], 0)
+    seen[stream.MAP_FIRST + 30] = 1
+    assert not stream.grown(cut, seen)
