@@ -2172,6 +2172,7 @@
     `include "mt_conc_tests_counters.svh"
     `include "mt_conc_tests_report.svh"
     `include "mt_conc_tests_pattern.svh"
+    `include "mt_conc_tests_upset_pattern.svh"
 
     task run_test(string name);
       bit found;
@@ -2230,6 +2231,7 @@
           if (!found) run_counters_test(name, found);
           if (!found) run_report_test(name, found);
           if (!found) run_pattern_test(name, found);
+          if (!found) run_upset_pattern_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

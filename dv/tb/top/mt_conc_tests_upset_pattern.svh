@@ -1,0 +1,46 @@
+// Upset campaign test with the pattern generator and the snapshot buffer at work, included inside mt_conc_tests
+
+    // The generator drives a drawn set of links beside the deserializer's,
+    // and the snapshot records the output frames from before the long stretch
+    // until a manual trigger after it. The stretch has no register access, so
+    // that the campaign can inject there. The report and CRC fields are kept
+    // in the table, because the campaign judges each flip by them.
+    task test_upset_pattern();
+      bit [11:0] links;
+      bring_up(FIELD_TAG | FIELD_CRC | FIELD_REPORT);
+
+      // generator on 4 to 8 links
+      links = pattern_links(4, 8);
+      pattern_load(0, 15, 12'hFFF);
+      pattern_switch_on(links, rng.range(2, 4), rng.range(0, 31), 1);
+      mixed_cells(40);
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+
+      // snapshot armed on the output frames, triggered by hand only
+      snapshot_arm(1'b1, 7'h00, 15, 0);
+      wait_periods(4);
+      snapshot_status();
+
+      // the stretch
+      latency_reset();
+      latency_from = cycle;
+      mixed_cells(20000);
+      report_latency("over 20000 crossings with the generator and an armed snapshot");
+
+      // trigger, then the last entries and the generator's status
+      write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h02);
+      wait_periods(20);
+      snapshot_status();
+      snapshot_entries(0, 16, 1'b0);
+      snapshot_entries(rng.range(0, 15), 1, 1'b1, active.out_links);
+      pattern_read_status();
+      read_regs(`MT_REG_LINK_LOCKED_LO, 2);
+    endtask
+
+    task run_upset_pattern_test(string name, output bit found);
+      found = 1'b1;
+      case (name)
+        "upset_pattern": test_upset_pattern();
+        default:         found = 1'b0;
+      endcase
+    endtask
