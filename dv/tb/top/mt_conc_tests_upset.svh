@@ -4,9 +4,11 @@
     //
     // Each injection flips a count or map bit of an empty record while the
     // queue is held within 27 bits of BUF_DEPTH x P, so that a longer record
-    // would take the room of later ones. Records are 69 + 28 k bits (every
-    // cell of the first k links above threshold), planned from the queue
-    // rules of the specification.
+    // would take the room of later ones. The buffer must find the record's
+    // map count, count field and length in disagreement and cut it to no
+    // cells, so that it keeps its place and every later record arrives
+    // unmoved. Records are 69 + 28 k bits (every cell of the first k links
+    // above threshold), planned from the queue rules of the specification.
     localparam int RECORD_FULL_W = `MT_REC_EMPTY_W + `MT_CELLS * `MT_CODE_W;
     localparam int RECORD_LINK_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
     localparam int RECORD_SLACK = RECORD_LINK_W - 1;
@@ -235,6 +237,7 @@
       int                  pointers_wrong;
       int                  fill_wrong;
       int                  crc_checked;
+      int                  record_wrong;
 
       n = upset_period[index];
       what = $sformatf("upset %0d (%s at cycle %0d, record of crossing %0d)", index, upset_name[index],
@@ -349,6 +352,29 @@
         for (int b = 0; b < block_taken[p]; b++) block_bits.push_back(got[start+b]);
       end
 
+      // Record n: the buffer finds its map count, count field and length in
+      // disagreement and cuts it to the smallest, which for an empty record
+      // is the record itself with its own truncation bit, and flags frame n.
+      // It can never grow, so nothing after it moves.
+      record_wrong = 0;
+      for (int b = 0; b < `MT_REC_EMPTY_W; b++) begin
+        want = (b == `MT_CNUM_W + `MT_REC_COUNT_W) ? 1 : model_bits[start_of[n]+b];
+        if (start_of[n] + b >= block_bits.size() || block_bits[start_of[n]+b] != want) begin
+          if (record_wrong == 0)
+            tb_log.error($sformatf("%s: the record differs from the empty record with its truncation bit at its bit %0d",
+                                   what, b));
+          record_wrong++;
+        end
+      end
+      if (shift != 0) begin
+        tb_log.error($sformatf("%s: later records moved by %0d bits, the record must not grow", what, shift));
+        record_wrong++;
+      end
+      if (!(record_table.field_value(frame_block[frame_cycle(n)], `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1)) begin
+        tb_log.error($sformatf("%s: the frame of its crossing has no truncation flag", what));
+        record_wrong++;
+      end
+
       // Every record but n and n + 1 bit for bit, the earlier ones in their
       // place and the later ones at the shift
       checked = 0;
@@ -372,7 +398,7 @@
       end
 
       // Record pointers and fill bits of the frames from frame n on, and the
-      // truncation flags from frame n + 2 on. Record n + 1 starts somewhere
+      // truncation flags from frame n + 1 on. Record n + 1 starts somewhere
       // between the starts of records n and n + 2, where no pointer can be
       // foretold.
       later_start = start_of[n+2] + shift;
@@ -383,7 +409,7 @@
       for (longint p = n; p <= upset_last[index]; p++) begin
         got = frame_block[frame_cycle(p)];
         expected = frame_expected[frame_cycle(p)];
-        if (p >= n + 2) begin
+        if (p >= n + 1) begin
           if ((record_table.field_value(got, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1) !=
               (record_table.field_value(expected, `MT_FIELD_FLAGS) >> `MT_FLAG_TRUNC & 1)) begin
             if (flags_wrong == 0)
@@ -425,9 +451,10 @@
         if (block_bits[b] != model_bits[b]) changed = 1'b1;
       upsets_changed += changed;
       crc_checked = window_crc(index, what);
-      $display("record_length_upset: %s: records of the two crossings %s, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d of %0d truncation flags differ, %0d record pointers and %0d fills wrong, %0d frame CRCs checked",
-               what, changed ? "changed" : "unchanged", shift, checked, checked_bits, records_wrong, flags_wrong,
-               flags_checked, pointers_wrong, fill_wrong, crc_checked);
+      $display("record_length_upset: %s: records of the two crossings %s, record cut and flagged %s, later records shifted by %0d bits, %0d later records (%0d bits) equal to the model's, %0d differ, %0d of %0d truncation flags differ, %0d record pointers and %0d fills wrong, %0d frame CRCs checked",
+               what, changed ? "changed" : "unchanged", (record_wrong == 0) ? "as specified" : "wrongly", shift,
+               checked, checked_bits, records_wrong, flags_wrong, flags_checked, pointers_wrong, fill_wrong,
+               crc_checked);
       if (records_wrong + flags_wrong + pointers_wrong + fill_wrong != 0)
         tb_log.error($sformatf("%s: %0d later records, %0d truncation flags, %0d record pointers and %0d fills differ from the model's stream",
                                what, records_wrong, flags_wrong, pointers_wrong, fill_wrong));
