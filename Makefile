@@ -632,8 +632,10 @@ UPSET_FIXED_SPAN ?= 180
 UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
 UPSET_EVENT_GAP ?= 3
 
-# The whole protected list runs once in each of these tests (test:seed)
-UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4
+# The whole protected list runs once in each of these tests (test:seed).
+# upset_pattern keeps the report and CRC fields at any seed, and runs the
+# pattern generator and an armed snapshot through its injections.
+UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4 upset_pattern:311
 
 .PHONY: upsets upsets-flops upsets-protected upsets-datapath upsets-live upsets-events upsets-event-flops \
 	upsets-unprotected upsets-campaign upsets-seeds upsets-check
