@@ -582,6 +582,8 @@ UPSET_TEST ?= encoder_long
 UPSET_SEED ?= 2
 UPSET_ALL ?= 0
 UPSET_NAME ?= protected
+# A regular expression of instance paths that restricts the protected list
+UPSET_INSTANCES ?=
 # Wall seconds of one simulation before it counts as hung
 UPSET_TIMEOUT ?= 3600
 UPSET_PER_SIM ?= 150
@@ -659,7 +661,8 @@ upsets-whole-%:
 
 upsets-protected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/$(UPSET_NAME) --out $(UPSET_DIR)/$(UPSET_NAME).tsv \
-	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
+	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM)) \
+	  $(if $(UPSET_INSTANCES),--instances '$(UPSET_INSTANCES)')
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/$(UPSET_NAME).tsv \
 	  --listing $(UPSET_DIR)/$(UPSET_NAME)_listing.tsv | tee $(UPSET_DIR)/$(UPSET_NAME)_table.txt
 

@@ -910,6 +910,7 @@ def main():
                         help="judge again from the logs of finished simulations with the same injections")
     parser.add_argument("--records", action="store_true",
                         help="with --datapath, judge threshold-sum runs by their records where frames do not do")
+    parser.add_argument("--instances", help="only the flops whose instance path matches this regular expression")
     parser.add_argument("--flop", action="append", default=[],
                         help="only this flop of the list, as INSTANCE.REGISTER[BIT]; may be given again")
     parser.add_argument("--at", type=int, default=None,
@@ -928,10 +929,14 @@ def main():
         return run_events(options)
 
     targets = everything
+    if options.instances:
+        targets = [t for t in everything if re.search(options.instances, t["instance"])]
+        if not targets:
+            raise Failure(f"no flop of the list lies under {options.instances}")
     if options.flop:
         targets = [t for name in options.flop for t in pick_flop(everything, name)]
     elif options.sample and options.sample < len(targets):
-        targets = random.Random(options.sample_seed).sample(everything, options.sample)
+        targets = random.Random(options.sample_seed).sample(targets, options.sample)
     for name in options.output_register:
         bits = [dict(t, kind=OUTPUT_KIND) for t in everything if f"{t['instance']}.{t['register']}" == name]
         if not bits:
