@@ -7,19 +7,23 @@
     // in the table, because the campaign judges each flip by them.
     task test_upset_pattern();
       bit [11:0] links;
+      int        length;
       bring_up(FIELD_TAG | FIELD_CRC | FIELD_REPORT);
 
-      // generator on 4 to 8 links
+      // generator on 4 to 8 links, 4 or 8 entries. Only the replayed entries
+      // are loaded, to keep the bring-up short for the campaign's many runs.
       links = pattern_links(4, 8);
-      pattern_load(0, 15, 12'hFFF);
-      pattern_switch_on(links, rng.range(2, 4), rng.range(0, 31), 1);
+      length = rng.range(2, 3);
+      pattern_load(0, (1 << length) - 1, links);
+      pattern_switch_on(links, length, rng.range(0, 31), 1);
       mixed_cells(40);
       read_regs(`MT_REG_LINK_LOCKED_LO, 2);
 
-      // snapshot armed on the output frames, triggered by hand only
+      // snapshot armed on the output frames, triggered by hand only. Its
+      // status is read only once it has stopped, because the ring pointer
+      // moves every crossing and the model refuses a read near the change.
       snapshot_arm(1'b1, 7'h00, 15, 0);
       wait_periods(4);
-      snapshot_status();
 
       // the stretch
       latency_reset();
