@@ -3649,15 +3649,40 @@ instance added to the RTL joins the list without any edit:
 ============= ========= ====== ==================
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
-mt_dice_bit   5,909     3      17,727
-mt_tmr_reg    142       3      7,095 (WIDTH x 3)
+mt_dice_bit   5,979     3      17,937
+mt_tmr_reg    158       3      7,542 (WIDTH x 3)
 mt_reset_sync 1                12
-total         6,052            24,834
+total         6,138            25,491
 ============= ========= ====== ==================
 
-Version 1.4 adds the report entry (twenty mt_dice_bit), the configuration
+Version 1.4 added the report entry (twenty mt_dice_bit), the configuration
 unit's two report stages ``u_region_upset`` and ``u_report_upset`` and the
-six settle flops of the synchronizer. The list gives each synchronizer flop
+six settle flops of the synchronizer. Version 1.5 adds 657 flops, which the
+list took up without any edit. We compared it with the list of version 1.4
+(commit 9af84ea) instance by instance:
+
+=================================================== ============================ ===== ======
+Instances                                           Cells                        Flops Region
+=================================================== ============================ ===== ======
+``u_cfg_rad.u_regs.u_settings``, bytes 56 to 60     21 mt_dice_bit               63    0
+(pattern group, shadow)
+``u_cfg_rad.u_pattern`` (pattern group, active)     25 mt_dice_bit               75    0
+\                                                   ``u_copy`` (mt_tmr_reg)      39    3
+``u_cfg_rad.u_test_regs`` (snapshot settings)       24 mt_dice_bit               72    0
+\                                                   2 mt_tmr_reg                 27    3
+``u_cfg_rad.u_windows``                             ``u_served`` (mt_tmr_reg)    6     3
+``u_cfg_rad.u_config_block``                        2 bits wider                 6     3
+``u_pattern_gen``                                   8 mt_tmr_reg                 156   2
+``u_snapshot``                                      4 mt_tmr_reg                 213   3
+=================================================== ============================ ===== ======
+
+The runner gives every mt_dice_bit region 0 and every other cell the region
+of its top-level unit, as the Interface specification ("Upset report") lists
+them. The generator's voted state is in the aligner's region 2 and the
+snapshot buffer's (run state, trigger crossing, the copy of its settings
+taken at the arm, and the frame age) in region 3. Before any simulation the
+runner checks that every hardened cell of the list has a region, so that a
+unit added later cannot reach the simulations without one. The list gives each synchronizer flop
 the cycles in which its flip shows as a mismatch, counted from the cycle
 whose edge sees it, and takes them from how the flops connect. A flop that
 loads a constant is the first of its chain and is not compared itself, so
@@ -4045,17 +4070,33 @@ is confined by records when all of these hold:
 
 * every other record is bit for bit the expected one, whatever frame and bit
   position it leaves at (a record that the window ends in is compared on the
-  part that both streams have sent);
+  part that both streams have sent), or has grown as below;
 * every other frame has the expected header, crossing tag, mode, error flags,
   module sum and idle bits, so that a later record cut because the spoiled
   record took its room shows as a finding, through its own truncation bit and
-  through the frame's truncation flag;
+  through the frame's truncation flag. The one exception is a frame that only
+  loses its truncation flag because the record of its own crossing grew;
 * where the expected frame carries a CRC that holds, the CRC of every other
   frame holds for what that frame carries, even where a moved record changed
   it;
 * the record pointer of every other frame gives the first record start of the
   block's own stream, and no payload bit is set after the last record due;
 * no word changes after the strobe, other than in the two frames.
+
+Since version 1.5 the payload buffer cuts a record whose map count, count
+field and length disagree to the smallest of the three, so a flip in the
+selector can shorten the record of its crossing but never lengthen it. A
+shorter record leaves more room in the queue, and a later record that the
+expected stream cut for room may then keep more of its cells, or all of them
+and lose its truncation bit (Interface specification, "Radiation
+hardening"). Such a record has grown when it has the expected record's
+crossing number and error bits, more cells than the expected record, a map
+whose lowest bits are exactly the expected map, the expected codes in the
+first slots, and a count, map and length that agree. For example, a record
+cut to cells 3 and 9 may come out with cells 3, 9 and 20 and its truncation
+bit clear, but not with cells 3 and 20, and not longer than its count. A
+record that the expected stream sent whole must still arrive whole.
+``make upsets-check`` holds worked records of both kinds.
 
 A run without frame contents or packing table in its log, or whose expected
 stream does not read back, is a finding. The runner's ``--carry`` option still
@@ -4103,14 +4144,17 @@ verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
 list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
 (``encoder_long`` by default) and ``UPSET_SEED`` its seed (2 by default). The
 mode 6 run, for example, is ``make upsets UPSET_ALL=1 UPSET_TEST=auto_long
-UPSET_SEED=1``. The tables are written to ``$(BUILD)/upsets``,
-and the listing files there give every run that was not masked.
+UPSET_SEED=1``. ``UPSET_INSTANCES`` restricts the protected list to the
+instance paths that a regular expression matches, for example
+``UPSET_INSTANCES='^(u_pattern_gen|u_snapshot)\.'``. The tables are written
+to ``$(BUILD)/upsets``, and the listing files there give every run that was
+not masked.
 
 ``make upsets-campaign`` runs the whole campaign: the flop list, the whole
 protected list once in each test of ``UPSET_WHOLE_TESTS`` (``encoder_long``
-seed 2, ``threshold_long`` seed 8, ``auto_long`` seed 1 and
-``encoder_b_long`` seed 4, each with its own table
-``protected_TEST_SEED_table.txt``), and then the datapath list, the single
+seed 2, ``threshold_long`` seed 8, ``auto_long`` seed 1,
+``encoder_b_long`` seed 4 and ``upset_pattern`` seed 311, each with its own
+table ``protected_TEST_SEED_table.txt``), and then the datapath list, the single
 runs, the runs inside events, the event-handling registers and the
 unprotected sample, with ``make -k``. With two simulations at a time it is
 ``make upsets-campaign UPSET_JOBS=2 SIM_THREADS=1``.
@@ -4155,6 +4199,30 @@ The first row is the sum of the protected sample (48 s), the datapath list
 on commit fbc962c, two simulations at a time at a load average of 20 to 41.
 It took 2 min 38 s on earlier RTL, when the datapath list shared simulations.
 
+Generator and snapshot
+~~~~~~~~~~~~~~~~~~~~~~
+
+In the four long tests the pattern generator is off and the snapshot buffer
+was never armed, so their hardened state holds still and a flip there is
+corrected without ever being used. ``upset_pattern`` (top-level case, seed
+311) keeps both at work through its injections. It brings the block up with
+the tag, frame CRC and upset report fields kept in the table, loads 4 or 8
+entries of the pattern memory, switches 4 to 8 drawn links to the generator
+(disabled first, then enabled, as the pattern tests do) and arms the snapshot
+on the output frames with no trigger kind. It then runs 20,000 crossings of
+mixed cells without any register access, which is where the campaign
+injects. The snapshot stays armed all that time, so its ring pointer, entry
+count and frame age move every crossing, and the generator reads and checks
+an entry every crossing. After the stretch the test triggers the snapshot by
+hand, reads its status and entries once it has stopped, and reads the
+generator's status, all checked against the model. It reads no snapshot
+status while armed, because the ring pointer changes every crossing and the
+model refuses a read that lands near a change.
+
+Since the test keeps the report and CRC fields itself, any seed serves the
+campaign. At seed 311 the stretch holds 1,671 injections, so the whole list
+takes 16 simulations.
+
 Seeds
 ~~~~~
 
@@ -4170,6 +4238,7 @@ Test                             Seed Where
 ``threshold_long``               8    ``UPSET_WHOLE_TESTS``
 ``auto_long``                    1    ``UPSET_WHOLE_TESTS``
 ``encoder_b_long``               4    ``UPSET_WHOLE_TESTS``
+``upset_pattern``                311  ``UPSET_WHOLE_TESTS``
 ``commit_live`` (both tables)    8    ``UPSET_LIVE_SEED``
 ``relock``                       2    ``UPSET_EVENT_TESTS``
 ``crossing_reset_off_wrap``      2    ``UPSET_EVENT_TESTS``
@@ -4771,7 +4840,19 @@ a record of crossing n + 2 or later, and then requires:
   the shifted stream, where a start between records n and n + 2 is taken as
   record n + 1;
 * no payload bit set past the end of the block's queue;
-* the truncation flag of every frame from n + 2 on equal to the model's.
+* the truncation flag of every frame from n + 1 on equal to the model's;
+* record n equal to the model's empty record with its own truncation bit
+  set, the truncation flag in frame n, and a shift of 0.
+
+The last rule follows the payload buffer's check of version 1.5. Every one
+of the 25 flips leaves record n with a map count, count field and length
+that disagree (a count chain flip changes the length alone, a count field
+flip the field alone and a map flip the map and, through the selector's own
+count of it, the field, but not the length). The buffer must then cut the
+record to the smallest of the three, which is no cells, and flag it and its
+frame even though no cell is lost. An empty record cannot get shorter, so
+nothing after it may move. Before version 1.5 the test accepted any record n
+and any shift, as long as the later records arrived intact.
 
 Both cases were run on the RTL of commit 2b07b30, from before the selector
 checked its count against the map, and on the RTL of commits 84776b1 and
@@ -4864,14 +4945,16 @@ payload must be zero. For record n it then requires:
 
 * a count equal to the population count of its map,
 * exactly the cut of the rule, so the smaller of the count and the map after
-  the flip, with the map kept from the lowest address up,
+  the flip, with the map kept from the lowest address up (each flip changes
+  only one of the three values that the payload buffer compares, or the map
+  and the count field together, so this is also the smallest of the three),
 * the record of crossing n + 1 starting where that count ends,
 * its own truncation flag (record bit 18) and the truncation flag of frame n
   set.
 
-As in ``record_length_upset``, every other record but n + 1 must equal the
+Every other record, n + 1 among them since version 1.5, must equal the
 model's bit for bit, the earlier ones in place and the later ones at the
-shift, and every record pointer must give the first record start of the
+shift that record n's cut gives, and every record pointer must give the first record start of the
 block's stream in its frame. The scoreboard leaves frames n and n + 1 to the
 test, and the payload and record pointer of the later frames of the stretch.
 It still checks their truncation flags, which must stay clear. A record that

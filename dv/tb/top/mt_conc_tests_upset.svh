@@ -858,14 +858,15 @@
                                what, count, map, upset_count_after[index], $countones(upset_map_after[index]), cut,
                                kept));
 
-      // Records before n in place, those after n + 1 at the shift, bit for bit
-      shift = block_start[n+2] - model_start[n+2];
+      // Records before n in place, those after n at the shift, bit for bit.
+      // Only record n may change, so record n + 1 is held to the model's too.
+      shift = block_start[n+1] - model_start[n+1];
       checked = 0;
       checked_bits = 0;
       records_wrong = 0;
       for (longint r = first - 1; r < last; r++) begin
-        if (r == n || r == n + 1) continue;
-        differs = block_length[r] != model_length[r] || (r < n && block_start[r] != model_start[r]);
+        if (r == n) continue;
+        differs = block_length[r] != model_length[r] || block_start[r] != model_start[r] + ((r < n) ? 0 : shift);
         for (int b = 0; b < model_length[r] && !differs; b++)
           if (block_bits[block_start[r]+b] != model_bits[model_start[r]+b]) differs = 1'b1;
         if (differs) begin
