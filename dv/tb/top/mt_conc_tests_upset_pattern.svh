@@ -8,6 +8,7 @@
     task test_upset_pattern();
       bit [11:0] links;
       int        length;
+      longint    at;
       bring_up(FIELD_TAG | FIELD_CRC | FIELD_REPORT);
 
       // generator on 4 to 8 links, 4 or 8 entries. Only the replayed entries
@@ -31,8 +32,12 @@
       mixed_cells(20000);
       report_latency("over 20000 crossings with the generator and an armed snapshot");
 
-      // trigger, then the last entries and the generator's status
-      write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h02);
+      // Trigger two cycles after a frame's strobe, well away from the cycle in
+      // which an output entry ends, where the specification leaves open which
+      // entry takes the trigger. The write lands six cycles after its last
+      // clock rise.
+      at = u_source.phase0_of(u_source.period_next() + 8) + L + 2;
+      write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h02, at - 6);
       wait_periods(20);
       snapshot_status();
       snapshot_entries(0, 16, 1'b0);
