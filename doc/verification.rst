@@ -4888,11 +4888,18 @@ flips of the record's count field and of the map are still absorbed by the
 payload buffer and by the map chain. Each case took 2.5 to 5.5 minutes of wall
 time and 2 to 2.9 CPU minutes at a load of 35 to 40 on 8 cores.
 
+With the rule of version 1.5 in the test, seed 78 passed on the RTL of commit
+55efdcb in the simulator: each of the 25 flips gave the empty record with its
+own truncation bit and the flag in frame n, and no later record moved. It took
+5 min 53 s of wall time at a load of about 45. Seed 79 was not run.
+
 The test covers flips that set a bit of an empty record. A flip that clears
 a bit shortens a record, which can let a later record fit that the model
 cuts. The plan never fills the queue to a cut, so that case is not tried.
-A flip made in a cycle where the register no longer holds the record is
-masked, and the test cannot tell it from a flip that the design absorbs.
+Before version 1.5 a flip made in a cycle where the register no longer held
+the record was masked, and the test could not tell it from a flip that the
+design absorbs. Now such a flip leaves record n without its truncation bit
+and fails the test.
 The earlier RTL and the deliberate test bug show that the cycles are right
 for the count registers, and the earlier RTL for the count field and the
 map. The registers that the later RTL adds (the count chain's own copy of
@@ -4989,6 +4996,9 @@ Verilator. On the later RTL every record n carries the same cells as on the
 earlier one, now with both flags, and every later record is again equal to
 the model's. Each run took 1 to 3 minutes of wall time in the simulator at a
 load of 13 to 20 on 8 cores, and the Verilator run 13 minutes with its build.
+With record n + 1 held to the model's as well, seed 81 passed on the RTL of
+commit 55efdcb in the simulator, 26 of 26 flips flagged, in 3 min 38 s at a
+load of about 45. Seed 82 was not run.
 
 Map flips checked by the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
