@@ -4220,7 +4220,7 @@ status while armed, because the ring pointer changes every crossing and the
 model refuses a read that lands near a change.
 
 Since the test keeps the report and CRC fields itself, any seed serves the
-campaign. At seed 311 the stretch holds 1,671 injections, so the whole list
+campaign. At seed 311 the stretch holds 1,676 injections, so the whole list
 takes 16 simulations.
 
 Seeds

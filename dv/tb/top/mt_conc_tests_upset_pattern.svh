@@ -35,8 +35,8 @@
       // Trigger two cycles after a frame's strobe, well away from the cycle in
       // which an output entry ends, where the specification leaves open which
       // entry takes the trigger. The write lands six cycles after its last
-      // clock rise.
-      at = u_source.phase0_of(u_source.period_next() + 8) + L + 2;
+      // clock rise, and the write itself takes about 70 periods.
+      at = u_source.phase0_of(u_source.period_next() + 150) + L + 2;
       write_reg(`MT_REG_SNAPSHOT_CTRL, 8'h02, at - 6);
       wait_periods(20);
       snapshot_status();
