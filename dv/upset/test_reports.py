@@ -212,3 +212,40 @@ def test_other_changes_of_a_later_record_are_not_growth():
     seen = record(77, [3, 9, 20], 0)
     seen[stream.MAP_FIRST + 30] = 1
     assert not stream.grown(cut, seen)
+
+
+# A threshold-sum table: tag at 0, flags at 12, record pointer at 16, payload
+# of 200 bits at 32, on 8 links
+RECORD_LAYOUT = stream.Layout(["1", "200", "8", "0", "0", "0", "1", "0", "0", "12", "1", "0", "0", "16", "1",
+                               "32", "1", "0", "0", "0", "0"])
+
+
+def record_frame(crossing, bits, truncated):
+    """Frame of a crossing that carries one whole record from payload bit 0."""
+    payload = sum(bit << k for k, bit in enumerate(bits))
+    return crossing | (truncated << stream.FLAG_TRUNCATION) << 12 | 0 << 16 | payload << 32
+
+
+def spoil(later, flagged):
+    """Frames of crossings 10 to 13, each with the record of the crossing before, record 11 as given."""
+    records = [record(9, [1], 0), record(10, [2], 0), later, record(12, [], 0)]
+    frames = [record_frame(10 + index, bits, flagged and index == 1) for index, bits in enumerate(records)]
+    return frames
+
+
+def test_a_grown_record_and_its_cleared_flag_are_no_finding():
+    expected = spoil(record(11, [3, 9], 1), True)
+    cycles = [1000 + 13 * index for index in range(4)]
+    assert stream.Spoil(expected, expected, RECORD_LAYOUT, cycles).beyond({0}) == []
+    grown = spoil(record(11, [3, 9, 20], 0), False)
+    assert stream.Spoil(expected, grown, RECORD_LAYOUT, cycles).beyond({0}) == []
+
+
+def test_a_later_record_cut_or_a_flag_lost_alone_is_a_finding():
+    cycles = [1000 + 13 * index for index in range(4)]
+    whole = spoil(record(11, [3, 9, 20], 0), False)
+    cut = spoil(record(11, [3, 9], 1), True)
+    assert stream.Spoil(whole, cut, RECORD_LAYOUT, cycles).beyond({0})
+    unflagged = spoil(record(11, [3, 9], 1), False)
+    found = stream.Spoil(cut, unflagged, RECORD_LAYOUT, cycles).beyond({0})
+    assert found and "truncation flag" in found[0]
