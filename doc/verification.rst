@@ -4141,7 +4141,7 @@ a time (``UPSET_JOBS``), the event parts with ``make -k``, so that a failing
 verdict of one still lets the others finish. Each list has its own table and
 verdict. A simulation that runs past ``UPSET_TIMEOUT`` seconds of wall time
 (3,600) counts as hung. ``make upsets UPSET_ALL=1`` takes the whole protected
-list instead of the sample, in 15 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
+list instead of the sample, in 16 simulations of up to 1,672 injections. ``UPSET_TEST`` names the test of the shared simulations
 (``encoder_long`` by default) and ``UPSET_SEED`` its seed (2 by default). The
 mode 6 run, for example, is ``make upsets UPSET_ALL=1 UPSET_TEST=auto_long
 UPSET_SEED=1``. ``UPSET_INSTANCES`` restricts the protected list to the
@@ -4260,6 +4260,73 @@ field_off rule.
 
 Results
 ~~~~~~~
+
+Version 1.5 was run on the RTL of commit 55efdcb, which is that of the
+release, with the runner and testbench of the commits after it, three
+simulations at a time for each target (``UPSET_JOBS=3``, ``SIM_THREADS=1``)
+after one ``make upsets-flops``. Other jobs kept the machine at a load
+average of 16 to 52 on its 8 cores. Up to three of these targets ran at the
+same time, beside the top-level cases named below:
+
+============================================ ====== ======== ========= ======== ==========
+Target (test, seed)                          Flops  reported field_off findings Time
+============================================ ====== ======== ========= ======== ==========
+``upsets-protected``, sample of 300          300    300      0         0        8 min 3 s
+(``encoder_long``, 2)
+the same (``threshold_long``, 8)             300    300      0         0        11 min 15 s
+the same (``auto_long``, 1)                  300    300      0         0        34 min 51 s
+the same (``encoder_b_long``, 4)             300    300      0         0        8 min 25 s
+(A) units outside the configuration unit,    6,738  6,738    0         0        37 min 0 s
+and its cells of version 1.5
+(``upset_pattern``, 311)
+(B) the configuration unit's other voted     1,026  1,026    0         0        9 min 33 s
+registers (``upset_pattern``, 311)
+(C) active configuration bits                8,898  8,898    0         0        18 min 51 s
+(``upset_pattern``, 311)
+(D) shadow configuration bits                8,829  @D@
+(``upset_pattern``, 311)
+============================================ ====== ======== ========= ======== ==========
+
+The sample draws the same 300 flops in each test: 226 of the configuration
+unit, 42 of the aligner, 15 of the time base, 10 of the payload buffer, 5 of
+the pattern generator and 2 of the snapshot buffer (214 of mt_dice_bit, 86
+of mt_tmr_reg). Every one was counted in its own counter and reported in its
+own region and frame, and none in two frames.
+
+In ``upset_pattern`` the generator drove links 0, 1, 10 and 11 from 4
+entries at slip 27, and the snapshot stayed armed on the output frames. The
+four targets (A to D, by ``UPSET_INSTANCES``) split the whole list. Target A
+took every flop of the aligner (3,888), the time base (1,236), the payload
+buffer (882), the snapshot buffer (213), the generator (156), the packer (24)
+and the synchronizer (12), and the configuration unit's 327 flops of version
+1.5 (its pattern group, snapshot settings, ``u_copy``, ``u_refused``, the
+generator's error counter, ``u_served`` and the widened ``u_config_block``).
+Target B took the configuration unit's other voted registers (I2C target,
+commit machine, table check, event and frame counters, the held writes and
+the report stages), and targets C and D its older configuration bits, the
+active copies and the shadow copies. Each flop was counted in its own counter
+and reported in its own region and frame, with every other bit of every frame
+equal to the model's.
+
+The whole list did not run in the four older tests, and the single runs,
+the runs inside events, the event-handling registers, the datapath list and
+the unprotected sample were not run on version 1.5, so their rows below are
+of version 1.4. The
+record rule of the unprotected sample changed with version 1.5 (grown
+records, see "Unprotected flops") and was checked only on the worked records
+of ``make upsets-check``.
+
+To see that the new regions are judged, the snapshot's mismatch was moved
+from region 3 to region 2 in a copy of rtl/mt_conc.v and the runner pointed
+at the copy (``--rtl-root``) in ``upset_pattern``. Flips of
+``u_snapshot.u_run_state`` and ``u_snapshot.u_frame_age`` were both findings
+("report 4, flips give 8"), and a flip of the generator's ``u_valid_a`` was
+reported, in 11 minutes for the three.
+
+``upset_pattern`` itself passed as a top-level case in the simulator (``make
+top-upset_pattern TOP_SEED=311``): 43,100 frames, 43,897 records and 187 I2C
+reads equal to the model's, the latency 64 over all 20,000 crossings of the
+stretch, in 25 min 23 s at a load of about 45.
 
 Version 1.4 was run on commit 22f79b9, whose RTL is that of the report,
 its two stages and the settle flops, at most two simulations at a time
