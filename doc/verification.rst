@@ -4283,7 +4283,7 @@ and its cells of version 1.5
 registers (``upset_pattern``, 311)
 (C) active configuration bits                8,898  8,898    0         0        18 min 51 s
 (``upset_pattern``, 311)
-(D) shadow configuration bits                8,829  @D@
+(D) shadow configuration bits                8,829  8,829    0         0        8 min 19 s
 (``upset_pattern``, 311)
 ============================================ ====== ======== ========= ======== ==========
 
@@ -4304,9 +4304,11 @@ generator's error counter, ``u_served`` and the widened ``u_config_block``).
 Target B took the configuration unit's other voted registers (I2C target,
 commit machine, table check, event and frame counters, the held writes and
 the report stages), and targets C and D its older configuration bits, the
-active copies and the shadow copies. Each flop was counted in its own counter
-and reported in its own region and frame, with every other bit of every frame
-equal to the model's.
+active copies and the shadow copies. All 25,491 flops were counted in their
+own counter and reported in their own region and frame, with every other bit
+of every frame equal to the model's, and none in two frames. The times
+differ mostly with the load, which fell from about 45 to about 10 while
+they ran.
 
 The whole list did not run in the four older tests, and the single runs,
 the runs inside events, the event-handling registers, the datapath list and
