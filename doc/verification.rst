@@ -3966,8 +3966,9 @@ than 8 cycles, as in the batches of ``make upsets-event-flops``, may hand its
 pulses to the next one, so there the run's totals are compared with the sum
 over its flips instead. A sample of 12 protected flops (``make
 upsets-protected UPSET_SAMPLE=12 UPSET_JOBS=2``) passed this check, 12 of 12
-reported and counted in their own counter. The whole campaign has not run with
-it.
+reported and counted in their own counter. On version 1.5 the whole list ran
+with it in ``upset_pattern`` (see Results), while the other steps of the
+campaign have not.
 
 A run meets the target when it is reported or field_off. ``write_table.py``
 fails below 99.5% of the runs, or on any run without a verdict, and lists
