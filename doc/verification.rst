@@ -4286,6 +4286,7 @@ registers (``upset_pattern``, 311)
 (``upset_pattern``, 311)
 (D) shadow configuration bits                8,829  8,829    0         0        8 min 19 s
 (``upset_pattern``, 311)
+whole list (``encoder_long``, 2)            25,491 25,491   0         0        23 min 31 s
 ============================================ ====== ======== ========= ======== ==========
 
 The sample draws the same 300 flops in each test: 226 of the configuration
@@ -4311,7 +4312,8 @@ of every frame equal to the model's, and none in two frames. The times
 differ mostly with the load, which fell from about 45 to about 10 while
 they ran.
 
-The whole list did not run in the four older tests, and the single runs,
+Of the four older tests only ``encoder_long`` ran the whole list
+(``make upsets-whole-encoder_long-2``). The single runs,
 the runs inside events, the event-handling registers, the datapath list and
 the unprotected sample were not run on version 1.5, so their rows below are
 of version 1.4. The
