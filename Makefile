@@ -597,6 +597,8 @@ UPSET_TEST ?= encoder_long
 UPSET_SEED ?= 2
 UPSET_ALL ?= 0
 UPSET_NAME ?= protected
+# A regular expression of instance paths that restricts the protected list
+UPSET_INSTANCES ?=
 # Wall seconds of one simulation before it counts as hung
 UPSET_TIMEOUT ?= 3600
 UPSET_PER_SIM ?= 150
@@ -647,8 +649,10 @@ UPSET_FIXED_SPAN ?= 180
 UPSET_EVENT_FLOPS ?= dv/tests/cases/upset_events.txt
 UPSET_EVENT_GAP ?= 3
 
-# The whole protected list runs once in each of these tests (test:seed)
-UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4
+# The whole protected list runs once in each of these tests (test:seed).
+# upset_pattern keeps the report and CRC fields at any seed, and runs the
+# pattern generator and an armed snapshot through its injections.
+UPSET_WHOLE_TESTS ?= encoder_long:2 threshold_long:8 auto_long:1 encoder_b_long:4 upset_pattern:311
 
 .PHONY: upsets upsets-flops upsets-protected upsets-datapath upsets-live upsets-events upsets-event-flops \
 	upsets-unprotected upsets-campaign upsets-seeds upsets-check
@@ -672,7 +676,8 @@ upsets-whole-%:
 
 upsets-protected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 	$(UPSET_RUN) --list $(UPSET_DIR)/flops.txt --build $(UPSET_DIR)/$(UPSET_NAME) --out $(UPSET_DIR)/$(UPSET_NAME).tsv \
-	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM))
+	  $(if $(filter 1,$(UPSET_ALL)),,--sample $(UPSET_SAMPLE) --sample-seed $(UPSET_SAMPLE_SEED) --per-sim $(UPSET_PER_SIM)) \
+	  $(if $(UPSET_INSTANCES),--instances '$(UPSET_INSTANCES)')
 	set -o pipefail; $(PYTHON) dv/upset/write_table.py $(UPSET_DIR)/$(UPSET_NAME).tsv \
 	  --listing $(UPSET_DIR)/$(UPSET_NAME)_listing.tsv | tee $(UPSET_DIR)/$(UPSET_NAME)_table.txt
 

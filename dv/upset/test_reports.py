@@ -73,6 +73,23 @@ def test_regions_by_hierarchy():
     assert run_upsets.region_of({"kind": "datapath", "instance": "u_packer", "mismatch": [0]}) is None
 
 
+def test_regions_of_the_generator_and_snapshot():
+    def tmr(instance):
+        return {"kind": "mt_tmr_reg", "instance": instance, "mismatch": [0]}
+    assert run_upsets.region_of(tmr("u_pattern_gen.u_valid_a")) == 2
+    assert run_upsets.region_of(tmr("u_snapshot.u_run_state")) == 3
+    assert run_upsets.region_of(tmr("u_cfg_rad.u_windows.u_served")) == 3
+    assert run_upsets.region_of({"kind": "mt_dice_bit", "instance": "u_cfg_rad.u_test_regs.u_crossing_lo.g_bit[0].u_bit",
+                                 "mismatch": [0]}) == 0
+    run_upsets.check_regions([tmr("u_pattern_gen.u_valid_a"), tmr("u_snapshot.u_frame_age")])
+    try:
+        run_upsets.check_regions([tmr("u_other.u_state")])
+    except run_upsets.Failure as error:
+        assert "u_other" in str(error)
+    else:
+        raise AssertionError("a unit without a region passed")
+
+
 def test_window_edges():
     assert run_upsets.report_frame(993, STRETCHES) == 1000
     assert run_upsets.report_frame(994, STRETCHES) == 1013
@@ -163,3 +180,72 @@ def test_table_timeline_decides_the_frame():
     tables = run_upsets.timeline([(0, LAYOUT), (1026, off)])
     _, verdicts = run_upsets.check_reports([TARGETS[2]], [994], 2000, events, CONTENTS, STRETCHES, tables)
     assert verdicts[0][0] == "finding"
+
+
+def record(crossing, cells, truncated, codes=None):
+    """Record bits, least significant first, with one code per cell (the cell's address unless given)."""
+    count = len(cells)
+    value = crossing | count << stream.CROSSING_BITS | truncated << stream.TRUNCATED_BIT
+    value |= sum(1 << (stream.MAP_FIRST + cell) for cell in cells)
+    for slot, cell in enumerate(sorted(cells)):
+        value |= (codes[slot] if codes else cell) << (stream.EMPTY_BITS + stream.CODE_BITS * slot)
+    return [(value >> bit) & 1 for bit in range(stream.EMPTY_BITS + stream.CODE_BITS * count)]
+
+
+def test_a_record_cut_for_room_may_grow():
+    cut = record(77, [3, 9], 1)
+    assert stream.grown(cut, record(77, [3, 9, 20, 41], 0))
+    assert stream.grown(cut, record(77, [3, 9, 20], 1))
+    # the window ends inside the grown record
+    assert stream.grown(cut, record(77, [3, 9, 20, 41], 0)[:stream.EMPTY_BITS + 10])
+
+
+def test_other_changes_of_a_later_record_are_not_growth():
+    cut = record(77, [3, 9], 1)
+    assert not stream.grown(record(77, [3, 9], 0), record(77, [3, 9, 20], 0))
+    assert not stream.grown(cut, record(78, [3, 9, 20], 0))
+    assert not stream.grown(cut, record(77, [3], 1))
+    assert not stream.grown(cut, record(77, [2, 9, 20], 0))
+    assert not stream.grown(cut, record(77, [3, 9, 20], 0, codes=[3, 8, 20]))
+    assert not stream.grown(cut, record(77, [3, 9], 0))
+    # count and map that disagree
+    seen = record(77, [3, 9, 20], 0)
+    seen[stream.MAP_FIRST + 30] = 1
+    assert not stream.grown(cut, seen)
+
+
+# A threshold-sum table: tag at 0, flags at 12, record pointer at 16, payload
+# of 200 bits at 32, on 8 links
+RECORD_LAYOUT = stream.Layout(["1", "200", "8", "0", "0", "0", "1", "0", "0", "12", "1", "0", "0", "16", "1",
+                               "32", "1", "0", "0", "0", "0"])
+
+
+def record_frame(crossing, bits, truncated):
+    """Frame of a crossing that carries one whole record from payload bit 0."""
+    payload = sum(bit << k for k, bit in enumerate(bits))
+    return crossing | (truncated << stream.FLAG_TRUNCATION) << 12 | 0 << 16 | payload << 32
+
+
+def spoil(later, flagged):
+    """Frames of crossings 10 to 13, each with the record of the crossing before, record 11 as given."""
+    records = [record(9, [1], 0), record(10, [2], 0), later, record(12, [], 0)]
+    frames = [record_frame(10 + index, bits, flagged and index == 1) for index, bits in enumerate(records)]
+    return frames
+
+
+def test_a_grown_record_and_its_cleared_flag_are_no_finding():
+    expected = spoil(record(11, [3, 9], 1), True)
+    cycles = [1000 + 13 * index for index in range(4)]
+    assert stream.Spoil(expected, expected, RECORD_LAYOUT, cycles).beyond({0}) == []
+    grown = spoil(record(11, [3, 9, 20], 0), False)
+    assert stream.Spoil(expected, grown, RECORD_LAYOUT, cycles).beyond({0}) == []
+
+
+def test_a_later_record_cut_or_a_flag_lost_alone_is_a_finding():
+    cycles = [1000 + 13 * index for index in range(4)]
+    whole = spoil(record(11, [3, 9, 20], 0), False)
+    cut = spoil(record(11, [3, 9], 1), True)
+    assert stream.Spoil(whole, cut, RECORD_LAYOUT, cycles).beyond({0})
+    unflagged = spoil(record(11, [3, 9], 1), False)
+    found = stream.Spoil(cut, unflagged, RECORD_LAYOUT, cycles).beyond({0})
+    assert found and "truncation flag" in found[0]

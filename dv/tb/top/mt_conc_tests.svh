@@ -2173,6 +2173,7 @@
     `include "mt_conc_tests_report.svh"
     `include "mt_conc_tests_pattern.svh"
     `include "mt_conc_tests_pattern_switch.svh"
+    `include "mt_conc_tests_upset_pattern.svh"
 
     task run_test(string name);
       bit found;
@@ -2232,6 +2233,7 @@
           if (!found) run_report_test(name, found);
           if (!found) run_pattern_test(name, found);
           if (!found) run_pattern_switch_test(name, found);
+          if (!found) run_upset_pattern_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase
