@@ -730,7 +730,7 @@ region r reported a mismatch in the frame's window:
 Bit    Region             Cells
 ====== ================== ===================================================
 0      configuration      every configuration bit, shadow and active copies,
-                          and the snapshot settings
+                          and the snapshot settings registers
 1      time base          slot phase and strobe state, token line, crossing
                           and orbit counters, the time base's link error,
                           strobe error, relock, commit and training pipelines,
@@ -739,7 +739,8 @@ Bit    Region             Cells
                           and the pattern generator's state kept across
                           crossings
 3      control            payload buffer, packer, snapshot buffer (run state,
-                          ring pointer, post count and status) and the
+                          the settings it took at the arm, ring pointer, post
+                          count and status) and the
                           configuration unit's own state: I2C target,
                           register access, commit machine, table check,
                           event and frame counters and their latched high
