@@ -290,7 +290,7 @@ jobs kept busy.
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
-| Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model in the team's simulator, on the RTL of commit ea19352 (the present RTL): every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); the self-test as a user runs it (pattern_self_test). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed the same way. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed | `make test` (top_pattern_lengths_301 to top_pattern_long_threshold_310, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make mutants` (M60 to M65) |
+| Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag on T + 1 and after the relock, the lock crossing at slip 0, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.5 (commit 55efdcb, whose RTL differs from the final RTL only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
