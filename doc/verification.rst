@@ -2010,6 +2010,11 @@ as well: all cells equal, 18 equal cells across the rank 16 boundary, and two
 cells of one group tied. At the top level they are now checked before every
 sign-off only.
 
+The upset campaign's ``upset_pattern`` (seed 311), also 20,000 crossings,
+was added to ``make regress`` alone, beside the campaign that runs it, for
+the same reason: the pattern and snapshot cases of ``make test`` check the
+same units frame by frame.
+
 Every top-level case still checks the latency of every frame, so moving the
 long runs takes away length, not a rule. ``make coverage`` reports on the
 cases that stay, and it must meet its targets with them alone. That has not
