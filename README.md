@@ -224,7 +224,8 @@ RTL against 90% for every file (doc/verification.rst, "Coverage"). On a tree
 where `make test` has not run, it runs the Verilator runs itself. `make elab`
 runs the synthesis lint (no latch, combinational loop, undriven or multiply
 driven net). `make formal` runs the SymbiYosys proofs of doc/verification.rst,
-"Formal proofs", and checks at the three lint parameter sets that every copy
+"Formal proofs", and checks at the default parameters (`make regress` at the
+small and large lint sets as well) that every copy
 flop of a voted cell is read only by its own voter and that every mismatch
 output reaches only the upset counters and the report stages. `make mutants` applies each of the 62
 planted faults of dv/mutants/table.tsv to a copy of the RTL and runs the test
@@ -234,9 +235,11 @@ must finish within 90 minutes on two cores (doc/verification.rst,
 "Continuous integration" and "Budget").
 
 `make regress` runs what left CI, before every sign-off: the top-level cases
-of dv/tests/cases/regress_tests.txt, which repeat cases of `make test` at the
-small and large lint sets, a repeater case in a build of MAX_LINKS 11 (no
-spare link), and every soak case, two at a time. It writes the count and the
+of dv/tests/cases/regress_tests.txt, which hold the 20,000-crossing runs of
+every mode and upset_pattern at the defaults, repeats of cases of `make test`
+at the small and large lint sets and a repeater case in a build of MAX_LINKS
+11 (no spare link), every soak case, and the voter check at the small and
+large sets, two at a time. It writes the count and the
 commit to build/regress/summary.txt (doc/verification.rst, "Where the tests
 run").
 `make soak` runs the randomized soak tests at every seed and
