@@ -281,7 +281,7 @@ jobs kept busy.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each, and more than 20,000 crossings with the frame CRC on, in four tables, with a link lost and found in each | `make test` (top_encoder_long_1, top_encoder_b_long_81, top_threshold_long_40, top_best_choice_long_27, top_stc_long_28, top_repeater_long_29, top_auto_long_161, top_auto_b_long_162, top_crc_long_189) |
+| Every crossing processed in every mode over 20,000 consecutive crossings | every frame of 20,000 crossings in each of the eight modes equal to the model, word for word. In mode 6 (AUTO_MAX_CELLS 22, P 223) 9,775 record frames (48.9%) and 10,225 latents frames, in mode 7 (AUTO_MAX_CELLS 16, P 181) 10,319 record frames (51.6%) and 9,681 latents frames, against at least a third of each, and more than 20,000 crossings with the frame CRC on, in four tables, with a link lost and found in each | `make regress` (encoder_long_1, encoder_b_long_81, threshold_long_40, best_choice_long_27, stc_long_28, repeater_long_29, auto_long_161, auto_b_long_162, crc_long_189; in `make test` up to version 1.4) |
 | Latency at most 5 crossings (65 cycles), identical after every reset and realignment | 64 cycles for every frame of every top-level test, including resets in mid-traffic, relocks, link loss and relock of every input link, and both kinds of frame of modes 6 and 7 | `make test` (the scoreboard checks the cycle of every frame) |
 | Latents bit-exact to the model | every latent of every frame of every encoder test, in both topologies | `make test` |
 | Encoder sums checked by an integer ONNX graph in onnxruntime | topology A equal on 26,689 crossings in 13 weight settings; topology B (ConvInteger and MatMulInteger with 4-bit weights, sums clamped to ACC_W) equal on 30,795 crossings in 15 settings (all -8, all +7, alternating signs, random sets) at ACC_W 16 and again at 14, where conv and dense sums reach the clamp on both sides | `make test` (encoder_onnx) |
@@ -290,7 +290,7 @@ jobs kept busy.
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
 | Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
-| Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188, top_crc_long_189) |
+| Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188), `make regress` (crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
 | Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag on T + 1 and after the relock, the lock crossing at slip 0, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
