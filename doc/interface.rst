@@ -127,9 +127,10 @@ Each captured word carries a valid bit. A word is valid when it was captured
 at the start of a token with s_link_strobe high, that is, at phase 0 of a real
 crossing. The zero words held after reset are not valid, and neither is the
 zero word captured for a crossing without a strobe at its phase 0. The valid
-bits are cleared only by reset. An input link reset or a crossing reset leaves
-them alone, and a locking or relocking strobe captures nothing, so it changes
-no valid bit either.
+bits are cleared by reset, and those of prev and prev2 by a restart onto a
+new stream (see Commit of the pattern group). An input link reset or a
+crossing reset leaves them alone, and a locking or relocking strobe captures
+nothing, so it changes no valid bit either.
 
 With cur, prev and prev2 the words captured for this crossing's token and for
 the two tokens before it, the offsets read these words:
@@ -160,11 +161,18 @@ Each link has a lock flag, a lock offset, a loss count and one run counter per
 offset (0 to 7, saturating). LOCK_N (1 to 7) and LOSS_N (2 to 7) are
 configuration fields.
 
-While a link is not locked, each crossing sets the run counter of every offset
-that qualifies to one more than before, and that of every other offset to 0.
-If one or more run counters then reach LOCK_N, the link locks to the lowest such
-offset, clears its loss count and its run counters, and this crossing is
-already delivered from the new offset.
+While a link is not locked, the search counts a crossing only when all three
+captured words (cur, prev and prev2, see Qualifying offsets) are valid, so
+that every offset can qualify on it and every run starts on the same
+crossing. A counted crossing sets the run counter of every offset that
+qualifies to one more than before, and that of every other offset to 0. Any
+other crossing sets every run counter to 0. If one offset's run counter is
+then higher than that of every other offset and has reached LOCK_N, the link
+locks to that offset, clears its loss count and its run counters, and this
+crossing is already delivered from the new offset. While two or more offsets
+share the highest run count, the link cannot tell them apart and does not
+lock, whatever that count is, so it gives zero cells and, when enabled, the
+link error flag.
 
 While a link is locked, the header at the lock offset is checked. If it
 qualifies the loss count is cleared. If it fails the loss count goes up by one,
@@ -174,16 +182,22 @@ from the next crossing.
 
 The lock bound is counted from the first valid word. Let the word captured
 for crossing c0 and every later word be valid, and let the link carry headers
-with consecutive tags at offset k from the word of c0 on. Offset 0 then
-qualifies from c0 + 1 and the link locks no later than crossing c0 + LOCK_N.
-Offsets 1 to 31 qualify from c0 + 2 and lock no later than c0 + LOCK_N + 1.
-Either way the link is locked within LOCK_N + 2 crossings counted from c0
-itself, unless a lower offset qualifies LOCK_N times first. A crossing reset off the counter wrap breaks the tag sequence, so it
-costs a locked link one loss count and restarts the runs of a searching link.
+with consecutive tags at offset k from the word of c0 on. The search counts
+from c0 + 2, and offset k qualifies on every crossing from then on, so no
+other offset's run counter is ever higher than k's and the link locks to no
+other offset. It locks to k at the first crossing c from c0 + LOCK_N + 1 on
+at which no other offset has qualified on each of the last
+min(c - c0 - 1, 7) crossings. Without such an offset the link is locked
+within LOCK_N + 2 crossings counted from c0 itself. An offset that qualifies
+whenever k does, such as a copy of the header in the payload that follows
+like it, holds the link unlocked and flagged for as long as it does so. A
+crossing reset off the counter wrap breaks the tag sequence, so it costs a
+locked link one loss count and restarts the runs of a searching link.
 
 An input link reset fast command unlocks every link and clears every run
 counter before the qualification of the crossing that carries it, so that
-crossing already counts as the first of a new search.
+crossing already counts as the first of a new search when its three words are
+valid.
 
 Cells and the link error flag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1229,9 +1243,12 @@ With slip k the word captured for crossing n on link j is
   {W(n)[31-k:0], W(n+1)[31:32-k]}
 
 where W(m) is word j of the entry staged for crossing m, with its header
-replaced when PATTERN_HEADER is 1. With k = 0 it is W(n). The aligner then
-finds W(n) at offset k (see Input words and alignment), so the aligned word of
-crossing n is W(n). Everything after the capture is unchanged and L stays 64.
+replaced when PATTERN_HEADER is 1. With k = 0 it is W(n). W(n) lies at
+offset k (see Input words and alignment), so once the aligner has locked
+there the aligned word of crossing n is W(n). Stored words that hold a copy
+of the header which follows like it at another offset keep the link unlocked
+and flagged instead (see Lock and loss). Everything after the capture is
+unchanged and L stays 64.
 A crossing without a strobe at its phase 0 is processed as usual: every word,
 generated or not, is captured as zero and is not valid.
 
@@ -1339,8 +1356,11 @@ the memory from then on:
   the new settings and every earlier one under the old;
 * a link whose source changes, or that selects the generator after the commit
   while PATTERN_SLIP changes, restarts its search on T + 1, as an input link
-  reset does for every link. The link delivers nothing, and sets the link
-  error flag when enabled, until it has locked on the new stream.
+  reset does for every link, but at the lock decision of T + 1 its words
+  captured before T + 1 become not valid and that crossing is not counted, so
+  its search counts from T + 3, the first crossing whose three words all come
+  from the new stream. The link delivers nothing, and sets the link error
+  flag when enabled, until it has locked on the new stream.
 
 For example, take a commit with target 1000 that switches link 3 to the
 generator with PATTERN_LENGTH 4, PATTERN_SLIP 8 and PATTERN_HEADER 1, while no
@@ -1350,16 +1370,12 @@ generated stream, and link 3 restarts its search on it. The entry staged for
 1001 was read in the slot of 999, when the generator did not own the memory,
 so it is staged for a wrong number: crossing 1001 is counted in
 GEN_ERROR_COUNT. Entry 2 is read for crossing 1002 in the slot of 1000 and
-entry 3 for 1003 in the slot of 1001. At offset 8 the word one crossing
-earlier of 1002 takes its marker and tag from bits 7:4 of the deserializer's
-word of 1000, so the header of 1002 qualifies only when those bits happen to
-hold a marker and the tag before 1002's. Otherwise the header of 1003 qualifies
-first and, with LOCK_N 3, link 3 delivers again from crossing 1005, within the
-bound of LOCK_N + 2 crossings from 1001, the first crossing captured from the
-generator. The words of 1001 are zero and hold no marker, but at an offset
-whose header bits fall in a neighbouring word the search may still see a
-header on crossings 1001 to 1003, and at a low LOCK_N the link can then lock
-at such an offset first.
+entry 3 for 1003 in the slot of 1001. Link 3's search counts from 1003, whose
+three captured words are those of 1001 to 1003, and at offset 8 the header
+of 1003 follows that of 1002 and qualifies. With LOCK_N 3, link 3 locks and
+delivers again from crossing 1005, within the bound of LOCK_N + 2 crossings
+from 1001, the first crossing captured from the generator, unless another
+offset has qualified on each of 1003 to 1005 too.
 
 A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
 Crossing T + 1 is generated under the old settings and T + 2 under the new,
