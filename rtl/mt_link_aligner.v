@@ -67,6 +67,7 @@ module mt_link_aligner (
           .gen_predict_fail     (gen_predict_fail[link]),
           .slip                 (cfg_pattern_slip),
           .restart              (align_restart | pattern_restart_link[link]),
+          .restart_stream       (pattern_restart_link[link]),
           .enable               (cfg_link_enable[link]),
           .lock_n               (cfg_lock_n),
           .loss_n               (cfg_loss_n),

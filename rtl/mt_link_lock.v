@@ -3,9 +3,11 @@
 // Alignment of one input link. We keep the last three words with a valid bit
 // each, qualify all 32 offsets at token position 1, step the lock machine once
 // per crossing at position 2, and register the four codes at the lock offset at
-// the end of position 3. The valid bits, the lock state and the run counters
-// are triplicated. A link that selects the pattern generator captures the
-// generated word, and a word cut from a flagged generated word is not delivered.
+// the end of position 3. The search locks only to an offset whose run is longer
+// than every other offset's. The valid bits, the lock state and the run
+// counters are triplicated. A link that selects the pattern generator captures
+// the generated word, and a word cut from a flagged generated word is not
+// delivered.
 module mt_link_lock (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -23,6 +25,7 @@ module mt_link_lock (
     input  wire                                     gen_predict_fail,
     input  wire [           `MT_PATTERN_SLIP_W-1:0] slip,
     input  wire                                     restart,
+    input  wire                                     restart_stream,
     input  wire                                     enable,
     input  wire [                    `MT_RUN_W-1:0] lock_n,
     input  wire [                   `MT_LOSS_W-1:0] loss_n,
@@ -128,11 +131,16 @@ module mt_link_lock (
   assign prior_tags            = {prev2_reg, prev_reg[WORD_W-1:TAG_LO]};
 
   // Valid bits of the captured words
+  // A restart onto a new stream (source or slip) at the lock decision leaves
+  // only the word captured from the new stream valid.
   wire [CAPTURED_N-1:0] captured_valid;
   wire [CAPTURED_N-1:0] captured_valid_next;
+  wire                  stream_step;
   wire                  captured_valid_mismatch;
 
-  assign captured_valid_next = {captured_valid[CAPTURED_N-2:0], strobe};
+  assign stream_step = decide_step & restart_stream;
+  assign captured_valid_next = capture_step ? {captured_valid[CAPTURED_N-2:0], strobe} :
+      {{(CAPTURED_N - 1) {1'b0}}, captured_valid[CUR_WORD]};
 
   mt_tmr_reg #(
       .WIDTH      (CAPTURED_N),
@@ -140,7 +148,7 @@ module mt_link_lock (
   ) u_captured_valid (
       .clk     (clk),
       .rst_n   (rst_n),
-      .en      (capture_step),
+      .en      (capture_step | stream_step),
       .d       (captured_valid_next),
       .q       (captured_valid),
       .mismatch(captured_valid_mismatch)
@@ -253,10 +261,15 @@ module mt_link_lock (
   assign upset = captured_valid_mismatch | lock_flag_mismatch | lock_offset_mismatch |
       loss_count_mismatch | run_counts_mismatch;
 
-  // Run counters and lock candidates
-  // An input link reset clears the runs before this crossing is counted.
+  // Run counters
+  // The search counts a crossing only when all three words are valid, so every
+  // offset starts its run on the same crossing. An input link reset clears the
+  // runs before this crossing is counted; a restart onto a new stream counts
+  // nothing until its three words come from the new stream.
+  wire               count_crossing;
   wire [ RUNS_W-1:0] run_counts_search;
-  wire [OFFSETS-1:0] reach;
+
+  assign count_crossing = (&captured_valid) & ~restart_stream;
 
   generate
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_run
@@ -265,43 +278,55 @@ module mt_link_lock (
 
       assign run_before = restart ? {RUN_W{1'b0}} : run_counts[offset*RUN_W+:RUN_W];
       assign run_step = (run_before == RUN_MAX) ? RUN_MAX : run_before + RUN_STEP;
-      assign run_counts_search[offset*RUN_W+:RUN_W] = qualify_reg[offset] ? run_step :
-          {RUN_W{1'b0}};
-      assign reach[offset] = qualify_reg[offset] & (run_step >= lock_n);
+      assign run_counts_search[offset*RUN_W+:RUN_W] = (qualify_reg[offset] & count_crossing) ?
+          run_step : {RUN_W{1'b0}};
     end
   endgenerate
 
-  // Lowest reaching offset
-  // We halve the candidate vector once per index bit, from the top bit down,
-  // which keeps the encoder at five mux levels instead of a 32-deep chain.
-  // The 2^(l+1) candidates left at level l sit from bit 2^(l+1) - 2 up.
-  wire [2*OFFSETS-3:0] narrowed;
-  wire [OFFSET_W-1:0] pick;
-  wire found;
+  // Leading offset
+  // A tree of compares keeps the longer run of each pair with its offset. A
+  // node is tied when its two runs are equal or the side it keeps is tied, so
+  // the root is untied only when one offset's run is longer than all others.
+  // Node i has children 2i + 1 and 2i + 2; offset o is leaf OFFSETS - 1 + o.
+  localparam NODES = 2 * OFFSETS - 1;
+  localparam LEAF_0 = OFFSETS - 1;
 
-  assign narrowed[2*OFFSETS-3-:OFFSETS] = reach;
+  wire [  NODES*RUN_W-1:0] node_run;
+  wire [NODES*OFFSET_W-1:0] node_offset;
+  wire [        NODES-1:0] node_tied;
+  wire [     OFFSET_W-1:0] pick;
+  wire                     found;
 
-  genvar level;
   generate
-    for (level = 0; level < OFFSET_W; level = level + 1) begin : g_pick
-      localparam HALF = 1 << level;
-      localparam BASE = 2 * HALF - 2;
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_leaf
+      localparam [OFFSET_W-1:0] LEAF_OFFSET = offset;
 
-      wire [HALF-1:0] lower;
+      assign node_run[(LEAF_0+offset)*RUN_W+:RUN_W] = run_counts_search[offset*RUN_W+:RUN_W];
+      assign node_offset[(LEAF_0+offset)*OFFSET_W+:OFFSET_W] = LEAF_OFFSET;
+      assign node_tied[LEAF_0+offset] = 1'b0;
+    end
 
-      assign lower = narrowed[BASE+:HALF];
-      assign pick[level] = ~|lower;
-      if (level > 0) begin : g_narrow
-        wire [HALF-1:0] upper;
+    for (offset = 0; offset < LEAF_0; offset = offset + 1) begin : g_node
+      localparam LEFT = 2 * offset + 1;
+      localparam RIGHT = 2 * offset + 2;
 
-        assign upper = narrowed[BASE+HALF+:HALF];
-        assign narrowed[HALF-2+:HALF] = pick[level] ? upper : lower;
-      end
+      wire [RUN_W-1:0] left_run;
+      wire [RUN_W-1:0] right_run;
+      wire             right_longer;
+
+      assign left_run = node_run[LEFT*RUN_W+:RUN_W];
+      assign right_run = node_run[RIGHT*RUN_W+:RUN_W];
+      assign right_longer = right_run > left_run;
+      assign node_run[offset*RUN_W+:RUN_W] = right_longer ? right_run : left_run;
+      assign node_offset[offset*OFFSET_W+:OFFSET_W] = right_longer ?
+          node_offset[RIGHT*OFFSET_W+:OFFSET_W] : node_offset[LEFT*OFFSET_W+:OFFSET_W];
+      assign node_tied[offset] = (right_run == left_run) |
+          (right_longer ? node_tied[RIGHT] : node_tied[LEFT]);
     end
   endgenerate
 
-  // The last pair holds a candidate whenever any offset reached.
-  assign found = |narrowed[1:0];
+  assign pick  = node_offset[OFFSET_W-1:0];
+  assign found = ~node_tied[0] & (node_run[RUN_W-1:0] >= lock_n);
 
   // Header check at the lock offset
   wire            header_ok;
