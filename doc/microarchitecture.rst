@@ -215,7 +215,17 @@ link does not deliver, and the error flag follows from the usual rule. The
 failure bits are zero for deserializer words and for words captured without a
 strobe, so a link on the deserializer behaves exactly as before.
 pattern_restart_link is ORed into the link's restart input, which the lock
-decision at position 2 reads like align_restart.
+decision at position 2 reads like align_restart. It also goes to the link on
+its own, and there it clears the valid bits of prev and prev2 at the lock
+decision and keeps that crossing from being counted.
+
+The lock decision picks the leading offset with a tree of 31 compare nodes
+over the 32 updated runs. Each node keeps the longer run of its two inputs
+with its offset and is marked tied when the two runs are equal or the input
+it keeps is tied, so the root names a single offset only when that offset's
+run is longer than every other. The link locks when the root is not tied and
+its run has reached LOCK_N. The tree is five levels of 3-bit compares and
+muxes between the qualify register and the lock state's copies.
 
 Pattern generator (mt_pattern_gen)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
