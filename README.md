@@ -65,11 +65,14 @@ known.
   every frame resynchronizes the back end.
 - Best-choice ranks from parallel comparisons, four cells a cycle over the
   slot, ties to the lower address.
-- Link aligner with all 32 bit offsets searched in parallel, a tag-follow rule
-  that counts only words captured with a strobe, so it never locks on payload
-  at any LOCK_N, lock within LOCK_N + 2 crossings and loss after LOSS_N
-  failures. A bad link gives zero cells and a flagged frame from its
-  first bad crossing.
+- Link aligner with all 32 bit offsets searched in parallel and a tag-follow
+  rule that counts only words captured with a strobe. It locks only to an
+  offset whose run of following headers is longer than every other offset's,
+  so a copy of the header in the payload that follows like the true one holds
+  the link unlocked and flagged instead of winning. Lock within LOCK_N + 2
+  crossings when no other offset keeps pace, and loss after LOSS_N failures.
+  A bad link gives zero cells and a flagged frame from its first bad
+  crossing.
 - Time base with strobe error detection (missing, off-phase, doubled), a relock
   rule that never restarts the pipeline, crossing and orbit counters and
   fast commands at Hamming distance 4.
