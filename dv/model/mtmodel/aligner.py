@@ -43,35 +43,60 @@ def qualify(before_previous, previous, current):
     return masks
 
 
-def valid_offsets(tokens):
-    """Offsets whose words, now and one crossing earlier, were all captured with a strobe.
+def valid_words(tokens):
+    """Valid bits of cur, prev and prev2 at each crossing's lock decision, [N, 12] each.
 
-    Offset 0 reads cur and follows prev, the others read {prev, cur} and follow
-    {before_previous, prev}.
+    A restart onto a new stream on crossing n makes that link's words captured before n not
+    valid, which are prev and prev2 on n and prev2 on n + 1.
     """
+    count = len(tokens)
     current = np.array([not token.missing_strobe for token in tokens], dtype=bool)
     previous = np.array([token.previous_valid for token in tokens], dtype=bool)
     before = np.array([token.before_previous_valid for token in tokens], dtype=bool)
+    restart = np.array([getattr(token, "restart", 0) for token in tokens], dtype=np.int64).reshape(count)
+    restarted = ((restart[:, None] >> np.arange(k.IN_LINKS)) & 1).astype(bool)
+    earlier = np.zeros_like(restarted)
+    earlier[1:] = restarted[:-1]
+    current = np.broadcast_to(current[:, None], restarted.shape)
+    previous = previous[:, None] & ~restarted
+    before = before[:, None] & ~restarted & ~earlier
+    return current, previous, before
+
+
+def valid_offsets(current, previous, before):
+    """Offsets whose words, now and one crossing earlier, are all valid.
+
+    Offset 0 reads cur and follows prev, the others read {prev, cur} and follow
+    {prev2, prev}.
+    """
     return np.where(current & previous & before, ALL_OFFSETS,
                     np.where(current & previous, OFFSET_ZERO, np.uint64(0))).astype(np.uint64)
 
 
-def lowest_runs(masks):
-    """For each crossing, link and run length m (1 to 7), the lowest offset whose run reaches m."""
-    count = len(masks)
-    shifts = np.arange(k.OFFSETS, dtype=np.uint64)
-    runs = np.zeros((count, k.IN_LINKS, k.OFFSETS), dtype=np.int8)
-    run = np.zeros((k.IN_LINKS, k.OFFSETS), dtype=np.int8)
-    for first in range(0, count, CHUNK):
-        bits = ((masks[first:first + CHUNK, :, None] >> shifts) & np.uint64(1)).astype(bool)
-        for n, row in enumerate(bits, start=first):
-            run = np.where(row, np.minimum(run + 1, k.RUN_MAX), 0).astype(np.int8)
-            runs[n] = run
-    lowest = np.full((count, k.IN_LINKS, k.RUN_MAX + 1), -1, dtype=np.int64)
+def leaders(search, lock_n):
+    """Offset each searching link locks to, by crossing, link and search length t (1 to 7), or -1.
+
+    search holds the offsets that qualify on counted crossings. Run m of an offset is reached
+    when it qualified on the last m of them; a search t crossings old holds runs of at most t,
+    so its highest run is the longest run reached up to t, and the link locks only when exactly
+    one offset has reached it and it is at least LOCK_N.
+    """
+    count = len(search)
+    reached = search.copy()
+    top = np.zeros((count, k.IN_LINKS), dtype=np.int64)
+    sole = np.full((count, k.IN_LINKS), -1, dtype=np.int64)
+    found = np.full((count, k.IN_LINKS, k.RUN_MAX + 1), -1, dtype=np.int64)
     for length in range(1, k.RUN_MAX + 1):
-        reached = runs >= length
-        lowest[:, :, length] = np.where(reached.any(axis=2), reached.argmax(axis=2), -1)
-    return lowest
+        if length > 1:
+            reached[length - 1:] &= search[:max(count - length + 1, 0)]
+            reached[:length - 1] = 0
+        some = reached != 0
+        single = some & ((reached & (reached - np.uint64(1))) == 0)
+        position = np.frexp(reached.astype(np.float64))[1] - 1
+        top = np.where(some, length, top)
+        sole = np.where(some, np.where(single, position, -1), sole)
+        found[:, :, length] = np.where(top >= lock_n[:, None], sole, -1)
+    return found
 
 
 def _words(tokens, words, unknown, fill):
@@ -109,8 +134,14 @@ def align(tokens, fill=None):
     previous = _words(tokens, "previous", "previous_unknown", fill)
     before = _words(tokens, "before_previous", "before_previous_unknown", fill)
     masks = qualify(before, previous, current)
-    masks &= valid_offsets(tokens)[:, None]
-    lowest = lowest_runs(masks).tolist()
+    current_valid, previous_valid, before_valid = valid_words(tokens)
+    masks &= valid_offsets(current_valid, previous_valid, before_valid)
+
+    # Only crossings with three valid words count, and every other one clears the runs
+    counted = current_valid & previous_valid & before_valid
+    search = np.where(counted, masks, np.uint64(0)).astype(np.uint64)
+    lock_n = np.array([token.config.lock_n for token in tokens], dtype=np.int64)
+    found = leaders(search, lock_n).tolist()
     masks = masks.tolist()
 
     locked = [False] * k.IN_LINKS
@@ -143,11 +174,11 @@ def align(tokens, fill=None):
                     if loss[j] >= config.loss_n:
                         locked[j] = False
                         search_start[j] = n + 1
-            elif n - search_start[j] + 1 >= config.lock_n:
-                found = lowest[n][j][config.lock_n]
-                if found >= 0:
+            else:
+                leader = found[n][j][min(n - search_start[j] + 1, k.RUN_MAX)]
+                if leader >= 0:
                     locked[j] = True
-                    offset[j] = found
+                    offset[j] = leader
                     loss[j] = 0
             enabled = config.link_enable >> j & 1
             if locked[j]:
