@@ -8,6 +8,8 @@ module tb_aligner;
   localparam int MAX_CROSSINGS = 64;
   localparam int MAX_TRIES = 400;
   localparam int MAX_REPORTS = 12;
+  // crossings a lock may be held back by a payload offset that ties the run
+  localparam int LOCK_SLACK = 3;
 
   // plan states of a link after its lock decision
   localparam int ANY = 0;
@@ -95,6 +97,7 @@ module tb_aligner;
 
   int errors = 0;
   int case_errors = 0;
+  int plan_errors = 0;
 
   function automatic bit follows(input logic [2:0] tag, input logic [2:0] last);
     return tag == 3'(last + 3'd1) || (tag == 3'd0 && last == 3'd3);
@@ -125,6 +128,8 @@ module tb_aligner;
     int          offset;
     int          loss;
     int          hit;
+    int          top;
+    bit          counted;
     bit          cur_valid;
     bit          prev_valid;
     bit          before_valid;
@@ -156,13 +161,22 @@ module tb_aligner;
         for (int k = 0; k < OFFSETS; k++) run[k] = 0;
       end
 
+      // Only a crossing with all three words valid is counted, and the lock
+      // goes to a run that is longer than every other.
       if (!locked) begin
+        counted = cur_valid && prev_valid && before_valid;
         hit = -1;
-        for (int k = OFFSETS - 1; k >= 0; k--) begin
-          run[k] = pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
-          if (run[k] >= lock_n[n]) hit = k;
+        top = 0;
+        for (int k = 0; k < OFFSETS; k++) begin
+          run[k] = counted && pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
+          if (run[k] > top) begin
+            top = run[k];
+            hit = k;
+          end else if (run[k] == top) begin
+            hit = -1;
+          end
         end
-        if (hit >= 0) begin
+        if (hit >= 0 && top >= lock_n[n]) begin
           locked = 1;
           offset = hit;
           loss = 0;
@@ -232,6 +246,21 @@ module tb_aligner;
     for (int n = from; n < to; n++) front_word[n][j] = random ? $urandom() : word;
   endtask
 
+  // code of cell 4j = 0x40 | tag << 3 | m
+  task automatic count_in_code(input int j, input int from, input int to);
+    for (int n = from; n < to; n++) front_word[n][j][27:24] = {1'b1, front_word[n][j][30:28]};
+  endtask
+
+  // A copy tag that follows neither the copy before nor is followed by the next
+  task automatic break_count(input int j, input int n);
+    logic [2:0] tag;
+    tag = 3'($urandom());
+    while (follows(tag, front_word[n-1][j][26:24]) || follows(front_word[n+1][j][26:24], tag) ||
+           tag == front_word[n][j][26:24])
+      tag++;
+    front_word[n][j][26:24] = tag;
+  endtask
+
   task automatic set_cut(input int j, input int from, input int to, input int offset);
     for (int n = from; n < to; n++) cut[n][j] = offset;
   endtask
@@ -247,10 +276,17 @@ module tb_aligner;
     end
   endtask
 
-  // Clean words from first on lock by first + LOCK_N.
+  // The search that counts from its first crossing locks to the clean words
+  // at that crossing plus LOCK_N - 1, or a little later after a tied run.
+  task automatic plan_relock(input int j, input int from, input int lock);
+    plan_state(j, from, lock, DARK);
+    plan_state(j, lock, lock + LOCK_SLACK, ANY);
+    plan_front(j, lock + LOCK_SLACK, crossings);
+  endtask
+
+  // Clean words from first on qualify from first + 1.
   task automatic plan_lock(input int j, input int first);
-    plan_state(j, 0, first, DARK);
-    plan_front(j, first + case_lock, crossings);
+    plan_relock(j, 0, first + case_lock);
   endtask
 
   // Stimulus of each case
@@ -292,7 +328,8 @@ module tb_aligner;
         plan_state(j, 0, crossings, DARK);
       end
 
-      // A second header sequence is placed in the codes, shift bits lower.
+      // A second header sequence in the codes, shift bits lower, follows like
+      // the header and ties its run on every crossing, so the link never locks.
       3: begin
         offset = $urandom_range(4, OFFSETS - 1);
         shift = $urandom_range(4, offset < 28 ? offset : 28);
@@ -305,11 +342,7 @@ module tb_aligner;
           front_word[n][j][30-shift-:3] = 3'(second + n);
         end
         set_cut(j, 0, crossings, offset);
-        plan_state(j, 0, first + case_lock, DARK);
-        for (int n = first + case_lock; n < crossings; n++) begin
-          want[n][j] = DELIVER;
-          want_word[n][j] = 32'({front_word[n][j], front_word[n+1][j]} >> (32 - shift));
-        end
+        plan_state(j, 0, crossings, DARK);
       end
 
       // dead from 20 to 27, half of them back at a new offset
@@ -323,7 +356,7 @@ module tb_aligner;
         if (j < 6) begin
           plan_state(j, 20, 20 + case_loss - 1, HOLD);
           plan_state(j, 20 + case_loss - 1, 28, DARK);
-          plan_state(j, 28, 28 + case_lock, ANY);
+          plan_state(j, 28, 28 + case_lock + LOCK_SLACK, ANY);
         end
       end
 
@@ -358,22 +391,21 @@ module tb_aligner;
           plan_lock(j, 3);
           plan_state(j, 20, 21, HOLD);
         end else begin
-          plan_state(j, 0, 20 + case_lock, DARK);
-          plan_front(j, 20 + case_lock, crossings);
+          plan_relock(j, 0, 20 + case_lock);
         end
       end
 
-      // restart at 20, links 10 and 11 still searching then
+      // Restart at 20, which is the first crossing of the new search, links
+      // 10 and 11 still searching then
       7: begin
         if (j < 10) begin
           send(j, 3, crossings, counter);
           plan_lock(j, 3);
-          plan_state(j, 20, 20 + case_lock - 1, DARK);
+          plan_relock(j, 20, 20 + case_lock - 1);
         end else begin
           counter = 8 * $urandom_range(10, 400) + 4;
           send(j, 18, crossings, counter);
-          plan_state(j, 0, 20 + case_lock - 1, DARK);
-          plan_front(j, 20 + case_lock - 1, crossings);
+          plan_relock(j, 0, 20 + case_lock - 1);
         end
       end
 
@@ -382,9 +414,9 @@ module tb_aligner;
         first = j == 9 ? 10 : 3;
         send(j, first, crossings, counter);
         plan_lock(j, first);
-        if (j == 3) plan_state(j, first + case_lock, 30, HOLD);
+        if (j == 3) plan_state(j, first + case_lock + LOCK_SLACK, 30, HOLD);
         if (j == 7) plan_state(j, 30, crossings, HOLD);
-        if (j == 9) plan_state(j, first + case_lock, crossings, HOLD);
+        if (j == 9) plan_state(j, first + case_lock + LOCK_SLACK, crossings, HOLD);
       end
 
       // no strobe at 20, offsets below 4 and above
@@ -397,7 +429,8 @@ module tb_aligner;
       end
 
       // From the first token after reset, steady marker and tag 1 on links 0
-      // to 5 and clean words on the others, each at offset 0 on its first link
+      // to 5 and clean words on the others, each at offset 0 on its first link.
+      // The search counts from the third token, at offset 0 as at the others.
       11: begin
         if (j % 6 == 0) set_cut(j, 0, crossings, 0);
         if (j < 6) begin
@@ -405,14 +438,13 @@ module tb_aligner;
           plan_state(j, 0, crossings, DARK);
         end else begin
           send(j, 0, crossings, counter);
-          first = (j == 6) ? 1 : 2;
-          plan_state(j, 0, first + case_lock - 1, DARK);
-          plan_front(j, first + case_lock - 1, crossings);
+          plan_relock(j, 0, 2 + case_lock - 1);
         end
       end
 
       // No strobe at 20: steady marker and tag 1 on links 0 to 3, locked links
-      // on 4 to 7, and clean words from 20 on links 8 to 11
+      // on 4 to 7, and clean words from 20 on links 8 to 11, whose search
+      // counts from 23 at every offset
       12: begin
         if (j % 4 == 0) set_cut(j, 0, crossings, 0);
         if (j < 4) begin
@@ -424,10 +456,48 @@ module tb_aligner;
           plan_state(j, 20, (j == 4) ? 22 : 23, HOLD);
         end else begin
           send(j, 20, crossings, counter);
-          first = (j == 8) ? 22 : 23;
-          plan_state(j, 0, first + case_lock - 1, DARK);
-          plan_front(j, first + case_lock - 1, crossings);
+          plan_relock(j, 0, 23 + case_lock - 1);
         end
+      end
+
+      // Cell 4j's code is 0x40 | tag << 3 | m, a copy of the header four bits
+      // lower that follows like it, at boundaries 4 to 31 over the three
+      // groups of sub. Link 11 is disabled.
+      13: begin
+        offset = 4 + (j - 2 + 12 * (sub % 3) + 28) % 28;
+        first = $urandom_range(3, 6);
+        do counter = $urandom_range(0, WRAP - 1); while (counter % 8 == 1);
+        send(j, first, crossings, counter);
+        count_in_code(j, first, crossings);
+        set_cut(j, 0, crossings, offset);
+        plan_state(j, 0, crossings, DARK);
+      end
+
+      // The same copy, whose tag fails to follow on one crossing, late on the
+      // even links and right after the first qualifying crossing on the odd
+      // ones. The header's run then leads and locks with its own cells.
+      14: begin
+        offset = 4 + (j - 2 + 12 * (sub % 3) + 28) % 28;
+        first = $urandom_range(3, 6);
+        do counter = $urandom_range(0, WRAP - 1); while (counter % 8 == 1);
+        send(j, first, crossings, counter);
+        count_in_code(j, first, crossings);
+        set_cut(j, 0, crossings, offset);
+        second = j % 2 == 0 ? $urandom_range(18, 22) : first + 2;
+        break_count(j, second);
+        plan_state(j, 0, crossings, DARK);
+        plan_front(j, second > first + case_lock ? second : first + case_lock, crossings);
+      end
+
+      // From the first token after reset the header sits at boundary 4 and
+      // the copy at offset 0 follows on crossing 1 only. The search counts
+      // from crossing 2, so the copy never wins.
+      15: begin
+        send(j, 0, crossings, counter);
+        count_in_code(j, 0, 2);
+        for (int n = 2; n < crossings; n++) front_word[n][j][27] = 1'b0;
+        set_cut(j, 0, crossings, 4);
+        plan_relock(j, 0, 2 + case_lock - 1);
       end
 
       // link 5 dead and link 8 slipping one bit from 20 on
@@ -537,9 +607,16 @@ module tb_aligner;
         word = {1'b1, got_tag[n][3*j+:3], swap_codes(got_cells[n][28*j+:28])};
         error = want[n][j] != DELIVER && enable[n][j];
         if (!fits(want[n][j], want_word[n][j], got_locked[n][j], got_deliver[n][j], word) ||
-            got_error[n][j] !== error || (want[n][j] != DELIVER && got_cells[n][28*j+:28] !== '0))
-          fail(n, j, $sformatf("plan %0d word %h, got locked %b deliver %b error %b word %h", want[n][j],
-                               want_word[n][j], got_locked[n][j], got_deliver[n][j], got_error[n][j], word));
+            got_error[n][j] !== error || (want[n][j] != DELIVER && got_cells[n][28*j+:28] !== '0)) begin
+          // Plan failures are reported apart from the model's, which come first.
+          errors++;
+          case_errors++;
+          plan_errors++;
+          if (plan_errors <= MAX_REPORTS)
+            $error("case %s seed %0d crossing %0d link %0d: plan %0d word %h, got locked %b deliver %b error %b word %h",
+                   case_name, case_seed, n, j, want[n][j], want_word[n][j], got_locked[n][j], got_deliver[n][j],
+                   got_error[n][j], word);
+        end
       end
   endtask
 
@@ -554,6 +631,7 @@ module tb_aligner;
     case_loss = loss;
     crossings = count;
     case_errors = 0;
+    plan_errors = 0;
     void'($urandom(case_seed));
 
     // The first crossing runs under LOCK_N 7 except in the cases after reset,
@@ -563,12 +641,13 @@ module tb_aligner;
       restart[n] = 1'b0;
       spacing[n] = $urandom_range(0, 5) == 0 ? $urandom_range(SLOT + 1, SLOT + 7) : SLOT;
       enable[n] = '1;
-      lock_n[n] = (n == 0 && id != 11) || (n < 3 && id == 12) ? 7 : lock;
+      lock_n[n] = (n == 0 && id != 11 && id != 15) || (n < 3 && id == 12) ? 7 : lock;
       loss_n[n] = n == 0 ? 7 : loss;
     end
     if (id == 7) restart[20] = 1'b1;
     if (id == 8) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = n < 30 ? 12'hdf7 : 12'hd7f;
     if (id == 9 || id == 12) strobe_on[20] = 1'b0;
+    if (id == 13) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = 12'h7ff;
 
     for (int j = 0; j < LINKS; j++) begin
       done = 1'b0;
@@ -583,7 +662,8 @@ module tb_aligner;
 
     run_plan();
     check_plan();
-    $display("case %s seed %0d done, %0d errors", name, case_seed, case_errors);
+    $display("case %s seed %0d done, %0d errors, %0d of them against the plan", name, case_seed,
+             case_errors, plan_errors);
   endtask
 
   initial begin
@@ -605,6 +685,13 @@ module tb_aligner;
     run_case(11, 1, "steady_after_reset", 2, 3, 40);
     run_case(12, 0, "steady_no_strobe", 1, 7, 44);
     run_case(12, 1, "steady_no_strobe", 2, 7, 44);
+    for (int sub = 0; sub < 9; sub++) begin
+      run_case(13, sub, "counting_copy", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 40);
+      run_case(14, sub, "copy_breaks", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 40);
+    end
+    run_case(15, 0, "copy_after_reset", 1, 4, 30);
+    run_case(15, 1, "copy_after_reset", 1, 4, 30);
+    run_case(15, 2, "copy_after_reset", 2, 4, 30);
 
     if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
     $display("PASS tb_aligner");
