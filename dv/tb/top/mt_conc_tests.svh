@@ -2174,6 +2174,7 @@
     `include "mt_conc_tests_pattern.svh"
     `include "mt_conc_tests_pattern_switch.svh"
     `include "mt_conc_tests_upset_pattern.svh"
+    `include "mt_conc_tests_lock_copy.svh"
 
     task run_test(string name);
       bit found;
@@ -2234,6 +2235,7 @@
           if (!found) run_pattern_test(name, found);
           if (!found) run_pattern_switch_test(name, found);
           if (!found) run_upset_pattern_test(name, found);
+          if (!found) run_lock_copy_test(name, found);
           if (!found) run_soak_test(name);
         end
       endcase

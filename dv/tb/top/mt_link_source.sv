@@ -54,6 +54,10 @@ module mt_link_source (
   // Charge codes of every period, by period number, while keep_codes is set
   bit          keep_codes = 1'b0;
   bit [`MT_CELLS*`MT_CODE_W-1:0] codes_of [longint];
+  // Links whose cell 4j carries a copy of the header in code bits 6:3, and
+  // the periods in which the copy of a link loses its marker
+  bit [LINKS-1:0] header_copy = '0;
+  bit [LINKS-1:0] header_copy_gap [longint];
 
   // Own state
   tb_rng       data_rng;
@@ -182,6 +186,11 @@ module mt_link_source (
 
     cells.start_period(number);
     cells.fill(codes);
+    for (int j = 0; j < LINKS; j++) begin
+      if (!header_copy[j]) continue;
+      codes[4*j][6:3] = {1'b1, 3'(p.fe_count)};
+      if (header_copy_gap.exists(number) && header_copy_gap[number][j]) codes[4*j][6] = 1'b0;
+    end
     if (keep_codes) foreach (codes[i]) codes_of[number][`MT_CODE_W*i+:`MT_CODE_W] = codes[i];
     for (int j = 0; j < LINKS; j++)
       p.aligned[32*j+:32] = {1'b1, 3'(p.fe_count), codes[4*j], codes[4*j+1], codes[4*j+2], codes[4*j+3]};
