@@ -258,9 +258,10 @@ Relock
 The counter keeps its rhythm through strobe errors, so frames keep leaving one
 per token. It relocks only when, in four consecutive slots, no strobe came at
 phase 0 and exactly one strobe came, at the same phase q in each. The fourth
-such strobe becomes phase 0. It starts no token; the next token starts 13
-cycles later, at the new phase 0. A doubled strobe (one at phase 0 and one
-elsewhere in every slot) therefore never relocks.
+such strobe becomes phase 0 and is counted in STROBE_ERR_COUNT like the three
+before it. It starts no token; the next token starts 13 cycles later, at the
+new phase 0. A doubled strobe (one at phase 0 and one elsewhere in every slot)
+therefore never relocks.
 
 Every token in flight at a relock is flagged with the strobe error, except the
 tokens at cycles 58 to 64, whose flags the packer has already taken (their data
@@ -494,8 +495,8 @@ bits, so pair r has the address in bits 13r to 13r + 5 and the code in bits
 
 The super-trigger-cell sums group k (0 to 11) in plane k / 4 covers rows
 2 ((k mod 4) / 2) and the one after, and columns 2 (k mod 2) and the one after.
-The position is 2 dr + dc of its largest cell within the group, ties to the
-lower position.
+The position is 2 dr + dc of its cell of largest calibrated energy E_i within
+the group, ties to the lower position.
 
 The repeater sends the 48 input codes as delivered by the aligner (zero for a
 link that does not deliver).
@@ -849,9 +850,9 @@ Registers
 
 The I2C target answers at the 7-bit address {1100, i2c_addr}. Registers are
 8 bits wide at 16-bit addresses. A multi-byte field sits least significant
-byte first. Unused bits read 0 and ignore writes. Reads of an unmapped address
-give 0, and writes to it or to a read-only register are acknowledged and have
-no effect.
+byte first. Unused bits read 0 and ignore writes, and write-only registers
+read 0. Reads of an unmapped address give 0, and writes to it or to a
+read-only register are acknowledged and have no effect.
 
 Status and control
 ~~~~~~~~~~~~~~~~~~
@@ -913,16 +914,36 @@ Address Name                      Type Reset Content
 ======= ========================= ==== ===== ==================================
 
 The event counters from 0x0019 to 0x001F are 8 bits and saturate at 255.
+Each register below changes at the end of the cycle given, so a read that
+takes its byte (see I2C target) in a later cycle includes the change.
+GEN_ERROR_COUNT and the frame counters give their own cycles.
+
+================== ==========================================================
+Register           Changes at the end of
+================== ==========================================================
+STROBE_ERR_COUNT   the cycle of the strobe (cycle 0 of the token for a missing
+                   strobe)
+FCMD_INVALID_COUNT cycle 0 of the token
+OFF_WRAP_COUNT     cycle 0 of the token
+TAG_MISMATCH_COUNT cycle 4 of the token
+ORBIT_COUNT        cycle 0 of the token
+LINK_LOCKED        cycle 2 of the token
+TIME_STATUS bit 0  the cycle of the locking strobe
+================== ==========================================================
+
 Writing 1 to a bit of COUNTER_CLEAR clears its counter: bit 0
 STROBE_ERR_COUNT, 1 FCMD_INVALID_COUNT, 2 OFF_WRAP_COUNT, 3
 TAG_MISMATCH_COUNT, 4 UPSET_CONFIG_COUNT, 5 UPSET_CONTROL_COUNT, 6
-GEN_ERROR_COUNT. Bit 7 clears PATTERN_STATUS bit 1. An event in
-the cycle of the clear is lost. The frame counters from 0x0028 up are
-described below.
+GEN_ERROR_COUNT. Bit 7 clears PATTERN_STATUS bit 1. An event counted in the
+cycle in which the clear is applied is lost. The frame counters from 0x0028
+up are described below.
 
 COMMIT_STATUS bits: 0 armed, 1 done, 2 cancelled, 3 rejected (target), 4
 rejected (check), 5 window open. Bits 1 to 4 are sticky and cleared by the next
-arm.
+arm. In the target token of a commit that passes its check, bit 5 is set in
+cycles 0 to 57, bit 0 clears from cycle 1 and bit 1 is set from cycle 58, so a
+read gives 0x21 in cycle 0, 0x20 in cycles 1 to 57 and 0x02 from cycle 58.
+After a rejected check, bit 0 clears and bit 4 is set from cycle 1.
 
 CHECK_STATUS bits, all 0 when the shadow is valid: 0 mode not provided, 1 a
 setting out of range, 2 two fields overlap, 3 a field ends outside the enabled
@@ -930,7 +951,9 @@ links, 4 payload rule broken, 5 an enabled frame CRC field starts off a
 multiple of 16. Bit 1 includes AUTO_MAX_CELLS above 48 in modes 6
 and 7, and a PATTERN_LENGTH code above 4. Bit 4 includes a mode field left disabled in modes 0, 5, 6 and 7, and in
 modes 6 and 7 an error flags field left disabled or a P below 69 + 7 x
-AUTO_MAX_CELLS. Every code of MODE names a mode, so bit 0 is always 0.
+AUTO_MAX_CELLS. Every code of MODE names a mode, so bit 0 is always 0. Each
+bit is computed from the shadow values as they stand, out-of-range values
+included.
 
 Frame counters
 ~~~~~~~~~~~~~~
@@ -1101,6 +1124,8 @@ Register writes and the window
 Every register write, to the shadow or to a control register, is applied only in
 a cycle at slot phase 3 to 9 that is outside a commit window. A write that
 arrives at another time is held and applied at the first such cycle, in order.
+In the cycle of a locking or relocking strobe the phase counter still holds its
+old phase, and a write is applied there when that phase is 3 to 9.
 The window runs from cycle 0 to cycle 57 of the target token, so a write that
 meets it lands in the shadow after the pack group has been copied and is not
 part of the commit. Writes of COMMIT_CTRL are held the same way, so an arm or a
@@ -1125,10 +1150,11 @@ The target accepts:
 * a current-address read: START, address with R/W = 1, data bytes from the
   address after the last one accessed.
 
-The register address wraps from 0xFFFF to 0x0000. The target acknowledges its
-own address, both register address bytes and every data byte written. A
-different device address is not acknowledged and the target waits for the
-next START. A START or STOP in the middle of a byte abandons that byte.
+The register pointer is 0x0000 after reset and wraps from 0xFFFF to 0x0000.
+The target acknowledges its own address, both register address bytes and
+every data byte written. A different device address is not acknowledged and
+the target waits for the next START. A START or STOP in the middle of a byte
+abandons that byte.
 
 Where a byte ends is counted in rising edges of SCL at the pin, from the START
 or from the end of the last acknowledge bit. The byte is whole at its eighth
@@ -1254,9 +1280,10 @@ generated or not, is captured as zero and is not valid.
 
 The generator reads one entry per slot, two crossings ahead. In the slot of
 the token with crossing number m it reads entry ((m + 2) mod 3564) mod
-PATTERN_LENGTH and stages it for crossing number (m + 2) mod 3564. The entry
-staged for the token after next is therefore right only when the crossing
-numbers run on without a break. At the capture of each token the generator
+PATTERN_LENGTH and stages it for crossing number (m + 2) mod 3564. A slot that
+owns no token (see Time base) reads no entry. The entry staged for the token
+after next is therefore right only when the crossing numbers run on without a
+break. At the capture of each token the generator
 compares the token's crossing number with the number its staged entries were
 read for. An entry staged for another number, or staged in a slot in which the
 generator did not own the pattern memory (see Pattern memory), is staged for
@@ -1332,11 +1359,13 @@ An access is judged in the cycle in which it would use the memory port. A byte
 to be read, taken from the register in cycle c + 6 (see I2C target), has its
 row read in cycle c + 5, so it is refused when the generator owns the memory
 in cycle c + 5. A byte write is a read-modify-write of its data row and of the
-entry's parity row that uses the port in the four cycles from the cycle a in
-which the write is applied (see Register writes and the window), and it is
-refused when the generator owns the memory in cycle a. The new parity bit is
-computed from the whole new word. A reset between the two row writes leaves
-the word's parity wrong, so the word is flagged when it is replayed.
+entry's parity row. With a the cycle in which the write is applied (see
+Register writes and the window), the data row is read in cycle a, the parity
+row in a + 1, the data row written in a + 2 and the parity row in a + 3. The
+write is refused when the generator owns the memory in cycle a. The new parity
+bit is computed from the whole new word. A reset that falls in cycle a + 3
+leaves the word's parity wrong when the write changed it, and the word is then
+flagged when it is replayed.
 
 Software therefore loads and checks the patterns with every link on the
 deserializer, commits the sources, and reads the patterns back after the run.
