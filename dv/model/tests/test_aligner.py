@@ -126,7 +126,7 @@ def test_single_bad_crossing_keeps_lock():
     words = clean(20, 0, 0, 0)
     words[8] = header(7, CODES)  # wrong tag on crossing 8 only
     result = run({0: words}, LINK_0)
-    assert all(result.locked[n] & 1 for n in range(3, 20))
+    assert all(result.locked[n] & 1 for n in range(4, 20))
     # crossing 8 fails, and crossing 9 fails too because its tag does not follow tag 7
     assert result.link_error[8] and result.link_error[9]
     assert not result.link_error[7] and not result.link_error[10]
@@ -158,16 +158,17 @@ def test_tag_check_and_offset():
     # TAG_OFFSET 4: expected tag ((n - 4) mod 3564) mod 8 matches again
     config = replace(RESET_CONFIG, link_enable=1, tag_offset=4)
     result = run({0: words}, config, crossings=[n + 4 for n in range(12)])
-    assert not result.tag_mismatch[3:].any()
-    assert not result.link_error[3:].any()
+    assert first_locked(result) == 4
+    assert not result.tag_mismatch[4:].any()
+    assert not result.link_error[4:].any()
 
 
 def test_tag_wrap_of_front_end():
     # Front-end counter 3561, 3562, 3563, 0, 1: tags 1, 2, 3, 0, 1 still qualify.
     aligned = [header(tag, CODES) for tag in (1, 2, 3, 0, 1, 2, 3, 4)]
     result = run({0: deserialize(aligned, 0)}, replace(RESET_CONFIG, lock_n=4))
-    # crossing 0 follows the empty word of the reset, so the runs are 1 to 4 on crossings 1 to 4
-    assert first_locked(result) == 4
+    # the search counts from crossing 2, so the run reaches 4 on crossing 5
+    assert first_locked(result) == 5
 
 
 # Steady marker and tag 1 at offset 0, and that word seen at a bit slip
@@ -205,11 +206,10 @@ def test_steady_word_after_missing_strobe_never_locks(lock_n, offset, gap):
 @pytest.mark.parametrize("offset", [0, 9])
 def test_clean_link_after_reset_locks_at_first_allowed(lock_n, offset):
     # Clean from the first token on, tag 1 after the reset's zero word. Offset 0
-    # qualifies from crossing 1 and every other offset from crossing 2, when
-    # the three words it reads were all captured.
+    # qualifies from crossing 1, but the search counts only from crossing 2,
+    # the first whose three words were all captured, for every offset alike.
     result = run({0: clean(16, 0, 1, offset)}, replace(RESET_CONFIG, lock_n=lock_n))
-    first = 1 if offset == 0 else 2
-    assert first_locked(result) == first + lock_n - 1
+    assert first_locked(result) == 2 + lock_n - 1
     assert first_locked(result) + 1 <= lock_n + 2
 
 
@@ -217,9 +217,9 @@ def test_clean_link_after_reset_locks_at_first_allowed(lock_n, offset):
 @pytest.mark.parametrize("offset", [0, 23])
 def test_clean_link_after_missing_strobe_locks_at_first_allowed(lock_n, offset):
     # Zero words until crossing 10, clean from 10 on, and no strobe on 10
+    # Offset 0 qualifies again from 12, but the search counts from 13 at every offset
     result = run({0: clean(24, 10, 2, offset)}, replace(RESET_CONFIG, lock_n=lock_n), missing={10})
-    first = 12 if offset == 0 else 13
-    assert first_locked(result) == first + lock_n - 1
+    assert first_locked(result) == 13 + lock_n - 1
 
 
 @pytest.mark.parametrize("offset", [0, 14])

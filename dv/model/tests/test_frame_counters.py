@@ -39,7 +39,7 @@ def counted(n):
 
 
 def flag_traffic(bench, last):
-    """Link error and zero sum on 0 to 2 (lock), zero sum on 8 to 10, strobe errors on 12
+    """Link error and zero sum on 0 to 3 (lock), zero sum on 8 to 10, strobe errors on 12
     and 13, and truncation on 30 after training in threshold-sum (from 20, reset on 26)."""
     bench.strobe(LOCK_CYCLE, front_words(3563))
     for n in range(last + 1):
@@ -50,7 +50,7 @@ def flag_traffic(bench, last):
     program(bench, 2, [(0x0100, 1), (0x012A, 115), (0x012B, 0x80)], target=20)
 
 
-FLAG_COUNTS = {LINK_ERR: 3, ZERO_SUM_FRAMES: 6, TRUNC: 1, STROBE_ERR: 2, CRC_MISMATCH: 0}
+FLAG_COUNTS = {LINK_ERR: 4, ZERO_SUM_FRAMES: 7, TRUNC: 1, STROBE_ERR: 2, CRC_MISMATCH: 0}
 
 
 def dead_link(bench, last, first_token=0, lock=LOCK_CYCLE):
@@ -70,12 +70,12 @@ def test_each_flag_is_counted():
     result = bench.run(frame_cycle(50))
 
     frames = [result.frames[frame_cycle(n)] for n in range(51)]
-    assert [flags(frames[n]) for n in range(4)] == [LINK_ERROR | ZERO_SUM] * 3 + [0]
+    assert [flags(frames[n]) for n in range(5)] == [LINK_ERROR | ZERO_SUM] * 4 + [0]
     assert [flags(frames[n]) for n in range(7, 15)] == [0] + [ZERO_SUM] * 3 + [0, STROBE_ERROR, STROBE_ERROR, 0]
     assert all(frames[n] == [TRAIN] * 4 + [0] * 9 for n in range(26, 30))
     assert (flags(frames[30]), flags(frames[31])) == (TRUNCATION, 0)
     data = [frames[n] for n in range(51) if not 26 <= n < 30]
-    assert sum(flags(words) != 0 for words in data) == 3 + 3 + 2 + 1
+    assert sum(flags(words) != 0 for words in data) == 4 + 3 + 2 + 1
 
     for number, address in enumerate(COUNTERS):
         assert result.reads[slot(40 + 2 * number)] == FLAG_COUNTS[address], hex(address)
@@ -83,7 +83,7 @@ def test_each_flag_is_counted():
 
 
 def test_flags_count_with_the_field_disabled():
-    # Error flags field off from crossing 8; link 11 dead from 20, so frames 0 to 2 and
+    # Error flags field off from crossing 8; link 11 dead from 20, so frames 0 to 3 and
     # 20 on have the link error flag. Frames counted by slot 30 are those up to 25.
     bench = Bench()
     bench.strobe(LOCK_CYCLE, front_words(3563))
@@ -93,11 +93,11 @@ def test_flags_count_with_the_field_disabled():
     bench.read(slot(30), LINK_ERR)
     bench.read(slot(31), ZERO_SUM_FRAMES)
     result = bench.run(frame_cycle(32))
-    assert flags(result.frames[frame_cycle(2)]) == LINK_ERROR | ZERO_SUM
+    assert flags(result.frames[frame_cycle(3)]) == LINK_ERROR | ZERO_SUM
     # the freed bits are idle fill (IDLE_WORD 0)
     assert all(field(result.frames[frame_cycle(n)], 23, 4) == 0 for n in range(8, 33))
-    assert result.reads[slot(30)] == 3 + 6
-    assert result.reads[slot(31)] == 3
+    assert result.reads[slot(30)] == 4 + 6
+    assert result.reads[slot(31)] == 4
 
 
 def test_training_frames_are_not_counted():
@@ -141,8 +141,8 @@ def test_clear_takes_the_frame_counted_in_its_cycle():
     assert result.reads[slot(25)] == len(range(17, 21))
     assert result.reads[slot(33)] == len(range(26, 29))
     assert result.reads[slot(40)] == len(range(32, 36))
-    # the lock-in frames 0 to 2 had all links missing
-    assert result.reads[slot(41)] == 3
+    # the lock-in frames 0 to 3 had all links missing
+    assert result.reads[slot(41)] == 4
 
 
 def test_each_clear_bit_alone():

@@ -280,7 +280,8 @@ def test_switch_on_enabled_link(slip):
 
 def test_switch_header_in_deserializer_bits():
     # Slip 8: the earlier word of 32 takes its marker and tag from bits 7:4 of the deserializer's
-    # word of 30. Holding a marker and tag 7 there lets 32 qualify, and LOCK_N 3 locks on 34.
+    # word of 30, which hold a marker and tag 7. The restart on 31 makes that word not valid,
+    # so the search still counts from 33 and LOCK_N 3 locks on 35.
     bench = Bench()
     for n in range(-1, 61):
         words = list(front_words(3563 if n < 0 else n))
@@ -290,7 +291,7 @@ def test_switch_header_in_deserializer_bits():
     writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, 2), (0x013B, 8), (0x013C, 1)]
     program(bench, 0, writes, 30)
     result = run(bench, token_cycle(60))
-    assert link_errors(result, 26, 56) == [31, 32, 33]
+    assert link_errors(result, 26, 56) == [31, 32, 33, 34]
 
 
 def test_switch_header_zero_enabled():
@@ -303,8 +304,8 @@ def test_switch_header_zero_enabled():
 
 
 def test_switch_back_enabled():
-    # Back to the deserializer on 45: the link restarts on 46 and locks at offset 0 on 48,
-    # because the tag of 46 follows that of the generated word captured for 45
+    # Back to the deserializer on 45: the link restarts on 46, whose earlier words are then
+    # not valid, so the search counts from 48 and LOCK_N 3 locks at offset 0 on 50
     def back():
         bench = switched(last=70, enable_link=True)
         program(bench, 36, [(0x0138, 0)], 45)
@@ -316,7 +317,7 @@ def test_switch_back_enabled():
     assert tokens[45].generated is not None and tokens[46].generated is None
     assert tokens[46].restart == 1 << LINK
     assert tokens[46].words[LINK] == front_words(46)[LINK]
-    assert link_errors(result, 26, 66) == [31, 32, 33, 34, 46, 47]
+    assert link_errors(result, 26, 66) == [31, 32, 33, 34, 46, 47, 48, 49]
     assert result.reads[slot(66)] == 1
 
 
@@ -441,27 +442,55 @@ def test_slot_without_memory_stages_zeros():
     assert late.fail_high == 0 and late.fail_low == 1 << LINK
 
 
+def copy_words(tags):
+    """Stored words whose bits 6:3 hold a marker and the given tag, a header copy at offset 7."""
+    return [0x40 | tag << 3 for tag in tags]
+
+
+# Copy tags of entries 0 to 7: the copy follows on 4 and 5 only, or on neither
+COPY_LEADING = copy_words([7, 0, 1, 2, 3, 5, 5, 6])
+COPY_BROKEN = copy_words([7, 0, 1, 5, 3, 5, 5, 6])
+
+
 def test_unstaged_entry_refused():
     # A commit on the first token after reset: the capture of the second token takes an entry
-    # that no slot staged, which is open
-    lock = token_cycle(29)
+    # that no slot staged, which is open. The restart on 1 makes word 0 not valid, so the
+    # search counts from 3, whose prev2 is the open word 1. Only an offset whose earlier word
+    # takes bits of word 1 can reach the frames, through a run that ties with offset 0.
+    # The writes end before the time base locks
+    lock = token_cycle(45)
+    end = lock + 13 * 38
 
-    def first_commit(enable_link):
+    def first_commit(enable_link, values=VALUES, length=2):
         bench = Bench()
         bench.strobe(lock, front_words(3563))
         for n in range(38):
             bench.strobe(lock + 13 * (n + 1), front_words(n))
-        writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, 2), (0x0011, 0), (0x0012, 0), (0x0010, 1)]
+        writes = load(values) + [(0x0138, 1 << LINK), (0x013A, length), (0x0011, 0), (0x0012, 0), (0x0010, 1)]
         if not enable_link:
             writes.insert(0, (0x0104, 0xFF & ~(1 << LINK)))
         for number, (address, value) in enumerate(writes):
             bench.write(slot(number), address, value)
         return bench
 
-    tokens = tokens_of(first_commit(False), lock + 13 * 38)
+    def link_errors_after_lock(result):
+        return [n for n in range(30) if flags(result.frames[lock + 13 * (n + 1) + 64]) & LINK_ERROR]
+
+    tokens = tokens_of(first_commit(False), end)
     assert tokens[1].unknown[LINK] == 0xFFFFFFFF
     assert tokens[1].generated.predict_fail == 1 << LINK
     assert tokens[2].unknown[LINK] == 0
-    run(first_commit(False), lock + 13 * 38)
+    run(first_commit(False), end)
+
+    # Copy at offset 7 whose tag of 3 does not follow that of 2: offset 0 leads on 5
+    # whatever word 1 holds. The other links lock on 4, link 3 on 5.
+    tokens = tokens_of(first_commit(True, COPY_BROKEN, 3), end)
+    assert tokens[1].restart == 1 << LINK
+    assert tokens[3].words[LINK] == expected_word(COPY_BROKEN[3], 3)
+    result = run(first_commit(True, COPY_BROKEN, 3), end)
+    assert link_errors_after_lock(result) == [0, 1, 2, 3, 4]
+
+    # Copy at offset 7 that follows on 4 and 5: on 3 it qualifies when bits 5:3 of word 1
+    # hold tag 0, and then ties with offset 0 on 5, so the lock waits for 6
     with pytest.raises(mtmodel.ModelError, match="no slot has staged"):
-        run(first_commit(True), lock + 13 * 38)
+        run(first_commit(True, COPY_LEADING, 3), end)

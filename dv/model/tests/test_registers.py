@@ -317,15 +317,15 @@ def test_link_locked_and_time_status():
     bench.read(6 + 30, 0x0023)
     steady(bench, -1, 10)
     bench.read(slot(1), 0x0020)
-    bench.read(slot(5), 0x0020)
-    bench.read(slot(6), 0x0021)
-    bench.read(slot(7), 0x0023)
+    bench.read(slot(6), 0x0020)
+    bench.read(slot(7), 0x0021)
+    bench.read(slot(8), 0x0023)
     result = bench.run(frame_cycle(10))
     assert result.reads[36] == 0x01
     assert result.reads[slot(1)] == 0x00
-    assert result.reads[slot(5)] == 0xFF
-    assert result.reads[slot(6)] == 0x0F
-    assert result.reads[slot(7)] == 0x01
+    assert result.reads[slot(6)] == 0xFF
+    assert result.reads[slot(7)] == 0x0F
+    assert result.reads[slot(8)] == 0x01
 
 
 def test_read_next_to_an_arm_is_refused():

@@ -30,12 +30,13 @@ def test_reset_release_and_first_frames():
     assert sorted(result.frames) == [frame_cycle(n) for n in range(6)] == [83, 96, 109, 122, 135, 148]
     assert [crossing(result.frames[frame_cycle(n)]) for n in range(6)] == [0, 1, 2, 3, 4, 5]
     # The captured words are zero after reset and the locking strobe's words are
-    # not captured, so crossing 0 cannot qualify. LOCK_N = 3: crossings 1, 2, 3
-    # qualify, locked and delivered from 3.
+    # not captured, so crossing 2 is the first with three valid words. LOCK_N = 3:
+    # crossings 2, 3, 4 are counted, locked and delivered from 4.
     assert flags(result.frames[83]) == LINK_ERROR | ZERO_SUM
     assert flags(result.frames[96]) == LINK_ERROR | ZERO_SUM
     assert flags(result.frames[109]) == LINK_ERROR | ZERO_SUM
-    assert result.frames[122][:2] == [clean_word0(3), SUM_768 >> 5]
+    assert flags(result.frames[122]) == LINK_ERROR | ZERO_SUM
+    assert result.frames[135][:2] == [clean_word0(4), SUM_768 >> 5]
     assert result.frames[148][0] == clean_word0(5)
 
 
@@ -66,12 +67,12 @@ def test_missing_strobe():
 def test_off_phase_strobe_flags_its_slot():
     bench = Bench()
     steady(bench, -1, 12)
-    bench.strobe(token_cycle(4) + 5, front_words(99))
+    bench.strobe(token_cycle(6) + 5, front_words(99))
     bench.read(token_cycle(9) + 5, 0x0019)
     result = bench.run(frame_cycle(12))
-    assert flags(result.frames[frame_cycle(3)]) == 0
-    assert flags(result.frames[frame_cycle(4)]) == STROBE_ERROR
     assert flags(result.frames[frame_cycle(5)]) == 0
+    assert flags(result.frames[frame_cycle(6)]) == STROBE_ERROR
+    assert flags(result.frames[frame_cycle(7)]) == 0
     assert result.reads[token_cycle(9) + 5] == 1
 
 
