@@ -1,17 +1,31 @@
-// Lock bound and steady pattern of one link, from the specification's lock rules
+// Lock decision, run counters, valid bits and loss of one link against a model of the lock rules
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
 module mt_formal_link_lock_checker (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  capture_step,
-    input logic                  decide_step,
-    input logic                  strobe,
-    input logic [`MT_LINK_W-1:0] link_data,
-    input logic                  restart,
-    input logic [ `MT_RUN_W-1:0] lock_n,
-    input logic                  locked
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     capture_step,
+    input logic                                     decide_step,
+    input logic                                     select_step,
+    input logic                                     strobe,
+    input logic [                   `MT_LINK_W-1:0] source_word,
+    input logic                                     gen_select,
+    input logic                                     gen_fail_high,
+    input logic                                     gen_fail_low,
+    input logic                                     restart,
+    input logic                                     restart_stream,
+    input logic                                     enable,
+    input logic [                    `MT_RUN_W-1:0] lock_n,
+    input logic [                   `MT_LOSS_W-1:0] loss_n,
+    input logic [                              2:0] captured_valid,
+    input logic [      `MT_OFFSETS*`MT_RUN_W-1:0] run_counts,
+    input logic [                 `MT_OFFSET_W-1:0] lock_offset,
+    input logic [                   `MT_LOSS_W-1:0] loss_count,
+    input logic [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells,
+    input logic                                     deliver,
+    input logic                                     error,
+    input logic                                     locked
 );
 
   // Off until the first reset, because the state before it is random
@@ -24,17 +38,28 @@ module mt_formal_link_lock_checker (
   end
 
   localparam int WORD_W = `MT_LINK_W;
-  localparam int OFFSETS = `MT_OFFSETS;
+  localparam int RUN_W = `MT_RUN_W;
+  localparam int LOSS_W = `MT_LOSS_W;
   localparam int TAG_W = `MT_TAG_W;
+  localparam int OFFSETS = `MT_OFFSETS;
+  localparam int OFFSET_W = `MT_OFFSET_W;
+  localparam int LEADERS_W = OFFSET_W + 1;
   localparam int TAG_LO = 28;
   localparam int MARKER_BIT = 31;
-  localparam int RUN_MAX = 15;
+  localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
-  // Captured words and their valid bits
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // Captured words, their valid bits and generator failures
   logic [WORD_W-1:0] word_now;
   logic [WORD_W-1:0] word_before;
   logic [WORD_W-1:0] word_before2;
   logic [       2:0] valid;
+  logic              flagged_now;
+  logic              flagged_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -42,98 +67,264 @@ module mt_formal_link_lock_checker (
       word_before <= '0;
       word_before2 <= '0;
       valid <= '0;
+      flagged_now <= 1'b0;
+      flagged_before <= 1'b0;
     end else if (capture_step) begin
-      word_now <= strobe ? link_data : '0;
+      word_now <= strobe ? source_word : '0;
       word_before <= word_now;
       word_before2 <= word_before;
       valid <= {valid[1:0], strobe};
+      flagged_now <= strobe && gen_select && (gen_fail_high || gen_fail_low);
+      flagged_before <= flagged_now;
+    end else if (decide_step && restart_stream) begin
+      valid <= {2'b00, valid[0]};
     end
   end
 
-  // Searching crossings in a row on which each offset qualified
+  // Qualification of every offset
   logic [2*WORD_W-1:0] pair_now;
   logic [2*WORD_W-1:0] pair_before;
-  logic [OFFSETS-1:0] clean;
-  logic [3:0] clean_run[OFFSETS];
-  logic reached;
-  logic decided;
-  logic steady;
+  logic [ OFFSETS-1:0] clean;
 
   assign pair_now = {word_before, word_now};
   assign pair_before = {word_before2, word_before};
 
-  always_comb begin
-    for (int offset = 0; offset < OFFSETS; offset++) begin
-      logic [WORD_W-1:0] aligned_now;
-      logic [WORD_W-1:0] aligned_before;
-      logic [ TAG_W-1:0] tag_now;
-      logic [ TAG_W-1:0] tag_before;
-      aligned_now = pair_now[offset+:WORD_W];
-      aligned_before = pair_before[offset+:WORD_W];
-      tag_now = aligned_now[TAG_LO+:TAG_W];
-      tag_before = aligned_before[TAG_LO+:TAG_W];
-      clean[offset] = (offset == 0 ? valid[1:0] == 2'b11 : valid == 3'b111) &&
-          aligned_now[MARKER_BIT] &&
-          (tag_now == TAG_W'(tag_before + 1) || (tag_now == 3'd0 && tag_before == 3'd3));
-    end
+  for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_offset
+    logic [WORD_W-1:0] aligned_now;
+    logic [WORD_W-1:0] aligned_before;
+    logic [ TAG_W-1:0] tag_now;
+    logic [ TAG_W-1:0] tag_before;
+    logic              window_valid;
+
+    assign aligned_now = pair_now[offset+:WORD_W];
+    assign aligned_before = pair_before[offset+:WORD_W];
+    assign tag_now = aligned_now[TAG_LO+:TAG_W];
+    assign tag_before = aligned_before[TAG_LO+:TAG_W];
+    assign window_valid = offset == 0 ? valid[1:0] == 2'b11 : valid == 3'b111;
+    assign clean[offset] = window_valid && aligned_now[MARKER_BIT] &&
+        (tag_now == TAG_W'(tag_before + 1'b1) || (tag_now == 3'd0 && tag_before == 3'd3));
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      decided <= 1'b0;
-      reached <= 1'b0;
-      for (int offset = 0; offset < OFFSETS; offset++) clean_run[offset] <= '0;
-    end else begin
-      decided <= decide_step;
-      if (decide_step) begin
-        reached <= 1'b0;
-        for (int offset = 0; offset < OFFSETS; offset++) begin
-          logic [3:0] run;
-          if ((locked && !restart) || !clean[offset]) begin
-            run = '0;
-          end else if (restart) begin
-            run = 4'd1;
-          end else begin
-            run = clean_run[offset] == 4'(RUN_MAX) ? clean_run[offset] : clean_run[offset] + 1'b1;
-          end
-          clean_run[offset] <= run;
-          if (run != '0 && run >= 4'(lock_n)) begin
-            reached <= 1'b1;
-          end
-        end
+  // Model of the lock state
+  logic                     model_locked;
+  logic [     OFFSET_W-1:0] model_offset;
+  logic [       LOSS_W-1:0] model_loss;
+  logic [        RUN_W-1:0] model_run   [OFFSETS];
+  logic [        RUN_W-1:0] run_next    [OFFSETS];
+  logic [OFFSETS*RUN_W-1:0] model_runs;
+  logic                     searching;
+  logic                     counted;
+
+  assign searching = !model_locked || restart;
+  assign counted   = valid == 3'b111 && !restart_stream;
+
+  for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_run
+    logic [RUN_W-1:0] run_from;
+
+    assign run_from = restart ? '0 : model_run[offset];
+    assign run_next[offset] = !(counted && clean[offset]) ? '0 :
+        run_from == RUN_MAX ? RUN_MAX : run_from + 1'b1;
+    assign model_runs[offset*RUN_W+:RUN_W] = model_run[offset];
+  end
+
+  // Highest updated run and how many offsets hold it
+  logic [    RUN_W-1:0] best;
+  logic [ OFFSET_W-1:0] leader;
+  logic [LEADERS_W-1:0] leaders;
+  logic                 tied;
+  logic                 lead;
+
+  always_comb begin
+    best = '0;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      if (run_next[offset] > best) best = run_next[offset];
+    end
+    leader  = '0;
+    leaders = '0;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      if (run_next[offset] == best) begin
+        leader  = OFFSET_W'(offset);
+        leaders = leaders + 1'b1;
       end
     end
   end
 
+  assign tied = leaders != LEADERS_W'(1);
+  assign lead = !tied && best >= lock_n;
+
+  logic [LOSS_W:0] loss_step;
+
+  assign loss_step = {1'b0, model_loss} + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_locked <= 1'b0;
+      model_offset <= '0;
+      model_loss   <= '0;
+      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
+    end else if (decide_step) begin
+      model_loss <= '0;
+      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
+      if (searching && lead) begin
+        model_locked <= 1'b1;
+        model_offset <= leader;
+      end else if (searching) begin
+        model_locked <= 1'b0;
+        for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= run_next[offset];
+      end else if (!clean[model_offset] && loss_step >= {1'b0, loss_n}) begin
+        model_locked <= 1'b0;
+      end else if (!clean[model_offset]) begin
+        model_loss <= loss_step[LOSS_W-1:0];
+      end
+    end
+  end
+
+  // Decision inputs kept for the check in the cycle after
+  logic                decided;
+  logic                searched;
+  logic                was_counted;
+  logic                was_tied;
+  logic                was_lead;
+  logic [OFFSET_W-1:0] was_leader;
+  logic                stream_restarted;
+  logic                cur_valid_before;
+  logic                selected;
+  logic                expect_deliver;
+  logic                expect_enable;
+  logic                flag_free;
+
+  always_ff @(posedge clk) begin
+    decided          <= decide_step;
+    searched         <= searching;
+    was_counted      <= counted;
+    was_tied         <= tied;
+    was_lead         <= lead;
+    was_leader       <= leader;
+    stream_restarted <= restart_stream;
+    cur_valid_before <= valid[0];
+    selected         <= select_step;
+    expect_deliver   <= enable && model_locked && clean[model_offset];
+    expect_enable    <= enable;
+    flag_free        <= !flagged_now && !flagged_before;
+  end
+
+  // Environment
+  a_stream_restart_restarts :
+  assert property (restart_stream |-> restart)
+  else $error("restart onto a new stream without restart");
+
+  // State against the model
+  a_valid_follows_model :
+  assert property (captured_valid == valid)
+  else $error("captured valid bits %b, expected %b", captured_valid, valid);
+
+  a_runs_follow_model :
+  assert property (run_counts == model_runs)
+  else $error("run counters differ from the lock rules");
+
+  a_locked_follows_model :
+  assert property (locked == model_locked)
+  else $error("lock flag %b, expected %b", locked, model_locked);
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_offset_follows_model, clk, !rst_n || !reset_seen,
+                 locked)
+  a_offset_follows_model :
+  assert property (locked |-> lock_offset == model_offset)
+  else $error("lock offset %0d, expected %0d", lock_offset, model_offset);
+
+  a_loss_follows_model :
+  assert property (loss_count == model_loss)
+  else $error("loss count %0d, expected %0d", loss_count, model_loss);
+
+  // Lock decision
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_to_leader, clk, !rst_n || !reset_seen,
+                 decided && searched)
+  a_lock_to_leader :
+  assert property (decided && searched |->
+      locked == was_lead && (!was_lead || lock_offset == was_leader))
+  else $error("lock decision differs from the single leading run of at least LOCK_N");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_tie_stays_unlocked, clk, !rst_n || !reset_seen,
+                 decided && searched && was_tied)
+  a_tie_stays_unlocked :
+  assert property (decided && searched && was_tied |-> !locked)
+  else $error("link locked on a tie at the highest run");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_uncounted_clears_runs, clk, !rst_n || !reset_seen,
+                 decided && searched && !was_counted)
+  a_uncounted_clears_runs :
+  assert property (decided && searched && !was_counted |-> run_counts == '0)
+  else $error("run counters kept on a crossing that is not counted");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_stream_restart_keeps_cur, clk,
+                 !rst_n || !reset_seen, decided && stream_restarted)
+  a_stream_restart_keeps_cur :
+  assert property (decided && stream_restarted |-> captured_valid == {2'b00, cur_valid_before})
+  else $error("valid bits %b after a restart onto a new stream", captured_valid);
+
+  // Lock and loss state
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_runs_loss, clk, !rst_n || !reset_seen,
+                 locked)
+  a_locked_runs_loss :
+  assert property (locked |-> run_counts == '0 && loss_count < loss_n)
+  else $error("run counters nonzero or loss count at LOSS_N during lock");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_searching_loss_zero, clk, !rst_n || !reset_seen,
+                 !locked)
+  a_searching_loss_zero :
+  assert property (!locked |-> loss_count == '0)
+  else $error("loss count nonzero while searching");
+
+  // Cells and the error flag
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_deliver_rule, clk, !rst_n || !reset_seen,
+                 selected && flag_free)
+  a_deliver_rule :
+  assert property (selected && flag_free |-> deliver == expect_deliver)
+  else $error("deliver %b, expected %b", deliver, expect_deliver);
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_error_rule, clk, !rst_n || !reset_seen, selected)
+  a_error_rule :
+  assert property (selected |-> error == (expect_enable && !deliver) && (deliver || cells == '0))
+  else $error("error flag or zero cells off the delivery");
+
   // Every valid word in the window is the same one, which includes the first
   // crossings after reset and those next to a missing strobe
+  logic steady;
+
   assign steady = (!valid[0] || !valid[1] || word_now == word_before) &&
       (!valid[0] || !valid[2] || word_now == word_before2) &&
       (!valid[1] || !valid[2] || word_before == word_before2);
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_within_bound, clk, !rst_n || !reset_seen,
-                 decided && reached)
-  a_lock_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) decided && reached |-> locked)
-  else $error("an offset qualified on LOCK_N searching crossings but the link is not locked");
-
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_steady_never_locks, clk, !rst_n || !reset_seen,
                  decide_step && steady && (!locked || restart))
   a_steady_never_locks :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      decide_step && steady && (!locked || restart) |=> !locked)
+  assert property (decide_step && steady && (!locked || restart) |=> !locked)
   else $error("link locked on a steady pattern");
 
 endmodule
 
 bind mt_link_lock mt_formal_link_lock_checker u_mt_formal_link_lock_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .capture_step(capture_step),
-    .decide_step (decide_step),
-    .strobe      (strobe),
-    .link_data   (link_data),
-    .restart     (restart),
-    .lock_n      (lock_n),
-    .locked      (locked)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .capture_step  (capture_step),
+    .decide_step   (decide_step),
+    .select_step   (select_step),
+    .strobe        (strobe),
+    .source_word   (source_word),
+    .gen_select    (gen_select),
+    .gen_fail_high (gen_fail_high),
+    .gen_fail_low  (gen_fail_low),
+    .restart       (restart),
+    .restart_stream(restart_stream),
+    .enable        (enable),
+    .lock_n        (lock_n),
+    .loss_n        (loss_n),
+    .captured_valid(captured_valid),
+    .run_counts    (run_counts),
+    .lock_offset   (lock_offset),
+    .loss_count    (loss_count),
+    .cells         (cells),
+    .deliver       (deliver),
+    .error         (error),
+    .locked        (locked)
 );

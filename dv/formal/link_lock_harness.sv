@@ -1,29 +1,31 @@
-// Lock within LOCK_N qualifying crossings at one offset, and no lock on a steady pattern, for mt_link_lock
+// Lock decision, run counters, valid bits and loss of mt_link_lock against a model of the lock rules
 `include "mt_defs.vh"
 
 module link_lock_harness #(
     parameter int STEADY = 0
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    strobe,
-    input logic [  `MT_LINK_W-1:0] link_data,
-    input logic                    restart,
-    input logic                    enable,
-    input logic [   `MT_RUN_W-1:0] lock_n,
-    input logic [  `MT_LOSS_W-1:0] loss_n,
-    input logic [`MT_OFFSET_W-1:0] target,
-    input logic [  `MT_LINK_W-1:0] steady_word
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  strobe,
+    input logic [`MT_LINK_W-1:0] link_data,
+    input logic                  restart,
+    input logic                  restart_stream,
+    input logic                  enable,
+    input logic [ `MT_RUN_W-1:0] lock_n,
+    input logic [`MT_LOSS_W-1:0] loss_n,
+    input logic [`MT_LINK_W-1:0] steady_word
 );
 
   localparam int WORD_W = `MT_LINK_W;
   localparam int RUN_W = `MT_RUN_W;
   localparam int LOSS_W = `MT_LOSS_W;
   localparam int TAG_W = `MT_TAG_W;
+  localparam int OFFSETS = `MT_OFFSETS;
   localparam int OFFSET_W = `MT_OFFSET_W;
+  localparam int LEADERS_W = OFFSET_W + 1;
   localparam int TAG_LO = 28;
   localparam int MARKER_BIT = 31;
-  localparam int PHASES = 4;
+  localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
   logic [                              1:0] phase;
   logic                                     capture_step;
@@ -68,6 +70,7 @@ module link_lock_harness #(
       .gen_predict_fail     (1'b0),
       .slip                 ('0),
       .restart              (restart),
+      .restart_stream       (restart_stream),
       .enable               (enable),
       .lock_n               (lock_n),
       .loss_n               (loss_n),
@@ -83,77 +86,12 @@ module link_lock_harness #(
       .upset                (upset)
   );
 
-  // Captured words and their valid bits as the specification defines them
-  logic [WORD_W-1:0] word_now;
-  logic [WORD_W-1:0] word_before;
-  logic [WORD_W-1:0] word_before2;
-  logic [       2:0] word_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      word_now <= '0;
-      word_before <= '0;
-      word_before2 <= '0;
-      word_valid <= '0;
-    end else if (capture_step) begin
-      word_now <= strobe ? link_data : '0;
-      word_before <= word_now;
-      word_before2 <= word_before;
-      word_valid <= {word_valid[1:0], strobe};
-    end
-  end
-
-  // Qualification of the target offset
-  logic [2*WORD_W-1:0] pair_now;
-  logic [2*WORD_W-1:0] pair_before;
-  logic [WORD_W-1:0] aligned_now;
-  logic [WORD_W-1:0] aligned_before;
-  logic [TAG_W-1:0] tag_now;
-  logic [TAG_W-1:0] tag_before;
-  logic window_valid;
-  logic target_clean;
-
-  assign pair_now = {word_before, word_now};
-  assign pair_before = {word_before2, word_before};
-  assign aligned_now = pair_now[target+:WORD_W];
-  assign aligned_before = pair_before[target+:WORD_W];
-  assign tag_now = aligned_now[TAG_LO+:TAG_W];
-  assign tag_before = aligned_before[TAG_LO+:TAG_W];
-  assign window_valid = target == '0 ? word_valid[1:0] == 2'b11 : word_valid == 3'b111;
-  assign target_clean = window_valid && aligned_now[MARKER_BIT] &&
-      (tag_now == tag_before + 1'b1 || (tag_now == 3'd0 && tag_before == 3'd3));
-
-  // Searching crossings in a row on which the target qualified
-  logic [3:0] clean_run;
-  logic       searching;
-  logic       decided;
-
-  assign searching = !locked || restart;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clean_run <= '0;
-      decided   <= 1'b0;
-    end else begin
-      decided <= decide_step;
-      if (decide_step) begin
-        if (!searching || !target_clean) begin
-          clean_run <= '0;
-        end else if (restart) begin
-          clean_run <= 4'd1;
-        end else if (clean_run != 4'd15) begin
-          clean_run <= clean_run + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Settings and target offset held for the whole run
+  // Settings held from reset on
   logic started;
-  logic [RUN_W+LOSS_W+OFFSET_W+WORD_W-1:0] settings;
-  logic [RUN_W+LOSS_W+OFFSET_W+WORD_W-1:0] settings_before;
+  logic [RUN_W+LOSS_W+WORD_W-1:0] settings;
+  logic [RUN_W+LOSS_W+WORD_W-1:0] settings_before;
 
-  assign settings = {lock_n, loss_n, target, steady_word};
+  assign settings = {lock_n, loss_n, steady_word};
 
   initial started = 1'b0;
   always @(posedge clk) begin
@@ -169,25 +107,214 @@ module link_lock_harness #(
     end
     assume (lock_n >= 3'd1);
     assume (loss_n >= 3'd2);
+    // The aligner raises restart with every restart onto a new stream
+    assume (!restart_stream || restart);
     // Strobes may be missing, and every word that comes with one is the same
     if (STEADY != 0 && strobe) begin
       assume (link_data == steady_word);
     end
   end
 
-  // Lock bound
+  // Captured words and their valid bits
+  logic [WORD_W-1:0] word_now;
+  logic [WORD_W-1:0] word_before;
+  logic [WORD_W-1:0] word_before2;
+  logic [       2:0] valid;
+
   always @(posedge clk) begin
-    if (started && rst_n && decided && STEADY == 0) begin
-      if (clean_run >= {1'b0, lock_n}) begin
-        assert (locked);
+    if (!rst_n) begin
+      word_now <= '0;
+      word_before <= '0;
+      word_before2 <= '0;
+      valid <= '0;
+    end else if (capture_step) begin
+      word_now <= strobe ? link_data : '0;
+      word_before <= word_now;
+      word_before2 <= word_before;
+      valid <= {valid[1:0], strobe};
+    end else if (decide_step && restart_stream) begin
+      valid <= {2'b00, valid[0]};
+    end
+  end
+
+  // Qualification of every offset
+  logic [2*WORD_W-1:0] pair_now;
+  logic [2*WORD_W-1:0] pair_before;
+  logic [ OFFSETS-1:0] clean;
+
+  assign pair_now = {word_before, word_now};
+  assign pair_before = {word_before2, word_before};
+
+  for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_offset
+    logic [WORD_W-1:0] aligned_now;
+    logic [WORD_W-1:0] aligned_before;
+    logic [ TAG_W-1:0] tag_now;
+    logic [ TAG_W-1:0] tag_before;
+    logic              window_valid;
+
+    assign aligned_now = pair_now[offset+:WORD_W];
+    assign aligned_before = pair_before[offset+:WORD_W];
+    assign tag_now = aligned_now[TAG_LO+:TAG_W];
+    assign tag_before = aligned_before[TAG_LO+:TAG_W];
+    assign window_valid = offset == 0 ? valid[1:0] == 2'b11 : valid == 3'b111;
+    assign clean[offset] = window_valid && aligned_now[MARKER_BIT] &&
+        (tag_now == TAG_W'(tag_before + 1'b1) || (tag_now == 3'd0 && tag_before == 3'd3));
+  end
+
+  // Model of the lock state
+  logic                model_locked;
+  logic [OFFSET_W-1:0] model_offset;
+  logic [  LOSS_W-1:0] model_loss;
+  logic [   RUN_W-1:0] model_run         [OFFSETS];
+  logic [   RUN_W-1:0] run_next          [OFFSETS];
+  logic [OFFSETS*RUN_W-1:0] model_runs;
+  logic                searching;
+  logic                counted;
+
+  assign searching = !model_locked || restart;
+  assign counted   = valid == 3'b111 && !restart_stream;
+
+  for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_run
+    logic [RUN_W-1:0] run_from;
+
+    assign run_from = restart ? '0 : model_run[offset];
+    assign run_next[offset] = !(counted && clean[offset]) ? '0 :
+        run_from == RUN_MAX ? RUN_MAX : run_from + 1'b1;
+    assign model_runs[offset*RUN_W+:RUN_W] = model_run[offset];
+  end
+
+  // Highest updated run and how many offsets hold it
+  logic [    RUN_W-1:0] best;
+  logic [ OFFSET_W-1:0] leader;
+  logic [LEADERS_W-1:0] leaders;
+  logic                 tied;
+  logic                 lead;
+
+  always @(*) begin
+    best = '0;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      if (run_next[offset] > best) best = run_next[offset];
+    end
+    leader  = '0;
+    leaders = '0;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      if (run_next[offset] == best) begin
+        leader  = OFFSET_W'(offset);
+        leaders = leaders + 1'b1;
       end
     end
   end
 
-  // A steady pattern never locks, from the first captured word on
+  assign tied = leaders != LEADERS_W'(1);
+  assign lead = !tied && best >= lock_n;
+
+  logic [LOSS_W:0] loss_step;
+
+  assign loss_step = {1'b0, model_loss} + 1'b1;
+
   always @(posedge clk) begin
-    if (started && rst_n && STEADY != 0) begin
-      assert (!locked);
+    if (!rst_n) begin
+      model_locked <= 1'b0;
+      model_offset <= '0;
+      model_loss   <= '0;
+      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
+    end else if (decide_step) begin
+      model_loss <= '0;
+      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
+      if (searching && lead) begin
+        model_locked <= 1'b1;
+        model_offset <= leader;
+      end else if (searching) begin
+        model_locked <= 1'b0;
+        for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= run_next[offset];
+      end else if (!clean[model_offset] && loss_step >= {1'b0, loss_n}) begin
+        model_locked <= 1'b0;
+      end else if (!clean[model_offset]) begin
+        model_loss <= loss_step[LOSS_W-1:0];
+      end
+    end
+  end
+
+  // Decision inputs kept for the check in the cycle after
+  logic                decided;
+  logic                searched;
+  logic                was_counted;
+  logic                was_tied;
+  logic                was_lead;
+  logic [OFFSET_W-1:0] was_leader;
+  logic                stream_restarted;
+  logic                cur_valid_before;
+  logic                selected;
+  logic                expect_deliver;
+  logic                expect_enable;
+
+  always @(posedge clk) begin
+    decided          <= decide_step;
+    searched         <= searching;
+    was_counted      <= counted;
+    was_tied         <= tied;
+    was_lead         <= lead;
+    was_leader       <= leader;
+    stream_restarted <= restart_stream;
+    cur_valid_before <= valid[0];
+    selected         <= select_step;
+    expect_deliver   <= enable && model_locked && clean[model_offset];
+    expect_enable    <= enable;
+  end
+
+  if (STEADY == 0) begin : g_rules
+    always @(posedge clk) begin
+      if (started && rst_n) begin
+        // State against the model
+        assert (u_lock.captured_valid == valid);
+        assert (u_lock.run_counts == model_runs);
+        assert (locked == model_locked);
+        assert (!locked || u_lock.lock_offset == model_offset);
+        assert (u_lock.loss_count == model_loss);
+
+        // Lock exactly to a single leading run of at least LOCK_N
+        if (decided && searched) begin
+          assert (locked == was_lead);
+          assert (!was_lead || u_lock.lock_offset == was_leader);
+        end
+
+        // No lock on a tie at the highest run
+        if (decided && searched && was_tied) begin
+          assert (!locked);
+        end
+
+        // Runs only from crossings with three valid words and no stream restart
+        if (decided && searched && !was_counted) begin
+          assert (u_lock.run_counts == '0);
+        end
+
+        // Only cur stays valid after a restart onto a new stream
+        if (decided && stream_restarted) begin
+          assert (u_lock.captured_valid == {2'b00, cur_valid_before});
+        end
+
+        // Runs held at zero during lock, loss count zero while searching and below LOSS_N
+        if (locked) begin
+          assert (u_lock.run_counts == '0);
+          assert (u_lock.loss_count < loss_n);
+        end else begin
+          assert (u_lock.loss_count == '0);
+        end
+
+        // Cells and the error flag of the crossing
+        if (selected) begin
+          assert (deliver == expect_deliver);
+          assert (error == (expect_enable && !expect_deliver));
+          assert (deliver || cells == '0);
+        end
+      end
+    end
+  end else begin : g_steady
+    // A steady pattern never locks, from the first captured word on
+    always @(posedge clk) begin
+      if (started && rst_n) begin
+        assert (!locked);
+      end
     end
   end
 
