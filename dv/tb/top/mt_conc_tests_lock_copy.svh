@@ -126,7 +126,7 @@
         copy_frames++;
         if (shown) copy_cell_frames++;
         if (missing && !flags[`MT_FLAG_LINK])
-          tb_log.error($sformatf("frame of crossing %0d: a link gives no cells and the link error flag is clear",
+          tb_log.error($sformatf("frame of crossing %0d: a link misses the cells sent and the link error flag is clear",
                                  crossing));
         if (all_delivered && flags[`MT_FLAG_LINK])
           tb_log.error($sformatf("frame of crossing %0d: every link delivers and the link error flag is set",
