@@ -116,20 +116,21 @@
                pattern_commits, target, source, length, slip, header, lock_n);
     endtask
 
-    // One switch of `links` under showers. The restarted links deliver nothing
-    // on T + 1, and from T + 40 on every enabled link has locked again on the
-    // new stream, so the flag is clear up to the next commit. A switch that
-    // hands the memory to the generator costs exactly one count, for T + 1,
-    // whose entry was staged without it.
+    // One switch of `links` under showers. A switch that hands the memory to
+    // the generator costs exactly one count, for T + 1, whose entry was staged
+    // without it.
     //
-    // The restart clears the lock flags of the links on T + 1. With LOCK_N 3
-    // or more none can lock again by T + 2, whose LINK_LOCKED_LO is read.
+    // The restarted links unlock on T + 1 and search from T + 3, the first
+    // crossing whose three words come from the new stream, so none can lock
+    // before T + LOCK_N + 2. They deliver nothing and the flag is set up to
+    // T + LOCK_N + 1, and LINK_LOCKED_LO of T + 2 shows none of them. When
+    // they lock after that depends on how often payload bits at other
+    // offsets pass for a header, so the flag is left to the model until
+    // T + 40. From T + 40 on every enabled link has locked again on the new
+    // stream and the flag is clear up to the next commit.
     //
-    // At slip 0 the zero word of T + 1 decides the first lock. Offset 0 first
-    // qualifies on T + 2 when the tag of T + 2 is 1, which follows the zero
-    // word's tag 0, and otherwise on T + 3. No other offset can qualify on
-    // T + 2, because its marker is a bit of that zero word, so offset 0 locks
-    // first, LOCK_N - 1 crossings later, and the flag is clear from there on.
+    // A tag of 1 on T + 2 lets offset 0 qualify there at slip 0, after the
+    // zero word of T + 1, and that crossing must still not count.
     task switch_once(bit [11:0] source, bit [11:0] links, int length, int slip, int header, int lock_n,
                      int tag_two, string what);
       longint target_period;
@@ -145,22 +146,16 @@
       switch_commit(source, links, length, slip, header, lock_n, SWITCH_PERIODS + 10, tag_two, target,
                     target_period);
 
-      last_set = target_period + 1;
+      last_set = target_period + lock_n + 1;
       first_clear = target_period + 40;
-      if (source != '0 && slip == 0) begin
-        first_clear = target_period + lock_n + (tag_of(target + 2) == 1 ? 1 : 2);
-        last_set = first_clear - 1;
-      end
       for (longint n = target_period + 1; n < target_period + SWITCH_PERIODS; n++)
         if (n <= last_set || n >= first_clear) switch_flag_want[u_source.phase0_of(n) + L] = (n <= last_set);
 
-      if (lock_n >= 3) begin
-        switch_locked_at(target_period + 2, locked, read_done);
-        if (!read_done) $display("%s: LINK_LOCKED_LO of T + 2 not read, the bus was busy", what);
-        else if (WITH_DUT != 0 && (locked & links[7:0]) != 0)
-          tb_log.error($sformatf("%s: LINK_LOCKED_LO %02h on the crossing after the restart, links %02h", what,
-                                 locked, links[7:0]));
-      end
+      switch_locked_at(target_period + 2, locked, read_done);
+      if (!read_done) $display("%s: LINK_LOCKED_LO of T + 2 not read, the bus was busy", what);
+      else if (WITH_DUT != 0 && (locked & links[7:0]) != 0)
+        tb_log.error($sformatf("%s: LINK_LOCKED_LO %02h on the crossing after the restart, links %02h", what,
+                               locked, links[7:0]));
 
       wait_cycle(u_source.phase0_of(target_period) + L + SLOT);
       activate(u_source.phase0_of(target_period) + L, shadow);
