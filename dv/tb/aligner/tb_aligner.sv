@@ -500,6 +500,19 @@ module tb_aligner;
         plan_relock(j, 0, 2 + case_lock - 1);
       end
 
+      // Below boundary 4 the same copy is read as the word at offset 28 + k
+      // one crossing later. It starts to qualify a crossing after the header,
+      // whose run then leads by one.
+      16: begin
+        offset = j % 4;
+        first = $urandom_range(3, 6);
+        do counter = $urandom_range(0, WRAP - 1); while (counter % 8 == 1);
+        send(j, first, crossings, counter);
+        count_in_code(j, first, crossings);
+        set_cut(j, 0, crossings, offset);
+        plan_lock(j, first);
+      end
+
       // link 5 dead and link 8 slipping one bit from 20 on
       default: begin
         send(j, 3, crossings, counter);
@@ -689,6 +702,9 @@ module tb_aligner;
       run_case(13, sub, "counting_copy", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 40);
       run_case(14, sub, "copy_breaks", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 40);
     end
+    run_case(16, 0, "late_copy", 1, 4, 40);
+    run_case(16, 1, "late_copy", 3, 4, 40);
+    run_case(16, 2, "late_copy", 7, 4, 40);
     run_case(15, 0, "copy_after_reset", 1, 4, 30);
     run_case(15, 1, "copy_after_reset", 1, 4, 30);
     run_case(15, 2, "copy_after_reset", 2, 4, 30);
