@@ -13,12 +13,13 @@ ZERO = (0,) * 12
 LINK_0 = replace(RESET_CONFIG, link_enable=1)
 
 
-def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=(), lock_n=None):
+def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=(), lock_n=None, restarts=None):
     """link_words[j] lists the deserializer words of link j, one per crossing; other links send 0.
 
     The first crossing is the first token after reset. Crossings in missing come
     without a strobe, so their words are taken as zero. lock_n maps a crossing to
-    the LOCK_N in force from it on.
+    the LOCK_N in force from it on, and restarts to the links that restart onto a
+    new stream on it.
     """
     count = max(len(words) for words in link_words.values())
     history = [ZERO, ZERO]
@@ -40,6 +41,7 @@ def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=
                 config=config,
                 command=(commands or {}).get(n, FCMD_IDLE),
                 crossing=crossings[n] if crossings else n,
+                restart=(restarts or {}).get(n, 0),
             )
         )
         history.append(words)
@@ -202,8 +204,8 @@ def test_steady_word_after_missing_strobe_never_locks(lock_n, offset, gap):
     assert result.codes.sum() == 0
 
 
-@pytest.mark.parametrize("lock_n", [1, 2, 3, 7])
-@pytest.mark.parametrize("offset", [0, 9])
+@pytest.mark.parametrize("lock_n", range(1, 8))
+@pytest.mark.parametrize("offset", [0, 1, 9, 31])
 def test_clean_link_after_reset_locks_at_first_allowed(lock_n, offset):
     # Clean from the first token on, tag 1 after the reset's zero word. Offset 0
     # qualifies from crossing 1, but the search counts only from crossing 2,
@@ -252,3 +254,103 @@ def test_tag_offset_above_the_crossing_number():
     assert first_locked(result) < 7
     assert result.tag_mismatch[first_locked(result):].tolist() == [7 <= n <= 14 for n in
                                                                    range(first_locked(result), 20)]
+
+
+# A copy of the header in the payload: link 4 with its word boundary at offset 6, and
+# cell 16's code 0x40 | (n mod 8) << 3 | m, whose bits 6:3 are the marker and tag n mod 8.
+# At offset 2 the word's bits 31:28 are those four bits, a header that follows like the
+# true one at offset 6.
+COPY_LINK = 4
+COPY_ONLY = replace(RESET_CONFIG, link_enable=1 << COPY_LINK)
+
+
+def copy_cell(n, mantissa=5, marker=True):
+    return (0x40 if marker else 0) | (n % 8) << 3 | mantissa
+
+
+def copy_word(n, broken=()):
+    return header(n, (copy_cell(n, marker=n not in broken), 0, 0, 0))
+
+
+def copy_link(count, broken=()):
+    return {COPY_LINK: deserialize([copy_word(n, broken) for n in range(count)], 6)}
+
+
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+def test_header_copy_that_follows_never_locks(lock_n):
+    # Offsets 2 and 6 qualify on every crossing from 2 on, so their runs tie at every count
+    result = run(copy_link(60), replace(COPY_ONLY, lock_n=lock_n))
+    assert not any(flags >> COPY_LINK & 1 for flags in result.locked)
+    assert result.link_error.all()
+    assert result.codes.sum() == 0
+    assert not result.tag_mismatch.any()
+
+
+@pytest.mark.parametrize("lock_n, broken, locks", [(3, 10, 10), (3, 4, 4), (1, 6, 6), (7, 10, 10),
+                                                   (7, 5, 8), (1, 2, 2), (3, 2, 4)])
+def test_broken_copy_lets_the_true_header_lead(lock_n, broken, locks):
+    # Cell 16 without its top bit on one crossing: the copy fails there alone, and the true
+    # header at offset 6 leads from then on. Lock bound: the first crossing from
+    # LOCK_N + 1 on at which the copy has not qualified on every crossing of the search.
+    result = run(copy_link(30, (broken,)), replace(COPY_ONLY, lock_n=lock_n))
+    assert [n for n in range(30) if result.locked[n] >> COPY_LINK & 1] == list(range(locks, 30))
+    assert locks == max(lock_n + 1, broken)
+    assert result.link_error.tolist() == [n < locks for n in range(30)]
+    assert not result.tag_mismatch.any()
+    cells = result.codes[:, 16:20].tolist()
+    for n in range(30):
+        expected = [copy_cell(n, marker=n != broken), 0, 0, 0] if n >= locks else [0, 0, 0, 0]
+        assert cells[n] == expected, n
+
+
+def test_offset_zero_has_no_head_start():
+    # Offset 0 qualifies on crossing 1, where tag 1 follows tag 0, but prev2 is the reset's
+    # word, so nothing is counted before crossing 2
+    result = run({0: clean(8, 0, 0, 0)}, replace(RESET_CONFIG, lock_n=1, link_enable=1))
+    assert [flags & 1 for flags in result.locked[:4]] == [0, 0, 1, 1]
+    assert result.link_error.tolist()[:4] == [True, True, False, False]
+    assert result.codes[1, 0:4].tolist() == [0, 0, 0, 0]
+    assert result.codes[2, 0:4].tolist() == list(CODES)
+
+
+@pytest.mark.parametrize("lock_n", [1, 3])
+@pytest.mark.parametrize("offset", [0, 13])
+def test_restart_onto_new_stream_counts_from_its_third_crossing(lock_n, offset):
+    # Link 0 restarts on crossing 10, link 1 runs on. On 10 prev and prev2 of link 0 are not
+    # valid and on 11 prev2 is not, so its search counts from 12 whatever offset 0 sees on 11.
+    config = replace(RESET_CONFIG, lock_n=lock_n, link_enable=0b11)
+    words = clean(24, 0, 0, offset)
+    result = run({0: words, 1: words}, config, restarts={10: 0b01})
+    link_0 = [flags & 1 for flags in result.locked]
+    link_1 = [flags >> 1 & 1 for flags in result.locked]
+    assert link_0[lock_n + 1:10] == [1] * (9 - lock_n)
+    assert link_0[10:11 + lock_n] == [0] * (1 + lock_n)
+    assert link_0[11 + lock_n:] == [1] * (13 - lock_n)
+    assert link_1[lock_n + 1:] == [1] * (23 - lock_n)
+    assert [n for n in range(lock_n + 1, 24) if result.link_error[n]] == list(range(10, 11 + lock_n))
+
+
+def test_restart_of_a_searching_link():
+    # LOCK_N 7 would lock on 8; a restart on 6 drops the run of 5 and counts again from 8
+    config = replace(RESET_CONFIG, lock_n=7, link_enable=1)
+    result = run({0: clean(24, 0, 0, 0)}, config, restarts={6: 1})
+    assert first_locked(result) == 14
+    assert all(result.locked[n] & 1 for n in range(14, 24))
+
+
+@pytest.mark.parametrize("lock_n", [1, 3])
+def test_input_link_reset_counts_its_own_crossing(lock_n):
+    config = replace(RESET_CONFIG, lock_n=lock_n, link_enable=1)
+    result = run({0: clean(20, 0, 0, 0)}, config, commands={8: FCMD_IN_LINK_RESET})
+    locked = [flags & 1 for flags in result.locked]
+    # crossing 8 is counted, so LOCK_N 1 locks again on 8 itself
+    assert locked[7:8 + lock_n] == [1] + [0] * (lock_n - 1) + [1]
+    assert [n for n in range(lock_n + 1, 20) if result.link_error[n]] == list(range(8, 7 + lock_n))
+
+
+def test_input_link_reset_next_to_a_missing_word():
+    # No strobe on 7: the reset on 8 clears the runs, but 8 and 9 hold the missing word,
+    # so the search counts from 10
+    config = replace(RESET_CONFIG, lock_n=1, link_enable=1)
+    result = run({0: clean(20, 0, 0, 0)}, config, commands={8: FCMD_IN_LINK_RESET}, missing={7})
+    assert [flags & 1 for flags in result.locked[6:12]] == [1, 1, 0, 0, 1, 1]

@@ -494,3 +494,34 @@ def test_unstaged_entry_refused():
     # hold tag 0, and then ties with offset 0 on 5, so the lock waits for 6
     with pytest.raises(mtmodel.ModelError, match="no slot has staged"):
         run(first_commit(True, COPY_LEADING, 3), end)
+
+
+@pytest.mark.parametrize("lock_n", [1, 3])
+def test_stored_header_copy_holds_link_unlocked(lock_n):
+    # Slip 12 and 8 entries whose word 3 holds cell 12's code 0x40 | e << 3 | 5: bits 27:24 of
+    # W(n) are a marker and tag n mod 8, so offset 8 follows like the true header at offset 12.
+    # The commit on 40 restarts the link on 41, and the input link reset of 45 every link.
+    values = [(0x40 | entry << 3 | 5) << 21 for entry in range(8)]
+
+    def bench_with():
+        bench = Bench()
+        steady(bench, -1, 60, commands={45: k.FCMD_IN_LINK_RESET})
+        writes = load(values) + [(0x0106, lock_n), (0x0138, 1 << LINK), (0x013A, 3), (0x013B, 12), (0x013C, 1)]
+        program(bench, 0, writes, 40)
+        bench.read(slot(58), LINK_LOCKED_LO)
+        return bench
+
+    tokens = tokens_of(bench_with(), token_cycle(58))
+    assert tokens[41].restart == 1 << LINK
+    now, following = (expected_word(values[n % 8], n) for n in (44, 45))
+    assert tokens[44].words[LINK] == ((now << 12) | (following >> 20)) & 0xFFFFFFFF
+    alignment = align(tokens)
+    assert [n for n in range(58) if alignment.locked[n] >> LINK & 1] == list(range(4, 41))
+    assert not alignment.codes[41:, 4 * LINK:4 * LINK + 4].any()
+    assert [alignment.locked[n] & 1 for n in range(44, 48)] == ([1, 1, 1, 1] if lock_n == 1 else [1, 0, 0, 1])
+
+    # Lock-in under LOCK_N 3 before the commit; the other links count the reset's crossing
+    result = run(bench_with(), token_cycle(60))
+    errors = [n for n in range(56) if flags(result.frames[frame_cycle(n)]) & LINK_ERROR]
+    assert errors == [0, 1, 2, 3] + list(range(41, 56))
+    assert result.reads[slot(58)] == 0xFF & ~(1 << LINK)
