@@ -13,6 +13,7 @@ module tb_mt_link_aligner;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int NEVER = 1 << 30;
   localparam int RANDOM_CROSSINGS = 3000;
+  localparam int LOG_CROSSINGS = 256;
 
   typedef struct {
     logic [LINKS*CELLS_W-1:0] cells;
@@ -108,6 +109,8 @@ module tb_mt_link_aligner;
   int               stray_rate;
   bit               steady_on;
   logic [     31:0] steady_word;
+  bit               copy_on;
+  int               copy_break;
 
   // Settings of the next crossing
   bit               next_strobe;
@@ -128,6 +131,11 @@ module tb_mt_link_aligner;
     if (chance(corrupt_rate)) begin
       word[30:28] = word[30:28] + 3'(1 + rand_below(7));
     end
+    // Cell 4j's code 0x40 | tag << 3 | m copies the header four bits lower.
+    // Its tag plus 2 on the break follows neither its neighbours nor wraps.
+    if (copy_on) begin
+      word[27:24] = {1'b1, word[30:28] + (index == copy_break ? 3'd2 : 3'd0)};
+    end
     return word;
   endfunction
 
@@ -140,6 +148,8 @@ module tb_mt_link_aligner;
   int          ref_offset           [  LINKS];
   int          ref_loss             [  LINKS];
   int          ref_run              [  LINKS] [OFFSETS];
+  // offsets that qualified, by crossing, for the lock crossings of the spec
+  logic [OFFSETS-1:0] qualified_log [LINKS][LOG_CROSSINGS];
 
   int          locks_at_offset      [OFFSETS];
   int          lock_count;
@@ -196,6 +206,9 @@ module tb_mt_link_aligner;
         // Offset 0 reads cur and prev, every other offset cur, prev and prev2.
         words_valid = offset == 0 ? ref_valid[link][1:0] == 2'b11 : ref_valid[link] == 3'b111;
         qualifies[offset] = words_valid && now[31] && tag_follows(now[30:28], earlier[30:28]);
+        if (crossing_index < LOG_CROSSINGS) begin
+          qualified_log[link][crossing_index][offset] = qualifies[offset];
+        end
       end
 
       was_locked = ref_locked[link];
@@ -206,20 +219,32 @@ module tb_mt_link_aligner;
         end
       end
 
+      // Only a crossing with all three words valid is counted, and the lock
+      // goes to a run that is longer than every other.
       if (!ref_locked[link]) begin
+        int top;
+        int leader;
         for (int offset = 0; offset < OFFSETS; offset++) begin
-          if (qualifies[offset]) begin
+          if (ref_valid[link] == 3'b111 && qualifies[offset]) begin
             ref_run[link][offset] = (ref_run[link][offset] == 7) ? 7 : ref_run[link][offset] + 1;
           end else begin
             ref_run[link][offset] = 0;
           end
         end
+        top = 0;
+        leader = -1;
         for (int offset = 0; offset < OFFSETS; offset++) begin
-          if (!ref_locked[link] && ref_run[link][offset] >= lock_n) begin
-            ref_locked[link] = 1'b1;
-            ref_offset[link] = offset;
-            ref_loss[link]   = 0;
+          if (ref_run[link][offset] > top) begin
+            top = ref_run[link][offset];
+            leader = offset;
+          end else if (ref_run[link][offset] == top) begin
+            leader = -1;
           end
+        end
+        if (leader >= 0 && top >= lock_n) begin
+          ref_locked[link] = 1'b1;
+          ref_offset[link] = leader;
+          ref_loss[link]   = 0;
         end
         if (ref_locked[link]) begin
           for (int offset = 0; offset < OFFSETS; offset++) begin
@@ -291,6 +316,29 @@ module tb_mt_link_aligner;
              expected_locked);
       errors++;
     end
+  endfunction
+
+  // Lock crossing of a search whose first counted crossing is start, with
+  // the header at offset qualifying from then on: the first crossing from
+  // start + LOCK_N - 1 on at which no other offset has qualified on every
+  // crossing since start, or on the last seven
+  function automatic int spec_lock_crossing(int link, int start, int lock_n, int offset);
+    for (int crossing = start + lock_n - 1; crossing < LOG_CROSSINGS; crossing++) begin
+      bit tied;
+      tied = 1'b0;
+      for (int other = 0; other < OFFSETS; other++) begin
+        bit every;
+        every = other != offset;
+        for (int back = (crossing - 6 > start ? crossing - 6 : start); back <= crossing; back++) begin
+          every &= qualified_log[link][back][other];
+        end
+        tied |= every;
+      end
+      if (!tied) begin
+        return crossing;
+      end
+    end
+    return NEVER;
   endfunction
 
   // One token, from position 0 to the next token's start
@@ -396,7 +444,13 @@ module tb_mt_link_aligner;
   localparam int RESTART_AT = 30;
   localparam int MISSING_AT = 40;
 
+  localparam int COPY_BREAK_AFTER = 20;
+
   int first_lock  [LINKS];
+  int relock_at;
+  int copy_start;
+  int tied_first_locks = 0;
+  int same_crossing_relocks = 0;
   int dying_link;
   int offsets_used[LINKS] = '{0, 31, 1, 7, 13, 16, 22, 30, 5, 9, 3, 27};
 
@@ -419,6 +473,8 @@ module tb_mt_link_aligner;
     stray_rate = 0;
     steady_on = 1'b0;
     steady_word = '0;
+    copy_on = 1'b0;
+    copy_break = NEVER;
     next_strobe = 1'b1;
     next_restart = 1'b0;
     next_enable = '1;
@@ -478,11 +534,15 @@ module tb_mt_link_aligner;
         end
       end
     end
+    // The words are valid from crossing 0, so the search counts from 2.
     for (int link = 0; link < LINKS; link++) begin
-      if (first_lock[link] < 0 || first_lock[link] > next_lock_n + 1) begin
-        $error("link %0d locked at crossing %0d, not within LOCK_N + 2 crossings", link,
-               first_lock[link]);
+      if (first_lock[link] != spec_lock_crossing(link, 2, next_lock_n, stream_offset[link])) begin
+        $error("link %0d locked at crossing %0d, expected %0d", link, first_lock[link],
+               spec_lock_crossing(link, 2, next_lock_n, stream_offset[link]));
         errors++;
+      end
+      if (first_lock[link] > next_lock_n + 1) begin
+        tied_first_locks++;
       end
     end
     if (!link_locked[DEAD_LINK]) begin
@@ -492,19 +552,17 @@ module tb_mt_link_aligner;
 
     // Input link reset: this crossing is the first of the new search
     next_restart = 1'b1;
-    for (int index = 0; index < next_lock_n; index++) begin
+    while (crossing_index < MISSING_AT) begin
       run_crossing();
       for (int link = 0; link < LINKS; link++) begin
-        expect_bit(link_locked[link], index == next_lock_n - 1, "lock after a restart", link);
-        expect_bit(link_error[link], link != DISABLED_LINK && index < next_lock_n - 1,
+        relock_at = spec_lock_crossing(link, RESTART_AT, next_lock_n, stream_offset[link]);
+        expect_bit(link_locked[link], crossing_index - 1 >= relock_at, "lock after a restart", link);
+        expect_bit(link_error[link], link != DISABLED_LINK && crossing_index - 1 < relock_at,
                    "error after a restart", link);
       end
     end
 
     // A crossing without a strobe fails every header
-    while (crossing_index < MISSING_AT) begin
-      run_crossing();
-    end
     next_strobe = 1'b0;
     run_crossing();
     for (int link = 0; link < LINKS; link++) begin
@@ -539,14 +597,21 @@ module tb_mt_link_aligner;
     run_crossing();
 `endif
 
-    // A restart with LOCK_N of 1 relocks in the same crossing
+    // A restart with LOCK_N of 1 relocks in the same crossing, unless another
+    // offset qualifies on it as well
     next_lock_n = 1;
     run_crossing();
     next_restart = 1'b1;
     run_crossing();
     for (int link = 0; link < LINKS; link++) begin
-      expect_bit(link_locked[link], 1'b1, "lock through a restart with LOCK_N 1", link);
-      expect_bit(link_error[link], 1'b0, "error through a restart with LOCK_N 1", link);
+      relock_at = spec_lock_crossing(link, crossing_index - 1, 1, stream_offset[link]);
+      expect_bit(link_locked[link], relock_at == crossing_index - 1,
+                 "lock through a restart with LOCK_N 1", link);
+      expect_bit(link_error[link], link != DISABLED_LINK && relock_at != crossing_index - 1,
+                 "error through a restart with LOCK_N 1", link);
+      if (relock_at == crossing_index - 1) begin
+        same_crossing_relocks++;
+      end
     end
 
     // A steady word with its marker set and tag 1 never locks, even at LOCK_N
@@ -563,6 +628,55 @@ module tb_mt_link_aligner;
       end
     end
     steady_on = 1'b0;
+
+    // Every link carries a copy of its header in cell 4j's code, four bits
+    // below the boundary, or at offset 28 + k one crossing late for a
+    // boundary k below 4. The stream runs on through the reset, so the copy
+    // qualifies from the first counted crossing just as the header does and
+    // ties its run. No link locks, delivers or goes unflagged until the
+    // copy's tag breaks once, and from then on the header leads.
+    for (int round = 0; round < 3; round++) begin
+      next_lock_n = round == 0 ? 1 : round == 1 ? 3 : 7;
+      apply_reset();
+      copy_start = crossing_index;
+      copy_on = 1'b1;
+      copy_break = copy_start + COPY_BREAK_AFTER;
+      for (int link = 0; link < LINKS; link++) begin
+        aligned_now[link] = make_aligned(link, crossing_index);
+      end
+      while (crossing_index < copy_break + 8) begin
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          relock_at = spec_lock_crossing(link, copy_start + 2, next_lock_n, stream_offset[link]);
+          if (crossing_index - 1 == copy_break + 7 && relock_at > copy_break + 1) begin
+            $error("link %0d: the header at offset %0d does not lead after the copy breaks",
+                   link, stream_offset[link]);
+            errors++;
+          end
+          if (crossing_index - 1 < copy_break) begin
+            expect_bit(link_locked[link], 1'b0, "lock with a copy of the header", link);
+          end else begin
+            expect_bit(link_locked[link], crossing_index - 1 >= relock_at,
+                       "lock after the copy breaks", link);
+          end
+          expect_bit(link_deliver[link], link != DISABLED_LINK && link_locked[link],
+                     "delivery with a copy of the header", link);
+          expect_bit(link_error[link], link != DISABLED_LINK && !link_locked[link],
+                     "error with a copy of the header", link);
+          if (link_deliver[link] && (cell_code[link*CELLS_W+:CELLS_W] !== {
+                  sent[link][6:0], sent[link][13:7], sent[link][20:14], sent[link][27:21]
+              } || link_tag[link*TAG_W+:TAG_W] !== sent[link][30:28])) begin
+            $error("crossing %0d link %0d: cells %h tag %0d, sent word %h", crossing_index - 1,
+                   link, cell_code[link*CELLS_W+:CELLS_W], link_tag[link*TAG_W+:TAG_W],
+                   sent[link]);
+            errors++;
+          end
+        end
+      end
+      copy_on = 1'b0;
+      copy_break = NEVER;
+    end
+    next_lock_n = 3;
 
     // Random run
     corrupt_rate = 15;
@@ -603,6 +717,8 @@ module tb_mt_link_aligner;
     end
     $display("%0d crossings: %0d locks, %0d drops, %0d deliveries, %0d failed headers",
              crossing_index, lock_count, drop_count, deliver_count, locked_fail_count);
+    $display("%0d first locks held back by a tied run, %0d links relocked on the restart crossing",
+             tied_first_locks, same_crossing_relocks);
     if (errors != 0) begin
       $fatal(1, "tb_mt_link_aligner: %0d errors", errors);
     end
