@@ -163,6 +163,7 @@
       u_source.start(release_at + 2 + rng.range(0, 30));
       wait_cycle(release_at);
       rst_n = 1'b1;
+      wait_periods(6);
     endtask
 
     // The repeater table, with the error flags, and nothing else changed
