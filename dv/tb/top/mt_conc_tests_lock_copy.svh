@@ -6,10 +6,10 @@
       COPY_LOOSE
     } copy_kind_e;
 
-    // What each link must show in the frames from a front-end period on: a
+    // What each link must show in the frames from a front-end period on. A
     // free link delivers the cells sent, a held link gives zero cells, and a
-    // loose link does either. A generated link's cells are word `copy_link`
-    // of the stored entry of the frame's crossing.
+    // loose link does either. A generated link's cells are its word of the
+    // stored entry of the frame's crossing.
     longint      copy_rule_from [12][$];
     copy_kind_e  copy_rule_kind [12][$];
     bit          copy_rule_generated [12][$];
@@ -195,9 +195,9 @@
         tb_log.error($sformatf("%s: LINK_LOCKED %03h, expected %03h", what, {high[3:0], low}, want));
     endtask
 
-    // Links 4 at offset 6 and two others at offset 4 and 7 to 31 carry the
-    // header's copy in cell 4j, 4 bits below the header. They never lock while
-    // the copy follows, and lock at the header after one crossing without it.
+    // Link 4 at offset 6 and two others at offsets 4 and 7 to 31 carry a
+    // copy of the header in cell 4j, 4 bits below it. They never lock while
+    // the copy follows, and lock at the header on a crossing without it.
     task test_lock_copy();
       bit [11:0] copies;
       bit [11:0] rest;
@@ -247,11 +247,26 @@
       wait_periods(100);
       copy_locked(12'hFFF, "copies following again after the lock");
       read_expect(`MT_REG_TAG_MISMATCH_COUNT, 8'h00, "copies following again after the lock");
+
+      // input link reset while the copies follow
+      broken = u_source.period_next() + 3;
+      u_source.fcmd_plan[broken] = `MT_FCMD_IN_LINK_RESET;
+      copy_rule(copies, broken, COPY_HELD);
+      copy_rule(~copies, broken, COPY_LOOSE);
+      copy_rule(~copies, broken + 20, COPY_FREE);
+      wait_periods(40);
+      copy_locked(~copies, "copies after an input link reset");
+      broken = u_source.period_next() + 3;
+      u_source.header_copy_gap[broken] = copies;
+      copy_rule(copies, broken, COPY_FREE);
+      wait_periods(30);
+      copy_locked(12'hFFF, "every copy broken after the input link reset");
+      read_expect(`MT_REG_TAG_MISMATCH_COUNT, 8'h00, "every copy broken after the input link reset");
       copy_finish("lock_copy");
     endtask
 
-    // Word `link` of entries 0 to 7, cell 4j holding the copy {1, e} of the
-    // replaced header in bits 6:3, except in entry `broken`
+    // Word `link` of one entry, cell 4j holding the copy {1, e} of the
+    // replaced header in code bits 6:3 unless broken
     task copy_entry(int link, int entry, bit broken);
       bit [7:0]  data [$];
       bit [31:0] word;
@@ -342,8 +357,7 @@
       wait_periods(30);
       copy_locked(12'hFFF, "back on the deserializer");
 
-      // one entry breaks the copy: the link locks at the slip on a crossing
-      // of that entry
+      // one entry without the copy
       copy_pattern_commit(source, target_period, target);
       first_break = copy_next_entry(target_period + 3, target_period, target, broken);
       copy_rule(source, target_period + 1, COPY_HELD, 1'b1);
