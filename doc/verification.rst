@@ -2619,7 +2619,9 @@ reset_sync     mt_reset_sync                                                    
 
 A unit's files follow its instance tree. ``mt_energy_code`` is shared by
 three units and belongs to none of them. Rows are drawn with
-``dv/mutants/draw.py UNIT`` and are never changed. A row only leaves the table if it no longer builds or its line
+``dv/mutants/draw.py UNIT`` and are never changed. A fix may add rows
+written by hand for the faults it guards against ("Rows of the lock rule"
+below). A row only leaves the table if it no longer builds or its line
 is gone, and the next draw for that unit then adds one new row to fill its
 share again.
 
@@ -2688,6 +2690,7 @@ index_off_by_one    a single-bit index minus one (plus one for index 0)
 signal_to_zero      the first signal on the right-hand side becomes ``1'b0``
 swap_mux_arms       the two arms of ``?:`` change places
 drop_inversion      the first ``~`` or ``!`` is removed
+drop_term           one term of an AND is removed (rows written by hand)
 =================== ==================================================
 
 Running them
@@ -2774,7 +2777,10 @@ unit's testbench now does and expects one more control upset, which kills it.
 M04 zeroed the aligner's strobe flop, which the valid bits of the captured
 words replaced, so it left the table and M32 was drawn in its place. The
 aligner's three rows were then run alone (``run_mutants.py --units
-link_aligner``), and all three were killed.
+link_aligner``), and all three were killed. M06, which let an offset lock
+without qualifying on the crossing, left the table when the compare tree of
+the lock rule replaced its line, and M66 puts the same fault on the new lock
+condition.
 
 ===== ============== ======== ==================== ==========
 Row   Unit           Kind     Test                 Outcome
@@ -2783,7 +2789,6 @@ M01   time_base      control  tb_mt_time_base      equivalent
 M02   time_base      control  tb_mt_time_base      killed
 M03   time_base      datapath tb_mt_time_base      killed
 M05   link_aligner   control  tb_mt_link_aligner   killed
-M06   link_aligner   control  tb_mt_link_aligner   killed
 M07   unpack_calib   datapath tb_mt_unpack_calib   killed
 M08   unpack_calib   control  tb_mt_unpack_calib   killed
 M09   normalizer     datapath tb_mt_normalizer     killed
@@ -2908,6 +2913,75 @@ After a ``make test`` on the same files, ``tb_mt_cfg_rad`` and
 M01 sets the seen-zero bit of the time base to 1 instead of 0 at phase 12. The
 next cycle is always phase 0, where the bit is written again before anything
 reads it, and ``M01.sby`` proves this for every input sequence after reset.
+
+Rows of the lock rule
+~~~~~~~~~~~~~~~~~~~~~
+
+The lock rule of the link aligner (doc/interface.rst, "Qualifying offsets"
+and "Lock and loss") locks only to an offset whose run is longer than every
+other, counts a crossing only when its three captured words are valid, and
+lets a restart onto a new stream count from T + 3. Nine rows, M66 to M74,
+were written by hand for the faults this rule guards against, each on a line
+that the rule added. Like the drawn rows, they are deliberate test bugs and
+never go into the design. Each names the cheapest test that should catch it.
+The restart onto a new stream only happens with the pattern generator, and
+``tb_mt_pattern_gen`` is the one unit testbench that drives it.
+
+===== ===================================================== ================= ==========
+Row   Fault                                                 Test              Outcome
+===== ===================================================== ================= ==========
+M66   the root's AND of "untied" and "run at LOCK_N" turned tb_aligner        killed
+      to OR
+M67   equal runs never tie a node, so a tie locks to the    tb_aligner        killed
+      offset that the tree keeps
+M68   ``>`` turned to ``>=`` in the compare of a node       tb_aligner        equivalent
+M69   a crossing counted without its three valid words      tb_aligner        killed
+      (``~restart_stream`` alone)
+M70   a restart onto a new stream leaves the valid bits of  tb_mt_pattern_gen killed
+      prev and prev2 set
+M71   a restart onto a new stream counts T + 1              tb_mt_pattern_gen killed
+M72   the lock needs a run above LOCK_N (``>``)             tb_aligner        killed
+M73   ``restart_stream`` of every link tied to 0 in         tb_mt_pattern_gen killed
+      ``mt_link_aligner``
+M74   a node keeps the offset of its shorter run            tb_aligner        killed
+===== ===================================================== ================= ==========
+
+The aligner's eleven rows (M05, M32 and the nine above) run alone with::
+
+  make mutants MUTANT_UNITS=link_aligner JOBS=2 SIM_THREADS=1
+
+On the shared machine they took 7 s of wall time and 21 CPU-seconds: ten were
+killed and M68 was proved equivalent. The aligner's bound checker stopped
+most of them first. Its ``a_lock_to_leader`` caught M66, M67, M72 and M74,
+``a_runs_only_counted`` caught M71 and M73, and
+``a_stream_restart_keeps_cur`` caught M70. ``tb_aligner``'s own model caught
+M69 on crossing 1 of ``steady_after_reset``, where offset 0 of a clean link
+counted one crossing early and delivered.
+
+We also ran the nine rows by hand on copies with the checker left out, to see
+what the tests' own comparisons find. ``tb_aligner`` still killed its five
+rows, all in the header-copy cases. ``tb_mt_pattern_gen`` killed none of
+M70, M71 and M73, because it checks the links' deliveries only on the
+crossings around a crossing reset and not after a restart onto a new stream.
+``pattern_live_switch`` (the top-level case, 50 s) killed M70 and M73 on its
+expected link error flags, but M71 survived it. M71 counts T + 1, whose prev
+and prev2 are words of the old stream. T + 2 then has only two valid words
+and sets every run back to 0, so the fault shows only at LOCK_N 1, when one
+offset qualifies alone on T + 1 and the link locks and delivers two
+crossings early. No test restarts a link onto a new stream at LOCK_N 1, so
+only the checker sees M71. A case in ``tb_aligner`` that drives
+``pattern_restart_link`` at LOCK_N 1, with a new stream whose first word
+continues the tags of the old one at the same offset, would catch it end to
+end.
+
+M68 changes only the offset that a node keeps when its two runs are equal.
+That node is then tied, and so is every node above it that keeps its side,
+so either a node above drops its offset or the root is tied and the link
+does not lock. The tree's offset is written to the lock offset only on a
+lock, so it is never read. ``M68.sby`` proves this for every input sequence
+after reset, with the lock units of one link before and after the fault side
+by side and every output and register asserted equal (k-induction in one
+step). The same miter fails on M74, so the proof does compare the offsets.
 
 Formal proofs
 -------------
