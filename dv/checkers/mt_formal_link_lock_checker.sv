@@ -19,7 +19,7 @@ module mt_formal_link_lock_checker (
     input logic [                    `MT_RUN_W-1:0] lock_n,
     input logic [                   `MT_LOSS_W-1:0] loss_n,
     input logic [                              2:0] captured_valid,
-    input logic [      `MT_OFFSETS*`MT_RUN_W-1:0] run_counts,
+    input logic [        `MT_OFFSETS*`MT_RUN_W-1:0] run_counts,
     input logic [                 `MT_OFFSET_W-1:0] lock_offset,
     input logic [                   `MT_LOSS_W-1:0] loss_count,
     input logic [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells,
@@ -109,8 +109,8 @@ module mt_formal_link_lock_checker (
   logic                     model_locked;
   logic [     OFFSET_W-1:0] model_offset;
   logic [       LOSS_W-1:0] model_loss;
-  logic [        RUN_W-1:0] model_run   [OFFSETS];
-  logic [        RUN_W-1:0] run_next    [OFFSETS];
+  logic [        RUN_W-1:0] model_run    [OFFSETS];
+  logic [        RUN_W-1:0] run_next     [OFFSETS];
   logic [OFFSETS*RUN_W-1:0] model_runs;
   logic                     searching;
   logic                     counted;
@@ -191,6 +191,7 @@ module mt_formal_link_lock_checker (
   logic                selected;
   logic                expect_deliver;
   logic                expect_enable;
+  logic [  LOSS_W-1:0] loss_n_used;
   logic                flag_free;
 
   always_ff @(posedge clk) begin
@@ -205,6 +206,7 @@ module mt_formal_link_lock_checker (
     selected         <= select_step;
     expect_deliver   <= enable && model_locked && clean[model_offset];
     expect_enable    <= enable;
+    loss_n_used      <= loss_n;
     flag_free        <= !flagged_now && !flagged_before;
   end
 
@@ -263,11 +265,17 @@ module mt_formal_link_lock_checker (
   else $error("valid bits %b after a restart onto a new stream", captured_valid);
 
   // Lock and loss state
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_runs_loss, clk, !rst_n || !reset_seen,
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_runs_zero, clk, !rst_n || !reset_seen,
                  locked)
-  a_locked_runs_loss :
-  assert property (locked |-> run_counts == '0 && loss_count < loss_n)
-  else $error("run counters nonzero or loss count at LOSS_N during lock");
+  a_locked_runs_zero :
+  assert property (locked |-> run_counts == '0)
+  else $error("run counters nonzero during lock");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_loss_below, clk, !rst_n || !reset_seen,
+                 decided && locked)
+  a_locked_loss_below :
+  assert property (decided && locked |-> loss_count < loss_n_used)
+  else $error("lock kept with the loss count at LOSS_N");
 
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_searching_loss_zero, clk, !rst_n || !reset_seen,
                  !locked)

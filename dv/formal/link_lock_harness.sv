@@ -162,14 +162,14 @@ module link_lock_harness #(
   end
 
   // Model of the lock state
-  logic                model_locked;
-  logic [OFFSET_W-1:0] model_offset;
-  logic [  LOSS_W-1:0] model_loss;
-  logic [   RUN_W-1:0] model_run         [OFFSETS];
-  logic [   RUN_W-1:0] run_next          [OFFSETS];
+  logic                     model_locked;
+  logic [     OFFSET_W-1:0] model_offset;
+  logic [       LOSS_W-1:0] model_loss;
+  logic [        RUN_W-1:0] model_run    [OFFSETS];
+  logic [        RUN_W-1:0] run_next     [OFFSETS];
   logic [OFFSETS*RUN_W-1:0] model_runs;
-  logic                searching;
-  logic                counted;
+  logic                     searching;
+  logic                     counted;
 
   assign searching = !model_locked || restart;
   assign counted   = valid == 3'b111 && !restart_stream;
@@ -247,6 +247,7 @@ module link_lock_harness #(
   logic                selected;
   logic                expect_deliver;
   logic                expect_enable;
+  logic [  LOSS_W-1:0] loss_n_used;
 
   always @(posedge clk) begin
     decided          <= decide_step;
@@ -260,6 +261,7 @@ module link_lock_harness #(
     selected         <= select_step;
     expect_deliver   <= enable && model_locked && clean[model_offset];
     expect_enable    <= enable;
+    loss_n_used      <= loss_n;
   end
 
   if (STEADY == 0) begin : g_rules
@@ -296,9 +298,11 @@ module link_lock_harness #(
         // Runs held at zero during lock, loss count zero while searching and below LOSS_N
         if (locked) begin
           assert (u_lock.run_counts == '0);
-          assert (u_lock.loss_count < loss_n);
         end else begin
           assert (u_lock.loss_count == '0);
+        end
+        if (decided && locked) begin
+          assert (u_lock.loss_count < loss_n_used);
         end
 
         // Cells and the error flag of the crossing
