@@ -7,7 +7,9 @@ module mt_link_aligner_checker (
     input logic                              rst_n,
     input logic [                   `MT_L:0] tok_valid,
     input logic                              align_restart,
+    input logic [          `MT_IN_LINKS-1:0] pattern_restart_link,
     input logic [          `MT_IN_LINKS-1:0] cfg_link_enable,
+    input logic [             `MT_RUN_W-1:0] cfg_lock_n,
     input logic [            `MT_LOSS_W-1:0] cfg_loss_n,
     input logic [  `MT_CELLS*`MT_CODE_W-1:0] cell_code,
     input logic [          `MT_IN_LINKS-1:0] link_deliver,
@@ -141,8 +143,78 @@ module mt_link_aligner_checker (
     assert property (tok_valid[`MT_TP_ALIGN_CFG+1] && locked |-> loss == '0 || loss < cfg_loss_n)
     else $error("link %0d kept its lock with the loss count at LOSS_N", link);
 
+    // Search
+    // The leader and the tie are found over the updated runs by a scan of our
+    // own, apart from the unit's compare tree.
+    logic [OFFSETS*RUN_W-1:0] runs_updated;
+    logic [              2:0] valid;
+    logic [        RUN_W-1:0] best;
+    logic [ `MT_OFFSET_W-1:0] leader;
+    logic [   `MT_OFFSET_W:0] leaders;
+    logic                     searching;
+    logic                     stream;
+    logic                     lead;
+    logic                     searched;
+    logic                     was_lead;
+    logic [ `MT_OFFSET_W-1:0] was_leader;
+    logic                     was_counted;
+    logic                     was_tied;
+    logic                     stream_restarted;
+    logic                     cur_valid_before;
+
+    assign runs_updated = g_link[link].u_lock.run_counts_search;
+    assign valid        = g_link[link].u_lock.captured_valid;
+    assign stream       = pattern_restart_link[link];
+    assign searching    = !locked || align_restart || stream;
+
+    always_comb begin
+      best = '0;
+      for (int index = 0; index < OFFSETS; index++) begin
+        if (runs_updated[index*RUN_W+:RUN_W] > best) best = runs_updated[index*RUN_W+:RUN_W];
+      end
+      leader  = '0;
+      leaders = '0;
+      for (int index = 0; index < OFFSETS; index++) begin
+        if (runs_updated[index*RUN_W+:RUN_W] == best) begin
+          leader  = `MT_OFFSET_W'(index);
+          leaders = leaders + 1'b1;
+        end
+      end
+    end
+
+    assign lead = leaders == 1 && best >= cfg_lock_n;
+
+    always_ff @(posedge clk) begin
+      searched         <= tok_valid[`MT_TP_ALIGN_CFG] && searching;
+      was_lead         <= lead;
+      was_leader       <= leader;
+      was_tied         <= leaders > 1 && best >= cfg_lock_n;
+      was_counted      <= valid == 3'b111 && !stream;
+      stream_restarted <= tok_valid[`MT_TP_ALIGN_CFG] && stream;
+      cur_valid_before <= valid[0];
+    end
+
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_lock_to_leader, clk, !rst_n || !reset_seen, searched)
+    a_lock_to_leader :
+    assert property (searched |-> locked == was_lead && (!was_lead || offset == was_leader))
+    else $error("link %0d lock decision differs from the single leading run", link);
+
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_runs_only_counted, clk, !rst_n || !reset_seen,
+                   searched && !was_counted)
+    a_runs_only_counted :
+    assert property (searched && !was_counted |-> runs == '0)
+    else $error("link %0d counted a crossing without three valid words", link);
+
+    `MT_ANTECEDENT(mt_link_aligner_checker, a_stream_restart_keeps_cur, clk, !rst_n || !reset_seen,
+                   stream_restarted)
+    a_stream_restart_keeps_cur :
+    assert property (stream_restarted |-> valid == {2'b00, cur_valid_before})
+    else $error("link %0d kept old valid bits through a restart onto a new stream", link);
+
     c_lock :
     cover property (!locked ##1 locked);
+    c_tie :
+    cover property (searched && was_tied);
     c_drop :
     cover property (locked ##1 !locked);
     c_deliver :
@@ -154,15 +226,17 @@ module mt_link_aligner_checker (
 endmodule
 
 bind mt_link_aligner mt_link_aligner_checker u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .tok_valid      (tok_valid),
-    .align_restart  (align_restart),
-    .cfg_link_enable(cfg_link_enable),
-    .cfg_loss_n     (cfg_loss_n),
-    .cell_code      (cell_code),
-    .link_deliver   (link_deliver),
-    .link_error     (link_error),
-    .link_tag       (link_tag),
-    .link_locked    (link_locked)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .tok_valid           (tok_valid),
+    .align_restart       (align_restart),
+    .pattern_restart_link(pattern_restart_link),
+    .cfg_link_enable     (cfg_link_enable),
+    .cfg_lock_n          (cfg_lock_n),
+    .cfg_loss_n          (cfg_loss_n),
+    .cell_code           (cell_code),
+    .link_deliver        (link_deliver),
+    .link_error          (link_error),
+    .link_tag            (link_tag),
+    .link_locked         (link_locked)
 );
