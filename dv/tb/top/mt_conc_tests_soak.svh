@@ -62,7 +62,8 @@
     // link search again leaves the lock flags and the tag mismatch count
     // unsure until every link has locked afresh (soak_reacquire).
     // A generated stream repeats its payload every 1 to 16 crossings, so a
-    // link on the generator may keep a lock at a payload offset at any LOCK_N.
+    // link on the generator may keep a lock at a payload offset, or stay
+    // unlocked beside a copy of its header, at any LOCK_N.
     function bit soak_locks_still();
       return soak_links_clean && !soak_random_link() && pattern_source_now == '0;
     endfunction
