@@ -2950,29 +2950,30 @@ The aligner's eleven rows (M05, M32 and the nine above) run alone with::
 
   make mutants MUTANT_UNITS=link_aligner JOBS=2 SIM_THREADS=1
 
-On the shared machine they took 7 s of wall time and 21 CPU-seconds: ten were
-killed and M68 was proved equivalent. The aligner's bound checker stopped
-most of them first. Its ``a_lock_to_leader`` caught M66, M67, M72 and M74,
-``a_runs_only_counted`` caught M71 and M73, and
+On commit b21060d and the shared machine they took 6 s of wall time and 22
+CPU-seconds: ten were killed and M68 was proved equivalent. The aligner's
+bound checker stopped most of them first. Its ``a_lock_to_leader`` caught M66,
+M67, M72 and M74, ``a_runs_only_counted`` caught M71 and M73, and
 ``a_stream_restart_keeps_cur`` caught M70. ``tb_aligner``'s own model caught
 M69 on crossing 1 of ``steady_after_reset``, where offset 0 of a clean link
 counted one crossing early and delivered.
 
 We also ran the nine rows by hand on copies with the checker left out, to see
-what the tests' own comparisons find. ``tb_aligner`` still killed its five
-rows, all in the header-copy cases. ``tb_mt_pattern_gen`` killed none of
-M70, M71 and M73, because it checks the links' deliveries only on the
-crossings around a crossing reset and not after a restart onto a new stream.
-``pattern_live_switch`` (the top-level case, 50 s) killed M70 and M73 on its
-expected link error flags, but M71 survived it. M71 counts T + 1, whose prev
-and prev2 are words of the old stream. T + 2 then has only two valid words
-and sets every run back to 0, so the fault shows only at LOCK_N 1, when one
-offset qualifies alone on T + 1 and the link locks and delivers two
-crossings early. No test restarts a link onto a new stream at LOCK_N 1, so
-only the checker sees M71. A case in ``tb_aligner`` that drives
-``pattern_restart_link`` at LOCK_N 1, with a new stream whose first word
-continues the tags of the old one at the same offset, would catch it end to
-end.
+what the tests' own comparisons find. ``tb_aligner``'s model and plan still
+killed its five rows, M69 in the cases that search from reset or from a
+missing strobe and the other four in most cases, the header-copy cases among
+them. ``tb_mt_pattern_gen`` killed none of M70, M71 and M73, because it checks
+the links' deliveries only on the crossings around a crossing reset and not
+after a restart onto a new stream. ``pattern_live_switch`` (the top-level
+case, 50 s) killed M70 and M73 on its expected link error flags, but M71
+survived it. M71 counts T + 1, whose prev and prev2 are words of the old
+stream. T + 2 then has only two valid words and sets every run back to 0, so
+the fault shows only at LOCK_N 1, when one offset qualifies alone on T + 1 and
+the link locks and delivers two crossings early. No test restarts a link onto
+a new stream at LOCK_N 1, so only the checker sees M71. A case in
+``tb_aligner`` that drives ``pattern_restart_link`` at LOCK_N 1, with a new
+stream whose first word continues the tags of the old one at the same offset,
+would catch it end to end.
 
 M68 changes only the offset that a node keeps when its two runs are equal.
 That node is then tied, and so is every node above it that keeps its side,
