@@ -3115,9 +3115,16 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           an offset that qualifies on LOCK_N       induction     proved    91 s
-                                                  crossings in a row while the link
-                                                  searches gives lock in the last of them
+link_lock                  mt_link_lock           the valid bits, run counters, lock flag, induction     proved    113 s
+                                                  lock offset and loss count follow a
+                                                  model of the lock rules, a searching
+                                                  link locks exactly to a single leading
+                                                  run of at least LOCK_N and never on a
+                                                  tie, runs count only crossings with
+                                                  three valid words and no stream
+                                                  restart, which leaves only cur valid,
+                                                  and delivery and the error flag follow
+                                                  the lock
 link_lock_steady           mt_link_lock           a steady pattern never locks a link,     induction     proved    see
                                                   from the first captured word on, at                              below
                                                   any LOCK_N and with missing strobes
@@ -3221,8 +3228,10 @@ The harnesses bring a few assumptions of their own. The first cycle is in
 reset, and settings (LOCK_N, LOSS_N, the packing table, the buffer's mode and
 P) are held from reset on, as a commit would hold them. The link lock harness
 steps one crossing every four cycles (capture, qualify, decide, select),
-because the unit does not depend on the spacing. LOCK_N is 1 to 7 and LOSS_N
-2 to 7, as the configuration check allows. The buffer harnesses space tokens
+because the unit does not depend on the spacing. It ties the generator's
+inputs off and raises restart with every restart onto a new stream, as the
+aligner does. LOCK_N is 1 to 7 and LOSS_N 2 to 7, as the configuration check
+allows. The buffer harnesses space tokens
 at least 13 cycles apart and hand each record over as the selector does, its
 body (codes, map, count field and its own flag) and length from position 58
 and its crossing number and error bits from 59, so that in the cycle the
@@ -3233,11 +3242,52 @@ order harness also keeps each record's own truncation flag clear, because the
 selector never sets it. The buffer's settings include AUTO_MAX_CELLS, which is
 free but for the hold.
 
+The lock proof compares the unit with a model in the harness, written from
+the specification's "Qualifying offsets" and "Lock and loss" sections. The
+model keeps the three captured words with their valid bits, qualifies every
+offset and keeps one run counter per offset. At each lock decision of a
+searching link it finds the highest updated run with a plain scan over the
+32 offsets and counts the offsets that hold it, so the unit's compare tree is
+checked against a different circuit. The unit's valid bits, run counters,
+lock flag, loss count and, while locked, lock offset must equal the model's in
+every cycle. The lock decision, the tie, the crossing that is not counted and
+the restart onto a new stream also have assertions of their own, so that a
+failure names the rule it broke. The concurrent twin in
+``mt_formal_link_lock_checker`` carries the same model and assertions, and
+``mt_link_aligner_checker`` checks the decision of every link in the
+top-level, aligner and generator testbenches with its own scan over the
+unit's updated runs.
+
+On the RTL of the leading-run rule, with one job, ``link_lock`` took 113 s
+and ``link_lock_steady`` 5 s, and ``strobe_tokens`` (15 s), ``strobe_ports``
+(31 s) and the voter check at the defaults (22 s), which also take the unit,
+passed beside them. The other rows are those of the run above.
+
+The proof fails on edited copies of ``mt_link_lock`` made in the build folder,
+each found by PDR within 10 s:
+
+============================================== ====== ==========================================
+Edit                                           Step   Failing assertions (shortest trace)
+============================================== ====== ==========================================
+tie check removed                              13     lock decision, tie, lock flag, lock offset
+                                                      and run counters against the model
+crossing counted with only cur and prev valid  9      lock decision, tie, lock flag
+crossing with a stream restart counted         13     lock decision, tie, lock flag, lock offset
+stream restart keeps prev and prev2 valid      9      stream restart, valid bits against the
+                                                      model
+============================================== ====== ==========================================
+
+The same copies fire the concurrent twins in simulation. With the tie check
+removed, ``tb_mt_link_aligner`` fires ``a_tie_stays_unlocked`` and
+``a_lock_to_leader`` of both checkers, and with the valid bits kept through a
+stream restart ``tb_mt_pattern_gen`` fires ``a_stream_restart_keeps_cur`` of
+``mt_link_aligner_checker``, which that testbench's own checks do not notice.
+
 In the steady-pattern proof every word that comes with a strobe is the same
-free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N and the
-input link reset are free. The lock flag must stay low from reset on. Its
-concurrent twin asserts that a searching link does not lock on a crossing
-whose valid captured words are all equal.
+free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N, the
+input link reset and the restart onto a new stream are free. The lock flag
+must stay low from reset on. Its concurrent twin asserts that a searching
+link does not lock on a crossing whose valid captured words are all equal.
 
 One frame per crossing
 ~~~~~~~~~~~~~~~~~~~~~~
