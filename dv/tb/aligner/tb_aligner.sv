@@ -23,6 +23,7 @@ module tb_aligner;
   logic         s_link_strobe = 1'b0;
   logic [64:0]  tok_valid = '0;
   logic         align_restart = 1'b0;
+  logic [11:0]  pattern_restart = '0;
   logic [11:0]  cfg_link_enable = '1;
   logic [2:0]   cfg_lock_n = 3'd7;
   logic [2:0]   cfg_loss_n = 3'd7;
@@ -47,7 +48,7 @@ module tb_aligner;
       .gen_fail_low('0),
       .gen_parity_fail('0),
       .gen_predict_fail('0),
-      .pattern_restart_link('0),
+      .pattern_restart_link(pattern_restart),
       .cfg_link_enable(cfg_link_enable),
       .cfg_lock_n(cfg_lock_n),
       .cfg_loss_n(cfg_loss_n),
@@ -78,6 +79,8 @@ module tb_aligner;
   logic [31:0] want_word[MAX_CROSSINGS][LINKS];
   bit          strobe_on[MAX_CROSSINGS];
   bit          restart[MAX_CROSSINGS];
+  logic [11:0] stream_restart[MAX_CROSSINGS];
+  bit          lone_wanted[LINKS];
   int          spacing[MAX_CROSSINGS];
   logic [11:0] enable[MAX_CROSSINGS];
   int          lock_n[MAX_CROSSINGS];
@@ -148,6 +151,13 @@ module tb_aligner;
     for (int n = 0; n < crossings; n++) begin
       // Offset 0 reads cur and follows prev. Every other offset reads prev as
       // well and follows the word before it, so all three must be captured.
+      // A restart onto a new stream drops the two older words at this
+      // crossing's lock decision, so neither it nor the next is counted.
+      if (stream_restart[n][j]) begin
+        prev_valid = 1'b0;
+        before_valid = 1'b0;
+      end
+
       cur_valid = strobe_on[n];
       window = {prev, cur_valid ? link_word[n][j] : 32'd0};
       for (int k = 0; k < OFFSETS; k++) begin
@@ -156,7 +166,7 @@ module tb_aligner;
             (k == 0 || before_valid);
       end
 
-      if (restart[n]) begin
+      if (restart[n] || stream_restart[n][j]) begin
         locked = 0;
         for (int k = 0; k < OFFSETS; k++) run[k] = 0;
       end
@@ -223,9 +233,31 @@ module tb_aligner;
     return 1'b1;
   endfunction
 
+  // Offset that alone qualifies at n with all three words valid, or -1
+  function automatic int lone_offset(input int j, input int n);
+    logic [63:0] window;
+    logic [63:0] earlier;
+    logic [31:0] word;
+    int          found;
+    int          count;
+    window = {link_word[n-1][j], link_word[n][j]};
+    earlier = {link_word[n-2][j], link_word[n-1][j]};
+    found = -1;
+    count = 0;
+    for (int k = 0; k < OFFSETS; k++) begin
+      word = window[k+:32];
+      if (word[31] && follows(word[30:28], earlier[k+28+:3])) begin
+        count++;
+        found = k;
+      end
+    end
+    return count == 1 ? found : -1;
+  endfunction
+
   // Stream and plan helpers
 
   task automatic clear_link(input int j);
+    lone_wanted[j] = 1'b0;
     for (int n = 0; n <= MAX_CROSSINGS; n++) front_word[n][j] = '0;
     for (int n = 0; n < MAX_CROSSINGS; n++) begin
       cut[n][j] = 0;
@@ -244,6 +276,11 @@ module tb_aligner;
   task automatic send_word(input int j, input int from, input int to, input logic [31:0] word,
                            input bit random);
     for (int n = from; n < to; n++) front_word[n][j] = random ? $urandom() : word;
+  endtask
+
+  // sparse payload, so that few other offsets qualify
+  task automatic thin_payload(input int j, input int from, input int to);
+    for (int n = from; n < to; n++) front_word[n][j][27:0] &= 28'($urandom() & $urandom());
   endtask
 
   // code of cell 4j = 0x40 | tag << 3 | m
@@ -513,6 +550,38 @@ module tb_aligner;
         plan_lock(j, first);
       end
 
+      // Links 0 to 7 restart onto a new stream at 20. That crossing is not
+      // counted and 21 lacks its oldest word, so the search counts from 22.
+      // Links 0 to 3 were locked and carry on at the same offset, 4 and 5
+      // were searching the same headers, and 6 and 7 move to a new offset and
+      // counter. Links 8 and 9 search like 4 and 5 without the restart, 10
+      // and 11 stay locked. One offset alone qualifies at 20 on links 0 to 5,
+      // 8 and 9, so a count of that crossing would lock them there.
+      17: begin
+        first = case_lock > 1 ? 18 : 19;
+        lone_wanted[j] = j < 6 || j == 8 || j == 9;
+        if (j < 4 || j >= 10) begin
+          send(j, 3, crossings, counter);
+        end else if (j < 6 || j >= 8) begin
+          send(j, first, crossings, counter);
+        end else begin
+          send(j, 3, 20, counter);
+          counter = $urandom_range(0, WRAP - 1);
+          send(j, 20, crossings, counter);
+          set_cut(j, 20, crossings, (offset + $urandom_range(1, OFFSETS - 1)) % OFFSETS);
+        end
+        thin_payload(j, 16, 28);
+
+        if (lone_wanted[j] && j >= 4) plan_state(j, 0, crossings, DARK);
+        else plan_lock(j, 3);
+        if (j < 8) begin
+          plan_state(j, 20, 21 + case_lock, DARK);
+          plan_front(j, 21 + case_lock, crossings);
+        end else if (j < 10) begin
+          plan_front(j, first + case_lock, crossings);
+        end
+      end
+
       // link 5 dead and link 8 slipping one bit from 20 on
       default: begin
         send(j, 3, crossings, counter);
@@ -572,6 +641,7 @@ module tb_aligner;
     tok_valid = '0;
     s_link_strobe = 1'b0;
     align_restart = 1'b0;
+    pattern_restart = '0;
     cfg_link_enable = enable[0];
     cfg_lock_n = 3'(lock_n[0]);
     cfg_loss_n = 3'(loss_n[0]);
@@ -587,6 +657,7 @@ module tb_aligner;
       tok_valid = {tok_valid[63:0], 1'b0};
       s_link_strobe = 1'b0;
       align_restart = 1'b0;
+      pattern_restart = '0;
       for (int j = 0; j < LINKS; j++) s_link_data[32*j+:32] = $urandom();
       for (int n = 0; n < crossings; n++) begin
         if (cycle == start[n]) begin
@@ -596,6 +667,7 @@ module tb_aligner;
         end
         if (cycle == start[n] + 2) begin
           align_restart = restart[n];
+          pattern_restart = stream_restart[n];
           cfg_link_enable = enable[n];
           cfg_lock_n = 3'(lock_n[n]);
           cfg_loss_n = 3'(loss_n[n]);
@@ -652,12 +724,14 @@ module tb_aligner;
     for (int n = 0; n < MAX_CROSSINGS; n++) begin
       strobe_on[n] = 1'b1;
       restart[n] = 1'b0;
+      stream_restart[n] = '0;
       spacing[n] = $urandom_range(0, 5) == 0 ? $urandom_range(SLOT + 1, SLOT + 7) : SLOT;
       enable[n] = '1;
       lock_n[n] = (n == 0 && id != 11 && id != 15) || (n < 3 && id == 12) ? 7 : lock;
       loss_n[n] = n == 0 ? 7 : loss;
     end
     if (id == 7) restart[20] = 1'b1;
+    if (id == 17) stream_restart[20] = 12'h0ff;
     if (id == 8) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = n < 30 ? 12'hdf7 : 12'hd7f;
     if (id == 9 || id == 12) strobe_on[20] = 1'b0;
     if (id == 13) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = 12'h7ff;
@@ -667,7 +741,7 @@ module tb_aligner;
       tries = 0;
       while (!done) begin
         build_link(id, sub, j);
-        done = settled(j);
+        done = settled(j) && (!lone_wanted[j] || lone_offset(j, 20) >= 0);
         tries++;
         if (!done && tries == MAX_TRIES) $fatal(1, "case %s link %0d: no stimulus fits the plan", name, j);
       end
@@ -692,6 +766,8 @@ module tb_aligner;
     run_case(6, 0, "crossing_reset", 4, 2, 40);
     run_case(7, 0, "restart", 3, 3, 36);
     run_case(8, 0, "disabled", 2, 2, 40);
+    run_case(17, 0, "stream_restart", 1, 3, 36);
+    run_case(17, 1, "stream_restart", 3, 3, 36);
     run_case(9, 0, "no_strobe", 2, 7, 32);
     run_case(10, 0, "isolation", 3, 3, 44);
     run_case(11, 0, "steady_after_reset", 1, 3, 40);
