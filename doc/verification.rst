@@ -1294,16 +1294,15 @@ and the model runs the aligner with three fills of their bits and refuses a
 stimulus whose frames depend on them.
 
 The switch cases also check four rules of the specification themselves. A
-restarted link delivers nothing on T + 1, so its frame has the link error
-flag, and from T + 40 on every enabled link delivers again. Its lock flag is
-cleared on T + 1, and with LOCK_N 3 or more LINK_LOCKED read on T + 2 still
-shows it clear. A switch that hands the memory to the generator adds exactly
-one to GEN_ERROR_COUNT, for T + 1. At slip 0 the zero word of T + 1 fixes
-the first lock. Offset 0 qualifies from T + 2 when the tag of T + 2 is 1
-(which follows the zero word's tag 0) and from T + 3 otherwise, and no other
-offset can qualify on T + 2, so the flag is set up to the lock at
-T + LOCK_N + 1 or T + LOCK_N + 2 and clear from the lock on. The first
-switch of each case is placed so that the tag of T + 2 is 1.
+restarted link searches from T + 3, so at every slip its frames from T + 1
+to T + LOCK_N + 1 have the link error flag, and from T + 40 on every enabled
+link delivers again. The frames in between are left to the scoreboard,
+because a tie with another offset can hold the lock back. Its lock flag is
+cleared on T + 1, and LINK_LOCKED read on T + 2 shows it clear at every
+LOCK_N. A switch that hands the memory to the generator adds exactly one to
+GEN_ERROR_COUNT, for T + 1. The first switch of each case is placed so that
+the tag of T + 2 is 1, which follows the zero word's tag 0 at slip 0, so a
+design that counted T + 2 could lock a crossing early and is caught.
 
 A flip of the pattern memory is made by pass B on the memory's array through
 one path define (``MT_PATTERN_RAM_ARRAY`` in ``mt_conc_tb.sv``), in a cycle at
@@ -1356,6 +1355,39 @@ flip path is checked against the memory's instance names once they are in
 the design. The planted bugs ``prediction_unchecked``, ``snapshot_post_overrun``
 and ``parity_unchecked`` and the cover points of the new features wait for
 the same design, since their rows and bins name its lines and signals.
+
+Header copies in the payload
+----------------------------
+
+A copy of the header inside the payload that follows like the header must
+never win the search (doc/interface.rst, "Lock and loss"). The tests build
+such a copy from the charge code 0x40 | (t << 3) | m of cell 4j, whose bits
+6:3 read as a marker and the tag t, so the copy sits 4 bits below the word
+boundary and follows on exactly the crossings on which the header does.
+
+lock_copy (seed 341) runs the front end at the reset settings with the copy
+on link 4 at boundary 6, on a link at boundary 4 (copy at offset 0) and on a
+link at a boundary of 7 to 31. A repeater table lets the test read the cells.
+Besides the scoreboard, the test checks that the copied links read 0 in
+LINK_LOCKED and give zero cells with the link error flag in every frame while
+the copies follow, that a copy cleared for one crossing lets its link lock at
+the boundary and deliver the cells as sent from that crossing, and that
+TAG_MISMATCH_COUNT stays 0. An input link reset while the copies follow
+brings the ties back until they break again. lock_copy_pattern (seed 342)
+plays the copy from the pattern generator at PATTERN_SLIP 12 with
+PATTERN_LENGTH code 3, through the commit and an input link reset, and again
+with one entry broken, after which the link must deliver word j of entry
+n mod 8. Both cases failed on the RTL before the lock rule changed (links
+locked at the copy's offset, delivered cut cells with the flag clear), and
+the old model agreed with that RTL, so only the tests' own checks caught it.
+
+The aligner testbench (tb_aligner) has counting_copy (boundaries 4 to 31, at
+LOCK_N 1, 3 and 7), copy_breaks, copy_after_reset (a copy at offset 0 that
+follows once right after reset, at LOCK_N 1 and 2) and late_copy (boundaries
+0 to 3, where the copy appears one crossing late at offset 28 + k), and the
+aligner's unit testbench runs the copy on all twelve links at LOCK_N 1, 3
+and 7. Both testbenches failed on the old RTL. The model's tests pin the same
+cases with hand-worked expected values (dv/model/tests).
 
 Deliberate test bugs
 --------------------
