@@ -342,9 +342,10 @@ syn/README.rst).
   simulation only. The aligner checker's lock-decision check reads the
   unit's own updated runs, and only the formal twin bound in
   tb_mt_link_aligner recounts them from the words.
-- The upset campaign, `make regress` and the runs of `make soak` beyond one
-  seed per case were not run on the RTL of the aligner's lock rule (commit
-  0db7863); the upset figures in the results are of the RTL before it. The
+- The upset campaign and `make regress` were not run on the RTL of the
+  aligner's lock rule (commit 0db7863), and of `make soak` only soak 65, 66
+  and 67 and soak_threshold 70 (all passed in the team's simulator). The
+  upset figures in the results are of the RTL before it. The
   injection windows of the event upsets (dv/upset/events.py) open LOCK_N or
   LOSS_N crossings before a lock change and do not reach back over a tie
   that holds the lock.
