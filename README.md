@@ -299,7 +299,7 @@ jobs kept busy.
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
 | Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag from T + 1 to T + LOCK_N + 1 and after the relock, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED clear on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of version 1.5 (commit 55efdcb, whose RTL differs from the final RTL only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's lock rule (commit 2e08ca5, RTL of 0db7863), the whole protected list in upset_pattern (seed 311): 25,491 of 25,491 flops corrected, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 642 of 642 lines (100%) and 521 of 523 branches (99.6%) of the block, every file at 100% of its lines and at least 96.7% of its branches (mt_time_base; mt_snapshot 55 of 56), 223 of 224 cover points of the test plan (the generator's lengths, slips, header and link mixes, each snapshot source with each trigger kind, POST 0 and 15, stops, a full ring cut, refused arms and window accesses, parity and prediction failures among them) and 22 of 22 checker cover points, with the output frames' self-check trigger a listed known miss, 30 exclusions with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in a six-core `.ci/run` of commit dc66391 (`taskset -c 2-7`, clean clone, empty HOME) | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
@@ -342,10 +342,10 @@ syn/README.rst).
   simulation only. The aligner checker's lock-decision check reads the
   unit's own updated runs, and only the formal twin bound in
   tb_mt_link_aligner recounts them from the words.
-- The upset campaign and `make regress` were not run on the RTL of the
-  aligner's lock rule (commit 0db7863), and of `make soak` only soak 65, 66
-  and 67 and soak_threshold 70 (all passed in the team's simulator). The
-  upset figures in the results are of the RTL before it. The
+- Of the upset campaign, only the whole protected list in upset_pattern ran
+  on the RTL of the aligner's lock rule (commit 0db7863). `make regress` was
+  not run on it, and of `make soak` only soak 65, 66 and 67 and
+  soak_threshold 70 (all passed in the team's simulator). The
   injection windows of the event upsets (dv/upset/events.py) open LOCK_N or
   LOSS_N crossings before a lock change and do not reach back over a tie
   that holds the lock.
