@@ -3285,7 +3285,8 @@ lock flag, loss count and, while locked, lock offset must equal the model's in
 every cycle. The lock decision, the tie, the crossing that is not counted and
 the restart onto a new stream also have assertions of their own, so that a
 failure names the rule it broke. The concurrent twin in
-``mt_formal_link_lock_checker`` carries the same model and assertions, and
+``mt_formal_link_lock_checker`` includes the same model
+(``dv/checkers/mt_link_lock_model.svh``) and carries the same assertions, and
 ``mt_link_aligner_checker`` checks the decision of every link in the
 top-level, aligner and generator testbenches with its own scan over the
 unit's updated runs.

@@ -13,3 +13,4 @@ mt_defs.vh rtl/include/mt_defs.vh
 mt_tmr_reg.v rtl/mt_tmr_reg.v
 mt_link_lock.v rtl/mt_link_lock.v
 link_lock_harness.sv dv/formal/link_lock_harness.sv
+mt_link_lock_model.svh dv/checkers/mt_link_lock_model.svh
