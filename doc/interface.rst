@@ -157,47 +157,73 @@ m + 3.
 Lock and loss
 ~~~~~~~~~~~~~
 
-Each link has a lock flag, a lock offset, a loss count and one run counter per
-offset (0 to 7, saturating). LOCK_N (1 to 7) and LOSS_N (2 to 7) are
-configuration fields.
+Each link has a lock flag, a lock offset, a loss count, a quiet count (0 to 3)
+and one run counter per offset (0 to 7, saturating). LOCK_N (1 to 7) and
+LOSS_N (2 to 7) are configuration fields.
 
-While a link is not locked, the search counts a crossing only when all three
-captured words (cur, prev and prev2, see Qualifying offsets) are valid, so
-that every offset can qualify on it and every run starts on the same
-crossing. A counted crossing sets the run counter of every offset that
-qualifies to one more than before, and that of every other offset to 0. Any
-other crossing sets every run counter to 0. If one offset's run counter is
-then higher than that of every other offset and has reached LOCK_N, the link
-locks to that offset, clears its loss count and its run counters, and this
-crossing is already delivered from the new offset. While two or more offsets
-share the highest run count, the link cannot tell them apart and does not
-lock, whatever that count is, so it gives zero cells and, when enabled, the
-link error flag.
+The run counters count on every crossing, whether the link is locked or not.
+A crossing is counted only when all three captured words (cur, prev and
+prev2, see Qualifying offsets) are valid, so that every offset can qualify on
+it and every run starts on the same crossing. A counted crossing sets the run
+counter of every offset that qualifies to one more than before, and that of
+every other offset to 0. Any other crossing sets every run counter to 0.
+
+While a link is not locked, a counted crossing is quiet when one offset's run
+counter is higher than that of every other offset and no other offset's run
+counter is 2 or more. That offset is the leader. The quiet count holds the
+number of quiet crossings in a row, up to 3, and any crossing that is not
+quiet, counted or not, sets it to 0. The link locks to the leader on a
+crossing on which the quiet count has reached 3 and the leader's run counter
+has reached LOCK_N. It clears its loss count and its quiet count, and this
+crossing is already delivered from the new offset. Until then the link gives
+zero cells and, when enabled, the link error flag.
+
+The three quiet crossings keep a copy of the header in the payload from
+winning over the header. While two offsets qualify on the same crossings they
+share the highest run, or both have runs of 2 or more, so no crossing is
+quiet. A header that fails on one crossing restarts its run below the copy's,
+but its run is 2 again on the second crossing after the failure, so the quiet
+count never reaches 3. In general, if two offsets qualify on every counted
+crossing of a search, except that one of them fails on crossings no two of
+which lie within three consecutive counted crossings, the link locks to
+neither. Random payload seldom qualifies at one offset on two crossings in a
+row, so it seldom delays the lock.
 
 While a link is locked, the header at the lock offset is checked. If it
 qualifies the loss count is cleared. If it fails the loss count goes up by one,
-and when it reaches LOSS_N the lock is dropped in this crossing. The run
-counters are held at zero during lock, so a dropped lock starts a new search
-from the next crossing.
+and when it reaches LOSS_N the lock is dropped in this crossing. The lock is
+also dropped in the crossing in which the run counter of an offset other than
+the lock offset reaches 7. That offset has then followed like a header on
+seven crossings in a row beside the lock offset, and the link can no longer
+tell which of the two is the header. A dropped lock clears the loss count and
+every run counter, so a new search starts from the next crossing. When both
+offsets go on following, that search has no quiet crossing and the link stays
+unlocked and flagged for as long as they do.
+
+For example, a link can lock on a copy of its header that follows while the
+front end's headers are still missing, because nothing tells the copy from a
+header then. If the headers start on crossing c1 and follow from then on, the
+link still delivers the copy's cells up to c1 + 5 and drops the lock on
+c1 + 6. One or two crossings in a row at some offset are common in random
+payload, so a lower limit would drop good locks.
 
 The lock bound is counted from the first valid word. Let the word captured
 for crossing c0 and every later word be valid, and let the link carry headers
 with consecutive tags at offset k from the word of c0 on. The search counts
-from c0 + 2, and offset k qualifies on every crossing from then on, so no
-other offset's run counter is ever higher than k's and the link locks to no
-other offset. It locks to k at the first crossing c from c0 + LOCK_N + 1 on
-at which no other offset has qualified on each of the last
-min(c - c0 - 1, 7) crossings. Without such an offset the link is locked
-within LOCK_N + 2 crossings counted from c0 itself. An offset that qualifies
-whenever k does, such as a copy of the header in the payload that follows
-like it, holds the link unlocked and flagged for as long as it does so. A
-crossing reset off the counter wrap breaks the tag sequence, so it costs a
-locked link one loss count and restarts the runs of a searching link.
+from c0 + 2, and k's run counter is c - c0 - 1 on crossing c (up to 7), so no
+other offset leads and the link locks to no other offset. Crossing c0 + 2 is
+quiet when no other offset qualifies on it, and a later crossing c when no
+other offset qualifies on both c - 1 and c. The link locks to k on the first
+crossing c from c0 + max(LOCK_N, 3) + 1 on such that c - 2, c - 1 and c are
+quiet. Without another offset that qualifies on c0 + 2 or on two crossings in
+a row, the link is locked within max(LOCK_N, 3) + 2 crossings counted from c0
+itself. A crossing reset off the counter wrap breaks the tag sequence, so it
+costs a locked link one loss count and restarts every run.
 
 An input link reset fast command unlocks every link and clears every run
-counter before the qualification of the crossing that carries it, so that
-crossing already counts as the first of a new search when its three words are
-valid.
+counter and quiet count before the qualification of the crossing that carries
+it, so that crossing already counts as the first of a new search when its
+three words are valid.
 
 Cells and the link error flag
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,8 +1298,9 @@ where W(m) is word j of the entry staged for crossing m, with its header
 replaced when PATTERN_HEADER is 1. With k = 0 it is W(n). W(n) lies at
 offset k (see Input words and alignment), so once the aligner has locked
 there the aligned word of crossing n is W(n). Stored words that hold a copy
-of the header which follows like it at another offset keep the link unlocked
-and flagged instead (see Lock and loss). Everything after the capture is
+of the header which follows like it at another offset keep the link from
+locking, or drop its lock, and the link is flagged instead (see Lock and
+loss). Everything after the capture is
 unchanged and L stays 64.
 A crossing without a strobe at its phase 0 is processed as usual: every word,
 generated or not, is captured as zero and is not valid.
@@ -1402,9 +1429,10 @@ GEN_ERROR_COUNT. Entry 2 is read for crossing 1002 in the slot of 1000 and
 entry 3 for 1003 in the slot of 1001. Link 3's search counts from 1003, whose
 three captured words are those of 1001 to 1003, and at offset 8 the header
 of 1003 follows that of 1002 and qualifies. With LOCK_N 3, link 3 locks and
-delivers again from crossing 1005, within the bound of LOCK_N + 2 crossings
-from 1001, the first crossing captured from the generator, unless another
-offset has qualified on each of 1003 to 1005 too.
+delivers again from crossing 1005 when 1003, 1004 and 1005 are quiet. That is
+within the bound of max(LOCK_N, 3) + 2 crossings from 1001, the first
+crossing captured from the generator. The lock is later if another offset
+qualifies on 1003, or on two crossings in a row.
 
 A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
 Crossing T + 1 is generated under the old settings and T + 2 under the new,

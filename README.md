@@ -66,13 +66,15 @@ known.
 - Best-choice ranks from parallel comparisons, four cells a cycle over the
   slot, ties to the lower address.
 - Link aligner with all 32 bit offsets searched in parallel and a tag-follow
-  rule that counts only words captured with a strobe. It locks only to an
-  offset whose run of following headers is longer than every other offset's,
-  so a copy of the header in the payload that follows like the true one holds
-  the link unlocked and flagged instead of winning. Lock within LOCK_N + 2
-  crossings when no other offset keeps pace, and loss after LOSS_N failures.
-  A bad link gives zero cells and a flagged frame from its first bad
-  crossing.
+  rule that counts only words captured with a strobe. It locks to the leading
+  offset only after three crossings in a row on which no other offset ties it
+  or has a run of two or more, so a copy of the header in the payload that
+  follows like the true one, even across a failed header, holds the link
+  unlocked and flagged instead of winning. A locked link drops its lock when
+  another offset follows beside it for seven crossings. Lock within
+  max(LOCK_N, 3) + 2 crossings when no other offset keeps pace, and loss after
+  LOSS_N failures. A bad link gives zero cells and a flagged frame from its
+  first bad crossing.
 - Time base with strobe error detection (missing, off-phase, doubled), a relock
   rule that never restarts the pipeline, crossing and orbit counters and
   fast commands at Hamming distance 4.
