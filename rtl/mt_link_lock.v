@@ -3,11 +3,13 @@
 // Alignment of one input link. We keep the last three words with a valid bit
 // each, qualify all 32 offsets at token position 1, step the lock machine once
 // per crossing at position 2, and register the four codes at the lock offset at
-// the end of position 3. The search locks only to an offset whose run is longer
-// than every other offset's. The valid bits, the lock state and the run
-// counters are triplicated. A link that selects the pattern generator captures
-// the generated word, and a word cut from a flagged generated word is not
-// delivered.
+// the end of position 3. The runs count on every crossing. The search locks to
+// the leading offset only after three quiet crossings in a row, and a lock is
+// dropped when another offset's run saturates beside it, so a header copy in
+// the payload never wins. The valid bits, the lock state, the quiet count and
+// the run counters are triplicated. A link that selects the pattern generator
+// captures the generated word, and a word cut from a flagged generated word is
+// not delivered.
 module mt_link_lock (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -63,6 +65,10 @@ module mt_link_lock (
   localparam [RUN_W-1:0] RUN_STEP = 1;
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
   localparam [LOSS_W:0] LOSS_STEP = 1;
+  localparam QUIET_W = 2;
+  localparam [QUIET_W-1:0] QUIET_STEP = 1;
+  localparam [QUIET_W-1:0] QUIET_FULL = {QUIET_W{1'b1}};
+  localparam [QUIET_W-1:0] QUIET_BEFORE_LOCK = QUIET_FULL - QUIET_STEP;
   localparam CAPTURED_N = 3;
   localparam CUR_WORD = 0;
   localparam PREV_WORD = 1;
@@ -201,14 +207,17 @@ module mt_link_lock (
   wire [OFFSET_W-1:0] lock_offset;
   wire [  LOSS_W-1:0] loss_count;
   wire [  RUNS_W-1:0] run_counts;
+  wire [ QUIET_W-1:0] quiet_count;
   reg                 lock_flag_next;
   reg  [OFFSET_W-1:0] lock_offset_next;
   reg  [  LOSS_W-1:0] loss_count_next;
   reg  [  RUNS_W-1:0] run_counts_next;
+  reg  [ QUIET_W-1:0] quiet_count_next;
   wire                lock_flag_mismatch;
   wire                lock_offset_mismatch;
   wire                loss_count_mismatch;
   wire                run_counts_mismatch;
+  wire                quiet_count_mismatch;
 
   mt_tmr_reg #(
       .WIDTH      (1),
@@ -258,16 +267,30 @@ module mt_link_lock (
       .mismatch(run_counts_mismatch)
   );
 
+  mt_tmr_reg #(
+      .WIDTH      (QUIET_W),
+      .RESET_VALUE({QUIET_W{1'b0}})
+  ) u_quiet_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (quiet_count_next),
+      .q       (quiet_count),
+      .mismatch(quiet_count_mismatch)
+  );
+
   assign upset = captured_valid_mismatch | lock_flag_mismatch | lock_offset_mismatch |
-      loss_count_mismatch | run_counts_mismatch;
+      loss_count_mismatch | run_counts_mismatch | quiet_count_mismatch;
 
   // Run counters
-  // The search counts a crossing only when all three words are valid, so every
+  // The runs count only crossings whose three words are all valid, so every
   // offset starts its run on the same crossing. An input link reset clears the
   // runs before this crossing is counted; a restart onto a new stream counts
   // nothing until its three words come from the new stream.
   wire               count_crossing;
   wire [ RUNS_W-1:0] run_counts_search;
+  wire [OFFSETS-1:0] run_long;
+  wire [OFFSETS-1:0] run_full;
 
   assign count_crossing = (&captured_valid) & ~restart_stream;
 
@@ -275,11 +298,14 @@ module mt_link_lock (
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_run
       wire [RUN_W-1:0] run_before;
       wire [RUN_W-1:0] run_step;
+      wire             run_on;
 
       assign run_before = restart ? {RUN_W{1'b0}} : run_counts[offset*RUN_W+:RUN_W];
       assign run_step = (run_before == RUN_MAX) ? RUN_MAX : run_before + RUN_STEP;
-      assign run_counts_search[offset*RUN_W+:RUN_W] = (qualify_reg[offset] & count_crossing) ?
-          run_step : {RUN_W{1'b0}};
+      assign run_on = qualify_reg[offset] & count_crossing;
+      assign run_counts_search[offset*RUN_W+:RUN_W] = run_on ? run_step : {RUN_W{1'b0}};
+      assign run_long[offset] = run_on & (run_before != {RUN_W{1'b0}});
+      assign run_full[offset] = run_on & (run_before >= RUN_MAX - RUN_STEP);
     end
   endgenerate
 
@@ -291,11 +317,11 @@ module mt_link_lock (
   localparam NODES = 2 * OFFSETS - 1;
   localparam LEAF_0 = OFFSETS - 1;
 
-  wire [  NODES*RUN_W-1:0] node_run;
+  wire [   NODES*RUN_W-1:0] node_run;
   wire [NODES*OFFSET_W-1:0] node_offset;
-  wire [        NODES-1:0] node_tied;
-  wire [     OFFSET_W-1:0] pick;
-  wire                     found;
+  wire [         NODES-1:0] node_tied;
+  wire [      OFFSET_W-1:0] pick;
+  wire                      found;
 
   generate
     for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_leaf
@@ -325,8 +351,49 @@ module mt_link_lock (
     end
   endgenerate
 
-  assign pick  = node_offset[OFFSET_W-1:0];
-  assign found = ~node_tied[0] & (node_run[RUN_W-1:0] >= lock_n);
+  // Second long run
+  // A pair tree over the offsets whose runs have reached 2 tells whether two
+  // or more have, so a crossing is quiet only with the leader alone.
+  wire [NODES-1:0] node_long;
+  wire [NODES-1:0] node_two_long;
+
+  generate
+    for (offset = 0; offset < OFFSETS; offset = offset + 1) begin : g_long_leaf
+      assign node_long[LEAF_0+offset]     = run_long[offset];
+      assign node_two_long[LEAF_0+offset] = 1'b0;
+    end
+
+    for (offset = 0; offset < LEAF_0; offset = offset + 1) begin : g_long_node
+      localparam LEFT = 2 * offset + 1;
+      localparam RIGHT = 2 * offset + 2;
+
+      assign node_long[offset] = node_long[LEFT] | node_long[RIGHT];
+      assign node_two_long[offset] = node_two_long[LEFT] | node_two_long[RIGHT] |
+          (node_long[LEFT] & node_long[RIGHT]);
+    end
+  endgenerate
+
+  // Quiet count
+  wire               quiet;
+  wire [QUIET_W-1:0] quiet_before;
+  wire [QUIET_W-1:0] quiet_search;
+
+  assign quiet = ~node_tied[0] & ~node_two_long[0];
+  assign quiet_before = restart ? {QUIET_W{1'b0}} : quiet_count;
+  assign quiet_search = ~quiet ? {QUIET_W{1'b0}} :
+      (quiet_before == QUIET_FULL) ? QUIET_FULL : quiet_before + QUIET_STEP;
+
+  assign pick = node_offset[OFFSET_W-1:0];
+  assign found = quiet & (quiet_before >= QUIET_BEFORE_LOCK) & (node_run[RUN_W-1:0] >= lock_n);
+
+  // Second follower during lock
+  // Another offset whose run saturates beside the lock offset follows as well
+  // as the header, so the link can no longer tell which one to deliver.
+  wire [OFFSETS-1:0] lock_select;
+  wire               follower;
+
+  assign lock_select = {{(OFFSETS - 1) {1'b0}}, 1'b1} << lock_offset;
+  assign follower    = |(run_full & ~lock_select);
 
   // Header check at the lock offset
   wire            header_ok;
@@ -344,21 +411,21 @@ module mt_link_lock (
     lock_flag_next   = lock_flag;
     lock_offset_next = lock_offset;
     loss_count_next  = {LOSS_W{1'b0}};
-    run_counts_next  = {RUNS_W{1'b0}};
+    run_counts_next  = run_counts_search;
+    quiet_count_next = {QUIET_W{1'b0}};
     if (searching) begin
       if (found) begin
         lock_flag_next   = 1'b1;
         lock_offset_next = pick;
       end else begin
-        lock_flag_next  = 1'b0;
-        run_counts_next = run_counts_search;
+        lock_flag_next   = 1'b0;
+        quiet_count_next = quiet_search;
       end
+    end else if (follower || (!header_ok && loss_limit)) begin
+      lock_flag_next  = 1'b0;
+      run_counts_next = {RUNS_W{1'b0}};
     end else if (!header_ok) begin
-      if (loss_limit) begin
-        lock_flag_next = 1'b0;
-      end else begin
-        loss_count_next = loss_step[LOSS_W-1:0];
-      end
+      loss_count_next = loss_step[LOSS_W-1:0];
     end
   end
 
