@@ -73,30 +73,47 @@ def valid_offsets(current, previous, before):
                     np.where(current & previous, OFFSET_ZERO, np.uint64(0))).astype(np.uint64)
 
 
-def leaders(search, lock_n):
-    """Offset each searching link locks to, by crossing, link and search length t (1 to 7), or -1.
+def reached(search):
+    """Offsets whose run counter is m or more, for m = 1 to 7, each [N, 12].
 
-    search holds the offsets that qualify on counted crossings. Run m of an offset is reached
-    when it qualified on the last m of them; a search t crossings old holds runs of at most t,
-    so its highest run is the longest run reached up to t, and the link locks only when exactly
-    one offset has reached it and it is at least LOCK_N.
+    search holds the offsets that qualify on counted crossings, so an offset's run is the
+    number of crossings in a row, up to 7, on which it qualified.
     """
     count = len(search)
-    reached = search.copy()
-    top = np.zeros((count, k.IN_LINKS), dtype=np.int64)
-    sole = np.full((count, k.IN_LINKS), -1, dtype=np.int64)
-    found = np.full((count, k.IN_LINKS, k.RUN_MAX + 1), -1, dtype=np.int64)
-    for length in range(1, k.RUN_MAX + 1):
-        if length > 1:
-            reached[length - 1:] &= search[:max(count - length + 1, 0)]
-            reached[:length - 1] = 0
-        some = reached != 0
-        single = some & ((reached & (reached - np.uint64(1))) == 0)
-        position = np.frexp(reached.astype(np.float64))[1] - 1
-        top = np.where(some, length, top)
-        sole = np.where(some, np.where(single, position, -1), sole)
-        found[:, :, length] = np.where(top >= lock_n[:, None], sole, -1)
-    return found
+    runs = [search]
+    for length in range(2, k.RUN_MAX + 1):
+        longer = np.zeros_like(search)
+        longer[length - 1:] = runs[-1][length - 1:] & search[:count - length + 1]
+        runs.append(longer)
+    return runs
+
+
+def _single(masks):
+    return (masks != 0) & ((masks & (masks - np.uint64(1))) == 0)
+
+
+def _position(masks):
+    return np.frexp(masks.astype(np.float64))[1] - 1
+
+
+def leads(search):
+    """Quiet crossings by crossing and link, as if no reset, restart or drop cleared the runs.
+
+    Each entry is -1 on a crossing that is not quiet, else 8 x leader + the leader's run. The
+    first result is for the crossing right after the runs were cleared, where the runs are 1
+    at most and exactly one offset must qualify. The second is for any later crossing, where
+    exactly one offset must have a run of 2 or more, or none has and exactly one qualifies.
+    The third holds the offsets with a run of 7.
+    """
+    runs = reached(search)
+    first, second = runs[0], runs[1]
+    top = np.zeros(search.shape, dtype=np.int64)
+    for length, masks in enumerate(runs, 1):
+        top = np.where(masks != 0, length, top)
+    alone = np.where(_single(first), _position(first) * 8 + 1, -1)
+    pair = second != 0
+    later = np.where(pair, np.where(_single(second), _position(second) * 8 + top, -1), alone)
+    return alone, later, runs[-1]
 
 
 def _words(tokens, words, unknown, fill):
@@ -140,46 +157,60 @@ def align(tokens, fill=None):
     # Only crossings with three valid words count, and every other one clears the runs
     counted = current_valid & previous_valid & before_valid
     search = np.where(counted, masks, np.uint64(0)).astype(np.uint64)
-    lock_n = np.array([token.config.lock_n for token in tokens], dtype=np.int64)
-    found = leaders(search, lock_n).tolist()
+
+    alone, later, full = (result.tolist() for result in leads(search))
+
+    # Links whose runs an input link reset or a restart clears before this crossing qualifies
+    cleared = [(1 << k.IN_LINKS) - 1 if token.command == k.FCMD_IN_LINK_RESET else getattr(token, "restart", 0)
+               for token in tokens]
     masks = masks.tolist()
 
     locked = [False] * k.IN_LINKS
     offset = [0] * k.IN_LINKS
     loss = [0] * k.IN_LINKS
-    search_start = [0] * k.IN_LINKS
-    offsets = np.zeros((count, k.IN_LINKS), dtype=np.uint64)
+    quiet = [0] * k.IN_LINKS
+    # Crossings since a reset, a restart or a drop last cleared the runs, this one included.
+    # No run is longer, so the runs of leads() are cut to it.
+    since = [0] * k.IN_LINKS
+    offsets = []
     locked_flags = []
     delivering = []
     link_error = np.zeros(count, dtype=bool)
 
     for n, token in enumerate(tokens):
         config = token.config
-        if token.command == k.FCMD_IN_LINK_RESET:
-            locked = [False] * k.IN_LINKS
-            search_start = [n] * k.IN_LINKS
-        for j in range(k.IN_LINKS):
-            if getattr(token, "restart", 0) >> j & 1:
-                locked[j] = False
-                search_start[j] = n
+        row, first_leads, later_leads, sevens = masks[n], alone[n], later[n], full[n]
         flags = 0
         deliver = 0
         for j in range(k.IN_LINKS):
-            mask = masks[n][j]
+            if cleared[n] >> j & 1:
+                locked[j] = False
+                quiet[j] = 0
+                since[j] = 0
+            since[j] += 1
+            mask = row[j]
             if locked[j]:
                 if mask >> offset[j] & 1:
                     loss[j] = 0
                 else:
                     loss[j] += 1
-                    if loss[j] >= config.loss_n:
-                        locked[j] = False
-                        search_start[j] = n + 1
-            else:
-                leader = found[n][j][min(n - search_start[j] + 1, k.RUN_MAX)]
-                if leader >= 0:
-                    locked[j] = True
-                    offset[j] = leader
+                # a second offset that follows for seven crossings beside the lock offset drops it
+                beside = since[j] >= k.RUN_MAX and sevens[j] & ~(1 << offset[j])
+                if beside or loss[j] >= config.loss_n:
+                    locked[j] = False
                     loss[j] = 0
+                    since[j] = 0
+            else:
+                lead = later_leads[j] if since[j] > 1 else first_leads[j]
+                if lead < 0:
+                    quiet[j] = 0
+                else:
+                    quiet[j] = min(quiet[j] + 1, 3)
+                    if quiet[j] == 3 and min(lead & 7, since[j]) >= config.lock_n:
+                        locked[j] = True
+                        offset[j] = lead >> 3
+                        loss[j] = 0
+                        quiet[j] = 0
             enabled = config.link_enable >> j & 1
             if locked[j]:
                 flags |= 1 << j
@@ -187,10 +218,11 @@ def align(tokens, fill=None):
                     deliver |= 1 << j
             if enabled and not deliver >> j & 1:
                 link_error[n] = True
-            offsets[n, j] = offset[j]
+        offsets.append(list(offset))
         locked_flags.append(flags)
         delivering.append(deliver)
 
+    offsets = np.array(offsets, dtype=np.uint64).reshape(count, k.IN_LINKS)
     words = ((previous << np.uint64(32)) | current) >> offsets & WORD_MASK
     deliver_bits = np.array(
         [[d >> j & 1 for j in range(k.IN_LINKS)] for d in delivering], dtype=bool

@@ -8,26 +8,25 @@ from mtmodel.aligner import align, follows
 from mtmodel.constants import FCMD_IDLE, FCMD_IN_LINK_RESET
 from mtmodel.registers import RESET_CONFIG
 
+# With these codes no offset but the header's has a marker whose tag can follow, so on a
+# clean link only the header ever qualifies
 CODES = (1, 2, 3, 4)
 ZERO = (0,) * 12
 LINK_0 = replace(RESET_CONFIG, link_enable=1)
 
 
-def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=(), lock_n=None, restarts=None):
+def run(link_words, config=RESET_CONFIG, commands=None, crossings=None, missing=(), restarts=None):
     """link_words[j] lists the deserializer words of link j, one per crossing; other links send 0.
 
     The first crossing is the first token after reset. Crossings in missing come
-    without a strobe, so their words are taken as zero. lock_n maps a crossing to
-    the LOCK_N in force from it on, and restarts to the links that restart onto a
-    new stream on it.
+    without a strobe, so their words are taken as zero. restarts maps a crossing to
+    the links that restart onto a new stream on it.
     """
     count = max(len(words) for words in link_words.values())
     history = [ZERO, ZERO]
     valid = [False, False]
     tokens = []
     for n in range(count):
-        if lock_n and n in lock_n:
-            config = replace(config, lock_n=lock_n[n])
         strobe = n not in missing
         words = tuple(link_words.get(j, [0] * count)[n] if strobe else 0 for j in range(12))
         tokens.append(
@@ -64,18 +63,21 @@ def first_locked(result, link=0):
     return next(n for n, flags in enumerate(result.locked) if flags >> link & 1)
 
 
+def locked_on(result, link=0):
+    return [n for n, flags in enumerate(result.locked) if flags >> link & 1]
+
+
 def test_tag_order():
     assert follows(1, 0) and follows(0, 7) and follows(0, 3)
     assert not follows(0, 2) and not follows(5, 5) and not follows(4, 2)
 
 
 @pytest.mark.parametrize("offset", [0, 1, 17, 31])
-def test_lock_within_lock_n_plus_two(offset):
+def test_lock_on_third_quiet_crossing(offset):
     # Clean from crossing 3 with tag 5. Crossing 3 cannot qualify (the word before it is
-    # empty, tag 0), crossings 4, 5 and 6 do, so the run reaches LOCK_N = 3 on crossing 6.
+    # empty, tag 0), crossings 4, 5 and 6 do and are quiet, so LOCK_N 3 locks on 6.
     result = run({0: clean(12, 3, 5, offset)})
-    assert first_locked(result) == 3 + 3
-    assert first_locked(result) - 3 + 1 <= 3 + 2
+    assert first_locked(result) == 6
     assert all(flags & 1 for flags in result.locked[6:])
     # delivered from the lock crossing on, at this offset
     assert result.codes[6, 0:4].tolist() == list(CODES)
@@ -83,12 +85,13 @@ def test_lock_within_lock_n_plus_two(offset):
     assert result.delivering[6] & 1
 
 
-@pytest.mark.parametrize("lock_n", [1, 2, 7])
+@pytest.mark.parametrize("lock_n", [1, 2, 3, 7])
 def test_lock_n(lock_n):
     config = replace(RESET_CONFIG, lock_n=lock_n)
     result = run({3: clean(16, 2, 6, 9)}, config)
-    # first qualifying crossing is 3, so the run reaches LOCK_N on crossing 2 + LOCK_N
-    assert first_locked(result, 3) == 2 + lock_n
+    # Qualifies from crossing 3 with run c - 2 on c, and 3, 4, 5 are quiet, so the lock
+    # comes on 5 or once the run reaches LOCK_N
+    assert first_locked(result, 3) == 2 + max(lock_n, 3)
 
 
 def test_first_crossing_may_qualify():
@@ -105,10 +108,11 @@ def test_pedestal_never_locks():
     assert result.codes.sum() == 0
 
 
-def test_lowest_offset_wins():
-    # The same clean headers seen at offsets 4 and 20 on two links; each locks to its own.
+def test_each_link_locks_at_its_own_offset():
+    # The same clean headers seen at offsets 20 and 4 on two links, counted and quiet from 2
     result = run({0: clean(10, 0, 2, 20), 1: clean(10, 0, 2, 4)})
-    assert first_locked(result, 0) == first_locked(result, 1)
+    assert first_locked(result, 0) == first_locked(result, 1) == 4
+    assert result.codes[4, 0:8].tolist() == list(CODES) * 2
 
 
 def test_loss_after_loss_n():
@@ -195,33 +199,33 @@ def test_steady_word_after_reset_never_locks(lock_n, offset):
 @pytest.mark.parametrize("offset", [0, 1, 5, 31])
 @pytest.mark.parametrize("gap", [1, 2])
 def test_steady_word_after_missing_strobe_never_locks(lock_n, offset, gap):
-    # LOCK_N 7 until the steady runs have died out, then the low LOCK_N from crossing 4
+    # The zero words are not valid, so every counted crossing reads three steady words
     word = rotate(STEADY, offset)
     missing = set(range(12, 12 + gap))
-    result = run({0: [word] * 40}, replace(RESET_CONFIG, lock_n=7, link_enable=1),
-                 missing=missing, lock_n={4: lock_n})
+    result = run({0: [word] * 40}, replace(RESET_CONFIG, lock_n=lock_n, link_enable=1), missing=missing)
     assert not any(flags & 1 for flags in result.locked)
     assert result.codes.sum() == 0
 
 
 @pytest.mark.parametrize("lock_n", range(1, 8))
 @pytest.mark.parametrize("offset", [0, 1, 9, 31])
-def test_clean_link_after_reset_locks_at_first_allowed(lock_n, offset):
-    # Clean from the first token on, tag 1 after the reset's zero word. Offset 0
-    # qualifies from crossing 1, but the search counts only from crossing 2,
-    # the first whose three words were all captured, for every offset alike.
+def test_clean_link_after_reset_locks_within_the_bound(lock_n, offset):
+    # Clean from the first token on (c0 = 0), tag 1 after the reset's zero word. Offset 0
+    # qualifies from crossing 1, but the search counts only from crossing 2, the first
+    # whose three words were all captured, for every offset alike. The run is c - 1 on c,
+    # and 2, 3 and 4 are quiet, so the lock comes on max(LOCK_N, 3) + 1, the last of the
+    # max(LOCK_N, 3) + 2 crossings of the bound.
     result = run({0: clean(16, 0, 1, offset)}, replace(RESET_CONFIG, lock_n=lock_n))
-    assert first_locked(result) == 2 + lock_n - 1
-    assert first_locked(result) + 1 <= lock_n + 2
+    assert first_locked(result) == max(lock_n, 3) + 1
 
 
 @pytest.mark.parametrize("lock_n", [1, 2, 4])
 @pytest.mark.parametrize("offset", [0, 23])
-def test_clean_link_after_missing_strobe_locks_at_first_allowed(lock_n, offset):
-    # Zero words until crossing 10, clean from 10 on, and no strobe on 10
-    # Offset 0 qualifies again from 12, but the search counts from 13 at every offset
+def test_clean_link_after_missing_strobe_locks_within_the_bound(lock_n, offset):
+    # Zero words until crossing 10, clean from 10 on, and no strobe on 10, so c0 = 11.
+    # Offset 0 qualifies again from 12, but the search counts from 13 at every offset.
     result = run({0: clean(24, 10, 2, offset)}, replace(RESET_CONFIG, lock_n=lock_n), missing={10})
-    assert first_locked(result) == 13 + lock_n - 1
+    assert first_locked(result) == 12 + max(lock_n, 3)
 
 
 @pytest.mark.parametrize("offset", [0, 14])
@@ -245,7 +249,7 @@ def test_tag_offset_above_the_crossing_number():
     config = replace(RESET_CONFIG, link_enable=1, tag_offset=15)
     result = run({0: deserialize(aligned, 0)}, config)
     locked = first_locked(result)
-    assert locked <= config.lock_n + 1
+    assert locked == 4
     assert not result.tag_mismatch[locked:].any()
     assert not result.link_error[locked:].any()
     # Under TAG_OFFSET 7 the two offsets lie 8 apart, except where only one of
@@ -257,23 +261,69 @@ def test_tag_offset_above_the_crossing_number():
 
 
 # A copy of the header in the payload: link 4 with its word boundary at offset 6, and
-# cell 16's code 0x40 | (n mod 8) << 3 | m, whose bits 6:3 are the marker and tag n mod 8.
+# cell 16's code 0x40 | (n mod 8) << 3 | 5, whose bits 6:3 are the marker and tag n mod 8.
 # At offset 2 the word's bits 31:28 are those four bits, a header that follows like the
-# true one at offset 6.
+# true one at offset 6. Taking the copy's marker away leaves its tag in place, so the copy
+# qualifies on exactly the crossings that carry its marker.
+#
+# Worked through bit by bit for the words below, the only other offset that qualifies is 5:
+# its marker is the tag's bit 2 and its tag holds the copy's marker in bit 0. It qualifies
+# on a crossing without the copy's marker after one with it, when n mod 8 is 4 to 7, so its
+# run is never above 1. Clearing the header's marker (bit 31) changes no other offset.
 COPY_LINK = 4
 COPY_ONLY = replace(RESET_CONFIG, link_enable=1 << COPY_LINK)
+COPY_CELLS = slice(4 * COPY_LINK, 4 * COPY_LINK + 4)
+HEADER_OFFSET = 6
 
 
-def copy_cell(n, mantissa=5, marker=True):
-    return (0x40 if marker else 0) | (n % 8) << 3 | mantissa
+def copy_cell(n, marker=True):
+    return (0x40 if marker else 0) | (n % 8) << 3 | 5
 
 
-def copy_word(n, broken=()):
-    return header(n, (copy_cell(n, marker=n not in broken), 0, 0, 0))
+def copy_aligned(count, no_copy=(), no_marker=(), no_header=()):
+    """Aligned words of the copy link: crossings in no_copy lack the copy's marker, those in
+    no_marker the header's marker, and those in no_header all four header bits."""
+    aligned = []
+    for n in range(count):
+        word = header(n, (copy_cell(n, marker=n not in no_copy), 0, 0, 0))
+        if n in no_marker:
+            word &= ~(1 << 31)
+        if n in no_header:
+            word &= 0x0FFFFFFF
+        aligned.append(word)
+    return aligned
 
 
-def copy_link(count, broken=()):
-    return {COPY_LINK: deserialize([copy_word(n, broken) for n in range(count)], 6)}
+def copy_link(count, **broken):
+    return {COPY_LINK: deserialize(copy_aligned(count, **broken), HEADER_OFFSET)}
+
+
+def cells(word):
+    return [word >> shift & 0x7F for shift in (21, 14, 7, 0)]
+
+
+def header_cells(aligned, n):
+    return cells(aligned[n])
+
+
+def copy_view_cells(aligned, n):
+    """Cells at offset 2: bits 27:0 of the aligned word, then bits 31:28 of the next one."""
+    following = aligned[n + 1] if n + 1 < len(aligned) else 0
+    return cells((aligned[n] << 4 | following >> 28) & 0xFFFFFFFF)
+
+
+def assert_searching(result, crossings):
+    for n in crossings:
+        assert not result.locked[n] >> COPY_LINK & 1, n
+        assert result.link_error[n], n
+        assert result.codes[n, COPY_CELLS].tolist() == [0, 0, 0, 0], n
+
+
+def assert_delivering(result, crossings, expected):
+    for n in crossings:
+        assert result.locked[n] >> COPY_LINK & 1, n
+        assert not result.link_error[n], n
+        assert result.codes[n, COPY_CELLS].tolist() == expected(n), n
 
 
 @pytest.mark.parametrize("lock_n", [1, 3, 7])
@@ -286,48 +336,160 @@ def test_header_copy_that_follows_never_locks(lock_n):
     assert not result.tag_mismatch.any()
 
 
-@pytest.mark.parametrize("lock_n, broken, locks", [(3, 10, 10), (3, 4, 4), (1, 6, 6), (7, 10, 10),
-                                                   (7, 5, 8), (1, 2, 2), (3, 2, 4)])
-def test_broken_copy_lets_the_true_header_lead(lock_n, broken, locks):
-    # Cell 16 without its top bit on one crossing: the copy fails there alone, and the true
-    # header at offset 6 leads from then on. Lock bound: the first crossing from
-    # LOCK_N + 1 on at which the copy has not qualified on every crossing of the search.
-    result = run(copy_link(30, (broken,)), replace(COPY_ONLY, lock_n=lock_n))
-    assert [n for n in range(30) if result.locked[n] >> COPY_LINK & 1] == list(range(locks, 30))
-    assert locks == max(lock_n + 1, broken)
-    assert result.link_error.tolist() == [n < locks for n in range(30)]
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+@pytest.mark.parametrize("into", range(9))
+def test_header_error_beside_a_copy_never_locks(lock_n, into):
+    # The search counts from 2 and the header fails once, on e = 2 + into. Before e the two
+    # runs tie. On e the copy leads alone, on e + 1 the header's run is 1 beside it, both
+    # quiet, and on e + 2 the header's run is 2 again, so the quiet count stops at 2 and
+    # both runs stay at 2 or more. The copy ends on 20: 20, 21 and 22 are quiet and the
+    # header's run is 7, so the link locks to it on 22 at every LOCK_N.
+    error = 2 + into
+    broken = {"no_marker": {error}, "no_copy": set(range(20, 40))}
+    aligned = copy_aligned(40, **broken)
+    result = run(copy_link(40, **broken), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(22))
+    assert_delivering(result, range(22, 40), lambda n: header_cells(aligned, n))
     assert not result.tag_mismatch.any()
-    cells = result.codes[:, 16:20].tolist()
-    for n in range(30):
-        expected = [copy_cell(n, marker=n != broken), 0, 0, 0] if n >= locks else [0, 0, 0, 0]
-        assert cells[n] == expected, n
+
+
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+def test_copy_before_the_headers_locks_until_the_header_has_followed_seven(lock_n):
+    # No header bits before crossing 17, whose tag 1 follows the empty bits' 0. The copy
+    # alone qualifies from 2, so the link locks to it on max(LOCK_N, 3) + 1 and delivers its
+    # cells with matching tags. The header's run is 7 on 17 + 6, which drops the lock, and
+    # both follow from then on, so the new search never has a quiet crossing.
+    start = 17
+    aligned = copy_aligned(50, no_header=set(range(start)))
+    result = run(copy_link(50, no_header=set(range(start))), replace(COPY_ONLY, lock_n=lock_n))
+    locked = max(lock_n, 3) + 1
+    assert_searching(result, range(locked))
+    assert_delivering(result, range(locked, start + 6), lambda n: copy_view_cells(aligned, n))
+    assert_searching(result, range(start + 6, 50))
+    assert not result.tag_mismatch.any()
+
+
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+@pytest.mark.parametrize("broken", [4, 10])
+def test_copy_failing_once_never_lets_the_header_lock(lock_n, broken):
+    # The same count as a failing header, the other way round: the header leads alone on
+    # the copy's failure and the next crossing, and the copy's run is 2 on the one after.
+    # On 4 offset 5 also qualifies, with a run of 1.
+    result = run(copy_link(40, no_copy={broken}), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(40))
+
+
+@pytest.mark.parametrize("lock_n, copy, locks", [
+    (1, {2}, 5), (2, {2}, 5), (3, {2}, 5), (7, {2}, 8),
+    (3, {3}, 4), (3, {3, 4}, 7), (7, {5}, 8), (7, {5, 6}, 9),
+])
+def test_lock_bound_with_another_offset_qualifying(lock_n, copy, locks):
+    # Clean headers from 0 and the copy's marker only on the crossings in copy. Without the
+    # copy the lock comes on max(LOCK_N, 3) + 1. The copy beside the header on crossing 2
+    # makes 2 not quiet, and on two crossings in a row the second of them, so the lock waits
+    # for the next three quiet crossings. A copy on one later crossing alone delays nothing.
+    no_copy = set(range(30)) - copy
+    aligned = copy_aligned(30, no_copy=no_copy)
+    result = run(copy_link(30, no_copy=no_copy), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(locks))
+    assert_delivering(result, range(locks, 30), lambda n: header_cells(aligned, n))
+
+
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+def test_header_failing_every_third_crossing_beside_a_copy_never_locks(lock_n):
+    # Failures on 5, 8, 11 and so on: each gives the copy two quiet crossings, and the
+    # header's run is 2 again on the third
+    result = run(copy_link(60, no_marker=set(range(5, 60, 3))), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(60))
+
+
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
+@pytest.mark.parametrize("failures, dropped", [({10, 12}, 19), ({10, 11}, 18)])
+def test_known_limit_two_header_failures_in_three_crossings_lock_to_the_copy(lock_n, failures, dropped):
+    # A header that fails twice within three crossings beside a perfect copy leaves the copy
+    # leading alone on 10, 11 and 12 with a run of 7, and the link locks to it on 12. The
+    # header follows again from the crossing after its last failure, its run reaches 7 six
+    # crossings later and drops the lock, and the two then follow side by side.
+    aligned = copy_aligned(40, no_marker=failures)
+    result = run(copy_link(40, no_marker=failures), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(12))
+    assert_delivering(result, range(12, dropped), lambda n: copy_view_cells(aligned, n))
+    assert_searching(result, range(dropped, 40))
+
+
+@pytest.mark.parametrize("lock_n", [1, 3])
+@pytest.mark.parametrize("into", [0, 1, 3])
+def test_search_after_a_loss_with_a_header_error(lock_n, into):
+    # Locked to the header on 4, before the copy starts on 8. The header is dead on 10 to 13,
+    # so LOSS_N 4 drops the lock on 13 with the copy's run at 6, and the drop clears it. The
+    # new search counts from 14 with both following, and the header fails again on 14 + into.
+    error = 14 + into
+    broken = {"no_copy": set(range(8)), "no_marker": set(range(10, 14)) | {error}}
+    aligned = copy_aligned(40, **broken)
+    result = run(copy_link(40, **broken), replace(COPY_ONLY, lock_n=lock_n))
+    assert_searching(result, range(4))
+    assert_delivering(result, range(4, 10), lambda n: header_cells(aligned, n))
+    assert [n for n in range(4, 40) if result.locked[n] >> COPY_LINK & 1] == list(range(4, 13))
+    assert result.link_error[10:].all()
+    assert not result.codes[10:, COPY_CELLS].any()
+
+
+@pytest.mark.parametrize("lock_n", [1, 3])
+@pytest.mark.parametrize("into", [0, 1, 3])
+def test_search_after_an_input_link_reset_with_a_header_error(lock_n, into):
+    # Locked to the header on 4, the copy starts on 10 and an input link reset on 12 clears
+    # every run. Both follow from 12, and the header fails on 12 + into.
+    error = 12 + into
+    broken = {"no_copy": set(range(10)), "no_marker": {error}}
+    aligned = copy_aligned(40, **broken)
+    result = run(copy_link(40, **broken), replace(COPY_ONLY, lock_n=lock_n), commands={12: FCMD_IN_LINK_RESET})
+    assert_searching(result, range(4))
+    assert_delivering(result, range(4, 12), lambda n: header_cells(aligned, n))
+    assert_searching(result, range(12, 40))
+
+
+@pytest.mark.parametrize("lock_n", [3, 7])
+@pytest.mark.parametrize("length", [6, 7])
+def test_second_follower_drops_the_lock_at_seven(lock_n, length):
+    # Locked to the header on max(LOCK_N, 3) + 1. The copy follows from 10 for length
+    # crossings: a run of 6 keeps the lock, a run of 7 drops it on 16. The drop clears the
+    # header's run as well, so it locks again on 16 + max(LOCK_N, 3).
+    no_copy = set(range(30)) - set(range(10, 10 + length))
+    aligned = copy_aligned(30, no_copy=no_copy)
+    result = run(copy_link(30, no_copy=no_copy), replace(COPY_ONLY, lock_n=lock_n))
+    locked = max(lock_n, 3) + 1
+    assert_searching(result, range(locked))
+    if length == 6:
+        assert_delivering(result, range(locked, 30), lambda n: header_cells(aligned, n))
+    else:
+        relocked = 16 + max(lock_n, 3)
+        assert_delivering(result, range(locked, 16), lambda n: header_cells(aligned, n))
+        assert_searching(result, range(16, relocked))
+        assert_delivering(result, range(relocked, 30), lambda n: header_cells(aligned, n))
 
 
 def test_offset_zero_has_no_head_start():
     # Offset 0 qualifies on crossing 1, where tag 1 follows tag 0, but prev2 is the reset's
-    # word, so nothing is counted before crossing 2
+    # word, so nothing is counted before crossing 2, and 2, 3 and 4 must be quiet
     result = run({0: clean(8, 0, 0, 0)}, replace(RESET_CONFIG, lock_n=1, link_enable=1))
-    assert [flags & 1 for flags in result.locked[:4]] == [0, 0, 1, 1]
-    assert result.link_error.tolist()[:4] == [True, True, False, False]
-    assert result.codes[1, 0:4].tolist() == [0, 0, 0, 0]
-    assert result.codes[2, 0:4].tolist() == list(CODES)
+    assert [flags & 1 for flags in result.locked[:6]] == [0, 0, 0, 0, 1, 1]
+    assert result.link_error.tolist()[:6] == [True] * 4 + [False] * 2
+    assert result.codes[3, 0:4].tolist() == [0, 0, 0, 0]
+    assert result.codes[4, 0:4].tolist() == list(CODES)
 
 
 @pytest.mark.parametrize("lock_n", [1, 3])
 @pytest.mark.parametrize("offset", [0, 13])
 def test_restart_onto_new_stream_counts_from_its_third_crossing(lock_n, offset):
     # Link 0 restarts on crossing 10, link 1 runs on. On 10 prev and prev2 of link 0 are not
-    # valid and on 11 prev2 is not, so its search counts from 12 whatever offset 0 sees on 11.
+    # valid and on 11 prev2 is not, so its search counts from 12 whatever offset 0 sees on 11,
+    # and 12, 13 and 14 are quiet.
     config = replace(RESET_CONFIG, lock_n=lock_n, link_enable=0b11)
     words = clean(24, 0, 0, offset)
     result = run({0: words, 1: words}, config, restarts={10: 0b01})
-    link_0 = [flags & 1 for flags in result.locked]
-    link_1 = [flags >> 1 & 1 for flags in result.locked]
-    assert link_0[lock_n + 1:10] == [1] * (9 - lock_n)
-    assert link_0[10:11 + lock_n] == [0] * (1 + lock_n)
-    assert link_0[11 + lock_n:] == [1] * (13 - lock_n)
-    assert link_1[lock_n + 1:] == [1] * (23 - lock_n)
-    assert [n for n in range(lock_n + 1, 24) if result.link_error[n]] == list(range(10, 11 + lock_n))
+    assert locked_on(result, 0) == list(range(4, 10)) + list(range(14, 24))
+    assert locked_on(result, 1) == list(range(4, 24))
+    assert [n for n in range(4, 24) if result.link_error[n]] == [10, 11, 12, 13]
 
 
 def test_restart_of_a_searching_link():
@@ -338,19 +500,28 @@ def test_restart_of_a_searching_link():
     assert all(result.locked[n] & 1 for n in range(14, 24))
 
 
-@pytest.mark.parametrize("lock_n", [1, 3])
+@pytest.mark.parametrize("lock_n", [1, 3, 7])
 def test_input_link_reset_counts_its_own_crossing(lock_n):
+    # Locked on max(LOCK_N, 3) + 1. Crossing 10 is counted and quiet with a run of 1, so
+    # even LOCK_N 1 locks again on 12, and LOCK_N 7 on 16.
     config = replace(RESET_CONFIG, lock_n=lock_n, link_enable=1)
-    result = run({0: clean(20, 0, 0, 0)}, config, commands={8: FCMD_IN_LINK_RESET})
-    locked = [flags & 1 for flags in result.locked]
-    # crossing 8 is counted, so LOCK_N 1 locks again on 8 itself
-    assert locked[7:8 + lock_n] == [1] + [0] * (lock_n - 1) + [1]
-    assert [n for n in range(lock_n + 1, 20) if result.link_error[n]] == list(range(8, 7 + lock_n))
+    result = run({0: clean(24, 0, 0, 0)}, config, commands={10: FCMD_IN_LINK_RESET})
+    relocked = 9 + max(lock_n, 3)
+    assert locked_on(result) == list(range(max(lock_n, 3) + 1, 10)) + list(range(relocked, 24))
+    assert [n for n in range(10, 24) if result.link_error[n]] == list(range(10, relocked))
+
+
+def test_input_link_reset_clears_the_quiet_count():
+    # Crossings 2 and 3 are quiet, and the reset on 4 starts the count again, so even
+    # LOCK_N 1 waits for 6
+    config = replace(RESET_CONFIG, lock_n=1, link_enable=1)
+    result = run({0: clean(12, 0, 0, 0)}, config, commands={4: FCMD_IN_LINK_RESET})
+    assert first_locked(result) == 6
 
 
 def test_input_link_reset_next_to_a_missing_word():
     # No strobe on 7: the reset on 8 clears the runs, but 8 and 9 hold the missing word,
-    # so the search counts from 10
+    # so the search counts from 10 and locks on 12
     config = replace(RESET_CONFIG, lock_n=1, link_enable=1)
     result = run({0: clean(20, 0, 0, 0)}, config, commands={8: FCMD_IN_LINK_RESET}, missing={7})
-    assert [flags & 1 for flags in result.locked[6:12]] == [1, 1, 0, 0, 1, 1]
+    assert [flags & 1 for flags in result.locked[6:14]] == [1, 1, 0, 0, 0, 0, 1, 1]
