@@ -8,7 +8,8 @@ module tb_aligner;
   localparam int MAX_CROSSINGS = 64;
   localparam int MAX_TRIES = 400;
   localparam int MAX_REPORTS = 12;
-  // crossings a lock may be held back by a payload offset that ties the run
+  // crossings a lock may be held back by payload offsets that qualify on two
+  // crossings in a row
   localparam int LOCK_SLACK = 3;
 
   // plan states of a link after its lock decision
@@ -81,6 +82,9 @@ module tb_aligner;
   bit          restart[MAX_CROSSINGS];
   logic [11:0] stream_restart[MAX_CROSSINGS];
   bit          lone_wanted[LINKS];
+  int          alone_offset[LINKS];
+  int          alone_from[LINKS];
+  int          alone_to[LINKS];
   int          spacing[MAX_CROSSINGS];
   logic [11:0] enable[MAX_CROSSINGS];
   int          lock_n[MAX_CROSSINGS];
@@ -130,9 +134,13 @@ module tb_aligner;
     bit          locked;
     int          offset;
     int          loss;
-    int          hit;
+    int          quiet;
+    int          leader;
     int          top;
+    int          tops;
+    int          high;
     bit          counted;
+    bit          drop;
     bit          cur_valid;
     bit          prev_valid;
     bit          before_valid;
@@ -143,6 +151,7 @@ module tb_aligner;
     locked = 0;
     offset = 0;
     loss = 0;
+    quiet = 0;
     for (int k = 0; k < OFFSETS; k++) begin
       last[k] = '0;
       run[k] = 0;
@@ -168,35 +177,53 @@ module tb_aligner;
 
       if (restart[n] || stream_restart[n][j]) begin
         locked = 0;
+        loss = 0;
+        quiet = 0;
         for (int k = 0; k < OFFSETS; k++) run[k] = 0;
       end
 
-      // Only a crossing with all three words valid is counted, and the lock
-      // goes to a run that is longer than every other.
+      // Runs count on every crossing, locked or not, but only a crossing with
+      // all three words valid is counted.
+      counted = cur_valid && prev_valid && before_valid;
+      for (int k = 0; k < OFFSETS; k++) run[k] = counted && pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
+
       if (!locked) begin
-        counted = cur_valid && prev_valid && before_valid;
-        hit = -1;
+        // quiet: one run above all others and no other run of 2 or more
         top = 0;
-        for (int k = 0; k < OFFSETS; k++) begin
-          run[k] = counted && pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
+        leader = 0;
+        for (int k = 0; k < OFFSETS; k++)
           if (run[k] > top) begin
             top = run[k];
-            hit = k;
-          end else if (run[k] == top) begin
-            hit = -1;
+            leader = k;
           end
+        tops = 0;
+        high = 0;
+        for (int k = 0; k < OFFSETS; k++) begin
+          if (run[k] == top) tops++;
+          if (run[k] >= 2 && k != leader) high++;
         end
-        if (hit >= 0 && top >= lock_n[n]) begin
+        if (counted && top > 0 && tops == 1 && high == 0) quiet = quiet < 3 ? quiet + 1 : 3;
+        else quiet = 0;
+        if (quiet == 3 && run[leader] >= lock_n[n]) begin
           locked = 1;
-          offset = hit;
+          offset = leader;
+          loss = 0;
+          quiet = 0;
+        end
+      end else begin
+        drop = 0;
+        if (pass[offset]) begin
+          loss = 0;
+        end else begin
+          loss++;
+          if (loss >= loss_n[n]) drop = 1;
+        end
+        for (int k = 0; k < OFFSETS; k++) if (k != offset && run[k] == 7) drop = 1;
+        if (drop) begin
+          locked = 0;
           loss = 0;
           for (int k = 0; k < OFFSETS; k++) run[k] = 0;
         end
-      end else if (pass[offset]) begin
-        loss = 0;
-      end else begin
-        loss++;
-        if (loss >= loss_n[n]) locked = 0;
       end
 
       model_locked[n][j] = locked;
@@ -254,10 +281,30 @@ module tb_aligner;
     return count == 1 ? found : -1;
   endfunction
 
+  // Whether offset k qualifies at n by marker and tag, its words taken as valid
+  function automatic bit qualifies(input int j, input int n, input int k);
+    logic [63:0] window;
+    logic [63:0] earlier;
+    logic [31:0] word;
+    window = {link_word[n-1][j], link_word[n][j]};
+    earlier = {link_word[n-2][j], link_word[n-1][j]};
+    word = window[k+:32];
+    return word[31] && follows(word[30:28], earlier[k+28+:3]);
+  endfunction
+
+  // No offset but the chosen one qualifies on the crossings a plan asks so of
+  function automatic bit alone(input int j);
+    for (int n = alone_from[j]; n < alone_to[j]; n++)
+      for (int k = 0; k < OFFSETS; k++)
+        if (k != alone_offset[j] && qualifies(j, n, k)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Stream and plan helpers
 
   task automatic clear_link(input int j);
     lone_wanted[j] = 1'b0;
+    alone_to[j] = 0;
     for (int n = 0; n <= MAX_CROSSINGS; n++) front_word[n][j] = '0;
     for (int n = 0; n < MAX_CROSSINGS; n++) begin
       cut[n][j] = 0;
@@ -288,6 +335,11 @@ module tb_aligner;
     for (int n = from; n < to; n++) front_word[n][j][27:24] = {1'b1, front_word[n][j][30:28]};
   endtask
 
+  // The copy ends: cell 4j's code loses its top bit
+  task automatic end_copy(input int j, input int from, input int to);
+    for (int n = from; n < to; n++) front_word[n][j][27] = 1'b0;
+  endtask
+
   // A copy tag that follows neither the copy before nor is followed by the next
   task automatic break_count(input int j, input int n);
     logic [2:0] tag;
@@ -313,8 +365,23 @@ module tb_aligner;
     end
   endtask
 
+  // The copy four bits below the header takes the top bits of the next word.
+  task automatic plan_copy(input int j, input int from, input int to);
+    for (int n = from; n < to; n++) begin
+      want[n][j] = DELIVER;
+      want_word[n][j] = {front_word[n][j][27:0], front_word[n+1][j][31:28]};
+    end
+  endtask
+
+  // Crossings of a clean search up to and with its lock: the run must reach
+  // LOCK_N and three crossings in a row must be quiet.
+  function automatic int lock_span();
+    return case_lock > 3 ? case_lock : 3;
+  endfunction
+
   // The search that counts from its first crossing locks to the clean words
-  // at that crossing plus LOCK_N - 1, or a little later after a tied run.
+  // at that crossing plus lock_span() - 1, or a little later where payload
+  // offsets qualify on two crossings in a row.
   task automatic plan_relock(input int j, input int from, input int lock);
     plan_state(j, from, lock, DARK);
     plan_state(j, lock, lock + LOCK_SLACK, ANY);
@@ -323,7 +390,7 @@ module tb_aligner;
 
   // Clean words from first on qualify from first + 1.
   task automatic plan_lock(input int j, input int first);
-    plan_relock(j, 0, first + case_lock);
+    plan_relock(j, 0, first + lock_span());
   endtask
 
   // Stimulus of each case
@@ -334,6 +401,12 @@ module tb_aligner;
     int          offset;
     int          shift;
     int          second;
+    int          index;
+    int          search;
+    int          start;
+    int          error;
+    int          broken;
+    int          lock;
     logic [31:0] word;
 
     clear_link(j);
@@ -393,11 +466,12 @@ module tb_aligner;
         if (j < 6) begin
           plan_state(j, 20, 20 + case_loss - 1, HOLD);
           plan_state(j, 20 + case_loss - 1, 28, DARK);
-          plan_state(j, 28, 28 + case_lock + LOCK_SLACK, ANY);
+          plan_state(j, 28, 28 + lock_span() + LOCK_SLACK, ANY);
         end
       end
 
-      // A bad tag also fails the next crossing, which follows it.
+      // A bad tag also fails the next crossing, which follows it. A lock lost
+      // on 21 searches again from 22.
       5: begin
         send(j, 3, crossings, counter);
         if (j < 4) front_word[20][j][31] = 1'b0;
@@ -409,7 +483,7 @@ module tb_aligner;
           plan_state(j, 20, 22, HOLD);
         end else if (j < 8) begin
           plan_state(j, 20, 21, HOLD);
-          plan_state(j, 21, 23, DARK);
+          plan_state(j, 21, 21 + lock_span(), DARK);
         end
       end
 
@@ -428,7 +502,7 @@ module tb_aligner;
           plan_lock(j, 3);
           plan_state(j, 20, 21, HOLD);
         end else begin
-          plan_relock(j, 0, 20 + case_lock);
+          plan_relock(j, 0, 20 + lock_span());
         end
       end
 
@@ -438,11 +512,11 @@ module tb_aligner;
         if (j < 10) begin
           send(j, 3, crossings, counter);
           plan_lock(j, 3);
-          plan_relock(j, 20, 20 + case_lock - 1);
+          plan_relock(j, 20, 20 + lock_span() - 1);
         end else begin
           counter = 8 * $urandom_range(10, 400) + 4;
           send(j, 18, crossings, counter);
-          plan_relock(j, 0, 20 + case_lock - 1);
+          plan_relock(j, 0, 20 + lock_span() - 1);
         end
       end
 
@@ -451,9 +525,9 @@ module tb_aligner;
         first = j == 9 ? 10 : 3;
         send(j, first, crossings, counter);
         plan_lock(j, first);
-        if (j == 3) plan_state(j, first + case_lock + LOCK_SLACK, 30, HOLD);
+        if (j == 3) plan_state(j, first + lock_span() + LOCK_SLACK, 30, HOLD);
         if (j == 7) plan_state(j, 30, crossings, HOLD);
-        if (j == 9) plan_state(j, first + case_lock + LOCK_SLACK, crossings, HOLD);
+        if (j == 9) plan_state(j, first + lock_span() + LOCK_SLACK, crossings, HOLD);
       end
 
       // no strobe at 20, offsets below 4 and above
@@ -475,7 +549,7 @@ module tb_aligner;
           plan_state(j, 0, crossings, DARK);
         end else begin
           send(j, 0, crossings, counter);
-          plan_relock(j, 0, 2 + case_lock - 1);
+          plan_relock(j, 0, 2 + lock_span() - 1);
         end
       end
 
@@ -493,7 +567,7 @@ module tb_aligner;
           plan_state(j, 20, (j == 4) ? 22 : 23, HOLD);
         end else begin
           send(j, 20, crossings, counter);
-          plan_relock(j, 0, 23 + case_lock - 1);
+          plan_relock(j, 0, 23 + lock_span() - 1);
         end
       end
 
@@ -512,7 +586,10 @@ module tb_aligner;
 
       // The same copy, whose tag fails to follow on one crossing, late on the
       // even links and right after the first qualifying crossing on the odd
-      // ones. The header's run then leads and locks with its own cells.
+      // ones. The copy fails on that crossing and the next, so the header
+      // leads alone on these two and the one after, and locks there once its
+      // run has reached LOCK_N. The copy follows again and drops the lock on
+      // its seventh crossing.
       14: begin
         offset = 4 + (j - 2 + 12 * (sub % 3) + 28) % 28;
         first = $urandom_range(3, 6);
@@ -523,7 +600,7 @@ module tb_aligner;
         second = j % 2 == 0 ? $urandom_range(18, 22) : first + 2;
         break_count(j, second);
         plan_state(j, 0, crossings, DARK);
-        plan_front(j, second > first + case_lock ? second : first + case_lock, crossings);
+        if (second + 2 - first >= case_lock) plan_front(j, second + 2, second + 8);
       end
 
       // From the first token after reset the header sits at boundary 4 and
@@ -534,12 +611,13 @@ module tb_aligner;
         count_in_code(j, 0, 2);
         for (int n = 2; n < crossings; n++) front_word[n][j][27] = 1'b0;
         set_cut(j, 0, crossings, 4);
-        plan_relock(j, 0, 2 + case_lock - 1);
+        plan_relock(j, 0, 2 + lock_span() - 1);
       end
 
       // Below boundary 4 the same copy is read as the word at offset 28 + k
-      // one crossing later. It starts to qualify a crossing after the header,
-      // whose run then leads by one.
+      // one crossing later. It starts to qualify a crossing after the header
+      // and has a run of 2 from the header's third crossing on, so only two
+      // crossings are quiet and the link never locks.
       16: begin
         offset = j % 4;
         first = $urandom_range(3, 6);
@@ -547,7 +625,7 @@ module tb_aligner;
         send(j, first, crossings, counter);
         count_in_code(j, first, crossings);
         set_cut(j, 0, crossings, offset);
-        plan_lock(j, first);
+        plan_state(j, 0, crossings, DARK);
       end
 
       // Links 0 to 7 restart onto a new stream at 20. That crossing is not
@@ -556,7 +634,7 @@ module tb_aligner;
       // were searching the same headers, and 6 and 7 move to a new offset and
       // counter. Links 8 and 9 search like 4 and 5 without the restart, 10
       // and 11 stay locked. One offset alone qualifies at 20 on links 0 to 5,
-      // 8 and 9, so a count of that crossing would lock them there.
+      // 8 and 9, so a search that counted it and 21 would lock them early.
       17: begin
         first = case_lock > 1 ? 18 : 19;
         lone_wanted[j] = j < 6 || j == 8 || j == 9;
@@ -575,11 +653,143 @@ module tb_aligner;
         if (lone_wanted[j] && j >= 4) plan_state(j, 0, crossings, DARK);
         else plan_lock(j, 3);
         if (j < 8) begin
-          plan_state(j, 20, 21 + case_lock, DARK);
-          plan_front(j, 21 + case_lock, crossings);
+          plan_state(j, 20, 21 + lock_span(), DARK);
+          plan_front(j, 21 + lock_span(), crossings);
         end else if (j < 10) begin
-          plan_front(j, first + case_lock, crossings);
+          plan_front(j, first + lock_span(), crossings);
         end
+      end
+
+      // The copy of case 13 with one header bit error at search position 0
+      // to 8. The search starts at reset, at an input link reset on 12 after
+      // a lock, or after LOSS_N failures of the locked header from 12, and
+      // the copy starts with it. The header's run is below 2 on the error's
+      // crossing and the next only, so no three crossings in a row are quiet
+      // while both follow. Two crossings after the copy ends the link locks
+      // to the header.
+      18: begin
+        index = j + LINKS * (sub % 3);
+        offset = 4 + index % 28;
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        case (sub / 9)
+          0: search = 2;
+          1: search = 12;
+          default: begin
+            search = 12 + case_loss;
+            for (int n = 12; n < search; n++) front_word[n][j][31] = 1'b0;
+          end
+        endcase
+        count_in_code(j, search - 1, crossings);
+        error = search + index % 9;
+        front_word[error][j][31] = 1'b0;
+        broken = error + 8;
+        end_copy(j, broken, crossings);
+
+        if (sub / 9 == 0) begin
+          plan_state(j, 0, broken + 2, DARK);
+        end else begin
+          plan_relock(j, 0, lock_span() + 1);
+          plan_state(j, 12, search - 1, HOLD);
+          plan_state(j, sub / 9 == 1 ? 12 : search - 1, broken + 2, DARK);
+        end
+        plan_front(j, broken + 2, crossings);
+      end
+
+      // The copy follows from reset, and the header qualifies from 9 to 12 on,
+      // its markers clear before. The copy locks alone, and the header's
+      // seventh crossing drops it. Once the copy ends the link locks to the
+      // header.
+      19: begin
+        index = j + LINKS * (sub % 3);
+        offset = 4 + index % 28;
+        start = 9 + index % 4;
+        broken = start + 14;
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        count_in_code(j, 0, crossings);
+        for (int n = 0; n < start; n++) front_word[n][j][31] = 1'b0;
+        end_copy(j, broken, crossings);
+        plan_state(j, 0, crossings, DARK);
+        plan_copy(j, lock_span() + 1, start + 6);
+        plan_front(j, broken + 2, crossings);
+      end
+
+      // A locked header, beside which the copy qualifies from 11 to 15. The
+      // copy's seventh crossing drops the lock, which comes back to the
+      // header once the copy ends.
+      20: begin
+        index = j + LINKS * (sub % 3);
+        offset = 4 + index % 28;
+        start = 11 + index % 5;
+        broken = start + 14;
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        count_in_code(j, start - 1, crossings);
+        front_word[start-1][j][27] = 1'b0;
+        end_copy(j, broken, crossings);
+        plan_relock(j, 0, lock_span() + 1);
+        plan_state(j, start + 6, broken + 2, DARK);
+      end
+
+      // Two header failures one or two crossings apart beside the copy, which
+      // qualifies from 2. The copy then leads on three quiet crossings in a
+      // row, ending on the second failure or, when the failures are adjacent,
+      // on the crossing after it. The link locks to the copy there if its run
+      // has reached LOCK_N, and the header's seventh crossing drops it.
+      21: begin
+        index = j + LINKS * (sub % 3);
+        offset = 4 + index % 28;
+        error = 2 + index % 9;
+        second = error + 1 + index / 9 % 2;
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        count_in_code(j, 0, crossings);
+        front_word[error][j][31] = 1'b0;
+        front_word[second][j][31] = 1'b0;
+        lock = second == error + 1 ? second + 1 : second;
+        plan_state(j, 0, crossings, DARK);
+        if ((lock - 1 < 7 ? lock - 1 : 7) >= case_lock) plan_copy(j, lock, second + 7);
+      end
+
+      // Clean headers with no other offset qualifying lock on c0 + lock_span()
+      // + 1, c0 being the first valid word: links 0 to 3 from reset and 4 to
+      // 7 after a restart onto a new stream on 16. Links 8 to 11 carry zero
+      // words before headers from 3 to 6, and lock as if c0 were one crossing
+      // before the first header. With sub 7 on, a missing strobe on 12 makes
+      // 13 the first valid word, and headers run from 10 to 12 on links 0 to
+      // 5 and from 13 on the others.
+      22: begin
+        if (sub >= 7) begin
+          start = j < 6 ? 10 + j % 3 : 13;
+          search = 15;
+          lock = 13 + lock_span() + 1;
+        end else if (j < 4) begin
+          start = 0;
+          search = 2;
+          lock = lock_span() + 1;
+        end else if (j < 8) begin
+          start = 0;
+          search = 18;
+          lock = 16 + lock_span() + 1;
+        end else begin
+          start = $urandom_range(3, 6);
+          while (counter % 8 == 1) counter = $urandom_range(0, WRAP - 1);
+          search = 2;
+          lock = start + lock_span();
+        end
+        send(j, start, crossings, counter);
+        thin_payload(j, 0, crossings);
+        alone_offset[j] = offset;
+        alone_from[j] = search;
+        alone_to[j] = lock + 1;
+        if (sub < 7 && j >= 4 && j < 8) begin
+          plan_relock(j, 0, lock_span() + 1);
+          plan_state(j, 16, lock, DARK);
+        end else begin
+          plan_state(j, 0, lock, DARK);
+        end
+        plan_front(j, lock, crossings);
       end
 
       // link 5 dead and link 8 slipping one bit from 20 on
@@ -735,13 +945,16 @@ module tb_aligner;
     if (id == 8) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = n < 30 ? 12'hdf7 : 12'hd7f;
     if (id == 9 || id == 12) strobe_on[20] = 1'b0;
     if (id == 13) for (int n = 0; n < MAX_CROSSINGS; n++) enable[n] = 12'h7ff;
+    if (id == 18 && sub / 9 == 1) restart[12] = 1'b1;
+    if (id == 22 && sub < 7) stream_restart[16] = 12'h0f0;
+    if (id == 22 && sub >= 7) strobe_on[12] = 1'b0;
 
     for (int j = 0; j < LINKS; j++) begin
       done = 1'b0;
       tries = 0;
       while (!done) begin
         build_link(id, sub, j);
-        done = settled(j) && (!lone_wanted[j] || lone_offset(j, 20) >= 0);
+        done = settled(j) && (!lone_wanted[j] || lone_offset(j, 20) >= 0) && alone(j);
         tries++;
         if (!done && tries == MAX_TRIES) $fatal(1, "case %s link %0d: no stimulus fits the plan", name, j);
       end
@@ -784,6 +997,15 @@ module tb_aligner;
     run_case(15, 0, "copy_after_reset", 1, 4, 30);
     run_case(15, 1, "copy_after_reset", 1, 4, 30);
     run_case(15, 2, "copy_after_reset", 2, 4, 30);
+    for (int sub = 0; sub < 27; sub++)
+      run_case(18, sub, "copy_bit_error", sub % 9 < 3 ? 1 : sub % 9 < 6 ? 3 : 7,
+               sub < 18 ? 4 : 2 + sub % 3, 40);
+    for (int sub = 0; sub < 9; sub++) begin
+      run_case(19, sub, "copy_before_headers", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 36);
+      run_case(20, sub, "copy_beside_lock", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 36);
+      run_case(21, sub, "header_fails_twice", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 30);
+    end
+    for (int sub = 0; sub < 14; sub++) run_case(22, sub, "lock_bound", sub % 7 + 1, 4, 36);
 
     if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
     $display("PASS tb_aligner");
