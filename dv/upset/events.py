@@ -77,13 +77,15 @@ def _count_spans(tokens):
 
 
 def _lock_spans(tokens):
-    """The crossings in which a link locks or is lost, with the run of crossings that led to it."""
+    """The crossings in which a link locks or is lost, with the run of crossings that led to it.
+
+    A lock or a drop can rest on runs that began up to seven crossings earlier.
+    """
     spans = []
     locked = align(tokens).locked
     for n in range(1, len(tokens)):
         if locked[n] != locked[n - 1]:
-            config = tokens[n].config
-            first = max(0, n - max(config.loss_n, config.lock_n))
+            first = max(0, n - k.RUN_MAX)
             spans.append((tokens[first].cycle, tokens[n].cycle + 2 * SLOT))
     return spans
 
