@@ -258,30 +258,33 @@ def link_errors(result, first, last):
 
 @pytest.mark.parametrize("slip", [0, 1, 8, 31])
 def test_switch_on_enabled_link(slip):
-    # Restart on 31, whose entry holds the zeros staged without the memory. At offset k the
-    # zero high part of 31 spoils the earlier word of 32, so the first header to qualify is that
-    # of 33, and LOCK_N 3 locks on 35.
+    # Restart on 31, so the search counts from 33. Word 31 holds the zeros staged without the
+    # memory, and bits 9:6 of W(32) (a marker and tag 1) follow their zero tag, so offset k + 10
+    # ties with the header on 33 at slips 0, 1 and 8. At slip 31 offsets 0, 8 and 11 do, from
+    # W(33) after W(32). No offset but k qualifies twice in a row, so 34 to 36 are quiet and
+    # LOCK_N 3 locks on 36.
     bench = switched(slip=slip, enable_link=True)
     bench.read(slot(55), GEN_ERROR_COUNT)
     bench.read(slot(56), LINK_LOCKED_LO)
     result = run(bench, token_cycle(60))
-    assert link_errors(result, 26, 56) == [31, 32, 33, 34]
+    assert link_errors(result, 26, 56) == [31, 32, 33, 34, 35]
     assert result.reads[slot(55)] == 1
     assert result.reads[slot(56)] == 0xFF
 
-    # the stored codes from 35 on, and the link unlocked from its restart to its lock
+    # the stored codes from 36 on, and the link unlocked from its restart to its lock
     alignment = align(tokens_of(switched(slip=slip, enable_link=True), token_cycle(56)))
-    for n in range(35, 56):
+    for n in range(36, 56):
         word = expected_word(VALUES[n % 4], n)
         codes = [int(code) for code in alignment.codes[n][4 * LINK:4 * LINK + 4]]
         assert codes == [word >> shift & 0x7F for shift in (21, 14, 7, 0)], n
-    assert [n for n in range(26, 56) if not alignment.locked[n] >> LINK & 1] == [31, 32, 33, 34]
+    assert [n for n in range(26, 56) if not alignment.locked[n] >> LINK & 1] == [31, 32, 33, 34, 35]
 
 
 def test_switch_header_in_deserializer_bits():
     # Slip 8: the earlier word of 32 takes its marker and tag from bits 7:4 of the deserializer's
     # word of 30, which hold a marker and tag 7. The restart on 31 makes that word not valid,
-    # so the search still counts from 33 and LOCK_N 3 locks on 35.
+    # so the search still counts from 33, where offset 18 ties with the header, and LOCK_N 3
+    # locks on 36.
     bench = Bench()
     for n in range(-1, 61):
         words = list(front_words(3563 if n < 0 else n))
@@ -291,7 +294,7 @@ def test_switch_header_in_deserializer_bits():
     writes = load(VALUES) + [(0x0138, 1 << LINK), (0x013A, 2), (0x013B, 8), (0x013C, 1)]
     program(bench, 0, writes, 30)
     result = run(bench, token_cycle(60))
-    assert link_errors(result, 26, 56) == [31, 32, 33, 34]
+    assert link_errors(result, 26, 56) == [31, 32, 33, 34, 35]
 
 
 def test_switch_header_zero_enabled():
@@ -304,8 +307,9 @@ def test_switch_header_zero_enabled():
 
 
 def test_switch_back_enabled():
-    # Back to the deserializer on 45: the link restarts on 46, whose earlier words are then
-    # not valid, so the search counts from 48 and LOCK_N 3 locks at offset 0 on 50
+    # The generated stream locks on 36 as in test_switch_on_enabled_link. Back to the
+    # deserializer on 45: the link restarts on 46, whose earlier words are then not valid, so
+    # the search counts from 48 and LOCK_N 3 locks at offset 0 on 50
     def back():
         bench = switched(last=70, enable_link=True)
         program(bench, 36, [(0x0138, 0)], 45)
@@ -317,7 +321,7 @@ def test_switch_back_enabled():
     assert tokens[45].generated is not None and tokens[46].generated is None
     assert tokens[46].restart == 1 << LINK
     assert tokens[46].words[LINK] == front_words(46)[LINK]
-    assert link_errors(result, 26, 66) == [31, 32, 33, 34, 46, 47, 48, 49]
+    assert link_errors(result, 26, 66) == [31, 32, 33, 34, 35, 46, 47, 48, 49]
     assert result.reads[slot(66)] == 1
 
 
@@ -447,7 +451,8 @@ def copy_words(tags):
     return [0x40 | tag << 3 for tag in tags]
 
 
-# Copy tags of entries 0 to 7: the copy follows on 4 and 5 only, or on neither
+# Copy tags of entries 0 to 7. Offset 7 reads the copy of the word before, so the copy
+# qualifies on 4 and 5 but not 6 and 7, or on none of 4 to 7, and never on 7 crossings in a row
 COPY_LEADING = copy_words([7, 0, 1, 2, 3, 5, 5, 6])
 COPY_BROKEN = copy_words([7, 0, 1, 5, 3, 5, 5, 6])
 
@@ -455,9 +460,10 @@ COPY_BROKEN = copy_words([7, 0, 1, 5, 3, 5, 5, 6])
 def test_unstaged_entry_refused():
     # A commit on the first token after reset: the capture of the second token takes an entry
     # that no slot staged, which is open. The restart on 1 makes word 0 not valid, so the
-    # search counts from 3, whose prev2 is the open word 1. Only an offset whose earlier word
-    # takes bits of word 1 can reach the frames, through a run that ties with offset 0.
-    # The writes end before the time base locks
+    # search counts from 3, whose prev2 is the open word 1. Word 1 can reach the frames only
+    # through the offsets whose earlier word on 3 takes its bits: 7 when its bits 5:3 are 0,
+    # 30 when bits 28:26 hold 3 or 7, and 4 when bits 2:0 do. Any of them keeps 3 from being
+    # quiet. The writes end before the time base locks
     lock = token_cycle(45)
     end = lock + 13 * 38
 
@@ -482,18 +488,19 @@ def test_unstaged_entry_refused():
     assert tokens[2].unknown[LINK] == 0
     run(first_commit(False), end)
 
-    # Copy at offset 7 whose tag of 3 does not follow that of 2: offset 0 leads on 5
-    # whatever word 1 holds. The other links lock on 4, link 3 on 5.
-    tokens = tokens_of(first_commit(True, COPY_BROKEN, 3), end)
+    # Copy at offset 7 that follows on 4 and 5: its run is 2 or more on 5 whatever word 1
+    # holds, so 5 is not quiet and the lock waits for 6, 7 and 8. The other links lock on 4,
+    # link 3 on 8.
+    tokens = tokens_of(first_commit(True, COPY_LEADING, 3), end)
     assert tokens[1].restart == 1 << LINK
-    assert tokens[3].words[LINK] == expected_word(COPY_BROKEN[3], 3)
-    result = run(first_commit(True, COPY_BROKEN, 3), end)
-    assert link_errors_after_lock(result) == [0, 1, 2, 3, 4]
+    assert tokens[3].words[LINK] == expected_word(COPY_LEADING[3], 3)
+    result = run(first_commit(True, COPY_LEADING, 3), end)
+    assert link_errors_after_lock(result) == list(range(8))
 
-    # Copy at offset 7 that follows on 4 and 5: on 3 it qualifies when bits 5:3 of word 1
-    # hold tag 0, and then ties with offset 0 on 5, so the lock waits for 6
-    with pytest.raises(mtmodel.ModelError, match="no slot has staged"):
-        run(first_commit(True, COPY_LEADING, 3), end)
+    # Copy whose tag in entry 3 does not follow that of entry 2: only offset 0 qualifies on
+    # 4 to 7, so link 3 locks on 5 when 3 is quiet and on 6 when it is not
+    with pytest.raises(mtmodel.ModelError, match=r"crossing 5 \(.*no slot has staged"):
+        run(first_commit(True, COPY_BROKEN, 3), end)
 
 
 @pytest.mark.parametrize("lock_n", [1, 3])
@@ -501,6 +508,7 @@ def test_stored_header_copy_holds_link_unlocked(lock_n):
     # Slip 12 and 8 entries whose word 3 holds cell 12's code 0x40 | e << 3 | 5: bits 27:24 of
     # W(n) are a marker and tag n mod 8, so offset 8 follows like the true header at offset 12.
     # The commit on 40 restarts the link on 41, and the input link reset of 45 every link.
+    # Link 0 needs three quiet crossings under either LOCK_N, so it locks again on 47.
     values = [(0x40 | entry << 3 | 5) << 21 for entry in range(8)]
 
     def bench_with():
@@ -518,7 +526,7 @@ def test_stored_header_copy_holds_link_unlocked(lock_n):
     alignment = align(tokens)
     assert [n for n in range(58) if alignment.locked[n] >> LINK & 1] == list(range(4, 41))
     assert not alignment.codes[41:, 4 * LINK:4 * LINK + 4].any()
-    assert [alignment.locked[n] & 1 for n in range(44, 48)] == ([1, 1, 1, 1] if lock_n == 1 else [1, 0, 0, 1])
+    assert [alignment.locked[n] & 1 for n in range(44, 48)] == [1, 0, 0, 1]
 
     # Lock-in under LOCK_N 3 before the commit; the other links count the reset's crossing
     result = run(bench_with(), token_cycle(60))
