@@ -202,9 +202,8 @@ unlocked and flagged for as long as they do.
 
 For example, a link can lock on a copy of its header that follows while the
 front end's headers are still missing, because nothing tells the copy from a
-header then. If the headers start on crossing c1 and follow from then on, the
-link still delivers the copy's cells up to c1 + 5 and drops the lock on
-c1 + 6. One or two crossings in a row at some offset are common in random
+header then. If the header qualifies from crossing c1 on, the link still
+delivers the copy's cells up to c1 + 5 and drops the lock on c1 + 6. One or two crossings in a row at some offset are common in random
 payload, so a lower limit would drop good locks.
 
 The lock bound is counted from the first valid word. Let the word captured
