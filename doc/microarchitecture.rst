@@ -219,13 +219,39 @@ decision at position 2 reads like align_restart. It also goes to the link on
 its own, and there it clears the valid bits of prev and prev2 at the lock
 decision and keeps that crossing from being counted.
 
-The lock decision picks the leading offset with a tree of 31 compare nodes
-over the 32 updated runs. Each node keeps the longer run of its two inputs
-with its offset and is marked tied when the two runs are equal or the input
-it keeps is tied, so the root names a single offset only when that offset's
-run is longer than every other. The link locks when the root is not tied and
-its run has reached LOCK_N. The tree is five levels of 3-bit compares and
-muxes between the qualify register and the lock state's copies.
+The run counters step at every lock decision, locked or not. An offset's run
+goes up by one, saturating at 7, when its qualify bit is set on a counted
+crossing, and goes to 0 otherwise. Only a dropped lock overrides the step, and
+it clears all 32.
+
+The compare tree finds the leader. It has 31 nodes over the 32 updated runs.
+Each node keeps the longer run of its two inputs with its offset and is marked
+tied when the two runs are equal or the input it keeps is tied, so the root
+names a single offset only when that offset's run is longer than every other.
+Beside it, a pair tree of 31 nodes tells whether two offsets have runs of 2 or
+more. A leaf is set when its offset qualifies with a nonzero old run, which
+needs no compare. Each node passes on the OR of its inputs and reports a pair
+when both inputs are set or either input already reports one. A crossing is
+quiet when the compare root is not tied and the pair root reports no pair. For
+example, a header at run 5 beside a copy at run 2 leaves the root untied, but
+the pair tree reports the copy and the crossing is not quiet.
+
+The quiet count is a 2-bit triplicated register. A quiet crossing of a
+searching link adds one to it, up to 3, and every other decision writes 0,
+among them the lock itself and every decision while locked. A restart (input
+link reset or new stream) zeroes the old count before the step, as it does the
+runs. The link locks to the root's offset on a quiet crossing when the count
+was already 2 and the root's run has reached LOCK_N.
+
+While the link is locked, every offset that qualifies with an old run of 6 or
+7 sets a follower bit. A one-hot decode of the lock offset masks the lock
+offset's own bit, and any bit left drops the lock. This drop and the one at
+LOSS_N failures clear the loss count and the runs in the same decision.
+
+Both trees are five levels deep, 3-bit compares and muxes in one and AND-OR
+gates in the other. They lie between the qualify register and the copies of
+the lock flag, the lock offset and the quiet count. The run counters take
+nothing from them, so their own path is the 3-bit increment and the drop mux.
 
 Pattern generator (mt_pattern_gen)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
