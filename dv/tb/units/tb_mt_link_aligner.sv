@@ -13,7 +13,7 @@ module tb_mt_link_aligner;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int NEVER = 1 << 30;
   localparam int RANDOM_CROSSINGS = 3000;
-  localparam int LOG_CROSSINGS = 256;
+  localparam int LOG_CROSSINGS = 1024;
 
   typedef struct {
     logic [LINKS*CELLS_W-1:0] cells;
@@ -109,8 +109,11 @@ module tb_mt_link_aligner;
   int               stray_rate;
   bit               steady_on;
   logic [     31:0] steady_word;
-  bit               copy_on;
+  int               copy_from        [LINKS];
+  int               copy_until       [LINKS];
   int               copy_break;
+  int               header_from      [LINKS];
+  int               header_error_at  [LINKS];
 
   // Settings of the next crossing
   bit               next_strobe;
@@ -131,15 +134,28 @@ module tb_mt_link_aligner;
     if (chance(corrupt_rate)) begin
       word[30:28] = word[30:28] + 3'(1 + rand_below(7));
     end
+    if (index < header_from[link] || index == header_error_at[link]) begin
+      word[31] = 1'b0;
+    end
     // Cell 4j's code 0x40 | tag << 3 | m copies the header four bits lower.
     // Its tag plus 2 on the break follows neither its neighbours nor wraps.
-    if (copy_on) begin
+    // The code before the copy holds the tag without the marker, so the
+    // copy's run starts exactly on copy_from, and from copy_until on the
+    // marker is gone for good.
+    if (index >= copy_from[link] && index < copy_until[link]) begin
       word[27:24] = {1'b1, word[30:28] + (index == copy_break ? 3'd2 : 3'd0)};
+    end else if (index == copy_from[link] - 1) begin
+      word[27:24] = {1'b0, word[30:28]};
+    end else if (index >= copy_until[link]) begin
+      word[27] = 1'b0;
     end
     return word;
   endfunction
 
   // Reference model
+  localparam int RUN_MAX = 7;
+  localparam int QUIET_NEEDED = 3;
+
   logic [31:0] ref_cur              [  LINKS];
   logic [31:0] ref_prev             [  LINKS];
   logic [31:0] ref_prev2            [  LINKS];
@@ -147,13 +163,17 @@ module tb_mt_link_aligner;
   bit          ref_locked           [  LINKS];
   int          ref_offset           [  LINKS];
   int          ref_loss             [  LINKS];
+  int          ref_quiet            [  LINKS];
   int          ref_run              [  LINKS] [OFFSETS];
-  // offsets that qualified, by crossing, for the lock crossings of the spec
+  bit          ref_after_restart    [  LINKS];
+  // offsets that qualified and counted crossings, for the directed cases
   logic [OFFSETS-1:0] qualified_log [LINKS][LOG_CROSSINGS];
+  bit          counted_log          [LOG_CROSSINGS];
 
   int          locks_at_offset      [OFFSETS];
   int          lock_count;
   int          drop_count;
+  int          follower_drop_count;
   int          deliver_count;
   int          locked_fail_count;
   int          restart_relock_count;
@@ -168,6 +188,10 @@ module tb_mt_link_aligner;
     return (tag == 3'(earlier + 3'd1)) || (tag == 3'd0 && earlier == 3'd3);
   endfunction
 
+  function automatic logic [CELLS_W-1:0] codes_of(logic [31:0] word);
+    return {word[6:0], word[13:7], word[20:14], word[27:21]};
+  endfunction
+
   function automatic void ref_reset();
     for (int link = 0; link < LINKS; link++) begin
       ref_cur[link]    = '0;
@@ -177,6 +201,8 @@ module tb_mt_link_aligner;
       ref_locked[link] = 1'b0;
       ref_offset[link] = 0;
       ref_loss[link]   = 0;
+      ref_quiet[link]  = 0;
+      ref_after_restart[link] = 1'b0;
       for (int offset = 0; offset < OFFSETS; offset++) begin
         ref_run[link][offset] = 0;
       end
@@ -189,7 +215,7 @@ module tb_mt_link_aligner;
     result = '{default: '0};
     for (int link = 0; link < LINKS; link++) begin
       bit          qualifies  [OFFSETS];
-      bit          was_locked;
+      bit          counted;
       bit          header_ok;
       logic [31:0] word;
 
@@ -197,6 +223,7 @@ module tb_mt_link_aligner;
       ref_prev[link]  = ref_cur[link];
       ref_cur[link]   = words[link];
       ref_valid[link] = {ref_valid[link][1:0], strobe};
+      counted = ref_valid[link] == 3'b111;
       for (int offset = 0; offset < OFFSETS; offset++) begin
         logic [31:0] now;
         logic [31:0] earlier;
@@ -210,27 +237,33 @@ module tb_mt_link_aligner;
           qualified_log[link][crossing_index][offset] = qualifies[offset];
         end
       end
+      if (crossing_index < LOG_CROSSINGS) begin
+        counted_log[crossing_index] = counted;
+      end
 
-      was_locked = ref_locked[link];
       if (restart) begin
+        ref_after_restart[link] = ref_locked[link];
         ref_locked[link] = 1'b0;
+        ref_quiet[link]  = 0;
         for (int offset = 0; offset < OFFSETS; offset++) begin
           ref_run[link][offset] = 0;
         end
       end
 
-      // Only a crossing with all three words valid is counted, and the lock
-      // goes to a run that is longer than every other.
+      // Runs count on every crossing, locked or not
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        if (counted && qualifies[offset]) begin
+          ref_run[link][offset] = (ref_run[link][offset] == RUN_MAX) ? RUN_MAX :
+              ref_run[link][offset] + 1;
+        end else begin
+          ref_run[link][offset] = 0;
+        end
+      end
+
       if (!ref_locked[link]) begin
         int top;
         int leader;
-        for (int offset = 0; offset < OFFSETS; offset++) begin
-          if (ref_valid[link] == 3'b111 && qualifies[offset]) begin
-            ref_run[link][offset] = (ref_run[link][offset] == 7) ? 7 : ref_run[link][offset] + 1;
-          end else begin
-            ref_run[link][offset] = 0;
-          end
-        end
+        bit second;
         top = 0;
         leader = -1;
         for (int offset = 0; offset < OFFSETS; offset++) begin
@@ -241,28 +274,55 @@ module tb_mt_link_aligner;
             leader = -1;
           end
         end
-        if (leader >= 0 && top >= lock_n) begin
+        second = 1'b0;
+        for (int offset = 0; offset < OFFSETS; offset++) begin
+          if (offset != leader && ref_run[link][offset] >= 2) begin
+            second = 1'b1;
+          end
+        end
+        if (leader >= 0 && !second) begin
+          ref_quiet[link] = ref_quiet[link] == QUIET_NEEDED ? QUIET_NEEDED : ref_quiet[link] + 1;
+        end else begin
+          ref_quiet[link] = 0;
+        end
+        if (ref_quiet[link] == QUIET_NEEDED && top >= lock_n) begin
           ref_locked[link] = 1'b1;
           ref_offset[link] = leader;
           ref_loss[link]   = 0;
+          ref_quiet[link]  = 0;
+          lock_count++;
+          locks_at_offset[leader]++;
+          if (ref_after_restart[link]) begin
+            restart_relock_count++;
+          end
+          ref_after_restart[link] = 1'b0;
         end
-        if (ref_locked[link]) begin
+      end else begin
+        bit lost;
+        bit follower;
+        lost = 1'b0;
+        follower = 1'b0;
+        if (qualifies[ref_offset[link]]) begin
+          ref_loss[link] = 0;
+        end else begin
+          ref_loss[link]++;
+          lost = ref_loss[link] >= loss_n;
+        end
+        for (int offset = 0; offset < OFFSETS; offset++) begin
+          if (offset != ref_offset[link] && ref_run[link][offset] == RUN_MAX) begin
+            follower = 1'b1;
+          end
+        end
+        if (lost || follower) begin
+          ref_locked[link] = 1'b0;
+          ref_loss[link]   = 0;
           for (int offset = 0; offset < OFFSETS; offset++) begin
             ref_run[link][offset] = 0;
           end
-          lock_count++;
-          locks_at_offset[ref_offset[link]]++;
-          if (was_locked) begin
-            restart_relock_count++;
-          end
-        end
-      end else if (qualifies[ref_offset[link]]) begin
-        ref_loss[link] = 0;
-      end else begin
-        ref_loss[link]++;
-        if (ref_loss[link] >= loss_n) begin
-          ref_locked[link] = 1'b0;
           drop_count++;
+          if (follower) begin
+            follower_drop_count++;
+          end
         end
       end
 
@@ -273,9 +333,7 @@ module tb_mt_link_aligner;
       result.error[link] = enable[link] && !result.deliver[link];
       result.tag[link*TAG_W+:TAG_W] = word[30:28];
       if (result.deliver[link]) begin
-        for (int code = 0; code < 4; code++) begin
-          result.cells[link*CELLS_W+code*CODE_W+:CODE_W] = word[27-code*CODE_W-:CODE_W];
-        end
+        result.cells[link*CELLS_W+:CELLS_W] = codes_of(word);
         deliver_count++;
       end
       if (ref_locked[link] && enable[link] && !header_ok) begin
@@ -287,7 +345,8 @@ module tb_mt_link_aligner;
 
   // Output checks
   result_t        expected;
-  logic    [31:0] sent     [LINKS];
+  logic    [31:0] sent      [LINKS];
+  logic    [31:0] sent_next [LINKS];
   int             errors;
 
   function automatic void compare(string where);
@@ -318,27 +377,110 @@ module tb_mt_link_aligner;
     end
   endfunction
 
-  // Lock crossing of a search whose first counted crossing is start, with
-  // the header at offset qualifying from then on: the first crossing from
-  // start + LOCK_N - 1 on at which no other offset has qualified on every
-  // crossing since start, or on the last seven
-  function automatic int spec_lock_crossing(int link, int start, int lock_n, int offset);
-    for (int crossing = start + lock_n - 1; crossing < LOG_CROSSINGS; crossing++) begin
-      bit tied;
-      tied = 1'b0;
-      for (int other = 0; other < OFFSETS; other++) begin
-        bit every;
-        every = other != offset;
-        for (int back = (crossing - 6 > start ? crossing - 6 : start); back <= crossing; back++) begin
-          every &= qualified_log[link][back][other];
-        end
-        tied |= every;
+  // Rule replay over the logged crossings
+  // A search whose runs start on crossing start is replayed from the offsets
+  // that qualified, up to the last crossing run.
+  function automatic int log_run(int link, int offset, int crossing, int start);
+    int run;
+    run = 0;
+    for (int back = crossing; back >= start && run < RUN_MAX; back--) begin
+      if (!(counted_log[back] && qualified_log[link][back][offset] === 1'b1)) begin
+        break;
       end
-      if (!tied) begin
+      run++;
+    end
+    return run;
+  endfunction
+
+  function automatic int replay_lock(int link, int start, int lock_n, output int leader);
+    int quiet;
+    quiet = 0;
+    leader = -1;
+    for (int crossing = start; crossing < crossing_index; crossing++) begin
+      int run[OFFSETS];
+      int top;
+      bit second;
+      top = 0;
+      leader = -1;
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        run[offset] = log_run(link, offset, crossing, start);
+        if (run[offset] > top) begin
+          top = run[offset];
+          leader = offset;
+        end else if (run[offset] == top) begin
+          leader = -1;
+        end
+      end
+      second = 1'b0;
+      for (int offset = 0; offset < OFFSETS; offset++) begin
+        if (offset != leader && run[offset] >= 2) begin
+          second = 1'b1;
+        end
+      end
+      quiet = (leader >= 0 && !second) ? (quiet == QUIET_NEEDED ? quiet : quiet + 1) : 0;
+      if (quiet == QUIET_NEEDED && top >= lock_n) begin
         return crossing;
       end
     end
+    leader = -1;
     return NEVER;
+  endfunction
+
+  // Lock crossing of a search that must lock to offset, or NEVER while it
+  // has not locked
+  function automatic int spec_lock_crossing(int link, int start, int lock_n, int offset);
+    int crossing;
+    int leader;
+    crossing = replay_lock(link, start, lock_n, leader);
+    if (crossing != NEVER && leader != offset) begin
+      $error("link %0d: the search from crossing %0d locks to offset %0d on crossing %0d, not %0d",
+             link, start, leader, crossing, offset);
+      errors++;
+    end
+    return crossing;
+  endfunction
+
+  // Crossing after lock_at on which a lock at offset is dropped: LOSS_N
+  // failures of its header, or the run of another offset reaching 7
+  function automatic int spec_drop_crossing(int link, int start, int lock_at, int offset,
+                                            int loss_n);
+    int loss;
+    loss = 0;
+    for (int crossing = lock_at + 1; crossing < crossing_index; crossing++) begin
+      if (qualified_log[link][crossing][offset] === 1'b1) begin
+        loss = 0;
+      end else begin
+        loss++;
+      end
+      if (loss >= loss_n) begin
+        return crossing;
+      end
+      for (int other = 0; other < OFFSETS; other++) begin
+        if (other != offset && log_run(link, other, crossing, start) == RUN_MAX) begin
+          return crossing;
+        end
+      end
+    end
+    return NEVER;
+  endfunction
+
+  // A search from first must lock by the bound when no other offset
+  // qualifies on first, nor on two crossings in a row up to last
+  function automatic bit bound_applies(int link, int first, int last, int offset);
+    for (int other = 0; other < OFFSETS; other++) begin
+      if (other != offset) begin
+        if (qualified_log[link][first][other] === 1'b1) begin
+          return 1'b0;
+        end
+        for (int crossing = first + 1; crossing <= last; crossing++) begin
+          if (qualified_log[link][crossing-1][other] === 1'b1 &&
+              qualified_log[link][crossing][other] === 1'b1) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
   endfunction
 
   // One token, from position 0 to the next token's start
@@ -396,6 +538,7 @@ module tb_mt_link_aligner;
         expected = result;
         for (int link = 0; link < LINKS; link++) begin
           sent[link] = aligned_now[link];
+          sent_next[link] = aligned_ahead[link];
         end
       end
       compare("output");
@@ -445,14 +588,93 @@ module tb_mt_link_aligner;
   localparam int MISSING_AT = 40;
 
   localparam int COPY_BREAK_AFTER = 20;
+  localparam int COPY_LEAD_IN = 4;
+  localparam int LOCK_WAIT = 40;
+  localparam int COPY_FOLLOWS = 16;
+  localparam int HEADERS_WITH_COPY = 12;
+  localparam int AFTER_COPY = 16;
+
+  // A locked link delivers the codes and tag of word, an unlocked one gives
+  // zero codes and, when enabled, the flag
+  task automatic expect_link(int link, bit locked, logic [31:0] word, string what);
+    bit                 enabled;
+    logic [CELLS_W-1:0] cells;
+    enabled = next_enable[link];
+    cells   = locked && enabled ? codes_of(word) : '0;
+    expect_bit(link_locked[link], locked, {what, ", lock"}, link);
+    expect_bit(link_deliver[link], locked && enabled, {what, ", delivery"}, link);
+    expect_bit(link_error[link], enabled && !locked, {what, ", flag"}, link);
+    if (cell_code[link*CELLS_W+:CELLS_W] !== cells ||
+        (locked && enabled && link_tag[link*TAG_W+:TAG_W] !== word[30:28])) begin
+      $error("crossing %0d link %0d: %s, cells %h tag %0d, expected cells %h tag %0d",
+             crossing_index - 1, link, what, cell_code[link*CELLS_W+:CELLS_W],
+             link_tag[link*TAG_W+:TAG_W], cells, word[30:28]);
+      errors++;
+    end
+  endtask
+
+  function automatic int lock_bound(int lock_n);
+    return (lock_n > QUIET_NEEDED ? lock_n : QUIET_NEEDED) - 1;
+  endfunction
+
+  function automatic int copy_offset(int link);
+    return stream_offset[link] >= 4 ? stream_offset[link] - 4 : stream_offset[link] + 28;
+  endfunction
+
+  function automatic void clear_copies();
+    for (int link = 0; link < LINKS; link++) begin
+      copy_from[link] = NEVER;
+      copy_until[link] = NEVER;
+      header_from[link] = 0;
+      header_error_at[link] = NEVER;
+    end
+    copy_break = NEVER;
+  endfunction
 
   int first_lock  [LINKS];
+  int lock_at     [LINKS];
+  int drop_at     [LINKS];
+
+  // Crossings of a search from start until every link has locked, to its
+  // header or to the copy of it. A link locked to the copy delivers the word
+  // four bits below the header, which ends in the next word's header bits.
+  task automatic wait_for_locks(int start, bit to_copy);
+    bit all_locked;
+    for (int link = 0; link < LINKS; link++) begin
+      lock_at[link] = NEVER;
+    end
+    all_locked = 1'b0;
+    while (!all_locked && crossing_index < start + LOCK_WAIT) begin
+      run_crossing();
+      all_locked = 1'b1;
+      for (int link = 0; link < LINKS; link++) begin
+        if (lock_at[link] == NEVER) begin
+          lock_at[link] = spec_lock_crossing(link, start, next_lock_n,
+                                             to_copy ? copy_offset(link) : stream_offset[link]);
+        end
+        expect_link(link, crossing_index - 1 >= lock_at[link],
+                    to_copy ? window_of(sent[link], sent_next[link], 28) : sent[link],
+                    to_copy ? "copy without headers" : "clean link");
+        all_locked &= lock_at[link] != NEVER;
+      end
+    end
+    if (!all_locked) begin
+      $error("crossing %0d: links %b still unlocked", crossing_index - 1, ~link_locked);
+      errors++;
+    end
+  endtask
+
   int relock_at;
   int copy_start;
-  int tied_first_locks = 0;
-  int same_crossing_relocks = 0;
+  int search_start;
+  int case_end;
+  int late_first_locks = 0;
+  int bound_locks = 0;
+  int earliest_relocks = 0;
+  int broken_copy_locks = 0;
   int dying_link;
   int offsets_used[LINKS] = '{0, 31, 1, 7, 13, 16, 22, 30, 5, 9, 3, 27};
+  int high_offsets[LINKS] = '{4, 31, 5, 7, 13, 16, 22, 30, 8, 9, 19, 27};
 
   initial begin
     errors = 0;
@@ -473,8 +695,7 @@ module tb_mt_link_aligner;
     stray_rate = 0;
     steady_on = 1'b0;
     steady_word = '0;
-    copy_on = 1'b0;
-    copy_break = NEVER;
+    clear_copies();
     next_strobe = 1'b1;
     next_restart = 1'b0;
     next_enable = '1;
@@ -486,6 +707,7 @@ module tb_mt_link_aligner;
     end
     lock_count = 0;
     drop_count = 0;
+    follower_drop_count = 0;
     deliver_count = 0;
     locked_fail_count = 0;
     restart_relock_count = 0;
@@ -513,9 +735,8 @@ module tb_mt_link_aligner;
           expect_bit(link_locked[link], 1'b1, "lock of a clean link", link);
           if (link != DISABLED_LINK) begin
             expect_bit(link_deliver[link], 1'b1, "delivery of a clean link", link);
-            if (cell_code[link*CELLS_W+:CELLS_W] !== {
-                    sent[link][6:0], sent[link][13:7], sent[link][20:14], sent[link][27:21]
-                } || link_tag[link*TAG_W+:TAG_W] !== sent[link][30:28]) begin
+            if (cell_code[link*CELLS_W+:CELLS_W] !== codes_of(sent[link]) ||
+                link_tag[link*TAG_W+:TAG_W] !== sent[link][30:28]) begin
               $error("crossing %0d link %0d: cells %h tag %0d, sent word %h", index, link,
                      cell_code[link*CELLS_W+:CELLS_W], link_tag[link*TAG_W+:TAG_W], sent[link]);
               errors++;
@@ -536,13 +757,21 @@ module tb_mt_link_aligner;
     end
     // The words are valid from crossing 0, so the search counts from 2.
     for (int link = 0; link < LINKS; link++) begin
-      if (first_lock[link] != spec_lock_crossing(link, 2, next_lock_n, stream_offset[link])) begin
-        $error("link %0d locked at crossing %0d, expected %0d", link, first_lock[link],
-               spec_lock_crossing(link, 2, next_lock_n, stream_offset[link]));
+      relock_at = spec_lock_crossing(link, 2, next_lock_n, stream_offset[link]);
+      if (first_lock[link] != relock_at) begin
+        $error("link %0d locked at crossing %0d, expected %0d", link, first_lock[link], relock_at);
         errors++;
       end
-      if (first_lock[link] > next_lock_n + 1) begin
-        tied_first_locks++;
+      if (bound_applies(link, 2, 2 + lock_bound(next_lock_n), stream_offset[link])) begin
+        bound_locks++;
+        if (first_lock[link] > 2 + lock_bound(next_lock_n)) begin
+          $error("link %0d locked at crossing %0d, after the bound %0d", link, first_lock[link],
+                 2 + lock_bound(next_lock_n));
+          errors++;
+        end
+      end
+      if (first_lock[link] > 2 + lock_bound(next_lock_n)) begin
+        late_first_locks++;
       end
     end
     if (!link_locked[DEAD_LINK]) begin
@@ -559,6 +788,11 @@ module tb_mt_link_aligner;
         expect_bit(link_locked[link], crossing_index - 1 >= relock_at, "lock after a restart", link);
         expect_bit(link_error[link], link != DISABLED_LINK && crossing_index - 1 < relock_at,
                    "error after a restart", link);
+        if (crossing_index - 1 == RESTART_AT + lock_bound(next_lock_n) &&
+            bound_applies(link, RESTART_AT, crossing_index - 1, stream_offset[link])) begin
+          bound_locks++;
+          expect_bit(link_locked[link], 1'b1, "lock within the bound after a restart", link);
+        end
       end
     end
 
@@ -597,20 +831,26 @@ module tb_mt_link_aligner;
     run_crossing();
 `endif
 
-    // A restart with LOCK_N of 1 relocks in the same crossing, unless another
-    // offset qualifies on it as well
+    // A restart with LOCK_N of 1 still waits for three quiet crossings, so no
+    // link relocks on the restart crossing or the one after it
     next_lock_n = 1;
     run_crossing();
     next_restart = 1'b1;
-    run_crossing();
-    for (int link = 0; link < LINKS; link++) begin
-      relock_at = spec_lock_crossing(link, crossing_index - 1, 1, stream_offset[link]);
-      expect_bit(link_locked[link], relock_at == crossing_index - 1,
-                 "lock through a restart with LOCK_N 1", link);
-      expect_bit(link_error[link], link != DISABLED_LINK && relock_at != crossing_index - 1,
-                 "error through a restart with LOCK_N 1", link);
-      if (relock_at == crossing_index - 1) begin
-        same_crossing_relocks++;
+    search_start = crossing_index;
+    repeat (6) begin
+      run_crossing();
+      for (int link = 0; link < LINKS; link++) begin
+        relock_at = spec_lock_crossing(link, search_start, 1, stream_offset[link]);
+        expect_bit(link_locked[link], crossing_index - 1 >= relock_at,
+                   "lock through a restart with LOCK_N 1", link);
+        expect_bit(link_error[link], link != DISABLED_LINK && crossing_index - 1 < relock_at,
+                   "error through a restart with LOCK_N 1", link);
+        if (crossing_index - 1 < search_start + 2) begin
+          expect_bit(link_locked[link], 1'b0, "lock within two crossings of a restart", link);
+        end
+        if (relock_at == search_start + 2 && crossing_index - 1 == relock_at) begin
+          earliest_relocks++;
+        end
       end
     end
 
@@ -633,49 +873,207 @@ module tb_mt_link_aligner;
     // below the boundary, or at offset 28 + k one crossing late for a
     // boundary k below 4. The stream runs on through the reset, so the copy
     // qualifies from the first counted crossing just as the header does and
-    // ties its run. No link locks, delivers or goes unflagged until the
-    // copy's tag breaks once, and from then on the header leads.
+    // no crossing is quiet. The copy's tag breaks once and the copy fails on
+    // two crossings, which with the one after them are the only quiet ones.
+    // The header locks there unless a payload offset qualifies twice in a row
+    // among them, and the copy, which follows again from the third, drops the
+    // lock when its run reaches 7. From then on both follow and no link locks.
     for (int round = 0; round < 3; round++) begin
       next_lock_n = round == 0 ? 1 : round == 1 ? 3 : 7;
       apply_reset();
+      $display("crossing %0d: header copy broken once, LOCK_N %0d", crossing_index, next_lock_n);
       copy_start = crossing_index;
-      copy_on = 1'b1;
       copy_break = copy_start + COPY_BREAK_AFTER;
       for (int link = 0; link < LINKS; link++) begin
+        copy_from[link] = copy_start;
         aligned_now[link] = make_aligned(link, crossing_index);
       end
-      while (crossing_index < copy_break + 8) begin
+      while (crossing_index < copy_break + 16) begin
         run_crossing();
         for (int link = 0; link < LINKS; link++) begin
-          relock_at = spec_lock_crossing(link, copy_start + 2, next_lock_n, stream_offset[link]);
-          if (crossing_index - 1 == copy_break + 7 && relock_at > copy_break + 1) begin
-            $error("link %0d: the header at offset %0d does not lead after the copy breaks",
-                   link, stream_offset[link]);
-            errors++;
-          end
-          if (crossing_index - 1 < copy_break) begin
-            expect_bit(link_locked[link], 1'b0, "lock with a copy of the header", link);
+          int now;
+          now = crossing_index - 1;
+          if (now < copy_break) begin
+            expect_link(link, 1'b0, sent[link], "header copy");
           end else begin
-            expect_bit(link_locked[link], crossing_index - 1 >= relock_at,
-                       "lock after the copy breaks", link);
-          end
-          expect_bit(link_deliver[link], link != DISABLED_LINK && link_locked[link],
-                     "delivery with a copy of the header", link);
-          expect_bit(link_error[link], link != DISABLED_LINK && !link_locked[link],
-                     "error with a copy of the header", link);
-          if (link_deliver[link] && (cell_code[link*CELLS_W+:CELLS_W] !== {
-                  sent[link][6:0], sent[link][13:7], sent[link][20:14], sent[link][27:21]
-              } || link_tag[link*TAG_W+:TAG_W] !== sent[link][30:28])) begin
-            $error("crossing %0d link %0d: cells %h tag %0d, sent word %h", crossing_index - 1,
-                   link, cell_code[link*CELLS_W+:CELLS_W], link_tag[link*TAG_W+:TAG_W],
-                   sent[link]);
-            errors++;
+            relock_at = spec_lock_crossing(link, copy_start + 2, next_lock_n, stream_offset[link]);
+            drop_at[link] = relock_at == NEVER ? NEVER :
+                spec_drop_crossing(link, copy_start + 2, relock_at, stream_offset[link],
+                                   next_loss_n);
+            expect_link(link, now >= relock_at && now < drop_at[link], sent[link],
+                        "header copy broken once");
+            if (now == copy_break + 15) begin
+              if (relock_at != NEVER) begin
+                broken_copy_locks++;
+              end
+              if (relock_at != NEVER &&
+                  (relock_at != copy_break + (stream_offset[link] >= 4 ? 2 : 3) ||
+                   drop_at[link] != relock_at + 6)) begin
+                $error("link %0d: lock on %0d and drop on %0d around a copy broken on %0d", link,
+                       relock_at, drop_at[link], copy_break);
+                errors++;
+              end
+            end
           end
         end
       end
-      copy_on = 1'b0;
-      copy_break = NEVER;
+      clear_copies();
     end
+
+    // The cases below run every link enabled.
+    next_enable = '1;
+
+    // A copy of the header on every link at a boundary of 4 or more, and an
+    // input link reset on search_start. The header of link j loses its marker
+    // on search_start + j, so its run restarts below the copy's, but the
+    // header's run reaches 2 again two crossings later and no quiet count
+    // reaches 3. Once the copy loses its marker, the header leads and every
+    // link locks at its boundary.
+    for (int round = 0; round < 3; round++) begin
+      next_lock_n = round == 0 ? 1 : round == 1 ? 3 : 7;
+      apply_reset();
+      $display("crossing %0d: header copy and a header bit error, LOCK_N %0d", crossing_index,
+               next_lock_n);
+      for (int link = 0; link < LINKS; link++) begin
+        stream_offset[link] = high_offsets[link];
+        copy_from[link] = crossing_index;
+        aligned_now[link] = make_aligned(link, crossing_index);
+      end
+      repeat (COPY_LEAD_IN) begin
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          expect_link(link, 1'b0, sent[link], "header copy before the restart");
+        end
+      end
+      search_start = crossing_index + 1;
+      for (int link = 0; link < LINKS; link++) begin
+        header_error_at[link] = search_start + link;
+        copy_until[link] = search_start + COPY_BREAK_AFTER;
+        lock_at[link] = NEVER;
+      end
+      case_end = search_start + COPY_BREAK_AFTER + AFTER_COPY;
+      while (crossing_index < case_end) begin
+        next_restart = crossing_index == search_start;
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          int now;
+          now = crossing_index - 1;
+          if (now < copy_until[link]) begin
+            expect_link(link, 1'b0, sent[link], "header copy and a header bit error");
+          end else begin
+            if (lock_at[link] == NEVER) begin
+              lock_at[link] = spec_lock_crossing(link, search_start, next_lock_n,
+                                                 stream_offset[link]);
+            end
+            expect_link(link, now >= lock_at[link], sent[link], "header after the copy ends");
+          end
+        end
+      end
+      for (int link = 0; link < LINKS; link++) begin
+        if (lock_at[link] < copy_until[link] || lock_at[link] >= case_end) begin
+          $error("link %0d: the header locks on %0d, the copy ends on %0d", link, lock_at[link],
+                 copy_until[link]);
+          errors++;
+        end
+      end
+      clear_copies();
+    end
+
+    // A copy that starts to follow beside a correct lock drops it on the
+    // seventh crossing of its run. Both then follow and the link stays
+    // unlocked until the copy loses its marker, when the header locks again.
+    for (int round = 0; round < 3; round++) begin
+      next_lock_n = round == 0 ? 1 : round == 1 ? 3 : 7;
+      apply_reset();
+      $display("crossing %0d: copy beside a lock, LOCK_N %0d", crossing_index, next_lock_n);
+      search_start = crossing_index + 2;
+      for (int link = 0; link < LINKS; link++) begin
+        stream_offset[link] = high_offsets[link];
+        aligned_now[link] = make_aligned(link, crossing_index);
+      end
+      wait_for_locks(search_start, 1'b0);
+      case_end = 0;
+      for (int link = 0; link < LINKS; link++) begin
+        copy_from[link] = crossing_index + 2 + link % 3;
+        copy_until[link] = copy_from[link] + COPY_FOLLOWS;
+        drop_at[link] = copy_from[link] + 6;
+        if (copy_until[link] + AFTER_COPY > case_end) begin
+          case_end = copy_until[link] + AFTER_COPY;
+        end
+      end
+      while (crossing_index < case_end) begin
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          int now;
+          now = crossing_index - 1;
+          if (now < drop_at[link]) begin
+            expect_link(link, 1'b1, sent[link], "copy beside a lock");
+          end else if (now < copy_until[link]) begin
+            expect_link(link, 1'b0, sent[link], "copy after the drop");
+          end else begin
+            relock_at = spec_lock_crossing(link, drop_at[link] + 1, next_lock_n,
+                                           stream_offset[link]);
+            expect_link(link, now >= relock_at, sent[link], "header after the copy ends");
+            if (now == case_end - 1 && relock_at == NEVER) begin
+              $error("link %0d: no lock after the copy ends on %0d", link, copy_until[link]);
+              errors++;
+            end
+          end
+        end
+      end
+      clear_copies();
+    end
+
+    // Headers that start beside a copy the link has locked to. The tags run
+    // from the start and the markers appear on header_from, so the header
+    // qualifies from header_from on. The copy's cells come out up to
+    // header_from + 5, and the lock is dropped on header_from + 6, when the
+    // header's run reaches 7.
+    for (int round = 0; round < 3; round++) begin
+      next_lock_n = round == 0 ? 1 : round == 1 ? 3 : 7;
+      apply_reset();
+      $display("crossing %0d: headers beside a locked copy, LOCK_N %0d", crossing_index,
+               next_lock_n);
+      search_start = crossing_index + 2;
+      for (int link = 0; link < LINKS; link++) begin
+        stream_offset[link] = high_offsets[link];
+        copy_from[link] = crossing_index;
+        header_from[link] = NEVER;
+        aligned_now[link] = make_aligned(link, crossing_index);
+      end
+      wait_for_locks(search_start, 1'b1);
+      for (int link = 0; link < LINKS; link++) begin
+        header_from[link] = crossing_index + 1;
+        copy_until[link] = header_from[link] + HEADERS_WITH_COPY;
+      end
+      case_end = copy_until[0] + AFTER_COPY;
+      while (crossing_index < case_end) begin
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          int now;
+          now = crossing_index - 1;
+          if (now < header_from[link] + 6) begin
+            expect_link(link, 1'b1, window_of(sent[link], sent_next[link], 28),
+                        "copy beside the first headers");
+          end else if (now < copy_until[link]) begin
+            expect_link(link, 1'b0, sent[link], "headers beside the copy");
+          end else begin
+            relock_at = spec_lock_crossing(link, header_from[link] + 7, next_lock_n,
+                                           stream_offset[link]);
+            expect_link(link, now >= relock_at, sent[link], "header after the copy ends");
+            if (now == case_end - 1 && relock_at == NEVER) begin
+              $error("link %0d: no lock after the copy ends on %0d", link, copy_until[link]);
+              errors++;
+            end
+          end
+        end
+      end
+      clear_copies();
+    end
+    for (int link = 0; link < LINKS; link++) begin
+      stream_offset[link] = offsets_used[link];
+    end
+    next_enable[DISABLED_LINK] = 1'b0;
     next_lock_n = 3;
 
     // Random run
@@ -709,16 +1107,25 @@ module tb_mt_link_aligner;
       run_crossing(chance(50) ? SLOT + 1 + rand_below(8) : SLOT);
     end
 
-    if (lock_count < 50 || drop_count < 20 || deliver_count < 1000 || locked_fail_count < 50 ||
-        restart_relock_count < 1 || locks_at_offset[0] < 1 || locks_at_offset[OFFSETS-1] < 1) begin
-      $error("weak run: %0d locks, %0d drops, %0d deliveries, %0d failed headers, %0d relocks",
-             lock_count, drop_count, deliver_count, locked_fail_count, restart_relock_count);
+    if (lock_count < 50 || drop_count < 20 || follower_drop_count < 1 || deliver_count < 1000 ||
+        locked_fail_count < 50 || restart_relock_count < 1 || locks_at_offset[0] < 1 ||
+        locks_at_offset[OFFSETS-1] < 1) begin
+      $error("weak run: %0d locks, %0d drops (%0d beside a follower), %0d deliveries, %0d %s",
+             lock_count, drop_count, follower_drop_count, deliver_count, locked_fail_count,
+             $sformatf("failed headers, %0d relocks", restart_relock_count));
       errors++;
     end
-    $display("%0d crossings: %0d locks, %0d drops, %0d deliveries, %0d failed headers",
-             crossing_index, lock_count, drop_count, deliver_count, locked_fail_count);
-    $display("%0d first locks held back by a tied run, %0d links relocked on the restart crossing",
-             tied_first_locks, same_crossing_relocks);
+    $display("%0d crossings: %0d locks, %0d drops, %0d beside a follower, %0d deliveries",
+             crossing_index, lock_count, drop_count, follower_drop_count, deliver_count);
+    $display("%0d failed headers while locked", locked_fail_count);
+    $display("%0d first locks after the bound, %0d locks checked against the bound",
+             late_first_locks, bound_locks);
+    $display("%0d relocks on the earliest crossing with LOCK_N 1", earliest_relocks);
+    $display("%0d of 36 links locked between a copy's break and its return", broken_copy_locks);
+    if (broken_copy_locks == 0) begin
+      $error("no link locked between a copy's break and its return");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "tb_mt_link_aligner: %0d errors", errors);
     end

@@ -9,6 +9,12 @@ module tb_mt_pattern_gen;
   localparam int CROSSINGS = `MT_CROSSINGS;
   localparam int ENTRIES = `MT_PATTERN_DEPTH;
   localparam int MAX_TOKENS = 4000;
+  localparam int OFFSETS = `MT_OFFSETS;
+  localparam int CELLS_W = `MT_CELLS_PER_LINK * `MT_CODE_W;
+  localparam int LOCK_N = 3;
+  localparam int LOSS_N = 4;
+  localparam int RUN_MAX = 7;
+  localparam int QUIET_NEEDED = 3;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -103,8 +109,8 @@ module tb_mt_pattern_gen;
       .gen_predict_fail     (gen_predict_fail),
       .pattern_restart_link (pattern_restart_link),
       .cfg_link_enable      ({LINKS{1'b1}}),
-      .cfg_lock_n           (`MT_RUN_W'(3)),
-      .cfg_loss_n           (`MT_LOSS_W'(4)),
+      .cfg_lock_n           (`MT_RUN_W'(LOCK_N)),
+      .cfg_loss_n           (`MT_LOSS_W'(LOSS_N)),
       .cell_code            (cell_code),
       .link_deliver         (link_deliver),
       .link_error           (link_error),
@@ -129,6 +135,7 @@ module tb_mt_pattern_gen;
   bit          strobe_of         [MAX_TOKENS];
   bit          owned_of          [MAX_TOKENS];
   int          read_for          [MAX_TOKENS];
+  int          read_entry        [MAX_TOKENS];
   logic [31:0] read_word         [MAX_TOKENS] [LINKS];
   bit          read_parity_fail  [MAX_TOKENS] [LINKS];
   int          predict_fails = 0;
@@ -174,10 +181,220 @@ module tb_mt_pattern_gen;
     target = after(number[t], 2);
     read_for[t] = target;
     entry = target % length_of(cfg_pattern_length);
+    read_entry[t] = entry;
     for (int j = 0; j < LINKS; j++) begin
       read_word[t][j] =
           generated(stored[entry][j], target, cfg_pattern_header, cfg_pattern_tag_offset);
       read_parity_fail[t][j] = (^stored[entry][j]) != stored_parity[entry][j];
+    end
+  endtask
+
+  // Link lock model, fed with the captured words the capture check expects
+  logic [       31:0] model_word         [     LINKS];
+  bit                 model_high         [     LINKS];
+  bit                 model_low          [     LINKS];
+  logic [       31:0] lock_words         [     LINKS] [      3];
+  bit                 lock_high          [     LINKS] [      2];
+  bit                 lock_low           [     LINKS] [      2];
+  int                 lock_slip          [     LINKS] [      2];
+  logic [        2:0] lock_valid         [     LINKS];
+  int                 lock_run           [     LINKS] [OFFSETS];
+  int                 lock_quiet         [     LINKS];
+  bit                 lock_on            [     LINKS];
+  int                 lock_offset        [     LINKS];
+  int                 lock_loss          [     LINKS];
+  bit                 expect_locked      [     LINKS];
+  bit                 expect_deliver     [     LINKS];
+  logic [CELLS_W-1:0] expect_cells       [     LINKS];
+  logic [        2:0] expect_tag         [     LINKS];
+  logic [OFFSETS-1:0] qualified_log      [MAX_TOKENS] [  LINKS];
+  int                 restarted_at       [     LINKS];
+  logic [  LINKS-1:0] seen_locked        [MAX_TOKENS];
+  logic [  LINKS-1:0] seen_deliver       [MAX_TOKENS];
+  logic [  LINKS-1:0] seen_error         [MAX_TOKENS];
+  logic [CELLS_W-1:0] seen_cells         [MAX_TOKENS] [  LINKS];
+  int                 model_locks = 0;
+  int                 model_drops = 0;
+  int                 follower_drops = 0;
+  int                 bound_checks = 0;
+
+  function automatic bit tag_follows(input logic [2:0] tag, input logic [2:0] earlier);
+    return (tag == 3'(earlier + 3'd1)) || (tag == 3'd0 && earlier == 3'd3);
+  endfunction
+
+  function automatic logic [CELLS_W-1:0] codes_of(input logic [31:0] word);
+    return {word[6:0], word[13:7], word[20:14], word[27:21]};
+  endfunction
+
+  function automatic void lock_reset();
+    for (int j = 0; j < LINKS; j++) begin
+      for (int w = 0; w < 3; w++) lock_words[j][w] = '0;
+      for (int w = 0; w < 2; w++) begin
+        lock_high[j][w] = 1'b0;
+        lock_low[j][w]  = 1'b0;
+        lock_slip[j][w] = 0;
+      end
+      lock_valid[j] = '0;
+      for (int o = 0; o < OFFSETS; o++) lock_run[j][o] = 0;
+      lock_quiet[j] = 0;
+      lock_on[j] = 1'b0;
+      lock_offset[j] = 0;
+      lock_loss[j] = 0;
+      restarted_at[j] = -1;
+    end
+  endfunction
+
+  // One crossing of every link: the search, the lock and what it delivers
+  task automatic lock_step(input int t, input int k, input logic [LINKS-1:0] restart);
+    for (int j = 0; j < LINKS; j++) begin
+      bit          qualifies[OFFSETS];
+      bit          counted;
+      bit          flagged;
+      logic [31:0] word;
+      int          o;
+
+      lock_words[j][2] = lock_words[j][1];
+      lock_words[j][1] = lock_words[j][0];
+      lock_words[j][0] = model_word[j];
+      lock_high[j][1] = lock_high[j][0];
+      lock_high[j][0] = model_high[j];
+      lock_low[j][1] = lock_low[j][0];
+      lock_low[j][0] = model_low[j];
+      lock_slip[j][1] = lock_slip[j][0];
+      lock_slip[j][0] = k;
+      lock_valid[j] = {lock_valid[j][1:0], strobe_of[t]};
+
+      // Restart onto a new stream: the words captured before it are not valid
+      if (restart[j]) begin
+        lock_valid[j][2:1] = 2'b00;
+        lock_on[j] = 1'b0;
+        lock_quiet[j] = 0;
+        lock_loss[j] = 0;
+        for (int r = 0; r < OFFSETS; r++) lock_run[j][r] = 0;
+        restarted_at[j] = t;
+      end
+
+      counted = lock_valid[j] == 3'b111;
+      for (int r = 0; r < OFFSETS; r++) begin
+        logic [31:0] now;
+        logic [31:0] earlier;
+        bit          words_valid;
+        now = 32'({lock_words[j][1], lock_words[j][0]} >> r);
+        earlier = 32'({lock_words[j][2], lock_words[j][1]} >> r);
+        words_valid = r == 0 ? lock_valid[j][1:0] == 2'b11 : lock_valid[j] == 3'b111;
+        qualifies[r] = words_valid && now[31] && tag_follows(now[30:28], earlier[30:28]);
+        qualified_log[t][j][r] = qualifies[r];
+        lock_run[j][r] = !(counted && qualifies[r]) ? 0 :
+            lock_run[j][r] == RUN_MAX ? RUN_MAX : lock_run[j][r] + 1;
+      end
+
+      if (!lock_on[j]) begin
+        int top;
+        int leader;
+        bit second;
+        top = 0;
+        leader = -1;
+        for (int r = 0; r < OFFSETS; r++) begin
+          if (lock_run[j][r] > top) begin
+            top = lock_run[j][r];
+            leader = r;
+          end else if (lock_run[j][r] == top) begin
+            leader = -1;
+          end
+        end
+        second = 1'b0;
+        for (int r = 0; r < OFFSETS; r++) begin
+          if (r != leader && lock_run[j][r] >= 2) second = 1'b1;
+        end
+        lock_quiet[j] = leader < 0 || second ? 0 :
+            lock_quiet[j] == QUIET_NEEDED ? QUIET_NEEDED : lock_quiet[j] + 1;
+        if (lock_quiet[j] == QUIET_NEEDED && top >= LOCK_N) begin
+          lock_on[j] = 1'b1;
+          lock_offset[j] = leader;
+          lock_loss[j] = 0;
+          lock_quiet[j] = 0;
+          model_locks++;
+        end
+      end else begin
+        bit lost;
+        bit follower;
+        follower = 1'b0;
+        lock_loss[j] = qualifies[lock_offset[j]] ? 0 : lock_loss[j] + 1;
+        lost = lock_loss[j] >= LOSS_N;
+        for (int r = 0; r < OFFSETS; r++) begin
+          if (r != lock_offset[j] && lock_run[j][r] == RUN_MAX) follower = 1'b1;
+        end
+        if (lost || follower) begin
+          lock_on[j]   = 1'b0;
+          lock_loss[j] = 0;
+          for (int r = 0; r < OFFSETS; r++) lock_run[j][r] = 0;
+          model_drops++;
+          if (follower) follower_drops++;
+        end
+      end
+
+      // The aligned word takes bits 31:o of cur and o - 1:0 of prev. Each
+      // captured word holds W(n) in bits 31:k and W(n + 1) in bits k - 1:0.
+      o = lock_offset[j];
+      word = 32'({lock_words[j][1], lock_words[j][0]} >> o);
+      flagged = lock_high[j][0] || (lock_low[j][0] && o < lock_slip[j][0]) ||
+          (o > 0 && lock_low[j][1] && lock_slip[j][1] > 0) ||
+          (o > 0 && lock_high[j][1] && o > lock_slip[j][1]);
+      expect_locked[j] = lock_on[j];
+      expect_deliver[j] = lock_on[j] && qualifies[o] && !flagged;
+      expect_cells[j] = expect_deliver[j] ? codes_of(word) : '0;
+      expect_tag[j] = word[30:28];
+    end
+  endtask
+
+  function automatic bit clear_search(input int j, input int first, input int last,
+                                      input int offset);
+    for (int r = 0; r < OFFSETS; r++) begin
+      if (r != offset) begin
+        if (qualified_log[first][j][r]) return 1'b0;
+        for (int c = first + 1; c <= last; c++) begin
+          if (qualified_log[c-1][j][r] && qualified_log[c][j][r]) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Outputs of token t against the model, in cycle 4. A restarted link with
+  // no other offset qualifying on its first counted crossing or twice in a
+  // row is locked within max(LOCK_N, 3) + 2 crossings of the restart.
+  task automatic check_links(input int t, input logic [LINKS-1:0] source, input int k);
+    checks++;
+    seen_locked[t]  = link_locked;
+    seen_deliver[t] = link_deliver;
+    seen_error[t]   = link_error;
+    for (int j = 0; j < LINKS; j++) begin
+      seen_cells[t][j] = cell_code[CELLS_W*j+:CELLS_W];
+      if (link_locked[j] !== expect_locked[j] || link_deliver[j] !== expect_deliver[j] ||
+          link_error[j] !== !expect_deliver[j] ||
+          cell_code[CELLS_W*j+:CELLS_W] !== expect_cells[j] ||
+          (expect_deliver[j] && link_tag[3*j+:3] !== expect_tag[j]))
+        fail($sformatf(
+             "link %0d lock %b deliver %b error %b cells %h tag %0d, expected %b %b %b %h %0d",
+             j,
+             link_locked[j],
+             link_deliver[j],
+             link_error[j],
+             cell_code[CELLS_W*j+:CELLS_W],
+             link_tag[3*j+:3],
+             expect_locked[j],
+             expect_deliver[j],
+             !expect_deliver[j],
+             expect_cells[j],
+             expect_tag[j]
+             ));
+      if (restarted_at[j] >= 0 && t == restarted_at[j] + 4 && source[j] && clear_search(
+              j, restarted_at[j] + 2, t, k
+          )) begin
+        bound_checks++;
+        if (link_locked[j] !== 1'b1)
+          fail($sformatf("link %0d not locked four crossings after its restart", j));
+      end
     end
   endtask
 
@@ -192,6 +409,11 @@ module tb_mt_pattern_gen;
     bit parity_now;
     bit parity_next;
     counted_links = '0;
+    for (int j = 0; j < LINKS; j++) begin
+      model_word[j] = '0;
+      model_high[j] = 1'b0;
+      model_low[j]  = 1'b0;
+    end
     if (!strobe_of[t]) begin
       if (captured_word !== '0 || captured_valid !== 1'b0 || captured_parity_fail !== '0 ||
           captured_predict_fail !== '0)
@@ -208,6 +430,7 @@ module tb_mt_pattern_gen;
           fail($sformatf("link %0d on the deserializer captured %h", j, captured_word[32*j+:32]));
         if (captured_parity_fail[j] !== 1'b0 || captured_predict_fail[j] !== 1'b0)
           fail($sformatf("link %0d on the deserializer flagged", j));
+        model_word[j] = s_link_data[32*j+:32];
         continue;
       end
       parity_now  = (t >= 2) && owned_of[t-2] && read_parity_fail[t-2][j];
@@ -235,6 +458,14 @@ module tb_mt_pattern_gen;
       if (t >= 2 && owned_of[t-2]) mask |= 32'hFFFF_FFFF << k;
       if (k > 0 && t >= 1 && owned_of[t-1]) mask |= ~(32'hFFFF_FFFF << k);
       expect_word = slipped(t >= 2 ? read_word[t-2][j] : '0, t >= 1 ? read_word[t-1][j] : '0, k);
+      // A slot that did not own the memory staged zero words.
+      model_word[j] = slipped(
+          t >= 2 && owned_of[t-2] ? read_word[t-2][j] : '0,
+          t >= 1 && owned_of[t-1] ? read_word[t-1][j] : '0,
+          k
+      );
+      model_high[j] = wrong_now | parity_now;
+      model_low[j] = k > 0 && (wrong_next | parity_next);
       if ((captured_word[32*j+:32] & mask) !== (expect_word & mask))
         fail($sformatf(
              "link %0d captured %h, expected %h (mask %h)",
@@ -324,6 +555,7 @@ module tb_mt_pattern_gen;
     tok_crossing_reset = 1'b0;
     cnum_next = (number[t] == CROSSINGS - 1) ? 0 : number[t] + 1;
     check_capture(t, source_at_capture, slip_at_capture);
+    lock_step(t, slip_at_capture, due_restart);
     restart_expect = '0;
     if (copy) begin
       restart_expect = (new_source ^ cfg_pattern_source) |
@@ -357,6 +589,7 @@ module tb_mt_pattern_gen;
       if (p == 4) begin
         if (gen_error_event !== (|counted_links)) fail("gen_error_event wrong");
         if (gen_error_event) events_seen++;
+        check_links(t, source_at_capture, slip_at_capture);
       end else if (gen_error_event !== 1'b0) begin
         fail("gen_error_event outside position 4");
       end
@@ -413,8 +646,11 @@ module tb_mt_pattern_gen;
   endtask
 
   localparam logic [LINKS-1:0] MIXED = 12'b1011_0110_1101;
+  localparam logic [4:0] COPY_SLIP = 5'd20;
+  localparam int COPY_HOLD = 16;
 
   initial begin
+    lock_reset();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) idle_token();
@@ -501,6 +737,102 @@ module tb_mt_pattern_gen;
       if (parity_fails == count_before) fail("no parity failure seen after the flip");
     end
 
+    // Stored words whose cell 4j code is 0x40 | e << 3 | m in entry e: with 16
+    // entries the copy four bits below the header follows exactly like it, so
+    // no link locks and every link is flagged. With 2 entries the copy fails
+    // on every other crossing and the header locks. Back at 16 entries the
+    // copy's run reaches 7 beside the lock, which is dropped on that crossing.
+    commit_token('0, 3'd4, 5'd0, 1'b1, 4'd0);
+    repeat (3) keep_token();
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int j = 0; j < LINKS; j++) begin
+        run_token(1'b1, 1'b0, 1'b0, '0, 0, 0, 0, 0, WINDOW_WRITE, e, j, 3, {
+                  stored[e][j][31:28], 1'b1, 3'(e)});
+      end
+    end
+    begin
+      int held_from;
+      int length_two_at;
+      int back_at;
+      int run;
+      int drop_at;
+      commit_token('1, 3'd4, COPY_SLIP, 1'b1, 4'd0);
+      held_from = token;
+      repeat (COPY_HOLD) keep_token();
+      for (int t = held_from; t < token; t++) begin
+        if (seen_locked[t] !== '0 || seen_deliver[t] !== '0 || seen_error[t] !== '1)
+          fail($sformatf(
+               "token %0d with a copy of the header: locked %b, delivering %b, flagged %b",
+               t,
+               seen_locked[t],
+               seen_deliver[t],
+               seen_error[t]
+               ));
+        for (int j = 0; j < LINKS; j++) begin
+          if (seen_cells[t][j] !== '0)
+            fail($sformatf(
+                 "token %0d link %0d with a copy of the header: cells %h", t, j, seen_cells[t][j]));
+        end
+      end
+
+      commit_token('1, 3'd1, COPY_SLIP, 1'b1, 4'd0);
+      length_two_at = token;
+      repeat (COPY_HOLD) keep_token();
+      for (int t = token - 4; t < token; t++) begin
+        for (int j = 0; j < LINKS; j++) begin
+          if (seen_locked[t][j] !== 1'b1 || seen_deliver[t][j] !== 1'b1 ||
+              seen_cells[t][j] !== codes_of(
+                  read_word[t-2][j]
+              ))
+            fail($sformatf(
+                 "token %0d link %0d, broken copy: locked %b, delivering %b, cells %h, expected %h",
+                 t,
+                 j,
+                 seen_locked[t][j],
+                 seen_deliver[t][j],
+                 seen_cells[t][j],
+                 codes_of(
+                     read_word[t-2][j]
+                 )
+                 ));
+        end
+      end
+
+      // The copy's run, from the entries read for each crossing
+      commit_token('1, 3'd4, COPY_SLIP, 1'b1, 4'd0);
+      back_at = token;
+      repeat (COPY_HOLD) keep_token();
+      run = 0;
+      drop_at = -1;
+      for (int t = length_two_at + 3; t < token; t++) begin
+        run = !tag_follows(3'(read_entry[t-2]), 3'(read_entry[t-3])) ? 0 :
+            run == RUN_MAX ? RUN_MAX : run + 1;
+        if (t > back_at && run == RUN_MAX && drop_at < 0) drop_at = t;
+      end
+      if (drop_at < 0 || drop_at > back_at + 9)
+        fail($sformatf(
+             "copy's run reaches 7 on token %0d, length 16 from token %0d", drop_at, back_at));
+      for (int t = back_at; t < token; t++) begin
+        for (int j = 0; j < LINKS; j++) begin
+          if (seen_locked[t][j] !== (t < drop_at) || seen_deliver[t][j] !== (t < drop_at) ||
+              seen_error[t][j] !== (t >= drop_at) ||
+              seen_cells[t][j] !== (t < drop_at ? codes_of(
+                  read_word[t-2][j]
+              ) : '0))
+            fail($sformatf(
+                 "token %0d link %0d, copy's run 7 on %0d: lock %b, delivery %b, flag %b, cells %h",
+                 t,
+                 j,
+                 drop_at,
+                 seen_locked[t][j],
+                 seen_deliver[t][j],
+                 seen_error[t][j],
+                 seen_cells[t][j]
+                 ));
+        end
+      end
+    end
+
     // Read-modify-write after the run: sources off, the flipped word rewritten
     commit_token('0, 3'd4, 5'd0, 1'b1, 4'd0);
     repeat (3) keep_token();
@@ -510,6 +842,10 @@ module tb_mt_pattern_gen;
     check_parity_rows();
     for (int b = 0; b < 4; b++) run_token(1'b1, 1'b0, 1'b0, '0, 0, 0, 0, 0, WINDOW_READ, 5, 3, b);
 
+    $display("lock model: %0d locks, %0d drops, %0d beside a follower", model_locks, model_drops,
+             follower_drops);
+    $display("%0d restarted links checked against the lock bound", bound_checks);
+    if (model_locks == 0 || follower_drops == 0 || bound_checks == 0) fail("lock cases too rare");
     if (predict_fails == 0 || events_seen == 0 || restarts_seen == 0)
       fail($sformatf(
            "cases too rare: %0d prediction failures, %0d events, %0d restarts",
