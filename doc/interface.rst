@@ -186,8 +186,9 @@ but its run is 2 again on the second crossing after the failure, so the quiet
 count never reaches 3. In general, if two offsets qualify on every counted
 crossing of a search, except that one of them fails on crossings no two of
 which lie within three consecutive counted crossings, the link locks to
-neither. Random payload seldom qualifies at one offset on two crossings in a
-row, so it seldom delays the lock.
+neither. In random payload some other offset often qualifies on the first
+counted crossing, which costs one crossing, but it seldom qualifies at one
+offset on two crossings in a row.
 
 While a link is locked, the header at the lock offset is checked. If it
 qualifies the loss count is cleared. If it fails the loss count goes up by one,
