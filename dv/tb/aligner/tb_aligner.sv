@@ -792,6 +792,29 @@ module tb_aligner;
         plan_front(j, lock, crossings);
       end
 
+      // Clean headers at one offset from c0, the first valid word. c0 is 0 on
+      // even subs, and 13 on odd ones after a missing strobe on 12, where
+      // links 0 to 5 carry headers from 10 already. The search counts from
+      // c0 + 2, and links 8 to 11 lock on c0 + lock_span() + 1, which is
+      // c0 + 4 up to LOCK_N 3. Links 0 to 7 restart onto a new stream on
+      // c0 + 4 that carries on the same headers. That crossing is not counted
+      // and the next lacks its oldest word, so they lock as if c0 were c0 + 4.
+      // No other offset qualifies from c0 + 2 up to their lock.
+      23: begin
+        first = sub % 2 == 0 ? 0 : 13;
+        start = first == 0 || j >= 6 ? first : 10;
+        lock = first + lock_span() + 1;
+        if (j < 8) lock += 4;
+        set_cut(j, 0, crossings, (j + 20 * sub) % OFFSETS);
+        send(j, start, crossings, counter);
+        thin_payload(j, 0, crossings);
+        alone_offset[j] = cut[0][j];
+        alone_from[j] = first + 2;
+        alone_to[j] = first + lock_span() + 6;
+        plan_state(j, 0, lock, DARK);
+        plan_front(j, lock, crossings);
+      end
+
       // link 5 dead and link 8 slipping one bit from 20 on
       default: begin
         send(j, 3, crossings, counter);
@@ -948,6 +971,8 @@ module tb_aligner;
     if (id == 18 && sub / 9 == 1) restart[12] = 1'b1;
     if (id == 22 && sub < 7) stream_restart[16] = 12'h0f0;
     if (id == 22 && sub >= 7) strobe_on[12] = 1'b0;
+    if (id == 23) stream_restart[sub % 2 == 0 ? 4 : 17] = 12'h0ff;
+    if (id == 23 && sub % 2 == 1) strobe_on[12] = 1'b0;
 
     for (int j = 0; j < LINKS; j++) begin
       done = 1'b0;
@@ -1006,6 +1031,8 @@ module tb_aligner;
       run_case(21, sub, "header_fails_twice", sub < 3 ? 1 : sub < 6 ? 3 : 7, 4, 30);
     end
     for (int sub = 0; sub < 14; sub++) run_case(22, sub, "lock_bound", sub % 7 + 1, 4, 36);
+    for (int sub = 0; sub < 8; sub++)
+      run_case(23, sub, "restart_before_lock", sub < 2 ? 3 : sub < 4 ? 1 : sub < 6 ? 2 : 7, 4, 36);
 
     if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
     $display("PASS tb_aligner");
