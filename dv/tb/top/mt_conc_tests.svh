@@ -2003,7 +2003,7 @@
         read_expect(`MT_REG_LINK_LOCKED_HI, 8'((all & ~(12'd1 << link)) >> 8), $sformatf("link %0d lost", link));
         if (i % 2 == 1) u_source.slip[link] = (u_source.slip[link] + rng.range(1, 31)) % 32;
         u_source.link_state[link] = LINK_ALIVE;
-        wait_periods(active.lock_n + 6);
+        wait_periods(((active.lock_n > 3) ? active.lock_n : 3) + 6);
         read_expect(`MT_REG_LINK_LOCKED_LO, 8'(all), $sformatf("link %0d found again", link));
         read_expect(`MT_REG_LINK_LOCKED_HI, 8'(all >> 8), $sformatf("link %0d found again", link));
       end

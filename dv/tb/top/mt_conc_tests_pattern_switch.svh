@@ -64,17 +64,125 @@
       value = (WITH_DUT != 0) ? request.data[0] : 8'h00;
     endtask
 
-    task switch_locked(bit [11:0] links, string what);
-      bit [7:0] low;
-      bit [7:0] high;
-      read_value(`MT_REG_LINK_LOCKED_LO, low);
-      read_value(`MT_REG_LINK_LOCKED_HI, high);
-      if (WITH_DUT != 0 && ({high[3:0], low} & links) != links)
-        tb_log.error($sformatf("%s: LINK_LOCKED %03h, links %03h not all locked", what, {high[3:0], low}, links));
-    endtask
-
     function int tag_of(int crossing);
       return ((crossing - active.tag_offset) % CROSSINGS + CROSSINGS) % CROSSINGS % 8;
+    endfunction
+
+    // Generated streams
+    //
+    // The stored words of entries 0 to 7, and for each link on the generator
+    // its lock and whether it delivers with the expected tag, by crossing
+    // after the target (1 is T + 1)
+    bit [31:0] switch_words [8][12];
+    bit        switch_lock_of [12][int];
+    bit        switch_clean_of [12][int];
+
+    // Entries 0 to 7 of `links`, every word headed, one write per entry
+    task switch_load(bit [11:0] links);
+      bit [7:0] data [$];
+      int low;
+      int high;
+      low = 0;
+      while (!links[low]) low++;
+      high = 11;
+      while (!links[high]) high--;
+      for (int entry = 0; entry < 8; entry++) begin
+        data.delete();
+        for (int j = low; j <= high; j++) begin
+          switch_words[entry][j] = pattern_word(entry, 1'b1);
+          for (int b = 0; b < 4; b++) data.push_back(switch_words[entry][j][8*b+:8]);
+        end
+        write_bytes(pattern_address(entry, low), data);
+      end
+    endtask
+
+    function bit switch_follows(bit [2:0] tag, bit [2:0] last);
+      return tag == 3'(last + 1) || (tag == 3'd0 && last == 3'd3);
+    endfunction
+
+    function bit [31:0] switch_generated(int link, int crossing, int entries, int header);
+      bit [31:0] word;
+      word = switch_words[crossing % entries][link];
+      if (header != 0) word[31:28] = {1'b1, 3'(tag_of(crossing))};
+      return word;
+    endfunction
+
+    // The search of `link` from T + 1 to T + count after a switch from the
+    // deserializer to the generator with target T. The entry staged for T + 1
+    // holds zero words, and T + 3 is the first crossing counted.
+    function void switch_search(int link, int target, int entries, int slip, int header, int lock_n, int count);
+      bit [31:0] captured [$];
+      bit [63:0] stream;
+      bit [63:0] window;
+      bit [63:0] behind;
+      bit [31:0] word;
+      bit [31:0] earlier;
+      bit [31:0] qualified;
+      int        runs [32];
+      int        quiet;
+      int        leader;
+      bit        is_quiet;
+      bit        locked;
+      int        offset;
+      int        losses;
+      bit        drop;
+      int        crossing;
+      switch_lock_of[link].delete();
+      switch_clean_of[link].delete();
+      captured.push_back('0);
+      foreach (runs[k]) runs[k] = 0;
+      quiet = 0;
+      locked = 1'b0;
+      offset = 0;
+      losses = 0;
+      for (int i = 1; i <= count; i++) begin
+        crossing = (target + i) % CROSSINGS;
+        stream = {(i == 1) ? 32'd0 : switch_generated(link, crossing, entries, header),
+                  switch_generated(link, (crossing + 1) % CROSSINGS, entries, header)};
+        captured.push_back(stream[63-slip-:32]);
+        switch_lock_of[link][i] = 1'b0;
+        switch_clean_of[link][i] = 1'b0;
+        if (i < 3) continue;
+
+        // qualifying offsets and runs
+        window = {captured[i-1], captured[i]};
+        behind = {captured[i-2], captured[i-1]};
+        for (int k = 0; k < 32; k++) begin
+          word = window[k+:32];
+          earlier = behind[k+:32];
+          qualified[k] = word[31] && switch_follows(word[30:28], earlier[30:28]);
+          runs[k] = !qualified[k] ? 0 : (runs[k] < 7) ? runs[k] + 1 : 7;
+        end
+
+        // quiet crossings and the lock
+        if (!locked) begin
+          leader = 0;
+          for (int k = 1; k < 32; k++) if (runs[k] > runs[leader]) leader = k;
+          is_quiet = runs[leader] > 0;
+          for (int k = 0; k < 32; k++) if (k != leader && (runs[k] >= runs[leader] || runs[k] >= 2)) is_quiet = 1'b0;
+          quiet = !is_quiet ? 0 : (quiet < 3) ? quiet + 1 : 3;
+          if (quiet == 3 && runs[leader] >= lock_n) begin
+            locked = 1'b1;
+            offset = leader;
+            losses = 0;
+            quiet = 0;
+          end
+        end else begin
+          // loss, and a second offset that follows beside the lock
+          losses = qualified[offset] ? 0 : losses + 1;
+          drop = losses >= shadow.loss_n;
+          for (int k = 0; k < 32; k++) if (k != offset && runs[k] == 7) drop = 1'b1;
+          if (drop) begin
+            locked = 1'b0;
+            losses = 0;
+            foreach (runs[k]) runs[k] = 0;
+          end
+        end
+
+        word = window[offset+:32];
+        switch_lock_of[link][i] = locked;
+        switch_clean_of[link][i] = locked && qualified[offset] && word[30:28] == 3'(tag_of(crossing));
+      end
     endfunction
 
     // A commit of the pattern group with every link of `links` enabled. Its
@@ -121,35 +229,66 @@
     // without it.
     //
     // The restarted links unlock on T + 1 and search from T + 3, the first
-    // crossing whose three words come from the new stream, so none can lock
-    // before T + LOCK_N + 2. They deliver nothing and the flag is set up to
-    // T + LOCK_N + 1, and LINK_LOCKED_LO of T + 2 shows none of them. When
-    // they lock after that depends on how often payload bits at other
-    // offsets pass for a header, so the flag is left to the model until
-    // T + 40. From T + 40 on every enabled link has locked again on the new
-    // stream and the flag is clear up to the next commit.
+    // crossing whose three words come from the new stream. A lock needs three
+    // quiet crossings and a run of LOCK_N, so none can lock before
+    // T + max(LOCK_N, 3) + 2. They deliver nothing and the flag is set up to
+    // T + max(LOCK_N, 3) + 1, and LINK_LOCKED_LO of T + 2 shows none of them.
+    //
+    // After a switch to the generator the test knows every word, so
+    // switch_search gives the flag of every frame and the lock flags. A
+    // stored payload that follows like a header at other offsets can delay
+    // or prevent a lock there. On the deserializer's stream the flag is left
+    // to the model until T + 40, and from then on every enabled link has
+    // locked again and the flag is clear up to the next commit.
     //
     // A tag of 1 on T + 2 lets offset 0 qualify there at slip 0, after the
     // zero word of T + 1, and that crossing must still not count.
     task switch_once(bit [11:0] source, bit [11:0] links, int length, int slip, int header, int lock_n,
                      int tag_two, string what);
-      longint target_period;
-      int     target;
-      int     errors_before;
-      int     expected;
-      longint last_set;
-      longint first_clear;
-      bit [7:0] locked;
-      bit     read_done;
-      expected = (pattern_source_now == '0 && source != '0) ? 1 : 0;
+      longint    target_period;
+      int        target;
+      int        errors_before;
+      int        expected;
+      bit        generated;
+      longint    first_lock;
+      bit        flag;
+      int        first_clean;
+      bit [7:0]  locked;
+      bit [7:0]  high;
+      bit        read_done;
+      longint    read_from;
+      longint    read_until;
+      bit [11:0] want;
+      bit [11:0] known;
+      generated = pattern_source_now == '0 && source != '0;
+      expected = generated ? 1 : 0;
       errors_before = switch_errors;
       switch_commit(source, links, length, slip, header, lock_n, SWITCH_PERIODS + 10, tag_two, target,
                     target_period);
 
-      last_set = target_period + lock_n + 1;
-      first_clear = target_period + 40;
-      for (longint n = target_period + 1; n < target_period + SWITCH_PERIODS; n++)
-        if (n <= last_set || n >= first_clear) switch_flag_want[u_source.phase0_of(n) + L] = (n <= last_set);
+      // link error flags
+      first_lock = target_period + ((lock_n > 3) ? lock_n : 3) + 2;
+      if (generated)
+        for (int j = 0; j < 12; j++)
+          if (links[j]) switch_search(j, target, 1 << length, slip, header, lock_n, SWITCH_PERIODS);
+      for (longint n = target_period + 1; n < target_period + SWITCH_PERIODS; n++) begin
+        if (generated) begin
+          flag = 1'b0;
+          for (int j = 0; j < 12; j++) if (links[j] && !switch_clean_of[j][int'(n-target_period)]) flag = 1'b1;
+          if (!flag && n < first_lock) $fatal(1, "%s: search delivers on T + %0d", what, n - target_period);
+          switch_flag_want[u_source.phase0_of(n)+L] = flag;
+        end else if (n < first_lock || n >= target_period + 40) begin
+          switch_flag_want[u_source.phase0_of(n)+L] = n < first_lock;
+        end
+      end
+      if (generated)
+        for (int j = 0; j < 12; j++) begin
+          if (!links[j]) continue;
+          first_clean = 0;
+          for (int i = SWITCH_PERIODS - 1; i >= 1; i--) if (switch_clean_of[j][i]) first_clean = i;
+          if (first_clean != 0) $display("%s: link %0d delivers from T + %0d", what, j, first_clean);
+          else $display("%s: link %0d does not deliver up to T + %0d", what, j, SWITCH_PERIODS - 1);
+        end
 
       switch_locked_at(target_period + 2, locked, read_done);
       if (!read_done) $display("%s: LINK_LOCKED_LO of T + 2 not read, the bus was busy", what);
@@ -164,17 +303,36 @@
       if (WITH_DUT != 0 && switch_errors - errors_before != expected)
         tb_log.error($sformatf("%s: GEN_ERROR_COUNT went from %0d to %0d, expected %0d more", what, errors_before,
                                switch_errors, expected));
-      switch_locked(links, what);
+
+      // LINK_LOCKED, from the search on every crossing the read can see
+      read_from = u_source.period_next() - 3;
+      read_value(`MT_REG_LINK_LOCKED_LO, locked);
+      read_value(`MT_REG_LINK_LOCKED_HI, high);
+      read_until = u_source.period_next();
+      want = links;
+      known = links;
+      if (generated)
+        for (int j = 0; j < 12; j++) begin
+          if (!links[j]) continue;
+          switch_search(j, target, 1 << length, slip, header, lock_n, int'(read_until - target_period));
+          want[j] = switch_lock_of[j][int'(read_until-target_period)];
+          for (longint n = read_from; n <= read_until; n++)
+            if (switch_lock_of[j][int'(n-target_period)] != want[j]) known[j] = 1'b0;
+        end
+      if (known != links) $display("%s: LINK_LOCKED of links %03h changes during the read", what, links & ~known);
+      if (WITH_DUT != 0 && (({high[3:0], locked} ^ want) & known) != '0)
+        tb_log.error($sformatf("%s: LINK_LOCKED %03h, expected %03h in the links %03h", what, {high[3:0], locked},
+                               want & known, known));
     endtask
 
     // Links on and off the generator with the header replaced and as stored.
     // Every entry carries a marker and the tag of its crossings at length 8,
-    // so the stored stream locks as well.
+    // so the stored stream has its header where the generator puts it.
     task pattern_switch_live(bit slipped, bit [11:0] links);
       int slip;
       bring_up(FIELD_FLAGS | FIELD_TAG);
       start_switch_watch();
-      pattern_load(0, 7, links, 100);
+      switch_load(links);
       switch_gen_errors(switch_errors);
 
       slip = slipped ? rng.range(1, 31) : 0;
