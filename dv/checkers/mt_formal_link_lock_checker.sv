@@ -1,4 +1,4 @@
-// Lock decision, run counters, valid bits and loss of one link against a model of the lock rules
+// Lock decision, run counters, quiet count, valid bits and loss of one link against a model of the lock rules
 `include "mt_defs.vh"
 `include "mt_antecedent.svh"
 
@@ -20,6 +20,7 @@ module mt_formal_link_lock_checker (
     input logic [                   `MT_LOSS_W-1:0] loss_n,
     input logic [                              2:0] captured_valid,
     input logic [        `MT_OFFSETS*`MT_RUN_W-1:0] run_counts,
+    input logic [                              1:0] quiet_count,
     input logic [                 `MT_OFFSET_W-1:0] lock_offset,
     input logic [                   `MT_LOSS_W-1:0] loss_count,
     input logic [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells,
@@ -85,6 +86,10 @@ module mt_formal_link_lock_checker (
   assert property (run_counts == model_runs)
   else $error("run counters differ from the lock rules");
 
+  a_quiet_follows_model :
+  assert property (quiet_count == model_quiet)
+  else $error("quiet count %0d, expected %0d", quiet_count, model_quiet);
+
   a_locked_follows_model :
   assert property (locked == model_locked)
   else $error("lock flag %b, expected %b", locked, model_locked);
@@ -104,19 +109,19 @@ module mt_formal_link_lock_checker (
                  decided && searched)
   a_lock_to_leader :
   assert property (decided && searched |->
-      locked == was_lead && (!was_lead || lock_offset == was_leader))
-  else $error("lock decision differs from the single leading run of at least LOCK_N");
+      locked == was_lock_now && (!was_lock_now || lock_offset == was_leader))
+  else $error("lock decision differs from the third quiet crossing with a run of at least LOCK_N");
 
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_tie_stays_unlocked, clk, !rst_n || !reset_seen,
-                 decided && searched && was_tied)
-  a_tie_stays_unlocked :
-  assert property (decided && searched && was_tied |-> !locked)
-  else $error("link locked on a tie at the highest run");
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_after_calm, clk, !rst_n || !reset_seen,
+                 decided && searched && locked)
+  a_lock_after_calm :
+  assert property (decided && searched && locked |-> calm_history == 3'b111)
+  else $error("lock after a tie or a second run of 2 or more, calm crossings %b", calm_history);
 
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_uncounted_clears_runs, clk, !rst_n || !reset_seen,
-                 decided && searched && !was_counted)
+                 decided && !was_counted)
   a_uncounted_clears_runs :
-  assert property (decided && searched && !was_counted |-> run_counts == '0)
+  assert property (decided && !was_counted |-> run_counts == '0)
   else $error("run counters kept on a crossing that is not counted");
 
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_stream_restart_keeps_cur, clk,
@@ -125,12 +130,26 @@ module mt_formal_link_lock_checker (
   assert property (decided && stream_restarted |-> captured_valid == {2'b00, cur_valid_before})
   else $error("valid bits %b after a restart onto a new stream", captured_valid);
 
+  // Drop and what it clears
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_rival_drops_lock, clk, !rst_n || !reset_seen,
+                 decided && held && was_rivalled)
+  a_rival_drops_lock :
+  assert property (decided && held && was_rivalled |-> !locked)
+  else $error("lock kept while another offset's run reached 7");
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_drop_clears_runs, clk, !rst_n || !reset_seen,
+                 decided && held && !locked)
+  a_drop_clears_runs :
+  assert property (decided && held && !locked |->
+      run_counts == '0 && loss_count == '0 && quiet_count == '0)
+  else $error("dropped lock left run counters, loss count or quiet count set");
+
   // Lock and loss state
-  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_runs_zero, clk, !rst_n || !reset_seen,
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_quiet_zero, clk, !rst_n || !reset_seen,
                  locked)
-  a_locked_runs_zero :
-  assert property (locked |-> run_counts == '0)
-  else $error("run counters nonzero during lock");
+  a_locked_quiet_zero :
+  assert property (locked |-> quiet_count == '0)
+  else $error("quiet count %0d during lock", quiet_count);
 
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_locked_loss_below, clk, !rst_n || !reset_seen,
                  decided && locked)
@@ -190,6 +209,7 @@ bind mt_link_lock mt_formal_link_lock_checker u_mt_formal_link_lock_checker (
     .loss_n        (loss_n),
     .captured_valid(captured_valid),
     .run_counts    (run_counts),
+    .quiet_count   (quiet_count),
     .lock_offset   (lock_offset),
     .loss_count    (loss_count),
     .cells         (cells),

@@ -49,15 +49,20 @@ for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_offset
 end
 
 // Model of the lock state
+localparam int QUIET_W = 2;
+localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
+
 logic                     model_locked;
 logic [     OFFSET_W-1:0] model_offset;
 logic [       LOSS_W-1:0] model_loss;
+logic [      QUIET_W-1:0] model_quiet;
 logic [        RUN_W-1:0] model_run    [OFFSETS];
 logic [        RUN_W-1:0] run_next     [OFFSETS];
 logic [OFFSETS*RUN_W-1:0] model_runs;
 logic                     searching;
 logic                     counted;
 
+// An input link reset unlocks and restarts the runs before this crossing counts
 assign searching = !model_locked || restart;
 assign counted   = valid == 3'b111 && !restart_stream;
 
@@ -70,65 +75,107 @@ for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_run
   assign model_runs[offset*RUN_W+:RUN_W] = model_run[offset];
 end
 
-// Highest updated run and how many offsets hold it
+// Highest updated run, how many offsets hold it, and how many have 2 or more
 logic [    RUN_W-1:0] best;
 logic [ OFFSET_W-1:0] leader;
 logic [LEADERS_W-1:0] leaders;
+logic [LEADERS_W-1:0] high_runs;
 logic                 tied;
-logic                 lead;
+logic                 calm;
+logic                 quiet;
+logic [  QUIET_W-1:0] quiet_from;
+logic [  QUIET_W-1:0] quiet_next;
+logic                 lock_now;
 
 always @(*) begin
   best = '0;
   for (int offset = 0; offset < OFFSETS; offset++) begin
     if (run_next[offset] > best) best = run_next[offset];
   end
-  leader  = '0;
+  leader = '0;
   leaders = '0;
+  high_runs = '0;
   for (int offset = 0; offset < OFFSETS; offset++) begin
     if (run_next[offset] == best) begin
       leader  = OFFSET_W'(offset);
       leaders = leaders + 1'b1;
     end
+    if (run_next[offset] >= RUN_W'(2)) high_runs = high_runs + 1'b1;
   end
 end
 
 assign tied = leaders != LEADERS_W'(1);
-assign lead = !tied && best >= lock_n;
+assign calm = !tied && high_runs <= LEADERS_W'(1);
+assign quiet = searching && counted && calm;
+assign quiet_from = restart ? '0 : model_quiet;
+assign quiet_next = !quiet ? '0 : quiet_from == QUIET_MAX ? QUIET_MAX : quiet_from + 1'b1;
+assign lock_now = quiet && quiet_next == QUIET_MAX && best >= lock_n;
 
-logic [LOSS_W:0] loss_step;
+// Reasons to drop a held lock
+logic [OFFSETS-1:0] rival_full;
+logic               rivalled;
+logic               header_lost;
+logic               loss_full;
+logic               drop;
+logic [   LOSS_W:0] loss_step;
 
+for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_rival
+  assign rival_full[offset] = OFFSET_W'(offset) != model_offset && run_next[offset] == RUN_MAX;
+end
+
+assign rivalled = |rival_full;
 assign loss_step = {1'b0, model_loss} + 1'b1;
+assign header_lost = !clean[model_offset];
+assign loss_full = header_lost && loss_step >= {1'b0, loss_n};
+assign drop = !searching && (rivalled || loss_full);
 
 always @(posedge clk) begin
   if (!rst_n) begin
     model_locked <= 1'b0;
     model_offset <= '0;
     model_loss   <= '0;
+    model_quiet  <= '0;
     for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
   end else if (decide_step) begin
-    model_loss <= '0;
-    for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
-    if (searching && lead) begin
+    for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= run_next[offset];
+    model_loss  <= '0;
+    model_quiet <= '0;
+    if (searching && lock_now) begin
       model_locked <= 1'b1;
       model_offset <= leader;
     end else if (searching) begin
       model_locked <= 1'b0;
-      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= run_next[offset];
-    end else if (!clean[model_offset] && loss_step >= {1'b0, loss_n}) begin
+      model_quiet  <= quiet_next;
+    end else if (drop) begin
       model_locked <= 1'b0;
-    end else if (!clean[model_offset]) begin
+      for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
+    end else if (header_lost) begin
       model_loss <= loss_step[LOSS_W-1:0];
     end
+  end
+end
+
+// Calm decisions of the last three crossings, newest in bit 0
+logic [2:0] calm_history;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    calm_history <= '0;
+  end else if (decide_step) begin
+    calm_history <= {calm_history[1:0], calm};
   end
 end
 
 // Decision inputs kept for the check in the cycle after
 logic                decided;
 logic                searched;
+logic                held;
 logic                was_counted;
 logic                was_tied;
-logic                was_lead;
+logic                was_lock_now;
 logic [OFFSET_W-1:0] was_leader;
+logic                was_rivalled;
+logic                was_loss_full;
 logic                stream_restarted;
 logic                cur_valid_before;
 logic                selected;
@@ -139,10 +186,13 @@ logic [  LOSS_W-1:0] loss_n_used;
 always @(posedge clk) begin
   decided          <= decide_step;
   searched         <= searching;
+  held             <= !searching;
   was_counted      <= counted;
   was_tied         <= tied;
-  was_lead         <= lead;
+  was_lock_now     <= lock_now;
   was_leader       <= leader;
+  was_rivalled     <= rivalled;
+  was_loss_full    <= loss_full;
   stream_restarted <= restart_stream;
   cur_valid_before <= valid[0];
   selected         <= select_step;

@@ -1,4 +1,4 @@
-// Lock decision, run counters, valid bits and loss of mt_link_lock against a model of the lock rules
+// Lock decision, run counters, quiet count, valid bits and loss of mt_link_lock against a model of the lock rules
 `include "mt_defs.vh"
 
 module link_lock_harness #(
@@ -127,23 +127,24 @@ module link_lock_harness #(
         // State against the model
         assert (u_lock.captured_valid == valid);
         assert (u_lock.run_counts == model_runs);
+        assert (u_lock.quiet_count == model_quiet);
         assert (locked == model_locked);
         assert (!locked || u_lock.lock_offset == model_offset);
         assert (u_lock.loss_count == model_loss);
 
-        // Lock exactly to a single leading run of at least LOCK_N
+        // Lock to the leader on the third quiet crossing in a row
         if (decided && searched) begin
-          assert (locked == was_lead);
-          assert (!was_lead || u_lock.lock_offset == was_leader);
+          assert (locked == was_lock_now);
+          assert (!was_lock_now || u_lock.lock_offset == was_leader);
         end
 
-        // No lock on a tie at the highest run
-        if (decided && searched && was_tied) begin
-          assert (!locked);
+        // No lock after a tie at the highest run or a second run of 2 or more on the last three crossings
+        if (decided && searched && locked) begin
+          assert (calm_history == 3'b111);
         end
 
         // Runs only from crossings with three valid words and no stream restart
-        if (decided && searched && !was_counted) begin
+        if (decided && !was_counted) begin
           assert (u_lock.run_counts == '0);
         end
 
@@ -152,9 +153,21 @@ module link_lock_harness #(
           assert (u_lock.captured_valid == {2'b00, cur_valid_before});
         end
 
-        // Runs held at zero during lock, loss count zero while searching and below LOSS_N
-        if (locked) begin
+        // Drop when another offset's run reaches 7
+        if (decided && held && was_rivalled) begin
+          assert (!locked);
+        end
+
+        // A dropped lock clears the runs, the loss count and the quiet count
+        if (decided && held && !locked) begin
           assert (u_lock.run_counts == '0);
+          assert (u_lock.loss_count == '0);
+          assert (u_lock.quiet_count == '0);
+        end
+
+        // Loss count zero while searching and below LOSS_N, quiet count zero during lock
+        if (locked) begin
+          assert (u_lock.quiet_count == '0);
         end else begin
           assert (u_lock.loss_count == '0);
         end
