@@ -293,28 +293,28 @@ jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | topology A: 99.33% at latent width 5 (and at 3 and 4), 94.2% to 56.9% at widths 6 to 9. Topology B: 99.98% at width 3 and 99.73% at 4, 97.81% at the default width 5 and 91.7% to 65.2% at widths 6 to 9. Both miss at the wider widths, B also at 5 (known issues) | `make encoder-accuracy` (`make test` checks width 5: encoder_accuracy for A, encoder_accuracy_b for B, a listed known failure) |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43), `make regress` (its runs at the small and large sets, seeds 44 and 45) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
-| A good link never reaches the back end as a plausible wrong one: a copy of the header in the payload never wins the search | a header copy 4 bits below the word boundary in a cell's charge code, following on every crossing like the header: the copied links stay unlocked with zero cells and the link error flag on every frame, at boundaries 4 to 31 (copy at offsets 0 to 27) and LOCK_N 1, 3 and 7, then lock at the boundary and deliver the cells as sent once the copy breaks, with TAG_MISMATCH_COUNT 0 (lock_copy); the same from the pattern generator at slip 12 through a commit and an input link reset (lock_copy_pattern); a copy at offset 0 that follows once right after reset does not lock at LOCK_N 1; all checked by the tests themselves beside the model, and each failed on the RTL before the lock rule changed. The lock rule proved against a model of the specification (single leading run, ties, counted crossings, restart onto a new stream), and nine mutants on its lines (M66 to M74) killed or proved equivalent (M68) | `make test` (top_lock_copy_341, top_lock_copy_pattern_342, tb_aligner, tb_mt_link_aligner, test-model), `make formal` (link_lock), `make mutants` |
+| A good link never reaches the back end as a plausible wrong one: a copy of the header in the payload never wins the search | a header copy 4 bits below the word boundary in a cell's charge code, following on every crossing like the header: the links stay unlocked with zero cells and the link error flag on every frame while both follow, also when the header fails on one crossing of the search (its marker cleared on the first, second or a later counted crossing, at boundaries 4 to 31 with links 0 and 7 at 21 and 24, at LOCK_N 1, 3 and 7, after an input link reset and after a loss), then lock at the boundary and deliver the cells as sent once the copy breaks, with TAG_MISMATCH_COUNT 0 (lock_copy_error); a link locked on a copy before its headers start drops the lock on the headers' seventh qualifying crossing and stays flagged while both follow (lock_copy_early); a good lock drops on the seventh crossing of a copy's run, from the deserializer and from stored generator entries (lock_copy_follower); lock_copy and lock_copy_pattern on the same rule; in the aligner testbench the header error at positions 0 to 8 of searches started by reset, an input link reset and a loss, the early copy, two header failures in three crossings (the rule's stated limit) and the lock bound at every LOCK_N; in the 12-link testbench a header error on every link; each case checks cells and flags itself beside the model, and each new case failed on the RTL before the rule changed. The lock rule proved against a model of the specification (link_lock, link_lock_steady: three quiet crossings before a lock, the drop beside a rival run of 7, runs cleared on every drop), and 13 mutants on its new lines (M75 to M87) killed | `make test` (top_lock_copy_341 to top_lock_copy_follower_345, tb_aligner, tb_mt_link_aligner, tb_mt_pattern_gen, test-model), `make formal` (link_lock), `make mutants` |
 | Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188), `make regress` (crc_long_189) |
 | Frame counters and the output self-check | each flag counter equal to the model and to the test's own count over link loss, zero sums, truncation and the three strobe errors, with the flags field on and off (frame_counts, frame_counts_trunc); low-then-high reads whole while each counter passes a multiple of 256, and the high byte alone as specified (frame_counter_whole); each clear bit alone, and held clears that meet a count at slot phase 3 and take it (frame_counter_clears); every counter 0 after a reset in mid-traffic and in the first cycle after it (frame_counter_reset); output register flips: 27 of 46 counted, exactly those in data frames with the field on made by cycle S + 2, none in training frames, with the field off or above OUT_LINKS, each flipped frame failing the back end's CRC (crc_self_check, also at 4 links); saturation at 65,535 and a clear in the cycle of an event in the block testbench and a proof; the planted bug self_check_unqualified fails crc_self_check | `make test` (top_frame_counts_171, _trunc_172, top_frame_counter_whole_173, _clears_174, _reset_176, top_crc_self_check_175 and _177_small, tb_mt_event_counters, the planted bug), `make formal` (frame_counters) |
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
-| Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag from T + 1 to T + LOCK_N + 1 and after the relock, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED clear on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
+| Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag from T + 1 to T + max(LOCK_N, 3) + 1 and each frame's flag and LINK_LOCKED read from T + 1 on against the lock rule rerun over the stored stream by the tests, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED clear on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's lock rule (commit 2e08ca5, RTL of 0db7863), the whole protected list in upset_pattern (seed 311): 25,491 of 25,491 flops corrected, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's lock rule with the quiet count (commit 5cbb9fc), the whole protected list in upset_pattern (seed 311): 25,563 of 25,563 flops corrected (every copy flop of the 5,979 mt_dice_bit and 170 mt_tmr_reg cells and the reset synchronizer's 12 flops), in 835 s with three jobs on a machine loaded to about 13, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 642 of 642 lines (100%) and 525 of 527 branches (99.6%) of the block (mt_link_lock 28 of 28 lines and 32 of 32 branches), every file at 100% of its lines and at least 96.7% of its branches (mt_time_base; mt_snapshot 55 of 56), 223 of 224 cover points of the test plan (the generator's lengths, slips, header and link mixes, each snapshot source with each trigger kind, POST 0 and 15, stops, a full ring cut, refused arms and window accesses, parity and prediction failures among them) and 22 of 22 checker cover points, with the output frames' self-check trigger a listed known miss, 30 exclusions with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in an eight-core `.ci/run` of commit 2e08ca5 (clean clone, empty HOME) | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 28 of 28 proofs and checks passed in 456 s with three jobs in an eight-core `.ci/run` of commit 2e08ca5, among them the aligner's lock rule against a model of the specification (link_lock, 139 s: a single leading run locks, a tie never does, only crossings with three valid words count, a restart onto a new stream keeps only the new word valid), one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits, the CRC trees against a serial CRC, the frame counters, the upset report's stages with the generator's and snapshot's settings, the snapshot buffer's stop exactly SNAPSHOT_POST entries after its trigger entry with no write after the run (snapshot_stop), and the generator's prediction check flagging every capture of an entry staged for a wrong number and no other (prediction_check), both by 4-step induction in about 2 s and both failing on planted copies; the voter check at the defaults in `make formal` and at the small and large sets in `make regress`. The packer's CRC field over the leaving frame is proved outside CI (`make formal-slow`), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). field_place_frame hits its 1,200 s limit on a loaded machine and in the two-core run (known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 68 of 70 killed, 2 (M01 and M68) proved equivalent, none waived, among them M60 to M65 on the lines that version 1.5 changed and M66 to M74 on the aligner's lock rule, in 107 s and 669 CPU-seconds in the eight-core `.ci/run` of commit 2e08ca5 | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 0db7863 (the aligner's leading-run lock rule): worst setup slack +40.2 ps (aligner, token line through the lock decision's compare tree into a run counter), no failing endpoint of 51,071, 345,270 cells, 50,435 registers, 44,030.9 um² and three RAM macros. The normalizer has +118.5 ps, the payload buffer +196.6 ps, the packer +388.3 ps, the pattern generator +401.0 ps, the snapshot buffer +470.0 ps and the configuration unit +486.4 ps, the frame CRC stage +504.3 ps and the worst macro pin +432.3 ps. The lock rule adds 4,641 cells and 393.1 um² to commit 874b852 (+132.6 ps, 340,629 cells), on which the aligner had +230.8 ps. Between two builds of the same packer RTL its slack moved by over 100 ps (syn/README.rst) | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on commit 0db7863 | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of all units is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit and packer were laid out on commit 55efdcb (+217.0 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps), the snapshot buffer on 4c6a598 (+844.2 ps) and the aligner, with its leading-run lock rule, on 0db7863 (59,558 cells, +183.7 ps WC setup, +17.8 ps BC hold, in one call). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 14 of 14 units proved: the nine unchanged units on commit b790f70, the configuration unit and packer on 55efdcb, the pattern generator on a297184, the snapshot buffer on 4c6a598 and the aligner on 0db7863, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 158 mt_tmr_reg instances, 25,479 flops, three per RTL bit, in the synthesized netlist of commit 0db7863, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,888, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit 0db7863 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit 0db7863; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 5cbb9fc (the aligner's lock rule with the quiet count): worst setup slack +56.8 ps (aligner, token line through the lock decision's compare tree into a copy of a lock offset), no failing endpoint of 51,143, 349,418 cells, 50,507 registers, 44,449.7 um² and three RAM macros. The normalizer has +169.0 ps, the payload buffer +217.7 ps, the packer +298.1 ps, the snapshot buffer +391.6 ps, the configuration unit +396.5 ps and the pattern generator +410.1 ps, the frame CRC stage +475.9 ps and the worst macro pin +410.1 ps. The quiet count and the follower drop add 4,148 cells and 418.8 um² to commit 0db7863 (+40.2 ps, 345,270 cells). Between two builds of the same packer RTL its slack moved by over 100 ps (syn/README.rst) | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on commit 5cbb9fc | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of these nine is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit and packer were laid out on commit 55efdcb (+217.0 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps), the snapshot buffer on 4c6a598 (+844.2 ps) and the aligner, with its lock rule's quiet count and follower drop, on 5cbb9fc (61,480 cells, +15.7 ps WC setup, the worst of all units, and +17.9 ps BC hold, in one call). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 14 of 14 units proved: the nine unchanged units on commit b790f70, the configuration unit and packer on 55efdcb, the pattern generator on a297184, the snapshot buffer on 4c6a598 and the aligner on 5cbb9fc, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 170 mt_tmr_reg instances, 25,551 flops, three per RTL bit, in the synthesized netlist of commit 5cbb9fc, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,960, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
+| Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit 5cbb9fc | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit 5cbb9fc; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit 2e08ca5 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 28 min 46 s and 198 CPU-minutes (test 1,613 s and 157 CPU-minutes, formal 456 s, mutants 107 s, lint 156 s), which on two cores would be about 99 minutes of processor time per core at best. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 93b204f (the RTL of version 1.5): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 5,084 s with two jobs on six cores beside two CI runs | `make regress` |
 
@@ -326,31 +326,33 @@ syn/README.rst).
 
 ## Known issues
 
-- The aligner locks only to an offset whose run is longer than every other
-  offset's, so a header copy in the payload that follows exactly like the
-  header holds the link unlocked and flagged. A copy whose run is longer
-  than the header's still wins the search, and the link then delivers cells
-  cut at the copy's offset with correct tags and no flag. That happens when
-  the copy begins to follow before the link's headers do, or when the header
-  fails on a crossing during the search while the copy keeps following
-  (a bit error in the header during a search). No test makes either case,
-  and the specification's lock rule allows it.
-- At a low LOCK_N with random payload, other offsets often qualify once or
-  twice beside the true one, so the link can lock a crossing or more after
-  c0 + LOCK_N + 1 (doc/interface.rst, "Lock and loss"). The pattern switch
-  cases saw one crossing of delay in three of the restarts drawn.
+- A link that locks on a copy of its header before its headers start to
+  follow (a front end still starting up) delivers the copy's cells, with
+  matching tags and no flag, until the header has qualified on seven
+  crossings in a row beside it, so for up to six crossings after the headers
+  start (doc/interface.rst, "Lock and loss"). One or two qualifications at an
+  offset are common in random payload, so an earlier drop would also drop
+  good locks.
+- A header that fails on two of three consecutive counted crossings of a
+  search, beside a copy that follows on all of them, can still lose the
+  search to the copy, which is then dropped when the header has followed
+  seven crossings beside it (tb_aligner, header_fails_twice).
+- Random payload can drop a good lock when some other offset qualifies on
+  seven crossings in a row. lock_copy_early (seed 344) saw this once, on
+  link 9 at crossing 2764. The link is then flagged for at least three
+  crossings while it searches again.
+- With random payload some other offset qualifies on the first counted
+  crossing of most searches, so most locks come one crossing after
+  c0 + max(LOCK_N, 3) + 1. After a switch to the generator, whose first
+  captured word is zero, locks mostly came on T + 6 whatever LOCK_N
+  (pattern_live_switch).
 - The lock proof (`make formal`, link_lock) ties off the pattern generator's
   inputs, so the delivery rule for flagged generated words is checked in
-  simulation only. The aligner checker's lock-decision check reads the
-  unit's own updated runs, and only the formal twin bound in
-  tb_mt_link_aligner recounts them from the words.
+  simulation only.
 - Of the upset campaign, only the whole protected list in upset_pattern ran
-  on the RTL of the aligner's lock rule (commit 0db7863). `make regress` was
-  not run on it, and of `make soak` only soak 65, 66 and 67 and
-  soak_threshold 70 (all passed in the team's simulator). The
-  injection windows of the event upsets (dv/upset/events.py) open LOCK_N or
-  LOSS_N crossings before a lock change and do not reach back over a tie
-  that holds the lock.
+  on the RTL of the lock rule with the quiet count (commit 5cbb9fc). Of
+  `make soak`, soak 1, 65, 66 and 67 and soak_threshold 1, 70 and 71 ran on
+  it (all passed in the team's simulator).
 - The layout settings assume that a macro's pins face the cells when it is
   placed at the core's right edge in R0 (syn/macro_place.tcl), which was seen
   for the register file and the one-port RAM of this block only.
@@ -697,9 +699,9 @@ syn/README.rst).
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
 - The fourteen unit layouts come from five commits (b790f70, 55efdcb,
-  a297184, 4c6a598 and 0db7863). The only unit files changed since the
+  a297184, 4c6a598 and 5cbb9fc). The only unit files changed since the
   oldest of them are the pattern generator's, whose layout on a297184 holds
-  that change, and the aligner's, laid out on 0db7863, so the layouts stand
+  that change, and the aligner's, laid out on 5cbb9fc, so the layouts stand
   for the final RTL but were not all made from one commit (syn/README.rst,
   "Layout results"). The block's
   worst setup slack in synthesis moved by over 100 ps between builds of the
