@@ -1294,15 +1294,20 @@ and the model runs the aligner with three fills of their bits and refuses a
 stimulus whose frames depend on them.
 
 The switch cases also check four rules of the specification themselves. A
-restarted link searches from T + 3, so at every slip its frames from T + 1
-to T + LOCK_N + 1 have the link error flag, and from T + 40 on every enabled
-link delivers again. The frames in between are left to the scoreboard,
-because a tie with another offset can hold the lock back. Its lock flag is
-cleared on T + 1, and LINK_LOCKED read on T + 2 shows it clear at every
-LOCK_N. A switch that hands the memory to the generator adds exactly one to
-GEN_ERROR_COUNT, for T + 1. The first switch of each case is placed so that
-the tag of T + 2 is 1, which follows the zero word's tag 0 at slip 0, so a
-design that counted T + 2 could lock a crossing early and is caught.
+restarted link searches from T + 3 and needs three quiet crossings and a run
+of LOCK_N, so at every slip its frames from T + 1 to T + max(LOCK_N, 3) + 1
+have the link error flag. Its lock flag is cleared on T + 1, and LINK_LOCKED
+read on T + 2 shows it clear at every LOCK_N. After a switch to the
+generator the test knows every captured word, so it runs the search of the
+specification over the stored stream and checks the link error flag of
+every frame and the LINK_LOCKED read after the switch against it. This
+includes links that never lock because the stored words hold a copy of
+their header. After a switch back to the deserializer the frames up to
+T + 40 are left to the scoreboard, and from T + 40 on every enabled link
+delivers again. A switch that hands the memory to the generator adds exactly
+one to GEN_ERROR_COUNT, for T + 1. The first switch of each case is placed
+so that the tag of T + 2 is 1, which follows the zero word's tag 0 at slip
+0, so a design that counted T + 2 could lock a crossing early and is caught.
 
 A flip of the pattern memory is made by pass B on the memory's array through
 one path define (``MT_PATTERN_RAM_ARRAY`` in ``mt_conc_tb.sv``), in a cycle at
@@ -1360,34 +1365,172 @@ Header copies in the payload
 ----------------------------
 
 A copy of the header inside the payload that follows like the header must
-never win the search (doc/interface.rst, "Lock and loss"). The tests build
-such a copy from the charge code 0x40 | (t << 3) | m of cell 4j, whose bits
-6:3 read as a marker and the tag t, so the copy sits 4 bits below the word
-boundary and follows on exactly the crossings on which the header does.
+never be delivered in its place (doc/interface.rst, "Lock and loss"). The
+tests build such a copy from the charge code 0x40 | (t << 3) | m of cell 4j,
+whose bits 6:3 read as a marker and the tag t, so the copy sits 4 bits below
+the word boundary and follows on exactly the crossings on which the header
+does. While both follow, no crossing is quiet and the link stays unlocked and
+flagged. The cases also cover a header bit error during the search, a copy
+that follows before the headers do, and a copy that starts beside a lock.
 
-lock_copy (seed 341) runs the front end at the reset settings with the copy
-on link 4 at boundary 6, on a link at boundary 4 (copy at offset 0) and on a
-link at a boundary of 7 to 31. A repeater table lets the test read the cells.
-Besides the scoreboard, the test checks that the copied links read 0 in
-LINK_LOCKED and give zero cells with the link error flag in every frame while
-the copies follow, that a copy cleared for one crossing lets its link lock at
-the boundary and deliver the cells as sent from that crossing, and that
-TAG_MISMATCH_COUNT stays 0. An input link reset while the copies follow
-brings the ties back until they break again. lock_copy_pattern (seed 342)
-plays the copy from the pattern generator at PATTERN_SLIP 12 with
-PATTERN_LENGTH code 3, through the commit and an input link reset, and again
-with one entry broken, after which the link must deliver word j of entry
-n mod 8. Both cases failed on the RTL before the lock rule changed (links
-locked at the copy's offset, delivered cut cells with the flag clear), and
-the old model agreed with that RTL, so only the tests' own checks caught it.
+The five top-level cases run the front end at the reset settings with random
+cells and a repeater table, so that every link's cells can be read. Besides
+the scoreboard, each case runs the lock rule of the specification over the
+words the block captures and checks the cells and the link error flag of
+every frame, and LINK_LOCKED and TAG_MISMATCH_COUNT in the cycle in which
+each read takes them. Each case also states what every link must show from a
+given crossing on (zero cells with the flag, a lock at the boundary with the
+cells as sent, or a lock on the copy with the copy's cells), and fails when
+too few frames, words or locks were checked.
 
-The aligner testbench (tb_aligner) has counting_copy (boundaries 4 to 31, at
-LOCK_N 1, 3 and 7), copy_breaks, copy_after_reset (a copy at offset 0 that
-follows once right after reset, at LOCK_N 1 and 2) and late_copy (boundaries
-0 to 3, where the copy appears one crossing late at offset 28 + k), and the
-aligner's unit testbench runs the copy on all twelve links at LOCK_N 1, 3
-and 7. Both testbenches failed on the old RTL. The model's tests pin the same
-cases with hand-worked expected values (dv/model/tests).
+================== ==== ===========================================================
+Test               Seed What it checks
+================== ==== ===========================================================
+lock_copy          341  Copies from crossing 0 on link 4 at boundary 6 and on two
+                        links at boundaries 4 (copy at offset 0) and 7 to 31 keep
+                        their links unlocked. A copy that stops lets its link lock
+                        at the boundary, and one that comes back drops the lock on
+                        its seventh crossing. A copy that misses one crossing keeps
+                        its link unlocked, and one that misses two lets it lock
+                        until the copy has followed seven times. After an input
+                        link reset the copied links stay unlocked, and each locks
+                        at its boundary once its copy stops.
+lock_copy_pattern  342  One link on the generator, PATTERN_SLIP 12 and
+                        PATTERN_LENGTH code 3, with the copy at offset 8 in every
+                        entry, stays unlocked after the commit and after an input
+                        link reset. With one entry without the copy it still has
+                        no three quiet crossings in a row. With two such entries in
+                        a row it locks, because the copy then follows on six
+                        crossings at most.
+lock_copy_error    343  One header bit error on the first, the second or a later
+                        counted crossing of a search beside a counting copy, on
+                        link 0 at boundary 21, link 7 at 24 and two links at 4 to 7
+                        and 8 to 31, at LOCK_N 1, 3 and 7. The search follows an
+                        input link reset, or a lock lost to LOSS_N header failures.
+                        No link locks until its copy stops.
+lock_copy_early    344  After an input link reset the headers of the copy links
+                        come back on a crossing c1, max(LOCK_N, 3) + 2 to
+                        max(LOCK_N, 3) + 12 crossings after the reset. Each link
+                        locks on its copy, delivers the copy's cells up to c1 + 5
+                        and drops the lock on c1 + 6. One link's headers stay away,
+                        so that LINK_LOCKED shows it locked. LOCK_N 7, 1 and 3.
+lock_copy_follower 345  Copies start to follow beside links locked at their
+                        boundary, and each lock drops on the seventh crossing of the
+                        copy's run. A copy that misses every seventh crossing keeps
+                        the lock until it follows seven times. LOCK_N 3 and 7. On the
+                        generator (length code 4, the copy in entries 4 to 15) the
+                        link locks on entry 2 and drops the lock on entry 10 of every
+                        replay.
+================== ==== ===========================================================
+
+The generator cases draw the random bits of the stored words until no other
+offset qualifies on two crossings in a row, so that the lock crossings do not
+depend on the payload.
+
+The aligner testbench (``tb_aligner``) checks every case against its own
+model of the rules and against a plan of each link's state, crossing by
+crossing:
+
+=================== ===================== ===================================================
+Case                Runs (LOCK_N)         What it checks
+=================== ===================== ===================================================
+counting_copy       9 (1, 3, 7)           a copy at boundaries 4 to 31 that follows on every
+                                          crossing: no link locks
+copy_breaks         9 (1, 3, 7)           the copy's tag fails once: the header leads alone
+                                          on the copy's two failed crossings and the one
+                                          after, locks there once its run has reached
+                                          LOCK_N, and the copy drops the lock on its seventh
+                                          crossing
+late_copy           3 (1, 3, 7)           at boundaries 0 to 3 the copy reads as offset
+                                          28 + k one crossing later and has a run of 2 from
+                                          the header's third crossing, so only two crossings
+                                          are quiet and the link never locks
+copy_after_reset    3 (1, 1, 2)           a copy at offset 0 that follows on crossing 1
+                                          only, before the search counts: the lock goes to
+                                          the header at boundary 4
+copy_bit_error      27 (1, 3, 7)          one header bit error at search position 0 to 8
+                                          beside a counting copy at boundaries 4 to 31, in a
+                                          search from reset, after an input link reset and
+                                          after LOSS_N (2 to 4) failures: no lock while both
+                                          follow, and a lock to the header two crossings
+                                          after the copy ends
+copy_before_headers 9 (1, 3, 7)           a copy from reset and headers from crossing 9 to
+                                          12: a lock on the copy, dropped on the header's
+                                          seventh crossing, then a lock to the header once
+                                          the copy ends
+copy_beside_lock    9 (1, 3, 7)           a copy that starts beside a locked header drops
+                                          the lock on its seventh crossing, and the header
+                                          locks again once the copy ends
+header_fails_twice  9 (1, 3, 7)           two header failures one or two crossings apart
+                                          beside the copy: the copy leads on three quiet
+                                          crossings and locks when its run has reached
+                                          LOCK_N, and the header's seventh crossing drops it
+lock_bound          14 (1 to 7)           clean headers lock exactly on c0 + max(LOCK_N, 3)
+                                          + 1, from reset, after a restart onto a new
+                                          stream, after zero words and after a missing
+                                          strobe
+restart_before_lock 8 (3, 1, 2, 7)        a restart onto a new stream with the same headers
+                                          on c0 + 4, where the other links lock up to
+                                          LOCK_N 3: the restarted links lock as if c0 were
+                                          c0 + 4
+=================== ===================== ===================================================
+
+The aligner's unit testbench (``tb_mt_link_aligner``) runs the copy on all
+twelve links. Its copy breaks once, and the header locks on the only three
+quiet crossings (unless a payload offset qualifies twice in a row among them)
+and keeps the lock until the copy's run reaches 7. At LOCK_N 1, 3 and 7
+it adds a header bit error on crossing j of the search on link j beside the
+copy, a copy that starts beside a good lock, and headers that start beside a
+copy the link has locked to. Its own model follows the rule, and each lock
+and drop of these cases is also checked against a replay of the rule over
+the offsets that qualified, as is the lock bound wherever no other offset
+qualifies on the first counted crossing or twice in a row. The generator's
+unit testbench (``tb_mt_pattern_gen``) runs a lock model of its own on the
+words it expects at the capture, and checks every link's lock flag, delivery,
+error flag, cells and tag at every token, and the lock bound after each
+restart onto a new stream. Its stored copy of the header holds every link
+unlocked and flagged with 16 entries, lets the header lock with 2 entries,
+where the copy fails on every other crossing, and drops the lock when the 16
+entries come back. The model's tests (``dv/model/tests/test_aligner.py``)
+pin the same rule with hand-worked expected values: one header error beside
+a counting copy at LOCK_N 1, 3 and 7, a copy that follows before the
+headers, the drop on a run of 7 and not of 6, the lock bound, and two header
+failures in three crossings.
+
+The five top-level cases and the new cases of ``tb_aligner``
+(``copy_bit_error``, ``copy_before_headers``, ``copy_beside_lock``,
+``header_fails_twice`` and ``lock_bound``) fail on the aligner of commit
+0db7863, which locked to the single longest run.
+
+``mt_link_aligner_checker``, bound in the top-level tests and in the three
+testbenches above, steps the runs and the quiet count itself from the unit's
+qualify register and finds the leader with a scan of its own, apart from the
+unit's trees. It checks every lock decision:
+
+=========================== =========================================================
+Assertion                   Check
+=========================== =========================================================
+a_runs_count                every decision that drops no lock leaves the runs as the
+                            checker steps them, locked or not
+a_runs_only_counted         a crossing without its three valid words, or with a
+                            restart onto a new stream, leaves every run at 0
+a_quiet_count               a search that does not lock leaves the number of quiet
+                            crossings in a row, up to 3, in the quiet count
+a_lock_to_leader            a search locks exactly when its quiet count reaches 3 with
+                            the leader's run at LOCK_N, and to the leader
+a_tie_stays_unlocked        no lock while two offsets share the highest run
+a_second_run_stays_unlocked no lock while two offsets have runs of 2 or more
+a_lock_clears_counts        a lock clears the loss count and the quiet count and keeps
+                            the runs
+a_quiet_zero_while_locked   the quiet count is 0 while the link is locked
+a_drop_rule                 a locked link drops its lock exactly at LOSS_N failures or
+                            when the run of another offset reaches 7
+a_drop_clears_runs          a dropped lock clears every run
+=========================== =========================================================
+
+Its covers ``c_quiet_broken`` (a quiet count of 2 broken before the lock) and
+``c_follower_drop`` (a lock dropped beside a second follower) show that the
+tests reach both new ways out of a search and a lock.
 
 Deliberate test bugs
 --------------------
@@ -2723,6 +2866,8 @@ signal_to_zero      the first signal on the right-hand side becomes ``1'b0``
 swap_mux_arms       the two arms of ``?:`` change places
 drop_inversion      the first ``~`` or ``!`` is removed
 drop_term           one term of an AND is removed (rows written by hand)
+add_clear           a statement that clears a register's next value is
+                    added to the line (rows written by hand)
 =================== ==================================================
 
 Running them
@@ -2811,8 +2956,8 @@ words replaced, so it left the table and M32 was drawn in its place. The
 aligner's three rows were then run alone (``run_mutants.py --units
 link_aligner``), and all three were killed. M06, which let an offset lock
 without qualifying on the crossing, left the table when the compare tree of
-the lock rule replaced its line, and M66 puts the same fault on the new lock
-condition.
+the lock rule replaced its line. The aligner's later rows are in "Rows of the
+lock rule" below.
 
 ===== ============== ======== ==================== ==========
 Row   Unit           Kind     Test                 Outcome
@@ -2950,71 +3095,106 @@ Rows of the lock rule
 ~~~~~~~~~~~~~~~~~~~~~
 
 The lock rule of the link aligner (doc/interface.rst, "Qualifying offsets"
-and "Lock and loss") locks only to an offset whose run is longer than every
-other, counts a crossing only when its three captured words are valid, and
-lets a restart onto a new stream count from T + 3. Nine rows, M66 to M74,
-were written by hand for the faults this rule guards against, each on a line
-that the rule added. Like the drawn rows, they are deliberate test bugs and
-never go into the design. Each names the cheapest test that should catch it.
-The restart onto a new stream only happens with the pattern generator, and
+and "Lock and loss") counts a crossing only when its three captured words are
+valid, lets a restart onto a new stream count from T + 3, locks to the
+leading offset only on the third quiet crossing in a row with its run at
+LOCK_N, and drops a lock when another offset's run reaches 7. Its rows sit on
+lines that the rule added or rewrote, and come in three sets:
+
+* M67 to M71, M73 and M74 were written by hand for the faults of the compare
+  tree, the valid words and the restart onto a new stream. M66 and M72, on
+  the lock condition of the single longest run, left the table when the
+  quiet count replaced that line.
+* M75 to M82 were drawn on the lines of the quiet count and the follower
+  drop::
+
+    dv/mutants/draw.py --changed-since d66c6f2 --rows 8 --control-rows 4 \
+        link_aligner
+
+* M83 to M87 were written by hand for the faults that the quiet count and
+  the follower drop guard against.
+
+Like the drawn rows, they are deliberate test bugs and never go into the
+design. Each names the cheapest test that should catch it. The restart onto
+a new stream only happens with the pattern generator, and
 ``tb_mt_pattern_gen`` is the one unit testbench that drives it.
 
-===== ===================================================== ================= ==========
-Row   Fault                                                 Test              Outcome
-===== ===================================================== ================= ==========
-M66   the root's AND of "untied" and "run at LOCK_N" turned tb_aligner        killed
-      to OR
-M67   equal runs never tie a node, so a tie locks to the    tb_aligner        killed
-      offset that the tree keeps
-M68   ``>`` turned to ``>=`` in the compare of a node       tb_aligner        equivalent
-M69   a crossing counted without its three valid words      tb_aligner        killed
+===== ===================================================== ================== ==========
+Row   Fault                                                 Test               Outcome
+===== ===================================================== ================== ==========
+M67   equal runs never tie a node, so a tie can be quiet    tb_aligner         killed
+M68   ``>`` turned to ``>=`` in the compare of a node       tb_aligner         equivalent
+M69   a crossing counted without its three valid words      tb_aligner         killed
       (``~restart_stream`` alone)
-M70   a restart onto a new stream leaves the valid bits of  tb_mt_pattern_gen killed
+M70   a restart onto a new stream leaves the valid bits of  tb_mt_pattern_gen  killed
       prev and prev2 set
-M71   a restart onto a new stream counts T + 1              tb_mt_pattern_gen killed
-M72   the lock needs a run above LOCK_N (``>``)             tb_aligner        killed
-M73   ``restart_stream`` of every link tied to 0 in         tb_mt_pattern_gen killed
+M71   a restart onto a new stream counts T + 1              tb_aligner         killed
+M73   ``restart_stream`` of every link tied to 0 in         tb_mt_pattern_gen  killed
       ``mt_link_aligner``
-M74   a node keeps the offset of its shorter run            tb_aligner        killed
-===== ===================================================== ================= ==========
+M74   a node keeps the offset of its shorter run            tb_aligner         killed
+M75   a dropped lock keeps its lock flag                    tb_mt_link_aligner killed
+M76   the first quiet crossing fills the quiet count        tb_mt_link_aligner killed
+      (``==`` turned to ``!=``)
+M77   the upset flag takes the mismatches of the loss count tb_mt_link_aligner killed
+      and of the run counters only when both are set
+M78   a search that does not lock sets the lock flag        tb_mt_link_aligner killed
+M79   a node of the pair tree reports a pair for a single   tb_mt_link_aligner killed
+      run of 2 or more
+M80   the follower test masks offset 0 instead of the lock  tb_mt_link_aligner killed
+      offset
+M81   a node of the pair tree passes on a pair from below   tb_mt_link_aligner killed
+      only when both inputs report one
+M82   every lock goes to offset 0                           tb_mt_link_aligner killed
+M83   the lock without its quiet count term, so the first   tb_aligner         killed
+      quiet crossing locks
+M84   no drop beside a second follower                      tb_aligner         killed
+M85   a lock clears the runs (``add_clear``)                tb_aligner         killed
+M86   the pair tree without its term for two long runs      tb_aligner         killed
+      that meet in a node
+M87   the follower test without the lock offset's mask, so  tb_aligner         killed
+      the lock offset's own run of 7 drops the lock
+===== ===================================================== ================== ==========
 
-The aligner's eleven rows (M05, M32 and the nine above) run alone with::
+The aligner's 22 rows (M05, M32 and the 20 above) run alone with::
 
-  make mutants MUTANT_UNITS=link_aligner JOBS=2 SIM_THREADS=1
+  make mutants MUTANT_UNITS=link_aligner
 
-On commit b21060d and the shared machine they took 6 s of wall time and 22
-CPU-seconds: ten were killed and M68 was proved equivalent. The aligner's
-bound checker stopped most of them first. Its ``a_lock_to_leader`` caught M66,
-M67, M72 and M74, ``a_runs_only_counted`` caught M71 and M73, and
-``a_stream_restart_keeps_cur`` caught M70. ``tb_aligner``'s own model caught
-M69 on crossing 1 of ``steady_after_reset``, where offset 0 of a clean link
-counted one crossing early and delivered.
+On the RTL of commit 5cbb9fc, 21 rows were killed and M68 was proved
+equivalent, each row within 5 s of wall time. The testbenches' own checks
+caught M05, M75, M77, M78 and M80 in ``tb_mt_link_aligner``, M77 on the upset
+flag of a flipped run counter. The proof's twin there
+(``mt_formal_link_lock_checker``) caught M32 on the run counters, M76, M79
+and M81 on the quiet count, and M82 on the lock offset. In ``tb_aligner``
+``mt_link_aligner_checker`` fired first on every row: ``a_quiet_count`` on
+M67, M69, M71 and M86, ``a_lock_to_leader`` on M74 and M83, ``a_drop_rule``
+on M84, ``a_lock_clears_counts`` on M85 and ``a_runs_count`` on M87. In
+``tb_mt_pattern_gen`` it caught M70 with ``a_stream_restart_keeps_cur`` and
+M73 with ``a_runs_count``.
 
-We also ran the nine rows by hand on copies with the checker left out, to see
-what the tests' own comparisons find. ``tb_aligner``'s model and plan still
-killed its five rows, M69 in the cases that search from reset or from a
-missing strobe and the other four in most cases, the header-copy cases among
-them. ``tb_mt_pattern_gen`` killed none of M70, M71 and M73, because it checks
-the links' deliveries only on the crossings around a crossing reset and not
-after a restart onto a new stream. ``pattern_live_switch`` (the top-level
-case, 50 s) killed M70 and M73 on its expected link error flags, but M71
-survived it. M71 counts T + 1, whose prev and prev2 are words of the old
-stream. T + 2 then has only two valid words and sets every run back to 0, so
-the fault shows only at LOCK_N 1, when one offset qualifies alone on T + 1 and
-the link locks and delivers two crossings early. No test restarts a link onto
-a new stream at LOCK_N 1, so only the checker sees M71. A case in
-``tb_aligner`` that drives ``pattern_restart_link`` at LOCK_N 1, with a new
-stream whose first word continues the tags of the old one at the same offset,
-would catch it end to end.
+With both aligner checkers left out of copies of the three testbenches, the
+tests' own comparisons still killed every row but M68 and M71:
+``tb_mt_link_aligner`` its ten, ``tb_aligner`` M67, M69, M74 and M83 to M87,
+and ``tb_mt_pattern_gen`` M70 and M73, on the outputs of its lock model.
+
+M71 counts T + 1, whose prev and prev2 are words of the old stream. A
+restart clears the runs and the quiet count before T + 1 is decided, so
+counting that crossing cannot reach a lock, and T + 2, which has only two
+valid words, sets the runs and the quiet count of both designs back to 0.
+In ``tb_aligner`` only the checker, which compares the runs, therefore
+catches M71. A differential run of the
+unit with and without M71, 5 seeds of 20,000 crossings each, saw no
+difference at its outputs.
 
 M68 changes only the offset that a node keeps when its two runs are equal.
 That node is then tied, and so is every node above it that keeps its side,
-so either a node above drops its offset or the root is tied and the link
-does not lock. The tree's offset is written to the lock offset only on a
-lock, so it is never read. ``M68.sby`` proves this for every input sequence
-after reset, with the lock units of one link before and after the fault side
-by side and every output and register asserted equal (k-induction in one
-step). The same miter fails on M74, so the proof does compare the offsets.
+so either a node above drops its offset or the root is tied, the crossing is
+not quiet and the link does not lock. The tree's offset is written to the
+lock offset only on a lock, so it is never read. ``M68.sby`` proves this for
+every input sequence after reset, with the lock units of one link before and
+after the fault side by side and every output and register, the quiet count
+among them, asserted equal (k-induction in one step, 2 s). The same miter
+fails on M74, where a bounded run finds a difference at step 7, so the proof
+does compare the offsets.
 
 Formal proofs
 -------------
@@ -4006,9 +4186,11 @@ the requirements:
 1. Every protected bit is one of these cells. The configuration bank holds
    every bit in an ``mt_dice_bit``, and all triplicated control state sits in
    ``mt_tmr_reg`` and ``mt_reset_sync`` instances. ``make synth`` counts
-   the first two in the netlist (5,855 and 115 instances at the default
-   parameters, three flops per RTL bit), the block has one reset synchronizer,
-   and the upset campaign flips each of those flops.
+   the first two in the netlist (5,979 and 170 instances at the default
+   parameters on commit 5cbb9fc, 25,551 copy flops, three per RTL bit), and
+   ``make pnr`` counts them again in the routed netlist of each unit (72
+   ``mt_tmr_reg`` and 3,960 copy flops in the aligner's). The block has one
+   reset synchronizer, and the upset campaign flips each of those flops.
 2. Nothing outside a cell reads its copies. The cells keep their hierarchy, so
    a reader elsewhere could only use the ports, and ``voter_readers`` checks on
    the elaborated block that every copy flop is read only by its own voter and
@@ -4325,8 +4507,9 @@ crossing reset from one slot before the token that carries the command to two
                slots after it
 training       from the token of an output link reset to one slot past the
                first data frame after the training frames
-lock change    from the larger of LOSS_N and LOCK_N crossings before a link
-               is lost or locks to two slots after
+lock change    from seven crossings before a link is lost or locks, the
+               longest run that a lock or a drop can rest on, to two slots
+               after
 commit         from one slot before the commit decision to one slot past the
                pack group's switch, 58 cycles after it
 ============== ==============================================================
@@ -6106,6 +6289,9 @@ Qualifying offsets and valid words, ``strobe_missing``, ``lock_edges`` (offsets 
 offsets 0, 1 and 31                 two and three missing strobes); ``test_aligner.py``
 LOCK_N 1 to 7, LOSS_N 2 to 7,       ``lock_edges`` (1 and 2, 7 and 7, a random pair), ``link_loss``,
 lock bound, loss (Lock and loss)    ``link_each``; ``test_aligner.py`` (every LOCK_N and offset)
+Quiet crossings, header copies,     ``lock_copy``, ``lock_copy_pattern``, ``lock_copy_error``,
+the drop beside a second follower   ``lock_copy_early``, ``lock_copy_follower``, the
+(Lock and loss)                     ``pattern_live`` cases; ``test_aligner.py``, ``test_pattern.py``
 Input link reset                    ``fast_commands``, ``fcmd_invalid``, ``lock_edges``
 Delivery, link error flag, disabled ``link_loss``, ``link_each``, ``threshold_link_loss``,
 link searched but silent            ``lock_edges`` (a disabled link dies, LINK_LOCKED shows it)
