@@ -3327,12 +3327,14 @@ payload_buffer_order_wrap  mt_payload_buffer      the same checks as payload_buf
                                                   which fills the queue and reads it back
                                                   across the RAM's end (``make
                                                   formal-long``, outside CI)
-link_lock                  mt_link_lock           the valid bits, run counters, lock flag, induction     proved    113 s
-                                                  lock offset and loss count follow a
-                                                  model of the lock rules, a searching
-                                                  link locks exactly to a single leading
-                                                  run of at least LOCK_N and never on a
-                                                  tie, runs count only crossings with
+link_lock                  mt_link_lock           the valid bits, run counters, quiet      induction     proved    133 s
+                                                  count, lock flag, lock offset and loss
+                                                  count follow a model of the lock
+                                                  rules, a link locks only after three
+                                                  calm crossings with one leader and no
+                                                  second run of 2 or more, a rival run of
+                                                  7 drops a held lock, a drop clears the
+                                                  runs, runs count only crossings with
                                                   three valid words and no stream
                                                   restart, which leaves only cur valid,
                                                   and delivery and the error flag follow
@@ -3457,44 +3459,51 @@ free but for the hold.
 The lock proof compares the unit with a model in the harness, written from
 the specification's "Qualifying offsets" and "Lock and loss" sections. The
 model keeps the three captured words with their valid bits, qualifies every
-offset and keeps one run counter per offset. At each lock decision of a
-searching link it finds the highest updated run with a plain scan over the
-32 offsets and counts the offsets that hold it, so the unit's compare tree is
-checked against a different circuit. The unit's valid bits, run counters,
-lock flag, loss count and, while locked, lock offset must equal the model's in
-every cycle. The lock decision, the tie, the crossing that is not counted and
-the restart onto a new stream also have assertions of their own, so that a
-failure names the rule it broke. The concurrent twin in
-``mt_formal_link_lock_checker`` includes the same model
-(``dv/checkers/mt_link_lock_model.svh``) and carries the same assertions, and
-``mt_link_aligner_checker`` checks the decision of every link in the
-top-level, aligner and generator testbenches with its own scan over the
-unit's updated runs.
+offset and keeps one run counter per offset, stepped on every crossing,
+locked or not, and a quiet count per link. At each lock decision it finds the
+highest updated run with a plain scan over the 32 offsets, counts the offsets
+that hold it and those with a run of 2 or more, so the unit's compare and pair
+trees are checked against a different circuit. The unit's valid bits, run
+counters, quiet count, lock flag, loss count and, while locked, lock offset
+must equal the model's in every cycle. The lock after three calm crossings
+(``a_lock_after_calm``, where a crossing that is not counted is not calm),
+the drop beside a rival run of 7 (``a_rival_drops_lock``), the runs, loss
+count and quiet count cleared by a drop (``a_drop_clears_runs``), the quiet
+count held at 0 during lock, the crossing that is not counted and the restart
+onto a new stream also have assertions of their own, so that a failure names
+the rule it broke. The concurrent twin in ``mt_formal_link_lock_checker``
+includes the same model (``dv/checkers/mt_link_lock_model.svh``) and carries
+the same assertions, and ``mt_link_aligner_checker`` checks the decision of
+every link in the top-level, aligner and generator testbenches with its own
+step of the runs from the qualify register.
 
-On the RTL of the leading-run rule, with one job, ``link_lock`` took 113 s
-and ``link_lock_steady`` 5 s, and ``strobe_tokens`` (15 s), ``strobe_ports``
-(31 s) and the voter check at the defaults (22 s), which also take the unit,
-passed beside them. The other rows are those of the run above.
+On the RTL of commit 5cbb9fc, with two jobs at a load average of 3 to 8,
+``link_lock`` was proved by PDR in 133 s (frame 34) and ``link_lock_steady``
+in 37 s (frame 17). On the RTL of the leading-run rule before it they took
+113 s and 5 s.
 
-The proof fails on edited copies of ``mt_link_lock`` made in the build folder,
-each found by PDR within 10 s:
+The proof fails on edited copies of ``mt_link_lock`` made in the build folder.
+The earliest lock now comes about 19 cycles from reset, so PDR finds a
+counterexample within the 1,200 s limit only for the first copy below. The
+others were shown by a bounded check (``mode bmc``) of the whole harness, and
+of a copy of the harness that keeps only the targeted assertion:
 
-============================================== ====== ==========================================
-Edit                                           Step   Failing assertions (shortest trace)
-============================================== ====== ==========================================
-tie check removed                              13     lock decision, tie, lock flag, lock offset
-                                                      and run counters against the model
-crossing counted with only cur and prev valid  9      lock decision, tie, lock flag
-crossing with a stream restart counted         13     lock decision, tie, lock flag, lock offset
-stream restart keeps prev and prev2 valid      9      stream restart, valid bits against the
-                                                      model
-============================================== ====== ==========================================
+==================================== =========================== ==================== ========================
+Edit                                 Whole harness               Target only          Concurrent twin in
+                                                                                      tb_mt_link_aligner
+==================================== =========================== ==================== ========================
+quiet count read as 2, so one quiet  PDR, step 2, quiet count    a_lock_after_calm at a_lock_after_calm,
+crossing locks                       against the model, 9 s      13, 5 s              a_quiet_follows_model
+runs read as at most 5 while locked  bounded, runs against the   a_rival_drops_lock   a_rival_drops_lock
+                                     model at 33, 87 s           at 45, 69 s
+runs held at zero while locked       bounded, runs against the   a_rival_drops_lock   a_rival_drops_lock,
+                                     model at 25, 25 s           at 45, 64 s          a_runs_follow_model
+a drop keeps its runs                bounded, runs against the   a_drop_clears_runs   a_drop_clears_runs
+                                     model at 29, 53 s           at 29, 28 s
+==================================== =========================== ==================== ========================
 
-The same copies fire the concurrent twins in simulation. With the tie check
-removed, ``tb_mt_link_aligner`` fires ``a_tie_stays_unlocked`` and
-``a_lock_to_leader`` of both checkers, and with the valid bits kept through a
-stream restart ``tb_mt_pattern_gen`` fires ``a_stream_restart_keeps_cur`` of
-``mt_link_aligner_checker``, which that testbench's own checks do not notice.
+With PDR the last three copies ran to the 1,200 s limit, which is no pass and
+no failure, so only the bounded runs count for them.
 
 In the steady-pattern proof every word that comes with a strobe is the same
 free word, strobes may be missing at any crossing, and LOCK_N, LOSS_N, the
@@ -4371,9 +4380,9 @@ instance added to the RTL joins the list without any edit:
 Cell          Instances Copies Flops
 ============= ========= ====== ==================
 mt_dice_bit   5,979     3      17,937
-mt_tmr_reg    158       3      7,542 (WIDTH x 3)
+mt_tmr_reg    170       3      7,614 (WIDTH x 3)
 mt_reset_sync 1                12
-total         6,138            25,491
+total         6,150            25,563
 ============= ========= ====== ==================
 
 Version 1.4 added the report entry (twenty mt_dice_bit), the configuration
@@ -4984,8 +4993,17 @@ field_off rule.
 Results
 ~~~~~~~
 
-Version 1.5 was run on the RTL of commit 55efdcb, which is that of the
-release, with the runner and testbench of the commits after it, three
+On the RTL of commit 5cbb9fc, whose aligner holds the quiet count of the
+present lock rule (twelve new mt_tmr_reg of 2 bits, 72 copy flops), the whole
+protected list ran in ``upset_pattern`` (seed 311) with ``make
+upsets-protected UPSET_ALL=1 UPSET_TEST=upset_pattern UPSET_SEED=311
+UPSET_JOBS=3``: 25,563 of 25,563 flops were counted in their own counter and
+reported in their own region and frame, with every other bit right (one of
+them in two frames), in 835 s at a load average of about 13. The aligner's
+3,960 copy flops were all among them.
+
+Version 1.5 was run on the RTL of commit 55efdcb, which was that of the
+release before the aligner's lock rule changed, with the runner and testbench of the commits after it, three
 simulations at a time for each target (``UPSET_JOBS=3``, ``SIM_THREADS=1``)
 after one ``make upsets-flops``. Other jobs kept the machine at a load
 average of 16 to 52 on its 8 cores. Up to three of these targets ran at the
@@ -5008,7 +5026,7 @@ registers (``upset_pattern``, 311)
 (``upset_pattern``, 311)
 (D) shadow configuration bits                8,829  8,829    0         0        8 min 19 s
 (``upset_pattern``, 311)
-whole list (``encoder_long``, 2)            25,491 25,491   0         0        23 min 31 s
+whole list (``encoder_long``, 2)             25,491 25,491   0         0        23 min 31 s
 ============================================ ====== ======== ========= ======== ==========
 
 The sample draws the same 300 flops in each test: 226 of the configuration
@@ -6170,7 +6188,7 @@ mode_crosses     walks through all 56 changes among the eight mode codes
 threshold_full   sets P to 69 to 75 bits under records of three frames each,
                  so records are cut and the buffer fills (also at
                  MAX_LINKS 4 and BUF_DEPTH 4)
-snapshot_        arms the output frames with the truncation kind in the
+snapshot\_       arms the output frames with the truncation kind in the
 truncation       threshold-sum mode, raises the records to about twice P,
                  then stops the run and reads the status and entries back
 ================ ===========================================================
