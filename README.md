@@ -316,7 +316,7 @@ jobs kept busy.
 | Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit 5cbb9fc | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit 5cbb9fc; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit 2e08ca5 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 28 min 46 s and 198 CPU-minutes (test 1,613 s and 157 CPU-minutes, formal 456 s, mutants 107 s, lint 156 s), which on two cores would be about 99 minutes of processor time per core at best. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
-| Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 93b204f (the RTL of version 1.5): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 5,084 s with two jobs on six cores beside two CI runs | `make regress` |
+| Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 6fdc45e (the RTL of commit 5cbb9fc, the lock rule with the quiet count): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 1,636 s with three jobs on eight cores beside other jobs (load average 2 to 20) | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -351,8 +351,9 @@ syn/README.rst).
   simulation only.
 - Of the upset campaign, only the whole protected list in upset_pattern ran
   on the RTL of the lock rule with the quiet count (commit 5cbb9fc). Of
-  `make soak`, soak 1, 65, 66 and 67 and soak_threshold 1, 70 and 71 ran on
-  it (all passed in the team's simulator).
+  `make soak`, only the twelve soak cases of `make regress` and soak 1, 65,
+  66 and 67 and soak_threshold 1, 70 and 71 ran on it (all passed in the
+  team's simulator).
 - The layout settings assume that a macro's pins face the cells when it is
   placed at the core's right edge in R0 (syn/macro_place.tcl), which was seen
   for the register file and the one-port RAM of this block only.
