@@ -664,6 +664,19 @@ module tb_mt_link_aligner;
     end
   endtask
 
+  // Once the copy has ended, the header locks on the crossing the rule gives
+  // for a search from search_from, and must have locked by the last crossing
+  task automatic expect_relock(int link, int search_from, bit last);
+    int lock_crossing;
+    lock_crossing = spec_lock_crossing(link, search_from, next_lock_n, stream_offset[link]);
+    expect_link(link, crossing_index - 1 >= lock_crossing, sent[link],
+                "header after the copy ends");
+    if (last && lock_crossing == NEVER) begin
+      $error("link %0d: no lock after the copy ends on %0d", link, copy_until[link]);
+      errors++;
+    end
+  endtask
+
   int relock_at;
   int copy_start;
   int search_start;
@@ -1011,13 +1024,7 @@ module tb_mt_link_aligner;
           end else if (now < copy_until[link]) begin
             expect_link(link, 1'b0, sent[link], "copy after the drop");
           end else begin
-            relock_at = spec_lock_crossing(link, drop_at[link] + 1, next_lock_n,
-                                           stream_offset[link]);
-            expect_link(link, now >= relock_at, sent[link], "header after the copy ends");
-            if (now == case_end - 1 && relock_at == NEVER) begin
-              $error("link %0d: no lock after the copy ends on %0d", link, copy_until[link]);
-              errors++;
-            end
+            expect_relock(link, drop_at[link] + 1, now == case_end - 1);
           end
         end
       end
@@ -1058,13 +1065,7 @@ module tb_mt_link_aligner;
           end else if (now < copy_until[link]) begin
             expect_link(link, 1'b0, sent[link], "headers beside the copy");
           end else begin
-            relock_at = spec_lock_crossing(link, header_from[link] + 7, next_lock_n,
-                                           stream_offset[link]);
-            expect_link(link, now >= relock_at, sent[link], "header after the copy ends");
-            if (now == case_end - 1 && relock_at == NEVER) begin
-              $error("link %0d: no lock after the copy ends on %0d", link, copy_until[link]);
-              errors++;
-            end
+            expect_relock(link, header_from[link] + 7, now == case_end - 1);
           end
         end
       end
