@@ -170,25 +170,34 @@ every other offset to 0. Any other crossing sets every run counter to 0.
 
 While a link is not locked, a counted crossing is quiet when one offset's run
 counter is higher than that of every other offset and no other offset's run
-counter is 2 or more. That offset is the leader. The quiet count holds the
-number of quiet crossings in a row, up to 3, and any crossing that is not
-quiet, counted or not, sets it to 0. The link locks to the leader on a
-crossing on which the quiet count has reached 3 and the leader's run counter
-has reached LOCK_N. It clears its loss count and its quiet count, and this
-crossing is already delivered from the new offset. Until then the link gives
-zero cells and, when enabled, the link error flag.
+counter is 2 or more. That offset leads the crossing. The quiet count holds
+the number of quiet crossings in a row led by one offset, up to 3. A quiet
+crossing led by the offset that led the crossing before it adds one to the
+count. A quiet crossing after a crossing that was not quiet, or led by
+another offset, sets it to 1, and any crossing that is not quiet, counted or
+not, sets it to 0. The link locks to the leader on a crossing on which the
+quiet count has reached 3 and the leader's run counter has reached LOCK_N,
+so this crossing and the two before it are quiet and led by the offset it
+locks to. It clears its loss count and its quiet count, and this crossing is
+already delivered from the new offset. Until then the link gives zero cells
+and, when enabled, the link error flag.
 
-The three quiet crossings keep a copy of the header in the payload from
-winning over the header. While two offsets qualify on the same crossings they
-share the highest run, or both have runs of 2 or more, so no crossing is
-quiet. A header that fails on one crossing restarts its run below the copy's,
-but its run is 2 again on the second crossing after the failure, so the quiet
-count never reaches 3. In general, if two offsets qualify on every counted
-crossing of a search, except that one of them fails on crossings no two of
-which lie within three consecutive counted crossings, the link locks to
-neither. In random payload some other offset often qualifies on the first
-counted crossing, which costs one crossing, but it seldom qualifies at one
-offset on two crossings in a row.
+The three quiet crossings with one leader keep a copy of the header in the
+payload from winning over the header. While two offsets qualify on the same
+crossings they share the highest run, or both have runs of 2 or more, so no
+crossing is quiet. Another offset can lead the quiet crossings c - 2, c - 1
+and c only while the header's run counter is at most 1 on all three. That
+needs a header failure on c - 1 or c, and one on c - 2 or c - 1. A single
+failure on c - 1 is not enough either: the header's run on c - 2 is then at
+most 1 only after a failure on c - 3 or c - 2, or when c - 2 is the first
+counted crossing of the search, and there the other offset leads only if the
+header fails on it. So another offset wins the search only when the header
+fails on two crossings within three counted crossings in a row. A header
+that never does is never lost to a copy, whether the copy follows on every
+crossing, misses crossings or starts to follow late: the link locks to the
+header or stays unlocked and flagged. In random payload some other offset
+often qualifies on the first counted crossing, which costs one crossing, but
+it seldom qualifies at one offset on two crossings in a row.
 
 While a link is locked, the header at the lock offset is checked. If it
 qualifies the loss count is cleared. If it fails the loss count goes up by one,
@@ -204,8 +213,9 @@ unlocked and flagged for as long as they do.
 For example, a link can lock on a copy of its header that follows while the
 front end's headers are still missing, because nothing tells the copy from a
 header then. If the header qualifies from crossing c1 on, the link still
-delivers the copy's cells up to c1 + 5 and drops the lock on c1 + 6. One or two crossings in a row at some offset are common in random
-payload, so a lower limit would drop good locks.
+delivers the copy's cells up to c1 + 5 and drops the lock on c1 + 6. One or
+two crossings in a row at some offset are common in random payload, so a
+lower limit would drop good locks.
 
 The lock bound is counted from the first valid word. Let the word captured
 for crossing c0 and every later word be valid, and let the link carry headers
@@ -1298,9 +1308,11 @@ where W(m) is word j of the entry staged for crossing m, with its header
 replaced when PATTERN_HEADER is 1. With k = 0 it is W(n). W(n) lies at
 offset k (see Input words and alignment), so once the aligner has locked
 there the aligned word of crossing n is W(n). Stored words that hold a copy
-of the header which follows like it at another offset keep the link from
-locking, or drop its lock, and the link is flagged instead (see Lock and
-loss). Everything after the capture is
+of the header at another offset meet the lock rule as words from a link do
+(see Lock and loss): while the copy follows like the header the link stays
+unlocked and flagged, a copy that follows on seven crossings beside a lock
+drops it, and the copy wins a search only where the stored headers fail on
+two crossings within three in a row. Everything after the capture is
 unchanged and L stays 64.
 A crossing without a strobe at its phase 0 is processed as usual: every word,
 generated or not, is captured as zero and is not valid.
@@ -1429,9 +1441,9 @@ GEN_ERROR_COUNT. Entry 2 is read for crossing 1002 in the slot of 1000 and
 entry 3 for 1003 in the slot of 1001. Link 3's search counts from 1003, whose
 three captured words are those of 1001 to 1003, and at offset 8 the header
 of 1003 follows that of 1002 and qualifies. With LOCK_N 3, link 3 locks and
-delivers again from crossing 1005 when 1003, 1004 and 1005 are quiet. That is
-within the bound of max(LOCK_N, 3) + 2 crossings from 1001, the first
-crossing captured from the generator. The lock is later if another offset
+delivers again from crossing 1005 when 1003, 1004 and 1005 are quiet, each
+led by offset 8. That is within the bound of max(LOCK_N, 3) + 2 crossings
+from 1001, the first crossing captured from the generator. The lock is later if another offset
 qualifies on 1003, or on two crossings in a row.
 
 A commit that changes only PATTERN_LENGTH or PATTERN_HEADER restarts no link.
