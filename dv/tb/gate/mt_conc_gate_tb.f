@@ -3,6 +3,7 @@
 +incdir+rtl/include
 +define+MT_GATE_LEVEL
 dv/tb/top/mt_tb_pkg.sv
+dv/tb/mt_lock_rule_pkg.sv
 +incdir+dv/checkers
 dv/checkers/mt_conc_port_checker.sv
 dv/tb/top/mt_link_source.sv

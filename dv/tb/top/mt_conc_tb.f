@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +define+MT_DICE_CHECK_SAMPLE
 dv/tb/top/mt_tb_pkg.sv
+dv/tb/mt_lock_rule_pkg.sv
 +incdir+dv/checkers
 dv/checkers/mt_conc_port_checker.sv
 dv/checkers/mt_formal_strobe_checker.sv

@@ -4,4 +4,5 @@ rtl/mt_link_aligner.v
 +incdir+dv/checkers
 dv/checkers/mt_link_aligner_checker.sv
 dv/checkers/mt_formal_link_lock_checker.sv
+dv/tb/mt_lock_rule_pkg.sv
 dv/tb/units/tb_mt_link_aligner.sv

@@ -7,4 +7,5 @@ rtl/mt_link_aligner.v
 dv/checkers/mt_ram_1rw_checker.sv
 dv/checkers/mt_link_aligner_checker.sv
 dv/checkers/mt_pattern_gen_checker.sv
+dv/tb/mt_lock_rule_pkg.sv
 dv/tb/units/tb_mt_pattern_gen.sv
