@@ -4,12 +4,13 @@
 // each, qualify all 32 offsets at token position 1, step the lock machine once
 // per crossing at position 2, and register the four codes at the lock offset at
 // the end of position 3. The runs count on every crossing. The search locks to
-// the leading offset only after three quiet crossings in a row, and a lock is
-// dropped when another offset's run saturates beside it, so a header copy in
-// the payload never wins. The valid bits, the lock state, the quiet count and
-// the run counters are triplicated. A link that selects the pattern generator
-// captures the generated word, and a word cut from a flagged generated word is
-// not delivered.
+// an offset only after it has led three quiet crossings in a row, and a lock
+// is dropped when another offset's run saturates beside it, so a copy of the
+// header in the payload wins a search only where the header fails on two of
+// three counted crossings in a row. The valid bits, the lock state, the quiet
+// count with its first bit and the run counters are triplicated. A link that
+// selects the pattern generator captures the generated word, and a word cut
+// from a flagged generated word is not delivered.
 module mt_link_lock (
     input  wire                                     clk,
     input  wire                                     rst_n,
@@ -64,6 +65,7 @@ module mt_link_lock (
   localparam [TAG_W-1:0] TAG_WRAP_TO = 0;
   localparam [RUN_W-1:0] RUN_STEP = 1;
   localparam [RUN_W-1:0] RUN_MAX = {RUN_W{1'b1}};
+  localparam [RUN_W-1:0] RUN_TWO = 2;
   localparam [LOSS_W:0] LOSS_STEP = 1;
   localparam QUIET_W = 2;
   localparam [QUIET_W-1:0] QUIET_STEP = 1;
@@ -213,11 +215,14 @@ module mt_link_lock (
   reg  [  LOSS_W-1:0] loss_count_next;
   reg  [  RUNS_W-1:0] run_counts_next;
   reg  [ QUIET_W-1:0] quiet_count_next;
+  wire                quiet_first;
+  reg                 quiet_first_next;
   wire                lock_flag_mismatch;
   wire                lock_offset_mismatch;
   wire                loss_count_mismatch;
   wire                run_counts_mismatch;
   wire                quiet_count_mismatch;
+  wire                quiet_first_mismatch;
 
   mt_tmr_reg #(
       .WIDTH      (1),
@@ -279,8 +284,20 @@ module mt_link_lock (
       .mismatch(quiet_count_mismatch)
   );
 
+  mt_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_quiet_first (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .en      (decide_step),
+      .d       (quiet_first_next),
+      .q       (quiet_first),
+      .mismatch(quiet_first_mismatch)
+  );
+
   assign upset = captured_valid_mismatch | lock_flag_mismatch | lock_offset_mismatch |
-      loss_count_mismatch | run_counts_mismatch | quiet_count_mismatch;
+      loss_count_mismatch | run_counts_mismatch | quiet_count_mismatch | quiet_first_mismatch;
 
   // Run counters
   // The runs count only crossings whose three words are all valid, so every
@@ -374,17 +391,33 @@ module mt_link_lock (
   endgenerate
 
   // Quiet count
+  // The count grows only while one offset leads every quiet crossing, and we
+  // tell that from the leader's run instead of keeping its offset. On a quiet
+  // crossing every other offset's run is below 2. So on the next crossing
+  // the same leader, if it qualifies, leads again with a run of 2 or more,
+  // while any other leader has a run of 2 at most. A run of 3 or more is
+  // therefore the same leader and a run of 1 a new one. A run of 2 is the
+  // same leader only when the last quiet crossing's leader had a run of 1,
+  // which quiet_first records; otherwise that leader had 2 or more and has
+  // failed. quiet_first means nothing while the quiet count is 0.
+  wire [  RUN_W-1:0] leader_run;
   wire               quiet;
+  wire               same_leader;
   wire [QUIET_W-1:0] quiet_before;
   wire [QUIET_W-1:0] quiet_search;
+  wire               quiet_first_search;
 
+  assign leader_run = node_run[RUN_W-1:0];
   assign quiet = ~node_tied[0] & ~node_two_long[0];
+  assign same_leader = (leader_run > RUN_TWO) | ((leader_run == RUN_TWO) & quiet_first);
   assign quiet_before = restart ? {QUIET_W{1'b0}} : quiet_count;
-  assign quiet_search = ~quiet ? {QUIET_W{1'b0}} :
+  assign quiet_search = ~quiet ? {QUIET_W{1'b0}} : ~same_leader ? QUIET_STEP :
       (quiet_before == QUIET_FULL) ? QUIET_FULL : quiet_before + QUIET_STEP;
+  assign quiet_first_search = quiet & (leader_run == RUN_STEP);
 
   assign pick = node_offset[OFFSET_W-1:0];
-  assign found = quiet & (quiet_before >= QUIET_BEFORE_LOCK) & (node_run[RUN_W-1:0] >= lock_n);
+  assign found = quiet & same_leader & (quiet_before >= QUIET_BEFORE_LOCK) &
+      (leader_run >= lock_n);
 
   // Second follower during lock
   // Another offset whose run saturates beside the lock offset follows as well
@@ -413,6 +446,7 @@ module mt_link_lock (
     loss_count_next  = {LOSS_W{1'b0}};
     run_counts_next  = run_counts_search;
     quiet_count_next = {QUIET_W{1'b0}};
+    quiet_first_next = 1'b0;
     if (searching) begin
       if (found) begin
         lock_flag_next   = 1'b1;
@@ -420,6 +454,7 @@ module mt_link_lock (
       end else begin
         lock_flag_next   = 1'b0;
         quiet_count_next = quiet_search;
+        quiet_first_next = quiet_first_search;
       end
     end else if (follower || (!header_ok && loss_limit)) begin
       lock_flag_next  = 1'b0;
