@@ -236,12 +236,28 @@ quiet when the compare root is not tied and the pair root reports no pair. For
 example, a header at run 5 beside a copy at run 2 leaves the root untied, but
 the pair tree reports the copy and the crossing is not quiet.
 
-The quiet count is a 2-bit triplicated register. A quiet crossing of a
-searching link adds one to it, up to 3, and every other decision writes 0,
-among them the lock itself and every decision while locked. A restart (input
-link reset or new stream) zeroes the old count before the step, as it does the
-runs. The link locks to the root's offset on a quiet crossing when the count
-was already 2 and the root's run has reached LOCK_N.
+The quiet count is a 2-bit triplicated register, and beside it a 1-bit
+triplicated register (quiet_first) records whether the leader of the last
+quiet crossing had a run of 1. The count must grow only while one offset leads
+every quiet crossing, and we tell that from the root's run instead of keeping
+the leader's offset. On a quiet crossing no other offset has a run of 2 or
+more, so on the next crossing the same leader, if it qualifies again, has a
+run of at least 2 and leads, while any other leader has a run of 2 at most. A
+root run of 3 or more is therefore the same leader, a run of 1 is a new one,
+and a run of 2 is the same leader only when quiet_first is set. For example,
+a header at run 5 leads a quiet crossing and then fails, and a copy that
+qualified once on that crossing leads the next with a run of 2. quiet_first
+is clear, so the count restarts at 1 instead of going on to the third quiet
+crossing.
+
+A quiet crossing of a searching link with the same leader adds one to the
+count, up to 3, a quiet crossing with a new leader writes 1, and every other
+decision writes 0 to the count and to quiet_first, among them the lock itself
+and every decision while locked. A restart (input link reset or new stream)
+zeroes the old count before the step, as it does the runs. The link locks to
+the root's offset on a quiet crossing with the same leader when the count was
+already 2 and the root's run has reached LOCK_N. The link_lock proof checks
+the run test against a model that keeps the leader's offset.
 
 While the link is locked, every offset that qualifies with an old run of 6 or
 7 sets a follower bit. A one-hot decode of the lock offset masks the lock
@@ -250,8 +266,9 @@ LOSS_N failures clear the loss count and the runs in the same decision.
 
 Both trees are five levels deep, 3-bit compares and muxes in one and AND-OR
 gates in the other. They lie between the qualify register and the copies of
-the lock flag, the lock offset and the quiet count. The run counters take
-nothing from them, so their own path is the 3-bit increment and the drop mux.
+the lock flag, the lock offset, the quiet count and quiet_first. The run
+counters take nothing from them, so their own path is the 3-bit increment and
+the drop mux.
 
 Pattern generator (mt_pattern_gen)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
