@@ -66,12 +66,13 @@ known.
 - Best-choice ranks from parallel comparisons, four cells a cycle over the
   slot, ties to the lower address.
 - Link aligner with all 32 bit offsets searched in parallel and a tag-follow
-  rule that counts only words captured with a strobe. It locks to the leading
-  offset only after three crossings in a row on which no other offset ties it
-  or has a run of two or more, so a copy of the header in the payload that
-  follows like the true one, even across a failed header, holds the link
-  unlocked and flagged instead of winning. A locked link drops its lock when
-  another offset follows beside it for seven crossings. Lock within
+  rule that counts only words captured with a strobe. It locks to an offset
+  only after three crossings in a row that this offset leads with no other
+  offset tying it or at a run of two or more. A copy of the header in the
+  payload that follows like the true one holds the link unlocked and flagged,
+  and a copy wins a search only where the header fails on two crossings
+  within three in a row, however the copy follows. A locked link drops its
+  lock when another offset follows beside it for seven crossings. Lock within
   max(LOCK_N, 3) + 2 crossings when no other offset keeps pace, and loss after
   LOSS_N failures. A bad link gives zero cells and a flagged frame from its
   first bad crossing.
