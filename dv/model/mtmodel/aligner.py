@@ -169,6 +169,7 @@ def align(tokens, fill=None):
     offset = [0] * k.IN_LINKS
     loss = [0] * k.IN_LINKS
     quiet = [0] * k.IN_LINKS
+    leader = [0] * k.IN_LINKS
     # Crossings since a reset, a restart or a drop last cleared the runs, this one included.
     # No run is longer, so the runs of leads() are cut to it.
     since = [0] * k.IN_LINKS
@@ -205,10 +206,12 @@ def align(tokens, fill=None):
                 if lead < 0:
                     quiet[j] = 0
                 else:
-                    quiet[j] = min(quiet[j] + 1, 3)
+                    # another leader starts the count again at 1
+                    quiet[j] = min(quiet[j] + 1, 3) if quiet[j] and lead >> 3 == leader[j] else 1
+                    leader[j] = lead >> 3
                     if quiet[j] == 3 and min(lead & 7, since[j]) >= config.lock_n:
                         locked[j] = True
-                        offset[j] = lead >> 3
+                        offset[j] = leader[j]
                         loss[j] = 0
                         quiet[j] = 0
             enabled = config.link_enable >> j & 1

@@ -417,6 +417,94 @@ def test_known_limit_two_header_failures_in_three_crossings_lock_to_the_copy(loc
     assert_searching(result, range(dropped, 40))
 
 
+# Where the copy misses crossing x: on the first counted crossing after reset (a copy that
+# starts one crossing late), deep in a tie whose runs are 7 (on 12 offset 5 also qualifies,
+# with a run of 1), or on the first crossing after an input link reset, while both have
+# followed since 2.
+MISSES = {
+    "late_copy": (2, {0, 1, 2}, None),
+    "tie_12": (12, {12}, None),
+    "tie_17": (17, {17}, None),
+    "input_link_reset": (17, {17}, {17: FCMD_IN_LINK_RESET}),
+}
+
+
+@pytest.mark.parametrize("lock_n", [1, 2, 3])
+@pytest.mark.parametrize("error_after", [1, 2])
+@pytest.mark.parametrize("miss", MISSES)
+def test_copy_miss_then_header_error_never_locks_to_the_copy(lock_n, error_after, miss):
+    # Runs and leader offsets with the header error on x + 2:
+    #
+    #   crossing      x    x + 1  x + 2  x + 3  x + 4
+    #   header        1-7  2-7    0      1      2
+    #   copy          0    1      2      3      4
+    #   leader        6    6      2      2      none
+    #   quiet count   1    2      1      2      0
+    #
+    # and on x + 1 instead:
+    #
+    #   crossing      x    x + 1  x + 2  x + 3
+    #   header        1-7  0      1      2
+    #   copy          0    1      2      3
+    #   leader        6    2      2      none
+    #   quiet count   1    1      2      0
+    #
+    # The copy leads two quiet crossings at most, so the link stays unlocked. Both follow
+    # until the copy ends on 24, and 24, 25 and 26 are quiet and led by the header, whose
+    # run is 7 on 26.
+    x, no_copy, commands = MISSES[miss]
+    broken = {"no_copy": no_copy | set(range(24, 40)), "no_marker": {x + error_after}}
+    aligned = copy_aligned(40, **broken)
+    result = run(copy_link(40, **broken), replace(COPY_ONLY, lock_n=lock_n), commands=commands)
+    assert_searching(result, range(26))
+    assert_delivering(result, range(26, 40), lambda n: header_cells(aligned, n))
+    assert result.codes[26, COPY_CELLS].tolist() == [0x15, 0, 0, 0]
+    assert not result.tag_mismatch.any()
+
+
+@pytest.mark.parametrize("lock_n, delay", [(1, 4), (2, 4), (3, 4), (4, 5), (5, 6), (6, 7), (7, 8)])
+@pytest.mark.parametrize("first", [0, 10])
+def test_lock_bound_without_another_offset(lock_n, delay, first):
+    # The copy's marker is never set, so only the header qualifies. The link starts at the
+    # first token after reset, or at 10 after zero words and a missing strobe on 9. Either
+    # way c0 is first, the search counts from c0 + 2 and the lock comes on
+    # c0 + max(LOCK_N, 3) + 1.
+    broken = {"no_copy": set(range(30)), "no_header": set(range(first))}
+    aligned = copy_aligned(30, **broken)
+    words = copy_link(30, **broken)
+    words[COPY_LINK][:first] = [0] * first
+    missing = {first - 1} if first else ()
+    result = run(words, replace(COPY_ONLY, lock_n=lock_n), missing=missing)
+    locks = first + delay
+    assert_searching(result, range(locks))
+    assert_delivering(result, range(locks, 30), lambda n: header_cells(aligned, n))
+    assert result.codes[locks, COPY_CELLS].tolist() == [(locks % 8) << 3 | 5, 0, 0, 0]
+
+
+@pytest.mark.parametrize("lock_n, delay", [(1, 4), (2, 4), (3, 4), (4, 4), (5, 5), (6, 6), (7, 7)])
+@pytest.mark.parametrize("x, no_copy, last_cell", [(2, {0, 1, 2}, 7), (12, {12}, 1)])
+def test_new_leader_with_a_run_of_2_starts_the_count_at_1(lock_n, delay, x, no_copy, last_cell):
+    # The header leads x and x + 1 beside the copy's run of 1 and is dead from x + 2 on. The
+    # copy leads x + 2 with a run of 2 and the count starts again at 1, so the copy's third
+    # quiet crossing is x + 4, with a run of 4, and a higher LOCK_N waits for the copy's run:
+    #
+    #   crossing      x    x + 1  x + 2  x + 3  x + 4  x + 5  x + 6
+    #   header        1-7  2-7    0      0      0      0      0
+    #   copy          0    1      2      3      4      5      6
+    #   quiet count   1    2      1      2      3      3      3
+    #
+    # Its cells at offset 2 then end in the dead header's marker 0 and tag x + 5.
+    broken = {"no_copy": no_copy, "no_marker": set(range(x + 2, 30))}
+    aligned = copy_aligned(30, **broken)
+    result = run(copy_link(30, **broken), replace(COPY_ONLY, lock_n=lock_n))
+    locks = x + delay
+    assert_searching(result, range(locks))
+    assert_delivering(result, range(locks, 30), lambda n: copy_view_cells(aligned, n))
+    if lock_n <= 4:
+        assert result.codes[locks, COPY_CELLS].tolist() == [0x50, 0, 0, last_cell]
+    assert not result.tag_mismatch.any()
+
+
 @pytest.mark.parametrize("lock_n", [1, 3])
 @pytest.mark.parametrize("into", [0, 1, 3])
 def test_search_after_a_loss_with_a_header_error(lock_n, into):

@@ -533,3 +533,40 @@ def test_stored_header_copy_holds_link_unlocked(lock_n):
     errors = [n for n in range(56) if flags(result.frames[frame_cycle(n)]) & LINK_ERROR]
     assert errors == [0, 1, 2, 3] + list(range(41, 56))
     assert result.reads[slot(58)] == 0xFF & ~(1 << LINK)
+
+
+@pytest.mark.parametrize("lock_n", [1, 2, 3])
+def test_stored_copy_miss_and_header_error_hold_link_unlocked(lock_n):
+    # Sixteen entries under PATTERN_HEADER 0 and slip 12. Word 3 of entry e is a header with
+    # tag e mod 8 and cell 12's code 0x40 | (e mod 8) << 3 | 5, so offset 8 follows like the
+    # header at 12. Entry 3 lacks the copy's marker and entry 5 the header's. The commit on
+    # 80 restarts the link on 81 and its search counts from 83, so the copy misses the first
+    # counted crossing and again 99 and 115, where both runs have reached 7. Each time the
+    # header leads x and x + 1, the copy leads x + 2 and x + 3, and x + 4 is not quiet.
+    values = []
+    for entry in range(16):
+        tag = entry % 8
+        marker = 0 if entry == 5 else 1 << 31
+        copy = (0 if entry == 3 else 0x40) | tag << 3 | 5
+        values.append(marker | tag << 28 | copy << 21)
+
+    def bench_with():
+        bench = Bench()
+        steady(bench, -1, 125)
+        writes = load(values) + [(0x0106, lock_n), (0x0138, 1 << LINK), (0x013A, 4), (0x013B, 12), (0x013C, 0)]
+        program(bench, 0, writes, 80)
+        bench.read(slot(118), LINK_LOCKED_LO)
+        return bench
+
+    tokens = tokens_of(bench_with(), token_cycle(122))
+    assert tokens[81].restart == 1 << LINK
+    now, following = (values[n % 16] for n in (99, 100))
+    assert tokens[99].words[LINK] == ((now << 12) | (following >> 20)) & 0xFFFFFFFF
+    alignment = align(tokens)
+    assert [n for n in range(122) if alignment.locked[n] >> LINK & 1] == list(range(4, 81))
+    assert not alignment.codes[81:, 4 * LINK:4 * LINK + 4].any()
+
+    result = run(bench_with(), token_cycle(125))
+    errors = [n for n in range(121) if flags(result.frames[frame_cycle(n)]) & LINK_ERROR]
+    assert errors == [0, 1, 2, 3] + list(range(81, 121))
+    assert result.reads[slot(118)] == 0xFF & ~(1 << LINK)
