@@ -1,6 +1,8 @@
 // Link aligner testbench with its own model of the alignment rules
 module tb_aligner;
 
+  import mt_lock_rule_pkg::*;
+
   localparam int LINKS = 12;
   localparam int OFFSETS = 32;
   localparam int SLOT = 13;
@@ -17,6 +19,12 @@ module tb_aligner;
   localparam int DARK = 1;
   localparam int HOLD = 2;
   localparam int DELIVER = 3;
+
+  // how the search of a copy case starts
+  localparam int FROM_RESET = 0;
+  localparam int FROM_RESTART = 1;
+  localparam int FROM_LOSS = 2;
+  localparam int FROM_DROP = 3;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -83,6 +91,7 @@ module tb_aligner;
   logic [11:0] stream_restart[MAX_CROSSINGS];
   bit          lone_wanted[LINKS];
   int          alone_offset[LINKS];
+  int          alone_beside[LINKS];
   int          alone_from[LINKS];
   int          alone_to[LINKS];
   int          spacing[MAX_CROSSINGS];
@@ -135,10 +144,8 @@ module tb_aligner;
     int          offset;
     int          loss;
     int          quiet;
+    int          quiet_by;
     int          leader;
-    int          top;
-    int          tops;
-    int          high;
     bit          counted;
     bit          drop;
     bit          cur_valid;
@@ -152,6 +159,7 @@ module tb_aligner;
     offset = 0;
     loss = 0;
     quiet = 0;
+    quiet_by = -1;
     for (int k = 0; k < OFFSETS; k++) begin
       last[k] = '0;
       run[k] = 0;
@@ -188,27 +196,11 @@ module tb_aligner;
       for (int k = 0; k < OFFSETS; k++) run[k] = counted && pass[k] ? (run[k] < 7 ? run[k] + 1 : 7) : 0;
 
       if (!locked) begin
-        // quiet: one run above all others and no other run of 2 or more
-        top = 0;
-        leader = 0;
-        for (int k = 0; k < OFFSETS; k++)
-          if (run[k] > top) begin
-            top = run[k];
-            leader = k;
-          end
-        tops = 0;
-        high = 0;
-        for (int k = 0; k < OFFSETS; k++) begin
-          if (run[k] == top) tops++;
-          if (run[k] >= 2 && k != leader) high++;
-        end
-        if (counted && top > 0 && tops == 1 && high == 0) quiet = quiet < 3 ? quiet + 1 : 3;
-        else quiet = 0;
-        if (quiet == 3 && run[leader] >= lock_n[n]) begin
+        leader = search_step(quiet, quiet_by, run, counted, lock_n[n]);
+        if (leader >= 0) begin
           locked = 1;
           offset = leader;
           loss = 0;
-          quiet = 0;
         end
       end else begin
         drop = 0;
@@ -292,11 +284,12 @@ module tb_aligner;
     return word[31] && follows(word[30:28], earlier[k+28+:3]);
   endfunction
 
-  // No offset but the chosen one qualifies on the crossings a plan asks so of
+  // No offset but the chosen one, and the one beside it where a plan names
+  // it, qualifies on the crossings a plan asks so of
   function automatic bit alone(input int j);
     for (int n = alone_from[j]; n < alone_to[j]; n++)
       for (int k = 0; k < OFFSETS; k++)
-        if (k != alone_offset[j] && qualifies(j, n, k)) return 1'b0;
+        if (k != alone_offset[j] && k != alone_beside[j] && qualifies(j, n, k)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -304,6 +297,7 @@ module tb_aligner;
 
   task automatic clear_link(input int j);
     lone_wanted[j] = 1'b0;
+    alone_beside[j] = -1;
     alone_to[j] = 0;
     for (int n = 0; n <= MAX_CROSSINGS; n++) front_word[n][j] = '0;
     for (int n = 0; n < MAX_CROSSINGS; n++) begin
@@ -374,7 +368,7 @@ module tb_aligner;
   endtask
 
   // Crossings of a clean search up to and with its lock: the run must reach
-  // LOCK_N and three crossings in a row must be quiet.
+  // LOCK_N and three crossings in a row must be quiet, each led by the header.
   function automatic int lock_span();
     return case_lock > 3 ? case_lock : 3;
   endfunction
@@ -393,6 +387,32 @@ module tb_aligner;
     plan_relock(j, 0, first + lock_span());
   endtask
 
+  // First counted crossing of a copy case's search. An input link reset on
+  // 14, LOSS_N header failures from 12 and a copy that follows beside the
+  // lock from 12, reaching run 7 on 18, each end a lock to the header.
+  function automatic int search_start(input int kind);
+    case (kind)
+      FROM_RESTART: return 14;
+      FROM_LOSS: return 12 + case_loss;
+      FROM_DROP: return 19;
+      default: return 2;
+    endcase
+  endfunction
+
+  // A copy case is dark from reset, or from the crossing that ends the first
+  // lock, until the header locks again on the third crossing without the
+  // copy (broken + 2).
+  task automatic plan_copy_search(input int j, input int kind, input int broken);
+    if (kind == FROM_RESET) begin
+      plan_state(j, 0, broken + 2, DARK);
+    end else begin
+      plan_relock(j, 0, lock_span() + 1);
+      if (kind == FROM_LOSS) plan_state(j, 12, search_start(kind) - 1, HOLD);
+      plan_state(j, kind == FROM_RESTART ? 14 : search_start(kind) - 1, broken + 2, DARK);
+    end
+    plan_front(j, broken + 2, crossings);
+  endtask
+
   // Stimulus of each case
 
   task automatic build_link(input int id, input int sub, input int j);
@@ -407,6 +427,9 @@ module tb_aligner;
     int          error;
     int          broken;
     int          lock;
+    int          kind;
+    int          miss;
+    int          gap;
     logic [31:0] word;
 
     clear_link(j);
@@ -815,6 +838,72 @@ module tb_aligner;
         plan_front(j, lock, crossings);
       end
 
+      // The copy of case 13 misses crossing x, where cell 4j's code is below
+      // 64, and the header fails once, one crossing after x on links 0, 1, 4,
+      // 5, 8 and 9 and two crossings after it on the others. The copy follows
+      // from reset, or from 12 beside the lock, and sub / 4 picks how the
+      // search starts. x is the first counted crossing of the search on the
+      // even links and 7 to 9 crossings into it on the odd ones, where both
+      // runs are 7. The header leads the quiet crossings before its failure
+      // and the copy the two from the failure on, so neither leads three in a
+      // row. No other offset qualifies from x to x + 2, so a quiet count that
+      // carried over to a new leader would lock to the copy. The copy follows
+      // again until x + 8 and the link locks to the header two crossings
+      // after it ends.
+      24: begin
+        kind = sub / 4;
+        offset = 4 + (j + LINKS * (sub % 4) + 7 * kind) % 28;
+        search = search_start(kind);
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        thin_payload(j, 0, crossings);
+        if (kind == FROM_RESET) begin
+          count_in_code(j, 0, crossings);
+        end else begin
+          count_in_code(j, 11, crossings);
+          front_word[11][j][27] = 1'b0;
+        end
+        if (kind == FROM_LOSS) for (int n = 12; n < search; n++) front_word[n][j][31] = 1'b0;
+
+        miss = j % 2 == 0 ? search : search + 7 + j / 4;
+        gap = 1 + j / 2 % 2;
+        front_word[miss][j][27] = 1'b0;
+        front_word[miss+gap][j][31] = 1'b0;
+        broken = miss + 8;
+        end_copy(j, broken, crossings);
+        alone_offset[j] = offset;
+        alone_beside[j] = offset - 4;
+        alone_from[j] = miss;
+        alone_to[j] = miss + 3;
+        plan_copy_search(j, kind, broken);
+      end
+
+      // The copy is not there before the search, first follows on its second
+      // counted crossing, and the header fails on the third. The search
+      // starts as in case 24, but never at a drop. The header leads the first
+      // two crossings and the copy the next two, with no other offset
+      // qualifying on the first three, so the link stays dark until two
+      // crossings after the copy ends.
+      25: begin
+        kind = sub / 4;
+        offset = 4 + (j + LINKS * (sub % 4) + 7 * kind) % 28;
+        search = search_start(kind);
+        set_cut(j, 0, crossings, offset);
+        send(j, 0, crossings, counter);
+        thin_payload(j, 0, crossings);
+        if (kind == FROM_LOSS) for (int n = 12; n < search; n++) front_word[n][j][31] = 1'b0;
+        count_in_code(j, search, crossings);
+        front_word[search][j][27] = 1'b0;
+        front_word[search+2][j][31] = 1'b0;
+        broken = search + 10;
+        end_copy(j, broken, crossings);
+        alone_offset[j] = offset;
+        alone_beside[j] = offset - 4;
+        alone_from[j] = search;
+        alone_to[j] = search + 3;
+        plan_copy_search(j, kind, broken);
+      end
+
       // link 5 dead and link 8 slipping one bit from 20 on
       default: begin
         send(j, 3, crossings, counter);
@@ -973,6 +1062,7 @@ module tb_aligner;
     if (id == 22 && sub >= 7) strobe_on[12] = 1'b0;
     if (id == 23) stream_restart[sub % 2 == 0 ? 4 : 17] = 12'h0ff;
     if (id == 23 && sub % 2 == 1) strobe_on[12] = 1'b0;
+    if ((id == 24 || id == 25) && sub / 4 == FROM_RESTART) restart[14] = 1'b1;
 
     for (int j = 0; j < LINKS; j++) begin
       done = 1'b0;
@@ -1033,6 +1123,13 @@ module tb_aligner;
     for (int sub = 0; sub < 14; sub++) run_case(22, sub, "lock_bound", sub % 7 + 1, 4, 36);
     for (int sub = 0; sub < 8; sub++)
       run_case(23, sub, "restart_before_lock", sub < 2 ? 3 : sub < 4 ? 1 : sub < 6 ? 2 : 7, 4, 36);
+    // LOCK_N 1 to 3, then 4 to 7 by the search start
+    for (int sub = 0; sub < 16; sub++)
+      run_case(24, sub, "copy_misses_once", sub % 4 < 3 ? sub % 4 + 1 : 4 + sub / 4,
+               sub / 4 == FROM_LOSS ? 2 + sub % 3 : 4, 44);
+    for (int sub = 0; sub < 12; sub++)
+      run_case(25, sub, "copy_starts_late", sub % 4 < 3 ? sub % 4 + 1 : 4 + sub / 4,
+               sub / 4 == FROM_LOSS ? 2 + sub % 3 : 4, 40);
 
     if (errors != 0) $fatal(1, "FAIL tb_aligner: %0d errors", errors);
     $display("PASS tb_aligner");
