@@ -37,6 +37,7 @@
     int           rule_offset [12];
     int           rule_loss [12];
     int           rule_quiet [12];
+    int           rule_quiet_by [12];
     int           rule_run [12][32];
     int           rule_mismatches = 0;
     int           rule_tag_offset = 0;
@@ -53,7 +54,7 @@
 
     // Claims on each link: from a period on, the link gives zero cells with
     // the flag (held), or it searches and must lock to `leader` on the first
-    // crossing that ends three quiet ones with the leader's run at LOCK_N,
+    // crossing that ends three quiet ones led by it, with its run at LOCK_N,
     // and from then on give the cells sent, or those of its copy. A random
     // offset that follows seven times beside the lock ends the claim, since
     // the lock drops there.
@@ -142,13 +143,13 @@
       align_eras.push_back(era);
     endfunction
 
-    function void pattern_era(longint target, bit [11:0] source, int length, int slip);
+    function void pattern_era(longint target, bit [11:0] source, int length, int slip, bit header = 1'b1);
       pattern_era_t era;
       era.target = target;
       era.source = source;
       era.length = length;
       era.slip = slip;
-      era.header = 1'b1;
+      era.header = header;
       pattern_eras.push_back(era);
     endfunction
 
@@ -215,12 +216,10 @@
       bit [63:0]   window;
       bit [31:0]   aligned;
       bit          counted;
-      bit          quiet;
       bit          mismatch;
       bit          drop;
       bit [2:0]    expected_tag;
       int          leader;
-      int          top;
 
       align = align_eras[align_index(period)];
       token.crossing = crossing;
@@ -249,23 +248,12 @@
 
         // lock decision
         if (!rule_locked[j]) begin
-          leader = 0;
-          top = 0;
-          for (int k = 0; k < 32; k++) begin
-            if (rule_run[j][k] > top) begin
-              top = rule_run[j][k];
-              leader = k;
-            end
-          end
-          quiet = counted && top > 0;
-          for (int k = 0; k < 32; k++)
-            if (k != leader && (rule_run[j][k] >= top || rule_run[j][k] >= 2)) quiet = 1'b0;
-          rule_quiet[j] = quiet ? ((rule_quiet[j] < 3) ? rule_quiet[j] + 1 : 3) : 0;
-          if (rule_quiet[j] == 3 && top >= align.lock_n) begin
+          leader = mt_lock_rule_pkg::search_step(rule_quiet[j], rule_quiet_by[j], rule_run[j], counted,
+                                                 align.lock_n);
+          if (leader >= 0) begin
             rule_locked[j] = 1'b1;
             rule_offset[j] = leader;
             rule_loss[j] = 0;
-            rule_quiet[j] = 0;
           end
         end else begin
           drop = 1'b0;
@@ -421,26 +409,24 @@
       return (run < 7) ? int'(run) : 7;
     endfunction
 
-    // A counted crossing is quiet when the leader's run is above every other
-    // run and no other run is 2 or more
-    function bit claim_quiet(int link, claim_t entry, longint period);
-      rule_token_t token;
-      bit [31:0]   last_qualify;
-      if (!rule_tokens.exists(period)) return 1'b0;
-      token = rule_tokens[period];
-      if (!token.counted[link]) return 1'b0;
-      if (!token.qualify[link][entry.leader]) begin
+    // Runs on a crossing of a claimed search: the claimed run at the leader,
+    // and at every other offset the crossings in a row it has qualified on
+    // since the search started
+    function bit claim_runs(int link, claim_t entry, longint period, output int runs [32]);
+      foreach (runs[k]) runs[k] = 0;
+      if (!rule_tokens.exists(period) || !rule_tokens[period].counted[link]) return 1'b0;
+      if (!rule_tokens[period].qualify[link][entry.leader]) begin
         tb_log.error($sformatf("link %0d: offset %0d does not qualify on crossing %0d of its search", link,
-                               entry.leader, token.crossing));
+                               entry.leader, rule_tokens[period].crossing));
         return 1'b0;
       end
-      last_qualify = '0;
-      if (period - 1 >= entry.search_start && rule_tokens.exists(period - 1) && rule_tokens[period-1].counted[link])
-        last_qualify = rule_tokens[period-1].qualify[link];
-      for (int k = 0; k < 32; k++) begin
-        if (k == entry.leader || !token.qualify[link][k]) continue;
-        if (run_of(entry, period) < 2 || last_qualify[k]) return 1'b0;
+      foreach (runs[k]) begin
+        for (longint p = period; p >= entry.search_start && runs[k] < 7; p--) begin
+          if (!rule_tokens.exists(p) || !rule_tokens[p].counted[link] || !rule_tokens[p].qualify[link][k]) break;
+          runs[k]++;
+        end
       end
+      runs[entry.leader] = run_of(entry, period);
       return 1'b1;
     endfunction
 
@@ -456,10 +442,22 @@
       return followed != '0;
     endfunction
 
+    // The claimed lock falls on the crossing that ends three quiet ones led
+    // by the claimed offset, with its run at LOCK_N
     function bit claim_lock_met(int link, claim_t entry, longint period);
+      int runs [32];
+      int quiet;
+      int quiet_by;
+      int locked;
       if (period < entry.from + 2) return 1'b0;
-      for (longint p = period - 2; p <= period; p++) if (!claim_quiet(link, entry, p)) return 1'b0;
-      return run_of(entry, period) >= align_eras[align_index(period)].lock_n;
+      quiet = 0;
+      quiet_by = -1;
+      locked = -1;
+      for (longint p = period - 2; p <= period; p++) begin
+        if (!claim_runs(link, entry, p, runs)) return 1'b0;
+        locked = mt_lock_rule_pkg::search_step(quiet, quiet_by, runs, 1'b1, align_eras[align_index(p)].lock_n);
+      end
+      return locked == entry.leader;
     endfunction
 
     // Cells as sent: code 4j in bits 27:21
@@ -894,8 +892,9 @@
     // qualifies on two crossings in a row of a replay of `count` entries.
     // With `first`, the replay starts after a commit with T + 3 replaying
     // entry `first`, T + 1 staged without the memory, and no other offset
-    // may qualify on T + 3 either.
-    function bit replay_clean(bit [31:0] words [16], int count, int first = -1);
+    // may qualify on T + 3 either. With `as_stored` the words keep their own
+    // header, else the marker and the entry's tag replace it.
+    function bit replay_clean(bit [31:0] words [16], int count, int first = -1, bit as_stored = 1'b0);
       bit [31:0] capture [$];
       bit [63:0] both;
       bit [31:0] qualify;
@@ -903,9 +902,10 @@
       int        entry;
       for (int m = -2; m < 3 * count; m++) begin
         entry = (m + (first < 0 ? 0 : first) + 4 * count) % count;
-        both[63:32] = (m == -2 && first >= 0) ? 32'd0 : {1'b1, 3'(entry), words[entry][27:0]};
+        both[63:32] = (m == -2 && first >= 0) ? 32'd0 : as_stored ? words[entry] :
+            {1'b1, 3'(entry), words[entry][27:0]};
         entry = (entry + 1) % count;
-        both[31:0] = {1'b1, 3'(entry), words[entry][27:0]};
+        both[31:0] = as_stored ? words[entry] : {1'b1, 3'(entry), words[entry][27:0]};
         capture.push_back(both[51:20]);
       end
       last_qualify = '0;
@@ -950,15 +950,15 @@
       write_bytes(pattern_address(entry, link), data);
     endtask
 
-    // The pattern group with slip 12 and the header replaced, 400 crossings
-    // ahead, with LOCK_N when given. With `entry_zero` the target is moved on
-    // so that its crossing T + entry_zero replays entry 0 at length 16, at
-    // least 60 crossings before the counter wraps.
+    // The pattern group with slip 12 and the header replaced unless `header`
+    // is 0, 400 crossings ahead, with LOCK_N when given. With `entry_zero` the
+    // target is moved on so that its crossing T + entry_zero replays entry 0
+    // at length 16, at least 60 crossings before the counter wraps.
     task copy_pattern_commit(bit [11:0] source, int length, output longint target_period, input int lock_n = -1,
-                             input int entry_zero = -1);
+                             input int entry_zero = -1, input bit header = 1'b1);
       bit [7:0] data [$];
       int       target;
-      data = '{8'(source), 8'(source >> 8), 8'(length), 8'd12, 8'd1};
+      data = '{8'(source), 8'(source >> 8), 8'(length), 8'd12, 8'(header)};
       write_bytes(`MT_REG_PATTERN_SOURCE_LO, data);
       if (lock_n >= 0) begin
         write_reg(`MT_REG_LOCK_N, 8'(lock_n));
@@ -974,11 +974,11 @@
       if (cycle + 4 * SLOT > u_source.phase0_of(target_period))
         $fatal(1, "commit to crossing %0d armed too late", target);
       align_era(target_period, shadow);
-      pattern_era(target_period, source, length, 12);
+      pattern_era(target_period, source, length, 12, header);
       pattern_source_now = source;
       pattern_length_now = length;
       pattern_slip_now = 12;
-      pattern_header_now = 1;
+      pattern_header_now = header;
       pattern_commits++;
       $display("pattern commit to crossing %0d: source %03h, length code %0d", target, source, length);
     endtask
@@ -1308,6 +1308,266 @@
       copy_finish("lock_copy_follower");
     endtask
 
+    // Misses of a counting copy
+
+    typedef struct {
+      int     link;
+      longint x;
+      int     error;
+      bit     deep;
+    } miss_t;
+
+    miss_t misses [$];
+
+    function int period_tag(longint period);
+      return (u_source.crossing_next() + int'(period - u_source.period_next())) % CROSSINGS % 8;
+    endfunction
+
+    function void miss_note(int link, longint x, int error, bit deep);
+      miss_t miss;
+      miss.link = link;
+      miss.x = x;
+      miss.error = error;
+      miss.deep = deep;
+      misses.push_back(miss);
+    endfunction
+
+    // The copy of `link` misses crossing x, and its header loses the marker
+    // `error` crossings later
+    function void miss_plan(int link, longint x, int error, bit deep);
+      copy_gap(12'd1 << link, x, x);
+      clear_markers(12'd1 << link, x + error, x + error);
+      miss_note(link, x, error, deep);
+    endfunction
+
+    // The words around each miss must qualify as planned, or the search is
+    // not the one the test means. Another offset may qualify once beside a
+    // leader whose run is 2 or more. Offset k - 1 does so on x when the tag
+    // is 4 to 7, because its marker is tag bit 2 and its tag ends in the
+    // copy's marker, so a miss on the first counted crossing needs a tag of
+    // 0 to 3.
+    function void miss_check(string what);
+      bit [31:0] qualify;
+      bit [31:0] others;
+      bit [31:0] last_others;
+      bit [31:0] want;
+      bit        alone;
+      int        k;
+      foreach (misses[i]) begin
+        k = boundary(misses[i].link, misses[i].x);
+        last_others = '0;
+        for (longint p = misses[i].x - 1; p <= misses[i].x + 3; p++) begin
+          if (!rule_tokens.exists(p) || !rule_tokens[p].counted[misses[i].link]) begin
+            if (p >= misses[i].x || misses[i].deep)
+              tb_log.error($sformatf("%s: link %0d, crossing %0d of a planned miss is not counted", what,
+                                     misses[i].link, p));
+            continue;
+          end
+          qualify = rule_tokens[p].qualify[misses[i].link];
+          others = qualify & ~(32'd1 << k) & ~(32'd1 << (k - 4));
+          want = '0;
+          if (p != misses[i].x + misses[i].error) want[k] = 1'b1;
+          if (p != misses[i].x) want[k-4] = 1'b1;
+          alone = (p == misses[i].x && !misses[i].deep) || (p == misses[i].x + 1 && misses[i].error == 1);
+          if (p >= misses[i].x && ((qualify & ~others) != want || (alone && others != '0)))
+            tb_log.error($sformatf("%s: link %0d qualifies at offsets %08h on crossing %0d, %0d after its copy missed",
+                                   what, misses[i].link, qualify, rule_tokens[p].crossing, p - misses[i].x));
+          if ((others & last_others) != '0)
+            tb_log.error($sformatf("%s: link %0d, offsets %08h qualify twice in a row up to crossing %0d", what,
+                                   misses[i].link, others & last_others, rule_tokens[p].crossing));
+          last_others = others;
+        end
+      end
+      misses.delete();
+    endfunction
+
+    function longint low_read_start(longint period);
+      return u_source.phase0_of(period) + 10 - LOCK_READ_DELAY - u_i2c.read_ack_delay();
+    endfunction
+
+    // First period from `earliest` on whose LINK_LOCKED_LO a read can take
+    function longint low_read_period(longint earliest);
+      longint period;
+      period = earliest;
+      while (low_read_start(period) < cycle + 8 || low_read_start(period) < u_i2c.idle_since + `MT_I2C_MIN_PHASE)
+        period++;
+      return period;
+    endfunction
+
+    // LINK_LOCKED_LO taken at slot phase 10 of `period`, with every link
+    // locked but those of `clear`
+    task copy_locked_low_at(longint period, bit [11:0] clear, string what);
+      mt_i2c_request request;
+      bit [11:0]     rule;
+      bit [7:0]      got;
+      request = new(I2C_READ, `MT_REG_LINK_LOCKED_LO, 1);
+      request.start_at = low_read_start(period);
+      i2c(request);
+      if (WITH_DUT == 0) return;
+      lock_reads++;
+      got = request.data[0];
+      rule = rule_locked_at(request.first_read_cycle + LOCK_READ_DELAY);
+      if (got != rule[7:0] || got != ~clear[7:0]) begin
+        tb_log.error($sformatf("%s: LINK_LOCKED_LO %02h on crossing %0d, the lock rule gives %02h, expected %02h",
+                               what, got, rule_tokens[period].crossing, rule[7:0], ~clear[7:0]));
+        read_failures.push_back($sformatf("%s: LINK_LOCKED_LO %02h, the lock rule %02h, expected %02h", what, got,
+                                          rule[7:0], ~clear[7:0]));
+      end
+    endtask
+
+    // One search of the copy links with two misses each: on its first counted
+    // crossing, and deep in the tie that follows, where the LINK_LOCKED_LO
+    // read falls five crossings later. The header errors are one and two
+    // crossings after the misses, both two at LOCK_N 3. The search follows
+    // an input link reset, or a lock lost to LOSS_N header failures.
+    task miss_search(int links [$], bit [11:0] copies, int lock_n, int search, bit lost);
+      longint start;
+      longint fail;
+      longint deep;
+      int     first_error [4];
+      int     deep_error [4];
+      string  what;
+      what = lost ? "search after a lost lock" : "search after an input link reset";
+      u_source.cells.kind = CELLS_ZERO;
+      fail = u_source.period_next() + 8;
+      start = lost ? fail + shadow.loss_n : fail;
+      while (period_tag(start) >= 4) begin
+        fail++;
+        start++;
+      end
+      if (lost) begin
+        clear_markers(copies, fail, start - 1);
+        copy_on(copies, fail + 2);
+        claim(copies, fail, CLAIM_HELD);
+      end else begin
+        copy_on(copies, start - 2);
+        input_link_reset(start);
+        claim(copies, start, CLAIM_HELD);
+        claim_search(~copies, start);
+      end
+
+      deep = low_read_period(start + 22) - 5;
+      for (int i = 0; i < 4; i++) begin
+        first_error[i] = (lock_n >= 3) ? 2 : 1 + (i + search) % 2;
+        deep_error[i] = (lock_n >= 3) ? 2 : 3 - first_error[i];
+        miss_plan(links[i], start, first_error[i], 1'b0);
+        miss_plan(links[i], deep, deep_error[i], 1'b1);
+      end
+      $display("LOCK_N %0d, %s: copies miss crossings %0d and %0d, header errors %0d, %0d, %0d and %0d, then %0d, %0d, %0d and %0d crossings later",
+               lock_n, what, u_source.crossing_next() + start - u_source.period_next(),
+               u_source.crossing_next() + deep - u_source.period_next(), first_error[0], first_error[1],
+               first_error[2], first_error[3], deep_error[0], deep_error[1], deep_error[2], deep_error[3]);
+      copy_locked_low_at(deep + 5, copies, what);
+      miss_check(what);
+      copy_stop_and_lock(copies, start, {"copies stopped after the ", what});
+      u_source.cells.kind = CELLS_RANDOM;
+    endtask
+
+    // Entries for the generator search: the copy's marker cleared in entry 0
+    // and the stored header's in entry 2, random bits drawn until the replay
+    // is clean
+    function void draw_miss_entries();
+      bit [31:0] words [16];
+      int        tries;
+      tries = 0;
+      do begin
+        foreach (words[e]) begin
+          words[e] = rng.next();
+          words[e][31:24] = {e != 2, 3'(e), e != 0, 3'(e)};
+        end
+        tries++;
+        if (tries == 500) $fatal(1, "no clean entries for the generator search");
+      end while (!replay_clean(words, 8, 0, 1'b1));
+      foreach (words[e]) stored_word[e] = words[e];
+    endfunction
+
+    // A counting copy at boundaries 4 and up misses one crossing, and the
+    // header loses its marker one or two crossings later. The copy then leads
+    // at most two quiet crossings after the header led the ones before, so
+    // the link gives zero cells with the flag until the copy stops, and then
+    // locks at its boundary. The misses fall on the first counted crossing
+    // and deep in a tie, in the search after reset at LOCK_N 3, and after an
+    // input link reset and a lost lock at LOCK_N 1, 2 and 3. Last, one link
+    // restarts onto the generator, whose entries miss the copy on the first
+    // counted crossing and clear the header two crossings later, on every
+    // replay.
+    //
+    // The payload stays zero during each search, because any other offset
+    // that qualifies beside a leader with a run of 1 makes the crossing not
+    // quiet.
+    task test_lock_copy_miss();
+      int        links [$];
+      bit [11:0] copies;
+      bit [11:0] pattern;
+      int        lock_ns [3] = '{1, 2, 3};
+      int        link;
+      int        lock_n;
+      longint    deep;
+      longint    target_period;
+      copies = copy_links(links);
+      u_source.keep_codes = 1'b1;
+      u_source.cells.kind = CELLS_ZERO;
+
+      // search after reset
+      start_copy_watch();
+      for (int i = 0; i < 4; i++) miss_plan(links[i], 3, 2, 1'b0);
+      copy_power_up(copies);
+      deep = low_read_period(3 + 22) - 5;
+      for (int i = 0; i < 4; i++) miss_plan(links[i], deep, 2, 1'b1);
+      $display("LOCK_N 3, search after reset: copies miss crossings 2 and %0d, header errors 2 crossings later",
+               u_source.crossing_next() + deep - u_source.period_next());
+      copy_locked_low_at(deep + 5, copies, "search after reset");
+      miss_check("search after reset");
+      copy_repeater(lock_ns[0]);
+      copy_stop_and_lock(copies, 3, "copies stopped after the search after reset");
+      u_source.cells.kind = CELLS_RANDOM;
+
+      for (int round = 0; round < 3; round++) begin
+        if (round > 0) copy_lock_n(lock_ns[round]);
+        miss_search(links, copies, lock_ns[round], 2 * round, 1'b0);
+        miss_search(links, copies, lock_ns[round], 2 * round + 1, 1'b1);
+      end
+
+      // restart onto the generator
+      do link = rng.range(1, 6); while (copies[link]);
+      pattern = 12'd1 << link;
+      stored_link = link;
+      lock_n = rng.range(1, 3);
+      $display("generator on link %0d at LOCK_N %0d", link, lock_n);
+      draw_miss_entries();
+      for (int e = 0; e < 8; e++) begin
+        bit [7:0] data [$];
+        data = '{stored_word[e][7:0], stored_word[e][15:8], stored_word[e][23:16], stored_word[e][31:24]};
+        write_bytes(pattern_address(e, link), data);
+      end
+      copy_pattern_commit(pattern, 3, target_period, lock_n, 3, 1'b0);
+      claim(pattern, target_period + 1, CLAIM_HELD);
+      copy_pattern_applied(target_period);
+
+      // A link that wrongly took the copy would hold it on every second
+      // replay only, since it drops the copy on the header's seventh
+      // crossing. The read therefore falls a multiple of 16 crossings after
+      // T + 3.
+      deep = low_read_period(target_period + 30) - 5;
+      while (period_tag(deep) != 0) deep++;
+      if ((deep - target_period - 3) % 16 != 0) deep += 8;
+      miss_note(link, target_period + 3, 2, 1'b0);
+      miss_note(link, deep, 2, 1'b1);
+      copy_locked_low_at(deep + 5, pattern, "the generator's stream");
+      miss_check("the generator's stream");
+      copy_mismatches("the generator's stream");
+      pattern_read_status();
+
+      // back to the deserializer
+      copy_pattern_commit('0, 3, target_period);
+      claim(pattern, target_period + 1, CLAIM_HELD);
+      claim_search(pattern, target_period + 3);
+      copy_pattern_applied(target_period);
+      copy_locked(12'hFFF, '0, "back on the deserializer");
+      copy_mismatches("back on the deserializer");
+      copy_finish("lock_copy_miss");
+    endtask
+
     task run_lock_copy_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -1316,6 +1576,7 @@
         "lock_copy_error":    test_lock_copy_error();
         "lock_copy_early":    test_lock_copy_early();
         "lock_copy_follower": test_lock_copy_follower();
+        "lock_copy_miss":     test_lock_copy_miss();
         default:              found = 1'b0;
       endcase
     endtask

@@ -120,8 +120,8 @@
       bit [31:0] qualified;
       int        runs [32];
       int        quiet;
+      int        quiet_by;
       int        leader;
-      bit        is_quiet;
       bit        locked;
       int        offset;
       int        losses;
@@ -132,6 +132,7 @@
       captured.push_back('0);
       foreach (runs[k]) runs[k] = 0;
       quiet = 0;
+      quiet_by = -1;
       locked = 1'b0;
       offset = 0;
       losses = 0;
@@ -156,16 +157,11 @@
 
         // quiet crossings and the lock
         if (!locked) begin
-          leader = 0;
-          for (int k = 1; k < 32; k++) if (runs[k] > runs[leader]) leader = k;
-          is_quiet = runs[leader] > 0;
-          for (int k = 0; k < 32; k++) if (k != leader && (runs[k] >= runs[leader] || runs[k] >= 2)) is_quiet = 1'b0;
-          quiet = !is_quiet ? 0 : (quiet < 3) ? quiet + 1 : 3;
-          if (quiet == 3 && runs[leader] >= lock_n) begin
+          leader = mt_lock_rule_pkg::search_step(quiet, quiet_by, runs, 1'b1, lock_n);
+          if (leader >= 0) begin
             locked = 1'b1;
             offset = leader;
             losses = 0;
-            quiet = 0;
           end
         end else begin
           // loss, and a second offset that follows beside the lock
