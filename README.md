@@ -302,7 +302,7 @@ jobs kept busy.
 | Per-crossing upset report: each region's bit in exactly the data frame whose window holds the mismatch, carried over training, covered by the CRC, nothing reported at a clean reset release | every data frame's report equal to the model's and to the testbench's own check of the specification's windows, with flips drawn from 21 cells of the four regions and two more synchronizer flops by name: each region 8, 7 and 6 cycles before a strobe, the first two in that frame and the third in the next (report_capture_edges); two and four regions in one window and one cycle (report_two_regions); flips in the windows of training frames reported in the first data frame after them (report_training); the field disabled, with every frame as without the flips and the flips counted (report_disabled); a synchronizer chain an edge late at a release, with nothing reported and UPSET_CONTROL_COUNT 0 (report_sync_late); the first data frames after a random start report nothing (report_reset_start, also at 4 links); the counters after 24 cycles of one to four regions (report_counts); chain mismatches in the settle window neither reported nor counted, one just after it reported and counted, and a first settle flop counted twice, in and after the window (report_settle_window); the table check with the report over every other field and past the links (report_table_check), the REPORT_FIELD register and REVISION 5 (i2c_report_field); both planted bugs (report_wrong_region, report_lost_in_training) fail their cases; the report's window, its appearance in exactly one data frame and the containment miter proved on the packer | `make test` (top_report_capture_edges_201, _two_regions_202, _training_203, _disabled_204, _sync_late_205, _reset_start_206 and _208_small, _counts_207, _settle_window_209, top_report_table_check_190, top_i2c_report_field_191, top_report_modes_192, the planted bugs), `make formal` (report_window, report_commit, report_contain, voter_readers), `make formal-slow` (report_once) |
 | Pattern generator and snapshot buffer (version 1.5) | every frame and every I2C read byte equal to the model: every PATTERN_LENGTH with slips 0, 1, 8 and 31, the header written and as stored (pattern_lengths); generator and deserializer links mixed (pattern_mix); sources, slips and the length switched by commits under traffic (pattern_switch); crossing resets on and off the wrap and a missing strobe (pattern_crossing_reset); flipped bits of the pattern memory flagged on every replay (pattern_parity); refused accesses at the cycles where ownership changes, and unmapped window bytes that read 0, ignore writes and leave PATTERN_STATUS bit 1 clear with and without the generator (pattern_refused); both snapshot sources with every trigger kind they allow, refused arms, SNAPSHOT_POST 0 and 15, stops and arming again (snapshot_triggers); output frames triggered by the truncation flag (snapshot_truncation); a manual trigger in the cycle an input entry ends, taken by the next entry (snapshot_trigger_end); the self-test as a user runs it (pattern_self_test); enabled links switched to the generator and back through each relock, at slip 0 and at random slips, the header replaced and as stored, on two to four links and on all twelve, with the link error flag from T + 1 to T + max(LOCK_N, 3) + 1 and each frame's flag and LINK_LOCKED read from T + 1 on against the lock rule rerun over the stored stream by the tests, one GEN_ERROR_COUNT per hand-over and LINK_LOCKED clear on T + 2 checked by the tests themselves (pattern_live_switch, pattern_live_slip, pattern_live_all). The deliberate test bugs parity_unchecked, prediction_unchecked and snapshot_post_overrun fail their cases. The 20,000-crossing runs with the generator on every link and the frame CRC on, in modes 0 and 1 (pattern_long_encoder, pattern_long_threshold), passed in the simulator on commit ea19352 and in Verilator on the lists' branch of commit 55efdcb. Unit testbenches of the generator (with the aligner), the snapshot buffer and the one-port RAM; six mutants on the lines changed since version 1.4 killed; the soak tests draw generator commits and snapshot runs, and all twelve soak cases passed in the team's simulator | `make test` (top_pattern_lengths_301 to top_pattern_self_test_308, top_pattern_live_switch_311 to top_snapshot_trigger_end_314, top_snapshot_truncation_311, tb_mt_pattern_gen, tb_mt_snapshot, tb_mt_ram_1rw, the deliberate test bugs), `make regress` (pattern_long_encoder_309, pattern_long_threshold_310), `make soak`, `make mutants` (M60 to M65) |
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
-| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's lock rule with the quiet count (commit 5cbb9fc), the whole protected list in upset_pattern (seed 311): 25,563 of 25,563 flops corrected (every copy flop of the 5,979 mt_dice_bit and 170 mt_tmr_reg cells and the reset synchronizer's 12 flops), in 835 s with three jobs on a machine loaded to about 13, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
+| At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's quiet count kept per leader (commit b279488), the whole protected list in upset_pattern (seed 311): 25,599 of 25,599 flops corrected (every copy flop of the 5,979 mt_dice_bit and 182 mt_tmr_reg cells and the reset synchronizer's 12 flops, the aligner's 3,996 among them), in 867 s with three jobs on a machine loaded to about 5 to 17, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
 | 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 646 of 646 lines (100%) and 529 of 531 branches (99.6%) of the block (mt_link_lock 32 of 32 lines and 36 of 36 branches), every file at 100% of its lines and at least 96.7% of its branches (mt_time_base; mt_snapshot 55 of 56), 223 of 224 cover points of the test plan (the generator's lengths, slips, header and link mixes, each snapshot source with each trigger kind, POST 0 and 15, stops, a full ring cut, refused arms and window accesses, parity and prediction failures among them) and 22 of 22 checker cover points, with the output frames' self-check trigger a listed known miss, 30 exclusions with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in an eight-core `.ci/run` of commit 4b395d7 (clean clone, empty HOME) | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
@@ -314,8 +314,8 @@ jobs kept busy.
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of these nine is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit and packer were laid out on commit 55efdcb (+217.0 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps), the snapshot buffer on 4c6a598 (+844.2 ps) and the aligner, with its lock rule's quiet count kept per leader, on b279488 (63,126 cells, +36.1 ps WC setup, the worst of all units, and +18.9 ps BC hold, in one call). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
 | Routed netlists equal to their RTL | 14 of 14 units proved: the nine unchanged units on commit b790f70, the configuration unit and packer on 55efdcb, the pattern generator on a297184, the snapshot buffer on 4c6a598 and the aligner on b279488, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
 | Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, three per RTL bit, in the synthesized netlist of commit b279488, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,996, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
-| Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit 5cbb9fc | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
-| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit 5cbb9fc; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
+| Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit b279488 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
+| Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit b279488; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit 4b395d7 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 39 min 40 s and 285 CPU-minutes (test 2,161 s and 228 CPU-minutes, formal 544 s, mutants 212 s, lint 178 s), which on two cores would be about 142 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 6fdc45e (the RTL of commit 5cbb9fc, the lock rule with the quiet count): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 1,636 s with three jobs on eight cores beside other jobs (load average 2 to 20) | `make regress` |
 
@@ -351,10 +351,8 @@ syn/README.rst).
   inputs, so the delivery rule for flagged generated words is checked in
   simulation only.
 - Of the upset campaign, only the whole protected list in upset_pattern ran
-  on the RTL of the lock rule with the quiet count (commit 5cbb9fc). Of
-  `make soak`, only the twelve soak cases of `make regress` and soak 1, 65,
-  66 and 67 and soak_threshold 1, 70 and 71 ran on it (all passed in the
-  team's simulator).
+  on the RTL of the quiet count kept per leader (commit b279488). Of
+  `make soak`, only the twelve soak cases of `make regress` ran on it.
 - The layout settings assume that a macro's pins face the cells when it is
   placed at the core's right edge in R0 (syn/macro_place.tcl), which was seen
   for the register file and the one-port RAM of this block only.
