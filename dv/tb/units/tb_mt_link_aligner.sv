@@ -3,6 +3,8 @@
 // Unit testbench of the link aligner
 module tb_mt_link_aligner;
 
+  import mt_lock_rule_pkg::*;
+
   localparam int LINKS = `MT_IN_LINKS;
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -114,6 +116,8 @@ module tb_mt_link_aligner;
   int               copy_break;
   int               header_from      [LINKS];
   int               header_error_at  [LINKS];
+  int               copy_miss_at     [LINKS];
+  bit               payload_fixed;
 
   // Settings of the next crossing
   bit               next_strobe;
@@ -149,12 +153,21 @@ module tb_mt_link_aligner;
     end else if (index >= copy_until[link]) begin
       word[27] = 1'b0;
     end
+    if (index == copy_miss_at[link]) begin
+      word[27] = 1'b0;
+    end
+    // With bits 2:0 clear no window that overlaps the header or the copy
+    // takes its marker from the payload, so only the header and the copy
+    // follow. Offset k - 1 still qualifies where the copy's marker has just
+    // gone on a crossing with tag 4.
+    if (payload_fixed) begin
+      word[23:0] = {4'(link), 20'hA_5C38};
+    end
     return word;
   endfunction
 
   // Reference model
   localparam int RUN_MAX = 7;
-  localparam int QUIET_NEEDED = 3;
 
   logic [31:0] ref_cur              [  LINKS];
   logic [31:0] ref_prev             [  LINKS];
@@ -164,6 +177,7 @@ module tb_mt_link_aligner;
   int          ref_offset           [  LINKS];
   int          ref_loss             [  LINKS];
   int          ref_quiet            [  LINKS];
+  int          ref_quiet_by         [  LINKS];
   int          ref_run              [  LINKS] [OFFSETS];
   bit          ref_after_restart    [  LINKS];
   // offsets that qualified and counted crossings, for the directed cases
@@ -202,6 +216,7 @@ module tb_mt_link_aligner;
       ref_offset[link] = 0;
       ref_loss[link]   = 0;
       ref_quiet[link]  = 0;
+      ref_quiet_by[link] = -1;
       ref_after_restart[link] = 1'b0;
       for (int offset = 0; offset < OFFSETS; offset++) begin
         ref_run[link][offset] = 0;
@@ -261,35 +276,12 @@ module tb_mt_link_aligner;
       end
 
       if (!ref_locked[link]) begin
-        int top;
         int leader;
-        bit second;
-        top = 0;
-        leader = -1;
-        for (int offset = 0; offset < OFFSETS; offset++) begin
-          if (ref_run[link][offset] > top) begin
-            top = ref_run[link][offset];
-            leader = offset;
-          end else if (ref_run[link][offset] == top) begin
-            leader = -1;
-          end
-        end
-        second = 1'b0;
-        for (int offset = 0; offset < OFFSETS; offset++) begin
-          if (offset != leader && ref_run[link][offset] >= 2) begin
-            second = 1'b1;
-          end
-        end
-        if (leader >= 0 && !second) begin
-          ref_quiet[link] = ref_quiet[link] == QUIET_NEEDED ? QUIET_NEEDED : ref_quiet[link] + 1;
-        end else begin
-          ref_quiet[link] = 0;
-        end
-        if (ref_quiet[link] == QUIET_NEEDED && top >= lock_n) begin
+        leader = search_step(ref_quiet[link], ref_quiet_by[link], ref_run[link], counted, lock_n);
+        if (leader >= 0) begin
           ref_locked[link] = 1'b1;
           ref_offset[link] = leader;
           ref_loss[link]   = 0;
-          ref_quiet[link]  = 0;
           lock_count++;
           locks_at_offset[leader]++;
           if (ref_after_restart[link]) begin
@@ -392,38 +384,34 @@ module tb_mt_link_aligner;
     return run;
   endfunction
 
+  function automatic void log_runs(int link, int crossing, int start, output int run[OFFSETS]);
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      run[offset] = log_run(link, offset, crossing, start);
+    end
+  endfunction
+
   function automatic int replay_lock(int link, int start, int lock_n, output int leader);
     int quiet;
+    int quiet_by;
     quiet = 0;
-    leader = -1;
+    quiet_by = -1;
     for (int crossing = start; crossing < crossing_index; crossing++) begin
       int run[OFFSETS];
-      int top;
-      bit second;
-      top = 0;
-      leader = -1;
-      for (int offset = 0; offset < OFFSETS; offset++) begin
-        run[offset] = log_run(link, offset, crossing, start);
-        if (run[offset] > top) begin
-          top = run[offset];
-          leader = offset;
-        end else if (run[offset] == top) begin
-          leader = -1;
-        end
-      end
-      second = 1'b0;
-      for (int offset = 0; offset < OFFSETS; offset++) begin
-        if (offset != leader && run[offset] >= 2) begin
-          second = 1'b1;
-        end
-      end
-      quiet = (leader >= 0 && !second) ? (quiet == QUIET_NEEDED ? quiet : quiet + 1) : 0;
-      if (quiet == QUIET_NEEDED && top >= lock_n) begin
+      log_runs(link, crossing, start, run);
+      leader = search_step(quiet, quiet_by, run, counted_log[crossing], lock_n);
+      if (leader >= 0) begin
         return crossing;
       end
     end
     leader = -1;
     return NEVER;
+  endfunction
+
+  // Offset that leads a logged crossing, or -1 when it is not quiet
+  function automatic int log_leader(int link, int crossing, int start);
+    int run[OFFSETS];
+    log_runs(link, crossing, start, run);
+    return quiet_leader(run);
   endfunction
 
   // Lock crossing of a search that must lock to offset, or NEVER while it
@@ -593,6 +581,8 @@ module tb_mt_link_aligner;
   localparam int COPY_FOLLOWS = 16;
   localparam int HEADERS_WITH_COPY = 12;
   localparam int AFTER_COPY = 16;
+  localparam int DEEP_MISS = 9;
+  localparam int MISS_TO_END = 6;
 
   // A locked link delivers the codes and tag of word, an unlocked one gives
   // zero codes and, when enabled, the flag
@@ -614,7 +604,7 @@ module tb_mt_link_aligner;
   endtask
 
   function automatic int lock_bound(int lock_n);
-    return (lock_n > QUIET_NEEDED ? lock_n : QUIET_NEEDED) - 1;
+    return (lock_n > QUIET_LOCK ? lock_n : QUIET_LOCK) - 1;
   endfunction
 
   function automatic int copy_offset(int link);
@@ -627,6 +617,7 @@ module tb_mt_link_aligner;
       copy_until[link] = NEVER;
       header_from[link] = 0;
       header_error_at[link] = NEVER;
+      copy_miss_at[link] = NEVER;
     end
     copy_break = NEVER;
   endfunction
@@ -708,6 +699,7 @@ module tb_mt_link_aligner;
     stray_rate = 0;
     steady_on = 1'b0;
     steady_word = '0;
+    payload_fixed = 1'b0;
     clear_copies();
     next_strobe = 1'b1;
     next_restart = 1'b0;
@@ -1071,6 +1063,79 @@ module tb_mt_link_aligner;
       end
       clear_copies();
     end
+
+    // The copy at k - 4 follows with the header and misses crossing x once,
+    // and the header loses its marker on x + 1 (even links) or x + 2 (odd
+    // links). x is the first counted crossing after an input link reset on
+    // links 0, 1, 4, 5, 8 and 9, and lies nine crossings into the tie, with
+    // both runs at 7, on the others. The copy leads at most two quiet
+    // crossings in a row, so no link locks until the copy ends on x + 6, and
+    // the header locks two crossings later. The search starts on a tag other
+    // than 4 to keep offset k - 1 from tying with the header's first run.
+    payload_fixed = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      next_lock_n = round + 1;
+      apply_reset();
+      $display("crossing %0d: copy missing once beside a header bit error, LOCK_N %0d",
+               crossing_index, next_lock_n);
+      copy_start = crossing_index;
+      search_start = copy_start + COPY_LEAD_IN;
+      if ((front_end_cnum + COPY_LEAD_IN) % CROSSINGS % 8 == 4) begin
+        search_start++;
+      end
+      for (int link = 0; link < LINKS; link++) begin
+        stream_offset[link] = high_offsets[link];
+        copy_from[link] = copy_start;
+        copy_miss_at[link] = search_start + (link / 2 % 2 == 0 ? 0 : DEEP_MISS);
+        header_error_at[link] = copy_miss_at[link] + 1 + link % 2;
+        copy_until[link] = copy_miss_at[link] + MISS_TO_END;
+        aligned_now[link] = make_aligned(link, crossing_index);
+      end
+      while (crossing_index < search_start) begin
+        run_crossing();
+        for (int link = 0; link < LINKS; link++) begin
+          expect_link(link, 1'b0, sent[link], "copy before the search");
+        end
+      end
+
+      case_end = search_start + DEEP_MISS + MISS_TO_END + 5;
+      while (crossing_index < case_end) begin
+        int now;
+        next_restart = crossing_index == search_start;
+        run_crossing();
+        now = crossing_index - 1;
+        for (int link = 0; link < LINKS; link++) begin
+          int header;
+          int copy;
+          header = stream_offset[link];
+          copy = header - 4;
+          expect_link(link, now >= copy_until[link] + 2, sent[link], "copy missing once");
+
+          // The stimulus must give the three quiet crossings that locked to
+          // the copy when the quiet count ignored the leader.
+          if (now == copy_miss_at[link] + 2 &&
+              (log_leader(link, now - 2, search_start) != header ||
+               log_leader(link, now - 1, search_start) != (link % 2 == 0 ? copy : header) ||
+               log_leader(link, now, search_start) != copy)) begin
+            $error("link %0d: crossings %0d to %0d are led by %0d, %0d and %0d", link, now - 2,
+                   now, log_leader(link, now - 2, search_start),
+                   log_leader(link, now - 1, search_start), log_leader(link, now, search_start));
+            errors++;
+          end
+
+          if (now == case_end - 1 &&
+              spec_lock_crossing(link, search_start, next_lock_n, header) != copy_until[link] + 2)
+          begin
+            $error("link %0d: the rule locks on %0d, the copy ends on %0d", link,
+                   spec_lock_crossing(link, search_start, next_lock_n, header), copy_until[link]);
+            errors++;
+          end
+        end
+      end
+      clear_copies();
+    end
+    payload_fixed = 1'b0;
+
     for (int link = 0; link < LINKS; link++) begin
       stream_offset[link] = offsets_used[link];
     end

@@ -3,6 +3,8 @@
 // Unit testbench of the pattern generator with the link aligner behind it
 module tb_mt_pattern_gen;
 
+  import mt_lock_rule_pkg::*;
+
   localparam int LINKS = `MT_IN_LINKS;
   localparam int L = `MT_L;
   localparam int SLOT = `MT_SLOT_CYCLES;
@@ -14,7 +16,6 @@ module tb_mt_pattern_gen;
   localparam int LOCK_N = 3;
   localparam int LOSS_N = 4;
   localparam int RUN_MAX = 7;
-  localparam int QUIET_NEEDED = 3;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -30,6 +31,7 @@ module tb_mt_pattern_gen;
   logic [                     4:0] cfg_pattern_slip = '0;
   logic                            cfg_pattern_header = 1'b1;
   logic [                     3:0] cfg_pattern_tag_offset = '0;
+  logic [           `MT_RUN_W-1:0] cfg_lock_n = `MT_RUN_W'(LOCK_N);
   logic                            pattern_copy = 1'b0;
   logic [               LINKS-1:0] pattern_restart = '0;
   logic                            pattern_win_read = 1'b0;
@@ -109,7 +111,7 @@ module tb_mt_pattern_gen;
       .gen_predict_fail     (gen_predict_fail),
       .pattern_restart_link (pattern_restart_link),
       .cfg_link_enable      ({LINKS{1'b1}}),
-      .cfg_lock_n           (`MT_RUN_W'(LOCK_N)),
+      .cfg_lock_n           (cfg_lock_n),
       .cfg_loss_n           (`MT_LOSS_W'(LOSS_N)),
       .cell_code            (cell_code),
       .link_deliver         (link_deliver),
@@ -200,6 +202,7 @@ module tb_mt_pattern_gen;
   logic [        2:0] lock_valid         [     LINKS];
   int                 lock_run           [     LINKS] [OFFSETS];
   int                 lock_quiet         [     LINKS];
+  int                 lock_quiet_by      [     LINKS];
   bit                 lock_on            [     LINKS];
   int                 lock_offset        [     LINKS];
   int                 lock_loss          [     LINKS];
@@ -237,6 +240,7 @@ module tb_mt_pattern_gen;
       lock_valid[j] = '0;
       for (int o = 0; o < OFFSETS; o++) lock_run[j][o] = 0;
       lock_quiet[j] = 0;
+      lock_quiet_by[j] = -1;
       lock_on[j] = 1'b0;
       lock_offset[j] = 0;
       lock_loss[j] = 0;
@@ -289,30 +293,13 @@ module tb_mt_pattern_gen;
       end
 
       if (!lock_on[j]) begin
-        int top;
         int leader;
-        bit second;
-        top = 0;
-        leader = -1;
-        for (int r = 0; r < OFFSETS; r++) begin
-          if (lock_run[j][r] > top) begin
-            top = lock_run[j][r];
-            leader = r;
-          end else if (lock_run[j][r] == top) begin
-            leader = -1;
-          end
-        end
-        second = 1'b0;
-        for (int r = 0; r < OFFSETS; r++) begin
-          if (r != leader && lock_run[j][r] >= 2) second = 1'b1;
-        end
-        lock_quiet[j] = leader < 0 || second ? 0 :
-            lock_quiet[j] == QUIET_NEEDED ? QUIET_NEEDED : lock_quiet[j] + 1;
-        if (lock_quiet[j] == QUIET_NEEDED && top >= LOCK_N) begin
+        leader =
+            search_step(lock_quiet[j], lock_quiet_by[j], lock_run[j], counted, int'(cfg_lock_n));
+        if (leader >= 0) begin
           lock_on[j] = 1'b1;
           lock_offset[j] = leader;
           lock_loss[j] = 0;
-          lock_quiet[j] = 0;
           model_locks++;
         end
       end else begin
@@ -648,6 +635,100 @@ module tb_mt_pattern_gen;
   localparam logic [LINKS-1:0] MIXED = 12'b1011_0110_1101;
   localparam logic [4:0] COPY_SLIP = 5'd20;
   localparam int COPY_HOLD = 16;
+  localparam int FIRST_ENTRY = 2;
+  localparam int DEEP_MISS = 9;
+  localparam int COPY_SEARCH = 24;
+
+  // Copy of the header missing once, then a header bit error one crossing
+  // later on even links and two on odd ones. The miss falls on the first
+  // counted crossing of the search on links 0, 1, 4, 5, 8 and 9, and nine
+  // crossings into the tie on the others.
+  function automatic int miss_crossing(input int first, input int j);
+    return first + (j / 2 % 2 == 0 ? 0 : DEEP_MISS);
+  endfunction
+
+  // Header and counting code as stored. With bits 2:0 of the payload clear
+  // no window that overlaps them takes its marker from the payload, so only
+  // the header and the copy follow.
+  function automatic logic [31:0] copy_word(input int entry, input int j);
+    int miss;
+    int header_error;
+    miss = miss_crossing(FIRST_ENTRY, j) % ENTRIES;
+    header_error = (miss + 1 + j % 2) % ENTRIES;
+    return {entry != header_error, 3'(entry), entry != miss, 3'(entry), 4'(j), 20'hA_5C38};
+  endfunction
+
+  // Loaded straight into the array with its parity, because 768 byte writes
+  // through the window would lengthen the run by half.
+  task automatic preload_word(input int entry, input int j, input logic [31:0] value);
+    u_gen.u_memory.g_array.mem_reg[8*entry+j/2][32*(j%2)+:32] = value;
+    u_gen.u_memory.g_array.mem_reg[8*entry+6][j] = ^value;
+    stored[entry][j] = value;
+    stored_parity[entry][j] = ^value;
+  endtask
+
+  // Leader of token t in a search whose first counted crossing is first
+  function automatic int leader_of(input int j, input int first, input int t);
+    int run[OFFSETS];
+    for (int r = 0; r < OFFSETS; r++) begin
+      run[r] = 0;
+      for (int c = first; c <= t; c++) begin
+        run[r] = !qualified_log[c][j][r] ? 0 : run[r] == RUN_MAX ? RUN_MAX : run[r] + 1;
+      end
+    end
+    return quiet_leader(run);
+  endfunction
+
+  // Restart onto the copy's stream with the given slip, timed so that the
+  // search counts from a crossing that takes entry FIRST_ENTRY. The copy
+  // leads at most two quiet crossings in a row, so no link locks.
+  task automatic copy_search(input logic [4:0] slip);
+    int target;
+    int first;
+    while (after(cnum_next, 3) % ENTRIES != FIRST_ENTRY) keep_token();
+    target = token;
+    commit_token('1, 3'd4, slip, 1'b0, 4'd0);
+    repeat (COPY_SEARCH) keep_token();
+    first = target + 3;
+
+    for (int t = target + 1; t < token; t++) begin
+      if (seen_locked[t] !== '0 || seen_deliver[t] !== '0 || seen_error[t] !== '1)
+        fail($sformatf(
+             "token %0d, copy missing once, LOCK_N %0d: locked %b, delivering %b, flagged %b",
+             t,
+             cfg_lock_n,
+             seen_locked[t],
+             seen_deliver[t],
+             seen_error[t]
+             ));
+      for (int j = 0; j < LINKS; j++) begin
+        if (seen_cells[t][j] !== '0)
+          fail($sformatf("token %0d link %0d with the copy: cells %h", t, j, seen_cells[t][j]));
+      end
+    end
+
+    // The stored words must give the three quiet crossings that locked to the
+    // copy when the quiet count ignored the leader.
+    for (int j = 0; j < LINKS; j++) begin
+      int miss;
+      int leaders[3];
+      miss = miss_crossing(first, j);
+      for (int i = 0; i < 3; i++) leaders[i] = leader_of(j, first, miss + i);
+      checks++;
+      if (leaders[0] != slip || leaders[1] != (j % 2 == 0 ? slip - 4 : slip) ||
+          leaders[2] != slip - 4)
+        fail($sformatf(
+             "link %0d, slip %0d: tokens %0d to %0d led by %0d, %0d and %0d",
+             j,
+             slip,
+             miss,
+             miss + 2,
+             leaders[0],
+             leaders[1],
+             leaders[2]
+             ));
+    end
+  endtask
 
   initial begin
     lock_reset();
@@ -832,6 +913,20 @@ module tb_mt_pattern_gen;
         end
       end
     end
+
+    // Stored headers and counting codes played as stored, through a switch to
+    // the generator and a slip change at LOCK_N 1 to 3
+    commit_token('0, 3'd4, 5'd0, 1'b0, 4'd0);
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int j = 0; j < LINKS; j++) preload_word(e, j, copy_word(e, j));
+    end
+    for (int lock_n = 1; lock_n <= 3; lock_n++) begin
+      if (lock_n > 1) commit_token('0, 3'd4, 5'd0, 1'b0, 4'd0);
+      cfg_lock_n = `MT_RUN_W'(lock_n);
+      copy_search(COPY_SLIP);
+      copy_search(5'd8);
+    end
+    cfg_lock_n = `MT_RUN_W'(LOCK_N);
 
     // Read-modify-write after the run: sources off, the flipped word rewritten
     commit_token('0, 3'd4, 5'd0, 1'b1, 4'd0);
