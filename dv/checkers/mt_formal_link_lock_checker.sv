@@ -21,6 +21,7 @@ module mt_formal_link_lock_checker (
     input logic [                              2:0] captured_valid,
     input logic [        `MT_OFFSETS*`MT_RUN_W-1:0] run_counts,
     input logic [                              1:0] quiet_count,
+    input logic                                     quiet_first,
     input logic [                 `MT_OFFSET_W-1:0] lock_offset,
     input logic [                   `MT_LOSS_W-1:0] loss_count,
     input logic [`MT_CELLS_PER_LINK*`MT_CODE_W-1:0] cells,
@@ -90,6 +91,10 @@ module mt_formal_link_lock_checker (
   assert property (quiet_count == model_quiet)
   else $error("quiet count %0d, expected %0d", quiet_count, model_quiet);
 
+  a_quiet_first_follows_model :
+  assert property (quiet_first == leader_first)
+  else $error("quiet first bit %b, expected %b", quiet_first, leader_first);
+
   a_locked_follows_model :
   assert property (locked == model_locked)
   else $error("lock flag %b, expected %b", locked, model_locked);
@@ -117,6 +122,12 @@ module mt_formal_link_lock_checker (
   a_lock_after_calm :
   assert property (decided && searched && locked |-> calm_history == 3'b111)
   else $error("lock after a tie or a second run of 2 or more, calm crossings %b", calm_history);
+
+  `MT_ANTECEDENT(mt_formal_link_lock_checker, a_lock_same_leader, clk, !rst_n || !reset_seen,
+                 decided && searched && locked)
+  a_lock_same_leader :
+  assert property (decided && searched && locked |-> leader_history == {3{lock_offset}})
+  else $error("lock offset %0d did not lead the last three crossings", lock_offset);
 
   `MT_ANTECEDENT(mt_formal_link_lock_checker, a_uncounted_clears_runs, clk, !rst_n || !reset_seen,
                  decided && !was_counted)
@@ -210,6 +221,7 @@ bind mt_link_lock mt_formal_link_lock_checker u_mt_formal_link_lock_checker (
     .captured_valid(captured_valid),
     .run_counts    (run_counts),
     .quiet_count   (quiet_count),
+    .quiet_first   (quiet_first),
     .lock_offset   (lock_offset),
     .loss_count    (loss_count),
     .cells         (cells),

@@ -166,7 +166,10 @@ module mt_link_aligner_checker (
     logic                     tied;
     logic                     second_run;
     logic                     calm;
+    logic [ `MT_OFFSET_W-1:0] quiet_by;
+    logic                     same_leader;
     logic [      QUIET_W-1:0] quiet_from;
+    logic [      QUIET_W-1:0] quiet_step;
     logic [      QUIET_W-1:0] quiet_updated;
     logic                     lock_due;
     logic                     follower;
@@ -208,9 +211,20 @@ module mt_link_aligner_checker (
     assign second_run    = long_runs > 1;
     assign calm          = leaders == 1 && !second_run;
     assign quiet_from    = restart ? '0 : quiet;
-    assign quiet_updated = !calm ? '0 : quiet_from == QUIET_MAX ? QUIET_MAX : quiet_from + 1'b1;
+    assign same_leader   = quiet_from != '0 && leader == quiet_by;
+    assign quiet_step    = quiet_from == QUIET_MAX ? QUIET_MAX : quiet_from + 1'b1;
+    assign quiet_updated = !calm ? '0 : same_leader ? quiet_step : QUIET_W'(1);
     assign lock_due      = quiet_updated == QUIET_MAX && best >= cfg_lock_n;
     assign loss_full     = !qualified[offset] && {1'b0, loss} + 1'b1 >= {1'b0, cfg_loss_n};
+
+    // Leader of the last crossing, kept only when it was calm
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        quiet_by <= '0;
+      end else if (tok_valid[`MT_TP_ALIGN_CFG]) begin
+        quiet_by <= calm ? leader : '0;
+      end
+    end
 
     // Decision inputs kept for the check in the cycle after
     logic                     searched;
@@ -267,6 +281,15 @@ module mt_link_aligner_checker (
     assert property (searched && !locked |-> quiet == was_quiet_updated)
     else $error("link %0d quiet count does not count the quiet crossings in a row", link);
 
+    // The unit marks a quiet crossing whose leader has a run of 1
+    logic quiet_first;
+
+    assign quiet_first = g_link[link].u_lock.quiet_first;
+
+    a_quiet_first :
+    assert property (quiet_first == (quiet != '0 && runs[quiet_by*RUN_W+:RUN_W] == RUN_W'(1)))
+    else $error("link %0d quiet first bit does not match the run of the last quiet leader", link);
+
     `MT_ANTECEDENT(mt_link_aligner_checker, a_lock_clears_counts, clk, !rst_n || !reset_seen,
                    searched && locked)
     a_lock_clears_counts :
@@ -308,6 +331,12 @@ module mt_link_aligner_checker (
     c_quiet_broken :
     cover property (tok_valid[`MT_TP_ALIGN_CFG] && !locked && !restart && quiet == QUIET_BEFORE_LOCK
                     && quiet_updated == '0);
+    c_new_leader :
+    cover property (tok_valid[`MT_TP_ALIGN_CFG] && !locked && !restart && quiet != '0 && calm &&
+                    leader != quiet_by);
+    c_new_leader_run_two :
+    cover property (tok_valid[`MT_TP_ALIGN_CFG] && !locked && !restart && quiet != '0 && calm &&
+                    leader != quiet_by && best == RUN_LONG);
     c_drop :
     cover property (locked ##1 !locked);
     c_follower_drop :

@@ -56,8 +56,9 @@ logic                     model_locked;
 logic [     OFFSET_W-1:0] model_offset;
 logic [       LOSS_W-1:0] model_loss;
 logic [      QUIET_W-1:0] model_quiet;
-logic [        RUN_W-1:0] model_run    [OFFSETS];
-logic [        RUN_W-1:0] run_next     [OFFSETS];
+logic [     OFFSET_W-1:0] model_quiet_by;
+logic [        RUN_W-1:0] model_run      [OFFSETS];
+logic [        RUN_W-1:0] run_next       [OFFSETS];
 logic [OFFSETS*RUN_W-1:0] model_runs;
 logic                     searching;
 logic                     counted;
@@ -83,6 +84,7 @@ logic [LEADERS_W-1:0] high_runs;
 logic                 tied;
 logic                 calm;
 logic                 quiet;
+logic                 same_leader;
 logic [  QUIET_W-1:0] quiet_from;
 logic [  QUIET_W-1:0] quiet_next;
 logic                 lock_now;
@@ -108,7 +110,9 @@ assign tied = leaders != LEADERS_W'(1);
 assign calm = !tied && high_runs <= LEADERS_W'(1);
 assign quiet = searching && counted && calm;
 assign quiet_from = restart ? '0 : model_quiet;
-assign quiet_next = !quiet ? '0 : quiet_from == QUIET_MAX ? QUIET_MAX : quiet_from + 1'b1;
+assign same_leader = quiet_from != '0 && leader == model_quiet_by;
+assign quiet_next = !quiet ? '0 : !same_leader ? QUIET_W'(1) :
+    quiet_from == QUIET_MAX ? QUIET_MAX : quiet_from + 1'b1;
 assign lock_now = quiet && quiet_next == QUIET_MAX && best >= lock_n;
 
 // Reasons to drop a held lock
@@ -133,19 +137,22 @@ always @(posedge clk) begin
   if (!rst_n) begin
     model_locked <= 1'b0;
     model_offset <= '0;
-    model_loss   <= '0;
-    model_quiet  <= '0;
+    model_loss <= '0;
+    model_quiet <= '0;
+    model_quiet_by <= '0;
     for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
   end else if (decide_step) begin
     for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= run_next[offset];
-    model_loss  <= '0;
+    model_loss <= '0;
     model_quiet <= '0;
+    model_quiet_by <= '0;
     if (searching && lock_now) begin
       model_locked <= 1'b1;
       model_offset <= leader;
     end else if (searching) begin
       model_locked <= 1'b0;
       model_quiet  <= quiet_next;
+      if (quiet) model_quiet_by <= leader;
     end else if (drop) begin
       model_locked <= 1'b0;
       for (int offset = 0; offset < OFFSETS; offset++) model_run[offset] <= '0;
@@ -155,14 +162,24 @@ always @(posedge clk) begin
   end
 end
 
-// Calm decisions of the last three crossings, newest in bit 0
-logic [2:0] calm_history;
+// Run of the last quiet crossing's leader, and whether it is 1
+logic [RUN_W-1:0] leader_run;
+logic             leader_first;
+
+assign leader_run   = model_run[model_quiet_by];
+assign leader_first = model_quiet != '0 && leader_run == RUN_W'(1);
+
+// Calm decisions and leaders of the last three crossings, newest in bit 0
+logic [2:0]               calm_history;
+logic [2:0][OFFSET_W-1:0] leader_history;
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    calm_history <= '0;
+    calm_history   <= '0;
+    leader_history <= '0;
   end else if (decide_step) begin
-    calm_history <= {calm_history[1:0], calm};
+    calm_history   <= {calm_history[1:0], calm};
+    leader_history <= {leader_history[1:0], leader};
   end
 end
 

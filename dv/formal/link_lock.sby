@@ -1,5 +1,8 @@
 [options]
 mode prove
+# Replay a counterexample in Yosys's simulator. The SMT replay of a 21-step trace
+# had not finished after 15 minutes.
+vcd_sim on
 
 [engines]
 abc pdr

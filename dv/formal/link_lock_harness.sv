@@ -121,6 +121,17 @@ module link_lock_harness #(
 
   `include "mt_link_lock_model.svh"
 
+  // Other runs after a quiet crossing
+  // The unit keeps no leader offset. It tells the same leader from the runs,
+  // which works because after a quiet crossing every other run is below the
+  // leader's and below 2. We assert this for the induction.
+  logic [OFFSETS-1:0] behind_leader;
+
+  for (genvar offset = 0; offset < OFFSETS; offset++) begin : g_behind
+    assign behind_leader[offset] = model_quiet == '0 || OFFSET_W'(offset) == model_quiet_by ||
+        (model_run[offset] <= RUN_W'(1) && model_run[offset] < leader_run);
+  end
+
   if (STEADY == 0) begin : g_rules
     always @(posedge clk) begin
       if (started && rst_n) begin
@@ -128,6 +139,7 @@ module link_lock_harness #(
         assert (u_lock.captured_valid == valid);
         assert (u_lock.run_counts == model_runs);
         assert (u_lock.quiet_count == model_quiet);
+        assert (u_lock.quiet_first == leader_first);
         assert (locked == model_locked);
         assert (!locked || u_lock.lock_offset == model_offset);
         assert (u_lock.loss_count == model_loss);
@@ -141,6 +153,25 @@ module link_lock_harness #(
         // No lock after a tie at the highest run or a second run of 2 or more on the last three crossings
         if (decided && searched && locked) begin
           assert (calm_history == 3'b111);
+        end
+
+        // The three crossings before a lock are led by the lock offset
+        if (decided && searched && locked) begin
+          assert (leader_history == {3{u_lock.lock_offset}});
+        end
+
+        // After a quiet crossing its leader's run is at least the quiet count and every other run is lower and below 2
+        if (model_quiet != '0) begin
+          assert (leader_run >= RUN_W'(model_quiet));
+        end
+        assert (&behind_leader);
+
+        // The history of calm crossings and leaders agrees with the quiet count
+        if (model_quiet != '0) begin
+          assert (calm_history[0] && leader_history[0] == model_quiet_by);
+        end
+        if (model_quiet >= 2'd2) begin
+          assert (calm_history[1] && leader_history[1] == model_quiet_by);
         end
 
         // Runs only from crossings with three valid words and no stream restart

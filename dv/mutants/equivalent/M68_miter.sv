@@ -93,7 +93,8 @@ module m68_miter (
   wire fails_same = `SAME(fail_high_reg) && `SAME(fail_low_reg) && `SAME(fail_high_prev_reg) &&
       `SAME(fail_low_prev_reg) && `SAME(parity_fail_reg) && `SAME(predict_fail_reg);
   wire lock_same = `SAME_TMR(u_captured_valid) && `SAME_TMR(u_lock_flag) && `SAME_TMR(u_lock_offset) &&
-      `SAME_TMR(u_loss_count) && `SAME_TMR(u_run_counts) && `SAME_TMR(u_quiet_count);
+      `SAME_TMR(u_loss_count) && `SAME_TMR(u_run_counts) && `SAME_TMR(u_quiet_count) &&
+      `SAME_TMR(u_quiet_first);
   wire outputs_same = `SAME(cells_reg) && `SAME(deliver_reg) && `SAME(error_reg) && `SAME(tag_reg);
 
   always @(*) begin
