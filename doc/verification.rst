@@ -1371,9 +1371,11 @@ whose bits 6:3 read as a marker and the tag t, so the copy sits 4 bits below
 the word boundary and follows on exactly the crossings on which the header
 does. While both follow, no crossing is quiet and the link stays unlocked and
 flagged. The cases also cover a header bit error during the search, a copy
-that follows before the headers do, and a copy that starts beside a lock.
+that misses a crossing or starts to follow late beside one header error, a
+copy that follows before the headers do, and a copy that starts beside a
+lock.
 
-The five top-level cases run the front end at the reset settings with random
+The six top-level cases run the front end at the reset settings with random
 cells and a repeater table, so that every link's cells can be read. Besides
 the scoreboard, each case runs the lock rule of the specification over the
 words the block captures and checks the cells and the link error flag of
@@ -1421,6 +1423,18 @@ lock_copy_follower 345  Copies start to follow beside links locked at their
                         generator (length code 4, the copy in entries 4 to 15) the
                         link locks on entry 2 and drops the lock on entry 10 of every
                         replay.
+lock_copy_miss     346  The counting copy on link 0 at boundary 21, link 7 at 24 and
+                        two links at 4 to 7 and 8 to 31 misses the first counted
+                        crossing of each search and one crossing deep in the
+                        saturated tie, and the header loses its marker one or two
+                        crossings later. Searches after reset, an input link reset
+                        and a lock lost to LOSS_N failures, at LOCK_N 1, 2 and 3,
+                        and one link restarted onto stored generator words whose
+                        entry 0 lacks the copy's marker and entry 2 the header's.
+                        No link locks until its copy stops, and a LINK_LOCKED read
+                        five crossings after each deep miss shows the copy links
+                        unlocked. The payload cells are zero during the searches,
+                        so that no stray offset ties a leader.
 ================== ==== ===========================================================
 
 The generator cases draw the random bits of the stored words until no other
@@ -1461,6 +1475,16 @@ copy_before_headers 9 (1, 3, 7)           a copy from reset and headers from cro
 copy_beside_lock    9 (1, 3, 7)           a copy that starts beside a locked header drops
                                           the lock on its seventh crossing, and the header
                                           locks again once the copy ends
+copy_misses_once    16 (1 to 7)           the copy misses one crossing x and the header
+                                          fails once on x + 1 or x + 2, with x on the first
+                                          counted crossing or deep in a saturated tie, at
+                                          boundaries 4 to 31, in searches after reset, an
+                                          input link reset, a loss and a follower drop: no
+                                          lock until the header locks on the third crossing
+                                          after the copy breaks
+copy_starts_late    12 (1 to 6)           the copy first follows on the second counted
+                                          crossing and the header fails on the third: no
+                                          lock while both follow
 header_fails_twice  9 (1, 3, 7)           two header failures one or two crossings apart
                                           beside the copy: the copy leads on three quiet
                                           crossings and locks when its run has reached
@@ -1481,7 +1505,11 @@ quiet crossings (unless a payload offset qualifies twice in a row among them)
 and keeps the lock until the copy's run reaches 7. At LOCK_N 1, 3 and 7
 it adds a header bit error on crossing j of the search on link j beside the
 copy, a copy that starts beside a good lock, and headers that start beside a
-copy the link has locked to. Its own model follows the rule, and each lock
+copy the link has locked to. At LOCK_N 1, 2 and 3 the copy on every link
+misses one crossing, on the first counted crossing after an input link reset
+or nine crossings into a saturated tie, and the header loses its marker one
+or two crossings later. Each link stays unlocked and flagged until the
+header locks two crossings after the copy ends. Its own model follows the rule, and each lock
 and drop of these cases is also checked against a replay of the rule over
 the offsets that qualified, as is the lock bound wherever no other offset
 qualifies on the first counted crossing or twice in a row. The generator's
@@ -1491,21 +1519,34 @@ error flag, cells and tag at every token, and the lock bound after each
 restart onto a new stream. Its stored copy of the header holds every link
 unlocked and flagged with 16 entries, lets the header lock with 2 entries,
 where the copy fails on every other crossing, and drops the lock when the 16
-entries come back. The model's tests (``dv/model/tests/test_aligner.py``)
+entries come back. Stored entries whose copy misses one crossing, with a
+stored header error one or two entries later, keep every link unlocked and
+flagged in the search after a switch to the generator and after a slip
+change, at LOCK_N 1, 2 and 3. The testbenches take the search step of their
+models from one package (``dv/tb/mt_lock_rule_pkg.sv``). The model's tests (``dv/model/tests/test_aligner.py``)
 pin the same rule with hand-worked expected values: one header error beside
 a counting copy at LOCK_N 1, 3 and 7, a copy that follows before the
-headers, the drop on a run of 7 and not of 6, the lock bound, and two header
-failures in three crossings.
+headers, the drop on a run of 7 and not of 6, the lock bound, two header
+failures in three crossings, a copy that misses one crossing beside one
+header error at LOCK_N 1, 2 and 3, a leader change at a run of 2 that
+restarts the quiet count, and stored entries whose copy misses the first
+counted crossing after a switch.
 
-The five top-level cases and the new cases of ``tb_aligner``
-(``copy_bit_error``, ``copy_before_headers``, ``copy_beside_lock``,
-``header_fails_twice`` and ``lock_bound``) fail on the aligner of commit
-0db7863, which locked to the single longest run.
+The first five top-level cases and the cases ``copy_bit_error``,
+``copy_before_headers``, ``copy_beside_lock``, ``header_fails_twice`` and
+``lock_bound`` of ``tb_aligner`` fail on the aligner of commit 0db7863, which
+locked to the single longest run. ``lock_copy_miss`` and, at LOCK_N 1 to 3,
+``copy_misses_once`` and ``copy_starts_late`` fail on the aligner of commit
+5cbb9fc, whose quiet count went on when another offset led. There the copy
+led the third of three quiet crossings after two that the header led, and
+its cells went out unflagged for about six crossings per miss.
 
 ``mt_link_aligner_checker``, bound in the top-level tests and in the three
 testbenches above, steps the runs and the quiet count itself from the unit's
 qualify register and finds the leader with a scan of its own, apart from the
-unit's trees. It checks every lock decision:
+unit's trees. It keeps the offset that led each link's last quiet crossing
+itself, and does not use the unit's first bit to step the count. It checks
+every lock decision:
 
 =========================== =========================================================
 Assertion                   Check
@@ -1515,7 +1556,11 @@ a_runs_count                every decision that drops no lock leaves the runs as
 a_runs_only_counted         a crossing without its three valid words, or with a
                             restart onto a new stream, leaves every run at 0
 a_quiet_count               a search that does not lock leaves the number of quiet
-                            crossings in a row, up to 3, in the quiet count
+                            crossings in a row led by one offset, up to 3, in the
+                            quiet count
+a_quiet_first               the first bit is set exactly when the quiet count is
+                            nonzero and the last quiet crossing's leader has a run
+                            of 1
 a_lock_to_leader            a search locks exactly when its quiet count reaches 3 with
                             the leader's run at LOCK_N, and to the leader
 a_tie_stays_unlocked        no lock while two offsets share the highest run
@@ -1530,7 +1575,11 @@ a_drop_clears_runs          a dropped lock clears every run
 
 Its covers ``c_quiet_broken`` (a quiet count of 2 broken before the lock) and
 ``c_follower_drop`` (a lock dropped beside a second follower) show that the
-tests reach both new ways out of a search and a lock.
+tests reach both new ways out of a search and a lock, and ``c_new_leader``
+and ``c_new_leader_run_two`` that quiet crossings change leader, also at a
+run of 2, where only the first bit tells the two apart. In the simulator
+they were hit 147 and 75 times in ``tb_mt_link_aligner``, 375 and 260 times
+in ``tb_aligner`` and 1,379 and 294 times in ``tb_mt_pattern_gen``.
 
 Deliberate test bugs
 --------------------
@@ -2865,7 +2914,10 @@ index_off_by_one    a single-bit index minus one (plus one for index 0)
 signal_to_zero      the first signal on the right-hand side becomes ``1'b0``
 swap_mux_arms       the two arms of ``?:`` change places
 drop_inversion      the first ``~`` or ``!`` is removed
-drop_term           one term of an AND is removed (rows written by hand)
+drop_term           one term of an AND or an OR is removed (rows written
+                    by hand)
+drop_arm            one arm of a ``?:`` is removed with its condition
+                    (rows written by hand)
 add_clear           a statement that clears a register's next value is
                     added to the line (rows written by hand)
 =================== ==================================================
@@ -3096,10 +3148,10 @@ Rows of the lock rule
 
 The lock rule of the link aligner (doc/interface.rst, "Qualifying offsets"
 and "Lock and loss") counts a crossing only when its three captured words are
-valid, lets a restart onto a new stream count from T + 3, locks to the
-leading offset only on the third quiet crossing in a row with its run at
-LOCK_N, and drops a lock when another offset's run reaches 7. Its rows sit on
-lines that the rule added or rewrote, and come in three sets:
+valid, lets a restart onto a new stream count from T + 3, locks to an
+offset only on the third quiet crossing in a row that this offset leads with
+its run at LOCK_N, and drops a lock when another offset's run reaches 7. Its
+rows sit on lines that the rule added or rewrote, and come in five sets:
 
 * M67 to M71, M73 and M74 were written by hand for the faults of the compare
   tree, the valid words and the restart onto a new stream. M66 and M72, on
@@ -3113,6 +3165,16 @@ lines that the rule added or rewrote, and come in three sets:
 
 * M83 to M87 were written by hand for the faults that the quiet count and
   the follower drop guard against.
+* M88 to M91 were drawn on the lines of the quiet count's first bit, which
+  tells whether the same offset leads again::
+
+    dv/mutants/draw.py --changed-since 092d76b --rows 4 --control-rows 2 \
+        link_aligner
+
+* M92 to M99 were written by hand for the faults that the first bit guards
+  against.
+
+M77 and M83 keep their faults on the lines that the first bit rewrote.
 
 Like the drawn rows, they are deliberate test bugs and never go into the
 design. Each names the cheapest test that should catch it. The restart onto
@@ -3153,28 +3215,58 @@ M86   the pair tree without its term for two long runs      tb_aligner         k
       that meet in a node
 M87   the follower test without the lock offset's mask, so  tb_aligner         killed
       the lock offset's own run of 7 drops the lock
+M88   the first bit is never set                            tb_mt_link_aligner killed
+M89   ``>=`` turned to ``>`` in the compare with LOCK_N      tb_mt_link_aligner killed
+M90   the lock and every decision while locked set the      tb_mt_link_aligner killed
+      first bit
+M91   the quiet count steps on crossings that are not quiet tb_mt_link_aligner killed
+      and clears on quiet ones
+M92   the lock without the same leader (the rule of commit  tb_aligner         killed
+      5cbb9fc)
+M93   the first bit's register always takes 0               tb_aligner         killed
+M94   a run of 2 is always the same leader                  tb_aligner         killed
+M95   only a run of 3 or more is the same leader            tb_aligner         killed
+M96   ``>`` turned to ``>=`` in the same-leader test         tb_aligner         killed
+M97   every quiet crossing sets the first bit               tb_aligner         killed
+M98   another leader adds one to the quiet count instead of tb_aligner         killed
+      setting it to 1
+M99   the first bit alone makes the same leader             tb_aligner         killed
 ===== ===================================================== ================== ==========
 
-The aligner's 22 rows (M05, M32 and the 20 above) run alone with::
+The aligner's 34 rows (M05, M32 and the 32 above) run alone with::
 
   make mutants MUTANT_UNITS=link_aligner
 
-On the RTL of commit 5cbb9fc, 21 rows were killed and M68 was proved
-equivalent, each row within 5 s of wall time. The testbenches' own checks
-caught M05, M75, M77, M78 and M80 in ``tb_mt_link_aligner``, M77 on the upset
-flag of a flipped run counter. The proof's twin there
-(``mt_formal_link_lock_checker``) caught M32 on the run counters, M76, M79
-and M81 on the quiet count, and M82 on the lock offset. In ``tb_aligner``
-``mt_link_aligner_checker`` fired first on every row: ``a_quiet_count`` on
-M67, M69, M71 and M86, ``a_lock_to_leader`` on M74 and M83, ``a_drop_rule``
-on M84, ``a_lock_clears_counts`` on M85 and ``a_runs_count`` on M87. In
-``tb_mt_pattern_gen`` it caught M70 with ``a_stream_restart_keeps_cur`` and
-M73 with ``a_runs_count``.
+On commit 680d259 (the RTL of b279488), 33 rows were killed and M68 was
+proved equivalent, in 39 s of wall time and 206 CPU-seconds with two jobs. Of the
+new rows, the proof's twin in ``tb_mt_link_aligner``
+(``mt_formal_link_lock_checker``) caught M88 and M90 with
+``a_quiet_first_follows_model`` and M91 with ``a_quiet_follows_model``, and
+the test's own lock check caught M89. In ``tb_aligner``
+``mt_link_aligner_checker`` fired first on every hand-written row:
+``a_lock_to_leader`` on M83 and M92, ``a_quiet_first`` on M93 and M97, and
+``a_quiet_count`` on M94 to M96, M98 and M99.
 
-With both aligner checkers left out of copies of the three testbenches, the
-tests' own comparisons still killed every row but M68 and M71:
-``tb_mt_link_aligner`` its ten, ``tb_aligner`` M67, M69, M74 and M83 to M87,
-and ``tb_mt_pattern_gen`` M70 and M73, on the outputs of its lock model.
+On the RTL of commit 5cbb9fc the testbenches' own checks caught M05, M75,
+M77, M78 and M80 in ``tb_mt_link_aligner``, M77 on the upset flag of a
+flipped run counter. The twin there caught M32 on the run counters, M76, M79
+and M81 on the quiet count, and M82 on the lock offset. In ``tb_aligner``
+the checker caught M67, M69, M71 and M86 with ``a_quiet_count``, M74 with
+``a_lock_to_leader``, M84 with ``a_drop_rule``, M85 with
+``a_lock_clears_counts`` and M87 with ``a_runs_count``. In
+``tb_mt_pattern_gen`` it caught M70 with ``a_stream_restart_keeps_cur`` and
+M73 with ``a_runs_count``. With both aligner checkers left out of copies of
+the three testbenches, the tests' own comparisons still killed every row of
+that commit but M68 and M71. On commit b279488 the 14 new or moved rows
+(M77, M83 and M88 to M99) were run the same way, and the tests' own
+comparisons killed all but M90: ``copy_misses_once`` fails under M83 and
+every hand-written row, and ``tb_mt_link_aligner``'s own lock check under
+M92 to M99. The older rows were not run again without the checkers.
+
+M90 writes a set first bit only where the quiet count is 0, and the bit is
+read only while the count is 1 or more, so it changes no output. The
+checkers pin the bit to the model's value, which is 0 there, and that is
+what kills the row.
 
 M71 counts T + 1, whose prev and prev2 are words of the old stream. A
 restart clears the runs and the quiet count before T + 1 is decided, so
@@ -3460,12 +3552,20 @@ The lock proof compares the unit with a model in the harness, written from
 the specification's "Qualifying offsets" and "Lock and loss" sections. The
 model keeps the three captured words with their valid bits, qualifies every
 offset and keeps one run counter per offset, stepped on every crossing,
-locked or not, and a quiet count per link. At each lock decision it finds the
+locked or not, and a quiet count per link with the offset that led the last
+quiet crossing, as the specification words the rule. At each lock decision it finds the
 highest updated run with a plain scan over the 32 offsets, counts the offsets
 that hold it and those with a run of 2 or more, so the unit's compare and pair
 trees are checked against a different circuit. The unit's valid bits, run
 counters, quiet count, lock flag, loss count and, while locked, lock offset
-must equal the model's in every cycle. The lock after three calm crossings
+must equal the model's in every cycle. The unit keeps no leader offset but a
+first bit, and the bit must equal "quiet count nonzero and the last leader's
+run 1" in the model, which proves the unit's run test for the same leader
+against the rule. A lock must follow three crossings led by the lock offset.
+Three more assertions help the induction: after a quiet crossing its leader's
+run is at least the quiet count, every other run is below the leader's and
+below 2, and the model's record of calm crossings and leaders agrees with the
+quiet count. The lock after three calm crossings
 (``a_lock_after_calm``, where a crossing that is not counted is not calm),
 the drop beside a rival run of 7 (``a_rival_drops_lock``), the runs, loss
 count and quiet count cleared by a drop (``a_drop_clears_runs``), the quiet
@@ -3477,14 +3577,16 @@ the same assertions, and ``mt_link_aligner_checker`` checks the decision of
 every link in the top-level, aligner and generator testbenches with its own
 step of the runs from the qualify register.
 
-On the RTL of commit 5cbb9fc, with two jobs at a load average of 3 to 8,
-``link_lock`` was proved by PDR in 133 s (frame 34) and ``link_lock_steady``
-in 37 s (frame 17). On the RTL of the leading-run rule before it they took
-113 s and 5 s.
+On the RTL of commit b279488, with two jobs at a load average of 4 to 6,
+``link_lock`` was proved by PDR in 563 s and ``link_lock_steady`` in 25 s.
+Without the helper assertions on the runs the proof took 1,034 s. On the RTL
+of commit 5cbb9fc, whose quiet count went on under another leader, the
+proofs took 133 s (frame 34) and 37 s (frame 17), and on the leading-run rule
+before it 113 s and 5 s.
 
 The proof fails on edited copies of ``mt_link_lock`` made in the build folder.
 The earliest lock now comes about 19 cycles from reset, so PDR finds a
-counterexample within the 1,200 s limit only for the first copy below. The
+counterexample within the 1,200 s limit only for the first two copies below. The
 others were shown by a bounded check (``mode bmc``) of the whole harness, and
 of a copy of the harness that keeps only the targeted assertion:
 
@@ -3492,6 +3594,8 @@ of a copy of the harness that keeps only the targeted assertion:
 Edit                                 Whole harness               Target only          Concurrent twin in
                                                                                       tb_mt_link_aligner
 ==================================== =========================== ==================== ========================
+no same-leader term (the rule of     PDR, quiet count against    leader history at    a_lock_same_leader,
+commit 5cbb9fc)                      the model at 21, 94 s       21, bounded, 6 s     a_quiet_follows_model
 quiet count read as 2, so one quiet  PDR, step 2, quiet count    a_lock_after_calm at a_lock_after_calm,
 crossing locks                       against the model, 9 s      13, 5 s              a_quiet_follows_model
 runs read as at most 5 while locked  bounded, runs against the   a_rival_drops_lock   a_rival_drops_lock
@@ -4195,10 +4299,10 @@ the requirements:
 1. Every protected bit is one of these cells. The configuration bank holds
    every bit in an ``mt_dice_bit``, and all triplicated control state sits in
    ``mt_tmr_reg`` and ``mt_reset_sync`` instances. ``make synth`` counts
-   the first two in the netlist (5,979 and 170 instances at the default
-   parameters on commit 5cbb9fc, 25,551 copy flops, three per RTL bit), and
-   ``make pnr`` counts them again in the routed netlist of each unit (72
-   ``mt_tmr_reg`` and 3,960 copy flops in the aligner's). The block has one
+   the first two in the netlist (5,979 and 182 instances at the default
+   parameters on commit b279488, 25,587 copy flops, three per RTL bit), and
+   ``make pnr`` counts them again in the routed netlist of each unit (84
+   ``mt_tmr_reg`` and 3,996 copy flops in the aligner's). The block has one
    reset synchronizer, and the upset campaign flips each of those flops.
 2. Nothing outside a cell reads its copies. The cells keep their hierarchy, so
    a reader elsewhere could only use the ports, and ``voter_readers`` checks on
@@ -4993,14 +5097,15 @@ field_off rule.
 Results
 ~~~~~~~
 
-On the RTL of commit 5cbb9fc, whose aligner holds the quiet count of the
-present lock rule (twelve new mt_tmr_reg of 2 bits, 72 copy flops), the whole
-protected list ran in ``upset_pattern`` (seed 311) with ``make
+On the RTL of commit b279488, whose aligner keeps the quiet count per leader
+with a first bit per link (twelve new mt_tmr_reg of 1 bit, 36 copy flops),
+the whole protected list ran in ``upset_pattern`` (seed 311) with ``make
 upsets-protected UPSET_ALL=1 UPSET_TEST=upset_pattern UPSET_SEED=311
-UPSET_JOBS=3``: 25,563 of 25,563 flops were counted in their own counter and
-reported in their own region and frame, with every other bit right (one of
-them in two frames), in 835 s at a load average of about 13. The aligner's
-3,960 copy flops were all among them.
+UPSET_JOBS=3``: 25,599 of 25,599 flops were counted in their own counter and
+reported in their own region and frame, with every other bit right (none of
+them in two frames), in 867 s at a load average of about 5 to 17. The
+aligner's 3,996 copy flops were all among them. On the RTL of commit 5cbb9fc
+before it the same run gave 25,563 of 25,563 in 835 s.
 
 Version 1.5 was run on the RTL of commit 55efdcb, which was that of the
 release before the aligner's lock rule changed, with the runner and testbench of the commits after it, three

@@ -294,7 +294,7 @@ jobs kept busy.
 | At least 99% of latents within 1 LSB of a floating-point network on synthetic showers | topology A: 99.33% at latent width 5 (and at 3 and 4), 94.2% to 56.9% at widths 6 to 9. Topology B: 99.98% at width 3 and 99.73% at 4, 97.81% at the default width 5 and 91.7% to 65.2% at widths 6 to 9. Both miss at the wider widths, B also at 5 (known issues) | `make encoder-accuracy` (`make test` checks width 5: encoder_accuracy for A, encoder_accuracy_b for B, a listed known failure) |
 | Threshold-sum at 90% of P with Poisson occupancy: fewer than 1 in 1,000 crossings truncated | no truncated crossing at P = 103, 199 and 391 bits, and at MAX_LINKS 4 and 14 | `make test` (top_threshold_poisson_43), `make regress` (its runs at the small and large sets, seeds 44 and 45) |
 | Corner cases: 48 cells at the maximum code, module sum of zero, a link lost mid-run, a crossing reset off the wrap, new weights under traffic | each bit-exact to the model (max_code, max_code_modes, zero_sum, link_loss, link_each, threshold_link_loss, crossing_reset_off_wrap, commit_live), each again in topology B (encoder_b_max_code, encoder_b_zero_sum, encoder_b_link_loss, encoder_b_crossing_reset, encoder_b_commit_live), and in modes 6 and 7 (auto_max_code with the record of all 48 cells, auto_zero_sum with empty records and the zero-sum flag, auto_link_loss, auto_crossing_reset, auto_out_link_reset with training, and auto_commits with new weights between 6 and 7) | `make test` |
-| A good link never reaches the back end as a plausible wrong one: a copy of the header in the payload never wins the search | a header copy 4 bits below the word boundary in a cell's charge code, following on every crossing like the header: the links stay unlocked with zero cells and the link error flag on every frame while both follow, also when the header fails on one crossing of the search (its marker cleared on the first, second or a later counted crossing, at boundaries 4 to 31 with links 0 and 7 at 21 and 24, at LOCK_N 1, 3 and 7, after an input link reset and after a loss), then lock at the boundary and deliver the cells as sent once the copy breaks, with TAG_MISMATCH_COUNT 0 (lock_copy_error); a link locked on a copy before its headers start drops the lock on the headers' seventh qualifying crossing and stays flagged while both follow (lock_copy_early); a good lock drops on the seventh crossing of a copy's run, from the deserializer and from stored generator entries (lock_copy_follower); lock_copy and lock_copy_pattern on the same rule; in the aligner testbench the header error at positions 0 to 8 of searches started by reset, an input link reset and a loss, the early copy, two header failures in three crossings (the rule's stated limit) and the lock bound at every LOCK_N; in the 12-link testbench a header error on every link; each case checks cells and flags itself beside the model, and each new case failed on the RTL before the rule changed. The lock rule proved against a model of the specification (link_lock, link_lock_steady: three quiet crossings before a lock, the drop beside a rival run of 7, runs cleared on every drop), and 13 mutants on its new lines (M75 to M87) killed | `make test` (top_lock_copy_341 to top_lock_copy_follower_345, tb_aligner, tb_mt_link_aligner, tb_mt_pattern_gen, test-model), `make formal` (link_lock), `make mutants` |
+| A good link never reaches the back end as a plausible wrong one: a copy of the header in the payload wins no search unless the header fails on two crossings within three | a header copy 4 bits below the word boundary in a cell's charge code, following on every crossing like the header: the links stay unlocked with zero cells and the link error flag on every frame while both follow, also when the header fails on one crossing of the search (its marker cleared on the first, second or a later counted crossing, at boundaries 4 to 31 with links 0 and 7 at 21 and 24, at LOCK_N 1, 3 and 7, after an input link reset and after a loss), then lock at the boundary and deliver the cells as sent once the copy breaks, with TAG_MISMATCH_COUNT 0 (lock_copy_error); the same when the copy misses the first counted crossing of a search or a crossing deep in a saturated tie and the header fails one or two crossings later, at LOCK_N 1, 2 and 3, after reset, an input link reset, a loss and on a link restarted onto stored generator words (lock_copy_miss); a link locked on a copy before its headers start drops the lock on the headers' seventh qualifying crossing and stays flagged while both follow (lock_copy_early); a good lock drops on the seventh crossing of a copy's run, from the deserializer and from stored generator entries (lock_copy_follower); lock_copy and lock_copy_pattern on the same rule; in the aligner testbench the header error at positions 0 to 8 of searches started by reset, an input link reset and a loss, a copy that misses one crossing or starts late beside one header error in searches after reset, an input link reset, a loss and a follower drop at LOCK_N 1 to 7, the early copy, two header failures in three crossings (the rule's stated limit) and the lock bound at every LOCK_N; in the 12-link testbench a header error and a missed copy crossing on every link; in the generator testbench a stored copy that misses one crossing after a switch and a slip change; each case checks cells and flags itself beside the model, and each new case failed on the RTL before the rule last changed. The lock rule proved against a model of the specification that keeps the last quiet crossing's leader (link_lock, link_lock_steady: three quiet crossings led by the lock offset before a lock, the drop beside a rival run of 7, runs cleared on every drop; it fails on a copy of the RTL without the same-leader test), and 25 mutants on its new lines (M75 to M99) killed | `make test` (top_lock_copy_341 to top_lock_copy_miss_346, tb_aligner, tb_mt_link_aligner, tb_mt_pattern_gen, test-model), `make formal` (link_lock), `make mutants` |
 | Automatic mode choice at its limit, its table check and its commits | occupancy one below, at and one above AUTO_MAX_CELLS at the limits 0 and 48 (13 links) and 7 (4 links), each frame of the right kind; every new table rule refused with its CHECK_STATUS bit (mode, flags or payload field off, 16 x LW > P, 69 + 7 x AUTO_MAX_CELLS > P, each limit 49 to 63); commits between 6 or 7 and each other mode both ways with records queued where threshold-sum is left, and the limit changed under traffic; all bit-exact to the model and checked against the specification by the tests themselves | `make test` (auto_boundary_163, auto_boundary_164_small, auto_refused_165, auto_commits_135, auto_limit_commits_136 and _137_small) |
 | An upset of the automatic modes' record reaches the back end flagged | a count and length that disagree, a map bit flipped in the selector's record register after its count was taken, and a record longer than P after a flipped choice, each leave as the record's header alone with the frame's truncation flag, and the first and last fail under their planted bugs (auto_disagree_uncut, auto_cut_unflagged); a flipped bit of the mode value gives a code that the mode never sends | `make test` (auto_upset_disagree_131, auto_upset_map_134, auto_upset_long_132, auto_upset_mode_field_133, the planted bugs) |
 | Output frame CRC: CRC-16 (0x1021, initial value 0xFFFF) of every data frame over its enabled links, with the field's bits as 0 | the model's bitwise CRC equal to binascii.crc_hqx on random frames at every OUT_LINKS from 1 to 14 and on the specification's worked frame; the scoreboard's own CRC check passed every data frame with the field on, beside the word-for-word compare with the model: 16,203 frames with the field at bit 0, in a high half word and in the last half word of the last link (crc_positions), 53,933 at every OUT_LINKS in both halves (crc_out_links, and 70,311 at 14 links), 44,677 in all eight modes with 855 and 4,105 record frames of modes 6 and 7 (crc_modes), training frames between data frames with no CRC (crc_training), the field off (crc_disabled), commits that move the field and change OUT_LINKS under traffic (crc_commits), and 26,456 in a run of 20,000 crossings at 64 cycles (crc_long); overlapping, outside and off-half-word CRC fields refused with CHECK_STATUS bits 2, 3 and 5 (crc_refused) | `make test` (test-model, top_crc_positions_181, top_crc_out_links_182 and _183_large, top_crc_modes_184, top_crc_training_185, top_crc_disabled_186, top_crc_commits_187, top_crc_refused_188), `make regress` (crc_long_189) |
@@ -317,7 +317,7 @@ jobs kept busy.
 | Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit b279488 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit b279488; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit 4b395d7 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 39 min 40 s and 285 CPU-minutes (test 2,161 s and 228 CPU-minutes, formal 544 s, mutants 212 s, lint 178 s), which on two cores would be about 142 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
-| Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 6fdc45e (the RTL of commit 5cbb9fc, the lock rule with the quiet count): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 1,636 s with three jobs on eight cores beside other jobs (load average 2 to 20) | `make regress` |
+| Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 05fe29d (the RTL of commit b279488, the quiet count kept per leader): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 2,183 s with three jobs on eight cores beside the upset campaign, a mutant run and the lock proof | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
 from the range of sums on calibration showers) are described in
@@ -335,9 +335,18 @@ syn/README.rst).
   offset are common in random payload, so an earlier drop would also drop
   good locks.
 - A header that fails on two of three consecutive counted crossings of a
-  search, beside a copy that follows on all of them, can still lose the
-  search to the copy, which is then dropped when the header has followed
-  seven crossings beside it (tb_aligner, header_fails_twice).
+  search can still lose the search to a copy beside it, which is then
+  dropped when the header has followed seven crossings beside it
+  (tb_aligner, header_fails_twice). With fewer failures no other offset can
+  lead the three quiet crossings that a lock needs (doc/interface.rst, "Lock
+  and loss").
+- The lock proof (link_lock) takes about 560 s with two jobs, four times
+  its time before the quiet count was kept per leader, which adds to the CI
+  time.
+- No mutant sits on the first bit's term of the aligner's upset flag, and
+  tb_mt_link_aligner flips copies of the lock flag and run counters only.
+  The upset campaign flips every copy of the first bit and found each one
+  reported in the aligner's region.
 - Random payload can drop a good lock when some other offset qualifies on
   seven crossings in a row. lock_copy_early (seed 344) saw this once, on
   link 9 at crossing 2764. The link is then flagged for at least three
