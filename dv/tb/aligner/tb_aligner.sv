@@ -413,6 +413,26 @@ module tb_aligner;
     plan_front(j, broken + 2, crossings);
   endtask
 
+  // Headers at offset of a copy case, with the markers of a loss cleared
+  task automatic start_copy_link(input int j, input int kind, input int offset, inout int counter);
+    set_cut(j, 0, crossings, offset);
+    send(j, 0, crossings, counter);
+    thin_payload(j, 0, crossings);
+    if (kind == FROM_LOSS) for (int n = 12; n < search_start(kind); n++) front_word[n][j][31] = 1'b0;
+  endtask
+
+  // The copy breaks on broken, and only the header and the copy may qualify
+  // on the three crossings from the miss
+  task automatic finish_copy_link(input int j, input int kind, input int offset, input int miss,
+                                  input int broken);
+    end_copy(j, broken, crossings);
+    alone_offset[j] = offset;
+    alone_beside[j] = offset - 4;
+    alone_from[j] = miss;
+    alone_to[j] = miss + 3;
+    plan_copy_search(j, kind, broken);
+  endtask
+
   // Stimulus of each case
 
   task automatic build_link(input int id, input int sub, input int j);
@@ -838,7 +858,7 @@ module tb_aligner;
         plan_front(j, lock, crossings);
       end
 
-      // The copy of case 13 misses crossing x, where cell 4j's code is below
+      // The copy of case 24 misses crossing x, where cell 4j's code is below
       // 64, and the header fails once, one crossing after x on links 0, 1, 4,
       // 5, 8 and 9 and two crossings after it on the others. The copy follows
       // from reset, or from 12 beside the lock, and sub / 4 picks how the
@@ -854,28 +874,19 @@ module tb_aligner;
         kind = sub / 4;
         offset = 4 + (j + LINKS * (sub % 4) + 7 * kind) % 28;
         search = search_start(kind);
-        set_cut(j, 0, crossings, offset);
-        send(j, 0, crossings, counter);
-        thin_payload(j, 0, crossings);
+        start_copy_link(j, kind, offset, counter);
         if (kind == FROM_RESET) begin
           count_in_code(j, 0, crossings);
         end else begin
           count_in_code(j, 11, crossings);
           front_word[11][j][27] = 1'b0;
         end
-        if (kind == FROM_LOSS) for (int n = 12; n < search; n++) front_word[n][j][31] = 1'b0;
 
         miss = j % 2 == 0 ? search : search + 7 + j / 4;
         gap = 1 + j / 2 % 2;
         front_word[miss][j][27] = 1'b0;
         front_word[miss+gap][j][31] = 1'b0;
-        broken = miss + 8;
-        end_copy(j, broken, crossings);
-        alone_offset[j] = offset;
-        alone_beside[j] = offset - 4;
-        alone_from[j] = miss;
-        alone_to[j] = miss + 3;
-        plan_copy_search(j, kind, broken);
+        finish_copy_link(j, kind, offset, miss, miss + 8);
       end
 
       // The copy is not there before the search, first follows on its second
@@ -888,20 +899,11 @@ module tb_aligner;
         kind = sub / 4;
         offset = 4 + (j + LINKS * (sub % 4) + 7 * kind) % 28;
         search = search_start(kind);
-        set_cut(j, 0, crossings, offset);
-        send(j, 0, crossings, counter);
-        thin_payload(j, 0, crossings);
-        if (kind == FROM_LOSS) for (int n = 12; n < search; n++) front_word[n][j][31] = 1'b0;
+        start_copy_link(j, kind, offset, counter);
         count_in_code(j, search, crossings);
         front_word[search][j][27] = 1'b0;
         front_word[search+2][j][31] = 1'b0;
-        broken = search + 10;
-        end_copy(j, broken, crossings);
-        alone_offset[j] = offset;
-        alone_beside[j] = offset - 4;
-        alone_from[j] = search;
-        alone_to[j] = search + 3;
-        plan_copy_search(j, kind, broken);
+        finish_copy_link(j, kind, offset, search, search + 10);
       end
 
       // link 5 dead and link 8 slipping one bit from 20 on
