@@ -416,8 +416,7 @@ module mt_link_lock (
   assign quiet_first_search = quiet & (leader_run == RUN_STEP);
 
   assign pick = node_offset[OFFSET_W-1:0];
-  assign found = quiet & same_leader & (quiet_before >= QUIET_BEFORE_LOCK) &
-      (leader_run >= lock_n);
+  assign found = quiet & same_leader & (quiet_before >= QUIET_BEFORE_LOCK) & (leader_run >= lock_n);
 
   // Second follower during lock
   // Another offset whose run saturates beside the lock offset follows as well
