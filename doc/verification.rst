@@ -3237,8 +3237,9 @@ The aligner's 34 rows (M05, M32 and the 32 above) run alone with::
 
   make mutants MUTANT_UNITS=link_aligner
 
-On commit 680d259 (the RTL of b279488), 33 rows were killed and M68 was
-proved equivalent, in 39 s of wall time and 206 CPU-seconds with two jobs. Of the
+On commit b7705a8, whose RTL differs from that of b279488 only in the line
+breaks of the lock condition, 33 rows were killed and M68 was proved
+equivalent, in 31 s of wall time and 146 CPU-seconds with four jobs. Of the
 new rows, the proof's twin in ``tb_mt_link_aligner``
 (``mt_formal_link_lock_checker``) caught M88 and M90 with
 ``a_quiet_first_follows_model`` and M91 with ``a_quiet_follows_model``, and
