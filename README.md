@@ -283,7 +283,8 @@ and the cycle in which it leaves.
 Each row gives a target of the requirements, what was measured against it,
 and the make target that measured it. Figures from outside CI
 name the commit they were taken on, and were taken on a machine that other
-jobs kept busy.
+jobs kept busy. The RTL of commit b279488 differs from that of main only in
+the line breaks of one assignment (commit b7705a8).
 
 | Target | Measured | Measured by |
 |---|---|---|
