@@ -680,15 +680,27 @@ module tb_mt_pattern_gen;
   endfunction
 
   // Restart onto the copy's stream with the given slip, timed so that the
-  // search counts from a crossing that takes entry FIRST_ENTRY. The copy
-  // leads at most two quiet crossings in a row, so no link locks.
-  task automatic copy_search(input logic [4:0] slip);
-    int target;
-    int first;
-    while (after(cnum_next, 3) % ENTRIES != FIRST_ENTRY) keep_token();
-    target = token;
-    commit_token('1, 3'd4, slip, 1'b0, 4'd0);
-    repeat (COPY_SEARCH) keep_token();
+  // search counts from a crossing that takes entry FIRST_ENTRY, after a
+  // commit that switches the generator off when asked. The copy leads at
+  // most two quiet crossings in a row, so no link locks. The tokens are run
+  // from one call, because the simulator's C++ of each inlined call is large.
+  task automatic copy_search(input logic [4:0] slip, input bit switch_off);
+    int  target;
+    int  first;
+    int  left;
+    bit  off;
+    bit  commit;
+
+    target = -1;
+    left = COPY_SEARCH;
+    off = switch_off;
+    while (left > 0) begin
+      commit = off || (target < 0 && after(cnum_next, 3) % ENTRIES == FIRST_ENTRY);
+      if (commit && !off) target = token;
+      else if (target >= 0) left--;
+      run_token(1'b1, 1'b0, commit, off ? '0 : '1, 3'd4, off ? 5'd0 : slip, 1'b0, 4'd0);
+      off = 1'b0;
+    end
     first = target + 3;
 
     for (int t = target + 1; t < token; t++) begin
@@ -920,11 +932,9 @@ module tb_mt_pattern_gen;
     for (int e = 0; e < ENTRIES; e++) begin
       for (int j = 0; j < LINKS; j++) preload_word(e, j, copy_word(e, j));
     end
-    for (int lock_n = 1; lock_n <= 3; lock_n++) begin
-      if (lock_n > 1) commit_token('0, 3'd4, 5'd0, 1'b0, 4'd0);
-      cfg_lock_n = `MT_RUN_W'(lock_n);
-      copy_search(COPY_SLIP);
-      copy_search(5'd8);
+    for (int search = 0; search < 6; search++) begin
+      cfg_lock_n = `MT_RUN_W'(1 + search / 2);
+      copy_search(search % 2 == 0 ? COPY_SLIP : 5'd8, search == 2 || search == 4);
     end
     cfg_lock_n = `MT_RUN_W'(LOCK_N);
 
