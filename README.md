@@ -305,11 +305,11 @@ the line breaks of one assignment (commit b7705a8).
 | Build parameters tested across their range | the defaults (MAX_LINKS 13, ACC_W 16, BUF_DEPTH 12) and both ends of every range together (MAX_LINKS 4, ACC_W 14, BUF_DEPTH 4 and MAX_LINKS 14, ACC_W 24, BUF_DEPTH 16), and MAX_LINKS 11 for the repeater | `make test` (the defaults, repeater and encoder_b_clamp at the small and large sets, auto_boundary and auto_limit_commits at the small set), `make regress` (params, best_choice_long, repeater_long, mode_changes, max_code_modes, the threshold-sum tests, check_ranges, the two record upset cases, and auto_long, auto_b_long, auto_boundary, auto_commits and the two automatic upset cases at the small and large sets, repeater at MAX_LINKS 11) |
 | At least 99.5% of single-upset runs without an unflagged wrong word, recovered within 2 crossings | On the RTL of the aligner's quiet count kept per leader (commit b279488), the whole protected list in upset_pattern (seed 311): 25,599 of 25,599 flops corrected (every copy flop of the 5,979 mt_dice_bit and 182 mt_tmr_reg cells and the reset synchronizer's 12 flops, the aligner's 3,996 among them), in 867 s with three jobs on a machine loaded to about 5 to 17, counted in their own counter and reported in their own region and frame, with every other bit right. On the RTL of version 1.5 before it (commit 55efdcb, whose RTL differs from that of a297184 only in the pattern generator's equivalent staging), with the upset report and frame CRC fields on: all 25,491 protected flops (every copy flop of the 5,979 mt_dice_bit and 158 mt_tmr_reg cells and the reset synchronizer's 12 flops) corrected, counted in their own counter and reported in their own region's bit of the data frame that the specification names, with every other bit of every frame equal to the model's, in upset_pattern (seed 311, the pattern generator on four to eight links and the snapshot armed on the output frames) and in encoder_long (seed 2); a sample of 300 the same way in threshold_long (8), auto_long (1) and encoder_b_long (4). The single runs, the runs inside events and the event-handling registers are of version 1.4 (commit 9af84ea: 24 of 24 in commit_live, 36 of 36 random runs, 2,028 of 2,028). Three jobs per target, on a machine loaded to 16 to 52 | `make upsets-campaign` (`make upsets-protected` with UPSET_ALL=1 or the sample) |
 | An upset in an unprotected flop spoils at most the current and next crossing, and a flip of the output register is detected by the frame CRC | On the RTL of version 1.4 (commit 9af84ea): 977 sampled flops in encoder_long (seed 8; 890 masked, 87 confined) and in threshold_long (seed 8; 907 masked, 40 confined by frames, 30 by records), no finding; every one of the 416 output register bits in each: 209 and 208 detected (the frame's CRC fails), 179 and 179 confined to the frames of the crossing in flight and the next, 28 and 29 masked, no finding. The flop of the earlier finding alone at its cycle: confined. The 10-flop datapath check: 35 of 80 runs changed the output, passed | `make upsets-campaign` (`make upsets-unprotected`, `make upsets-datapath`) |
-| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 646 of 646 lines (100%) and 529 of 531 branches (99.6%) of the block (mt_link_lock 32 of 32 lines and 36 of 36 branches), every file at 100% of its lines and at least 96.7% of its branches (mt_time_base; mt_snapshot 55 of 56), 223 of 224 cover points of the test plan (the generator's lengths, slips, header and link mixes, each snapshot source with each trigger kind, POST 0 and 15, stops, a full ring cut, refused arms and window accesses, parity and prediction failures among them) and 22 of 22 checker cover points, with the output frames' self-check trigger a listed known miss, 30 exclusions with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in an eight-core `.ci/run` of commit 4b395d7 (clean clone, empty HOME) | `make coverage` |
+| 90% of lines and of branches of the RTL, per file and for the block, and every cover point of the test plan | 647 of 647 lines (100%) and 532 of 533 branches (99.8%) of the block (mt_link_lock 33 of 33 lines and 38 of 38 branches), every file at 100% of its lines and at least 98.2% of its branches (mt_snapshot, 55 of 56), 223 of 224 cover points of the test plan (the generator's lengths, slips, header and link mixes, each snapshot source with each trigger kind, POST 0 and 15, stops, a full ring cut, refused arms and window accesses, parity and prediction failures among them) and 22 of 22 checker cover points, with the output frames' self-check trigger a listed known miss, 30 exclusions with their reasons, over the top-level cases at the defaults and the testbenches of `make test`, in an eight-core `.ci/run` of commit e19c5b4 (clean clone, empty HOME) | `make coverage` |
 | Verilator -Wall and slang clean on every shipped build, every waiver with a reason | no warning at the defaults and at the small and large sets outside the waivers in the RTL, each with its reason beside it, in 430 s in the eight-core CI run of commit 2e2410b | `make lint` |
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
-| SymbiYosys proofs of the five properties | 28 of 28 proofs and checks passed in 544 s with three jobs in an eight-core `.ci/run` of commit 4b395d7, among them the aligner's lock rule against a model of the specification (link_lock, 135 s: a link locks only after three quiet crossings with one leader and no second run of 2 or more, another offset's run of 7 drops a lock, every drop clears the runs, only crossings with three valid words count, a restart onto a new stream keeps only the new word valid), one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits, the CRC trees against a serial CRC, the frame counters, the upset report's stages with the generator's and snapshot's settings, the snapshot buffer's stop exactly SNAPSHOT_POST entries after its trigger entry with no write after the run (snapshot_stop), and the generator's prediction check flagging every capture of an entry staged for a wrong number and no other (prediction_check), both by 4-step induction in about 2 s and both failing on planted copies; the voter check at the defaults in `make formal` and at the small and large sets in `make regress`. The packer's CRC field over the leaving frame is proved outside CI (`make formal-slow`), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). field_place_frame hits its 1,200 s limit on a loaded machine and in the two-core run (known issues) | `make formal` |
-| 30 one-line mutants killed or proved equivalent | 79 of 81 killed, 2 (M01 and M68) proved equivalent, none waived, among them M60 to M65 on the lines that version 1.5 changed, M67 to M74 on the aligner's compare tree and counted crossings, and M75 to M87 on its quiet count and follower drop, in 212 s and 1,396 CPU-seconds in the eight-core `.ci/run` of commit 4b395d7 | `make mutants` |
+| SymbiYosys proofs of the five properties | 28 of 28 proofs and checks passed in 621 s with three jobs in an eight-core `.ci/run` of commit e19c5b4, among them the aligner's lock rule against a model of the specification that keeps the last quiet crossing's leader (link_lock, 572 s: a link locks only after three quiet crossings led by the offset it locks to, with no tie and no second run of 2 or more, the unit's first bit equal to the model's, another offset's run of 7 drops a lock, every drop clears the runs, only crossings with three valid words count, a restart onto a new stream keeps only the new word valid), one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits, the CRC trees against a serial CRC, the frame counters, the upset report's stages with the generator's and snapshot's settings, the snapshot buffer's stop exactly SNAPSHOT_POST entries after its trigger entry with no write after the run (snapshot_stop), and the generator's prediction check flagging every capture of an entry staged for a wrong number and no other (prediction_check), both by 4-step induction in about 2 s and both failing on planted copies; the voter check at the defaults in `make formal` and at the small and large sets in `make regress`. The packer's CRC field over the leaving frame is proved outside CI (`make formal-slow`), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). field_place_frame hits its 1,200 s limit on a loaded machine and in the two-core run (known issues) | `make formal` |
+| 30 one-line mutants killed or proved equivalent | 91 of 93 killed, 2 (M01 and M68) proved equivalent, none waived, among them M60 to M65 on the lines that version 1.5 changed, M67 to M74 on the aligner's compare tree and counted crossings, M75 to M87 on its quiet count and follower drop, and M88 to M99 on the quiet count's first bit, in 164 s and 1,043 CPU-seconds in the eight-core `.ci/run` of commit e19c5b4 | `make mutants` |
 | 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit b279488 (the aligner's quiet count kept per leader): worst setup slack +97.7 ps (aligner, restart token through the run update and the compare tree into a copy of a quiet count), no failing endpoint of 51,179, 349,471 cells, 50,543 registers, 44,503.5 um² and three RAM macros. The normalizer has +152.5 ps, the payload buffer +247.7 ps, the configuration unit +267.0 ps, the pattern generator +353.4 ps, the packer +369.5 ps and the snapshot buffer +483.5 ps, the frame CRC stage +502.5 ps and the worst macro pin +479.0 ps. The quiet count's first bit adds 53 cells, 36 registers and 53.8 um² to commit 5cbb9fc (+56.8 ps). Between two builds of the same packer RTL its slack moved by over 100 ps (syn/README.rst) | `make synth` |
 | Synthesized netlist equal to the RTL | whole block proved, on commit b279488 | `make eqcheck` |
 | Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of these nine is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit and packer were laid out on commit 55efdcb (+217.0 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps), the snapshot buffer on 4c6a598 (+844.2 ps) and the aligner, with its lock rule's quiet count kept per leader, on b279488 (63,126 cells, +36.1 ps WC setup, the worst of all units, and +18.9 ps BC hold, in one call). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
@@ -317,7 +317,7 @@ the line breaks of one assignment (commit b7705a8).
 | Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, three per RTL bit, in the synthesized netlist of commit b279488, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,996, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit b279488 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit b279488; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
-| CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit 4b395d7 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 39 min 40 s and 285 CPU-minutes (test 2,161 s and 228 CPU-minutes, formal 544 s, mutants 212 s, lint 178 s), which on two cores would be about 142 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
+| CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit e19c5b4 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 36 min 22 s and 267 CPU-minutes (test 2,013 s and 213 CPU-minutes, formal 622 s and 33 CPU-minutes, mutants 163 s, lint 160 s), which on two cores would be about 134 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 05fe29d (the RTL of commit b279488, the quiet count kept per leader): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 2,183 s with three jobs on eight cores beside the upset campaign, a mutant run and the lock proof | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
@@ -435,8 +435,9 @@ syn/README.rst).
   away CI's only random mix and its only top-level runs away from the
   defaults, and were not taken. A run of CI on the eight cores of this
   machine passes within its two hours (six cores: 93 min 10 s). The lock
-  rule's new cases raised an eight-core run from 198 to 285 CPU-minutes
-  (commit 4b395d7), which puts two idle cores further out of reach.
+  rule's cases raised an eight-core run from 198 to 285 CPU-minutes
+  (commit 4b395d7), and the run of commit e19c5b4 took 267 CPU-minutes, so
+  two idle cores stay out of reach.
 - Verilator 5.052 mixed up signals declared inside a generate loop of a bound
   checker: `$past`, flops and localparams of one iteration showed another
   iteration's values. The frame counter checkers therefore declare nothing
