@@ -47,11 +47,15 @@ GATE_SIM_DUT_X :=
 # Layout: the stock OpenROAD flow with the router in OpenROAD's place and a
 # netlist from SYNTH_BLOCK. The flow redoes every stage after its synthesis
 # step unless make is told the copied netlist and SDC are old (-o), so every
-# call after the first passes them.
+# call after the first passes them. The flow's own make runs one stage at a
+# time (-j1): its rules name some stage SDC files (2_1_floorplan.sdc,
+# 5_1_grt.sdc) that a stage writes beside its result without a rule of their
+# own, so a parallel make, such as a job slot handed down from `make -j pnr`,
+# asks for them before the stage has run and stops on "No rule to make target".
 # $(call LAYOUT_FLOW,design,netlist,config.mk,work dir,cores,flow targets)
 LAYOUT_EXE := /usr/local/bin/laypnr
 LAYOUT_RESULTS = $(4)/results/asap7/$(1)/base
 LAYOUT_FLOW = results=$(call LAYOUT_RESULTS,$(1),$(2),$(3),$(4)); \
 	old=""; [ -f $$results/1_2_yosys.v ] && old="-o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc"; \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $$old DESIGN_CONFIG=$(abspath $(3)) DESIGN_NAME=$(1) \
+	$(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile $$old DESIGN_CONFIG=$(abspath $(3)) DESIGN_NAME=$(1) \
 	  WORK_HOME=$(4) OPENROAD_EXE=$(LAYOUT_EXE) SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(5) $(6)
