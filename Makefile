@@ -102,6 +102,10 @@ SYN_DIR := $(BUILD)/synth
 SYN_DEFINES := MT_RAM_MACRO
 SYN_SOURCES := rtl/mt_ram_macro.v rtl/mt_ram_1rw_macro.v
 SYN_PLATFORM = $$($(MAKE) -s --no-print-directory -f syn/platform.mk print-$(1))
+# OpenROAD-flow-scripts, whose platform files synthesis and layout read; the
+# machine's environment names it, and this is where it is installed here
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
 # Stages reported on their own: the frame CRC ends in the packer's output register
 SYN_STAGES := CRC=^u_packer[./]link_data_reg
 
@@ -754,7 +758,7 @@ upsets-unprotected: $(if $(UPSET_FLOPS_DONE),,upsets-flops)
 # default parameters. A unit is synthesized on its own, placed and routed by
 # the stock flow at the WC and BC corners, its routed netlist proved equal to
 # its RTL and its hardened copies counted again.
-PNR_UNITS := mt_time_base mt_unpack_calib mt_normalizer mt_conv_engine mt_dense_quant mt_best_choice \
+PNR_UNITS := mt_reset_sync mt_time_base mt_unpack_calib mt_normalizer mt_conv_engine mt_dense_quant mt_best_choice \
 	mt_stc_repeater mt_threshold_sel mt_link_aligner mt_payload_buffer mt_packer mt_cfg_rad mt_pattern_gen mt_snapshot
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CONFIG := syn/config.mk
@@ -768,10 +772,15 @@ PNR_RESULTS = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 .PHONY: pnr eqcheck-pnr
 .SECONDARY:
 
+# The table covers every unit, also after a unit's synthesis, layout or check
+# stopped, and the target fails on such a stop as well, so the reports of an
+# earlier layout never stand in for a unit that was not laid out again.
 pnr: $(BUILD)
 	@mkdir -p $(PNR_DIR)
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
-	set -o pipefail; $(PYTHON) syn/signoff.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/signoff.txt
+	@units=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || units=1; \
+	set -o pipefail; $(PYTHON) syn/signoff.py --dir $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/signoff.txt; table=$$?; \
+	[ $$units -eq 0 ] || echo "FAIL: make stopped on at least one unit (see above)"; \
+	[ $$units -eq 0 ] && [ $$table -eq 0 ]
 
 eqcheck-pnr: $(addprefix $(PNR_DIR)/,$(addsuffix /eqcheck.txt,$(PNR_UNITS)))
 
@@ -807,7 +816,7 @@ $(PNR_DIR)/%/synth/netlist.v: $(PNR_DIR)/%/synth/done
 # differs from the last run starts the unit's flow folder afresh; otherwise the
 # flow goes on from its last finished stage. The stamp keeps its date unless
 # the routed result changes, so the checks after it are not run again.
-PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl syn/macro_place.tcl
+PNR_INPUTS := $(PNR_CONFIG) $(PNR_SDC) syn/signoff_report.tcl syn/hold_repair.tcl syn/macro_place.tcl tools/tools.mk
 
 $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_INPUTS)
 	@used=$(@D)/inputs; \
@@ -823,15 +832,16 @@ $(PNR_DIR)/%/flow/done: $(PNR_DIR)/%/synth/netlist.v $(PNR_INPUTS)
 	sha1sum $$results/6_final.v $$reports/6_signoff.rpt $$reports/5_route_drc.rpt > $@.new; \
 	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
-# Routed netlist against the RTL of the unit
-$(PNR_DIR)/%/eqcheck.txt: $(PNR_DIR)/%/flow/done
+# Routed netlist against the RTL of the unit, checked again on any change of
+# the RTL or the check, also when the netlist came out the same
+$(PNR_DIR)/%/eqcheck.txt: $(PNR_DIR)/%/flow/done $(RTL_FILES) tools/eqcheck.sh
 	@rm -f $@
 	set -o pipefail; $(call EQ_CHECK,$*,$(PNR_DIR)/$*/eqcheck,$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/stages,$(RTL_INC),$(SYN_DEFINES),$(SYN_SOURCES),$(RTL_F)) \
 	  $$(cat $(PNR_DIR)/$*/synth/liberty.txt) | tee $@.part
 	@mv $@.part $@
 
 # Three flops per RTL bit in every hardened cell of the routed netlist
-$(PNR_DIR)/%/hardened.txt: $(PNR_DIR)/%/flow/done
+$(PNR_DIR)/%/hardened.txt: $(PNR_DIR)/%/flow/done $(RTL_FILES) syn/count_hardened.py
 	@rm -f $@
 	yosys -q -p "read_slang --keep-hierarchy -I $(RTL_INC) -f $(RTL_F) --top $*; hierarchy -top $*; \
 	  memory_collect; delete t:\$$* t:\$$mem_v2 %d; write_json $(PNR_DIR)/$*/elab.json" > $(PNR_DIR)/$*/elab.log 2>&1 \

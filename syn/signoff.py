@@ -7,9 +7,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SIGNOFF_KEYS = [f"{check}_slack_{corner}" for corner in CORNERS for check in ("setup", "hold")] + [
+CHECKS = [(check, corner) for corner in CORNERS for check in ("setup", "hold")]
+SIGNOFF_KEYS = [f"{check}_{figure}_{corner}" for check, corner in CHECKS for figure in ("slack", "negative")] + [
     "signal_nets",
     "unrouted_nets",
+    "open_nets_found",
     "cells",
     "cell_area_um2",
 ]
@@ -63,11 +65,14 @@ def unit_line(build, unit):
     equivalence = read_verdict(base / "eqcheck.txt", "PASS equivalence", "FAIL equivalence")
     hardened = read_verdict(base / "hardened.txt", "PASS hardened", "FAIL hardened")
 
-    slacks = [figures[f"{check}_slack_{corner}"] for corner in CORNERS for check in ("setup", "hold")]
+    slacks = [figures[f"{check}_slack_{corner}"] for check, corner in CHECKS]
+    # The printed slack is rounded; the report says on the unrounded one whether it is negative
     good = (
         all(slack >= 0 for slack in slacks)
+        and all(figures[f"{check}_negative_{corner}"] == 0 for check, corner in CHECKS)
         and drc == 0
         and figures["unrouted_nets"] == 0
+        and figures["open_nets_found"] == 0
         and equivalence == "pass"
         and hardened == "pass"
     )

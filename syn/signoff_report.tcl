@@ -2,16 +2,19 @@
 
 set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-# Setup and hold by corner
+# Setup and hold by corner. The slack is printed to 0.1 ps, so whether it is
+# negative is decided here on the unrounded figure: -0.04 ps prints as 0.0.
 foreach corner [sta::corners] {
   set corner_name [$corner name]
   foreach {check delay} {setup max hold min} {
     set paths [find_timing_paths -corner $corner_name -path_delay $delay -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $signoff_file "${check}_slack_$corner_name none"
+      puts $signoff_file "${check}_negative_$corner_name none"
     } else {
-      set slack [sta::format_time [[lindex $paths 0] slack] 1]
-      puts $signoff_file "${check}_slack_$corner_name $slack"
+      set slack [[lindex $paths 0] slack]
+      puts $signoff_file "${check}_slack_$corner_name [sta::format_time $slack 1]"
+      puts $signoff_file "${check}_negative_$corner_name [expr {$slack < 0.0 ? 1 : 0}]"
     }
   }
 }
@@ -35,6 +38,9 @@ foreach net [$block getNets] {
 }
 puts $signoff_file "signal_nets $signal_nets"
 puts $signoff_file "unrouted_nets $unrouted"
+# A net with some wire can still stop short of a pin, which the count above
+# does not see: the database's own check follows every wire to every pin.
+puts $signoff_file "open_nets_found [expr {[design_is_routed -verbose] ? 0 : 1}]"
 
 # Cells and area, physical-only cells left out
 set dbu [$block getDbUnitsPerMicron]

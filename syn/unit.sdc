@@ -11,8 +11,10 @@ set_clock_uncertainty 50 [get_clocks clk]
 # (about 60 ps and up to 200 ps at WC), and an output the same 15% for the
 # wire and the flop's setup. Ports that are also block pins keep the block's
 # own budget of 30% and 20 ps, so a unit is never timed looser than the block.
-# On the short side an input arrives at least 20 ps after the edge, and an
-# output must hold for 20 ps, the same figure seen from the other end.
+# On the short side a unit input arrives at least 20 ps after the edge, and a
+# unit output must hold for 20 ps, the same figure seen from the other end.
+# The block's output pins instead keep the block's short-side figure of
+# syn/mt_conc.sdc: at least 20 ps of wire in front of the serializer's flop.
 set unit_share 0.15
 set pin_share 0.30
 set short_side 20
