@@ -83,7 +83,9 @@ Findings
      - tb_mt_normalizer, top_encoder_long. ``make synth`` at 520 MHz, slow
        corner, before layout: the normalizer's worst setup slack is
        +103.2 ps (token line into a fraction multiplier), the lowest of the
-       block, with no endpoint failing. Layout has not been run.
+       block, with no endpoint failing. ``make pnr`` on commit 176308d: the
+       normalizer's layout has +82.6 ps at WC, from the token line into a
+       fraction multiplier register.
    * - 7
      - Two 23 to 25-bit carry-propagate adds in one stage take about 2.0 ns
        against 1.92 ns.
@@ -195,8 +197,9 @@ Findings
        its two choice flops. The packer reads them at 60 and keeps its own
        stages, so L stays 64.
      - ``make synth`` (+506.7 ps at the buffer's payload register at the
-       slow corner), ``make pnr`` (the buffer at +275.8 ps at WC, on this
-       path), the scoreboard's latency check in every top_auto_* case
+       slow corner), ``make pnr`` (on commit 176308d the buffer's worst WC
+       path, +133.7 ps, is this stage's length compare into the payload
+       register), the scoreboard's latency check in every top_auto_* case
    * - 17
      - MAX_LINKS 4, OUT_LINKS 1 and link 0 = 0x00000002 before the CRC. The
        CRC taken link 0 first is 0xA482, but fixed XOR trees over the whole
@@ -412,12 +415,11 @@ Second review
        payload buffer, its triplicated pointers, copy of P and write row,
        the aligner's triplicated valid bits and the I2C target's filter
        seed and the topology bits of the conv and dense groups in the
-       block, the synthesized netlist of the present RTL (commit 50c21ca)
-       holds 5,857 mt_dice_bit and 130 mt_tmr_reg instances, 24,228 flops,
-       all found. ``make pnr`` counts them again on the routed netlist of
+       block, the synthesized netlist of commit 176308d holds 5,979
+       mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, all found. ``make pnr`` counts them again on the routed netlist of
        every unit, which is flat, by the instance path in each flop's name.
-       The twelve units hold the same 5,857 and 130 instances and 24,228
-       flops, three per RTL bit in every one. ``make upsets`` injects into the RTL
+       The routed units of that commit hold the same instances and flops,
+       three per RTL bit in every one. ``make upsets`` injects into the RTL
        copies, not into a netlist.
    * - R2
      - One flip in the reset synchronizer's last flop resets every copy of

@@ -1140,8 +1140,8 @@ and delivers a save and a carry row after seven levels (a tree of whole rows
 would take nine). Their 6-bit sum is map_count_reg. Both rows wrap at 64,
 which is harmless because the map holds at most 48 cells. In version 1.4 the
 count and its compare sat at 59 in front of the 407-bit select, and that path
-missed setup at WC in the layout by 20.5 ps, which is why the count now has
-its own cycle.
+missed setup at WC in a trial layout, which is why the count now has its own
+cycle.
 
 The list of record starts lives in mt_record_bounds, the cut of a record in
 mt_record_cut, and the map count, the bounds of the cut and the whole record

@@ -3216,7 +3216,7 @@ M86   the pair tree without its term for two long runs      tb_aligner         k
 M87   the follower test without the lock offset's mask, so  tb_aligner         killed
       the lock offset's own run of 7 drops the lock
 M88   the first bit is never set                            tb_mt_link_aligner killed
-M89   ``>=`` turned to ``>`` in the compare with LOCK_N      tb_mt_link_aligner killed
+M89   ``>=`` turned to ``>`` in the compare with LOCK_N     tb_mt_link_aligner killed
 M90   the lock and every decision while locked set the      tb_mt_link_aligner killed
       first bit
 M91   the quiet count steps on crossings that are not quiet tb_mt_link_aligner killed
@@ -3226,7 +3226,7 @@ M92   the lock without the same leader (the rule of commit  tb_aligner         k
 M93   the first bit's register always takes 0               tb_aligner         killed
 M94   a run of 2 is always the same leader                  tb_aligner         killed
 M95   only a run of 3 or more is the same leader            tb_aligner         killed
-M96   ``>`` turned to ``>=`` in the same-leader test         tb_aligner         killed
+M96   ``>`` turned to ``>=`` in the same-leader test        tb_aligner         killed
 M97   every quiet crossing sets the first bit               tb_aligner         killed
 M98   another leader adds one to the quiet count instead of tb_aligner         killed
       setting it to 1
@@ -4302,8 +4302,9 @@ the requirements:
    ``mt_tmr_reg`` and ``mt_reset_sync`` instances. ``make synth`` counts
    the first two in the netlist (5,979 and 182 instances at the default
    parameters on commit b279488, 25,587 copy flops, three per RTL bit), and
-   ``make pnr`` counts them again in the routed netlist of each unit (84
-   ``mt_tmr_reg`` and 3,996 copy flops in the aligner's). The block has one
+   ``make pnr`` counts them again in the routed netlist of each unit (on
+   commit 176308d, 84 ``mt_tmr_reg`` and 3,996 copy flops in the aligner's,
+   25,587 in all). The block has one
    reset synchronizer, and the upset campaign flips each of those flops.
 2. Nothing outside a cell reads its copies. The cells keep their hierarchy, so
    a reader elsewhere could only use the ports, and ``voter_readers`` checks on

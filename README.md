@@ -201,8 +201,7 @@ is in [doc/microarchitecture.rst](doc/microarchitecture.rst), the test flow in
   windows, and draws the report field in the random tables, walks and soak
   tests. 11 new top-level cases, two planted bugs, six cover points, proofs
   of the report's window and of the containment miter, six mutants, the
-  upset campaign under the new rule, and layout of the two changed units
-  (results below).
+  upset campaign under the new rule, and layout of the two changed units.
 
 ## Running the checks
 
@@ -310,11 +309,11 @@ the line breaks of one assignment (commit b7705a8).
 | No unintended latch, combinational loop, undriven or multiply driven net | none, whole block, in CI on the present RTL | `make elab` |
 | SymbiYosys proofs of the five properties | 28 of 28 proofs and checks passed in 621 s with three jobs in an eight-core `.ci/run` of commit e19c5b4, among them the aligner's lock rule against a model of the specification that keeps the last quiet crossing's leader (link_lock, 572 s: a link locks only after three quiet crossings led by the offset it locks to, with no tie and no second run of 2 or more, the unit's first bit equal to the model's, another offset's run of 7 drops a lock, every drop clears the runs, only crossings with three valid words count, a restart onto a new stream keeps only the new word valid), one frame per accepted crossing at the pins with free strobes and resets, the buffer queue's bookkeeping, the payload buffer's row pointers inside its RAM, every field of a data frame at its place in all eight modes, each frame of modes 6 and 7 carrying its own crossing's whole record or its header alone, the table check's six status bits, the CRC trees against a serial CRC, the frame counters, the upset report's stages with the generator's and snapshot's settings, the snapshot buffer's stop exactly SNAPSHOT_POST entries after its trigger entry with no write after the run (snapshot_stop), and the generator's prediction check flagging every capture of an entry staged for a wrong number and no other (prediction_check), both by 4-step induction in about 2 s and both failing on planted copies; the voter check at the defaults in `make formal` and at the small and large sets in `make regress`. The packer's CRC field over the leaving frame is proved outside CI (`make formal-slow`), and the order from an empty queue over 29 cycles is undecided (`make formal-long`, known issues). field_place_frame hits its 1,200 s limit on a loaded machine and in the two-core run (known issues) | `make formal` |
 | 30 one-line mutants killed or proved equivalent | 91 of 93 killed, 2 (M01 and M68) proved equivalent, none waived, among them M60 to M65 on the lines that version 1.5 changed, M67 to M74 on the aligner's compare tree and counted crossings, M75 to M87 on its quiet count and follower drop, and M88 to M99 on the quiet count's first bit, in 164 s and 1,043 CPU-seconds in the eight-core `.ci/run` of commit e19c5b4 | `make mutants` |
-| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit b279488 (the aligner's quiet count kept per leader): worst setup slack +97.7 ps (aligner, restart token through the run update and the compare tree into a copy of a quiet count), no failing endpoint of 51,179, 349,471 cells, 50,543 registers, 44,503.5 um² and three RAM macros. The normalizer has +152.5 ps, the payload buffer +247.7 ps, the configuration unit +267.0 ps, the pattern generator +353.4 ps, the packer +369.5 ps and the snapshot buffer +483.5 ps, the frame CRC stage +502.5 ps and the worst macro pin +479.0 ps. The quiet count's first bit adds 53 cells, 36 registers and 53.8 um² to commit 5cbb9fc (+56.8 ps). Between two builds of the same packer RTL its slack moved by over 100 ps (syn/README.rst) | `make synth` |
-| Synthesized netlist equal to the RTL | whole block proved, on commit b279488 | `make eqcheck` |
-| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 14 of 14 units pass on the RTL of version 1.5. The nine units whose RTL files did not change (time base, unpacker, normalizer, conv and dense engines, best choice, repeater, selector and payload buffer) were laid out afresh on commit b790f70, and each netlist came out byte for byte the same as from the RTL of its earlier layout, with the same figures: the worst WC setup slack of these nine is +82.6 ps (normalizer), and the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup and +17.1 ps BC hold. The configuration unit and packer were laid out on commit 55efdcb (+217.0 and +199.3 ps WC setup), the pattern generator on a297184 (+721.1 ps), the snapshot buffer on 4c6a598 (+844.2 ps) and the aligner, with its lock rule's quiet count kept per leader, on b279488 (63,126 cells, +36.1 ps WC setup, the worst of all units, and +18.9 ps BC hold, in one call). The worst BC hold slack of all units is +16.8 ps (selector). The reset synchronizer, which sits in the top level, was laid out alone as a trial on version 1.4 (+1,180.5 ps WC, +21.5 ps BC) (syn/README.rst, "Layout results") | `make pnr` |
-| Routed netlists equal to their RTL | 14 of 14 units proved: the nine unchanged units on commit b790f70, the configuration unit and packer on 55efdcb, the pattern generator on a297184, the snapshot buffer on 4c6a598 and the aligner on b279488, and the reset synchronizer's trial layout (syn/README.rst) | `make pnr` (`make eqcheck-pnr`) |
-| Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, three per RTL bit, in the synthesized netlist of commit b279488, and in the routed netlists of every unit that holds them (configuration unit 19,080 copy flops, aligner 3,996, time base 1,236, payload buffer 882, snapshot buffer 213 voted bits, pattern generator 156 flops, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
+| 520 MHz at the slow ASAP7 corner, whole block in synthesis | on commit 176308d: worst setup slack +97.7 ps (aligner, restart token through the run update and the compare tree into a copy of a quiet count), no failing endpoint of 51,179, 349,471 cells, 50,543 registers, 44,503.5 um² and three RAM macros. The normalizer has +152.5 ps, the payload buffer +247.7 ps, the configuration unit +267.0 ps, the pattern generator +353.4 ps, the packer +369.5 ps and the snapshot buffer +483.5 ps, the frame CRC stage +502.5 ps and the worst macro pin +479.0 ps. Between builds of a unit's unchanged RTL its slack has moved by over 100 ps (syn/README.rst, "Results") | `make synth` |
+| Synthesized netlist equal to the RTL | whole block proved, on commit 176308d (180 s for the whole target) | `make eqcheck` |
+| Layout at 520 MHz: every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners | 15 of 15 units pass, every unit of the block laid out from commit 176308d in one call of `make pnr` after `make synth` on a clean clone (801 s on eight cores): 483,847 cells and 56,657.8 um² in all, no router DRC violation, no unrouted or open net. The worst WC setup slack is +36.1 ps (aligner, from the input `pattern_restart_link[6]` into a copy of a lock offset) and the worst BC hold slack +16.8 ps (selector); the payload buffer, with its RAM macro placed by script, has +133.7 ps WC setup, and the configuration unit, 160,855 cells in one piece, +217.0 ps. The reset synchronizer's layout times its asynchronous input like any unit input (syn/README.rst, "Layout results") | `make pnr` |
+| Routed netlists equal to their RTL | 15 of 15 units proved, on commit 176308d | `make pnr` (`make eqcheck-pnr`) |
+| Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, three per RTL bit, in the synthesized and the routed netlists of commit 176308d, all 25,587 copy flops in the units that hold them (configuration unit 19,080, aligner 3,996, time base 1,236, payload buffer 882, snapshot buffer 213, pattern generator 156, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit b279488 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit b279488; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
 | CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit e19c5b4 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 36 min 22 s and 267 CPU-minutes (test 2,013 s and 213 CPU-minutes, formal 622 s and 33 CPU-minutes, mutants 163 s, lint 160 s), which on two cores would be about 134 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
@@ -454,7 +453,8 @@ syn/README.rst).
   so `auto_upset_map` now flips the map in the cycle in which the buffer
   counts it, and no test flips it a cycle later. In version 1.4 the count
   of modes 6 and 7 saw the register at 59, in the same cycle as the select,
-  and that path missed setup at WC in the layout by 20.5 ps. On the RTL of
+  and that path missed setup at WC in a trial layout made outside the
+  make targets. On the RTL of
   commit f296db6 these passed in the team's simulator: the buffer's three
   unit testbenches, the selector's, the planted bug `queued_map_unchecked`,
   and the top-level cases auto_upset_map, record_count_map_flag,
@@ -583,26 +583,34 @@ syn/README.rst).
 - The voter check (`make formal`, voter_readers) reads Yosys's elaboration of
   the RTL at the three lint parameter sets, not the synthesized netlist.
 - The block is laid out unit by unit and the units are not assembled. The
-  reset synchronizer and the wires between units are not laid out, and each
-  unit port is timed against a budget of 15% of the period on the far side
-  (syn/README.rst, "Unit constraints"). Some ports have logic on both sides,
-  such as the time base's event pulses and `tok_commit`, so a path across
-  two units is bounded as a whole only by the synthesis timing of the block
-  (+150.6 ps), not by a routed layout.
+  wires between units and the one gate of the top level (the OR of the
+  output upset flags) are not laid out, and each unit port is timed against
+  a budget of 15% of the period on the far side (syn/README.rst, "Unit
+  constraints"). Some ports have logic on both sides, such as the time
+  base's event pulses and `tok_commit`, so a path across two units is
+  bounded as a whole only by the synthesis timing of the block (+97.7 ps in
+  `make synth` on commit 176308d), not by a routed layout.
 - Unit inputs are timed for hold from an ideal launch edge against the
   propagated clock and 50 ps of uncertainty, so every input is padded by
-  about the clock insertion delay. The normalizer took about 7,200 hold
-  buffers, most of which an assembled block with a balanced clock would not
-  need.
+  about the clock insertion delay. In `make pnr` on commit 176308d the
+  normalizer's hold repair put in 7,243 buffers and the configuration
+  unit's 36,302, most of which an assembled block with a balanced clock
+  would not need.
 - The RAM macro's Liberty has only a typical view, which synthesis uses at
   the slow corner and the layout at both WC and BC.
 - A change to any RTL file synthesizes every unit again for `make pnr`
-  (50 s to about 4 minutes for the configuration unit, with the load of the
-  machine). Only a unit whose netlist changes is laid out again. A unit laid
-  out afresh can stop in the flow's own make on a missing rule for a later
-  stage's SDC (5_1_grt.sdc); calling `make pnr` again goes on from the last
-  finished stage. The fourteen layouts of version 1.5 each finished in one
-  call.
+  (35 s for the configuration unit, at most 12 s for any other, on an idle
+  machine) and runs every unit's equivalence check again (27 s for the
+  configuration unit). Only a unit whose netlist changes is laid out
+  again.
+- The sign-off of a layout reads the router's DRC report of the detailed
+  route. The fill cells placed after it are not checked for DRC again. A
+  layout starts afresh when its netlist, settings, SDC, hooks or the make
+  include with the flow's command change, but not when the router's
+  version, the platform's files or a flow variable set in the caller's
+  environment change; remove `$(BUILD)/pnr` after any of these. The BC
+  corner's Liberty files hold arcs that the timer drops with a warning;
+  what they would add to the BC checks was not measured.
 - The gate-level runs (`make gate-test`, `make gate-xstart`) take one test at
   the default parameters, with zero-delay cell models and without the unit
   checkers, which cannot bind to the flattened netlist. The port checker and
@@ -711,21 +719,15 @@ syn/README.rst).
   each of them once inside a threshold-sum commit or output link reset (8 of
   them inside the commits of threshold_shrink_p), all corrected and counted,
   but not aimed at the decision of a commit that changes P.
-- The fourteen unit layouts come from five commits (b790f70, 55efdcb,
-  a297184, 4c6a598 and b279488). The only unit files changed since the
-  oldest of them are the pattern generator's, whose layout on a297184 holds
-  that change, and the aligner's, laid out on b279488, so the layouts stand
-  for the final RTL but were not all made from one commit (syn/README.rst,
-  "Layout results"). The block's
-  worst setup slack in synthesis moved by over 100 ps between builds of the
-  normalizer's unchanged RTL (+12.8 to +122.9 ps), so the margin of one
-  build can swing by that much.
+- The block's worst setup slack in synthesis moved by over 100 ps between
+  builds of the normalizer's unchanged RTL (+12.8 to +169.0 ps), so the
+  margin of one build can swing by that much (syn/README.rst, "Results").
 - The payload buffer compares the record's length with P straight from the
   configuration port, where its other arithmetic on P uses the voted copy
   of the cycle before (`u_cap`). It meets timing and was left as it is. The
-  buffer's worst routed path at WC on commit 51bc2c3 is the length compare
-  of the automatic modes, from the input `record_length[5]` into
-  `payload_reg[18]` (+133.7 ps).
+  buffer's worst routed path at WC in `make pnr` on commit 176308d is the
+  length compare of the automatic modes, from the input `record_length[5]`
+  into `payload_reg[18]` (+133.7 ps).
 - No top-level case runs at 5, 7 or 12 links, where a whole record of modes
   6 and 7 can be two bits longer than the threshold-sum stream's payload
   (design review note n3), and `make lint` runs at 4, 13 and 14 links, so
