@@ -316,7 +316,7 @@ the line breaks of one assignment (commit b7705a8).
 | Every configuration bit and control register in three copies (review case R1) | 5,979 mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, three per RTL bit, in the synthesized and the routed netlists of commit 176308d, all 25,587 copy flops in the units that hold them (configuration unit 19,080, aligner 3,996, time base 1,236, payload buffer 882, snapshot buffer 213, pattern generator 156, packer 24), and the reset synchronizer's three chains with two voted settle flops each | `make synth`, `make pnr` |
 | Synthesized netlist passes a top-level test | pattern_self_test (seed 308), which loads and reads back the pattern memory of every link, hands every link to the generator, captures the output frames in the snapshot buffer and reads them back: 72,402 frames, 75,229 records and 1,634 I2C reads equal to the model and 62,463 data frames with their CRC checked, from random flop values; report_modes (seed 192): 31,449 frames, 32,489 records, 69 reads and 21,576 CRC frames; both on the netlist of commit b279488 | `make gate-test` (GATE_TEST=pattern_self_test GATE_SEED=308, and the default report_modes) |
 | Synthesized netlist started from X leaves reset with every control output known | every output (m_link_strobe, every bit of m_link_data, i2c_sda_oe) known from the second clock edge after rst_n falls, in all 941,326 cycles of pattern_self_test (seed 308) and all 408,937 of report_modes (seed 192), with the same frames and reads equal to the model, on the netlist of commit b279488; the planted unknown of `make gate-xstart-planted` is caught | `make gate-xstart` (both tests), `make gate-xstart-planted` |
-| CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit e19c5b4 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 36 min 22 s and 267 CPU-minutes (test 2,013 s and 213 CPU-minutes, formal 622 s and 33 CPU-minutes, mutants 163 s, lint 160 s), which on two cores would be about 134 minutes of processor time per core at best. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
+| CI within 90 minutes on two cores | missed. A `.ci/run` of commit 84f6e0e on a clean clone with an empty HOME under `taskset -c 0,1`, beside a six-core CI run and `make regress` on the other six cores, was stopped after 104 minutes with `make test` unfinished (67 of about 178 results): the top-level Verilator build with coverage took 3,791 s (3,199 s compiling), past the runner's 3,600 s limit, so its first case failed; the proofs took 3,664 s and 52 CPU-minutes beside the tests, with field_place_frame at its 1,200 s limit, and lint 1,130 s. The six-core run of commit dc66391 passed 6 of 6 in 93 min 10 s and 402 CPU-minutes (test 4,965 s and 302 CPU-minutes, formal 901 s, mutants 612 s, lint 534 s). The eight-core run of commit e19c5b4 (clean clone, empty HOME, nothing else running) passed 6 of 6 in 36 min 22 s and 267 CPU-minutes (test 2,013 s and 213 CPU-minutes, formal 622 s and 33 CPU-minutes, mutants 163 s, lint 160 s), which on two cores would be about 134 minutes of processor time per core at best. The same run of commit 919876e, whose tests and RTL are those of e19c5b4 but for line breaks, passed 6 of 6 in 59 min 9 s and 439 CPU-minutes (test 3,182 s and 333 CPU-minutes, formal 1,098 s and 62 CPU-minutes, mutants 355 s, lint 390 s) with nothing else of the session running; the cause of the slower run was not found. The lock rule's new cases made the unit testbenches of the generator (16 CPU-minutes) and of the 12-link aligner (11 CPU-minutes) the longest of them. The eleven 20,000-crossing runs and two voter-check sets left CI for `make regress` (about 15 CPU-minutes by measured parts); the estimate for two idle cores is about 179 CPU-minutes (doc/verification.rst, "Budget") | `.ci/run` |
 | Everything that left CI still runs, before every sign-off | 57 of 57 passed on commit 05fe29d (the RTL of commit b279488, the quiet count kept per leader): the cases of dv/tests/cases/regress_tests.txt (the eleven 20,000-crossing runs and upset_pattern at the defaults, the cases at the small and large sets, and repeater at MAX_LINKS 11) in Verilator, the soak cases of dv/tests/cases/soak_tests.txt in the team's simulator, and the voter check at the small and large sets, in 2,183 s with three jobs on eight cores beside the upset campaign, a mutant run and the lock proof | `make regress` |
 
 The accuracy settings (seeded random ternary weights, shifts and scales set
