@@ -416,7 +416,8 @@ Second review
        the aligner's triplicated valid bits and the I2C target's filter
        seed and the topology bits of the conv and dense groups in the
        block, the synthesized netlist of commit 176308d holds 5,979
-       mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, all found. ``make pnr`` counts them again on the routed netlist of
+       mt_dice_bit and 182 mt_tmr_reg instances, 25,587 flops, all found.
+       ``make pnr`` counts them again on the routed netlist of
        every unit, which is flat, by the instance path in each flop's name.
        The routed units of that commit hold the same instances and flops,
        three per RTL bit in every one. ``make upsets`` injects into the RTL
